@@ -1,0 +1,54 @@
+# =============================================================================
+# Makefile : lint, test, elab, formal, mutants, synth and layout
+# =============================================================================
+
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
+
+RTL_F     := rtl/dsk_top.f
+RTL_FILES := $(shell cat $(RTL_F))
+
+# Simulation builds: assertions on, X values randomized at start.
+VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
+              -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+VSIM_RUN   := +verilator+rand+reset+2
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+.PHONY: all lint test elab formal mutants synth pnr model clean
+
+all: lint test elab
+
+-include dv/unit/*/unit.mk
+-include dv/tb/top.mk
+
+# -----------------------------------------------------------------------------
+# lint : Verilator -Wall and slang on each shipped build
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module dsk_top
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module dsk_top \
+	  -GN_CLUSTERS=2 -GWINDOW_NNZ=512
+	slang -f $(RTL_F) --top dsk_top
+	slang -f $(RTL_F) --top dsk_top -G N_CLUSTERS=2 -G WINDOW_NNZ=512
+
+# -----------------------------------------------------------------------------
+# elab : Yosys reads the whole design and checks its structure
+# -----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+
+# -----------------------------------------------------------------------------
+# test : unit and top-level tests, summary line at the end
+# -----------------------------------------------------------------------------
+test:
+	@scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)
