@@ -43,6 +43,10 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	# Yosys's slang front end skips the analysis passes, so undriven
+	# variables are caught by slang itself.
+	slang -q -D SYNTHESIS -f $(RTL_F) --top dsk_top \
+	  -Wunassigned-variable -Werror=unassigned-variable
 
 # -----------------------------------------------------------------------------
 # test : unit and top-level tests, summary line at the end
@@ -52,3 +56,11 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# mutants : one-line faults of the units whose own tests pass
+# -----------------------------------------------------------------------------
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)"

@@ -1,0 +1,196 @@
+====================================
+Doeskin-SpTC design review findings
+====================================
+
+1 Findings
+==========
+
+The plan of the architecture was reviewed against the requirements before
+design work began, by working concrete cases through it: operations that
+meet on one piece of state, full queues, errors and resets in mid-operation,
+and the stage budgets. A second review of the plan followed with the cases
+R-01 to R-05. The table lists every finding with its severity, the fix
+adopted (or the reason there is none) and the test or run that covers it.
+A row whose covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - Job 1 (FP32, k = 128) leaves contraction key 7 in the row-cache tags.
+       Job 2 (BF16, k = 20, another B) hits it and reads the old row with the
+       old slot size. The same happens to the output-key probe and to
+       coordinate read-ahead left over from an abort.
+     - Data corruption
+     - Tags, window tables and the resident-row state carry the job
+       generation, which advances at every job start. Everything else that
+       belongs to a job is flushed at job start and after an error or abort.
+     - dsk_rowcache unit test with back-to-back jobs sharing keys; top-level
+       case of back-to-back jobs with different k, format and B base; abort
+       followed by a job that must match the model.
+   * - DR-02
+     - A window buffer is released and refilled while a cluster still has
+       rows of that window waiting to drain. The drain looks its output key
+       up by row id in the reused buffer and merges into the wrong C row.
+     - Data corruption
+     - Nothing reads a released buffer. Every DRAIN operation carries its
+       output key and window number from the scheduler's resident-row table.
+     - dsk_sched unit test (drain keys and windows); top-level cases with
+       several windows at k = 128 and a slow memory.
+   * - DR-03
+     - Row r is in windows 1 and 3 on different clusters. The drain of
+       window 3 merges before the drain of window 1, or their read-add-write
+       sequences overlap and one update is lost.
+     - Data corruption
+     - dsk_wb accepts a drain of window w only after every cluster has passed
+       MARK(w - 2), and starts its merge only after every merge of windows up
+       to w - 2 has its write response. A row in consecutive windows is
+       carried, so it recurs no earlier than w + 2.
+     - dsk_wb unit test with rows recurring every other window on different
+       clusters and skewed backlog. The formal merge-order property is not
+       written yet.
+   * - DR-04
+     - Single-port key and slot arrays cannot take one lookup, one insert and
+       the use count-down in one cycle. A key repeated two cycles later misses
+       the pending insert and gets a second id, which splits one C row over
+       two clusters.
+     - Wrong results
+     - Hash sub-tables are 1R1W with forwarding over the whole lookup-to-write
+       depth. Slot state is 1R1W and banked. Remaining uses are counted down
+       through per-cluster event queues. Victims come from a queue in death
+       order.
+     - dsk_window unit test with keys repeated at every distance from 1 to 8;
+       dsk_rowcache unit test with use count-down from every cluster at once.
+   * - DR-05
+     - A dot2 or dot4 group padded with a zero value multiplies 0 by an
+       infinite B element, so 2 x inf + 0 x inf gives NaN where the reference
+       gives inf.
+     - Wrong results
+     - Every operation carries a valid bit per product, and an invalid product
+       contributes exactly +0 and reads no B row.
+     - dsk_pe cluster test with infinity in B and invalid products; top-level
+       cases with infinity in B and odd row degrees in BF16, FP8 and INT8.
+   * - DR-06
+     - At k = 512 in FP32, windows of 128 B rows each: W1 uses rows 0 to 127,
+       W2 rows 128 to 255, W3 rows 0 to 127. W3 pins the resident rows of W1,
+       W2 finds no victim, and clusters waiting on W2 never free anything.
+     - Deadlock
+     - Slots go to the oldest window first. A younger window's claim on a
+       resident row is a hint that the oldest window may evict, and the row
+       is fetched again later.
+     - dsk_rowcache unit test with capacity-closing windows and alternating
+       row sets.
+   * - DR-07
+     - Nine heavy rows and a balance cap that only eight fit under: the ninth
+       row is never placed and its nonzeros never issue. A window with one
+       output row cannot supply eight seed rows.
+     - Hang or lost data
+     - Every row is placed. The cap is a goal, and a row that fits under no
+       cap goes to the least-loaded cluster with accumulator room. The seed
+       uses min(rows, N_CLUSTERS) seed rows.
+     - dsk_part unit test with heavy rows above the cap and a one-row window.
+       The formal ownership property is not written yet.
+   * - DR-08
+     - With two buffers busy through compute, the window period is
+       (fill + partition + compute) / 2, which caps MAC busy near 72% for full
+       windows at k = 128 and near 58% for early-closing windows.
+     - Missed target
+     - Scheduling copies each cluster's operations into its own queue and
+       releases the buffer. At most two windows are on the compute side.
+     - MAC-busy measurement on the throughput tensors (top level), not run
+       yet.
+   * - DR-09
+     - A BFS seed over a full window walks 4,096 chain entries with one read
+       per cycle, and a hub key of about 1,200 nonzeros alone takes 1,200
+       cycles.
+     - Missed budget
+     - Keys of degree above WINDOW_NNZ / N_CLUSTERS are not expanded, and the
+       chain and assignment arrays get the read ports the seed budget needs.
+     - Not built yet: the seed is later work. dsk_window provides the
+       parallel read ports.
+   * - DR-10
+     - Eight merge-buffer rows, each held about 226 cycles, give 0.035 rows
+       per cycle against about 0.09 needed, capping MAC busy near 25%.
+     - Missed target
+     - A 512-line merge buffer allocated by line, an entry freed when its
+       write burst has been sent.
+     - dsk_wb unit test at 200-cycle latency measuring rows in flight and
+       merge rate.
+   * - DR-11
+     - The two-cluster layout configuration is about 290,000 cells, which
+       needs far more than 24 GB and ten hours to route whole.
+     - Layout cannot finish
+     - The layout runs unit by unit from one config and SDC, with dsk_pe laid
+       out as its lane and its cluster front end.
+     - Layout not run yet.
+   * - DR-12
+     - Full write strobes at k = 1 overwrite 15 words of row padding.
+     - Data corruption outside C
+     - Byte strobes on partial beats, so writes cover exactly k words.
+     - dsk_wb unit test with guard values at k = 1 and k = 20; top-level cases
+       with guard values in the padding.
+   * - DR-13
+     - A product below the smallest FP32 subnormal (2^-80 x 2^-80 in BF16)
+       rounds to 0, and no FP32 result can meet a purely relative bound.
+     - Requirements conflict
+     - Known issue. For elements whose exact value lies below the smallest
+       FP32 subnormal only, the check allows 2^-150 per rounding.
+     - Reference model checker and its self-test; underflow cases in the
+       top-level matrix.
+   * - R-01
+     - Row R is in windows w and w + 1. Window w + 1 fills while w is still
+       partitioning, so a lookup in the scheduler's resident-row table misses
+       and R is placed on another cluster as a new row. Both partial rows
+       drain, and the merge of w + 1 can reach memory before that of w.
+     - Data corruption (order)
+     - Fixed in the plan: during fill, every new output key is looked up in
+       the previous window's own output-key table, which stays readable
+       because a buffer is refilled only after the window after it has
+       closed. Carry-over no longer depends on partition or schedule progress.
+     - dsk_window unit test of carry flags with early and late release;
+       dsk_sched unit test of carried rows keeping their slot.
+   * - R-02
+     - After reset, or after the generation tag wraps, a table entry written
+       long ago carries a tag value that is current again, so a stale B row
+       or row id is used.
+     - Data corruption
+     - Tag-carrying tables are swept after reset before the first job
+       (STATUS.INIT), and a tag value is never reused while a stale entry with
+       it can remain.
+     - dsk_window unit test with a narrow tag and wrap; dsk_rowcache unit
+       test of reset with changed B data; top-level reset case.
+   * - R-03
+     - With 128 output rows recurring in every window, every row is pinned
+       after the first window, and load variation alone exceeds the 1.15
+       balance limit in a few windows of a throughput tensor.
+     - Missed target
+     - Open. Moving a carried row needs a drain of its old partial row under
+       the older window number and a change to the merge order rule. Listed
+       as a known issue.
+     - Balance measurement on the throughput tensors, not run yet.
+   * - R-04
+     - A buffer stays busy through fill, partition and schedule. With
+       scheduling at one nonzero per cycle, a full window at k = 128 gives a
+       period of (2048 + 1600 + 2048) / 2 = 2848 cycles for 2048 cycles of
+       compute, a ceiling of 72% MAC busy before memory stalls, and about 64%
+       for windows closing at 1,400 nonzeros.
+     - Missed target
+     - Open. Scheduling runs at one nonzero per cycle over all clusters.
+       Per-cluster walkers with replicated record ports would bring the
+       schedule stage to about 256 cycles. Listed as a known issue.
+     - MAC-busy measurement on the throughput tensors, not run yet.
+   * - R-05
+     - Only the engine is reset while 64 reads and half a write burst are
+       outstanding. A late response with a reused ID is taken as new data,
+       and the memory waits for the rest of the old burst.
+     - Undefined behaviour at the port
+     - The interface specification now states that i_rst_n may be asserted
+       with AXI transactions outstanding only when the interconnect is reset
+       with it or an isolator completes and drops the old transactions.
+     - Top-level reset case with the memory model behind an isolator.

@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+"""Draw adds rows to dv/mutants/mutants.tsv; run applies each row to a copy
+of the tree and runs the unit test named in the row."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+TABLE = "dv/mutants/mutants.tsv"
+UNITS = ["cmd", "axi", "coord", "window", "part", "sched", "rowcache", "pe",
+         "acc", "wb"]
+PER_UNIT = 3
+HEADER = ("# Deliberate test bugs: each row is a one-line fault applied to a "
+          "copy of the tree, never to the product.\n"
+          "id\tunit\tfile\tline\tkind\told\tnew\ttest\n")
+
+# Fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("==", "!="), ("!=", "=="), ("<=", "<"), (">=", ">"), (" < ", " <= "),
+    (" > ", " >= "), ("&&", "||"), ("||", "&&"), ("+ 1", "- 1"),
+    ("- 1", "+ 1"), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" + ", " - "),
+    (" - ", " + "), ("!", ""), (" & ", " | "), (" | ", " & "), ("~", ""),
+]
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|count|ptr|full|empty|busy|done|last|stop|flush|"
+    r"credit|pend|free|alloc|grant|req|hold|mark|wend|drain")
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertion blocks that an operator applies to."""
+    result = []
+    in_assert = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            stripped = text.strip()
+            if stripped.startswith("`ifndef SYNTHESIS"):
+                in_assert = True
+            if in_assert:
+                if stripped.startswith("`endif"):
+                    in_assert = False
+                continue
+            if (not stripped or stripped.startswith("//")
+                    or "localparam" in stripped or "parameter" in stripped
+                    or stripped.startswith(("input", "output", "logic",
+                                            "typedef", "import"))):
+                continue
+            code = stripped.split("//")[0]
+            for old, new in OPERATORS:
+                if old in code:
+                    result.append((number, text.rstrip("\n"), old, new))
+                    break
+    return result
+
+
+def read_table():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                if line.startswith(("#", "id\t")) or not line.strip():
+                    continue
+                rows.append(line.rstrip("\n").split("\t"))
+    return rows
+
+
+def shuf(items, seed):
+    """Order items by GNU shuf with a fixed random source."""
+    source = f"build/mutants/seed_{seed}"
+    os.makedirs("build/mutants", exist_ok=True)
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", f"--random-source={source}"], input=text,
+                         capture_output=True, text=True, check=True).stdout
+    return [items[int(i)] for i in out.split()]
+
+
+def draw(units, seed):
+    rows = read_table()
+    drawn = {(r[2], r[3]) for r in rows}
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
+    for unit in units:
+        if any(r[1] == unit for r in rows):
+            continue
+        files = sorted(f"rtl/{unit}/{name}" for name in os.listdir(f"rtl/{unit}")
+                       if name.endswith(".sv"))
+        pool = [(path,) + c for path in files for c in candidate_lines(path)]
+        control = [c for c in pool if CONTROL_WORDS.search(c[2])]
+        data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
+        picks = (shuf(control, f"{seed}-{unit}-control")[:2]
+                 + shuf(data, f"{seed}-{unit}-data")[:PER_UNIT - 2])
+        for path, number, text, old, new in picks:
+            if (path, str(number)) in drawn:
+                continue
+            kind = "control" if CONTROL_WORDS.search(text) else "data"
+            mutated = text.replace(old, new, 1)
+            rows.append([f"M{next_id:02d}", unit, path, str(number), kind,
+                         text.strip(), mutated.strip(), f"test-{unit}"])
+            next_id += 1
+    with open(TABLE, "w") as handle:
+        handle.write(HEADER)
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+
+
+def run_one(row, timeout):
+    ident, unit, path, number, _, old, new, test = row
+    work = os.path.abspath(f"build/mutants/{ident}")
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    for item in ["rtl", "dv", "scripts", "Makefile"]:
+        if os.path.isdir(item):
+            shutil.copytree(item, os.path.join(work, item))
+        else:
+            shutil.copy(item, work)
+    target = os.path.join(work, path)
+    with open(target) as handle:
+        lines = handle.readlines()
+    line = lines[int(number) - 1]
+    if line.strip() != old:
+        return ident, "GONE", "drawn line no longer matches"
+    lines[int(number) - 1] = line.replace(old, new, 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    log = os.path.join(work, "mutant.log")
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "--no-print-directory", test,
+                                     "BUILD=build", "JOBS=2"], cwd=work,
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return ident, "TIMEOUT", "wall-clock time-out (no kill)"
+    built = any(name.startswith("V") and os.access(os.path.join(d, name), os.X_OK)
+                for d, _, names in os.walk(os.path.join(work, "build"))
+                for name in names)
+    if not built:
+        return ident, "NOBUILD", "mutant does not build"
+    if result.returncode != 0:
+        return ident, "KILLED", test
+    return ident, "SURVIVED", test
+
+
+def run(units, timeout, jobs):
+    rows = [r for r in read_table() if r[1] in units]
+    if not rows:
+        print("FAIL: no mutant rows for the units given")
+        return 1
+    survived = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for ident, status, note in pool.map(lambda r: run_one(r, timeout), rows):
+            print(f"{ident} {status} {note}")
+            if status != "KILLED":
+                survived += 1
+    killed = len(rows) - survived
+    print(f"{killed} passed, {survived} failed")
+    return 0 if survived == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("action", choices=["draw", "run"])
+    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--seed", default="doeskin")
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
+    args = parser.parse_args()
+    units = [u for u in args.units.split(",") if u]
+    if args.action == "draw":
+        draw(units, args.seed)
+        return 0
+    return run(units, args.timeout, args.jobs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
