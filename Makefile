@@ -26,6 +26,7 @@ all: lint test elab
 
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
+-include dv/model/model.mk
 
 # -----------------------------------------------------------------------------
 # lint : Verilator -Wall and slang on each shipped build

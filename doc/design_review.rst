@@ -140,7 +140,10 @@ A row whose covering test does not exist yet says so.
        rounds to 0, and no FP32 result can meet a purely relative bound.
      - Requirements conflict
      - Known issue. For elements whose exact value lies below the smallest
-       FP32 subnormal only, the check allows 2^-150 per rounding.
+       FP32 normal number only, the check allows 2^-150 per rounding. A
+       threshold at the smallest subnormal is too narrow, because a correctly
+       rounded result in the subnormal range has an absolute error of up to
+       2^-150 and fails a relative bound.
      - Reference model checker and its self-test; underflow cases in the
        top-level matrix.
    * - R-01

@@ -515,8 +515,10 @@ one element are added is free. For a float element whose n - 1 terms
 are C_in and the products a x b, the result is within
 gamma_n x (abs(C_in) + sum of abs(a x b)) of the exact sum, where
 gamma_n = n u / (1 - n u) and u = 2^-24. Where the exact sum lies below
-the smallest FP32 subnormal in magnitude the bound is relaxed by
-2^-150 per term. INT32 results are exact.
+the smallest FP32 normal number (2^-126) in magnitude the bound is
+relaxed by 2^-150 per term, because results in the subnormal range carry
+an absolute rather than a relative rounding error. INT32 results are
+exact.
 
 6 Ordering
 ==========

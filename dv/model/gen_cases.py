@@ -1,0 +1,74 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_cases.py : write top-level case folders from the model
+# =============================================================================
+
+import argparse
+import json
+import sys
+
+from dsk_model import cases, partition, window
+
+
+def stats(name):
+    case = cases.case_by_name(name)
+    state = case.build()
+    job = state.counter_job
+    windows = window.split_windows(job.ckeys(), job.okeys(), job.k, job.fmt.nbytes, state.cfg)
+    summary = window.summary(windows)
+    parts = partition.partition_job(windows, state.cfg, job.k)
+    seed_scores = [p["seed_score"] for p in parts]
+    scores = [p["score"] for p in parts]
+    applies = [p["balance"] for p in parts if p["balance_applies"]]
+    summary["partition"] = {
+        "seed_score": window.stats(seed_scores),
+        "score": window.stats(scores),
+        "moves": window.stats([p["moves"] for p in parts]),
+        "balance_windows": len(applies),
+        "balance_max": max(applies) if applies else None,
+        "balance_over": sum(1 for ratio in applies if ratio > 1.15),
+        "balance_all": window.stats([p["balance"] for p in parts]),
+    }
+    summary["nnz_total"] = job.nnz
+    summary["distinct_keys"] = int(len(set(job.ckeys().tolist())))
+    summary["distinct_rows"] = int(len(set(job.okeys().tolist())))
+    print(json.dumps(summary, indent=1))
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate top-level test cases.")
+    parser.add_argument("--out", default="build/top")
+    parser.add_argument("--case", action="append", default=[])
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--ci", action="store_true")
+    parser.add_argument("--all", action="store_true")
+    parser.add_argument("--stats", metavar="NAME")
+    args = parser.parse_args()
+
+    registry = cases.registry()
+    if args.list:
+        for case in registry:
+            if case.ci or not args.ci:
+                print(case.name)
+        return 0
+    if args.stats:
+        stats(args.stats)
+        return 0
+
+    names = list(args.case)
+    if args.all:
+        names += [case.name for case in registry if case.ci or not args.ci]
+    if not names:
+        parser.error("no case named")
+    known = {case.name: case for case in registry}
+    for name in names:
+        if name not in known:
+            print("unknown case %s" % name, file=sys.stderr)
+            return 2
+        folder = known[name].build().write(args.out)
+        print("wrote %s" % folder)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
