@@ -81,9 +81,11 @@ job (section 7).
 2.2 Reset
 ---------
 
-The block has one clock and one reset domain. While ``i_rst_n`` is low
-every VALID and READY output is low, so no port accepts a transfer, and
-``o_irq`` is low. Control state is reset. Reset does not clear RAM
+The block has one clock and one reset domain, and the reset is
+synchronous. From the first rising edge of ``i_clk`` at which ``i_rst_n``
+is low until reset ends, every VALID and READY output is low, so no port
+accepts a transfer, and ``o_irq`` is low. Before that first edge the
+outputs are undefined. Control state is reset. Reset does not clear RAM
 contents, so after reset ends the block invalidates its key and tag
 tables before it starts a job. STATUS.INIT reads 1 when that is done,
 at most 4,200 cycles after reset ends. CSR accesses are accepted from

@@ -202,6 +202,10 @@ For a DRAIN, dsk_acc reads the row's c_lines lines after every earlier
 write, sends them to dsk_wb in order with ``last`` on the final line,
 marks them zero and returns the slot. A MARK passes to dsk_wb after the
 cluster's earlier drains. Lines of one row reach dsk_wb consecutively.
+dsk_acc offers the first line of a row of window w only after every
+cluster has passed MARK(w - 2). The clusters share one stream into
+dsk_wb, so a row held at the head of that stream would block the marks
+it waits for.
 
 8 Merge
 =======

@@ -1,0 +1,222 @@
+==========================================
+dsk_acc output accumulators
+==========================================
+
+1 Design
+========
+
+dsk_acc holds the partial C rows of every cluster. Each cluster has its
+own buffer (``dsk_acc_cluster``) of BANKS x BANK_LINES lines of 512 bits
+in single-port ``dsk_ram_1rw`` banks, with line a in bank a mod BANKS.
+A zero flag per line, kept in flops, marks a line that reads as zero, so
+a new slot starts at zero without a write and a flush sets every flag in
+one cycle. All buffers share one output stream to dsk_wb.
+
+A cluster port takes one read and one write per cycle. The read owns its
+bank in that cycle. A write goes straight to its bank when the bank is
+idle, and otherwise into a 12-entry write-back buffer. The buffer holds
+at most one entry per line, so a write to a line already held replaces
+that entry. Every cycle the buffer retires its lowest-numbered entry
+whose bank is idle. Reads look up the buffer and forward its data. A
+drain engine reads finished rows through the same banks and the same
+forwarding path, using bank cycles that the lane leaves idle.
+
+In the random tests of section 7 ``o_hold`` was high in at most 0.4% of
+cluster-cycles, apart from the tests that place every row in one bank.
+
+2 Parameters
+============
+
+The table lists the parameters and the sizes derived from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Meaning
+   * - N_CLUSTERS
+     - 8
+     - clusters, one buffer each
+   * - BANKS
+     - 4
+     - banks per cluster, a power of two
+   * - BANK_LINES
+     - 128
+     - lines per bank
+   * - WBB_DEPTH
+     - 12
+     - write-back buffer entries per cluster (local)
+   * - OUT_DEPTH
+     - 4
+     - drained lines buffered per cluster ahead of the arbiter (local)
+   * - HOLD_LEVEL
+     - 2
+     - WBB_DEPTH - L_ADD_MAX - 2, buffer entries above which hold is raised
+
+3 Ports
+=======
+
+The ports are those of the unit boundary in the microarchitecture
+specification, section 7. The table summarizes them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - i_cfg
+     - in
+     - job configuration, only ``c_lines`` is used
+   * - i_flush
+     - in
+     - one-cycle pulse, empties every queue and sets every zero flag
+   * - i_rd_valid, i_rd_line
+     - in
+     - per cluster, one line read per cycle
+   * - o_rd_data
+     - out
+     - per cluster, data ACC_RD_LAT = 2 cycles after the read
+   * - i_wr_valid, i_wr
+     - in
+     - per cluster, one line write per cycle
+   * - o_hold
+     - out
+     - per cluster, registered, no read may be issued while high
+   * - i_drain_valid, o_drain_ready, i_drain
+     - in/out
+     - per cluster, DRAIN and MARK requests in queue order
+   * - o_slot_free_valid, o_slot_free
+     - out
+     - per cluster, one-cycle pulse with the base line of a drained slot
+   * - o_wb_valid, i_wb_ready, o_wb
+     - out/in
+     - drained lines and marks to dsk_wb
+   * - o_perf_stall_drain
+     - out
+     - a drained line or mark waits on ``i_wb_ready``
+
+Valid and ready outputs are forced low while ``i_rst_n`` is low.
+
+4 Lane access
+=============
+
+A read issued in cycle t returns its line in cycle t + 2. The line is
+taken, in this order of priority, from the write-back buffer, as zero
+when the zero flag is set, or from the bank. The buffer is looked up in
+cycle t + 1 and already holds a write made in cycle t, so a read returns
+the data of every write issued in the same cycle or earlier. A write
+made in cycle t + 1 or later is not seen. Writes clear the zero flag of
+their line in the cycle they are made.
+
+``o_hold`` is registered. It is raised for the next cycle when the
+buffer will hold more than HOLD_LEVEL entries after the current cycle,
+or when the drain engine lost its bank to a lane read in the current
+cycle. While hold is high the lane issues no read, so the writes still
+owed are at most L_ADD_MAX plus the one of the read made in the cycle
+the hold was decided. The buffer holds HOLD_LEVEL + 1 + L_ADD_MAX + 1 =
+WBB_DEPTH entries, so those writes always find room even when no entry
+can retire. Because every lane read is followed by a write to the same
+bank, lane traffic that keeps one bank busy fills the buffer with that
+bank's lines and raises hold, and the bank then becomes idle for
+retirement and for the drain engine.
+
+5 Drains and marks
+==================
+
+A two-entry skid buffer takes drain requests, so ``o_drain_ready`` is
+registered. The engine handles one request at a time. For a DRAIN it
+reads lines slot to slot + c_lines - 1, one per cycle when the line's
+bank is not taken by a lane read and there is room in the cluster's
+output buffer (OUT_DEPTH lines, counting reads in flight). Each read
+sets the line's zero flag in its cycle. In the next cycle the data is
+taken through the forwarding path, a buffer entry for the line is
+dropped so that it cannot shadow the zero flag, and the line enters
+the output buffer with the output key, the window and its index. The
+final line carries ``last``. ``o_slot_free_valid`` pulses two cycles
+after the final read. A MARK takes no bank and enters the output buffer
+behind the lines of every earlier DRAIN of the cluster.
+
+The output arbiter is round-robin over the clusters and changes cluster
+only at the end of a row (a line with ``last``) or after a mark, so the
+lines of one row reach dsk_wb back to back. The arbiter offers the first
+line of a row of window w only after every cluster has passed MARK(w - 2)
+at the output. dsk_wb applies the same rule, and a row waiting at its
+input would block the very marks that it waits for, since they travel
+behind it on the one stream. Marks are counted per cluster modulo 2^16,
+the lowest count is registered, and the counts return to zero once every
+cluster has sent its final MARK. The arbiter feeds a skid buffer that
+drives ``o_wb``.
+
+6 Flush and reset
+=================
+
+Flush and reset empty the request skids, the write-back buffers, the
+read pipelines, the output buffers and the output skid, clear the mark
+counts and set every zero flag. RAM contents are not cleared and are
+never read while their zero flag is set. The first access after reset
+ends is taken in that cycle.
+
+7 Verification
+==============
+
+The testbench (``dv/unit/acc/tb_acc.sv``, ``make test-acc``) models the
+eight lane clusters, the scheduler and the merge unit. Each cluster
+opens rows at random free slots, runs read-modify-write operations of
+c_lines consecutive lines with its own adder latency (2 to 8 cycles),
+never reads a line with a write still in its pipeline, obeys hold, and
+at each window end drains the rows it does not carry and sends the mark.
+Expected read data, drained lines, marks and slot returns come from the
+testbench's own line model. Every transfer at the output is checked for
+the cluster's order, whole rows, the window rule, and a round-robin wait
+of at most N_CLUSTERS - 1 row starts while the cluster has an eligible
+row or mark. The stall event is checked every cycle. The table lists the
+check groups with the results of the last run (seed 23).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Stimulus
+     - Result
+   * - random, k = 128, 48, 16 and 512
+     - 6 windows per cluster, carried rows, 60% output ready
+     - pass
+   * - bank conflicts, hold and drain steals
+     - every row in bank 0, a read every cycle, 30% output ready
+     - pass, hold high in 6,162 cluster-cycles
+   * - bank conflicts, short reuse distance
+     - every row in bank 0, nine rows, so lines recur at the adder latency
+     - pass
+   * - round-robin between clusters
+     - 40 one-line rows per cluster, output always ready
+     - pass
+   * - flush in mid-traffic, then traffic
+     - flush after 300 cycles, every slot then starts from zero
+     - pass
+   * - reset in mid-traffic, first-cycle access
+     - outputs low in every reset cycle, a read and a mark in the first
+       cycle after reset
+     - pass
+   * - reads at write distances 0 to 8
+     - over all groups, reads of a line 0 to 8 cycles after its write
+     - pass, 5,131 reads in the cycle of the write
+
+The concurrent assertions check that no read is issued under hold, that
+the buffer never overflows and holds one entry per line, that no held
+entry has its zero flag set, and the handshake rules.
+
+8 Known limitations
+===================
+
+* The hold margin is sized for the worst case, in which the drain engine
+  keeps the one bank of every buffered line busy for L_ADD_MAX cycles.
+  The tests do not reach that case, and a variant with a margin of two
+  entries also passes them.
+* Taking a bank from the lane for a waiting drain line is not needed by
+  any test: lane traffic that keeps one bank busy always raises hold
+  first. A variant without it passes the tests.
+* The arbiter applies the window rule of dsk_wb (first line of a row of
+  window w after every MARK(w - 2)), which the microarchitecture
+  specification states for dsk_wb only.

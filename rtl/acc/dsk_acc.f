@@ -1,0 +1,2 @@
+rtl/acc/dsk_acc_cluster.sv
+rtl/acc/dsk_acc.sv

@@ -1,0 +1,518 @@
+// =============================================================================
+// dsk_acc_cluster.sv : one cluster's banked accumulator buffer
+// =============================================================================
+
+module dsk_acc_cluster
+  import dsk_pkg::*;
+#(
+    parameter int unsigned CLUSTER    = 0,
+    parameter int unsigned BANKS      = 4,
+    parameter int unsigned BANK_LINES = 128,
+    parameter int unsigned WBB_DEPTH  = 12,
+    parameter int unsigned OUT_DEPTH  = 4
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_flush,
+    input logic [LPR_W-1:0] i_c_lines,
+
+    // lane access
+    input  logic                     i_rd_valid,
+    input  logic        [SLOT_W-1:0] i_rd_line,
+    output logic        [LINE_W-1:0] o_rd_data,
+    input  logic                     i_wr_valid,
+    input  dsk_acc_wr_t              i_wr,
+    output logic                     o_hold,
+
+    // drain requests
+    input  logic                        i_drain_valid,
+    output logic                        o_drain_ready,
+    input  dsk_drain_req_t              i_drain,
+    output logic                        o_slot_free_valid,
+    output logic           [SLOT_W-1:0] o_slot_free,
+
+    // drained lines and marks
+    output logic       o_out_valid,
+    input  logic       i_out_ready,
+    output dsk_drain_t o_out
+);
+
+  localparam int unsigned LINES = BANKS * BANK_LINES;
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned INDEX_W = (BANK_LINES > 1) ? $clog2(BANK_LINES) : 1;
+  localparam int unsigned WBB_W = (WBB_DEPTH > 1) ? $clog2(WBB_DEPTH) : 1;
+  localparam int unsigned WBB_CNT_W = $clog2(WBB_DEPTH + 1);
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned DRAIN_W = $bits(dsk_drain_t);
+  localparam int unsigned REQ_W = $bits(dsk_drain_req_t);
+
+  // Hold leaves room for every write still in the adder pipeline plus the
+  // write of a read issued in the cycle the hold is decided.
+  localparam int unsigned HOLD_LEVEL = WBB_DEPTH - L_ADD_MAX - 2;
+
+  function automatic logic [INDEX_W-1:0] index_of(input logic [SLOT_W-1:0] line);
+    return INDEX_W'(line >> BANK_W);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Signals
+  // ---------------------------------------------------------------------------
+  logic           [     BANKS-1:0]              bank_en;
+  logic           [     BANKS-1:0]              bank_we;
+  logic           [     BANKS-1:0][INDEX_W-1:0] bank_addr;
+  logic           [     BANKS-1:0][ LINE_W-1:0] bank_wdata;
+  logic           [     BANKS-1:0][ LINE_W-1:0] bank_rdata;
+
+  logic           [     LINES-1:0]              zero_r;
+  logic           [     LINES-1:0]              zero_nxt;
+
+  logic           [ WBB_DEPTH-1:0]              wbb_valid_r;
+  logic           [ WBB_DEPTH-1:0]              wbb_valid_nxt;
+  logic           [ WBB_DEPTH-1:0][ SLOT_W-1:0] wbb_line_r;
+  logic           [ WBB_DEPTH-1:0][ LINE_W-1:0] wbb_data_r;
+  logic           [ WBB_DEPTH-1:0]              wbb_wr_hit;
+  logic           [ WBB_DEPTH-1:0]              wbb_rd_hit;
+  logic           [ WBB_DEPTH-1:0]              wbb_dr_hit;
+  logic           [ WBB_DEPTH-1:0]              wbb_retire;
+  logic                                         wbb_retire_any;
+  logic           [     WBB_W-1:0]              wbb_retire_idx;
+  logic           [ WBB_DEPTH-1:0]              wbb_alloc;
+  logic                                         wbb_free_any;
+  logic           [     WBB_W-1:0]              wbb_free_idx;
+  logic           [ WBB_CNT_W-1:0]              wbb_count_nxt;
+
+  logic           [    BANK_W-1:0]              rd_bank;
+  logic           [    BANK_W-1:0]              dr_bank;
+  logic           [    BANK_W-1:0]              wr_bank;
+  logic           [ WBB_DEPTH-1:0][ BANK_W-1:0] wbb_bank;
+  logic           [     BANKS-1:0]              rd_bank_busy;
+  logic           [     BANKS-1:0]              dr_bank_busy;
+  logic           [     BANKS-1:0]              ret_bank_busy;
+  logic                                         wr_direct;
+  logic                                         wr_buffer;
+
+  logic                                         req_valid;
+  logic                                         req_ready;
+  logic                                         req_pop;
+  dsk_drain_req_t                               req;
+  logic           [     LPR_W-1:0]              idx_r;
+  logic           [    SLOT_W-1:0]              dr_line;
+  logic                                         dr_room;
+  logic                                         dr_want;
+  logic                                         dr_blocked;
+  logic                                         dr_issue;
+  logic                                         mk_issue;
+  logic                                         dr_final;
+
+  logic                                         r1_valid_r;
+  logic           [    SLOT_W-1:0]              r1_line_r;
+  logic           [    BANK_W-1:0]              r1_bank_r;
+  logic                                         r1_zero_r;
+  logic           [    LINE_W-1:0]              rd_data_r;
+
+  logic                                         d1_valid_r;
+  logic                                         d1_mark_r;
+  logic           [    SLOT_W-1:0]              d1_line_r;
+  logic           [    BANK_W-1:0]              d1_bank_r;
+  logic                                         d1_zero_r;
+  logic                                         d1_final_r;
+  logic           [LINE_IDX_W-1:0]              d1_idx_r;
+  logic           [    SLOT_W-1:0]              d1_slot_r;
+  logic           [     KEY_W-1:0]              d1_okey_r;
+  logic           [     WIN_W-1:0]              d1_window_r;
+  logic                                         d1_last_r;
+
+  dsk_drain_t                                   out_push;
+  logic                                         out_push_ready;
+  logic           [ OUT_CNT_W-1:0]              out_count;
+  logic           [   DRAIN_W-1:0]              out_pop_data;
+
+  logic                                         hold_r;
+  logic                                         slot_free_valid_r;
+  logic           [    SLOT_W-1:0]              slot_free_r;
+
+  // ---------------------------------------------------------------------------
+  // Drain request input
+  // ---------------------------------------------------------------------------
+  dsk_skid #(
+      .WIDTH(REQ_W)
+  ) u_req (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_drain_valid),
+      .o_ready(req_ready),
+      .i_data (i_drain),
+      .o_valid(req_valid),
+      .i_ready(req_pop),
+      .o_data (req)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drain engine
+  // ---------------------------------------------------------------------------
+  assign dr_line    = req.slot + SLOT_W'(idx_r);
+  assign dr_room    = (OUT_CNT_W'(out_count) + OUT_CNT_W'(d1_valid_r)) < OUT_CNT_W'(OUT_DEPTH);
+  assign dr_want    = req_valid && !req.mark && dr_room;
+  assign dr_blocked = dr_want && i_rd_valid && (rd_bank == dr_bank);
+  assign dr_issue   = dr_want && !dr_blocked;
+  assign mk_issue   = req_valid && req.mark && dr_room;
+  assign dr_final   = (idx_r == i_c_lines - LPR_W'(1));
+  assign req_pop    = mk_issue || (dr_issue && dr_final);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      idx_r <= '0;
+    end else if (dr_issue) begin
+      idx_r <= dr_final ? '0 : idx_r + LPR_W'(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank ports
+  // ---------------------------------------------------------------------------
+  assign rd_bank = BANK_W'(i_rd_line);
+  assign dr_bank = BANK_W'(dr_line);
+  assign wr_bank = BANK_W'(i_wr.line);
+
+  always_comb begin
+    for (int i = 0; i < WBB_DEPTH; i++) begin
+      wbb_bank[i] = BANK_W'(wbb_line_r[i]);
+    end
+  end
+
+  always_comb begin
+    rd_bank_busy = '0;
+    dr_bank_busy = '0;
+    if (i_rd_valid) begin
+      rd_bank_busy[rd_bank] = 1'b1;
+    end
+    if (dr_issue) begin
+      dr_bank_busy[dr_bank] = 1'b1;
+    end
+  end
+
+  // oldest-index entry whose bank is idle
+  always_comb begin
+    wbb_retire_any = 1'b0;
+    wbb_retire_idx = '0;
+    for (int i = WBB_DEPTH - 1; i >= 0; i--) begin
+      if (wbb_valid_r[i] && !rd_bank_busy[wbb_bank[i]] && !dr_bank_busy[wbb_bank[i]]) begin
+        wbb_retire_any = 1'b1;
+        wbb_retire_idx = WBB_W'(i);
+      end
+    end
+    wbb_retire = '0;
+    ret_bank_busy = '0;
+    if (wbb_retire_any) begin
+      wbb_retire[wbb_retire_idx] = 1'b1;
+      ret_bank_busy[wbb_bank[wbb_retire_idx]] = 1'b1;
+    end
+  end
+
+  // write hits merge into their entry, else go straight to an idle bank
+  always_comb begin
+    for (int i = 0; i < WBB_DEPTH; i++) begin
+      wbb_wr_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == i_wr.line);
+    end
+  end
+
+  assign wr_direct = i_wr_valid && !(|wbb_wr_hit) && !rd_bank_busy[wr_bank]
+                     && !dr_bank_busy[wr_bank] && !ret_bank_busy[wr_bank];
+  assign wr_buffer = i_wr_valid && !(|wbb_wr_hit) && !wr_direct;
+
+  always_comb begin
+    wbb_free_any = 1'b0;
+    wbb_free_idx = '0;
+    for (int i = WBB_DEPTH - 1; i >= 0; i--) begin
+      if (!wbb_valid_r[i]) begin
+        wbb_free_any = 1'b1;
+        wbb_free_idx = WBB_W'(i);
+      end
+    end
+    wbb_alloc = '0;
+    if (wr_buffer) begin
+      wbb_alloc[wbb_free_idx] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    bank_en    = '0;
+    bank_we    = '0;
+    bank_addr  = '0;
+    bank_wdata = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (rd_bank_busy[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = index_of(i_rd_line);
+      end else if (dr_bank_busy[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = index_of(dr_line);
+      end else if (ret_bank_busy[b]) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = index_of(wbb_line_r[wbb_retire_idx]);
+        bank_wdata[b] = wbb_data_r[wbb_retire_idx];
+      end else if (wr_direct && (wr_bank == BANK_W'(b))) begin
+        bank_en[b]    = 1'b1;
+        bank_we[b]    = 1'b1;
+        bank_addr[b]  = index_of(i_wr.line);
+        bank_wdata[b] = i_wr.data;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    dsk_ram_1rw #(
+        .WIDTH(LINE_W),
+        .DEPTH(BANK_LINES)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(bank_wdata[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write-back buffer
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < WBB_DEPTH; i++) begin
+      wbb_rd_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == r1_line_r);
+      wbb_dr_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == d1_line_r);
+    end
+  end
+
+  // A drained line is set to zero, so its entry is dropped once the drain
+  // read has taken the data. Otherwise the entry would shadow the flag.
+  always_comb begin
+    wbb_valid_nxt = (wbb_valid_r & ~wbb_retire) | wbb_alloc | (wbb_wr_hit & {WBB_DEPTH{i_wr_valid}});
+    if (d1_valid_r && !d1_mark_r) begin
+      wbb_valid_nxt = wbb_valid_nxt & ~wbb_dr_hit;
+    end
+    wbb_count_nxt = '0;
+    for (int i = 0; i < WBB_DEPTH; i++) begin
+      wbb_count_nxt = wbb_count_nxt + WBB_CNT_W'(wbb_valid_nxt[i]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wbb_valid_r <= '0;
+    end else begin
+      wbb_valid_r <= wbb_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < WBB_DEPTH; i++) begin
+      if (wbb_alloc[i] || (i_wr_valid && wbb_wr_hit[i])) begin
+        wbb_line_r[i] <= i_wr.line;
+        wbb_data_r[i] <= i_wr.data;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Zero flags
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    zero_nxt = zero_r;
+    if (dr_issue) begin
+      zero_nxt[dr_line] = 1'b1;
+    end
+    if (i_wr_valid) begin
+      zero_nxt[i_wr.line] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      zero_r <= '1;
+    end else begin
+      zero_r <= zero_nxt;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane read pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      r1_valid_r <= 1'b0;
+    end else begin
+      r1_valid_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      r1_line_r <= i_rd_line;
+      r1_bank_r <= rd_bank;
+      r1_zero_r <= zero_r[i_rd_line];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r1_valid_r) begin
+      if (|wbb_rd_hit) begin
+        for (int i = 0; i < WBB_DEPTH; i++) begin
+          if (wbb_rd_hit[i]) begin
+            rd_data_r <= wbb_data_r[i];
+          end
+        end
+      end else if (r1_zero_r) begin
+        rd_data_r <= '0;
+      end else begin
+        rd_data_r <= bank_rdata[r1_bank_r];
+      end
+    end
+  end
+
+  assign o_rd_data = rd_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Drain read pipeline
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      d1_valid_r <= 1'b0;
+    end else begin
+      d1_valid_r <= dr_issue || mk_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dr_issue || mk_issue) begin
+      d1_mark_r   <= req.mark;
+      d1_line_r   <= dr_line;
+      d1_bank_r   <= dr_bank;
+      d1_zero_r   <= zero_r[dr_line];
+      d1_final_r  <= dr_final;
+      d1_idx_r    <= LINE_IDX_W'(idx_r);
+      d1_slot_r   <= req.slot;
+      d1_okey_r   <= req.okey;
+      d1_window_r <= req.window;
+      d1_last_r   <= req.mark ? req.last : dr_final;
+    end
+  end
+
+  always_comb begin
+    out_push         = '0;
+    out_push.mark    = d1_mark_r;
+    out_push.cluster = CL_W'(CLUSTER);
+    out_push.okey    = d1_mark_r ? '0 : d1_okey_r;
+    out_push.window  = d1_window_r;
+    out_push.line    = d1_mark_r ? '0 : d1_idx_r;
+    out_push.last    = d1_last_r;
+    if (d1_mark_r) begin
+      out_push.data = '0;
+    end else if (|wbb_dr_hit) begin
+      for (int i = 0; i < WBB_DEPTH; i++) begin
+        if (wbb_dr_hit[i]) begin
+          out_push.data = wbb_data_r[i];
+        end
+      end
+    end else if (d1_zero_r) begin
+      out_push.data = '0;
+    end else begin
+      out_push.data = bank_rdata[d1_bank_r];
+    end
+  end
+
+  dsk_fifo #(
+      .WIDTH(DRAIN_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(d1_valid_r),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_push),
+      .o_pop_valid (o_out_valid),
+      .i_pop_ready (i_out_ready),
+      .o_pop_data  (out_pop_data),
+      .o_count     (out_count)
+  );
+
+  assign o_out = dsk_drain_t'(out_pop_data);
+
+  // ---------------------------------------------------------------------------
+  // Slot return and hold
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      slot_free_valid_r <= 1'b0;
+      hold_r            <= 1'b0;
+    end else begin
+      slot_free_valid_r <= d1_valid_r && !d1_mark_r && d1_final_r;
+      hold_r            <= (wbb_count_nxt > WBB_CNT_W'(HOLD_LEVEL)) || dr_blocked;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (d1_valid_r && !d1_mark_r && d1_final_r) begin
+      slot_free_r <= d1_slot_r;
+    end
+  end
+
+  assign o_drain_ready     = i_rst_n && req_ready;
+  assign o_slot_free_valid = i_rst_n && slot_free_valid_r;
+  assign o_slot_free       = slot_free_r;
+  assign o_hold            = i_rst_n && hold_r;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (BANKS == (1 << BANK_W))
+    else $error("dsk_acc_cluster banks must be a power of two");
+    assert (LINES <= (1 << SLOT_W))
+    else $error("dsk_acc_cluster lines exceed the slot width");
+    assert (WBB_DEPTH > L_ADD_MAX + 2)
+    else $error("dsk_acc_cluster buffer too small for hold");
+  end
+  a_hold_respected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_hold |-> !i_rd_valid);
+  a_wbb_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) wr_buffer |-> wbb_free_any);
+  a_wr_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_wr_hit));
+  a_rd_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_rd_hit));
+  a_dr_hit_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_dr_hit));
+  for (genvar i = 0; i < WBB_DEPTH; i++) begin : g_wbb_assert
+    a_wbb_not_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (wbb_valid_r[i] && !(d1_valid_r && !d1_mark_r && (wbb_line_r[i] == d1_line_r)))
+      |-> !zero_r[wbb_line_r[i]]);
+  end
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    d1_valid_r |-> out_push_ready);
+  a_rd_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_rd_valid |-> (32'(i_rd_line) < LINES));
+  a_wr_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_wr_valid |-> (32'(i_wr.line) < LINES));
+  a_drain_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    dr_issue |-> (32'(dr_line) < LINES));
+  a_no_write_to_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (dr_issue && i_wr_valid) |-> (i_wr.line != dr_line));
+  a_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_drain_valid && !o_drain_ready) |=> i_drain_valid);
+  a_out_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_out_valid && !i_out_ready) |=> (o_out_valid && (o_out == $past(
+      o_out
+  ))));
+`endif
+
+endmodule

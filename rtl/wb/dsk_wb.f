@@ -1,0 +1,3 @@
+rtl/wb/dsk_wb_fadd.sv
+rtl/wb/dsk_wb_addr.sv
+rtl/wb/dsk_wb.sv
