@@ -20,6 +20,10 @@ VSIM_RUN   := +verilator+rand+reset+2
 UNIT_TESTS :=
 TOP_TESTS  :=
 
+# Tests that fail on a listed known issue: run and reported, never counted
+# as passes, and they do not fail the run.
+KNOWN_ISSUE_TESTS :=
+
 .PHONY: all lint test elab formal mutants synth pnr model clean
 
 all: lint test elab
@@ -53,7 +57,7 @@ elab:
 # test : unit and top-level tests, summary line at the end
 # -----------------------------------------------------------------------------
 test:
-	@scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	@KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -138,7 +138,8 @@ def run_one(row, timeout):
                                     timeout=timeout)
     except subprocess.TimeoutExpired:
         return ident, "TIMEOUT", "wall-clock time-out (no kill)"
-    built = any(name.startswith("V") and os.access(os.path.join(d, name), os.X_OK)
+    built = any(not name.endswith((".o", ".a", ".d", ".so", ".mk", ".h", ".cpp"))
+                and os.access(os.path.join(d, name), os.X_OK)
                 for d, _, names in os.walk(os.path.join(work, "build"))
                 for name in names)
     if not built:

@@ -1,0 +1,1215 @@
+// =============================================================================
+// tb_dsk_sched.sv : dsk_sched testbench with window and cluster models
+// =============================================================================
+
+module tb_dsk_sched;
+  import dsk_pkg::*;
+
+  parameter int unsigned N_CLUSTERS = 8;
+  parameter int unsigned WINDOW_NNZ = 2048;
+  parameter int unsigned ACC_LINES = 512;
+
+  localparam int unsigned OPEN_ROWS = 8;
+
+  // ---------------------------------------------------------------------------
+  // Reference window: rows, keys, records, placement and observed slots
+  // ---------------------------------------------------------------------------
+  class win_model;
+    int     window;
+    int     nnz;
+    int     nrows;
+    int     nkeys;
+    bit     last;
+    longint row_okey           [];
+    int     row_degree         [];
+    int     row_head           [];
+    int     row_cluster        [];
+    bit     row_carry          [];
+    int     row_prev           [];
+    bit     row_carried_on     [];
+    int     row_slot           [];
+    int     row_partial        [];
+    int     row_last_pos       [];
+    int     row_seen           [];
+    int     nz_row             [];
+    int     nz_key             [];
+    int     nz_value           [];
+    int     nz_row_next        [];
+    bit     nz_row_end         [];
+    int     nz_key_next        [];
+    bit     nz_key_end         [];
+    bit     nz_seen            [];
+    longint key_ckey           [];
+    int     key_degree         [];
+    int     key_head           [];
+    int     nz_lookup[longint];
+    int     list               [N_CLUSTERS] [$];
+    int     carried            [N_CLUSTERS];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                                       clk;
+  logic                                       rst_n;
+  dsk_job_cfg_t                               cfg;
+  logic                                       job_start;
+  logic                                       stop;
+  logic                                       flush;
+  logic                                       part_valid;
+  logic                                       part_ready;
+  dsk_part_out_t                              part;
+  logic                                       list_rd_en;
+  dsk_list_rd_t                               list_rd;
+  logic          [      ID_W-1:0]             list_rd_data;
+  logic                                       compute_waiting;
+  logic                                       row_rd_en;
+  dsk_win_rd_t                                row_rd;
+  dsk_row_info_t                              row_rd_data;
+  logic                                       key_rd_en;
+  dsk_win_rd_t                                key_rd;
+  dsk_key_info_t                              key_rd_data;
+  logic                                       rec_rd_en;
+  dsk_win_rd_t                                rec_rd;
+  dsk_rec_t                                   rec_rd_data;
+  logic                                       release_valid;
+  logic                                       release_buf;
+  logic                                       key_valid;
+  logic                                       key_ready;
+  dsk_win_key_t                               key;
+  logic          [N_CLUSTERS-1:0]             op_valid;
+  logic          [N_CLUSTERS-1:0]             op_ready;
+  dsk_op_t       [N_CLUSTERS-1:0]             op;
+  logic          [N_CLUSTERS-1:0]             wend_valid;
+  logic          [N_CLUSTERS-1:0]             slot_free_valid;
+  logic          [N_CLUSTERS-1:0][SLOT_W-1:0] slot_free;
+  logic                                       perf_stall_queue;
+  logic                                       perf_stall_slot;
+
+  dsk_sched #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .ACC_LINES (ACC_LINES)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_job_start       (job_start),
+      .i_stop            (stop),
+      .i_flush           (flush),
+      .i_part_valid      (part_valid),
+      .o_part_ready      (part_ready),
+      .i_part            (part),
+      .o_list_rd_en      (list_rd_en),
+      .o_list_rd         (list_rd),
+      .i_list_rd_data    (list_rd_data),
+      .o_compute_waiting (compute_waiting),
+      .o_row_rd_en       (row_rd_en),
+      .o_row_rd          (row_rd),
+      .i_row_rd_data     (row_rd_data),
+      .o_key_rd_en       (key_rd_en),
+      .o_key_rd          (key_rd),
+      .i_key_rd_data     (key_rd_data),
+      .o_rec_rd_en       (rec_rd_en),
+      .o_rec_rd          (rec_rd),
+      .i_rec_rd_data     (rec_rd_data),
+      .o_release_valid   (release_valid),
+      .o_release_buf     (release_buf),
+      .o_key_valid       (key_valid),
+      .i_key_ready       (key_ready),
+      .o_key             (key),
+      .o_op_valid        (op_valid),
+      .i_op_ready        (op_ready),
+      .o_op              (op),
+      .i_wend_valid      (wend_valid),
+      .i_slot_free_valid (slot_free_valid),
+      .i_slot_free       (slot_free),
+      .o_perf_stall_queue(perf_stall_queue),
+      .o_perf_stall_slot (perf_stall_slot)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+  int errors;
+  int checks;
+  int group_checks[string];
+  int group_errors[string];
+
+  function automatic void check(input bit ok, input string group, input string what);
+    checks++;
+    group_checks[group] = group_checks.exists(group) ? group_checks[group] + 1 : 1;
+    if (!group_errors.exists(group)) group_errors[group] = 0;
+    if (!ok) begin
+      errors++;
+      group_errors[group]++;
+      if (errors <= 30) $display("ERROR %0d: %s: %s", cycle, group, what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Job state
+  // ---------------------------------------------------------------------------
+  win_model                 wins           [int];
+  win_model                 buf_win        [          2];
+  bit                       buf_live       [          2];
+  int                       prod_log2;
+  int                       c_lines;
+  int                       cap;
+  int                       ready_pct;
+  int                       free_delay_max;
+  int                       key_ready_pct;
+  int                       accepted;
+  int                       released;
+  int                       wend_seen      [ N_CLUSTERS];
+  int                       last_window;
+  int                       key_window_q   [          $];
+  int                       key_next;
+  longint                   next_okey;
+
+  // ---------------------------------------------------------------------------
+  // Window buffer and list port models, fixed read latency
+  // ---------------------------------------------------------------------------
+  dsk_row_info_t            row_pipe       [ WIN_RD_LAT];
+  dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
+  dsk_rec_t                 rec_pipe       [ WIN_RD_LAT];
+  logic          [ID_W-1:0] list_pipe      [LIST_RD_LAT];
+
+  function automatic bit buf_ok(input int b, input string port);
+    if (!buf_live[b] || buf_win[b] == null) begin
+      check(1'b0, "buffer release", {port, " read of a released or empty buffer"});
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    dsk_row_info_t            ri;
+    dsk_key_info_t            ki;
+    dsk_rec_t                 rc;
+    logic          [ID_W-1:0] li;
+    win_model                 m;
+    ri = 'x;
+    ki = 'x;
+    rc = 'x;
+    li = 'x;
+    if (rst_n && row_rd_en && buf_ok(row_rd.buf_sel, "row")) begin
+      m = buf_win[row_rd.buf_sel];
+      if (int'(row_rd.addr) < m.nrows) begin
+        ri.okey     = m.row_okey[row_rd.addr];
+        ri.degree   = CNT_W'(m.row_degree[row_rd.addr]);
+        ri.head     = ID_W'(m.row_head[row_rd.addr]);
+        ri.carry    = m.row_carry[row_rd.addr];
+        ri.prev_row = ID_W'(m.row_prev[row_rd.addr]);
+      end else begin
+        check(1'b0, "buffer release", "row read past the window");
+      end
+    end
+    if (rst_n && key_rd_en && buf_ok(key_rd.buf_sel, "key")) begin
+      m = buf_win[key_rd.buf_sel];
+      if (int'(key_rd.addr) < m.nkeys) begin
+        ki.ckey   = m.key_ckey[key_rd.addr];
+        ki.degree = CNT_W'(m.key_degree[key_rd.addr]);
+        ki.head   = ID_W'(m.key_head[key_rd.addr]);
+      end else begin
+        check(1'b0, "key list", "key read past the window");
+      end
+    end
+    if (rst_n && rec_rd_en && buf_ok(rec_rd.buf_sel, "record")) begin
+      m = buf_win[rec_rd.buf_sel];
+      if (int'(rec_rd.addr) < m.nnz) begin
+        rc.row_id   = ID_W'(m.nz_row[rec_rd.addr]);
+        rc.key_id   = ID_W'(m.nz_key[rec_rd.addr]);
+        rc.value    = m.nz_value[rec_rd.addr];
+        rc.row_next = ID_W'(m.nz_row_next[rec_rd.addr]);
+        rc.row_end  = m.nz_row_end[rec_rd.addr];
+        rc.key_next = ID_W'(m.nz_key_next[rec_rd.addr]);
+        rc.key_end  = m.nz_key_end[rec_rd.addr];
+      end else begin
+        check(1'b0, "buffer release", "record read past the window");
+      end
+    end
+    if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
+      m = buf_win[list_rd.buf_sel];
+      if (int'(list_rd.index) < m.list[list_rd.cluster].size()) begin
+        li = ID_W'(m.list[list_rd.cluster][list_rd.index]);
+      end else begin
+        check(1'b0, "buffer release", "list read past the cluster's rows");
+      end
+    end
+    for (int s = WIN_RD_LAT - 1; s > 0; s--) begin
+      row_pipe[s] <= row_pipe[s-1];
+      key_pipe[s] <= key_pipe[s-1];
+      rec_pipe[s] <= rec_pipe[s-1];
+    end
+    for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[s] <= list_pipe[s-1];
+    row_pipe[0]  <= ri;
+    key_pipe[0]  <= ki;
+    rec_pipe[0]  <= rc;
+    list_pipe[0] <= li;
+  end
+
+  assign row_rd_data  = row_pipe[WIN_RD_LAT-1];
+  assign key_rd_data  = key_pipe[WIN_RD_LAT-1];
+  assign rec_rd_data  = rec_pipe[WIN_RD_LAT-1];
+  assign list_rd_data = list_pipe[LIST_RD_LAT-1];
+
+  // ---------------------------------------------------------------------------
+  // Window generation
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    PLACE_RANDOM,
+    PLACE_ONE
+  } place_e;
+
+  function automatic int serial_limit();
+    return (prod_log2 == 2) ? 256 : 65536;
+  endfunction
+
+  function automatic win_model gen_window(input int w, input int nnz, input int nrows,
+                                          input int nkeys, input int carry_pct, input int recur_pct,
+                                          input place_e place, input bit last);
+    win_model m;
+    win_model prev;
+    win_model prev2;
+    int       label_of_row[];
+    int       labels      [$         ];
+    int       label_id    [];
+    longint   label_okey  [];
+    int       label_degree[];
+    bit       label_carry [];
+    int       label_prev  [];
+    int       count       [N_CLUSTERS];
+    int       serial      [];
+    int       last_in_row [];
+    int       last_in_key [];
+    int       pool        [$         ];
+    longint   used_okeys  [longint];
+    int       next_id;
+
+    m        = new();
+    m.window = w;
+    m.last   = last;
+    prev     = wins.exists(w - 1) ? wins[w-1] : null;
+    prev2    = wins.exists(w - 2) ? wins[w-2] : null;
+    if (nnz > int'(WINDOW_NNZ)) nnz = WINDOW_NNZ;
+    if (nrows > int'(N_CLUSTERS) * cap) nrows = N_CLUSTERS * cap;
+    if (nrows > nnz) nrows = nnz;
+    if (nkeys > nnz) nkeys = nnz;
+    if ((nnz + nkeys - 1) / nkeys > serial_limit())
+      nkeys = (nnz + serial_limit() - 1) / serial_limit();
+    m.nnz = nnz;
+    m.nrows = nrows;
+    m.nkeys = nkeys;
+
+    // rows by label: okey, carry, degree
+    label_okey = new[nrows];
+    label_degree = new[nrows];
+    label_carry = new[nrows];
+    label_prev = new[nrows];
+    if (prev != null) begin
+      for (int r = 0; r < prev.nrows; r++) pool.push_back(r);
+      pool.shuffle();
+    end
+    for (int l = 0; l < nrows; l++) begin
+      label_carry[l] = 1'b0;
+      label_prev[l]  = 0;
+      if (prev != null && pool.size() > 0 && $urandom_range(99) < carry_pct) begin
+        label_prev[l]  = pool.pop_front();
+        label_carry[l] = 1'b1;
+        label_okey[l]  = prev.row_okey[label_prev[l]];
+      end else if (prev2 != null && $urandom_range(99) < recur_pct) begin
+        // a row of window w - 2 that is absent from w - 1 comes back as new
+        longint cand;
+        bit     in_prev;
+        cand    = prev2.row_okey[$urandom_range(prev2.nrows - 1)];
+        in_prev = 1'b0;
+        if (prev != null) begin
+          for (int r = 0; r < prev.nrows; r++) if (prev.row_okey[r] == cand) in_prev = 1'b1;
+        end
+        if (in_prev || used_okeys.exists(cand)) begin
+          cand = next_okey++;
+        end
+        label_okey[l] = cand;
+      end else begin
+        label_okey[l] = next_okey++;
+      end
+      used_okeys[label_okey[l]] = 1;
+      label_degree[l] = 1;
+    end
+    for (int i = nrows; i < nnz; i++) begin
+      int l;
+      // skew degrees so some rows are heavy
+      l = ($urandom_range(3) == 0) ? $urandom_range(nrows - 1) % ((nrows + 7) / 8) :
+          $urandom_range(nrows - 1);
+      label_degree[l]++;
+    end
+
+    // stream order, rows numbered by first appearance
+    for (int l = 0; l < nrows; l++) begin
+      for (int d = 0; d < label_degree[l]; d++) labels.push_back(l);
+    end
+    labels.shuffle();
+    label_id = new[nrows];
+    foreach (label_id[l]) label_id[l] = -1;
+    next_id = 0;
+    foreach (labels[i]) begin
+      if (label_id[labels[i]] < 0) label_id[labels[i]] = next_id++;
+    end
+
+    m.row_okey       = new[nrows];
+    m.row_degree     = new[nrows];
+    m.row_head       = new[nrows];
+    m.row_cluster    = new[nrows];
+    m.row_carry      = new[nrows];
+    m.row_prev       = new[nrows];
+    m.row_carried_on = new[nrows];
+    m.row_slot       = new[nrows];
+    m.row_partial    = new[nrows];
+    m.row_last_pos   = new[nrows];
+    m.row_seen       = new[nrows];
+    for (int l = 0; l < nrows; l++) begin
+      int r;
+      r                   = label_id[l];
+      m.row_okey[r]       = label_okey[l];
+      m.row_degree[r]     = label_degree[l];
+      m.row_carry[r]      = label_carry[l];
+      m.row_prev[r]       = label_prev[l];
+      m.row_carried_on[r] = 1'b0;
+      m.row_slot[r]       = -1;
+      m.row_partial[r]    = 0;
+      m.row_last_pos[r]   = -1;
+      m.row_seen[r]       = 0;
+      if (label_carry[l]) prev.row_carried_on[label_prev[l]] = 1'b1;
+    end
+
+    // placement: carried rows pinned, others where there is room
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      count[c]     = 0;
+      m.carried[c] = 0;
+      m.list[c].delete();
+    end
+    for (int r = 0; r < nrows; r++) begin
+      if (m.row_carry[r]) begin
+        int c;
+        c = prev.row_cluster[m.row_prev[r]];
+        m.row_cluster[r] = c;
+        m.list[c].push_back(r);
+        m.carried[c]++;
+        count[c]++;
+      end
+    end
+    for (int r = 0; r < nrows; r++) begin
+      if (!m.row_carry[r]) begin
+        int c;
+        c = (place == PLACE_ONE) ? 0 : $urandom_range(N_CLUSTERS - 1);
+        while (count[c] >= cap) c = (c + 1) % N_CLUSTERS;
+        m.row_cluster[r] = c;
+        m.list[c].push_back(r);
+        count[c]++;
+      end
+    end
+
+    // records: keys by first appearance, per-key serial in the low value bits
+    m.nz_row      = new[nnz];
+    m.nz_key      = new[nnz];
+    m.nz_value    = new[nnz];
+    m.nz_row_next = new[nnz];
+    m.nz_row_end  = new[nnz];
+    m.nz_key_next = new[nnz];
+    m.nz_key_end  = new[nnz];
+    m.nz_seen     = new[nnz];
+    m.key_ckey    = new[nkeys];
+    m.key_degree  = new[nkeys];
+    m.key_head    = new[nkeys];
+    serial        = new[nkeys];
+    last_in_row   = new[nrows];
+    last_in_key   = new[nkeys];
+    foreach (last_in_row[r]) last_in_row[r] = -1;
+    for (int k = 0; k < nkeys; k++) begin
+      m.key_ckey[k]   = {$urandom(), $urandom()} & 48'hFFFF_FFFF_FFFF;
+      m.key_degree[k] = 0;
+      serial[k]       = 0;
+      last_in_key[k]  = -1;
+    end
+    for (int i = 0; i < nnz; i++) begin
+      int r;
+      int k;
+      int v;
+      r = label_id[labels[i]];
+      k = (i < nkeys) ? i : $urandom_range(nkeys - 1);
+      while (serial[k] >= serial_limit()) k = (k + 1) % nkeys;
+      v = $urandom();
+      unique case (prod_log2)
+        2: v[7:0] = serial[k][7:0];
+        default: v[15:0] = serial[k][15:0];
+      endcase
+      m.nz_row[i] = r;
+      m.nz_key[i] = k;
+      m.nz_value[i] = v;
+      m.nz_seen[i] = 1'b0;
+      m.nz_lookup[{32'(k), 32'(serial[k])}] = i;
+      serial[k]++;
+      m.key_degree[k]++;
+      if (last_in_row[r] < 0) m.row_head[r] = i;
+      else m.nz_row_next[last_in_row[r]] = i;
+      if (last_in_key[k] < 0) m.key_head[k] = i;
+      else m.nz_key_next[last_in_key[k]] = i;
+      last_in_row[r]   = i;
+      last_in_key[k]   = i;
+      m.nz_row_end[i]  = 1'b0;
+      m.nz_key_end[i]  = 1'b0;
+      m.nz_row_next[i] = 0;
+      m.nz_key_next[i] = 0;
+    end
+    foreach (last_in_row[r]) m.nz_row_end[last_in_row[r]] = 1'b1;
+    foreach (last_in_key[k]) m.nz_key_end[last_in_key[k]] = 1'b1;
+    return m;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cluster operation checks
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    SB_PRE,
+    SB_MAC,
+    SB_FLUSH,
+    SB_DONE
+  } sb_phase_e;
+
+  sb_phase_e sb_phase    [N_CLUSTERS];
+  int        sb_window   [N_CLUSTERS];
+  int        sb_pos      [N_CLUSTERS];
+  int        sb_spacing_q[N_CLUSTERS] [$];
+  int        sb_pending  [N_CLUSTERS] [int];
+  bit        sb_loaded   [N_CLUSTERS];
+  int        live_owner  [N_CLUSTERS] [int];
+  int        free_due    [N_CLUSTERS] [$];
+  int        free_slot_q [N_CLUSTERS] [$];
+  int        nz_issued;
+
+  function automatic void sb_reset();
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      sb_phase[c]  = SB_MAC;
+      sb_window[c] = 0;
+      sb_pos[c]    = 0;
+      sb_spacing_q[c].delete();
+      sb_pending[c].delete();
+      live_owner[c].delete();
+      wend_seen[c] = 0;
+    end
+  endfunction
+
+  // Rows of window w - 1 on cluster c that must drain before MARK(w - 1)
+  function automatic void sb_enter_pre(input int c, input int w);
+    win_model p;
+    sb_pending[c].delete();
+    p = wins[w-1];
+    foreach (p.list[c][i]) begin
+      int r;
+      r = p.list[c][i];
+      if (!p.row_carried_on[r]) sb_pending[c][p.row_slot[r]] = r;
+    end
+  endfunction
+
+  function automatic void sb_drain(input int c, input dsk_op_t o, input int w);
+    win_model p;
+    int       r;
+    p = wins[w];
+    check(sb_pending[c].exists(int'(o.slot)), "sequence", "DRAIN of a slot with no row to drain");
+    if (!sb_pending[c].exists(int'(o.slot))) begin
+      return;
+    end
+    r = sb_pending[c][int'(o.slot)];
+    sb_pending[c].delete(int'(o.slot));
+    check(o.okey == p.row_okey[r], "drain key", "DRAIN carries the row's output key");
+    check(int'(o.window) == w, "drain key", "DRAIN carries the row's latest window");
+    check(o.wpar == o.window[0], "drain key", "DRAIN window parity");
+    free_due[c].push_back(cycle + $urandom_range(free_delay_max, 1));
+    free_slot_q[c].push_back(int'(o.slot));
+  endfunction
+
+  function automatic void sb_mac(input int c, input dsk_op_t o);
+    win_model m;
+    int       w;
+    int       row;
+    int       nvalid;
+    bit       prefix;
+    w = sb_window[c];
+    m = wins[w];
+    check(int'(o.window) == w && o.wpar == o.window[0], "sequence", "MAC window number");
+    row    = -1;
+    nvalid = 0;
+    prefix = 1'b1;
+    for (int p = 0; p < int'(MAX_PROD); p++) begin
+      if (o.valid[p]) begin
+        int     serial;
+        int     nz;
+        longint tag;
+        if (p != nvalid) prefix = 1'b0;
+        nvalid++;
+        unique case (prod_log2)
+          0: serial = int'(o.value[15:0]);
+          1: serial = int'(o.value[16*p+:16]);
+          default: serial = int'(o.value[8*p+:8]);
+        endcase
+        tag = {32'(o.key_id[p]), 32'(serial)};
+        if (!m.nz_lookup.exists(tag)) begin
+          check(1'b0, "MAC products", "product names no nonzero of the window");
+          continue;
+        end
+        nz = m.nz_lookup[tag];
+        check(!m.nz_seen[nz], "MAC products", "nonzero issued once");
+        m.nz_seen[nz] = 1'b1;
+        nz_issued++;
+        unique case (prod_log2)
+          0: check(o.value == m.nz_value[nz], "MAC products", "FP32 value");
+          1: check(o.value[16*p+:16] == m.nz_value[nz][15:0], "MAC products", "16-bit value");
+          default: check(o.value[8*p+:8] == m.nz_value[nz][7:0], "MAC products", "8-bit value");
+        endcase
+        if (row < 0) row = m.nz_row[nz];
+        check(m.nz_row[nz] == row, "grouping", "products of one operation share a row");
+        check(m.row_cluster[row] == c, "MAC products", "row on its own cluster");
+      end else begin
+        check(
+            o.key_id[p] == '0 && (prod_log2 == 0 || p >= (1 << prod_log2)
+                                    || (prod_log2 == 1 ? o.value[16*p+:16] == '0
+                                                       : o.value[8*p+:8] == '0)),
+            "grouping", "invalid product carries no data");
+      end
+    end
+    check(nvalid >= 1 && nvalid <= (1 << prod_log2) && prefix, "grouping",
+          "valid products form a prefix of the group size");
+    if (row < 0) return;
+    m.row_seen[row] += nvalid;
+    if (nvalid < (1 << prod_log2)) m.row_partial[row]++;
+    check(m.row_partial[row] <= 1, "grouping", "at most one partial group per row");
+
+    // slot
+    if (m.row_slot[row] < 0) begin
+      int s;
+      s = int'(o.slot);
+      m.row_slot[row] = s;
+      check(s % c_lines == 0 && s / c_lines < cap, "slots", "slot is a base line below the cap");
+      if (m.row_carry[row]) begin
+        win_model p;
+        p = wins[w-1];
+        check(s == p.row_slot[m.row_prev[row]], "carried rows", "carried row keeps its slot");
+        check(live_owner[c].exists(s) && live_owner[c][s] == (w - 1) * 4096 + m.row_prev[row],
+              "slots", "carried slot still held by the previous row");
+      end else begin
+        check(!live_owner[c].exists(s), "slots", "no slot used by two live rows");
+      end
+      live_owner[c][s] = w * 4096 + row;
+    end else begin
+      check(int'(o.slot) == m.row_slot[row], "slots", "one slot per row");
+    end
+
+    // spacing: a short distance is allowed only with few rows left
+    if (m.row_last_pos[row] >= 0 && sb_pos[c] - m.row_last_pos[row] < int'(L_ADD_MAX)) begin
+      sb_spacing_q[c].push_back(sb_pos[c]);
+    end
+    m.row_last_pos[row] = sb_pos[c];
+    sb_pos[c]++;
+  endfunction
+
+  function automatic void sb_wend(input int c, input dsk_op_t o);
+    win_model m;
+    int       w;
+    w = sb_window[c];
+    m = wins[w];
+    check(int'(o.window) == w, "sequence", "WEND window number");
+    foreach (m.list[c][i]) begin
+      int r;
+      r = m.list[c][i];
+      check(m.row_seen[r] == m.row_degree[r], "MAC products", "every nonzero of the row issued");
+    end
+    foreach (sb_spacing_q[c][i]) begin
+      int p;
+      int later;
+      p     = sb_spacing_q[c][i];
+      later = 0;
+      foreach (m.list[c][j]) if (m.row_last_pos[m.list[c][j]] >= p) later++;
+      check(later < int'(OPEN_ROWS), "spacing", "operations on one line 8 apart with enough rows");
+    end
+    sb_spacing_q[c].delete();
+    sb_pos[c] = 0;
+    wend_seen[c]++;
+    if (m.last) begin
+      sb_phase[c] = SB_FLUSH;
+      sb_pending[c].delete();
+      foreach (m.list[c][i]) sb_pending[c][m.row_slot[m.list[c][i]]] = m.list[c][i];
+    end else begin
+      sb_phase[c]  = SB_PRE;
+      sb_window[c] = w + 1;
+      sb_loaded[c] = 1'b0;
+    end
+  endfunction
+
+  function automatic void sb_op(input int c, input dsk_op_t o);
+    int w;
+    w = sb_window[c];
+    unique case (sb_phase[c])
+      SB_PRE: begin
+        if (!wins.exists(w)) begin
+          check(1'b0, "sequence", "operation of a window not yet offered");
+          return;
+        end
+        if (!sb_loaded[c]) begin
+          sb_enter_pre(c, w);
+          sb_loaded[c] = 1'b1;
+        end
+        if (o.kind == OP_DRAIN) begin
+          sb_drain(c, o, w - 1);
+        end else if (o.kind == OP_MARK) begin
+          check(sb_pending[c].size() == 0, "sequence", "every row not carried drains before MARK");
+          check(int'(o.window) == w - 1 && !o.last, "sequence", "MARK names the previous window");
+          sb_pending[c].delete();
+          sb_phase[c] = SB_MAC;
+        end else begin
+          check(1'b0, "sequence", $sformatf("expected DRAIN or MARK, got %s", o.kind.name()));
+        end
+      end
+      SB_MAC: begin
+        if (o.kind == OP_MAC) sb_mac(c, o);
+        else if (o.kind == OP_WEND) sb_wend(c, o);
+        else check(1'b0, "sequence", $sformatf("expected MAC or WEND, got %s", o.kind.name()));
+      end
+      SB_FLUSH: begin
+        if (o.kind == OP_DRAIN) begin
+          sb_drain(c, o, w);
+        end else if (o.kind == OP_MARK) begin
+          check(sb_pending[c].size() == 0, "final flush", "every row drains after the final WEND");
+          check(int'(o.window) == w && o.last, "final flush", "final MARK with last set");
+          sb_phase[c] = SB_DONE;
+        end else begin
+          check(1'b0, "final flush", $sformatf("expected DRAIN or MARK, got %s", o.kind.name()));
+        end
+      end
+      default: check(1'b0, "sequence", "operation after the final MARK");
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cluster, row-cache and window-feed models
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_cl
+    assign wend_valid[c] = op_valid[c] && op_ready[c] && (op[c].kind == OP_WEND);
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        op_ready[c]        <= 1'b0;
+        slot_free_valid[c] <= 1'b0;
+      end else begin
+        if (op_valid[c] && op_ready[c]) sb_op(c, op[c]);
+        op_ready[c]        <= ($urandom_range(99) < ready_pct);
+        slot_free_valid[c] <= 1'b0;
+        if (free_due[c].size() > 0 && free_due[c][0] <= cycle) begin
+          int s;
+          void'(free_due[c].pop_front());
+          s = free_slot_q[c].pop_front();
+          slot_free_valid[c] <= 1'b1;
+          slot_free[c]       <= SLOT_W'(s);
+          live_owner[c].delete(s);
+        end
+      end
+    end
+  end
+
+  // key stream
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_ready <= 1'b0;
+    end else begin
+      if (key_valid && key_ready) begin
+        if (key_window_q.size() == 0) begin
+          check(1'b0, "key list", "key outside any window");
+        end else begin
+          win_model m;
+          m = wins[key_window_q[0]];
+          check(int'(key.key_id) == key_next, "key list", "keys in key-id order");
+          check(key.wpar == m.window[0], "key list", "key window parity");
+          check(key.ckey == m.key_ckey[key_next] && int'(key.degree) == m.key_degree[key_next],
+                "key list", "key and degree");
+          check(key.last == (key_next == m.nkeys - 1), "key list", "last on the final key");
+          key_next++;
+          if (key_next == m.nkeys) begin
+            void'(key_window_q.pop_front());
+            key_next = 0;
+          end
+        end
+      end
+      key_ready <= ($urandom_range(99) < key_ready_pct);
+    end
+  end
+
+  // window acceptance, two-window limit and release
+  int stall_queue_cycles;
+  int stall_slot_cycles;
+  always @(posedge clk) begin
+    if (rst_n && perf_stall_queue) stall_queue_cycles++;
+    if (rst_n && perf_stall_slot) stall_slot_cycles++;
+  end
+
+  int limit_waits;
+  always @(posedge clk) begin
+    if (rst_n && part_valid && !part_ready && accepted >= 2) begin
+      bit held;
+      held = 1'b0;
+      for (int c = 0; c < int'(N_CLUSTERS); c++) if (wend_seen[c] < accepted - 1) held = 1'b1;
+      if (held) limit_waits++;
+    end
+    if (rst_n && part_valid && part_ready) begin
+      int w;
+      w = int'(part.win.window);
+      check(w == accepted, "two-window limit", "windows accepted in order");
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        check(wend_seen[c] >= w - 1, "two-window limit", "window w + 2 waits for WEND(w)");
+      end
+      key_window_q.push_back(w);
+      accepted++;
+    end
+    if (rst_n && release_valid) begin
+      win_model m;
+      m = wins.exists(released) ? wins[released] : null;
+      check(m != null && released < accepted, "buffer release", "release of an accepted window");
+      if (m != null) begin
+        check(release_buf == m.window[0], "buffer release", "release names the window's buffer");
+        check(key_window_q.size() == 0 || key_window_q[0] > released, "buffer release",
+              "keys sent before release");
+        buf_live[release_buf] = 1'b0;
+      end
+      released++;
+    end
+  end
+
+  task automatic offer(input win_model m);
+    int b;
+    b = m.window % 2;
+    while (buf_live[b]) @(posedge clk);
+    wins[m.window] = m;
+    buf_win[b]     = m;
+    buf_live[b]    = 1'b1;
+    @(posedge clk);
+    part_valid        <= 1'b1;
+    part.win          <= '0;
+    part.win.buf_sel  <= b[0];
+    part.win.window   <= WIN_W'(m.window);
+    part.win.nnz      <= CNT_W'(m.nnz);
+    part.win.nrows    <= CNT_W'(m.nrows);
+    part.win.nkeys    <= CNT_W'(m.nkeys);
+    part.win.last     <= m.last;
+    part.win.has_prev <= (m.window > 0);
+    for (int c = 0; c < int'(MAX_CLUSTERS); c++) begin
+      part.rows[c]    <= (c < int'(N_CLUSTERS)) ? (SLOT_W + 1)'(m.list[c].size()) : '0;
+      part.carried[c] <= (c < int'(N_CLUSTERS)) ? (SLOT_W + 1)'(m.carried[c]) : '0;
+    end
+    do @(posedge clk); while (!part_ready);
+    part_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Job driver
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int     windows;
+    int     nnz;
+    int     nrows;
+    int     nkeys;
+    int     carry_pct;
+    int     recur_pct;
+    place_e place;
+  } job_shape_t;
+
+  task automatic start_job(input int log2, input int lines);
+    $display("cycle %0d: job with prod_log2 %0d, c_lines %0d", cycle, log2, lines);
+    prod_log2 = log2;
+    c_lines   = lines;
+    cap       = ACC_LINES / lines;
+    wins.delete();
+    buf_win[0]  = null;
+    buf_win[1]  = null;
+    buf_live[0] = 1'b0;
+    buf_live[1] = 1'b0;
+    accepted    = 0;
+    released    = 0;
+    key_next    = 0;
+    key_window_q.delete();
+    sb_reset();
+    @(posedge clk);
+    cfg            <= '0;
+    cfg.prod_log2  <= 2'(log2);
+    cfg.c_lines    <= LPR_W'(lines);
+    cfg.c_rows_cap <= (SLOT_W + 1)'(ACC_LINES / lines);
+    job_start      <= 1'b1;
+    @(posedge clk);
+    job_start <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(compute_waiting, "compute waiting", "high while no window has arrived");
+  endtask
+
+  task automatic wait_job_end(input string group);
+    int guard;
+    bit all_done;
+    guard = 0;
+    do begin
+      @(posedge clk);
+      all_done = (released == accepted) && (key_window_q.size() == 0);
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        if (sb_phase[c] != SB_DONE || free_due[c].size() != 0) all_done = 1'b0;
+      end
+      guard++;
+    end while (!all_done && guard < 400000);
+    check(all_done, group, "job completes: final MARK on every cluster, every buffer released");
+    check(!compute_waiting, "compute waiting", "low once the final window is taken");
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic run_job(input string group, input int log2, input int lines,
+                         input job_shape_t shape);
+    start_job(log2, lines);
+    for (int w = 0; w < shape.windows; w++) begin
+      win_model m;
+      m = gen_window(
+          w,
+          shape.nnz,
+          shape.nrows,
+          shape.nkeys,
+          shape.carry_pct,
+          shape.recur_pct,
+          shape.place,
+          w == shape.windows - 1
+      );
+      offer(m);
+    end
+    wait_job_end(group);
+  endtask
+
+  task automatic report();
+    foreach (group_checks[g]) begin
+      $display("%-24s %7d checks %4d errors", g, group_checks[g], group_errors[g]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+  job_shape_t shape;
+  int         tp_first;
+  int         tp_last;
+  int         tp_reads;
+  bit         tp_on;
+
+  // ---------------------------------------------------------------------------
+  task automatic run_functional();
+    // FP32, random rows with carries and recurring rows
+    shape = '{
+        windows: 6,
+        nnz: 1500,
+        nrows: 300,
+        nkeys: 200,
+        carry_pct: 40,
+        recur_pct: 30,
+        place: PLACE_RANDOM
+    };
+    run_job("job fp32", 0, 8, shape);
+
+    // dot2 and dot4 grouping, odd degrees
+    shape = '{
+        windows: 5,
+        nnz: 1800,
+        nrows: 500,
+        nkeys: 300,
+        carry_pct: 30,
+        recur_pct: 20,
+        place: PLACE_RANDOM
+    };
+    run_job("job bf16", 1, 2, shape);
+    shape = '{
+        windows: 5,
+        nnz: 2048,
+        nrows: 700,
+        nkeys: 400,
+        carry_pct: 30,
+        recur_pct: 20,
+        place: PLACE_RANDOM
+    };
+    run_job("job int8", 2, 1, shape);
+
+    // small accumulator capacity, slow slot return, slow clusters
+    ready_pct = 30;
+    free_delay_max = 80;
+    shape = '{
+        windows: 10,
+        nnz: 600,
+        nrows: 128,
+        nkeys: 100,
+        carry_pct: 60,
+        recur_pct: 50,
+        place: PLACE_RANDOM
+    };
+    run_job("job small slots", 0, 32, shape);
+    shape = '{
+        windows: 8,
+        nnz: 1000,
+        nrows: 128,
+        nkeys: 50,
+        carry_pct: 80,
+        recur_pct: 10,
+        place: PLACE_RANDOM
+    };
+    stall_slot_cycles = 0;
+    free_delay_max = 300;
+    shape.carry_pct = 0;
+    run_job("job small slots", 1, 32, shape);
+    free_delay_max = 80;
+    check(stall_slot_cycles > 0, "counters", "slot stalls counted when slots run out");
+    // clusters far slower than scheduling, so window w + 2 waits for WEND(w)
+    ready_pct = 4;
+    shape = '{
+        windows: 6,
+        nnz: 800,
+        nrows: 160,
+        nkeys: 100,
+        carry_pct: 30,
+        recur_pct: 30,
+        place: PLACE_RANDOM
+    };
+    run_job("job slow clusters", 0, 4, shape);
+    check(limit_waits > 0, "two-window limit", "a window waited on the limit");
+    ready_pct = 60;
+    free_delay_max = 20;
+
+    // corner windows: one output row, one key, one cluster, single window
+    shape = '{
+        windows: 3,
+        nnz: 2048,
+        nrows: 1,
+        nkeys: 64,
+        carry_pct: 100,
+        recur_pct: 0,
+        place: PLACE_RANDOM
+    };
+    run_job("one output row", 0, 8, shape);
+    shape = '{
+        windows: 3,
+        nnz: 256,
+        nrows: 40,
+        nkeys: 1,
+        carry_pct: 50,
+        recur_pct: 0,
+        place: PLACE_RANDOM
+    };
+    run_job("one key", 2, 1, shape);
+    shape = '{
+        windows: 4,
+        nnz: 1200,
+        nrows: 200,
+        nkeys: 100,
+        carry_pct: 50,
+        recur_pct: 30,
+        place: PLACE_ONE
+    };
+    ready_pct = 10;
+    stall_queue_cycles = 0;
+    run_job("one cluster", 0, 1, shape);
+    check(stall_queue_cycles > 0, "counters", "queue stalls counted behind a full queue");
+    ready_pct = 60;
+    shape = '{
+        windows: 1,
+        nnz: 37,
+        nrows: 9,
+        nkeys: 5,
+        carry_pct: 0,
+        recur_pct: 0,
+        place: PLACE_RANDOM
+    };
+    run_job("single window", 1, 4, shape);
+
+    // reset in the middle of a job, then a clean job from the first cycle
+    run_reset();
+
+    // stop and flush in the middle of a job, then a clean job
+    run_stop_flush();
+  endtask
+
+  task automatic run_stop_flush();
+    win_model m;
+    bit       quiet;
+    ready_pct = 20;
+    start_job(2, 1);
+    m = gen_window(0, 1800, 300, 100, 0, 0, PLACE_RANDOM, 1'b0);
+    offer(m);
+    repeat (200) @(posedge clk);
+    stop <= 1'b1;
+    // a row open already granted finishes its reads
+    repeat (6) @(posedge clk);
+    quiet = 1'b1;
+    repeat (50) begin
+      @(posedge clk);
+      if (part_ready || rec_rd_en || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
+    end
+    check(quiet, "stop and flush", "no window taken and no buffer read while stopped");
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    stop  <= 1'b0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      free_due[c].delete();
+      free_slot_q[c].delete();
+    end
+    @(posedge clk);
+    check(op_valid == '0 && !key_valid, "stop and flush", "queues and key list empty after flush");
+    ready_pct = 60;
+    shape = '{
+        windows: 4,
+        nnz: 900,
+        nrows: 200,
+        nkeys: 100,
+        carry_pct: 40,
+        recur_pct: 20,
+        place: PLACE_RANDOM
+    };
+    run_job("stop and flush", 0, 4, shape);
+  endtask
+
+  task automatic run_reset();
+    win_model m;
+    bit       quiet;
+    ready_pct = 20;
+    start_job(0, 2);
+    m = gen_window(0, 1800, 300, 100, 0, 0, PLACE_RANDOM, 1'b0);
+    offer(m);
+    repeat (300) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    quiet = 1'b1;
+    repeat (3) begin
+      @(posedge clk);
+      if (part_ready || (|op_valid) || key_valid || release_valid || rec_rd_en || list_rd_en
+          || row_rd_en || key_rd_en) begin
+        quiet = 1'b0;
+      end
+    end
+    check(quiet, "reset", "no valid, ready or read enable during reset");
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      free_due[c].delete();
+      free_slot_q[c].delete();
+    end
+    rst_n <= 1'b1;
+    ready_pct = 60;
+    shape = '{
+        windows: 4,
+        nnz: 900,
+        nrows: 200,
+        nkeys: 100,
+        carry_pct: 40,
+        recur_pct: 20,
+        place: PLACE_RANDOM
+    };
+    run_job("reset", 1, 2, shape);
+  endtask
+
+  // Free queues, quick slot return: one full window, then a run of windows
+  task automatic run_throughput();
+    longint total_nnz;
+    int     run_first;
+    ready_pct      = 100;
+    key_ready_pct  = 100;
+    free_delay_max = 4;
+    start_job(0, 4);
+    begin
+      win_model m;
+      m = gen_window(0, WINDOW_NNZ, 400, 300, 0, 0, PLACE_RANDOM, 1'b1);
+      tp_on = 1'b1;
+      offer(m);
+      wait_job_end("throughput");
+      tp_on = 1'b0;
+      $display("throughput: %0d records in %0d cycles from first to last read (%0.3f per cycle)",
+               tp_reads, tp_last - tp_first + 1, real'(tp_reads) / real'(tp_last - tp_first + 1));
+      check(tp_reads == WINDOW_NNZ, "throughput", "each record read once");
+      check(tp_reads >= tp_last - tp_first + 1, "throughput",
+            "one nonzero per cycle over a full window");
+    end
+
+    start_job(0, 4);
+    total_nnz = 0;
+    run_first = cycle;
+    for (int w = 0; w < 8; w++) begin
+      win_model m;
+      m = gen_window(w, WINDOW_NNZ, 400, 300, 40, 10, PLACE_RANDOM, w == 7);
+      total_nnz += m.nnz;
+      offer(m);
+    end
+    wait_job_end("throughput");
+    $display("throughput: %0d nonzeros over 8 windows in %0d cycles (%0.3f per cycle)", total_nnz,
+             cycle - run_first, real'(total_nnz) / real'(cycle - run_first));
+    check(total_nnz >= cycle - run_first, "throughput", "one nonzero per cycle over 8 windows");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (tp_on && rec_rd_en) begin
+      if (tp_reads == 0) tp_first = cycle;
+      tp_last = cycle;
+      tp_reads++;
+    end
+  end
+
+  initial begin
+    errors             = 0;
+    checks             = 0;
+    limit_waits        = 0;
+    stall_queue_cycles = 0;
+    stall_slot_cycles  = 0;
+    cycle              = 0;
+    nz_issued          = 0;
+    next_okey          = 1;
+    rst_n              = 1'b0;
+    cfg                = '0;
+    job_start          = 1'b0;
+    stop               = 1'b0;
+    flush              = 1'b0;
+    part_valid         = 1'b0;
+    part               = '0;
+    ready_pct          = 60;
+    key_ready_pct      = 70;
+    free_delay_max     = 20;
+    tp_on              = 1'b0;
+    tp_reads           = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      free_due[c].delete();
+      free_slot_q[c].delete();
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    if ($test$plusargs("throughput")) begin
+      run_throughput();
+    end else begin
+      run_functional();
+    end
+
+    report();
+    $display("tb_dsk_sched: %0d checks, %0d errors, %0d nonzeros issued", checks, errors,
+             nz_issued);
+    if (errors != 0) $fatal(1, "tb_dsk_sched FAILED");
+    $finish;
+  end
+
+  initial begin
+    #100_000_000;
+    $fatal(1, "tb_dsk_sched: time-out");
+  end
+
+endmodule

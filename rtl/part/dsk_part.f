@@ -1,0 +1,2 @@
+rtl/part/dsk_part_argmin.sv
+rtl/part/dsk_part.sv
