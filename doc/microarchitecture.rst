@@ -152,7 +152,9 @@ only after every cluster has reported the end of window w, so at most
 two windows are on the compute side. It streams the window's keys in
 key-id order to dsk_rowcache (``dsk_win_key_t``, wpar = window bit 0),
 writes each cluster's operations into that cluster's queue, and then
-releases the buffer.
+releases the buffer. The clusters' operations of window w are written only
+after dsk_rowcache has taken the first key of window w, because row-cache
+requests name only the window parity.
 
 The operation sequence of one cluster is, for windows w = 0 to L:
 

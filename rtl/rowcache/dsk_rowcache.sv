@@ -4,43 +4,515 @@
 
 module dsk_rowcache
   import dsk_pkg::*;
+  import dsk_rowcache_pkg::*;
 #(
-  parameter int unsigned N_CLUSTERS = 8,
-  parameter int unsigned WINDOW_NNZ = 2048,
-  parameter int unsigned BANKS      = 16,
-  parameter int unsigned BANK_LINES = 256,
-  parameter int unsigned MSHRS      = 32
+    parameter int unsigned N_CLUSTERS = 8,
+    parameter int unsigned WINDOW_NNZ = 2048,
+    parameter int unsigned BANKS      = 16,
+    parameter int unsigned BANK_LINES = 256,
+    parameter int unsigned MSHRS      = 32
 ) (
-  input  logic                            i_clk,
-  input  logic                            i_rst_n,
-  input  dsk_job_cfg_t                    i_cfg,
-  input  logic                            i_job_start,
-  input  logic [GEN_W-1:0]                i_job_gen,
-  input  logic                            i_stop,
-  input  logic                            i_flush,
-  output logic                            o_init_done,
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    // only the B-row fields of the job configuration are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dsk_job_cfg_t             i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     i_job_start,
+    input  logic         [GEN_W-1:0] i_job_gen,
+    input  logic                     i_stop,
+    input  logic                     i_flush,
+    output logic                     o_init_done,
 
-  // keys of a window entering the compute side
-  input  logic                            i_key_valid,
-  output logic                            o_key_ready,
-  input  dsk_win_key_t                    i_key,
+    // keys of a window entering the compute side
+    input  logic         i_key_valid,
+    output logic         o_key_ready,
+    input  dsk_win_key_t i_key,
 
-  // cluster read ports
-  input  logic [N_CLUSTERS-1:0]           i_req_valid,
-  output logic [N_CLUSTERS-1:0]           o_req_ready,
-  input  dsk_rc_req_t [N_CLUSTERS-1:0]    i_req,
-  output logic [N_CLUSTERS-1:0]           o_rsp_valid,
-  output logic [N_CLUSTERS-1:0][LINE_W-1:0] o_rsp_data,
+    // cluster read ports
+    input  logic        [N_CLUSTERS-1:0]             i_req_valid,
+    output logic        [N_CLUSTERS-1:0]             o_req_ready,
+    input  dsk_rc_req_t [N_CLUSTERS-1:0]             i_req,
+    output logic        [N_CLUSTERS-1:0]             o_rsp_valid,
+    output logic        [N_CLUSTERS-1:0][LINE_W-1:0] o_rsp_data,
 
-  // row fetches
-  output logic                            o_rd_req_valid,
-  input  logic                            i_rd_req_ready,
-  output dsk_mreq_t                       o_rd_req,
-  input  logic                            i_rd_rsp_valid,
-  input  dsk_rrsp_t                       i_rd_rsp,
+    // row fetches
+    output logic      o_rd_req_valid,
+    input  logic      i_rd_req_ready,
+    output dsk_mreq_t o_rd_req,
+    input  logic      i_rd_rsp_valid,
+    // err and last of a fill beat are not needed, see the fill registers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dsk_rrsp_t i_rd_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  output logic                            o_perf_row_fetch,
-  output logic [LPR_W-1:0]                o_perf_line_fetch
+    output logic             o_perf_row_fetch,
+    output logic [LPR_W-1:0] o_perf_line_fetch
 );
+
+  localparam int unsigned RC_LINES = BANKS * BANK_LINES;
+  localparam int unsigned TAG_SETS = RC_LINES / RC_TAG_WAYS;
+  localparam int unsigned SET_W = $clog2(TAG_SETS);
+  localparam int unsigned KEY_DEPTH = 2 * WINDOW_NNZ / RC_KEY_BANKS;
+  localparam int unsigned KENTRY_W = $clog2(KEY_DEPTH);
+  localparam int unsigned SWEEP_LEN = (TAG_SETS > KEY_DEPTH) ? TAG_SETS : KEY_DEPTH;
+  localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);
+  localparam int unsigned MSHR_IDX_W = (MSHRS > 1) ? $clog2(MSHRS) : 1;
+  localparam int unsigned MCNT_W = $clog2(MSHRS + 1);
+  localparam int unsigned GENS = 1 << GEN_W;
+
+  // ---------------------------------------------------------------------------
+  // Job start, generation and sweeps
+  // ---------------------------------------------------------------------------
+  logic               job_start_d_r;
+  logic [  GEN_W-1:0] gen_r;
+  logic [   GENS-1:0] gen_used_r;
+  logic               gen_reused;
+  logic               sweep_r;
+  logic [SWEEP_W-1:0] sweep_index_r;
+  logic               sweep_last;
+  logic               init_done_r;
+  logic               clear;
+  logic               start_pending_r;
+  logic               job_clear;
+
+  // The generation is sampled one cycle after the start pulse, when the
+  // advanced value is stable.
+  assign gen_reused = job_start_d_r && gen_used_r[i_job_gen];
+  assign sweep_last = (sweep_index_r == SWEEP_W'(SWEEP_LEN - 1));
+  assign clear      = i_flush || job_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_start_d_r <= 1'b0;
+      gen_r         <= '0;
+      gen_used_r    <= '0;
+      sweep_r       <= 1'b1;
+      sweep_index_r <= '0;
+      init_done_r   <= 1'b0;
+    end else begin
+      job_start_d_r <= i_job_start;
+      if (job_start_d_r) begin
+        gen_r <= i_job_gen;
+        if (gen_reused) begin
+          gen_used_r <= GENS'(1) << i_job_gen;
+        end else begin
+          gen_used_r[i_job_gen] <= 1'b1;
+        end
+      end else if (i_flush) begin
+        gen_used_r <= '0;
+      end
+
+      if (i_flush || gen_reused) begin
+        sweep_r       <= 1'b1;
+        sweep_index_r <= '0;
+      end else if (sweep_r) begin
+        sweep_index_r <= sweep_index_r + 1'b1;
+        if (sweep_last) begin
+          sweep_r     <= 1'b0;
+          init_done_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // ---------------------------------------------------------------------------
+  // Window tables
+  // ---------------------------------------------------------------------------
+  logic [1:0]            live_r;
+  logic [1:0]            complete_r;
+  logic [1:0][CNT_W-1:0] loaded_r;
+  logic [1:0][CNT_W-1:0] assigned_r;
+  logic [1:0][CNT_W-1:0] released_r;
+  logic [1:0]            done;
+  logic [1:0]            table_free;
+  logic [1:0]            all_assigned;
+  logic [1:0]            open;
+  logic                  key_continue;
+  logic                  key_start;
+  logic                  key_accept;
+  logic                  aq_ready;
+  logic                  set_valid;
+  logic                  set_wpar;
+  logic                  release_valid;
+  logic                  release_wpar;
+
+  for (genvar p = 0; p < 2; p++) begin : g_table
+    assign done[p]         = complete_r[p] && (released_r[p] == loaded_r[p]);
+    assign table_free[p]   = !live_r[p] || done[p];
+    assign all_assigned[p] = !live_r[p] || (complete_r[p] && (assigned_r[p] == loaded_r[p]));
+    assign open[p]         = live_r[p] && !done[p];
+  end
+
+  // A new window starts only when the other window has a slot for every
+  // row, so the oldest window never waits on a younger one.
+  assign key_continue = live_r[i_key.wpar] && !complete_r[i_key.wpar];
+  assign key_start = table_free[i_key.wpar] && all_assigned[!i_key.wpar];
+  // No key is taken around a job start, so a reused generation is swept
+  // and the previous job drained before the first tag lookup of the job.
+  assign o_key_ready  = i_rst_n && init_done_r && !sweep_r && aq_ready
+                        && !i_job_start && !job_start_d_r && !start_pending_r
+                        && (key_continue || key_start);
+  assign key_accept = i_key_valid && o_key_ready;
+
+  // Job-scoped state is cleared once the last window of the previous job
+  // has released every row, so no late death reaches the new job.
+  assign job_clear = start_pending_r && table_free[0] && table_free[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      start_pending_r <= 1'b0;
+    end else if (i_job_start) begin
+      start_pending_r <= 1'b1;
+    end else if (job_clear) begin
+      start_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      live_r     <= '0;
+      complete_r <= '0;
+      loaded_r   <= '0;
+      assigned_r <= '0;
+      released_r <= '0;
+    end else begin
+      if (key_accept) begin
+        live_r[i_key.wpar]     <= 1'b1;
+        complete_r[i_key.wpar] <= i_key.last;
+        if (key_continue) begin
+          loaded_r[i_key.wpar] <= loaded_r[i_key.wpar] + 1'b1;
+        end else begin
+          loaded_r[i_key.wpar]   <= CNT_W'(1);
+          assigned_r[i_key.wpar] <= '0;
+          released_r[i_key.wpar] <= '0;
+        end
+      end
+      if (set_valid) begin
+        assigned_r[set_wpar] <= assigned_r[set_wpar] + 1'b1;
+      end
+      if (release_valid) begin
+        released_r[release_wpar] <= released_r[release_wpar] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Keys waiting for a slot
+  // ---------------------------------------------------------------------------
+  rc_assign_t aq_in;
+  logic       aq_valid;
+  rc_assign_t aq_head;
+  logic       aq_pop;
+
+  assign aq_in.wpar   = i_key.wpar;
+  assign aq_in.key_id = i_key.key_id;
+  assign aq_in.ckey   = i_key.ckey;
+
+  // only the empty and full flags are used
+  /* verilator lint_off PINCONNECTEMPTY */
+  dsk_fifo #(
+      .WIDTH($bits(rc_assign_t)),
+      .DEPTH(4)
+  ) u_assign_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (clear),
+      .i_push_valid(key_accept),
+      .o_push_ready(aq_ready),
+      .i_push_data (aq_in),
+      .o_pop_valid (aq_valid),
+      .i_pop_ready (aq_pop),
+      .o_pop_data  (aq_head),
+      .o_count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // MSHRs
+  // ---------------------------------------------------------------------------
+  logic      [     MSHRS-1:0]                   mshr_active_r;
+  logic      [     MSHRS-1:0][   RC_LINE_W-1:0] mshr_base_r;
+  logic      [     MSHRS-1:0][RC_MAX_BEATS-1:0] mshr_beats_r;
+  logic      [     MSHRS-1:0][       LPR_W-1:0] mshr_count_r;
+  logic                                         mshr_avail;
+  logic      [MSHR_IDX_W-1:0]                   mshr_id;
+  logic      [    MCNT_W-1:0]                   mshr_used;
+  logic      [    MCNT_W-1:0]                   mshr_free;
+  logic                                         mshr_take;
+  logic                                         fetch_valid;
+  rc_fetch_t                                    fetch;
+  logic      [ RC_LINE_W-1:0]                   fetch_base;
+  logic                                         fill_valid_r;
+  logic      [MSHR_IDX_W-1:0]                   fill_tag_r;
+  logic      [LINE_IDX_W-1:0]                   fill_beat_r;
+  logic      [    LINE_W-1:0]                   fill_data_r;
+  logic      [MSHR_IDX_W-1:0]                   fill_mshr;
+  logic      [ RC_LINE_W-1:0]                   fill_line;
+  logic                                         fill_done;
+
+  assign mshr_free = MCNT_W'(MSHRS) - mshr_used;
+  assign fill_mshr = fill_tag_r;
+  assign fill_line = mshr_base_r[fill_mshr] + RC_LINE_W'(fill_beat_r);
+  assign fill_done = fill_valid_r && ((mshr_count_r[fill_mshr] + 1'b1) == i_cfg.b_lines);
+
+  dsk_freelist #(
+      .N(MSHRS)
+  ) u_mshr_ids (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n && !i_flush),
+      .o_avail  (mshr_avail),
+      .o_id     (mshr_id),
+      .i_take   (mshr_take),
+      .i_free   (fill_done),
+      .i_free_id(fill_mshr),
+      .o_used   (mshr_used)
+  );
+
+  // Fill beats are registered on arrival. Err is reported by dsk_axi and the
+  // beat count marks the last beat, so neither is kept.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      fill_valid_r <= 1'b0;
+    end else begin
+      fill_valid_r <= i_rd_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_rsp_valid) begin
+      fill_tag_r  <= MSHR_IDX_W'(i_rd_rsp.tag);
+      fill_beat_r <= LINE_IDX_W'(i_rd_rsp.beat);
+      fill_data_r <= i_rd_rsp.data;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mshr_active_r <= '0;
+    end else begin
+      if (mshr_take) begin
+        mshr_active_r[mshr_id] <= 1'b1;
+      end
+      if (fill_done) begin
+        mshr_active_r[fill_mshr] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mshr_take) begin
+      mshr_base_r[mshr_id]  <= fetch_base;
+      mshr_beats_r[mshr_id] <= '0;
+      mshr_count_r[mshr_id] <= '0;
+    end
+    if (fill_valid_r) begin
+      mshr_beats_r[fill_mshr][fill_beat_r] <= 1'b1;
+      mshr_count_r[fill_mshr] <= mshr_count_r[fill_mshr] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot manager
+  // ---------------------------------------------------------------------------
+  rc_slot_ref_t            set_slot;
+  logic         [ID_W-1:0] set_key_id;
+  logic                    death_valid;
+  logic                    death_ready;
+  rc_death_t               death;
+
+  dsk_rowcache_slots #(
+      .RC_LINES(RC_LINES),
+      .MSHRS   (MSHRS)
+  ) u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_gen          (gen_r),
+      .i_b_lines      (i_cfg.b_lines),
+      .i_asg_valid    (aq_valid),
+      .o_asg_ready    (aq_pop),
+      .i_asg          (aq_head),
+      .i_death_valid  (death_valid),
+      .o_death_ready  (death_ready),
+      .i_death        (death),
+      .i_mshr_free    (mshr_free),
+      .i_mshr_id      (RC_MSHR_W'(mshr_id)),
+      .o_mshr_take    (mshr_take),
+      .o_set_valid    (set_valid),
+      .o_set_wpar     (set_wpar),
+      .o_set_key_id   (set_key_id),
+      .o_set_slot     (set_slot),
+      .o_fetch_valid  (fetch_valid),
+      .o_fetch        (fetch),
+      .o_fetch_base   (fetch_base),
+      .o_release_valid(release_valid),
+      .o_release_wpar (release_wpar),
+      .i_sweep_valid  (sweep_r && (sweep_index_r < SWEEP_W'(TAG_SETS))),
+      .i_sweep_set    (SET_W'(sweep_index_r))
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row fetches
+  // ---------------------------------------------------------------------------
+  dsk_rowcache_fetch #(
+      .MSHRS(MSHRS)
+  ) u_fetch (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_stop           (i_stop),
+      .i_b_base         (i_cfg.b_base),
+      .i_b_stride       (i_cfg.b_stride),
+      .i_b_lines        (i_cfg.b_lines),
+      .i_fetch_valid    (fetch_valid),
+      .i_fetch          (fetch),
+      .o_rd_req_valid   (o_rd_req_valid),
+      .i_rd_req_ready   (i_rd_req_ready),
+      .o_rd_req         (o_rd_req),
+      .o_perf_row_fetch (o_perf_row_fetch),
+      .o_perf_line_fetch(o_perf_line_fetch)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cluster ports
+  // ---------------------------------------------------------------------------
+  logic        [N_CLUSTERS-1:0]                   xreq_valid;
+  dsk_rc_req_t [N_CLUSTERS-1:0]                   xreq;
+  logic        [N_CLUSTERS-1:0]                   xreq_grant;
+  logic        [N_CLUSTERS-1:0]                   xlat_valid;
+  rc_xlat_t    [N_CLUSTERS-1:0]                   xlat;
+  logic        [N_CLUSTERS-1:0]                   read_valid;
+  logic        [N_CLUSTERS-1:0][   RC_LINE_W-1:0] read_line;
+  logic        [N_CLUSTERS-1:0]                   read_grant;
+  logic        [N_CLUSTERS-1:0]                   capture;
+  logic        [N_CLUSTERS-1:0]                   evt_valid;
+  rc_event_t   [N_CLUSTERS-1:0]                   evt;
+  logic        [N_CLUSTERS-1:0]                   evt_grant;
+  logic        [     MSHRS-1:0][RC_MAX_BEATS-1:0] mshr_beats;
+
+  assign mshr_beats = mshr_beats_r;
+
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_port
+    dsk_rowcache_port #(
+        .MSHRS(MSHRS)
+    ) u_port (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_req_valid  (i_req_valid[c]),
+        .o_req_ready  (o_req_ready[c]),
+        .i_req        (i_req[c]),
+        .i_open       (open),
+        .i_assigned   (assigned_r),
+        .o_xreq_valid (xreq_valid[c]),
+        .o_xreq       (xreq[c]),
+        .i_xreq_grant (xreq_grant[c]),
+        .i_xlat_valid (xlat_valid[c]),
+        .i_xlat       (xlat[c]),
+        .i_mshr_active(mshr_active_r),
+        .i_mshr_base  (mshr_base_r),
+        .i_mshr_beats (mshr_beats),
+        .i_fill_valid (fill_valid_r),
+        .i_fill_mshr  (RC_MSHR_W'(fill_mshr)),
+        .i_fill_beat  (fill_beat_r),
+        .o_read_valid (read_valid[c]),
+        .o_read_line  (read_line[c]),
+        .i_read_grant (read_grant[c]),
+        .o_capture    (capture[c]),
+        .o_evt_valid  (evt_valid[c]),
+        .o_evt        (evt[c]),
+        .i_evt_grant  (evt_grant[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Key tables
+  // ---------------------------------------------------------------------------
+  dsk_rowcache_keys #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_keys (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_load_valid (key_accept),
+      .i_load_wpar  (i_key.wpar),
+      .i_load_key_id(i_key.key_id),
+      .i_load_degree(i_key.degree),
+      .i_set_valid  (set_valid),
+      .i_set_wpar   (set_wpar),
+      .i_set_key_id (set_key_id),
+      .i_set_slot   (set_slot),
+      .i_xreq_valid (xreq_valid),
+      .i_xreq       (xreq),
+      .o_xreq_grant (xreq_grant),
+      .o_xlat_valid (xlat_valid),
+      .o_xlat       (xlat),
+      .i_evt_valid  (evt_valid),
+      .i_evt        (evt),
+      .o_evt_grant  (evt_grant),
+      .o_death_valid(death_valid),
+      .i_death_ready(death_ready),
+      .o_death      (death),
+      .i_sweep_valid(sweep_r && (sweep_index_r < SWEEP_W'(KEY_DEPTH))),
+      .i_sweep_index(KENTRY_W'(sweep_index_r))
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data banks
+  // ---------------------------------------------------------------------------
+  dsk_rowcache_data #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .BANKS     (BANKS),
+      .BANK_LINES(BANK_LINES)
+  ) u_data (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_fill_valid(fill_valid_r),
+      .i_fill_line (fill_line),
+      .i_fill_data (fill_data_r),
+      .i_read_valid(read_valid),
+      .i_read_line (read_line),
+      .o_read_grant(read_grant),
+      .i_capture   (capture),
+      .o_rsp_valid (o_rsp_valid),
+      .o_rsp_data  (o_rsp_data)
+  );
+
+`ifndef SYNTHESIS
+  a_key_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (key_accept && key_continue) |-> (CNT_W'(i_key.key_id) == loaded_r[i_key.wpar]));
+  a_key_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (key_accept && !key_continue) |-> (i_key.key_id == '0));
+  a_key_degree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_accept |-> (i_key.degree != '0));
+  a_key_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_key_valid && !o_key_ready) |=> i_key_valid);
+  a_mshr_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_take |-> mshr_avail);
+  a_fill_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid_r |-> mshr_active_r[fill_mshr]);
+  a_fill_beat_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_valid_r |-> !mshr_beats_r[fill_mshr][fill_beat_r]);
+  a_fill_beat_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_rsp_valid |-> (i_rd_rsp.beat < LEN_W'(i_cfg.b_lines)));
+  a_rsp_tag_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_rsp_valid |-> (32'(i_rd_rsp.tag) < MSHRS));
+  a_idle_at_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_clear |-> (mshr_active_r == '0));
+  a_no_key_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !key_accept);
+`endif
 
 endmodule

@@ -1,0 +1,317 @@
+==========================================
+dsk_rowcache dense-row cache
+==========================================
+
+1 Design
+========
+
+dsk_rowcache holds the B rows of the two windows on the compute side and
+serves one read port per cluster. Its data store is BANKS x BANK_LINES
+lines of 64 bytes (4,096 lines in the product) in single-port banks
+(``dsk_ram_1rw``), and line a sits in bank a mod BANKS. A B row occupies
+a slot of ``b_lines`` consecutive lines, and a slot is named by its base
+line, so no multiply is needed to address it. A job has
+floor(lines / b_lines) slots.
+
+The unit is built from five parts. The slot manager
+(``dsk_rowcache_slots``) owns the tag table, the slot state and the
+victim queue, and assigns a slot to every key of a window. The key
+tables (``dsk_rowcache_keys``) hold, per compute-side window, the slot
+and the use count of every key id. Each cluster has a front end
+(``dsk_rowcache_port``) with its request queue, its translated queue and
+its event queue. The data banks and the response registers are in
+``dsk_rowcache_data``, and row fetch addresses are formed in
+``dsk_rowcache_fetch``. The top level keeps the window table state, the
+MSHRs and the sweeps.
+
+2 Parameters and storage
+========================
+
+The table lists the parameters and the arrays that depend on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Product
+     - Notes
+   * - N_CLUSTERS
+     - 8
+     - one read port each
+   * - WINDOW_NNZ
+     - 2048
+     - must be a multiple of the 16 key banks
+   * - BANKS x BANK_LINES
+     - 16 x 256
+     - data banks, 512-bit 1RW each
+   * - MSHRS
+     - 32
+     - at most 32, the MSHR index is 5 bits
+   * - Tag table
+     - 4 ways x 1024 sets
+     - 1R1W per way, lines / 4 sets
+   * - Slot state
+     - 4096 entries
+     - 1R1W, indexed by base line
+   * - Key tables
+     - 16 banks x 2 x WINDOW_NNZ / 16
+     - slot, degree and count arrays, 1R1W each
+   * - Victim queue
+     - 4096 entries
+     - RAM FIFO (``dsk_fifo_ram``)
+
+3 Ports
+=======
+
+The ports are those of the block's stub and are listed below. Every
+ready output is low while ``i_rst_n`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Description
+   * - i_cfg, i_job_start, i_job_gen
+     - job configuration, start pulse and job generation
+   * - i_stop, i_flush
+     - stop issuing fetches, and clear every job-scoped state
+   * - o_init_done
+     - the sweep after reset is complete
+   * - i_key_valid, o_key_ready, i_key
+     - key list of a window entering the compute side
+   * - i_req_valid, o_req_ready, i_req
+     - one request per cluster: wpar, key id, line, last_use
+   * - o_rsp_valid, o_rsp_data
+     - one line per request in request order, no backpressure
+   * - o_rd_req_valid, i_rd_req_ready, o_rd_req
+     - row fetch of ``b_lines`` beats, tag = MSHR index
+   * - i_rd_rsp_valid, i_rd_rsp
+     - fill beats, in any order
+   * - o_perf_row_fetch, o_perf_line_fetch
+     - one pulse per fetch issued, with its line count
+
+4 Key lists and window tables
+=============================
+
+Each parity (wpar 0 and 1) has one window table. Keys arrive in key-id
+order from 0, and the first key of a window is accepted only when the
+table of its parity is free and the other window already has a slot for
+every one of its rows. A table is free when its key list is complete and
+every row of the window has died, which happens only after every use of
+every row has been counted. While a window is loading, its keys keep
+being accepted one per cycle.
+
+Slots are therefore assigned to the oldest window first, in key-id
+order, and a younger window starts to assign only when the oldest has a
+slot for each row. The oldest window never waits on a younger window's
+claim, so the case of alternating row sets at full capacity cannot
+deadlock. A younger window whose rows do not fit beside the oldest
+window's live rows waits for their deaths.
+
+5 Slot assignment
+=================
+
+The slot manager is a three-stage pipeline that takes one operation per
+cycle: a key to assign, a row death, or a victim check. Deaths go first,
+then keys, then checks.
+
+Assignment reads the tag set of the key (an XOR fold of the 48-bit key),
+compares the four ways against the key and the job generation, and reads
+the slot state of the matching slot. The hit is confirmed only when the
+slot state holds the same key, because a tag is never removed when its
+slot is reused. On a hit the window's claim bit is set. On a miss the
+key takes a slot that was never used in this job, or else a checked
+victim, takes a free MSHR and starts a fetch, and the tag is written
+into the stale way of the same key, an unused way, or a round-robin way.
+Either way the key table entry of (wpar, key id) is written with the
+base line, a pending flag and the MSHR index.
+
+A key is admitted only when enough free slots and MSHRs exist for it and
+for the assignments still in the pipeline. A key equal to one still in
+the pipeline waits, so it sees that key's tag.
+
+A row that loses its last claim is pushed onto the victim queue, unless
+the slot is already queued. Victim checks pop the queue into a
+four-entry ready list and drop slots that were claimed again in the
+meantime. A row that a later window needs again can still hit while it
+sits in the queue, and it keeps its queue position, so a row that dies,
+is hit and dies again is evicted in the order of its first death.
+
+6 Cluster reads
+===============
+
+A request waits in its cluster's queue until its key has a slot in its
+window's table. It is then translated in the key bank of its key id
+(key id mod 16), one cluster per bank and cycle, round robin. The
+result is ready when the row's fetch is complete or the requested beat
+has been written. Ready requests read their bank, one cluster per bank
+and cycle, round robin, and a fill write takes the bank first. A request
+at the head of its queue that waits for a beat takes the beat directly
+from the fill bus in the cycle it is written. A conflict delays only the
+cluster that lost.
+
+Responses return in request order. With no conflict, the response is
+valid five cycles after the cycle in which the request was accepted.
+Each queue holds RC_CREDITS entries, so a cluster that keeps at most
+RC_CREDITS requests outstanding never fills it.
+
+7 Use counting
+==============
+
+A request with ``last_use`` pushes a use event into its cluster's event
+queue when its data is read, not when it is translated, so that no row
+can die while a request for it is still queued. Each key bank counts
+events in a read-modify-write pipeline with forwarding, one event per
+bank and cycle. The count starts at zero and the row dies when it
+reaches the key's degree, at which point the count is written back to
+zero. Deaths pass through a small queue per bank to the slot manager. An
+event queue that is full holds only its own cluster's last-use reads.
+
+8 Row fetches
+=============
+
+A miss takes the lowest free MSHR. The fetch address is
+``b_base + ckey x b_stride``, formed in a five-stage pipeline from nine
+16 x 16 partial products, and the request asks for ``b_lines`` beats
+with the MSHR index as tag. The MSHR and its slot are reserved before
+the request is raised, so every beat has a place. A beat is written to
+its bank and sets its bit in the MSHR, and the MSHR is freed with the
+last beat. While ``i_stop`` is high no new fetch is presented, and a
+fetch already presented stays up until it is taken.
+
+9 Generations, sweeps and flush
+===============================
+
+Tags carry the job generation sampled one cycle after ``i_job_start``.
+The unit keeps one bit per generation value used since the last tag
+sweep. A job whose generation is already marked starts a sweep before
+its first key is accepted, and the marks are cleared. A generation value
+is therefore never reused while a tag written with it can remain.
+
+A sweep invalidates all tag ways and clears all use counts, one set and
+one count entry per bank per cycle, and runs after reset, after every
+flush and on a reused generation. The sweep after reset takes
+max(sets, 2 x WINDOW_NNZ / 16) cycles (1,024 in the product) and then
+raises ``o_init_done``. No key is accepted during a sweep.
+
+A job start is held until both window tables of the previous job are
+free, so that every row death of that job has reached the slot manager.
+Then the window tables, the fresh-slot counter, the victim queue and the
+slot manager pipeline are cleared, and keys are accepted again. A flush
+clears the same state at once, together with the MSHRs, the per-cluster
+queues, the fetch pipeline and the fill register. A flush must come only
+when no fill is outstanding.
+
+10 Requirements on other units
+==============================
+
+The unit relies on the following rules at its ports.
+
+* The first key of window w + 2 must be accepted before any request of
+  window w + 2 reaches a read port. Requests carry only the window
+  parity, and a request of w + 2 that arrives while the table still
+  holds window w is translated with window w's slots.
+* Every key of a window is used at least once and exactly ``degree``
+  requests of the key carry ``last_use``.
+* A window holds at most floor(lines / b_lines) distinct keys.
+
+11 Limits
+=========
+
+The figures below follow from the structure and are not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Limit
+   * - Slot manager
+     - one operation per cycle, so up to three per row (assignment,
+       victim check, death) and about one row every three cycles for
+       rows of one line
+   * - Row deaths
+     - one per cycle into the slot manager
+   * - Younger window
+     - assigns only after the oldest window has a slot for each row
+   * - Tag table
+     - a fifth key of one set in a job replaces a way, and that row can
+       then no longer hit in later windows
+   * - Timing
+     - the design has not been synthesized or timed
+
+12 Verification
+===============
+
+The testbench (``dv/unit/rowcache``) drives eight cluster models, a key
+list driver and a memory model. The memory returns a hash of address
+and a data epoch for each line, with random latency, random request
+backpressure and beats of all requests returned in random order.
+Expected lines come from that hash at the address given by the job's B
+base, stride and key, never from the design. Every response is compared
+in request order, and fetch addresses, lengths, tags and counters are
+checked. The table lists the test groups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Checks
+   * - Reset and shared rows
+     - keys offered from the first cycle after reset wait for the
+       sweep, the sweep ends within 4,200 cycles, and 40 rows used by all
+       eight clusters at once are fetched once each
+   * - Window reuse
+     - five windows drawn from 100 keys fetch each key once
+   * - Capacity
+     - k = 512 FP32 (128 slots), windows with alternating sets of 128
+       rows, no deadlock, each row fetched at most once per window
+   * - Use counting
+     - all eight clusters in lockstep send the last use of one row in
+       the same cycle, at 32 lines and at one line per row
+   * - Back-to-back jobs
+     - jobs with different k, format and B base share keys, and the last
+       one reuses the first job's generation with new B data
+   * - Generation wrap
+     - a key of job 0 placed where its tag and slot survive is reused 256
+       jobs later under the same generation value
+   * - One cluster on resident rows
+     - 256 hits on rows of one line from one cluster without stalls are
+       answered in at most 258 cycles
+   * - Random traffic
+     - three jobs of four windows with disjoint keys, random stalls,
+       200 to 260 cycle memory, fetches equal the window keys
+   * - Reset in traffic
+     - reset in mid-job, then the same keys and generation with new B
+       data
+   * - Stop and flush
+     - stop and flush in mid-job, no fetch raised while stopped, then a
+       clean job
+
+In every group the first key of window w + 2 is checked to be accepted
+only after the last use of window w has been answered.
+
+The table gives the results of ``make test-rowcache`` with the default
+seed and of 40 further seeds (``+verilator+seed+1`` to ``40``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - Default seed
+     - 268,755 checks, 0 failures, all ten groups pass
+   * - Seeds 1 to 40
+     - all pass
+   * - Sweep after reset
+     - 1,024 cycles
+   * - One cluster on resident rows
+     - 256 hits in 256 cycles
+
+Several one-line faults were applied to copies of the RTL and run
+against the same test. Removing the count forwarding, the slot-state
+check of a tag hit, the direct pass of fill data, the priority of fill
+writes in the banks, the death at exactly the degree, or the sweep on a
+reused generation each made the test fail. Removing the rule that a new
+window waits until the other window has a slot for every row did not,
+because keys are assigned in the order they are accepted, so the rule
+only delays the key list.

@@ -1,0 +1,370 @@
+// =============================================================================
+// tb_rowcache_tests.svh : dsk_rowcache test sequence
+// =============================================================================
+
+longint unsigned pool[$];
+
+// keys of window w drawn from the pool, distinct within the window
+task automatic pool_keys(input int unsigned w, input int unsigned n, input int unsigned dmin,
+                         input int unsigned dmax);
+  longint unsigned pick[$];
+  pick = pool;
+  pick.shuffle();
+  win_keys[w] = n;
+  for (int k = 0; k < n; k++) begin
+    win_ckey[w][k]   = pick[k];
+    win_degree[w][k] = $urandom_range(dmin, dmax);
+  end
+endtask
+
+task automatic copy_window(input int unsigned to, input int unsigned from);
+  win_keys[to] = win_keys[from];
+  for (int k = 0; k < win_keys[from]; k++) begin
+    win_ckey[to][k]   = win_ckey[from][k];
+    win_degree[to][k] = win_degree[from][k];
+  end
+endtask
+
+task automatic memory_profile(input int unsigned lmin, input int unsigned lmax,
+                              input int unsigned rdy, input int unsigned beat);
+  lat_min       = lmin;
+  lat_max       = lmax;
+  req_ready_pct = rdy;
+  beat_pct      = beat;
+endtask
+
+int unsigned fail_before;
+int unsigned init_cycles;
+
+initial begin
+  rst_n         = 1'b0;
+  job_start     = 1'b0;
+  job_gen       = '0;
+  stop          = 1'b0;
+  flush         = 1'b0;
+  key_valid     = 1'b0;
+  key           = '0;
+  req_valid     = '0;
+  req           = '0;
+  cfg           = '0;
+  epoch         = 0;
+  next_gen      = '0;
+  lockstep      = 1'b0;
+  early_keys    = 1'b0;
+  stall_pct     = 0;
+  fetch_in_stop = 1'b0;
+  memory_profile(200, 240, 90, 100);
+  set_job(128, 4, 64'h1000_0000, 512);
+
+  // -------------------------------------------------------------------------
+  // Reset, init sweep, one row for several clusters at once
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  set_job(128, 4, 64'h1000_0000, 512);
+  clear_plan();
+  random_keys(0, 40, 64'h1_0000_0000, 8, 16);
+  plan_window(0, 1);
+  do_reset(6);
+  early_keys = 1'b1;
+  fork
+    watch_init(init_cycles);
+    run_job("shared", 200000, 0);
+  join
+  early_keys = 1'b0;
+  check(init_cycles <= INIT_LIMIT, $sformatf("init sweep took %0d cycles", init_cycles));
+  check(fetches == 40, $sformatf("shared: %0d fetches for 40 rows", fetches));
+  check(max_fetch_per_key() == 1, "shared: each row fetched once");
+  end_group($sformatf("reset and shared rows: init in %0d cycles, one fetch per row", init_cycles),
+            fail_before);
+
+  // -------------------------------------------------------------------------
+  // Rows shared by consecutive windows
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  set_job(64, 4, 64'h3000_0000, 256);
+  pool.delete();
+  for (int i = 0; i < 100; i++) pool.push_back(64'(i * 7919 + 3));
+  clear_plan();
+  stall_pct = 20;
+  for (int w = 0; w < 5; w++) begin
+    pool_keys(w, 60, 1, 6);
+    plan_window(w, 0);
+  end
+  run_job("reuse", 400000, 0);
+  check(fetches == distinct_in_job(), $sformatf(
+        "reuse: %0d fetches for %0d distinct rows", fetches, distinct_in_job()));
+  check(max_fetch_per_key() == 1, "reuse: no row fetched twice");
+  end_group("window reuse: hits across windows without refetch", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Capacity at k = 512 FP32 with alternating row sets
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  set_job(512, 4, 64'h4000_0000, 2048);
+  clear_plan();
+  stall_pct = 10;
+  random_keys(0, 128, 64'h10_0000, 1, 3);
+  random_keys(1, 128, 64'h10_0000, 1, 3);
+  for (int k = 0; k < 128; k++) win_ckey[1][k] = win_ckey[1][k] + 64'h10_0000;
+  copy_window(2, 0);
+  copy_window(3, 1);
+  for (int w = 0; w < 4; w++) plan_window(w, 0);
+  run_job("capacity", 400000, 0);
+  // A row that dies early frees its slot inside its own window, so a row
+  // of the window before can survive and hit. Each row is fetched at most
+  // once per window that uses it.
+  check((fetches <= 512) && (fetches >= distinct_in_job()), $sformatf(
+        "capacity: %0d fetches, between %0d and 512", fetches, distinct_in_job()));
+  check(max_fetch_per_key() <= 2, "capacity: a row fetched at most once per window");
+  end_group("capacity k=512: alternating sets, no deadlock", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Same cycle last uses from every cluster
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  lockstep  = 1'b1;
+  stall_pct = 0;
+  set_job(512, 4, 64'h5000_0000, 2048);
+  clear_plan();
+  for (int w = 0; w < 4; w++) begin
+    win_keys[w] = 128;
+    for (int k = 0; k < 128; k++) begin
+      win_ckey[w][k]   = 64'(w * 1000 + k);
+      win_degree[w][k] = N_CLUSTERS;
+    end
+    plan_window(w, 1);
+  end
+  run_job("lockstep-32", 400000, 0);
+  check(fetches == distinct_in_job(), $sformatf(
+        "lockstep-32: %0d fetches, %0d expected", fetches, distinct_in_job()));
+  set_job(16, 4, 64'h5800_0000, 64);
+  clear_plan();
+  for (int w = 0; w < 4; w++) begin
+    win_keys[w] = 240;
+    for (int k = 0; k < 240; k++) begin
+      win_ckey[w][k]   = 64'(w * 1000 + k);
+      win_degree[w][k] = N_CLUSTERS;
+    end
+    plan_window(w, 1);
+  end
+  run_job("lockstep-1", 400000, 0);
+  check(fetches == distinct_in_job(), $sformatf(
+        "lockstep-1: %0d fetches, %0d expected", fetches, distinct_in_job()));
+  lockstep = 1'b0;
+  end_group("use counting: last uses of all clusters in one cycle", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Back-to-back jobs sharing keys, generation reuse
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  memory_profile(150, 220, 80, 90);
+  stall_pct = 20;
+  pool.delete();
+  for (int i = 0; i < 80; i++) pool.push_back(64'(i * 13 + 5));
+  begin
+    logic [GEN_W-1:0] gen_a;
+    int unsigned ks[4];
+    int unsigned by[4];
+    longint unsigned bs[4];
+    longint unsigned st[4];
+    ks = '{128, 20, 512, 128};
+    by = '{4, 2, 1, 4};
+    bs = '{64'h2000_0000, 64'h6000_0000, 64'h2000_0000, 64'h2000_0000};
+    st = '{512, 64, 512, 512};
+    for (int j = 0; j < 4; j++) begin
+      epoch++;
+      set_job(ks[j], by[j], bs[j], st[j]);
+      clear_plan();
+      for (int w = 0; w < 3; w++) begin
+        pool_keys(w, 50, 1, 5);
+        plan_window(w, 0);
+      end
+      if (j == 0) gen_a = next_gen;
+      if (j == 3) next_gen = gen_a;
+      run_job($sformatf("jobs-%0d", j), 400000, 0);
+      check(fetches == distinct_in_job(), $sformatf(
+            "jobs-%0d: %0d fetches for %0d rows, no stale hit", j, fetches, distinct_in_job()));
+    end
+  end
+  end_group("back-to-back jobs: new k, format, base and reused generation", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Generation wrap : stale tags of a generation used 256 jobs earlier
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  memory_profile(10, 30, 100, 100);
+  stall_pct = 0;
+  for (int j = 0; j <= 256; j++) begin
+    epoch++;
+    set_job(32, 4, 64'h7000_0000, 128);
+    clear_plan();
+    // The first and last jobs place four keys behind 100 others, so their
+    // stale tag and slot entries survive the small jobs in between.
+    if ((j == 0) || (j == 256)) begin
+      win_keys[0] = 104;
+      for (int k = 0; k < 104; k++) begin
+        win_ckey[0][k]   = (k < 100) ? 64'(50000 + 200 * j + k) : 64'(k - 99);
+        win_degree[0][k] = 1;
+      end
+    end else begin
+      win_keys[0] = 2;
+      for (int k = 0; k < 2; k++) begin
+        win_ckey[0][k]   = 64'(510 + 2 * j + k);
+        win_degree[0][k] = 2;
+      end
+    end
+    plan_window(0, 0);
+    run_job("wrap", 40000, 0);
+    check(fetches == win_keys[0], $sformatf(
+          "wrap job %0d: %0d fetches, %0d expected", j, fetches, win_keys[0]));
+  end
+  end_group("generation wrap: a key of job 0 reused 256 jobs later", fail_before);
+
+  // -------------------------------------------------------------------------
+  // One cluster on resident rows : one response per cycle
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  lockstep  = 1'b1;
+  epoch++;
+  set_job(16, 4, 64'hB000_0000, 64);
+  clear_plan();
+  for (int w = 0; w < 3; w++) begin
+    win_keys[w] = 64;
+    for (int k = 0; k < 64; k++) begin
+      win_ckey[w][k]   = 64'(k * 3 + 7);
+      win_degree[w][k] = (w == 0) ? 1 : 4;
+    end
+    for (int u = 0; u < ((w == 0) ? 1 : 4); u++) begin
+      for (int k = 0; k < 64; k++) begin
+        tb_req_t r;
+        r.key_id   = k;
+        r.line     = 0;
+        r.last_use = 1'b1;
+        plan[0][w].push_back(r);
+      end
+    end
+  end
+  n_windows = 3;
+  run_job("rate", 200000, 0);
+  lockstep = 1'b0;
+  check(fetches == 64, $sformatf("rate: %0d fetches, 64 expected", fetches));
+  check(last_rsp[2] - first_rsp[2] + 1 <= 256 + 2, $sformatf(
+        "rate: 256 hits answered in %0d cycles", last_rsp[2] - first_rsp[2] + 1));
+  end_group($sformatf(
+            "one cluster on resident rows: 256 hits in %0d cycles", last_rsp[2] - first_rsp[2] + 1),
+            fail_before);
+
+  // -------------------------------------------------------------------------
+  // Random traffic
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 260, 70, 90);
+  stall_pct = 30;
+  begin
+    int unsigned ks[3];
+    int unsigned by[3];
+    ks = '{16, 96, 200};
+    by = '{4, 2, 4};
+    for (int j = 0; j < 3; j++) begin
+      int unsigned cap;
+      epoch++;
+      set_job(ks[j], by[j], 64'h8000_0000 + 64'(j) * 64'h100_0000_0000, 64 * job_lines);
+      set_job(ks[j], by[j], 64'h8000_0000 + 64'(j) * 64'h100_0000_0000, 64 * job_lines);
+      cap = RC_LINES / job_lines;
+      clear_plan();
+      for (int w = 0; w < 4; w++) begin
+        int unsigned n;
+        n = $urandom_range(60, (cap / 2 < 300) ? cap / 2 : 300);
+        random_keys(w, n, 64'h1000_0000_0000, 1, 8);
+        for (int k = 0; k < n; k++) begin
+          win_ckey[w][k] = win_ckey[w][k] / 4 * 4 + 64'(w);
+        end
+        plan_window(w, 0);
+      end
+      run_job($sformatf("random-%0d", j), 1000000, 0);
+      check(fetches == keys_over_windows(), $sformatf(
+            "random-%0d: %0d fetches for %0d window keys", j, fetches, keys_over_windows()));
+    end
+  end
+  end_group("random traffic: 8 clusters, stalls, 200-cycle memory", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 90, 100);
+  stall_pct = 10;
+  epoch++;
+  set_job(64, 4, 64'h9000_0000, 256);
+  clear_plan();
+  for (int w = 0; w < 3; w++) begin
+    random_keys(w, 100, 64'h1_0000, 1, 4);
+    plan_window(w, 0);
+  end
+  next_gen = '0;
+  run_job("reset-a", 400000, 700);
+  do_reset(3);
+  epoch++;
+  next_gen   = '0;
+  early_keys = 1'b1;
+  fork
+    watch_init(init_cycles);
+    run_job("reset-b", 400000, 0);
+  join
+  early_keys = 1'b0;
+  check(init_cycles <= INIT_LIMIT, $sformatf("init sweep took %0d cycles", init_cycles));
+  check(fetches == distinct_in_job(), $sformatf(
+        "reset-b: %0d fetches for %0d rows, none from before reset", fetches, distinct_in_job()));
+  end_group("reset in mid-traffic, same generation after reset", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Stop and flush in mid-traffic
+  // -------------------------------------------------------------------------
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  set_job(128, 4, 64'hA000_0000, 512);
+  clear_plan();
+  for (int w = 0; w < 3; w++) begin
+    random_keys(w, 100, 64'h1_0000, 1, 4);
+    plan_window(w, 0);
+  end
+  run_job("flush-a", 400000, 900);
+  @(negedge clk);
+  stop = 1'b1;
+  repeat (8) @(negedge clk);
+  while (mem_q.size() != 0) @(negedge clk);
+  repeat (8) @(negedge clk);
+  flush     = 1'b1;
+  key_valid = 1'b0;
+  req_valid = '0;
+  @(negedge clk);
+  flush = 1'b0;
+  stop  = 1'b0;
+  check(!fetch_in_stop, "flush: no new fetch raised while stopped");
+  epoch++;
+  run_job("flush-b", 400000, 0);
+  check(fetches == distinct_in_job(), $sformatf(
+        "flush-b: %0d fetches for %0d rows", fetches, distinct_in_job()));
+  end_group("stop and flush in mid-traffic, then a clean job", fail_before);
+
+  $display("rowcache: %0d checks, %0d failures", checks, failures);
+  if (failures != 0) begin
+    $fatal(1, "rowcache: %0d failures", failures);
+  end
+  $finish;
+end

@@ -1,0 +1,92 @@
+// =============================================================================
+// dsk_rowcache_pkg.sv : row-cache private types
+// =============================================================================
+
+package dsk_rowcache_pkg;
+
+  import dsk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RC_MSHR_W = 5;
+  localparam int unsigned RC_KEY_BANKS = 16;
+  localparam int unsigned RC_KB_W = 4;
+  localparam int unsigned RC_TAG_WAYS = 4;
+  localparam int unsigned RC_WAY_W = 2;
+  localparam int unsigned RC_MAX_BEATS = 32;
+
+  // ---------------------------------------------------------------------------
+  // Key table entry written at slot assignment
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [RC_LINE_W-1:0] base;
+    logic                 pend;
+    logic [RC_MSHR_W-1:0] mshr;
+  } rc_slot_ref_t;
+
+  // ---------------------------------------------------------------------------
+  // Translated cluster request
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  wpar;
+    logic [ID_W-1:0]       key_id;
+    logic [LINE_IDX_W-1:0] beat;
+    logic                  last_use;
+    rc_slot_ref_t          slot;
+    logic                  ready;
+  } rc_xlat_t;
+
+  // ---------------------------------------------------------------------------
+  // Use-count event and row death
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 wpar;
+    logic [ID_W-1:0]      key_id;
+    logic [RC_LINE_W-1:0] base;
+  } rc_event_t;
+
+  typedef struct packed {
+    logic                 wpar;
+    logic [RC_LINE_W-1:0] base;
+  } rc_death_t;
+
+  // ---------------------------------------------------------------------------
+  // Key waiting for a slot
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic             wpar;
+    logic [ID_W-1:0]  key_id;
+    logic [KEY_W-1:0] ckey;
+  } rc_assign_t;
+
+  // ---------------------------------------------------------------------------
+  // Slot state, one entry per base line
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [KEY_W-1:0]     ckey;
+    logic [1:0]           claim;
+    logic                 pend;
+    logic [RC_MSHR_W-1:0] mshr;
+    logic                 queued;
+  } rc_slot_state_t;
+
+  // ---------------------------------------------------------------------------
+  // Tag way
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 valid;
+    logic [GEN_W-1:0]     gen;
+    logic [KEY_W-1:0]     ckey;
+    logic [RC_LINE_W-1:0] base;
+  } rc_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Row fetch
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [RC_MSHR_W-1:0] mshr;
+    logic [KEY_W-1:0]     ckey;
+  } rc_fetch_t;
+
+endpackage

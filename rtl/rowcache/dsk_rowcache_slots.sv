@@ -1,0 +1,487 @@
+// =============================================================================
+// dsk_rowcache_slots.sv : tag table, slot state and victim queue
+// =============================================================================
+
+module dsk_rowcache_slots
+  import dsk_pkg::*;
+  import dsk_rowcache_pkg::*;
+#(
+    parameter  int unsigned RC_LINES = 4096,
+    parameter  int unsigned MSHRS    = 32,
+    localparam int unsigned TAG_SETS = RC_LINES / RC_TAG_WAYS,
+    localparam int unsigned SET_W    = $clog2(TAG_SETS),
+    localparam int unsigned MCNT_W   = $clog2(MSHRS + 1)
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic             i_clear,
+    input logic [GEN_W-1:0] i_gen,
+    input logic [LPR_W-1:0] i_b_lines,
+
+    // keys in allocation order
+    input  logic       i_asg_valid,
+    output logic       o_asg_ready,
+    input  rc_assign_t i_asg,
+
+    // rows whose window has no use left
+    input  logic      i_death_valid,
+    output logic      o_death_ready,
+    input  rc_death_t i_death,
+
+    // MSHR allocation
+    input  logic [   MCNT_W-1:0] i_mshr_free,
+    input  logic [RC_MSHR_W-1:0] i_mshr_id,
+    output logic                 o_mshr_take,
+
+    // results
+    output logic                         o_set_valid,
+    output logic                         o_set_wpar,
+    output logic         [     ID_W-1:0] o_set_key_id,
+    output rc_slot_ref_t                 o_set_slot,
+    output logic                         o_fetch_valid,
+    output rc_fetch_t                    o_fetch,
+    output logic         [RC_LINE_W-1:0] o_fetch_base,
+    output logic                         o_release_valid,
+    output logic                         o_release_wpar,
+
+    // tag sweep
+    input logic             i_sweep_valid,
+    input logic [SET_W-1:0] i_sweep_set
+);
+
+  localparam int unsigned LADDR_W = $clog2(RC_LINES);
+  localparam int unsigned VR_DEPTH = 4;
+  localparam int unsigned FILL_W = RC_LINE_W + 2;
+
+  typedef enum logic [1:0] {
+    SOP_ASSIGN  = 2'd0,
+    SOP_RELEASE = 2'd1,
+    SOP_CHECK   = 2'd2
+  } slot_op_e;
+
+  function automatic logic [SET_W-1:0] set_of(input logic [KEY_W-1:0] ckey);
+    logic [SET_W-1:0] folded;
+    folded = '0;
+    for (int i = 0; i < KEY_W; i += SET_W) begin
+      folded = folded ^ SET_W'(ckey >> i);
+    end
+    return folded;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Free slots : never used in this job, or checked victims
+  // ---------------------------------------------------------------------------
+  logic [  FILL_W-1:0]                fresh_base_r;
+  logic [  FILL_W-1:0]                fresh_end1;
+  logic [  FILL_W-1:0]                fresh_end2;
+  logic [  FILL_W-1:0]                fresh_end3;
+  logic [         1:0]                fresh_avail;
+  logic [VR_DEPTH-1:0]                vr_valid_r;
+  logic [VR_DEPTH-1:0][RC_LINE_W-1:0] vr_base_r;
+  logic [         2:0]                vr_count;
+  logic [         2:0]                victims;
+
+  assign fresh_end1 = fresh_base_r + FILL_W'(i_b_lines);
+  assign fresh_end2 = fresh_end1 + FILL_W'(i_b_lines);
+  assign fresh_end3 = fresh_end2 + FILL_W'(i_b_lines);
+  assign fresh_avail = 2'(fresh_end1 <= FILL_W'(RC_LINES))
+                       + 2'(fresh_end2 <= FILL_W'(RC_LINES))
+                       + 2'(fresh_end3 <= FILL_W'(RC_LINES));
+
+  always_comb begin
+    vr_count = '0;
+    for (int i = 0; i < VR_DEPTH; i++) begin
+      vr_count = vr_count + 3'(vr_valid_r[i]);
+    end
+  end
+
+  assign victims = 3'(fresh_avail) + vr_count;
+
+  // ---------------------------------------------------------------------------
+  // Victim queue in death order
+  // ---------------------------------------------------------------------------
+  logic                 vq_push;
+  logic [RC_LINE_W-1:0] vq_push_base;
+  logic                 vq_push_ready;
+  logic                 vq_valid;
+  logic [RC_LINE_W-1:0] vq_head;
+  logic                 vq_pop;
+
+  // only the empty and full flags are used
+  /* verilator lint_off PINCONNECTEMPTY */
+  dsk_fifo_ram #(
+      .WIDTH(RC_LINE_W),
+      .DEPTH(RC_LINES)
+  ) u_victims (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(vq_push),
+      .o_push_ready(vq_push_ready),
+      .i_push_data (vq_push_base),
+      .o_pop_valid (vq_valid),
+      .i_pop_ready (vq_pop),
+      .o_pop_data  (vq_head),
+      .o_count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Stage A : pick one operation
+  // ---------------------------------------------------------------------------
+  logic                       b_valid_r;
+  slot_op_e                   b_kind_r;
+  logic                       b_wpar_r;
+  logic     [       ID_W-1:0] b_key_id_r;
+  logic     [      KEY_W-1:0] b_ckey_r;
+  logic     [  RC_LINE_W-1:0] b_slot_r;
+  logic     [      SET_W-1:0] b_set_r;
+  logic                       c_valid_r;
+  slot_op_e                   c_kind_r;
+  logic                       c_wpar_r;
+  logic     [       ID_W-1:0] c_key_id_r;
+  logic     [      KEY_W-1:0] c_ckey_r;
+  logic     [  RC_LINE_W-1:0] c_slot_r;
+  logic     [      SET_W-1:0] c_set_r;
+  logic                       c_tag_hit_r;
+  logic     [   RC_WAY_W-1:0] c_tag_way_r;
+  logic     [RC_TAG_WAYS-1:0] c_way_free_r;
+
+  logic     [            1:0] assigns_in_flight;
+  logic     [            2:0] checks_in_flight;
+  logic                       same_key_in_flight;
+  logic                       admit;
+  logic                       pick_release;
+  logic                       pick_assign;
+  logic                       pick_check;
+
+  assign assigns_in_flight = 2'(b_valid_r && (b_kind_r == SOP_ASSIGN))
+                             + 2'(c_valid_r && (c_kind_r == SOP_ASSIGN));
+  assign checks_in_flight  = 3'(b_valid_r && (b_kind_r == SOP_CHECK))
+                             + 3'(c_valid_r && (c_kind_r == SOP_CHECK));
+
+  // A key equal to one still in flight waits, so it sees that key's tag.
+  assign same_key_in_flight =
+      (b_valid_r && (b_kind_r == SOP_ASSIGN) && (b_ckey_r == i_asg.ckey))
+      || (c_valid_r && (c_kind_r == SOP_ASSIGN) && (c_ckey_r == i_asg.ckey));
+
+  assign admit = (victims > 3'(assigns_in_flight))
+                 && (i_mshr_free > MCNT_W'(assigns_in_flight))
+                 && !same_key_in_flight && !i_sweep_valid;
+
+  assign pick_release = i_death_valid;
+  assign pick_assign = !pick_release && i_asg_valid && admit;
+  assign pick_check   = !pick_release && !pick_assign && vq_valid
+                        && ((vr_count + checks_in_flight) < 3'(VR_DEPTH));
+
+  assign o_death_ready = pick_release;
+  assign o_asg_ready = pick_assign;
+  assign vq_pop = pick_check;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      b_valid_r <= 1'b0;
+    end else begin
+      b_valid_r <= pick_release || pick_assign || pick_check;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_release) begin
+      b_kind_r <= SOP_RELEASE;
+      b_wpar_r <= i_death.wpar;
+      b_slot_r <= i_death.base;
+    end else if (pick_assign) begin
+      b_kind_r   <= SOP_ASSIGN;
+      b_wpar_r   <= i_asg.wpar;
+      b_key_id_r <= i_asg.key_id;
+      b_ckey_r   <= i_asg.ckey;
+      b_set_r    <= set_of(i_asg.ckey);
+    end else if (pick_check) begin
+      b_kind_r <= SOP_CHECK;
+      b_slot_r <= vq_head;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B : tag compare, slot state read
+  // ---------------------------------------------------------------------------
+  rc_tag_t [RC_TAG_WAYS-1:0] tag_rdata;
+  logic                      tag_we;
+  logic    [RC_TAG_WAYS-1:0] tag_way_we;
+  logic    [      SET_W-1:0] tag_waddr;
+  rc_tag_t                   tag_wdata;
+  logic    [RC_TAG_WAYS-1:0] tag_match;
+  logic    [RC_TAG_WAYS-1:0] way_free;
+  logic                      tag_hit;
+  logic    [   RC_WAY_W-1:0] tag_way;
+  logic    [  RC_LINE_W-1:0] tag_base;
+  logic    [  RC_LINE_W-1:0] ss_raddr;
+
+  for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way
+    dsk_ram_1r1w #(
+        .WIDTH($bits(rc_tag_t)),
+        .DEPTH(TAG_SETS)
+    ) u_tag_ram (
+        .i_clk  (i_clk),
+        .i_re   (pick_assign),
+        .i_raddr(set_of(i_asg.ckey)),
+        .o_rdata(tag_rdata[w]),
+        .i_we   (tag_way_we[w]),
+        .i_waddr(tag_waddr),
+        .i_wdata(tag_wdata)
+    );
+
+    assign tag_match[w] = tag_rdata[w].valid && (tag_rdata[w].gen == i_gen)
+                          && (tag_rdata[w].ckey == b_ckey_r);
+    assign way_free[w] = !tag_rdata[w].valid || (tag_rdata[w].gen != i_gen);
+  end
+
+  always_comb begin
+    tag_hit  = 1'b0;
+    tag_way  = '0;
+    tag_base = '0;
+    for (int w = RC_TAG_WAYS - 1; w >= 0; w--) begin
+      if (tag_match[w]) begin
+        tag_hit  = 1'b1;
+        tag_way  = RC_WAY_W'(w);
+        tag_base = tag_rdata[w].base;
+      end
+    end
+  end
+
+  assign ss_raddr = (b_kind_r == SOP_ASSIGN) ? tag_base : b_slot_r;
+
+  rc_slot_state_t                 ss_rdata;
+  logic                           ss_we;
+  logic           [RC_LINE_W-1:0] ss_waddr;
+  rc_slot_state_t                 ss_wdata;
+
+  dsk_ram_1r1w #(
+      .WIDTH($bits(rc_slot_state_t)),
+      .DEPTH(RC_LINES)
+  ) u_state_ram (
+      .i_clk  (i_clk),
+      .i_re   (b_valid_r),
+      .i_raddr(LADDR_W'(ss_raddr)),
+      .o_rdata(ss_rdata),
+      .i_we   (ss_we),
+      .i_waddr(LADDR_W'(ss_waddr)),
+      .i_wdata(ss_wdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      c_valid_r <= 1'b0;
+    end else begin
+      c_valid_r <= b_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_valid_r) begin
+      c_kind_r     <= b_kind_r;
+      c_wpar_r     <= b_wpar_r;
+      c_key_id_r   <= b_key_id_r;
+      c_ckey_r     <= b_ckey_r;
+      c_slot_r     <= ss_raddr;
+      c_set_r      <= b_set_r;
+      c_tag_hit_r  <= (b_kind_r == SOP_ASSIGN) && tag_hit;
+      c_tag_way_r  <= tag_way;
+      c_way_free_r <= way_free;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage C : decide and write back
+  // ---------------------------------------------------------------------------
+  logic                           fwd_valid_r;
+  logic           [RC_LINE_W-1:0] fwd_addr_r;
+  rc_slot_state_t                 fwd_data_r;
+  rc_slot_state_t                 ss;
+  logic                           c_assign;
+  logic                           c_release;
+  logic                           c_check;
+  logic                           hit;
+  logic                           use_fresh;
+  logic           [RC_LINE_W-1:0] vr_first_base;
+  logic           [ VR_DEPTH-1:0] vr_first;
+  logic           [ VR_DEPTH-1:0] vr_free_first;
+  logic           [ VR_DEPTH-1:0] vr_match;
+  logic           [RC_LINE_W-1:0] victim;
+  logic           [          1:0] claim_left;
+  logic           [ RC_WAY_W-1:0] repl_r;
+  logic           [ RC_WAY_W-1:0] repl_way;
+
+  // The slot state read in the cycle of the previous write is stale.
+  assign ss        = (fwd_valid_r && (fwd_addr_r == c_slot_r)) ? fwd_data_r : ss_rdata;
+
+  assign c_assign  = c_valid_r && (c_kind_r == SOP_ASSIGN);
+  assign c_release = c_valid_r && (c_kind_r == SOP_RELEASE);
+  assign c_check   = c_valid_r && (c_kind_r == SOP_CHECK);
+  assign hit       = c_assign && c_tag_hit_r && (ss.ckey == c_ckey_r);
+  assign use_fresh = (fresh_avail != '0);
+
+  always_comb begin
+    vr_first      = '0;
+    vr_free_first = '0;
+    vr_first_base = '0;
+    for (int i = VR_DEPTH - 1; i >= 0; i--) begin
+      if (vr_valid_r[i]) begin
+        vr_first      = VR_DEPTH'(1) << i;
+        vr_first_base = vr_base_r[i];
+      end
+      if (!vr_valid_r[i]) begin
+        vr_free_first = VR_DEPTH'(1) << i;
+      end
+    end
+    for (int i = 0; i < VR_DEPTH; i++) begin
+      vr_match[i] = vr_valid_r[i] && (vr_base_r[i] == c_slot_r);
+    end
+  end
+
+  assign victim = use_fresh ? RC_LINE_W'(fresh_base_r) : vr_first_base;
+
+  // replacement way: the stale way of this key, an unused way, or round robin
+  always_comb begin
+    repl_way = repl_r;
+    for (int w = RC_TAG_WAYS - 1; w >= 0; w--) begin
+      if (c_way_free_r[w]) begin
+        repl_way = RC_WAY_W'(w);
+      end
+    end
+    if (c_tag_hit_r) begin
+      repl_way = c_tag_way_r;
+    end
+  end
+
+  assign claim_left = ss.claim & ~(2'b01 << c_wpar_r);
+
+  always_comb begin
+    ss_we        = c_valid_r;
+    ss_waddr     = c_slot_r;
+    ss_wdata     = ss;
+    vq_push      = 1'b0;
+    vq_push_base = c_slot_r;
+    unique case (c_kind_r)
+      SOP_ASSIGN: begin
+        if (hit) begin
+          ss_wdata.claim[c_wpar_r] = 1'b1;
+        end else begin
+          ss_waddr        = victim;
+          ss_wdata.ckey   = c_ckey_r;
+          ss_wdata.claim  = 2'b01 << c_wpar_r;
+          ss_wdata.pend   = 1'b1;
+          ss_wdata.mshr   = i_mshr_id;
+          ss_wdata.queued = 1'b0;
+        end
+      end
+      SOP_RELEASE: begin
+        ss_wdata.claim = claim_left;
+        if ((claim_left == '0) && !ss.queued) begin
+          vq_push         = c_release;
+          ss_wdata.queued = 1'b1;
+        end
+      end
+      default: begin
+        ss_wdata.queued = 1'b0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fwd_valid_r <= 1'b0;
+    end else begin
+      fwd_valid_r <= ss_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ss_we) begin
+      fwd_addr_r <= ss_waddr;
+      fwd_data_r <= ss_wdata;
+    end
+  end
+
+  // tag write on a miss, or invalidation during a sweep
+  assign tag_we    = c_assign && !hit;
+  assign tag_waddr = i_sweep_valid ? i_sweep_set : c_set_r;
+  for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way_we
+    assign tag_way_we[w] = i_sweep_valid || (tag_we && (repl_way == RC_WAY_W'(w)));
+  end
+
+  always_comb begin
+    tag_wdata       = '0;
+    tag_wdata.valid = !i_sweep_valid;
+    tag_wdata.gen   = i_gen;
+    tag_wdata.ckey  = c_ckey_r;
+    tag_wdata.base  = victim;
+  end
+
+  // free slot bookkeeping
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      fresh_base_r <= '0;
+      vr_valid_r   <= '0;
+      repl_r       <= '0;
+    end else begin
+      if (c_assign && !hit && use_fresh) begin
+        fresh_base_r <= fresh_end1;
+      end
+      if (tag_we && !c_tag_hit_r && (c_way_free_r == '0)) begin
+        repl_r <= repl_r + 1'b1;
+      end
+      if (c_assign && hit) begin
+        vr_valid_r <= vr_valid_r & ~vr_match;
+      end else if (c_assign && !use_fresh) begin
+        vr_valid_r <= vr_valid_r & ~vr_first;
+      end else if (c_check && (ss.claim == '0)) begin
+        vr_valid_r <= vr_valid_r | vr_free_first;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < VR_DEPTH; i++) begin
+      if (c_check && vr_free_first[i]) begin
+        vr_base_r[i] <= c_slot_r;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign o_set_valid     = c_assign;
+  assign o_set_wpar      = c_wpar_r;
+  assign o_set_key_id    = c_key_id_r;
+  assign o_set_slot.base = hit ? c_slot_r : victim;
+  assign o_set_slot.pend = hit ? ss.pend : 1'b1;
+  assign o_set_slot.mshr = hit ? ss.mshr : i_mshr_id;
+  assign o_mshr_take     = c_assign && !hit;
+  assign o_fetch_valid   = c_assign && !hit;
+  assign o_fetch.mshr    = i_mshr_id;
+  assign o_fetch.ckey    = c_ckey_r;
+  assign o_fetch_base    = victim;
+  assign o_release_valid = c_release;
+  assign o_release_wpar  = c_wpar_r;
+
+`ifndef SYNTHESIS
+  a_victim_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vq_push |-> vq_push_ready);
+  a_victim_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c_assign && !hit) |-> (use_fresh || (vr_valid_r != '0)));
+  a_hit_unclaimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> !ss.claim[c_wpar_r]);
+  a_release_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_release |-> ss.claim[c_wpar_r]);
+  a_no_sweep_assign :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_valid |-> !(b_valid_r && (b_kind_r == SOP_ASSIGN)) && !c_assign);
+  a_vr_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_check |-> (vr_match == '0));
+`endif
+
+endmodule
