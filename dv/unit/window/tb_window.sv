@@ -1,0 +1,1102 @@
+// =============================================================================
+// tb_window.sv : dsk_window testbench with reference windowing model
+// =============================================================================
+
+module tb_window #(
+  parameter int unsigned N_CLUSTERS = 8,
+  parameter int unsigned WINDOW_NNZ = 2048,
+  parameter int unsigned N_PORTS    = 2,
+  parameter int unsigned EPOCH_W    = 12,
+  parameter bit          PRODUCT    = 1'b1
+);
+  import dsk_pkg::*;
+
+  // The model computes in 32- and 64-bit integers and narrows on compare, and
+  // testbench processes use blocking temporaries.
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off MULTIDRIVENPROC */
+  /* verilator lint_off WIDTHEXPAND */
+
+  localparam int unsigned SETS  = WINDOW_NNZ / 4;
+  localparam int unsigned SET_W = $clog2(SETS);
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                        clk;
+  logic                        rst_n;
+  dsk_job_cfg_t                cfg;
+  logic                        job_start;
+  logic [GEN_W-1:0]            job_gen;
+  logic                        stop;
+  logic                        flush;
+  logic                        init_done;
+  logic                        nz_valid;
+  logic                        nz_ready;
+  dsk_nz_t                     nz;
+  logic                        win_valid;
+  logic                        win_ready;
+  dsk_win_info_t               win;
+  logic                        release_valid;
+  logic                        release_buf;
+  logic [N_PORTS-1:0]          part_row_en;
+  dsk_win_rd_t [N_PORTS-1:0]   part_row_rd;
+  dsk_row_info_t [N_PORTS-1:0] part_row_data;
+  logic [N_PORTS-1:0]          part_key_en;
+  dsk_win_rd_t [N_PORTS-1:0]   part_key_rd;
+  dsk_key_info_t [N_PORTS-1:0] part_key_data;
+  logic [N_PORTS-1:0]          part_rec_en;
+  dsk_win_rd_t [N_PORTS-1:0]   part_rec_rd;
+  dsk_rec_t [N_PORTS-1:0]      part_rec_data;
+  logic                        sched_row_en;
+  dsk_win_rd_t                 sched_row_rd;
+  dsk_row_info_t               sched_row_data;
+  logic                        sched_key_en;
+  dsk_win_rd_t                 sched_key_rd;
+  dsk_key_info_t               sched_key_data;
+  logic                        sched_rec_en;
+  dsk_win_rd_t                 sched_rec_rd;
+  dsk_rec_t                    sched_rec_data;
+  logic                        perf_close;
+  dsk_close_e                  perf_cause;
+  logic [CNT_W-1:0]            perf_keys;
+  logic                        perf_stall;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  dsk_window #(
+    .N_CLUSTERS(N_CLUSTERS),
+    .WINDOW_NNZ(WINDOW_NNZ),
+    .N_PORTS   (N_PORTS),
+    .EPOCH_W   (EPOCH_W)
+  ) u_dut (
+    .i_clk              (clk),
+    .i_rst_n            (rst_n),
+    .i_cfg              (cfg),
+    .i_job_start        (job_start),
+    .i_job_gen          (job_gen),
+    .i_stop             (stop),
+    .i_flush            (flush),
+    .o_init_done        (init_done),
+    .i_nz_valid         (nz_valid),
+    .o_nz_ready         (nz_ready),
+    .i_nz               (nz),
+    .o_win_valid        (win_valid),
+    .i_win_ready        (win_ready),
+    .o_win              (win),
+    .i_release_valid    (release_valid),
+    .i_release_buf      (release_buf),
+    .i_part_row_rd_en   (part_row_en),
+    .i_part_row_rd      (part_row_rd),
+    .o_part_row_rd_data (part_row_data),
+    .i_part_key_rd_en   (part_key_en),
+    .i_part_key_rd      (part_key_rd),
+    .o_part_key_rd_data (part_key_data),
+    .i_part_rec_rd_en   (part_rec_en),
+    .i_part_rec_rd      (part_rec_rd),
+    .o_part_rec_rd_data (part_rec_data),
+    .i_sched_row_rd_en  (sched_row_en),
+    .i_sched_row_rd     (sched_row_rd),
+    .o_sched_row_rd_data(sched_row_data),
+    .i_sched_key_rd_en  (sched_key_en),
+    .i_sched_key_rd     (sched_key_rd),
+    .o_sched_key_rd_data(sched_key_data),
+    .i_sched_rec_rd_en  (sched_rec_en),
+    .i_sched_rec_rd     (sched_rec_rd),
+    .o_sched_rec_rd_data(sched_rec_data),
+    .o_perf_close       (perf_close),
+    .o_perf_close_cause (perf_cause),
+    .o_perf_win_keys    (perf_keys),
+    .o_perf_stall_coord (perf_stall)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Check bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned group_checks;
+  int unsigned group_failures;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    group_checks++;
+    if (!ok) begin
+      failures++;
+      group_failures++;
+      if (failures < 25) $display("FAIL: %s", what);
+    end
+  endtask
+
+  task automatic group_begin();
+    group_checks   = 0;
+    group_failures = 0;
+  endtask
+
+  task automatic group_end(input string name);
+    $display("%s %-52s %0d checks", (group_failures == 0) ? "PASS" : "FAIL", name, group_checks);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hash functions as specified: XOR fold, and fold of a rotated mix
+  // ---------------------------------------------------------------------------
+  function automatic int unsigned spec_fold(input longint unsigned key);
+    int unsigned acc;
+    acc = 0;
+    for (int b = 0; b < 48; b++) begin
+      if (key[b]) acc = acc ^ (1 << (b % SET_W));
+    end
+    return acc;
+  endfunction
+
+  function automatic int unsigned spec_hash(input int sub, input longint unsigned key);
+    longint unsigned mixed;
+    if (sub == 0) return spec_fold(key);
+    mixed = ((key << 5) | (key >> 43)) & 48'hFFFF_FFFF_FFFF;
+    mixed = mixed ^ (key >> 3);
+    return spec_fold(mixed);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of one window
+  // ---------------------------------------------------------------------------
+  class win_model;
+    int unsigned     buf_sel;
+    int unsigned     window;
+    int unsigned     cause;
+    bit              last;
+    bit              has_prev;
+    longint unsigned row_okey[$];
+    int unsigned     row_deg[$];
+    int unsigned     row_head[$];
+    bit              row_carry[$];
+    int unsigned     row_prev[$];
+    longint unsigned key_ckey[$];
+    int unsigned     key_deg[$];
+    int unsigned     key_head[$];
+    int unsigned     rec_row[$];
+    int unsigned     rec_key[$];
+    logic [31:0]     rec_val[$];
+    int              rec_rnext[$];
+    int              rec_knext[$];
+    int unsigned     row_of[longint unsigned];
+    int unsigned     key_of[longint unsigned];
+    int unsigned     row_tail[$];
+    int unsigned     key_tail[$];
+    int unsigned     c_occ[2][];
+    int unsigned     o_occ[2][];
+
+    function new(int unsigned w);
+      window   = w;
+      buf_sel  = w % 2;
+      has_prev = (w != 0);
+      for (int s = 0; s < 2; s++) begin
+        c_occ[s] = new[SETS];
+        o_occ[s] = new[SETS];
+      end
+    endfunction
+  endclass
+
+  win_model        expect_q[$];
+  int unsigned     b_cap;
+  int unsigned     c_cap;
+
+  // true when the key is new and both of its sets are full
+  function automatic bit set_full(ref int unsigned occ[2][], input longint unsigned key);
+    return (occ[0][spec_hash(0, key)] == 4) && (occ[1][spec_hash(1, key)] == 4);
+  endfunction
+
+  function automatic void set_insert(ref int unsigned occ[2][], input longint unsigned key);
+    int unsigned h0;
+    int unsigned h1;
+    h0 = spec_hash(0, key);
+    h1 = spec_hash(1, key);
+    if (occ[1][h1] < occ[0][h0]) occ[1][h1]++;
+    else occ[0][h0]++;
+  endfunction
+
+  // Windows of one job, from the stream
+  task automatic model_job(input dsk_nz_t stream[$]);
+    win_model cur;
+    win_model prev;
+    int unsigned w;
+    int unsigned i;
+    w    = 0;
+    prev = null;
+    cur  = new(0);
+    i    = 0;
+    while (i < stream.size()) begin
+      longint unsigned ck;
+      longint unsigned ok;
+      bit ck_new;
+      bit ok_new;
+      int early;
+      int unsigned n;
+      ck     = stream[i].ckey;
+      ok     = stream[i].okey;
+      ck_new = !cur.key_of.exists(ck);
+      ok_new = !cur.row_of.exists(ok);
+      early  = -1;
+      if (ck_new && cur.key_ckey.size() >= b_cap) early = CLOSE_BCAP;
+      else if (ok_new && cur.row_okey.size() >= c_cap) early = CLOSE_CCAP;
+      else if ((ck_new && set_full(cur.c_occ, ck)) || (ok_new && set_full(cur.o_occ, ok))) early = CLOSE_HASH;
+      if (early >= 0) begin
+        cur.cause = early;
+        cur.last  = 1'b0;
+        expect_q.push_back(cur);
+        prev = cur;
+        w++;
+        cur = new(w);
+        continue;
+      end
+      n = cur.rec_row.size();
+      if (ck_new) begin
+        cur.key_of[ck] = cur.key_ckey.size();
+        cur.key_ckey.push_back(ck);
+        cur.key_deg.push_back(0);
+        cur.key_head.push_back(n);
+        cur.key_tail.push_back(n);
+        set_insert(cur.c_occ, ck);
+      end else begin
+        cur.rec_knext[cur.key_tail[cur.key_of[ck]]] = n;
+        cur.key_tail[cur.key_of[ck]] = n;
+      end
+      if (ok_new) begin
+        cur.row_of[ok] = cur.row_okey.size();
+        cur.row_okey.push_back(ok);
+        cur.row_deg.push_back(0);
+        cur.row_head.push_back(n);
+        cur.row_tail.push_back(n);
+        if (prev != null && prev.row_of.exists(ok)) begin
+          cur.row_carry.push_back(1'b1);
+          cur.row_prev.push_back(prev.row_of[ok]);
+        end else begin
+          cur.row_carry.push_back(1'b0);
+          cur.row_prev.push_back(0);
+        end
+        set_insert(cur.o_occ, ok);
+      end else begin
+        cur.rec_rnext[cur.row_tail[cur.row_of[ok]]] = n;
+        cur.row_tail[cur.row_of[ok]] = n;
+      end
+      cur.key_deg[cur.key_of[ck]]++;
+      cur.row_deg[cur.row_of[ok]]++;
+      cur.rec_row.push_back(cur.row_of[ok]);
+      cur.rec_key.push_back(cur.key_of[ck]);
+      cur.rec_val.push_back(stream[i].value);
+      cur.rec_rnext.push_back(-1);
+      cur.rec_knext.push_back(-1);
+      i++;
+      if (cur.rec_row.size() == WINDOW_NNZ || stream[i-1].last) begin
+        cur.cause = (cur.rec_row.size() == WINDOW_NNZ) ? CLOSE_NNZ : CLOSE_END;
+        cur.last  = stream[i-1].last;
+        expect_q.push_back(cur);
+        prev = cur;
+        w++;
+        cur = new(w);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Nonzero source
+  // ---------------------------------------------------------------------------
+  dsk_nz_t     src_q[$];
+  int unsigned valid_pct;
+  int unsigned accepted;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      nz_valid <= 1'b0;
+    end else begin
+      if (nz_valid && nz_ready) begin
+        accepted++;
+        void'(src_q.pop_front());
+      end
+      if (nz_valid && !nz_ready) begin
+        nz_valid <= 1'b1;
+      end else if ((src_q.size() != 0) && ($urandom_range(99, 0) < valid_pct)) begin
+        nz_valid <= 1'b1;
+        nz       <= src_q[0];
+      end else begin
+        nz_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-port sampler, data checked two cycles after the enable
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic        valid;
+    logic [1:0]  kind;
+    logic        sched;
+    logic [7:0]  port;
+    logic [15:0] addr;
+  } rd_tag_t;
+
+  localparam int unsigned N_TAGS = 3 * (N_PORTS + 1);
+
+  rd_tag_t [N_TAGS-1:0] tag_now;
+  rd_tag_t [N_TAGS-1:0] tag_d1;
+  rd_tag_t [N_TAGS-1:0] tag_d2;
+  win_model             chk_part;
+  win_model             chk_sched;
+  longint unsigned      got_row_okey[int unsigned];
+  longint unsigned      got_key_ckey[int unsigned];
+  dsk_rec_t             got_rec[int unsigned];
+
+  always_comb begin
+    for (int p = 0; p < N_PORTS; p++) begin
+      tag_now[3*p]   = '{part_row_en[p], 2'd0, 1'b0, 8'(p), 16'(part_row_rd[p].addr)};
+      tag_now[3*p+1] = '{part_key_en[p], 2'd1, 1'b0, 8'(p), 16'(part_key_rd[p].addr)};
+      tag_now[3*p+2] = '{part_rec_en[p], 2'd2, 1'b0, 8'(p), 16'(part_rec_rd[p].addr)};
+    end
+    tag_now[3*N_PORTS]   = '{sched_row_en, 2'd0, 1'b1, 8'd0, 16'(sched_row_rd.addr)};
+    tag_now[3*N_PORTS+1] = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
+    tag_now[3*N_PORTS+2] = '{sched_rec_en, 2'd2, 1'b1, 8'd0, 16'(sched_rec_rd.addr)};
+  end
+
+  always @(posedge clk) begin
+    for (int t = 0; t < N_TAGS; t++) begin
+      win_model chk;
+      chk = tag_d2[t].sched ? chk_sched : chk_part;
+      if (tag_d2[t].valid && chk != null) begin
+        int unsigned a;
+        a = tag_d2[t].addr;
+        case (tag_d2[t].kind)
+          2'd0: begin
+            dsk_row_info_t r;
+            r = tag_d2[t].sched ? sched_row_data : part_row_data[tag_d2[t].port];
+            if (!tag_d2[t].sched) got_row_okey[a] = r.okey;
+            check(r.okey == KEY_W'(chk.row_okey[a]) && r.degree == CNT_W'(chk.row_deg[a])
+                  && r.head == ID_W'(chk.row_head[a]) && r.carry == chk.row_carry[a]
+                  && (!r.carry || r.prev_row == ID_W'(chk.row_prev[a])),
+                  $sformatf("w%0d row %0d: okey %h deg %0d head %0d carry %0d prev %0d, expected %h %0d %0d %0d %0d",
+                            chk.window, a, r.okey, r.degree, r.head, r.carry, r.prev_row,
+                            chk.row_okey[a], chk.row_deg[a], chk.row_head[a], chk.row_carry[a], chk.row_prev[a]));
+          end
+          2'd1: begin
+            dsk_key_info_t k;
+            k = tag_d2[t].sched ? sched_key_data : part_key_data[tag_d2[t].port];
+            if (!tag_d2[t].sched) got_key_ckey[a] = k.ckey;
+            check(k.ckey == KEY_W'(chk.key_ckey[a]) && k.degree == CNT_W'(chk.key_deg[a])
+                  && k.head == ID_W'(chk.key_head[a]),
+                  $sformatf("w%0d key %0d: ckey %h deg %0d head %0d, expected %h %0d %0d",
+                            chk.window, a, k.ckey, k.degree, k.head,
+                            chk.key_ckey[a], chk.key_deg[a], chk.key_head[a]));
+          end
+          default: begin
+            dsk_rec_t r;
+            bit       ok;
+            r  = tag_d2[t].sched ? sched_rec_data : part_rec_data[tag_d2[t].port];
+            if (!tag_d2[t].sched) got_rec[a] = r;
+            ok = (r.row_id == ID_W'(chk.rec_row[a])) && (r.key_id == ID_W'(chk.rec_key[a]))
+                 && (r.value == chk.rec_val[a])
+                 && (r.row_end == (chk.rec_rnext[a] < 0))
+                 && (r.key_end == (chk.rec_knext[a] < 0))
+                 && (r.row_end || r.row_next == ID_W'(chk.rec_rnext[a]))
+                 && (r.key_end || r.key_next == ID_W'(chk.rec_knext[a]));
+            check(ok, $sformatf("w%0d rec %0d: row %0d key %0d val %h rn %0d/%0d kn %0d/%0d, expected %0d %0d %h rn %0d kn %0d",
+                                chk.window, a, r.row_id, r.key_id, r.value, r.row_next, r.row_end,
+                                r.key_next, r.key_end, chk.rec_row[a], chk.rec_key[a], chk.rec_val[a],
+                                chk.rec_rnext[a], chk.rec_knext[a]));
+          end
+        endcase
+      end
+    end
+    tag_d2 <= tag_d1;
+    tag_d1 <= tag_now;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Consumer: take each window, read it back, release it
+  // ---------------------------------------------------------------------------
+  int unsigned     release_min;
+  int unsigned     release_max;
+  bit              readback;
+  int unsigned     windows_seen;
+  dsk_nz_t         seen_q[$];
+  int unsigned     perf_closes;
+  int unsigned     perf_cause_q[$];
+  int unsigned     perf_keys_q[$];
+  bit              busy_part;
+  bit              busy_sched;
+  dsk_win_info_t   sched_q[$];
+  win_model        sched_model_q[$];
+
+  function automatic bit consumer_busy();
+    return busy_part || busy_sched || (sched_q.size() != 0);
+  endfunction
+
+  // cycles in which both sides read, each from its own buffer
+  int unsigned overlap_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && (part_row_en != '0 || part_key_en != '0 || part_rec_en != '0)
+        && (sched_row_en || sched_key_en || sched_rec_en)) begin
+      overlap_cycles++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && perf_close) begin
+      perf_closes++;
+      perf_cause_q.push_back(perf_cause);
+      perf_keys_q.push_back(perf_keys);
+    end
+  end
+
+  task automatic idle_part();
+    part_row_en <= '0;
+    part_key_en <= '0;
+    part_rec_en <= '0;
+  endtask
+
+  task automatic idle_sched();
+    sched_row_en <= 1'b0;
+    sched_key_en <= 1'b0;
+    sched_rec_en <= 1'b0;
+  endtask
+
+  task automatic read_back(input dsk_win_info_t w, input bit use_sched);
+    int unsigned total;
+    int unsigned cycles;
+    if (!use_sched) begin
+      got_row_okey.delete();
+      got_key_ckey.delete();
+      got_rec.delete();
+    end
+    total  = (w.nnz > w.nrows) ? w.nnz : w.nrows;
+    cycles = use_sched ? total : (total + N_PORTS - 1) / N_PORTS;
+    for (int c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      if (use_sched) begin
+        sched_row_en <= (c < w.nrows);
+        sched_row_rd <= '{w.buf_sel, ID_W'(c)};
+        sched_key_en <= (c < w.nkeys);
+        sched_key_rd <= '{w.buf_sel, ID_W'(c)};
+        sched_rec_en <= (c < w.nnz);
+        sched_rec_rd <= '{w.buf_sel, ID_W'(c)};
+      end else begin
+        for (int p = 0; p < N_PORTS; p++) begin
+          int unsigned a;
+          a = c * N_PORTS + p;
+          part_row_en[p] <= (a < w.nrows);
+          part_row_rd[p] <= '{w.buf_sel, ID_W'(a)};
+          part_key_en[p] <= (a < w.nkeys);
+          part_key_rd[p] <= '{w.buf_sel, ID_W'(a)};
+          part_rec_en[p] <= (a < w.nnz);
+          part_rec_rd[p] <= '{w.buf_sel, ID_W'(a)};
+        end
+      end
+    end
+    @(posedge clk);
+    if (use_sched) idle_sched();
+    else idle_part();
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Partition side: takes the window and reads it through the part ports.
+  initial begin
+    forever begin
+      win_model m;
+      dsk_win_info_t w;
+      @(posedge clk);
+      if (!rst_n) begin
+        win_ready <= 1'b0;
+        busy_part  = 1'b0;
+        continue;
+      end
+      if (!win_valid) begin
+        win_ready <= ($urandom_range(3, 0) != 0);
+        continue;
+      end
+      if (!win_ready) begin
+        win_ready <= 1'b1;
+        continue;
+      end
+      // transfer in this cycle
+      busy_part = 1'b1;
+      w = win;
+      win_ready <= 1'b0;
+      windows_seen++;
+      if (expect_q.size() == 0) begin
+        check(1'b0, $sformatf("unexpected window %0d", w.window));
+        busy_part = 1'b0;
+        continue;
+      end
+      m = expect_q.pop_front();
+      check(w.buf_sel == 1'(m.buf_sel) && w.window == WIN_W'(m.window) && w.nnz == CNT_W'(m.rec_row.size())
+            && w.nrows == CNT_W'(m.row_okey.size()) && w.nkeys == CNT_W'(m.key_ckey.size())
+            && w.cause == dsk_close_e'(m.cause) && w.last == m.last && w.has_prev == m.has_prev,
+            $sformatf("window %0d info: buf %0d nnz %0d rows %0d keys %0d cause %0d last %0d prev %0d, expected w%0d %0d %0d %0d %0d %0d %0d",
+                      w.window, w.buf_sel, w.nnz, w.nrows, w.nkeys, w.cause, w.last, w.has_prev,
+                      m.window, m.rec_row.size(), m.row_okey.size(), m.key_ckey.size(), m.cause, m.last, m.has_prev));
+      if (readback) begin
+        chk_part = m;
+        read_back(w, 1'b0);
+        for (int n = 0; n < w.nnz; n++) begin
+          dsk_nz_t s;
+          s.ckey  = got_rec.exists(n) ? KEY_W'(got_key_ckey[got_rec[n].key_id]) : '1;
+          s.okey  = got_rec.exists(n) ? KEY_W'(got_row_okey[got_rec[n].row_id]) : '1;
+          s.value = got_rec.exists(n) ? got_rec[n].value : '1;
+          s.seq   = 0;
+          s.last  = 1'b0;
+          seen_q.push_back(s);
+        end
+        chk_part = null;
+      end
+      sched_q.push_back(w);
+      sched_model_q.push_back(m);
+      busy_part = 1'b0;
+    end
+  end
+
+  // Schedule side: reads the window again through the sched port while
+  // the partition side works on the next one, then releases the buffer.
+  initial begin
+    forever begin
+      win_model m;
+      dsk_win_info_t w;
+      int unsigned delay;
+      @(posedge clk);
+      if (!rst_n) begin
+        release_valid <= 1'b0;
+        busy_sched     = 1'b0;
+        sched_q.delete();
+        sched_model_q.delete();
+        continue;
+      end
+      if (sched_q.size() == 0) continue;
+      busy_sched = 1'b1;
+      w = sched_q.pop_front();
+      m = sched_model_q.pop_front();
+      if (readback) begin
+        chk_sched = m;
+        read_back(w, 1'b1);
+        chk_sched = null;
+      end
+      delay = $urandom_range(release_max, release_min);
+      repeat (delay) @(posedge clk);
+      release_valid <= 1'b1;
+      release_buf   <= w.buf_sel;
+      @(posedge clk);
+      release_valid <= 1'b0;
+      busy_sched     = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Job runner
+  // ---------------------------------------------------------------------------
+  int unsigned seq_base;
+  bit          job_quiet;
+
+  task automatic run_job(input dsk_nz_t stream[$], input int unsigned timeout, input string name);
+    int unsigned t;
+    int unsigned n_windows;
+    int unsigned closes_before;
+    int unsigned cause_count[5];
+    expect_q.delete();
+    model_job(stream);
+    n_windows     = expect_q.size();
+    closes_before = perf_closes;
+    perf_cause_q.delete();
+    perf_keys_q.delete();
+    seen_q.delete();
+    foreach (cause_count[c]) cause_count[c] = 0;
+    foreach (expect_q[i]) cause_count[expect_q[i].cause]++;
+    begin
+      win_model copy_q[$];
+      copy_q = expect_q;
+      @(posedge clk);
+      job_start <= 1'b1;
+      job_gen   <= job_gen + 1'b1;
+      @(posedge clk);
+      job_start <= 1'b0;
+      foreach (stream[i]) src_q.push_back(stream[i]);
+      t = 0;
+      while ((expect_q.size() != 0 || consumer_busy() || win_valid) && t < timeout) begin
+        @(posedge clk);
+        t++;
+      end
+      check(expect_q.size() == 0 && !win_valid, $sformatf("%s: timeout with %0d windows missing", name, expect_q.size()));
+      repeat (4) @(posedge clk);
+      check(perf_closes - closes_before == n_windows,
+            $sformatf("%s: %0d close pulses for %0d windows", name, perf_closes - closes_before, n_windows));
+      foreach (perf_cause_q[i]) begin
+        if (i < copy_q.size()) begin
+          check(perf_cause_q[i] == copy_q[i].cause && perf_keys_q[i] == copy_q[i].key_ckey.size(),
+                $sformatf("%s: counter of window %0d", name, i));
+        end
+      end
+      if (readback) begin
+        check(seen_q.size() == stream.size(),
+              $sformatf("%s: %0d nonzeros read back, %0d sent", name, seen_q.size(), stream.size()));
+        foreach (seen_q[i]) begin
+          if (i < stream.size()) begin
+            check(seen_q[i].ckey == stream[i].ckey && seen_q[i].okey == stream[i].okey
+                  && seen_q[i].value == stream[i].value,
+                  $sformatf("%s: nonzero %0d read back differs", name, i));
+          end
+        end
+      end
+    end
+    if (!job_quiet) $display("     %-40s %0d nonzeros, %0d windows (nnz %0d, bcap %0d, ccap %0d, hash %0d, end %0d)",
+             name, stream.size(), n_windows, cause_count[0], cause_count[1], cause_count[2],
+             cause_count[3], cause_count[4]);
+  endtask
+
+  function automatic dsk_nz_t mk(input longint unsigned ck, input longint unsigned ok);
+    dsk_nz_t e;
+    e.ckey  = KEY_W'(ck);
+    e.okey  = KEY_W'(ok);
+    e.value = $urandom();
+    e.seq   = seq_base;
+    e.last  = 1'b0;
+    seq_base++;
+    return e;
+  endfunction
+
+  function automatic void finish_stream(ref dsk_nz_t s[$]);
+    foreach (s[i]) s[i].seq = i;
+    s[s.size()-1].last = 1'b1;
+  endfunction
+
+  task automatic set_caps(input int unsigned b_rows, input int unsigned c_rows);
+    cfg            = '0;
+    cfg.b_rows_cap = (RC_LINE_W + 1)'(b_rows);
+    cfg.c_rows_cap = (SLOT_W + 1)'(c_rows);
+    b_cap          = b_rows;
+    c_cap          = c_rows * N_CLUSTERS;
+  endtask
+
+  // keys colliding in both sub-tables
+  task automatic colliding_keys(input int unsigned count, input longint unsigned salt,
+                                output longint unsigned keys[$]);
+    int unsigned want0;
+    int unsigned want1;
+    keys.delete();
+    want0 = spec_hash(0, salt);
+    want1 = spec_hash(1, salt);
+    for (longint unsigned k = salt; keys.size() < count; k++) begin
+      if (spec_hash(0, k) == want0 && spec_hash(1, k) == want1) keys.push_back(k);
+    end
+  endtask
+
+  task automatic do_reset(input bit check_init);
+    int unsigned t;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    src_q.delete();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    t = 0;
+    while (!init_done && t < 10000) begin
+      @(posedge clk);
+      check(!nz_ready || init_done, "no nonzero accepted before init done");
+      t++;
+    end
+    if (check_init) begin
+      check(t <= 4200, $sformatf("init done after %0d cycles", t));
+      $display("     init done %0d cycles after reset", t);
+    end
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  initial begin
+    dsk_nz_t         s[$];
+    longint unsigned keys[$];
+
+    rst_n       = 1'b0;
+    job_start   = 1'b0;
+    job_gen     = '0;
+    stop        = 1'b0;
+    flush       = 1'b0;
+    cfg         = '0;
+    valid_pct   = 90;
+    release_min = 0;
+    release_max = 40;
+    readback    = 1'b1;
+    seq_base    = 0;
+    checks      = 0;
+    failures    = 0;
+    part_row_rd = '0;
+    part_key_rd = '0;
+    part_rec_rd = '0;
+    sched_row_rd = '0;
+    sched_key_rd = '0;
+    sched_rec_rd = '0;
+    idle_part();
+    idle_sched();
+
+    group_begin();
+    do_reset(1'b1);
+    group_end("init sweep after reset");
+
+    if (PRODUCT) begin
+      // k = 512 FP32: 32 lines per row, 128 B rows and 128 C rows
+      group_begin();
+      set_caps(128, 16);
+      s.delete();
+      for (int i = 0; i < 3000; i++) s.push_back(mk($urandom_range(99999, 0), $urandom_range(60, 0)));
+      finish_stream(s);
+      run_job(s, 400000, "k = 512 FP32, B-row capacity");
+      group_end("close on B capacity at k = 512 FP32");
+
+      group_begin();
+      set_caps(4096, 512);
+      s.delete();
+      for (int i = 0; i < 2500; i++) s.push_back(mk(48'hABCD_0000_1234, $urandom_range(9999, 0)));
+      finish_stream(s);
+      run_job(s, 400000, "one contraction key");
+      s.delete();
+      for (int i = 0; i < 2500; i++) s.push_back(mk($urandom_range(99999, 0), 48'h0));
+      finish_stream(s);
+      run_job(s, 400000, "one output row");
+      group_end("one contraction key, one output row");
+
+      group_begin();
+      set_caps(4096, 512);
+      s.delete();
+      for (int i = 0; i < 6000; i++) begin
+        longint unsigned base;
+        base = longint'(i / 1000) * 3;
+        s.push_back(mk($urandom_range(400, 0), base + longint'($urandom_range(150, 0))));
+      end
+      finish_stream(s);
+      release_min = 0;
+      release_max = 0;
+      run_job(s, 400000, "carry, early release");
+      release_min = 3000;
+      release_max = 6000;
+      run_job(s, 600000, "carry, late release");
+      release_min = 0;
+      release_max = 40;
+      group_end("carry flags and previous rows");
+
+      // rate: no read-back, prompt release
+      group_begin();
+      begin
+        longint unsigned t0;
+        longint unsigned t1;
+        real rate;
+        int unsigned n;
+        readback    = 1'b0;
+        valid_pct   = 100;
+        release_max = 0;
+        set_caps(4096, 512);
+        s.delete();
+        for (int i = 0; i < 8192; i++) s.push_back(mk($urandom_range(3000, 0), $urandom_range(3000, 0)));
+        finish_stream(s);
+        accepted = 0;
+        fork
+          run_job(s, 400000, "rate");
+          begin
+            wait (accepted > 0);
+            t0 = $time;
+            wait (accepted >= s.size());
+            t1 = $time;
+          end
+        join
+        n = s.size();
+        rate = real'(n - 1) / (real'(t1 - t0) / 2.0);
+        $display("     rate %0.4f nonzeros per cycle over %0d nonzeros in %0d-nonzero windows", rate, n, WINDOW_NNZ);
+        check(rate >= 0.99, $sformatf("fill rate %0.4f", rate));
+        readback    = 1'b1;
+        valid_pct   = 90;
+        release_max = 40;
+      end
+      group_end("fill rate");
+    end else begin
+      // small windows
+      group_begin();
+      set_caps(1000, 1000);
+      s.delete();
+      for (int i = 0; i < 700; i++) s.push_back(mk($urandom_range(40, 0), $urandom_range(40, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "nonzero limit");
+      s.delete();
+      for (int i = 0; i < 45; i++) s.push_back(mk($urandom_range(20, 0), $urandom_range(20, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "job ending mid-window");
+      s.delete();
+      s.push_back(mk(5, 6));
+      finish_stream(s);
+      run_job(s, 200000, "job of one nonzero");
+      group_end("nonzero limit and end of job");
+
+      group_begin();
+      set_caps(1000, 3);
+      s.delete();
+      for (int i = 0; i < 500; i++) s.push_back(mk($urandom_range(6, 0), $urandom_range(30, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "C capacity");
+      set_caps(5, 1000);
+      s.delete();
+      for (int i = 0; i < 500; i++) s.push_back(mk($urandom_range(30, 0), $urandom_range(6, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "B capacity");
+      group_end("capacity closes");
+
+      group_begin();
+      set_caps(1000, 1000);
+      colliding_keys(12, 64'h1234, keys);
+      s.delete();
+      for (int i = 0; i < 300; i++) s.push_back(mk(keys[$urandom_range(11, 0)], $urandom_range(3, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "colliding contraction keys");
+      colliding_keys(12, 64'h777, keys);
+      s.delete();
+      for (int i = 0; i < 300; i++) s.push_back(mk($urandom_range(3, 0), keys[$urandom_range(11, 0)]));
+      finish_stream(s);
+      run_job(s, 200000, "colliding output keys");
+
+      // A pool of keys on two sets of each sub-table, so that where a key
+      // lands decides when a set overflows.
+      keys.delete();
+      for (longint unsigned k = 5000; keys.size() < 40; k++) begin
+        if (spec_hash(0, k) < 2 && spec_hash(1, k) < 2) keys.push_back(k);
+      end
+      s.delete();
+      for (int i = 0; i < 600; i++) s.push_back(mk(keys[$urandom_range(39, 0)], $urandom_range(5, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "two-set contraction key pool");
+      s.delete();
+      for (int i = 0; i < 600; i++) s.push_back(mk($urandom_range(5, 0), keys[$urandom_range(39, 0)]));
+      finish_stream(s);
+      run_job(s, 200000, "two-set output key pool");
+      group_end("hash-set overflow");
+
+      group_begin();
+      set_caps(1000, 1000);
+      for (int d = 1; d <= 8; d++) begin
+        s.delete();
+        for (int i = 0; i < 200; i++) begin
+          longint unsigned fresh;
+          fresh = 1000 + longint'(i);
+          if (i % d == 0) s.push_back(mk(77, 88));
+          else if (i % d == d / 2) s.push_back(mk(fresh, 99));
+          else s.push_back(mk(fresh, fresh + 5000));
+        end
+        finish_stream(s);
+        run_job(s, 200000, $sformatf("repeat distance %0d", d));
+      end
+      group_end("keys repeated at distance 1 to 8");
+
+      group_begin();
+      set_caps(1000, 1000);
+      s.delete();
+      for (int i = 0; i < 400; i++) s.push_back(mk(9, $urandom_range(50, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "one contraction key");
+      s.delete();
+      for (int i = 0; i < 400; i++) s.push_back(mk($urandom_range(50, 0), 0));
+      finish_stream(s);
+      run_job(s, 200000, "one output row");
+      group_end("one contraction key, one output row");
+
+      group_begin();
+      set_caps(1000, 1000);
+      s.delete();
+      for (int i = 0; i < 800; i++) s.push_back(mk($urandom_range(20, 0), (i / 64) * 2 + $urandom_range(12, 0)));
+      finish_stream(s);
+      release_min = 0;
+      release_max = 0;
+      run_job(s, 200000, "carry, early release");
+      release_min = 100;
+      release_max = 300;
+      run_job(s, 400000, "carry, late release");
+      release_min = 0;
+      release_max = 40;
+      group_end("carry flags and previous rows");
+
+      // Many short windows per buffer run the epoch past its wrap. Keys
+      // change between jobs so a stale entry would show as a false hit.
+      group_begin();
+      set_caps(1000, 1000);
+      release_min = 0;
+      release_max = 2;
+      for (int j = 0; j < 6; j++) begin
+        s.delete();
+        for (int i = 0; i < 1200; i++) s.push_back(mk(j * 100 + $urandom_range(25, 0), j * 100 + $urandom_range(25, 0)));
+        finish_stream(s);
+        run_job(s, 200000, $sformatf("epoch wrap, job %0d", j));
+      end
+      s.delete();
+      job_quiet = 1'b1;
+      for (int i = 0; i < 40; i++) begin
+        s.push_back(mk(i, i));
+        finish_stream(s);
+        run_job(s, 200000, $sformatf("one-nonzero job %0d", i));
+        s.delete();
+      end
+      job_quiet   = 1'b0;
+      release_max = 40;
+      group_end("epoch wrap with short windows");
+
+      group_begin();
+      set_caps(1000, 1000);
+      s.delete();
+      for (int i = 0; i < 300; i++) s.push_back(mk($urandom_range(20, 0), $urandom_range(20, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "before reset");
+      do_reset(1'b1);
+      s.delete();
+      for (int i = 0; i < 300; i++) s.push_back(mk(50 + $urandom_range(20, 0), 50 + $urandom_range(20, 0)));
+      finish_stream(s);
+      run_job(s, 200000, "after reset, changed keys");
+      group_end("generation reuse after reset");
+
+      // Stop in mid-window, drain what already closed, flush, then a job
+      // that must match the model as if nothing had run.
+      group_begin();
+      begin
+        int unsigned t;
+        set_caps(1000, 1000);
+        s.delete();
+        for (int i = 0; i < 400; i++) s.push_back(mk($urandom_range(20, 0), $urandom_range(20, 0)));
+        finish_stream(s);
+        expect_q.delete();
+        model_job(s);
+        @(posedge clk);
+        job_start <= 1'b1;
+        @(posedge clk);
+        job_start <= 1'b0;
+        foreach (s[i]) src_q.push_back(s[i]);
+        repeat (150) @(posedge clk);
+        stop <= 1'b1;
+        t = 0;
+        while ((consumer_busy() || win_valid || t < 30) && t < 20000) begin
+          @(posedge clk);
+          t++;
+        end
+        check(!win_valid && !consumer_busy(), "windows drained under stop");
+        check(!perf_stall, "no coordinate stall counted under stop");
+        flush <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        stop  <= 1'b0;
+        src_q.delete();
+        @(posedge clk);
+        @(posedge clk);
+        check(!win_valid, "no window after flush");
+        expect_q.delete();
+        s.delete();
+        for (int i = 0; i < 300; i++) s.push_back(mk(7 + $urandom_range(20, 0), $urandom_range(20, 0)));
+        finish_stream(s);
+        run_job(s, 200000, "after stop and flush");
+      end
+      group_end("stop and flush in mid-window");
+
+      // Reset while the first window fills, with a job start and a
+      // nonzero offered in the first cycle after reset.
+      group_begin();
+      begin
+        int unsigned t;
+        set_caps(1000, 1000);
+        valid_pct = 10;
+        s.delete();
+        for (int i = 0; i < 400; i++) s.push_back(mk($urandom_range(20, 0), $urandom_range(20, 0)));
+        finish_stream(s);
+        @(posedge clk);
+        job_start <= 1'b1;
+        @(posedge clk);
+        job_start <= 1'b0;
+        foreach (s[i]) src_q.push_back(s[i]);
+        repeat (60) @(posedge clk);
+        check(!win_valid && !consumer_busy(), "still in the first window");
+        rst_n <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        check(!nz_ready && !win_valid, "no transfer during reset");
+        rst_n     <= 1'b1;
+        src_q.delete();
+        valid_pct = 90;
+        s.delete();
+        for (int i = 0; i < 300; i++) s.push_back(mk(3 + $urandom_range(20, 0), 1 + $urandom_range(20, 0)));
+        finish_stream(s);
+        expect_q.delete();
+        model_job(s);
+        job_start <= 1'b1;
+        foreach (s[i]) src_q.push_back(s[i]);
+        @(posedge clk);
+        job_start <= 1'b0;
+        t = 0;
+        while (!init_done && t < 10000) begin
+          check(!nz_ready, "no nonzero taken before init done");
+          @(posedge clk);
+          t++;
+        end
+        check(t <= 4200, $sformatf("init done after %0d cycles", t));
+        t = 0;
+        while ((expect_q.size() != 0 || consumer_busy() || win_valid) && t < 200000) begin
+          @(posedge clk);
+          t++;
+        end
+        check(expect_q.size() == 0, "job after mid-traffic reset completes");
+      end
+      group_end("reset in mid-traffic, access right after");
+
+      // The stall counter runs while a window is open and no nonzero waits.
+      group_begin();
+      begin
+        int unsigned t;
+        int unsigned stalls;
+        set_caps(1000, 1000);
+        s.delete();
+        for (int i = 0; i < 100; i++) s.push_back(mk($urandom_range(20, 0), $urandom_range(20, 0)));
+        finish_stream(s);
+        expect_q.delete();
+        model_job(s);
+        @(posedge clk);
+        job_start <= 1'b1;
+        @(posedge clk);
+        job_start <= 1'b0;
+        stalls = 0;
+        for (int c = 0; c < 200; c++) begin
+          @(posedge clk);
+          stalls += perf_stall;
+        end
+        check(stalls >= 195, $sformatf("%0d stall cycles of 200 with no nonzero offered", stalls));
+        valid_pct = 100;
+        foreach (s[i]) src_q.push_back(s[i]);
+        stalls = 0;
+        t = 0;
+        while ((expect_q.size() != 0 || consumer_busy() || win_valid) && t < 200000) begin
+          @(posedge clk);
+          stalls += perf_stall;
+          t++;
+        end
+        check(expect_q.size() == 0, "job after the idle start completes");
+        check(stalls <= 5, $sformatf("%0d stall cycles in %0d with nonzeros offered", stalls, t));
+        valid_pct = 90;
+      end
+      group_end("coordinate stall counter");
+    end
+
+    group_begin();
+    check(overlap_cycles > 0, "part and sched ports read in the same cycles");
+    $display("     %0d cycles with part and sched reads on the two buffers at once", overlap_cycles);
+    group_end("part and sched reads at once");
+
+    $display("tb_window: %0d checks, %0d failures", checks, failures);
+    if (failures != 0) $fatal(1, "tb_window failed");
+    $finish;
+  end
+
+  initial begin
+    #100_000_000;
+    $fatal(1, "tb_window: watchdog timeout");
+  end
+
+  /* verilator lint_on BLKSEQ */
+  /* verilator lint_on MULTIDRIVENPROC */
+  /* verilator lint_on WIDTHEXPAND */
+
+endmodule
