@@ -77,6 +77,9 @@ module dsk_sched
   state_e                              state_r;
   dsk_part_out_t                       part_r;
   logic                                start_r;
+  logic                                key_wait_r;
+  logic                                cl_start_r;
+  logic                                first_key;
   logic                                release_r;
   logic                                job_live_r;
   logic          [N_CLUSTERS-1:0][1:0] outstanding_r;
@@ -106,12 +109,20 @@ module dsk_sched
     if (!i_rst_n || i_flush) begin
       state_r       <= T_IDLE;
       start_r       <= 1'b0;
+      key_wait_r    <= 1'b0;
+      cl_start_r    <= 1'b0;
       release_r     <= 1'b0;
       job_live_r    <= 1'b0;
       outstanding_r <= '0;
     end else begin
-      start_r   <= part_take;
-      release_r <= 1'b0;
+      start_r    <= part_take;
+      cl_start_r <= first_key;
+      release_r  <= 1'b0;
+      if (start_r) begin
+        key_wait_r <= 1'b1;
+      end else if (first_key) begin
+        key_wait_r <= 1'b0;
+      end
       unique case (state_r)
         T_IDLE: begin
           if (part_take) begin
@@ -119,7 +130,7 @@ module dsk_sched
           end
         end
         T_BUSY: begin
-          if (!start_r && (&cl_done) && !keys_busy) begin
+          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy) begin
             state_r   <= T_IDLE;
             release_r <= 1'b1;
           end
@@ -144,6 +155,11 @@ module dsk_sched
       part_r <= i_part;
     end
   end
+
+  // The clusters start once the row cache has taken the window's first key.
+  // Requests name only the window parity, so an operation of window w must
+  // not reach the row cache while window w - 2 still holds that parity.
+  assign first_key = key_wait_r && o_key_valid && i_key_ready;
 
   assign o_release_valid = release_r;
   assign o_release_buf   = buf_sel;
@@ -369,7 +385,7 @@ module dsk_sched
         .i_prod_log2(i_cfg.prod_log2),
         .i_c_lines(i_cfg.c_lines),
         .i_cap(i_cfg.c_rows_cap),
-        .i_start(start_r),
+        .i_start(cl_start_r),
         .i_window(part_r.win.window),
         .i_rows(part_r.rows[c]),
         .i_carried(part_r.carried[c]),
