@@ -1,0 +1,58 @@
+// =============================================================================
+// dsk_pe_pkg.sv : lane timing constants and helper functions
+// =============================================================================
+
+package dsk_pe_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Lane pipeline
+  // ---------------------------------------------------------------------------
+  // Beat registers r1 to r12. r0 is the cluster issue register.
+  localparam int unsigned READ_STAGE = 5;  // accumulator read from r5
+  localparam int unsigned ACC_STAGE = 7;  // accumulator data meets r7
+  localparam int unsigned LANE_STAGES = 12;  // result in r12
+  localparam int unsigned L_ADD = LANE_STAGES - READ_STAGE;
+
+  localparam int unsigned EXP_W = 12;  // signed product exponents
+  localparam int unsigned MUL_W = 12;  // one multiplier block port
+  localparam int unsigned N_BLOCKS = 4;  // 12 x 12 blocks per lane
+  localparam int unsigned FP_PROD = 2;  // float products per lane
+  localparam int unsigned PRE_W = 28;  // dot2 pre-add window
+  localparam int unsigned SUM_W = 52;  // final add window
+
+  // Multiplier blocks: LL, LH, HL, HH of the 24 x 24 product
+  localparam int unsigned BLK_LL = 0;
+  localparam int unsigned BLK_LH = 1;
+  localparam int unsigned BLK_HL = 2;
+  localparam int unsigned BLK_HH = 3;
+
+  typedef logic signed [EXP_W-1:0] exp_t;
+
+  // Special-value summary that rides beside a partial result
+  typedef struct packed {
+    logic nan;
+    logic infinity;
+    logic infinity_sign;
+  } special_t;
+
+  localparam logic [31:0] QNAN = 32'h7FC0_0000;
+  localparam logic [30:0] INF_MAG = 31'h7F80_0000;
+
+  // ---------------------------------------------------------------------------
+  // Leading zeros of a left-aligned 64-bit field, 64 for zero
+  // ---------------------------------------------------------------------------
+  function automatic logic [6:0] lzc64(input logic [63:0] value);
+    logic [6:0] count;
+    logic       found;
+    count = 7'd64;
+    found = 1'b0;
+    for (int i = 63; i >= 0; i--) begin
+      if (!found && value[i]) begin
+        count = 7'(63 - i);
+        found = 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+endpackage
