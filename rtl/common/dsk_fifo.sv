@@ -66,9 +66,13 @@ module dsk_fifo #(
   end
 
 `ifndef SYNTHESIS
+  // A client may drop valid in the cycle after a flush.
+  logic flush_q;
+  always_ff @(posedge i_clk) flush_q <= i_flush;
+
   a_count_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     count_r <= CNT_W'(DEPTH));
-  a_push_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  a_push_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || flush_q)
     (i_push_valid && !o_push_ready) |=> i_push_valid);
   a_pop_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_pop_valid |-> !$isunknown(o_pop_data));

@@ -51,7 +51,11 @@ module dsk_skid #(
   end
 
 `ifndef SYNTHESIS
-  a_out_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+  // A client may drop valid in the cycle after a flush.
+  logic flush_q;
+  always_ff @(posedge i_clk) flush_q <= i_flush;
+
+  a_out_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || flush_q)
     (o_valid && !i_ready) |=> (o_valid && $stable(o_data)));
 `endif
 

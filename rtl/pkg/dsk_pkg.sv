@@ -4,6 +4,9 @@
 
 package dsk_pkg;
 
+  // Each unit uses a subset of these constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // Fixed sizes
   // ---------------------------------------------------------------------------
@@ -23,7 +26,6 @@ package dsk_pkg;
   localparam int unsigned CL_W         = 3;
 
   // Window ids and counts are sized for the largest window.
-  localparam int unsigned MAX_WINDOW   = 2048;
   localparam int unsigned ID_W         = 11;
   localparam int unsigned CNT_W        = 12;
   localparam int unsigned WIN_W        = 16;
@@ -418,5 +420,7 @@ package dsk_pkg;
     logic                   stall_drain;
     logic                   merge_write;
   } dsk_perf_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -80,7 +80,10 @@ module dsk_top
   // ---------------------------------------------------------------------------
   dsk_job_cfg_t   cfg;
   logic           job_start;
+  // Read by the testbench through the hierarchy only.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           job_active;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [GEN_W-1:0] job_gen;
   logic           stop;
   logic           flush;
