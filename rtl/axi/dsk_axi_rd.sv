@@ -384,20 +384,20 @@ module dsk_axi_rd
   // ---------------------------------------------------------------------------
   // Read data
   // ---------------------------------------------------------------------------
-  logic                         rready_r;
+
   logic      [N_RD_STREAMS-1:0] rsp_valid_r;
   dsk_rrsp_t                    rsp_r;
 
-  assign o_rready = rready_r;
+  // Responses are never refused, so ready follows reset directly and is
+  // already high in the first cycle after it.
+  assign o_rready = i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rready_r    <= 1'b0;
       r_valid_r   <= 1'b0;
       rsp_valid_r <= '0;
     end else begin
-      rready_r    <= 1'b1;
-      r_valid_r   <= i_rvalid && rready_r;
+      r_valid_r   <= i_rvalid && o_rready;
       rsp_valid_r <= '0;
       if (r_valid_r) begin
         rsp_valid_r[r_stream] <= 1'b1;

@@ -370,7 +370,7 @@ module dsk_axi_wr
   // ---------------------------------------------------------------------------
   // Write responses
   // ---------------------------------------------------------------------------
-  logic                         bready_r;
+
   logic                         b_valid_r;
   logic      [    AXI_ID_W-1:0] b_id_r;
   logic      [             1:0] b_resp_r;
@@ -386,7 +386,9 @@ module dsk_axi_wr
   logic      [             1:0] err_resp_r;
   logic      [      ADDR_W-1:0] err_addr_r;
 
-  assign o_bready = bready_r;
+  // Responses are never refused, so ready follows reset directly and is
+  // already high in the first cycle after it.
+  assign o_bready = i_rst_n;
   assign b_stream = b_id_r[0];
   assign b_head   = out_pop_data[b_stream];
   assign b_final  = !b_head.split || seen_r[b_stream];
@@ -394,15 +396,13 @@ module dsk_axi_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bready_r    <= 1'b0;
       b_valid_r   <= 1'b0;
       seen_r      <= '0;
       acc_err_r   <= '0;
       rsp_valid_r <= '0;
       err_valid_r <= 1'b0;
     end else begin
-      bready_r    <= 1'b1;
-      b_valid_r   <= i_bvalid && bready_r;
+      b_valid_r   <= i_bvalid && o_bready;
       rsp_valid_r <= out_pop;
       err_valid_r <= b_valid_r && b_resp_r[1];
       if (b_valid_r) begin

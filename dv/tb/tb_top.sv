@@ -1,0 +1,606 @@
+// =============================================================================
+// tb_top.sv : top-level testbench and script interpreter
+// =============================================================================
+
+// Testbench state starts at its declared value and clocked monitors update
+// it with blocking assignments, so both style warnings are waived here.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+
+module tb_top #(
+    parameter int unsigned N_CLUSTERS = 8,
+    parameter int unsigned WINDOW_NNZ = 2048
+);
+  import dsk_pkg::*;
+  import tb_pkg::*;
+
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+  localparam longint unsigned QUIET_CYCLES = 10_000;
+  localparam int unsigned POWER_ON_RESET = 16;
+  localparam int unsigned POLL_GAP = 32;
+
+  // ---------------------------------------------------------------------------
+  // Clock and reset
+  // ---------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------------
+  // Ports of the block
+  // ---------------------------------------------------------------------------
+  logic                csr_awvalid;
+  logic                csr_awready;
+  logic [        11:0] csr_awaddr;
+  logic                csr_wvalid;
+  logic                csr_wready;
+  logic [        31:0] csr_wdata;
+  logic [         3:0] csr_wstrb;
+  logic                csr_bvalid;
+  logic                csr_bready;
+  logic [         1:0] csr_bresp;
+  logic                csr_arvalid;
+  logic                csr_arready;
+  logic [        11:0] csr_araddr;
+  logic                csr_rvalid;
+  logic                csr_rready;
+  logic [        31:0] csr_rdata;
+  logic [         1:0] csr_rresp;
+
+  logic                mem_awvalid;
+  logic                mem_awready;
+  logic [AXI_ID_W-1:0] mem_awid;
+  logic [  ADDR_W-1:0] mem_awaddr;
+  logic [         7:0] mem_awlen;
+  logic [         2:0] mem_awsize;
+  logic [         1:0] mem_awburst;
+  logic                mem_wvalid;
+  logic                mem_wready;
+  logic [  LINE_W-1:0] mem_wdata;
+  logic [  STRB_W-1:0] mem_wstrb;
+  logic                mem_wlast;
+  logic                mem_bvalid;
+  logic                mem_bready;
+  logic [AXI_ID_W-1:0] mem_bid;
+  logic [         1:0] mem_bresp;
+  logic                mem_arvalid;
+  logic                mem_arready;
+  logic [AXI_ID_W-1:0] mem_arid;
+  logic [  ADDR_W-1:0] mem_araddr;
+  logic [         7:0] mem_arlen;
+  logic [         2:0] mem_arsize;
+  logic [         1:0] mem_arburst;
+  logic                mem_rvalid;
+  logic                mem_rready;
+  logic [AXI_ID_W-1:0] mem_rid;
+  logic [  LINE_W-1:0] mem_rdata;
+  logic [         1:0] mem_rresp;
+  logic                mem_rlast;
+
+  logic                irq;
+
+  // ---------------------------------------------------------------------------
+  // Block under test
+  // ---------------------------------------------------------------------------
+  dsk_top #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_csr_awvalid(csr_awvalid),
+      .o_csr_awready(csr_awready),
+      .i_csr_awaddr (csr_awaddr),
+      .i_csr_wvalid (csr_wvalid),
+      .o_csr_wready (csr_wready),
+      .i_csr_wdata  (csr_wdata),
+      .i_csr_wstrb  (csr_wstrb),
+      .o_csr_bvalid (csr_bvalid),
+      .i_csr_bready (csr_bready),
+      .o_csr_bresp  (csr_bresp),
+      .i_csr_arvalid(csr_arvalid),
+      .o_csr_arready(csr_arready),
+      .i_csr_araddr (csr_araddr),
+      .o_csr_rvalid (csr_rvalid),
+      .i_csr_rready (csr_rready),
+      .o_csr_rdata  (csr_rdata),
+      .o_csr_rresp  (csr_rresp),
+      .o_mem_awvalid(mem_awvalid),
+      .i_mem_awready(mem_awready),
+      .o_mem_awid   (mem_awid),
+      .o_mem_awaddr (mem_awaddr),
+      .o_mem_awlen  (mem_awlen),
+      .o_mem_awsize (mem_awsize),
+      .o_mem_awburst(mem_awburst),
+      .o_mem_wvalid (mem_wvalid),
+      .i_mem_wready (mem_wready),
+      .o_mem_wdata  (mem_wdata),
+      .o_mem_wstrb  (mem_wstrb),
+      .o_mem_wlast  (mem_wlast),
+      .i_mem_bvalid (mem_bvalid),
+      .o_mem_bready (mem_bready),
+      .i_mem_bid    (mem_bid),
+      .i_mem_bresp  (mem_bresp),
+      .o_mem_arvalid(mem_arvalid),
+      .i_mem_arready(mem_arready),
+      .o_mem_arid   (mem_arid),
+      .o_mem_araddr (mem_araddr),
+      .o_mem_arlen  (mem_arlen),
+      .o_mem_arsize (mem_arsize),
+      .o_mem_arburst(mem_arburst),
+      .i_mem_rvalid (mem_rvalid),
+      .o_mem_rready (mem_rready),
+      .i_mem_rid    (mem_rid),
+      .i_mem_rdata  (mem_rdata),
+      .i_mem_rresp  (mem_rresp),
+      .i_mem_rlast  (mem_rlast),
+      .o_irq        (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory, CSR master and checkers
+  // ---------------------------------------------------------------------------
+  tb_axi_mem u_mem (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(mem_awvalid),
+      .o_awready(mem_awready),
+      .i_awid   (mem_awid),
+      .i_awaddr (mem_awaddr),
+      .i_awlen  (mem_awlen),
+      .i_awsize (mem_awsize),
+      .i_awburst(mem_awburst),
+      .i_wvalid (mem_wvalid),
+      .o_wready (mem_wready),
+      .i_wdata  (mem_wdata),
+      .i_wstrb  (mem_wstrb),
+      .i_wlast  (mem_wlast),
+      .o_bvalid (mem_bvalid),
+      .i_bready (mem_bready),
+      .o_bid    (mem_bid),
+      .o_bresp  (mem_bresp),
+      .i_arvalid(mem_arvalid),
+      .o_arready(mem_arready),
+      .i_arid   (mem_arid),
+      .i_araddr (mem_araddr),
+      .i_arlen  (mem_arlen),
+      .i_arsize (mem_arsize),
+      .i_arburst(mem_arburst),
+      .o_rvalid (mem_rvalid),
+      .i_rready (mem_rready),
+      .o_rid    (mem_rid),
+      .o_rdata  (mem_rdata),
+      .o_rresp  (mem_rresp),
+      .o_rlast  (mem_rlast)
+  );
+
+  tb_axi_check u_mem_check (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(mem_awvalid),
+      .i_awready(mem_awready),
+      .i_awid   (mem_awid),
+      .i_awaddr (mem_awaddr),
+      .i_awlen  (mem_awlen),
+      .i_awsize (mem_awsize),
+      .i_awburst(mem_awburst),
+      .i_wvalid (mem_wvalid),
+      .i_wready (mem_wready),
+      .i_wdata  (mem_wdata),
+      .i_wstrb  (mem_wstrb),
+      .i_wlast  (mem_wlast),
+      .i_bvalid (mem_bvalid),
+      .i_bready (mem_bready),
+      .i_bid    (mem_bid),
+      .i_bresp  (mem_bresp),
+      .i_arvalid(mem_arvalid),
+      .i_arready(mem_arready),
+      .i_arid   (mem_arid),
+      .i_araddr (mem_araddr),
+      .i_arlen  (mem_arlen),
+      .i_arsize (mem_arsize),
+      .i_arburst(mem_arburst),
+      .i_rvalid (mem_rvalid),
+      .i_rready (mem_rready),
+      .i_rid    (mem_rid),
+      .i_rdata  (mem_rdata),
+      .i_rresp  (mem_rresp),
+      .i_rlast  (mem_rlast)
+  );
+
+  tb_axil_master u_csr (
+      .i_clk    (clk),
+      .o_awvalid(csr_awvalid),
+      .i_awready(csr_awready),
+      .o_awaddr (csr_awaddr),
+      .o_wvalid (csr_wvalid),
+      .i_wready (csr_wready),
+      .o_wdata  (csr_wdata),
+      .o_wstrb  (csr_wstrb),
+      .i_bvalid (csr_bvalid),
+      .o_bready (csr_bready),
+      .i_bresp  (csr_bresp),
+      .o_arvalid(csr_arvalid),
+      .i_arready(csr_arready),
+      .o_araddr (csr_araddr),
+      .i_rvalid (csr_rvalid),
+      .o_rready (csr_rready),
+      .i_rdata  (csr_rdata),
+      .i_rresp  (csr_rresp)
+  );
+
+  tb_axil_check u_csr_check (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_awvalid(csr_awvalid),
+      .i_awready(csr_awready),
+      .i_awaddr (csr_awaddr),
+      .i_wvalid (csr_wvalid),
+      .i_wready (csr_wready),
+      .i_wdata  (csr_wdata),
+      .i_wstrb  (csr_wstrb),
+      .i_bvalid (csr_bvalid),
+      .i_bready (csr_bready),
+      .i_bresp  (csr_bresp),
+      .i_arvalid(csr_arvalid),
+      .i_arready(csr_arready),
+      .i_araddr (csr_araddr),
+      .i_rvalid (csr_rvalid),
+      .i_rready (csr_rready),
+      .i_rdata  (csr_rdata),
+      .i_rresp  (csr_rresp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cycle count, activity and watchdog
+  // ---------------------------------------------------------------------------
+  longint unsigned cycle = 0;
+  longint unsigned last_activity = 0;
+  longint unsigned last_issue = 0;
+  bit              wait_pending = 1'b0;
+  bit              polling = 1'b0;
+  bit              rst_held = 1'b0;
+  bit              script_done = 1'b0;
+  bit              finishing = 1'b0;
+
+  // CSR reads made by wait_done polling do not count as activity
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      if ((mem_arvalid && mem_arready) || (mem_awvalid && mem_awready)) begin
+        last_issue    = cycle;
+        last_activity = cycle;
+      end
+      if ((mem_wvalid && mem_wready) || (mem_rvalid && mem_rready) || (mem_bvalid && mem_bready))
+        last_activity = cycle;
+      if (!polling && ((csr_awvalid && csr_awready) || (csr_wvalid && csr_wready) ||
+                       (csr_arvalid && csr_arready) || (csr_bvalid && csr_bready) ||
+                       (csr_rvalid && csr_rready)))
+        last_activity = cycle;
+    end
+    if (!wait_pending) last_activity = cycle;
+    if (cycle - last_activity >= WATCHDOG_CYCLES)
+      tb_fail($sformatf("watchdog: no AXI or CSR activity for %0d cycles", WATCHDOG_CYCLES));
+    if (!rst_n && rst_held && irq) tb_fail("o_irq high in reset");
+    rst_held <= !rst_n;
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of run
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (!finishing && (tb_pkg::failed || script_done)) begin
+      finishing = 1'b1;
+      u_mem.report();
+      $display("MEMSTAT cycles %0d", cycle);
+      if (tb_pkg::failed) begin
+        $display("TB FAIL %s", tb_pkg::fail_reason);
+        $fflush();
+        $fatal(1, "testbench failure");
+      end else begin
+        $display("TB PASS");
+        $fflush();
+        $finish;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Script parsing helpers
+  // ---------------------------------------------------------------------------
+  string             case_dir;
+  int unsigned       line_no = 0;
+  logic        [5:0] ring_head = '0;
+
+  function automatic void split(input string text, ref string fields[$]);
+    int start = 0;
+    fields.delete();
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == " ") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+  endfunction
+
+  function automatic bit parse_hex(input string text, output logic [63:0] value);
+    value = '0;
+    if (text.len() == 0 || text.len() > 16) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text[i];
+      if (c >= "0" && c <= "9") value = {value[59:0], 4'(c - 8'd48)};
+      else if (c >= "a" && c <= "f") value = {value[59:0], 4'(c - 8'd87)};
+      else if (c >= "A" && c <= "F") value = {value[59:0], 4'(c - 8'd55)};
+      else return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit parse_dec(input string text, output longint unsigned value);
+    value = 0;
+    if (text.len() == 0 || text.len() > 18) return 1'b0;
+    for (int i = 0; i < text.len(); i++) begin
+      byte c = text[i];
+      if (c < "0" || c > "9") return 1'b0;
+      value = value * 10 + 64'(c - 8'd48);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void script_error(input string message);
+    tb_fail($sformatf("script line %0d: %s", line_no, message));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+  // ---------------------------------------------------------------------------
+  task automatic csr_write(input logic [63:0] offset, input logic [63:0] data,
+                           input logic [1:0] expect_resp, input string name);
+    logic [1:0] resp;
+    bit         ok;
+    if (offset > 64'hFFF) begin
+      script_error($sformatf("%s offset %0h outside the CSR region", name, offset));
+      return;
+    end
+    u_csr.write(offset[11:0], data[31:0], 4'hF, resp, ok);
+    if (!ok) script_error($sformatf("%s %03h: no response", name, offset));
+    else if (resp != expect_resp)
+      script_error($sformatf("%s %03h: response %0d, expected %0d", name, offset, resp, expect_resp
+                   ));
+    else if (offset[11:0] == CSR_RING_HEAD) ring_head = data[5:0];
+  endtask
+
+  task automatic csr_read(input logic [63:0] offset, input logic [1:0] expect_resp,
+                          input string name, output logic [31:0] data, output bit ok);
+    logic [1:0] resp;
+    ok   = 1'b0;
+    data = '0;
+    if (offset > 64'hFFF) begin
+      script_error($sformatf("%s offset %0h outside the CSR region", name, offset));
+      return;
+    end
+    u_csr.read(offset[11:0], data, resp, ok);
+    if (!ok) script_error($sformatf("%s %03h: no response", name, offset));
+    else if (resp != expect_resp)
+      script_error($sformatf("%s %03h: response %0d, expected %0d", name, offset, resp, expect_resp
+                   ));
+    ok = ok && (resp == expect_resp);
+  endtask
+
+  task automatic do_wait_irq(input longint unsigned limit);
+    longint unsigned start = cycle;
+    wait_pending = 1'b1;
+    while (!irq && !tb_pkg::failed) begin
+      if (cycle - start >= limit) begin
+        script_error($sformatf("wait_irq: no interrupt within %0d cycles", limit));
+        break;
+      end
+      @(negedge clk);
+    end
+    wait_pending = 1'b0;
+  endtask
+
+  task automatic do_wait_done(input longint unsigned limit);
+    longint unsigned        start = cycle;
+    logic            [31:0] tail;
+    logic            [31:0] status;
+    bit                     ok;
+    wait_pending = 1'b1;
+    polling      = 1'b1;
+    while (!tb_pkg::failed) begin
+      csr_read({52'd0, CSR_RING_TAIL}, RESP_OKAY, "wait_done", tail, ok);
+      if (!ok) break;
+      csr_read({52'd0, CSR_STATUS}, RESP_OKAY, "wait_done", status, ok);
+      if (!ok) break;
+      if (tail[5:0] == ring_head && !status[0]) break;
+      if (cycle - start >= limit) begin
+        script_error($sformatf(
+                     "wait_done: RING_TAIL %0h RING_HEAD %0h STATUS %08h after %0d cycles",
+                     tail[5:0],
+                     ring_head,
+                     status,
+                     limit
+                     ));
+        break;
+      end
+      repeat (POLL_GAP) @(negedge clk);
+    end
+    polling      = 1'b0;
+    wait_pending = 1'b0;
+  endtask
+
+  task automatic do_expect_quiet(input longint unsigned limit);
+    longint unsigned start = cycle;
+    longint unsigned stop_after;
+    for (longint unsigned i = 0; i < limit + QUIET_CYCLES; i++) begin
+      @(negedge clk);
+      if (tb_pkg::failed) return;
+    end
+    stop_after = (last_issue > start) ? last_issue - start : 0;
+    $display("QUIET issue_stop %0d outstanding %0d", stop_after, u_mem_check.outstanding());
+    if (stop_after > limit)
+      script_error(
+          $sformatf(
+          "expect_quiet: AR or AW issued %0d cycles after the start, limit %0d", stop_after, limit
+          ));
+    else if (u_mem_check.outstanding() != 0)
+      script_error($sformatf(
+                   "expect_quiet: %0d AXI transactions still outstanding", u_mem_check.outstanding()
+                   ));
+  endtask
+
+  task automatic wait_cycles(input longint unsigned count);
+    for (longint unsigned i = 0; i < count; i++) @(negedge clk);
+  endtask
+
+  // Reset covers exactly `length` rising edges and ends at a falling edge,
+  // so the next command drives the first cycle after reset.
+  task automatic do_reset(input longint unsigned length);
+    rst_n = 1'b0;
+    for (longint unsigned i = 0; i < length; i++) @(negedge clk);
+    rst_n     = 1'b1;
+    ring_head = '0;
+  endtask
+
+  task automatic run_command(input string text);
+    string                  fields[$];
+    string                  cmd;
+    logic            [63:0] hex   [3];
+    longint unsigned        dec   [5];
+    logic            [31:0] data;
+    bit                     ok;
+    int                     count;
+
+    split(text, fields);
+    cmd = fields[0];
+    $display("[%0d] %s", cycle, text);
+    case (cmd)
+      "mem": begin
+        if (fields.size() != 2) script_error("mem takes FILE");
+        else void'(u_mem.load({case_dir, "/", fields[1]}));
+      end
+      "csr_wr", "csr_wr_err": begin
+        if (fields.size() != 3 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]))
+          script_error($sformatf("%s takes OFS DATA in hex", cmd));
+        else csr_write(hex[0], hex[1], (cmd == "csr_wr") ? RESP_OKAY : RESP_SLVERR, cmd);
+      end
+      "csr_rd": begin
+        if (fields.size() != 4 || !parse_hex(
+                fields[1], hex[0]
+            ) || !parse_hex(
+                fields[2], hex[1]
+            ) || !parse_hex(
+                fields[3], hex[2]
+            )) begin
+          script_error("csr_rd takes OFS EXPECT MASK in hex");
+        end else begin
+          csr_read(hex[0], RESP_OKAY, cmd, data, ok);
+          if (ok && hex[2][31:0] == 32'd0) $display("CSR %0h %08h", hex[0], data);
+          if (ok && ((data ^ hex[1][31:0]) & hex[2][31:0]) != 32'd0)
+            script_error($sformatf(
+                         "csr_rd %03h: read %08h, expected %08h under mask %08h",
+                         hex[0],
+                         data,
+                         hex[1][31:0],
+                         hex[2][31:0]
+                         ));
+        end
+      end
+      "csr_rd_err": begin
+        if (fields.size() != 2 || !parse_hex(fields[1], hex[0]))
+          script_error("csr_rd_err takes OFS in hex");
+        else csr_read(hex[0], RESP_SLVERR, cmd, data, ok);
+      end
+      "wait_irq", "wait_done", "wait", "reset", "expect_quiet": begin
+        if (fields.size() != 2 || !parse_dec(fields[1], dec[0]))
+          script_error($sformatf("%s takes a decimal cycle count", cmd));
+        else if (cmd == "wait_irq") do_wait_irq(dec[0]);
+        else if (cmd == "wait_done") do_wait_done(dec[0]);
+        else if (cmd == "wait") wait_cycles(dec[0]);
+        else if (cmd == "expect_quiet") do_expect_quiet(dec[0]);
+        else if (dec[0] == 0) script_error("reset needs at least one cycle");
+        else do_reset(dec[0]);
+      end
+      "dump": begin
+        if (fields.size() != 4 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]))
+          script_error("dump takes ADDR BYTES in hex and FILE");
+        else void'(u_mem.dump(hex[0], hex[1], {case_dir, "/", fields[3]}));
+      end
+      "mem_cfg": begin
+        count = 0;
+        for (int i = 0; i < 5 && i + 1 < fields.size(); i++)
+        if (parse_dec(fields[i+1], dec[i])) count++;
+        if (fields.size() != 6 || count != 5 || dec[4] > 1)
+          script_error("mem_cfg takes LAT_MIN LAT_MAX RD_BEATS_PER_CYCLE BP_PERCENT REORDER");
+        else if (!u_mem.configure(32'(dec[0]), 32'(dec[1]), 32'(dec[2]), 32'(dec[3]), dec[4][0]))
+          script_error("mem_cfg values out of range");
+      end
+      "err_rd", "err_wr": begin
+        if (fields.size() != 4 || !parse_hex(
+                fields[1], hex[0]
+            ) || !parse_hex(
+                fields[2], hex[1]
+            ) || !parse_hex(
+                fields[3], hex[2]
+            ) || (hex[2] != 64'd2 && hex[2] != 64'd3))
+          script_error($sformatf("%s takes LO HI in hex and RESP 2 or 3", cmd));
+        else u_mem.add_error(cmd == "err_wr", hex[0], hex[1], hex[2][1:0]);
+      end
+      "err_clear": begin
+        if (fields.size() != 1) script_error("err_clear takes no argument");
+        else u_mem.clear_errors();
+      end
+      "abort": begin
+        if (fields.size() != 1) script_error("abort takes no argument");
+        else csr_write({52'd0, CSR_CTRL}, 64'h3, RESP_OKAY, cmd);
+      end
+      "end": begin
+        if (fields.size() != 1) script_error("end takes no argument");
+        else script_done = 1'b1;
+      end
+      default: script_error($sformatf("unknown command '%s'", cmd));
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Script
+  // ---------------------------------------------------------------------------
+  initial begin
+    int    fd;
+    int    seed;
+    string text;
+
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("case=%s", case_dir)) begin
+      tb_fail("no +case=DIR given");
+    end else begin
+      fd = $fopen({case_dir, "/script.txt"}, "r");
+      if (fd == 0) tb_fail($sformatf("cannot open %s/script.txt", case_dir));
+
+      // The initial image is part of every case, even when it is empty
+      void'(u_mem.load({case_dir, "/mem.hex"}));
+    end
+
+    // Power-on reset, then commands run from falling edges
+    @(negedge clk);
+    do_reset(64'(POWER_ON_RESET));
+
+    while (!tb_pkg::failed && !script_done) begin
+      if ($fgets(text, fd) == 0) begin
+        tb_fail("script ended without 'end'");
+        break;
+      end
+      line_no++;
+      while (text.len() > 0 && (text[text.len()-1] == "\n" || text[text.len()-1] == 8'd13))
+      text = text.substr(0, text.len() - 2);
+      if (text.len() == 0 || text[0] == "#") continue;
+      run_command(text);
+    end
+    if (fd != 0) $fclose(fd);
+  end
+
+endmodule
+
+/* verilator lint_on PROCASSINIT */
+/* verilator lint_on BLKSEQ */

@@ -1,0 +1,108 @@
+# =============================================================================
+# top.mk : top-level testbench builds, self-test and case runs
+# =============================================================================
+
+TB_DIR        := dv/tb
+TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
+                 $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_top.sv
+TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
+                 $(TB_DIR)/tb_mem_selftest.sv
+TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
+TB_CASE_DIR   := dv/tests/cases
+TB_CASES      := $(notdir $(wildcard $(TB_CASE_DIR)/*))
+TOP_GEN       := dv/model/gen_cases.py
+TOP_CHECK     := dv/model/check.py
+
+.PHONY: tb-build tb-build-small tb-selftest top-model-missing top-list-failed
+
+# -----------------------------------------------------------------------------
+# Builds: product configuration and the two-cluster, 512-nonzero one
+# -----------------------------------------------------------------------------
+tb-build: $(BUILD)/tb/Vtb_top
+
+tb-build-small: $(BUILD)/tb_small/Vtb_top
+
+$(BUILD)/tb/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F)
+	$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) $(TB_FILES) --top-module tb_top -Mdir $(BUILD)/tb
+
+$(BUILD)/tb_small/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F)
+	$(VERILATOR) $(VSIM_FLAGS) $(TB_SMALL) -f $(RTL_F) $(TB_FILES) --top-module tb_top \
+	  -Mdir $(BUILD)/tb_small
+
+# -----------------------------------------------------------------------------
+# Memory model self-test
+# -----------------------------------------------------------------------------
+UNIT_TESTS += tb-selftest
+
+tb-selftest: $(BUILD)/tb/selftest/Vtb_mem_selftest
+	$(BUILD)/tb/selftest/Vtb_mem_selftest +dir=$(BUILD)/tb/selftest $(VSIM_RUN)
+
+$(BUILD)/tb/selftest/Vtb_mem_selftest: $(TB_SELF_FILES)
+	$(VERILATOR) $(VSIM_FLAGS) $(TB_SELF_FILES) --top-module tb_mem_selftest \
+	  -Mdir $(BUILD)/tb/selftest
+
+# -----------------------------------------------------------------------------
+# Generated cases: model, simulation, checker
+# -----------------------------------------------------------------------------
+# A missing generator or a failing case list is a failed test, never an
+# empty list.
+ifneq ($(wildcard $(TOP_GEN)),)
+  TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
+  ifneq ($(.SHELLSTATUS),0)
+    TOP_TESTS += top-list-failed
+  else ifeq ($(strip $(TOP_CI_CASES)),)
+    TOP_TESTS += top-list-failed
+  else
+    TOP_TESTS += $(addprefix top-,$(TOP_CI_CASES))
+  endif
+else
+  TOP_TESTS += top-model-missing
+endif
+
+top-model-missing:
+	@echo "FAIL: $(TOP_GEN) is missing, so no generated top-level case can run" >&2
+	@exit 1
+
+top-list-failed:
+	@echo "FAIL: $(TOP_GEN) --list --ci failed or listed no case" >&2
+	@exit 1
+
+top-%: tb-build
+	mkdir -p $(BUILD)/top
+	$(PYTHON) $(TOP_GEN) --out $(BUILD)/top --case $*
+	$(BUILD)/tb/Vtb_top +case=$(BUILD)/top/$* $(VSIM_RUN) > $(BUILD)/top/$*/sim.log || \
+	  { tail -n 5 $(BUILD)/top/$*/sim.log; exit 1; }
+	$(PYTHON) $(TOP_CHECK) $(BUILD)/top/$*
+
+# -----------------------------------------------------------------------------
+# Hand-written cases, both configurations
+# -----------------------------------------------------------------------------
+# A case passes on TB PASS and exit 0, and each FILE.expect must equal the
+# FILE that its script dumped. A case named xfail_* must end in TB FAIL with
+# the reason held in reason.expect, which shows that the check can fail.
+TOP_TESTS += $(addprefix tb-case-,$(TB_CASES)) $(addprefix tb-small-case-,$(TB_CASES))
+
+define tb_run_case
+	rm -rf $(BUILD)/top/$(2)
+	mkdir -p $(BUILD)/top
+	cp -r $(TB_CASE_DIR)/$(3) $(BUILD)/top/$(2)
+	dir=$(BUILD)/top/$(2); \
+	$(BUILD)/$(1)/Vtb_top +case=$$dir $(VSIM_RUN) > $$dir/sim.log; status=$$?; \
+	if [ -f $$dir/reason.expect ]; then \
+	  [ $$status -ne 0 ] && grep -qxF "TB FAIL $$(cat $$dir/reason.expect)" $$dir/sim.log || \
+	    { echo "expected TB FAIL $$(cat $$dir/reason.expect)"; tail -n 5 $$dir/sim.log; exit 1; }; \
+	else \
+	  [ $$status -eq 0 ] && grep -qx "TB PASS" $$dir/sim.log || \
+	    { tail -n 5 $$dir/sim.log; exit 1; }; \
+	  for expect in $$dir/*.expect; do \
+	    [ -e "$$expect" ] || continue; \
+	    cmp "$$expect" "$${expect%.expect}" || exit 1; \
+	  done; \
+	fi
+endef
+
+tb-case-%: tb-build
+	$(call tb_run_case,tb,tb_$*,$*)
+
+tb-small-case-%: tb-build-small
+	$(call tb_run_case,tb_small,tb_small_$*,$*)
