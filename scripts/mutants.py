@@ -28,6 +28,7 @@ OPERATORS = [
     ("- 1", "+ 1"), ("1'b1", "1'b0"), ("1'b0", "1'b1"), (" + ", " - "),
     (" - ", " + "), ("!", ""), (" & ", " | "), (" | ", " & "), ("~", ""),
 ]
+ASSIGN = re.compile(r"^(assign\s+)?[\w\[\]\.:'\s]+?\s*(<=|=)(?!=)\s*")
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|count|ptr|full|empty|busy|done|last|stop|flush|"
     r"credit|pend|free|alloc|grant|req|hold|mark|wend|drain")
@@ -52,9 +53,14 @@ def candidate_lines(path):
                                             "typedef", "import"))):
                 continue
             code = stripped.split("//")[0]
+            # Faults go into expressions only, never into the assignment
+            # operator itself, so "a <= b" keeps its "<=".
+            assign = ASSIGN.match(code)
+            start = assign.end() if assign else 0
             for old, new in OPERATORS:
-                if old in code:
-                    result.append((number, text.rstrip("\n"), old, new))
+                if old in code[start:]:
+                    result.append((number, text.rstrip("\n"), old, new,
+                                   len(text) - len(text.lstrip()) + start))
                     break
     return result
 
@@ -82,11 +88,18 @@ def shuf(items, seed):
     return [items[int(i)] for i in out.split()]
 
 
+def test_for(unit, path):
+    """The unit test that a mutant of this file runs against."""
+    if unit == "pe":
+        return "test-pe-lane" if "lane" in path else "test-pe-cluster"
+    return f"test-{unit}"
+
+
 def draw(units, seed):
     rows = read_table()
     drawn = {(r[2], r[3]) for r in rows}
     next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
-    for unit in units:
+    for position, unit in enumerate(units):
         if any(r[1] == unit for r in rows):
             continue
         files = sorted(f"rtl/{unit}/{name}" for name in os.listdir(f"rtl/{unit}")
@@ -94,15 +107,18 @@ def draw(units, seed):
         pool = [(path,) + c for path in files for c in candidate_lines(path)]
         control = [c for c in pool if CONTROL_WORDS.search(c[2])]
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
-        picks = (shuf(control, f"{seed}-{unit}-control")[:2]
-                 + shuf(data, f"{seed}-{unit}-data")[:PER_UNIT - 2])
-        for path, number, text, old, new in picks:
+        # Alternate two and one control faults per unit, so half of them
+        # land in control logic.
+        n_control = 2 if UNITS.index(unit) % 2 == 0 else 1
+        picks = (shuf(control, f"{seed}-{unit}-control")[:n_control]
+                 + shuf(data, f"{seed}-{unit}-data")[:PER_UNIT - n_control])
+        for path, number, text, old, new, start in picks:
             if (path, str(number)) in drawn:
                 continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
-            mutated = text.replace(old, new, 1)
+            mutated = text[:start] + text[start:].replace(old, new, 1)
             rows.append([f"M{next_id:02d}", unit, path, str(number), kind,
-                         text.strip(), mutated.strip(), f"test-{unit}"])
+                         text.strip(), mutated.strip(), test_for(unit, path)])
             next_id += 1
     with open(TABLE, "w") as handle:
         handle.write(HEADER)
@@ -126,7 +142,7 @@ def run_one(row, timeout):
     line = lines[int(number) - 1]
     if line.strip() != old:
         return ident, "GONE", "drawn line no longer matches"
-    lines[int(number) - 1] = line.replace(old, new, 1)
+    lines[int(number) - 1] = line.replace(line.strip(), new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
     log = os.path.join(work, "mutant.log")
