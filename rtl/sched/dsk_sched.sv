@@ -383,6 +383,7 @@ module dsk_sched
         .i_stop(i_stop),
         .i_flush(i_flush),
         .i_prod_log2(i_cfg.prod_log2),
+        .i_val_bytes_log2(i_cfg.val_bytes_log2),
         .i_c_lines(i_cfg.c_lines),
         .i_cap(i_cfg.c_rows_cap),
         .i_start(cl_start_r),

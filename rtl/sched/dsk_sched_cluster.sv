@@ -20,6 +20,7 @@ module dsk_sched_cluster
 
     // job constants
     input logic [       1:0] i_prod_log2,
+    input logic [       1:0] i_val_bytes_log2,
     input logic [ LPR_W-1:0] i_c_lines,
     input logic [ROWS_W-1:0] i_cap,
 
@@ -367,9 +368,10 @@ module dsk_sched_cluster
       grp_cnt_r[i_rec_ctx]                              <= grp_cnt_r[i_rec_ctx] + 1'b1;
       grp_valid_r[i_rec_ctx][grp_cnt_r[i_rec_ctx][1:0]] <= 1'b1;
       grp_key_r[i_rec_ctx][grp_cnt_r[i_rec_ctx][1:0]]   <= i_rec.key_id;
-      unique case (i_prod_log2)
+      // packed by element size, so FP8 dot2 uses bytes 0 and 1
+      unique case (i_val_bytes_log2)
         2'd1: grp_value_r[i_rec_ctx][16*grp_cnt_r[i_rec_ctx][0]+:16] <= i_rec.value[15:0];
-        2'd2: grp_value_r[i_rec_ctx][8*grp_cnt_r[i_rec_ctx][1:0]+:8] <= i_rec.value[7:0];
+        2'd0: grp_value_r[i_rec_ctx][8*grp_cnt_r[i_rec_ctx][1:0]+:8] <= i_rec.value[7:0];
         default: grp_value_r[i_rec_ctx] <= i_rec.value;
       endcase
       ctx_next_r[i_rec_ctx] <= i_rec.row_next;

@@ -160,6 +160,7 @@ module tb_dsk_sched;
   win_model                 buf_win        [          2];
   bit                       buf_live       [          2];
   int                       prod_log2;
+  int                       bytes_log2;
   int                       c_lines;
   int                       cap;
   int                       ready_pct;
@@ -269,7 +270,7 @@ module tb_dsk_sched;
   } place_e;
 
   function automatic int serial_limit();
-    return (prod_log2 == 2) ? 256 : 65536;
+    return (bytes_log2 == 0) ? 256 : 65536;
   endfunction
 
   function automatic win_model gen_window(input int w, input int nnz, input int nrows,
@@ -446,8 +447,8 @@ module tb_dsk_sched;
       k = (i < nkeys) ? i : $urandom_range(nkeys - 1);
       while (serial[k] >= serial_limit()) k = (k + 1) % nkeys;
       v = $urandom();
-      unique case (prod_log2)
-        2: v[7:0] = serial[k][7:0];
+      unique case (bytes_log2)
+        0: v[7:0] = serial[k][7:0];
         default: v[15:0] = serial[k][15:0];
       endcase
       m.nz_row[i] = r;
@@ -554,8 +555,8 @@ module tb_dsk_sched;
         longint tag;
         if (p != nvalid) prefix = 1'b0;
         nvalid++;
-        unique case (prod_log2)
-          0: serial = int'(o.value[15:0]);
+        unique case (bytes_log2)
+          2: serial = int'(o.value[15:0]);
           1: serial = int'(o.value[16*p+:16]);
           default: serial = int'(o.value[8*p+:8]);
         endcase
@@ -568,8 +569,8 @@ module tb_dsk_sched;
         check(!m.nz_seen[nz], "MAC products", "nonzero issued once");
         m.nz_seen[nz] = 1'b1;
         nz_issued++;
-        unique case (prod_log2)
-          0: check(o.value == m.nz_value[nz], "MAC products", "FP32 value");
+        unique case (bytes_log2)
+          2: check(o.value == m.nz_value[nz], "MAC products", "FP32 value");
           1: check(o.value[16*p+:16] == m.nz_value[nz][15:0], "MAC products", "16-bit value");
           default: check(o.value[8*p+:8] == m.nz_value[nz][7:0], "MAC products", "8-bit value");
         endcase
@@ -579,8 +580,8 @@ module tb_dsk_sched;
       end else begin
         check(
             o.key_id[p] == '0 && (prod_log2 == 0 || p >= (1 << prod_log2)
-                                    || (prod_log2 == 1 ? o.value[16*p+:16] == '0
-                                                       : o.value[8*p+:8] == '0)),
+                                    || (bytes_log2 == 1 ? o.value[16*p+:16] == '0
+                                                        : o.value[8*p+:8] == '0)),
             "grouping", "invalid product carries no data");
       end
     end
@@ -830,6 +831,8 @@ module tb_dsk_sched;
   task automatic start_job(input int log2, input int lines);
     $display("cycle %0d: job with prod_log2 %0d, c_lines %0d", cycle, log2, lines);
     prod_log2 = log2;
+    // dot2 jobs alternate between 16-bit and FP8 values
+    bytes_log2 = (log2 == 0) ? 2 : (log2 == 2) ? 0 : int'($urandom_range(1));
     c_lines   = lines;
     cap       = ACC_LINES / lines;
     wins.delete();
@@ -845,6 +848,7 @@ module tb_dsk_sched;
     @(posedge clk);
     cfg            <= '0;
     cfg.prod_log2  <= 2'(log2);
+    cfg.val_bytes_log2 <= 2'(bytes_log2);
     cfg.c_lines    <= LPR_W'(lines);
     cfg.c_rows_cap <= (SLOT_W + 1)'(ACC_LINES / lines);
     job_start      <= 1'b1;
