@@ -31,6 +31,7 @@ all: lint test elab
 -include dv/unit/*/unit.mk
 -include dv/tb/top.mk
 -include dv/model/model.mk
+-include formal/formal.mk
 
 # -----------------------------------------------------------------------------
 # lint : Verilator -Wall and slang on each shipped build
@@ -65,7 +66,7 @@ clean:
 # -----------------------------------------------------------------------------
 # mutants : one-line faults of the units whose own tests pass
 # -----------------------------------------------------------------------------
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= cmd,axi,coord,window,part,sched,rowcache,pe,acc,wb
 
 mutants:
 	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)"

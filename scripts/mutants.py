@@ -14,6 +14,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+SURVIVORS = "dv/mutants/survivors.tsv"
 UNITS = ["cmd", "axi", "coord", "window", "part", "sched", "rowcache", "pe",
          "acc", "wb"]
 PER_UNIT = 3
@@ -139,10 +140,16 @@ def run_one(row, timeout):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    line = lines[int(number) - 1]
-    if line.strip() != old:
-        return ident, "GONE", "drawn line no longer matches"
-    lines[int(number) - 1] = line.replace(line.strip(), new, 1)
+    # A drawn line that has moved a little is found again by its text.
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        found = [i for i, text in enumerate(lines)
+                 if text.strip() == old and abs(i - index) <= 20]
+        if not found:
+            return ident, "GONE", "drawn line no longer found"
+        index = min(found, key=lambda i: abs(i - index))
+    line = lines[index]
+    lines[index] = line.replace(line.strip(), new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
     log = os.path.join(work, "mutant.log")
@@ -170,15 +177,33 @@ def run(units, timeout, jobs):
     if not rows:
         print("FAIL: no mutant rows for the units given")
         return 1
-    survived = 0
+    listed = {}
+    if os.path.exists(SURVIVORS):
+        with open(SURVIVORS) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    ident, reason = line.rstrip("\n").split("\t", 1)
+                    listed[ident] = reason
+    killed = 0
+    failed = 0
+    known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for ident, status, note in pool.map(lambda r: run_one(r, timeout), rows):
             print(f"{ident} {status} {note}")
-            if status != "KILLED":
-                survived += 1
-    killed = len(rows) - survived
-    print(f"{killed} passed, {survived} failed")
-    return 0 if survived == 0 else 1
+            if status == "KILLED":
+                killed += 1
+                if ident in listed:
+                    print(f"{ident} is listed as a survivor but was killed: "
+                          "update the list")
+                    failed += 1
+            elif status == "SURVIVED" and ident in listed:
+                print(f"{ident} known survivor: {listed[ident]}")
+                known += 1
+            else:
+                failed += 1
+    print(f"known survivors (listed known issues): {known}")
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def main():

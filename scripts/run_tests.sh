@@ -1,28 +1,41 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_tests.sh : run make test targets and print the summary line
+# run_tests.sh : run make test targets in parallel, print the summary line
 # =============================================================================
 set -u
 mkdir -p build/logs
-passed=0
-failed=0
-known=0
+cores=$(nproc)
+parallel=$(( cores > 1 ? cores / 2 : 1 ))
+
+# Shared testbench builds first, so parallel cases do not race to build them.
+if printf '%s\n' "$@" | grep -q '^\(top\|tb\)-'; then
+  make --no-print-directory JOBS="$cores" tb-build tb-build-small \
+    > build/logs/tb-build.log 2>&1 \
+    || { echo "FAIL tb-build (build/logs/tb-build.log)"; tail -n 20 build/logs/tb-build.log; \
+         echo "0 passed, 1 failed"; exit 1; }
+fi
+
 run_one() {
-  make --no-print-directory "$1" > "build/logs/$1.log" 2>&1
-}
-for target in "$@"; do
-  if run_one "$target"; then
-    echo "PASS $target"
-    passed=$((passed + 1))
+  if make --no-print-directory JOBS=2 "$1" > "build/logs/$1.log" 2>&1; then
+    echo "PASS $1"
   else
-    echo "FAIL $target (build/logs/$target.log)"
-    tail -n 20 "build/logs/$target.log" | sed 's/^/    /'
-    failed=$((failed + 1))
+    echo "FAIL $1 (build/logs/$1.log)"
   fi
+}
+export -f run_one
+
+printf '%s\n' "$@" | xargs -P "$parallel" -I{} bash -c 'run_one {}' | tee build/logs/summary.txt
+passed=$(grep -c '^PASS ' build/logs/summary.txt)
+failed=$(grep -c '^FAIL ' build/logs/summary.txt)
+for target in $(grep '^FAIL ' build/logs/summary.txt | cut -d' ' -f2); do
+  echo "---- $target"
+  tail -n 20 "build/logs/$target.log" | sed 's/^/    /'
 done
+
 # Known issues run too; a pass is reported so the list can be updated.
+known=0
 for target in ${KNOWN_ISSUE_TESTS:-}; do
-  if run_one "$target"; then
+  if make --no-print-directory JOBS=2 "$target" > "build/logs/$target.log" 2>&1; then
     echo "KNOWN-ISSUE-NOW-PASSES $target"
   else
     echo "KNOWN-ISSUE $target still fails (build/logs/$target.log)"
@@ -31,4 +44,4 @@ for target in ${KNOWN_ISSUE_TESTS:-}; do
 done
 echo "known issues run: $known"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+[ "$failed" -eq 0 ] && [ "$((passed + failed))" -eq "$#" ]

@@ -145,8 +145,8 @@ module tb_axi_check (
     aw_info_t aw;
     int unsigned beats;
 
-    if (!i_rst_n && rst_held) begin
-      if (i_arvalid || i_awvalid || i_wvalid || i_rready || i_bready)
+    if (!i_rst_n) begin
+      if (rst_held && (i_arvalid || i_awvalid || i_wvalid || i_rready || i_bready))
         violation($sformatf(
                   "master VALID or READY high in reset (ARVALID %b AWVALID %b WVALID %b RREADY %b BREADY %b)",
                   i_arvalid,
@@ -155,7 +155,7 @@ module tb_axi_check (
                   i_rready,
                   i_bready
                   ));
-      if (i_arready || i_awready || i_wready || i_rvalid || i_bvalid)
+      if (rst_held && (i_arready || i_awready || i_wready || i_rvalid || i_bvalid))
         violation($sformatf(
                   "memory VALID or READY high in reset (ARREADY %b AWREADY %b WREADY %b RVALID %b BVALID %b)",
                   i_arready,

@@ -57,8 +57,8 @@ module tb_axil_check (
   always @(posedge i_clk) rst_held <= !i_rst_n;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n && rst_held) begin
-      if (i_awready || i_wready || i_bvalid || i_arready || i_rvalid)
+    if (!i_rst_n) begin
+      if (rst_held && (i_awready || i_wready || i_bvalid || i_arready || i_rvalid))
         violation($sformatf(
                   "slave VALID or READY high in reset (AWREADY %b WREADY %b BVALID %b ARREADY %b RVALID %b)",
                   i_awready,

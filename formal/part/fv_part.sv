@@ -1,0 +1,303 @@
+// =============================================================================
+// fv_part.sv : dsk_part row ownership proof harness
+// =============================================================================
+
+module fv_part
+  import dsk_pkg::*;
+#(
+    parameter int unsigned N_CLUSTERS = 2,
+    parameter int unsigned WINDOW_NNZ = 16,
+    localparam int unsigned ROW_W = $clog2(WINDOW_NNZ)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free window stimulus
+    input logic                                      i_win_valid,
+    input dsk_win_info_t                             i_win,
+    input logic          [WINDOW_NNZ-1:0]            i_carry,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_prev_row,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_degree,
+    input logic          [      SLOT_W:0]            i_cap,
+    input logic                                      i_out_ready,
+
+    // free list reads, and the one read result kept per buffer
+    input logic         i_list_rd_en,
+    input dsk_list_rd_t i_list_rd,
+    input logic         i_keep
+);
+
+  localparam int unsigned CLI_W = $clog2(N_CLUSTERS);
+  localparam int unsigned ROWS_W = SLOT_W + 1;
+  localparam int unsigned N_PORTS = 2;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  dsk_job_cfg_t                cfg;
+  logic                        win_ready;
+  logic          [N_PORTS-1:0] row_rd_en;
+  dsk_win_rd_t   [N_PORTS-1:0] row_rd;
+  dsk_row_info_t [N_PORTS-1:0] row_rd_data;
+  logic          [N_PORTS-1:0] key_rd_en;
+  dsk_win_rd_t   [N_PORTS-1:0] key_rd;
+  logic          [N_PORTS-1:0] rec_rd_en;
+  dsk_win_rd_t   [N_PORTS-1:0] rec_rd;
+  logic                        out_valid;
+  dsk_part_out_t               out;
+  logic          [   ID_W-1:0] list_rd_data;
+  logic          [   SLOT_W:0] cap_r;
+
+  always_comb begin
+    cfg            = '0;
+    cfg.k          = K_W'(4);
+    cfg.c_lines    = LPR_W'(1);
+    cfg.c_rows_cap = cap_r;
+  end
+
+  dsk_part #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .N_PORTS   (N_PORTS)
+  ) u_dut (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_job_start      (1'b0),
+      .i_regs           ('0),
+      .i_stop           (1'b0),
+      .i_flush          (1'b0),
+      .i_win_valid      (i_win_valid),
+      .o_win_ready      (win_ready),
+      .i_win            (i_win),
+      .o_row_rd_en      (row_rd_en),
+      .o_row_rd         (row_rd),
+      .i_row_rd_data    (row_rd_data),
+      .o_key_rd_en      (key_rd_en),
+      .o_key_rd         (key_rd),
+      .i_key_rd_data    ('0),
+      .o_rec_rd_en      (rec_rd_en),
+      .o_rec_rd         (rec_rd),
+      .i_rec_rd_data    ('0),
+      .o_out_valid      (out_valid),
+      .i_out_ready      (i_out_ready),
+      .o_out            (out),
+      .i_list_rd_en     (i_list_rd_en),
+      .i_list_rd        (i_list_rd),
+      .o_list_rd_data   (list_rd_data),
+      .i_compute_waiting(1'b0)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Abstract window buffers
+  // ---------------------------------------------------------------------------
+  // Contents are taken from the free inputs when a window enters dsk_part and
+  // then stay fixed while the window is in its buffer.
+  logic                                               started_r = 1'b0;
+  logic                                               win_take;
+  logic        [      1:0][WINDOW_NNZ-1:0]            carry_r;
+  logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] prev_row_r;
+  logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] degree_r;
+  logic        [      1:0][     CNT_W-1:0]            nrows_r;
+  logic        [      1:0]                            filled_r;
+  logic                                               next_buf_r;
+  logic        [      2:1]                            rd_valid_r;
+  dsk_win_rd_t [      2:1]                            rd_addr_r;
+  logic                                               rd_buf;
+  logic        [ROW_W-1:0]                            rd_row;
+
+  assign win_take = i_win_valid && win_ready;
+  assign rd_buf   = rd_addr_r[2].buf_sel;
+  assign rd_row   = rd_addr_r[2].addr[ROW_W-1:0];
+
+  // row info returns WIN_RD_LAT cycles after the read
+  always_comb begin
+    row_rd_data             = '0;
+    row_rd_data[0].okey     = KEY_W'(rd_row);
+    row_rd_data[0].degree   = CNT_W'(degree_r[rd_buf][rd_row]);
+    row_rd_data[0].carry    = carry_r[rd_buf][rd_row];
+    row_rd_data[0].prev_row = ID_W'(prev_row_r[rd_buf][rd_row]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    started_r    <= 1'b1;
+    rd_addr_r[1] <= row_rd[0];
+    rd_addr_r[2] <= rd_addr_r[1];
+    if (win_take) begin
+      carry_r[i_win.buf_sel]    <= i_carry;
+      prev_row_r[i_win.buf_sel] <= i_prev_row;
+      degree_r[i_win.buf_sel]   <= i_degree;
+      nrows_r[i_win.buf_sel]    <= i_win.nrows;
+    end
+    if (!i_rst_n) begin
+      rd_valid_r <= '0;
+      filled_r   <= '0;
+      next_buf_r <= 1'b0;
+    end else begin
+      rd_valid_r <= {rd_valid_r[1], row_rd_en[0]};
+      if (win_take) begin
+        filled_r[i_win.buf_sel] <= 1'b1;
+        next_buf_r              <= !next_buf_r;
+      end
+    end
+  end
+
+  // job constant
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      cap_r <= i_cap;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window results and list reads
+  // ---------------------------------------------------------------------------
+  // A buffer's lists are complete from its output until the next window
+  // enters the same buffer.
+  logic         [       1:0]                             done_r;
+  logic         [       1:0][N_CLUSTERS-1:0][ROWS_W-1:0] rows_r;
+  logic         [       2:1]                             lr_valid_r;
+  dsk_list_rd_t [       2:1]                             lr_addr_r;
+  logic                                                  lr_buf;
+  logic         [ CLI_W-1:0]                             lr_cluster;
+  logic                                                  lr_live;
+  logic         [       1:0]                             kept_r;
+  logic         [       1:0][     CLI_W-1:0]             kept_cluster_r;
+  logic         [       1:0][    SLOT_W-1:0]             kept_index_r;
+  logic         [       1:0][      ID_W-1:0]             kept_row_r;
+  logic         [ ROW_W-1:0]                             lr_row;
+  logic         [ROWS_W+1:0]                             rows_sum;
+
+  assign lr_buf = lr_addr_r[2].buf_sel;
+  assign lr_cluster = CLI_W'(lr_addr_r[2].cluster);
+  assign lr_row = list_rd_data[ROW_W-1:0];
+  assign lr_live    = i_rst_n && lr_valid_r[2] && done_r[lr_buf]
+                      && (ROWS_W'(lr_addr_r[2].index) < rows_r[lr_buf][lr_cluster]);
+
+  always_comb begin
+    rows_sum = '0;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      rows_sum = rows_sum + (ROWS_W + 2)'(out.rows[c]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lr_addr_r[1] <= i_list_rd;
+    lr_addr_r[2] <= lr_addr_r[1];
+    if (!i_rst_n) begin
+      lr_valid_r <= '0;
+      done_r     <= '0;
+      kept_r     <= '0;
+    end else begin
+      lr_valid_r <= {lr_valid_r[1], i_list_rd_en};
+      if (out_valid && i_out_ready) begin
+        done_r[out.win.buf_sel] <= 1'b1;
+        for (int c = 0; c < N_CLUSTERS; c++) begin
+          rows_r[out.win.buf_sel][c] <= out.rows[c];
+        end
+      end
+      if (lr_live && i_keep && !kept_r[lr_buf]) begin
+        kept_r[lr_buf]         <= 1'b1;
+        kept_cluster_r[lr_buf] <= lr_cluster;
+        kept_index_r[lr_buf]   <= lr_addr_r[2].index;
+        kept_row_r[lr_buf]     <= list_rd_data;
+      end
+      if (win_take) begin
+        done_r[i_win.buf_sel] <= 1'b0;
+        kept_r[i_win.buf_sel] <= 1'b0;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_rst_n);
+    end
+
+    // the window fits the clusters and alternates buffers
+    assume ((i_cap != '0) && (i_cap <= (SLOT_W + 1)'(WINDOW_NNZ)));
+    if (i_win_valid) begin
+      assume (i_win.buf_sel == next_buf_r);
+      assume ((i_win.nrows != '0) && (i_win.nrows <= CNT_W'(WINDOW_NNZ)));
+      assume (32'(i_win.nrows) <= N_CLUSTERS * 32'(cap_r));
+      for (int r = 0; r < WINDOW_NNZ; r++) begin
+        assume (i_degree[r] != '0);
+        // a carried row names a distinct row of the window before
+        if (i_carry[r] && (r < 32'(i_win.nrows))) begin
+          assume (filled_r[!i_win.buf_sel]);
+          assume (CNT_W'(i_prev_row[r]) < nrows_r[!i_win.buf_sel]);
+          for (int q = 0; q < r; q++) begin
+            if (i_carry[q]) begin
+              assume (i_prev_row[q] != i_prev_row[r]);
+            end
+          end
+        end
+      end
+    end
+
+    // list reads within the list depth
+    assume (32'(i_list_rd.cluster) < N_CLUSTERS);
+    assume (32'(i_list_rd.index) < WINDOW_NNZ);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // the cluster lists together hold exactly the window's row count
+  a_row_count :
+  assert property (@(posedge i_clk)
+    !(i_rst_n && out_valid) || (rows_sum == (ROWS_W + 2)'(out.win.nrows)));
+
+  // every list entry is a row of its window
+  a_entry_row :
+  assert property (@(posedge i_clk) !lr_live || (CNT_W'(list_rd_data) < nrows_r[lr_buf]));
+
+  // no row sits at two list positions, so with the count each row has one owner
+  a_one_owner :
+  assert property (@(posedge i_clk)
+    !(lr_live && kept_r[lr_buf]
+      && ((kept_cluster_r[lr_buf] != lr_cluster)
+          || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
+    || (kept_row_r[lr_buf] != list_rd_data));
+
+  // a carried row stays on the cluster that held it in the window before
+  a_carry_home :
+  assert property (@(posedge i_clk)
+    !(lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
+      && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])))
+    || (kept_cluster_r[!lr_buf] == lr_cluster));
+
+  c_carry_checked :
+  cover property (@(posedge i_clk)
+    lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
+    && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])));
+`else
+  // ---------------------------------------------------------------------------
+  // Concurrent form for simulation
+  // ---------------------------------------------------------------------------
+  sva_row_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    out_valid |-> (rows_sum == (ROWS_W + 2)'(out.win.nrows)));
+  sva_entry_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lr_live |-> (CNT_W'(list_rd_data) < nrows_r[lr_buf]));
+  sva_one_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lr_live && kept_r[lr_buf]
+     && ((kept_cluster_r[lr_buf] != lr_cluster)
+         || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
+    |-> (kept_row_r[lr_buf] != list_rd_data));
+  sva_carry_home :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
+     && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])))
+    |-> (kept_cluster_r[!lr_buf] == lr_cluster));
+`endif
+
+endmodule

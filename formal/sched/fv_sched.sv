@@ -1,0 +1,519 @@
+// =============================================================================
+// fv_sched.sv : dsk_sched issue-once and issue-bound proof harness
+// =============================================================================
+
+module fv_sched
+  import dsk_pkg::*;
+#(
+    parameter int unsigned N_CLUSTERS = 2,
+    parameter int unsigned WINDOW_NNZ = 16,
+    parameter int unsigned ACC_LINES = 8,
+    parameter int unsigned BOUND_BASE = 24,
+    parameter int unsigned BOUND_NNZ = 3,
+    localparam int unsigned ROW_W = $clog2(WINDOW_NNZ),
+    localparam int unsigned CLI_W = $clog2(N_CLUSTERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // free window stimulus, taken when the window is handed over
+    input logic                                      i_part_valid,
+    input logic          [       ROW_W:0]            i_nnz,
+    input logic          [       ROW_W:0]            i_nrows,
+    input logic                                      i_last,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_rec_row,
+    input logic          [WINDOW_NNZ-1:0][CLI_W-1:0] i_row_cluster,
+    input logic          [WINDOW_NNZ-1:0]            i_carry,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_prev_row,
+    input dsk_key_info_t                             i_key_rd_data,
+
+    // free consumer stimulus
+    input logic                  i_key_ready,
+    input logic [N_CLUSTERS-1:0] i_op_ready
+);
+
+  localparam int unsigned ROWS_W = SLOT_W + 1;
+
+  typedef logic [WINDOW_NNZ-1:0][ROW_W-1:0] rows_of_t;
+  typedef logic [WINDOW_NNZ-1:0][CLI_W-1:0] clusters_of_t;
+
+  // ---------------------------------------------------------------------------
+  // Window structure helpers
+  // ---------------------------------------------------------------------------
+  // Position of a row in its cluster's list: carried rows first, each group
+  // in row order, as dsk_part writes them.
+  function automatic logic [ROW_W:0] list_pos(
+      input clusters_of_t cl, input logic [WINDOW_NNZ-1:0] carry, input logic [ROW_W:0] nrows,
+      input logic [ROW_W-1:0] row);
+    logic [ROW_W:0] pos;
+    pos = '0;
+    for (int q = 0; q < WINDOW_NNZ; q++) begin
+      if ((q < 32'(nrows)) && (cl[q] == cl[row])) begin
+        if (carry[row]) begin
+          if (carry[q] && (q < 32'(row))) begin
+            pos = pos + 1'b1;
+          end
+        end else if (carry[q] || (q < 32'(row))) begin
+          pos = pos + 1'b1;
+        end
+      end
+    end
+    return pos;
+  endfunction
+
+  function automatic logic [ROWS_W-1:0] rows_on(
+      input clusters_of_t cl, input logic [WINDOW_NNZ-1:0] carry, input logic [ROW_W:0] nrows,
+      input int c, input logic carried_only);
+    logic [ROWS_W-1:0] count;
+    count = '0;
+    for (int q = 0; q < WINDOW_NNZ; q++) begin
+      if ((q < 32'(nrows)) && (cl[q] == CLI_W'(c)) && (carry[q] || !carried_only)) begin
+        count = count + 1'b1;
+      end
+    end
+    return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  dsk_job_cfg_t                               cfg;
+  dsk_part_out_t                              part;
+  logic                                       part_ready;
+  logic                                       list_rd_en;
+  dsk_list_rd_t                               list_rd;
+  logic          [      ID_W-1:0]             list_rd_data;
+  logic                                       compute_waiting;
+  logic                                       row_rd_en;
+  dsk_win_rd_t                                row_rd;
+  dsk_row_info_t                              row_rd_data;
+  logic                                       key_rd_en;
+  dsk_win_rd_t                                key_rd;
+  logic                                       rec_rd_en;
+  dsk_win_rd_t                                rec_rd;
+  dsk_rec_t                                   rec_rd_data;
+  logic                                       release_valid;
+  logic                                       release_buf;
+  logic                                       key_valid;
+  dsk_win_key_t                               key;
+  logic          [N_CLUSTERS-1:0]             op_valid;
+  dsk_op_t       [N_CLUSTERS-1:0]             op;
+  logic          [N_CLUSTERS-1:0]             wend_valid;
+  logic          [N_CLUSTERS-1:0]             slot_free_valid;
+  logic          [N_CLUSTERS-1:0][SLOT_W-1:0] slot_free;
+  logic                                       perf_stall_queue;
+  logic                                       perf_stall_slot;
+
+  always_comb begin
+    cfg                = '0;
+    cfg.fmt            = FMT_FP32;
+    cfg.k              = K_W'(4);
+    cfg.prod_log2      = 2'd0;
+    cfg.val_bytes_log2 = 2'd2;
+    cfg.c_lines        = LPR_W'(1);
+    cfg.c_rows_cap     = (SLOT_W + 1)'(ACC_LINES);
+  end
+
+  dsk_sched #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .ACC_LINES (ACC_LINES)
+  ) u_dut (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_job_start       (1'b0),
+      .i_stop            (1'b0),
+      .i_flush           (1'b0),
+      .i_part_valid      (i_part_valid),
+      .o_part_ready      (part_ready),
+      .i_part            (part),
+      .o_list_rd_en      (list_rd_en),
+      .o_list_rd         (list_rd),
+      .i_list_rd_data    (list_rd_data),
+      .o_compute_waiting (compute_waiting),
+      .o_row_rd_en       (row_rd_en),
+      .o_row_rd          (row_rd),
+      .i_row_rd_data     (row_rd_data),
+      .o_key_rd_en       (key_rd_en),
+      .o_key_rd          (key_rd),
+      .i_key_rd_data     (i_key_rd_data),
+      .o_rec_rd_en       (rec_rd_en),
+      .o_rec_rd          (rec_rd),
+      .i_rec_rd_data     (rec_rd_data),
+      .o_release_valid   (release_valid),
+      .o_release_buf     (release_buf),
+      .o_key_valid       (key_valid),
+      .i_key_ready       (i_key_ready),
+      .o_key             (key),
+      .o_op_valid        (op_valid),
+      .i_op_ready        (i_op_ready),
+      .o_op              (op),
+      .i_wend_valid      (wend_valid),
+      .i_slot_free_valid (slot_free_valid),
+      .i_slot_free       (slot_free),
+      .o_perf_stall_queue(perf_stall_queue),
+      .o_perf_stall_slot (perf_stall_slot)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window hand-over
+  // ---------------------------------------------------------------------------
+  logic                                     started_r = 1'b0;
+  logic                                     part_take;
+  logic         [WIN_W-1:0]                 win_count_r;
+  logic                                     ended_r;
+  logic         [      1:0]                 filled_r;
+  logic         [      1:0][       ROW_W:0] nnz_r;
+  logic         [      1:0][       ROW_W:0] nrows_r;
+  logic         [      1:0][     WIN_W-1:0] window_r;
+  logic         [      1:0]                 last_r;
+  rows_of_t     [      1:0]                 rec_row_r;
+  clusters_of_t [      1:0]                 row_cl_r;
+  logic         [      1:0][WINDOW_NNZ-1:0] carry_r;
+  rows_of_t     [      1:0]                 prev_row_r;
+  logic                                     cur_buf;
+
+  assign part_take = i_part_valid && part_ready;
+  assign cur_buf   = win_count_r[0];
+
+  always_comb begin
+    part              = '0;
+    part.win.buf_sel  = cur_buf;
+    part.win.window   = win_count_r;
+    part.win.nnz      = CNT_W'(i_nnz);
+    part.win.nrows    = CNT_W'(i_nrows);
+    part.win.nkeys    = CNT_W'(1);
+    part.win.last     = i_last;
+    part.win.has_prev = (win_count_r != '0);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      part.rows[c]    = rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b0);
+      part.carried[c] = rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    if (part_take) begin
+      nnz_r[cur_buf]      <= i_nnz;
+      nrows_r[cur_buf]    <= i_nrows;
+      window_r[cur_buf]   <= win_count_r;
+      last_r[cur_buf]     <= i_last;
+      rec_row_r[cur_buf]  <= i_rec_row;
+      row_cl_r[cur_buf]   <= i_row_cluster;
+      carry_r[cur_buf]    <= i_carry;
+      prev_row_r[cur_buf] <= i_prev_row;
+    end
+    if (!i_rst_n) begin
+      win_count_r <= '0;
+      ended_r     <= 1'b0;
+      filled_r    <= '0;
+    end else if (part_take) begin
+      win_count_r       <= win_count_r + 1'b1;
+      ended_r           <= i_last;
+      filled_r[cur_buf] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window buffer and list reads, two cycles of latency
+  // ---------------------------------------------------------------------------
+  dsk_list_rd_t [      2:1] lq_r;
+  dsk_win_rd_t  [      2:1] rq_r;
+  dsk_win_rd_t  [      2:1] cq_r;
+  logic                     lb;
+  logic                     rb;
+  logic                     cb;
+  logic         [ROW_W-1:0] rrow;
+  logic         [ROW_W-1:0] crec;
+
+  always_ff @(posedge i_clk) begin
+    lq_r <= {lq_r[1], list_rd};
+    rq_r <= {rq_r[1], row_rd};
+    cq_r <= {cq_r[1], rec_rd};
+  end
+
+  assign lb   = lq_r[2].buf_sel;
+  assign rb   = rq_r[2].buf_sel;
+  assign cb   = cq_r[2].buf_sel;
+  assign rrow = rq_r[2].addr[ROW_W-1:0];
+  assign crec = cq_r[2].addr[ROW_W-1:0];
+
+  always_comb begin
+    list_rd_data = '0;
+    for (int r = 0; r < WINDOW_NNZ; r++) begin
+      if ((r < 32'(nrows_r[lb])) && (row_cl_r[lb][r] == CLI_W'(lq_r[2].cluster)) && (list_pos(
+              row_cl_r[lb], carry_r[lb], nrows_r[lb], ROW_W'(r)
+          ) == (ROW_W + 1)'(lq_r[2].index))) begin
+        list_rd_data = ID_W'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    row_rd_data          = '0;
+    row_rd_data.okey     = KEY_W'({window_r[rb], rrow});
+    row_rd_data.carry    = carry_r[rb][rrow];
+    row_rd_data.prev_row = ID_W'(prev_row_r[rb][rrow]);
+    row_rd_data.head     = '0;
+    for (int n = WINDOW_NNZ - 1; n >= 0; n--) begin
+      if ((n < 32'(nnz_r[rb])) && (rec_row_r[rb][n] == rrow)) begin
+        row_rd_data.head   = ID_W'(n);
+        row_rd_data.degree = row_rd_data.degree + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    rec_rd_data         = '0;
+    rec_rd_data.row_id  = ID_W'(rec_row_r[cb][crec]);
+    rec_rd_data.value   = VAL_W'(crec);
+    rec_rd_data.key_end = 1'b1;
+    rec_rd_data.row_end = 1'b1;
+    for (int m = WINDOW_NNZ - 1; m >= 0; m--) begin
+      if ((m > 32'(crec)) && (m < 32'(nnz_r[cb])) && (rec_row_r[cb][m] == rec_row_r[cb][crec])) begin
+        rec_rd_data.row_next = ID_W'(m);
+        rec_rd_data.row_end  = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clusters: WEND and freed slots follow the queue pops
+  // ---------------------------------------------------------------------------
+  logic [N_CLUSTERS-1:0] pop;
+
+  assign pop = op_valid & i_op_ready;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      wend_valid[c]      = pop[c] && (op[c].kind == OP_WEND);
+      slot_free_valid[c] = pop[c] && (op[c].kind == OP_DRAIN);
+      slot_free[c]       = op[c].slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue record
+  // ---------------------------------------------------------------------------
+  logic [           1:0][WINDOW_NNZ-1:0] issued_r;
+  logic [N_CLUSTERS-1:0]                 mac_pop;
+  logic [N_CLUSTERS-1:0][     ROW_W-1:0] mac_rec;
+  logic [N_CLUSTERS-1:0]                 mac_par;
+  logic [N_CLUSTERS-1:0]                 mac_ok;
+  logic [N_CLUSTERS-1:0]                 mac_fresh;
+  logic [N_CLUSTERS-1:0]                 wend_all;
+  logic [           1:0][          31:0] age_r;
+  logic [           1:0][N_CLUSTERS-1:0] wend_seen_r;
+  logic [           1:0]                 offered_r;
+  logic [           1:0]                 late;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      mac_pop[c] = pop[c] && (op[c].kind == OP_MAC);
+      mac_rec[c] = op[c].value[ROW_W-1:0];
+      mac_par[c] = op[c].wpar;
+      mac_ok[c]    = (op[c].valid == MAX_PROD'(1)) && (op[c].value < VAL_W'(nnz_r[mac_par[c]]))
+                     && (op[c].window == window_r[mac_par[c]])
+                     && (row_cl_r[mac_par[c]][rec_row_r[mac_par[c]][mac_rec[c]]] == CLI_W'(c));
+      mac_fresh[c] = !issued_r[mac_par[c]][mac_rec[c]];
+      // every nonzero of this cluster's rows has issued when its WEND leaves
+      wend_all[c] = 1'b1;
+      for (int n = 0; n < WINDOW_NNZ; n++) begin
+        if ((n < 32'(nnz_r[op[c].wpar]))
+            && (row_cl_r[op[c].wpar][rec_row_r[op[c].wpar][n]] == CLI_W'(c))
+            && !issued_r[op[c].wpar][n]) begin
+          wend_all[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // cycles from the first offer of a window to its last WEND
+  logic [1:0][ROW_W:0] offer_nnz_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r    <= '0;
+      age_r       <= '0;
+      wend_seen_r <= '0;
+      offered_r   <= '0;
+    end else begin
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if (mac_pop[c]) begin
+          issued_r[mac_par[c]][mac_rec[c]] <= 1'b1;
+        end
+        if (wend_valid[c]) begin
+          wend_seen_r[op[c].wpar][c] <= 1'b1;
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (offered_r[b]) begin
+          age_r[b] <= age_r[b] + 1;
+        end
+        if (offered_r[b] && (&wend_seen_r[b])) begin
+          offered_r[b] <= 1'b0;
+        end
+      end
+      if (i_part_valid && !offered_r[cur_buf]) begin
+        offered_r[cur_buf]   <= 1'b1;
+        offer_nnz_r[cur_buf] <= i_nnz;
+        age_r[cur_buf]       <= 1;
+        wend_seen_r[cur_buf] <= '0;
+      end
+      if (part_take) begin
+        issued_r[cur_buf] <= '0;
+      end
+    end
+  end
+
+  // An offer of window w + 2 counts from the end of window w, which uses the
+  // same buffer parity.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      late[b] = offered_r[b] && !(&wend_seen_r[b])
+                && (age_r[b] > (BOUND_BASE + BOUND_NNZ * 32'(offer_nnz_r[b])));
+    end
+  end
+
+`ifdef FORMAL
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  logic                          pv_wait_r;
+  logic         [       ROW_W:0] nnz_prev_r;
+  logic         [       ROW_W:0] nrows_prev_r;
+  logic                          last_prev_r;
+  rows_of_t                      rec_row_prev_r;
+  clusters_of_t                  row_cl_prev_r;
+  logic         [WINDOW_NNZ-1:0] carry_prev_r;
+  rows_of_t                      prev_row_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    pv_wait_r       <= i_rst_n && i_part_valid && !part_ready;
+    nnz_prev_r      <= i_nnz;
+    nrows_prev_r    <= i_nrows;
+    last_prev_r     <= i_last;
+    rec_row_prev_r  <= i_rec_row;
+    row_cl_prev_r   <= i_row_cluster;
+    carry_prev_r    <= i_carry;
+    prev_row_prev_r <= i_prev_row;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_rst_n);
+    end
+
+`ifdef FV_PROGRESS
+    // consumers keep up
+    assume (i_key_ready);
+    assume (&i_op_ready);
+`endif
+
+    // an offered window is held until taken, and none follows the last
+    if (pv_wait_r) begin
+      assume (i_part_valid);
+      assume ((i_nnz == nnz_prev_r) && (i_nrows == nrows_prev_r) && (i_last == last_prev_r));
+      assume ((i_rec_row == rec_row_prev_r) && (i_row_cluster == row_cl_prev_r));
+      assume ((i_carry == carry_prev_r) && (i_prev_row == prev_row_prev_r));
+    end
+    if (ended_r) begin
+      assume (!i_part_valid);
+    end
+
+    // a well-formed window: every row has a nonzero and fits its cluster
+    if (i_part_valid) begin
+      assume ((i_nnz != '0) && (i_nnz <= (ROW_W + 1)'(WINDOW_NNZ)));
+      assume ((i_nrows != '0) && (i_nrows <= i_nnz));
+      for (int n = 0; n < WINDOW_NNZ; n++) begin
+        if (n < 32'(i_nnz)) begin
+          assume ((ROW_W + 1)'(i_rec_row[n]) < i_nrows);
+        end
+      end
+      for (int r = 0; r < WINDOW_NNZ; r++) begin
+        if (r < 32'(i_nrows)) begin
+          logic used;
+          used = 1'b0;
+          for (int n = 0; n < WINDOW_NNZ; n++) begin
+            if ((n < 32'(i_nnz)) && (i_rec_row[n] == ROW_W'(r))) begin
+              used = 1'b1;
+            end
+          end
+          assume (used);
+          assume (32'(i_row_cluster[r]) < N_CLUSTERS);
+          // a carried row is a distinct row of the window before, on the same cluster
+          if (i_carry[r]) begin
+            assume (win_count_r != '0);
+            assume ((ROW_W + 1)'(i_prev_row[r]) < nrows_r[!cur_buf]);
+            assume (row_cl_r[!cur_buf][i_prev_row[r]] == i_row_cluster[r]);
+            for (int q = 0; q < r; q++) begin
+              if (i_carry[q]) begin
+                assume (i_prev_row[q] != i_prev_row[r]);
+              end
+            end
+          end
+        end
+      end
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        assume (rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b0) <= ROWS_W'(ACC_LINES));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // a MAC names one valid nonzero of its window, on the cluster owning its row
+  a_mac_valid_0 :
+  assert property (@(posedge i_clk) !(i_rst_n && mac_pop[0]) || mac_ok[0]);
+  a_mac_valid_1 :
+  assert property (@(posedge i_clk) !(i_rst_n && mac_pop[1]) || mac_ok[1]);
+
+  // no nonzero issues twice
+  a_mac_once_0 :
+  assert property (@(posedge i_clk) !(i_rst_n && mac_pop[0]) || mac_fresh[0]);
+  a_mac_once_1 :
+  assert property (@(posedge i_clk) !(i_rst_n && mac_pop[1]) || mac_fresh[1]);
+  a_mac_once_x :
+  assert property (@(posedge i_clk)
+    !(i_rst_n && mac_pop[0] && mac_pop[1])
+    || (mac_par[0] != mac_par[1]) || (mac_rec[0] != mac_rec[1]));
+
+  // every nonzero has issued when its cluster's WEND leaves the queue
+  a_wend_all_0 :
+  assert property (@(posedge i_clk) !(i_rst_n && wend_valid[0]) || wend_all[0]);
+  a_wend_all_1 :
+  assert property (@(posedge i_clk) !(i_rst_n && wend_valid[1]) || wend_all[1]);
+
+`ifdef FV_PROGRESS
+  // every cluster's WEND leaves within the bound after the window is offered
+  a_issue_bound :
+  assert property (@(posedge i_clk) !i_rst_n || (late == '0));
+`endif
+
+  // reachability of the end of a first window on both clusters
+  c_wend_both :
+  cover property (@(posedge i_clk) i_rst_n && offered_r[0] && (&wend_seen_r[0]));
+`else
+  // ---------------------------------------------------------------------------
+  // Concurrent form for simulation
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_sva
+    sva_mac_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mac_pop[c] |-> mac_ok[c]);
+    sva_mac_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mac_pop[c] |-> mac_fresh[c]);
+    sva_wend_all :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wend_valid[c] |-> wend_all[c]);
+  end
+  sva_mac_once_x :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (mac_pop[0] && mac_pop[1]) |-> ((mac_par[0] != mac_par[1]) || (mac_rec[0] != mac_rec[1])));
+  sva_issue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late == '0);
+`endif
+
+endmodule

@@ -1,0 +1,38 @@
+# =============================================================================
+# sched.sby : dsk_sched issue-once and issue-bound proofs
+# =============================================================================
+
+[tasks]
+once
+bound
+cover
+
+[options]
+once: mode bmc
+once: depth 25
+bound: mode bmc
+bound: depth 30
+cover: mode cover
+cover: depth 32
+timeout 2700
+
+[engines]
+smtbmc yices
+
+[script]
+once: read_slang -D FORMAL dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+prep -top fv_sched
+
+[files]
+rtl/pkg/dsk_pkg.sv
+rtl/common/dsk_arb_fixed.sv
+rtl/common/dsk_arb_rr.sv
+rtl/common/dsk_fifo.sv
+rtl/common/dsk_fifo_ram.sv
+rtl/common/dsk_ram_1r1w.sv
+rtl/sched/dsk_sched_keys.sv
+rtl/sched/dsk_sched_cluster.sv
+rtl/sched/dsk_sched.sv
+formal/sched/fv_sched.sv
