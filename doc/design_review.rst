@@ -32,8 +32,9 @@ A row whose covering test does not exist yet says so.
        generation, which advances at every job start. Everything else that
        belongs to a job is flushed at job start and after an error or abort.
      - dsk_rowcache unit test with back-to-back jobs sharing keys; top-level
-       case of back-to-back jobs with different k, format and B base; abort
-       followed by a job that must match the model.
+       cases ring_mixed_shared_keys (back-to-back jobs with different k,
+       format and B base) and abort_traffic (abort, resume, a job that must
+       match the model).
    * - DR-02
      - A window buffer is released and refilled while a cluster still has
        rows of that window waiting to drain. The drain looks its output key
@@ -41,8 +42,8 @@ A row whose covering test does not exist yet says so.
      - Data corruption
      - Nothing reads a released buffer. Every DRAIN operation carries its
        output key and window number from the scheduler's resident-row table.
-     - dsk_sched unit test (drain keys and windows); top-level cases with
-       several windows at k = 128 and a slow memory.
+     - dsk_sched unit test (drain keys and windows); top-level case
+       fp32_order3_c1_k128_backlog (several windows at k = 128, slow memory).
    * - DR-03
      - Row r is in windows 1 and 3 on different clusters. The drain of
        window 3 merges before the drain of window 1, or their read-add-write
@@ -53,8 +54,9 @@ A row whose covering test does not exist yet says so.
        to w - 2 has its write response. A row in consecutive windows is
        carried, so it recurs no earlier than w + 2.
      - dsk_wb unit test with rows recurring every other window on different
-       clusters and skewed backlog. The formal merge-order property is not
-       written yet.
+       clusters and skewed backlog; top-level case fp32_order3_c1_k512_recur.
+       The bounded formal proof wb:order passes at depth 16, where no merge
+       write is yet reachable, so it does not cover this finding yet.
    * - DR-04
      - Single-port key and slot arrays cannot take one lookup, one insert and
        the use count-down in one cycle. A key repeated two cycles later misses
@@ -75,7 +77,9 @@ A row whose covering test does not exist yet says so.
      - Every operation carries a valid bit per product, and an invalid product
        contributes exactly +0 and reads no B row.
      - dsk_pe cluster test with infinity in B and invalid products; top-level
-       cases with infinity in B and odd row degrees in BF16, FP8 and INT8.
+       cases bf16_order3_c0_k17_special_odd and
+       int8_order3_c0_k17_special_odd in CI; e4m3_order3_c0_k17_special_odd
+       and e5m2_order3_c0_k17_special_odd by ``make top-NAME``.
    * - DR-06
      - At k = 512 in FP32, windows of 128 B rows each: W1 uses rows 0 to 127,
        W2 rows 128 to 255, W3 rows 0 to 127. W3 pins the resident rows of W1,
@@ -85,7 +89,7 @@ A row whose covering test does not exist yet says so.
        resident row is a hint that the oldest window may evict, and the row
        is fetched again later.
      - dsk_rowcache unit test with capacity-closing windows and alternating
-       row sets.
+       row sets; top-level case fp32_order3_c0_k512_altkeys.
    * - DR-07
      - Nine heavy rows and a balance cap that only eight fit under: the ninth
        row is never placed and its nonzeros never issue. A window with one
@@ -94,8 +98,8 @@ A row whose covering test does not exist yet says so.
      - Every row is placed. The cap is a goal, and a row that fits under no
        cap goes to the least-loaded cluster with accumulator room. The seed
        uses min(rows, N_CLUSTERS) seed rows.
-     - dsk_part unit test with heavy rows above the cap and a one-row window.
-       The formal ownership property is not written yet.
+     - dsk_part unit test with heavy rows above the cap and a one-row window;
+       bounded formal proof part:owner at depth 30.
    * - DR-08
      - With two buffers busy through compute, the window period is
        (fill + partition + compute) / 2, which caps MAC busy near 72% for full
@@ -134,7 +138,7 @@ A row whose covering test does not exist yet says so.
      - Data corruption outside C
      - Byte strobes on partial beats, so writes cover exactly k words.
      - dsk_wb unit test with guard values at k = 1 and k = 20; top-level cases
-       with guard values in the padding.
+       fp32_order3_c1_k1_guard and fp32_order3_c1_k20_guard.
    * - DR-13
      - A product below the smallest FP32 subnormal (2^-80 x 2^-80 in BF16)
        rounds to 0, and no FP32 result can meet a purely relative bound.
@@ -196,4 +200,5 @@ A row whose covering test does not exist yet says so.
      - The interface specification now states that i_rst_n may be asserted
        with AXI transactions outstanding only when the interconnect is reset
        with it or an isolator completes and drops the old transactions.
-     - Top-level reset case with the memory model behind an isolator.
+     - Top-level case reset_traffic, with the memory model behind an
+       isolator.

@@ -197,6 +197,66 @@ hold some merged windows, and every other dumped byte must be unchanged.
 After a malformed descriptor or a failed descriptor read the whole of C
 must be unchanged.
 
+3.1 Testbench script
+--------------------
+
+``mem.hex`` holds one 64-byte line per text line, ``ADDR DATA``, with ADDR
+as 16 hex digits and DATA as 128 hex digits whose two rightmost digits are
+byte 0 of the line. Lines not listed read as zero. The testbench loads
+``mem.hex`` at start. ``script.txt`` holds one command per line, with
+numbers in hex unless the table says decimal, and ``#`` starting a comment.
+The table lists the commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``mem FILE``
+     - load or overwrite lines from FILE
+   * - ``csr_wr OFS DATA``, ``csr_wr_err OFS DATA``
+     - AXI4-Lite write, response OKAY or SLVERR required
+   * - ``csr_rd OFS EXPECT MASK``, ``csr_rd_err OFS``
+     - AXI4-Lite read, fails unless (data & MASK) equals (EXPECT & MASK)
+       with OKAY, or unless the response is SLVERR; each read prints
+       ``CSR OFS DATA``
+   * - ``wait_irq MAXCYC``
+     - wait for ``o_irq``, fail after MAXCYC (decimal) cycles
+   * - ``wait_done MAXCYC``
+     - poll until RING_TAIL equals the last RING_HEAD written and
+       STATUS.BUSY is 0, fail after MAXCYC (decimal) cycles
+   * - ``wait CYC``
+     - wait CYC (decimal) cycles
+   * - ``dump ADDR BYTES FILE``
+     - write whole lines of [ADDR, ADDR + BYTES) to FILE in the
+       ``mem.hex`` format
+   * - ``mem_cfg LATMIN LATMAX BEATS BP REORDER``
+     - memory model settings, decimal: read latency range from the AR
+       handshake, read beats per cycle, percentage of cycles in which each
+       ready or valid of the model is withheld, and 1 to return read
+       bursts out of order with interleaved beats
+   * - ``err_rd LO HI RESP``, ``err_wr LO HI RESP``, ``err_clear``
+     - every read (write) burst meeting [LO, HI) gets RESP (2 SLVERR,
+       3 DECERR) on all its beats (its B response); ``err_clear`` removes
+       all ranges
+   * - ``reset CYC``
+     - hold ``i_rst_n`` low for CYC (decimal) rising edges; the memory
+       model's isolator completes outstanding transactions and drops their
+       responses
+   * - ``expect_quiet MAXCYC``
+     - fail unless the last AR or AW handshake comes within MAXCYC
+       (decimal) cycles, none follows for 10,000 cycles, and every
+       outstanding transaction completes
+   * - ``abort``
+     - write CTRL with ABORT and ENABLE set
+   * - ``end``
+     - finish with ``TB PASS`` (exit 0) or ``TB FAIL reason`` (exit 1)
+
+The testbench also fails on an assertion, on an AXI or AXI4-Lite
+protocol violation, and on its watchdog (200,000 cycles without AXI or
+CSR activity while a wait is pending), and prints ``MEMSTAT`` lines at
+the end.
+
 4 Decisions
 ===========
 
