@@ -92,7 +92,8 @@ module dsk_coord_stream
   // Requests
   // ---------------------------------------------------------------------------
   assign start_bytes = (NNZ_W + 2)'(count_r) << size_log2_r;
-  assign start_beats = BEAT_CNT_W'((start_bytes + (NNZ_W + 2)'(63)) >> 6);
+  // one spare bit, because the count can reach 2^32 - 1 elements of 4 bytes
+  assign start_beats = BEAT_CNT_W'(((NNZ_W + 3)'(start_bytes) + (NNZ_W + 3)'(63)) >> 6);
 
   assign o_req_valid = (beats_left_r != '0) && (free_slots_r != '0) && !i_halt;
   assign o_req_addr = {addr_hi_r, addr_lo_r};

@@ -111,6 +111,14 @@ module tb_coord;
   } beat_t;
 
   beat_t           pending[$];
+
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+  } req_rec_t;
+
+  req_rec_t        req_log[$];
+  bit              log_reqs;
   longint unsigned cycle;
   int unsigned     lat_min;
   int unsigned     lat_max;
@@ -133,6 +141,7 @@ module tb_coord;
       longint unsigned due;
       due = cycle + longint'($urandom_range(lat_max, lat_min));
       req_count++;
+      if (log_reqs) req_log.push_back('{addr: rd_req.addr, len: int'(rd_req.len)});
       for (int b = 0; b <= int'(rd_req.len); b++) begin
         beat_t e;
         e.due  = in_order ? due + longint'(b) : due + longint'($urandom_range(8, 0));
@@ -356,6 +365,87 @@ module tb_coord;
     @(posedge clk);
   endtask
 
+  // A job whose count is too large to model in full: the first requests of
+  // every array are checked, then the job is stopped and flushed.
+  task automatic big_count_case(input int unsigned nnz_value, input int fmt);
+    longint unsigned base[3];
+    longint unsigned array_bytes[3];
+    int unsigned     seen[3];
+    int              bytes_log2;
+    int unsigned     req_mark;
+
+    bytes_log2         = (fmt == 0) ? 2 : ((fmt <= 2) ? 1 : 0);
+    cfg                = '0;
+    cfg.order          = 3'd2;
+    cfg.cmask          = 6'b000001;
+    cfg.fmt            = dsk_fmt_e'(fmt);
+    cfg.nnz            = nnz_value;
+    cfg.k              = 10'd16;
+    cfg.val_bytes_log2 = 2'(bytes_log2);
+    cfg.extent[0]      = 32'hFFFF_FFFF;
+    cfg.extent[1]      = 32'hFFFF_FFFF;
+    cfg.place[0]       = KEY_W'(1);
+    cfg.place[1]       = KEY_W'(1);
+    for (int a = 0; a < 3; a++) begin
+      base[a]        = 64'h0000_0100_0000_0000 * longint'(a + 1) + 64'h1000 * longint'(fmt);
+      array_bytes[a] = longint'(nnz_value) << ((a == 2) ? bytes_log2 : 2);
+      seen[a]        = 0;
+    end
+    cfg.idx_base[0] = base[0];
+    cfg.idx_base[1] = base[1];
+    cfg.val_base    = base[2];
+
+    // nothing is taken at the output, so the read-ahead fills and stops
+    ready_pct = 0;
+    req_log.delete();
+    log_reqs = 1'b1;
+    expect_q.delete();
+    start_job();
+    repeat (3000) @(posedge clk);
+    log_reqs = 1'b0;
+
+    foreach (req_log[r]) begin
+      int owner;
+      owner = -1;
+      for (int a = 0; a < 3; a++) begin
+        if (req_log[r].addr >= base[a] && req_log[r].addr < base[a] + array_bytes[a]) owner = a;
+      end
+      check(owner >= 0, $sformatf("count %h: request at %h outside every array", nnz_value,
+                                  req_log[r].addr));
+      if (owner >= 0) begin
+        longint unsigned want_addr;
+        longint unsigned beats_left;
+        int unsigned     want_len;
+        want_addr  = base[owner] + 64 * 8 * longint'(seen[owner]);
+        beats_left = (array_bytes[owner] + 63) / 64 - 8 * longint'(seen[owner]);
+        want_len   = (beats_left >= 8) ? 7 : int'(beats_left) - 1;
+        check(req_log[r].addr == want_addr,
+              $sformatf("count %h array %0d request %0d: address %h, expected %h", nnz_value,
+                        owner, seen[owner], req_log[r].addr, want_addr));
+        check(req_log[r].len == want_len,
+              $sformatf("count %h array %0d request %0d: length %0d, expected %0d", nnz_value,
+                        owner, seen[owner], req_log[r].len, want_len));
+        seen[owner]++;
+      end
+    end
+    for (int a = 0; a < 3; a++) begin
+      check(seen[a] >= 2, $sformatf("count %h array %0d: %0d requests, expected at least 2",
+                                    nnz_value, a, seen[a]));
+    end
+
+    stop <= 1'b1;
+    repeat (3) @(posedge clk);
+    req_mark = req_count;
+    repeat (200) @(posedge clk);
+    check(req_count == req_mark, $sformatf("count %h: %0d requests after stop", nnz_value,
+                                           req_count - req_mark));
+    drain_responder();
+    stop <= 1'b0;
+    do_flush();
+    check(!nz_valid && !rd_req_valid, $sformatf("count %h: idle after flush", nnz_value));
+    ready_pct = 80;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -374,6 +464,7 @@ module tb_coord;
     in_order   = 1'b0;
     err_addr   = '1;
     cross_all  = 1'b0;
+    log_reqs   = 1'b0;
     next_base  = 64'h0000_0001_0000_0F00;
     checks     = 0;
     failures   = 0;
@@ -514,6 +605,27 @@ module tb_coord;
       check(err_seen == 0, "no error after reset");
     end
     group_end("reset in mid-traffic, job right after");
+
+    // Counts of 2^30 and more: the first requests of every array are full
+    // eight-beat bursts at consecutive addresses, then stop and flush.
+    group_begin();
+    big_count_case(32'h4000_0000, 0);
+    big_count_case(32'h4000_0003, 2);
+    big_count_case(32'hC000_0001, 5);
+    make_job(4, 6'b1001, 600, 3, -1, 0);
+    start_job();
+    wait_done(100000);
+    check(err_seen == 0, "no error in the job after the large counts");
+    group_end("counts of 2^30 and more, stop and flush");
+
+    // The largest count, 2^32 - 1, in FP32 and INT8.
+    group_begin();
+    big_count_case(32'hFFFF_FFFF, 0);
+    big_count_case(32'hFFFF_FFFF, 5);
+    make_job(3, 6'b011, 400, 0, -1, 0);
+    start_job();
+    wait_done(100000);
+    group_end("count 2^32 - 1, stop and flush");
 
     // rate at 200-cycle latency and 64 bytes per cycle
     group_begin();

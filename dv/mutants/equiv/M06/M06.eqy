@@ -1,0 +1,23 @@
+# =============================================================================
+# M06.eqy : read streams against mutant M06
+# =============================================================================
+# Run from the repository root after scripts/mutants.py has applied M06 to
+# build/mutants/M06.
+
+[options]
+
+[gold]
+read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv rtl/axi/dsk_axi_pkg.sv rtl/axi/dsk_axi_rd.sv --top dsk_axi_rd
+prep -top dsk_axi_rd
+memory_map
+opt_clean
+
+[gate]
+read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv rtl/axi/dsk_axi_pkg.sv build/mutants/M06/rtl/axi/dsk_axi_rd.sv -Wno-error=index-oob --top dsk_axi_rd
+prep -top dsk_axi_rd
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 5

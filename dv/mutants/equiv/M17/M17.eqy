@@ -1,0 +1,23 @@
+# =============================================================================
+# M17.eqy : schedule cluster walk against mutant M17
+# =============================================================================
+# Run from the repository root after scripts/mutants.py has applied M17 to
+# build/mutants/M17.
+
+[options]
+
+[gold]
+read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv rtl/sched/dsk_sched_cluster.sv --top dsk_sched_cluster
+prep -top dsk_sched_cluster
+memory_map
+opt_clean
+
+[gate]
+read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv build/mutants/M17/rtl/sched/dsk_sched_cluster.sv -Wno-error=index-oob --top dsk_sched_cluster
+prep -top dsk_sched_cluster
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 5
