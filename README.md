@@ -83,7 +83,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - Nothing has been synthesized: `make synth` and `make pnr` are not set up, the 333 MHz target is unverified, and the RAM wrappers have no ASAP7 macro mapping yet. The layout run was not started. Paths flagged as risks: the lane stall fan-out in dsk_pe, stage E of the window table, the row-cache slot manager, and combinational ready paths in dsk_sched and dsk_pe.
 - Coverage is not measured (`make coverage` does not exist yet).
-- Four mutants survive their unit tests (M06, M07, M08, M27 in `dv/mutants/survivors.tsv`); `make mutants` reports them as known survivors.
+- Four of the 30 mutants survive their unit tests and are listed in `dv/mutants/survivors.tsv`, which `make mutants` reports as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), M17 has an eqy run under way, and M07 is equivalent by reasoning only.
 - The row cache assigns slots strictly in window order, so the rule that lets the oldest window evict a younger window's resident row is not needed and not built; a window with more distinct keys than slots would deadlock, which the window's capacity close prevents.
 - Top-level generated cases target the product configuration; the two-cluster build runs the hand-written cases only.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
