@@ -106,3 +106,12 @@ tb-case-%: tb-build
 
 tb-small-case-%: tb-build-small
 	$(call tb_run_case,tb_small,tb_small_$*,$*)
+
+# -----------------------------------------------------------------------------
+# Every generated case, outside CI
+# -----------------------------------------------------------------------------
+TOP_ALL_CASES = $(shell $(PYTHON) $(TOP_GEN) --list)
+
+.PHONY: top-all
+top-all: tb-build
+	@scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))

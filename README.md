@@ -55,6 +55,14 @@ and runs `make lint`, `make elab`, `make test` and `make mutants`. Each
 target can also be run alone. Verilator 5, slang, Yosys with `read_slang`,
 Python 3 with NumPy and ml-dtypes are needed.
 
+The table lists the other targets, which CI does not run.
+
+| Target | Runs |
+|---|---|
+| `make top-NAME` | one generated top-level case, NAME as listed by `python3 dv/model/gen_cases.py --list` |
+| `make top-all` | every generated top-level case, including the 200,000-nonzero throughput tensors |
+| `make formal` | the bounded SymbiYosys proofs of `doc/formal.rst` (needs SymbiYosys and Yices) |
+
 ## Measured results
 
 The table lists what the make targets have measured so far. Targets that
