@@ -77,6 +77,7 @@ no run has measured yet are listed under known issues.
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.102 | `make test-wb` |
 | Top-level CI cases against the reference model, product build | all pass | 52 of 52 pass | `make test` |
 | Hand-written top-level cases, product and two-cluster builds | all pass | 22 of 22 pass | `make test` |
+| All generated top-level cases except the 20,000- and 200,000-nonzero throughput tensors, product build | all pass | 193 of 193 pass | `make top-NAME` per case |
 
 ## Known issues
 
@@ -91,7 +92,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - Nothing has been synthesized: `make synth` and `make pnr` are not set up, the 333 MHz target is unverified, and the RAM wrappers have no ASAP7 macro mapping yet. The layout run was not started. Paths flagged as risks: the lane stall fan-out in dsk_pe, stage E of the window table, the row-cache slot manager, and combinational ready paths in dsk_sched and dsk_pe.
 - Coverage is not measured (`make coverage` does not exist yet).
-- Four of the 30 mutants survive their unit tests and are listed in `dv/mutants/survivors.tsv`, which `make mutants` reports as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), M17 has an eqy run under way, and M07 is equivalent by reasoning only.
+- Four of the 30 mutants survive their unit tests and are listed in `dv/mutants/survivors.tsv`, which `make mutants` reports as known survivors: M06, M17 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07 is equivalent by reasoning only, with no proof yet.
 - The row cache assigns slots strictly in window order, so the rule that lets the oldest window evict a younger window's resident row is not needed and not built; a window with more distinct keys than slots would deadlock, which the window's capacity close prevents.
 - Top-level generated cases target the product configuration; the two-cluster build runs the hand-written cases only.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
