@@ -216,6 +216,18 @@ registers.
      - RW
      - 0x0
      - bit 0 YIELD
+   * - 0x058
+     - PART_MOVE_COST
+     - RW
+     - 0x0400
+     - bits 15:0, gain a carried or resident row's move must exceed,
+       unsigned 8.8 in objective units
+   * - 0x05C
+     - WIN_CTRL
+     - RW
+     - 0x4
+     - bits 3:0 C_LEVEL, the window's C-row level in eighths of the
+       accumulator rows
    * - 0x100 + 8 x i
      - CNT_i_LO
      - RO
@@ -235,9 +247,9 @@ ENABLE is 1, STATUS.HALTED is 0, STATUS.INIT is 1 and RING_HEAD differs
 from RING_TAIL. Clearing ENABLE during a job lets that job finish and
 fetches no further descriptor.
 
-ABORT and RESUME read as 0. Writing 1 to ABORT while a job runs ends the
-job with cause ABORT (section 7). Writing 1 to ABORT with no job running
-has no effect. Writing 1 to RESUME clears STATUS.HALTED, and has no
+ABORT and RESUME read as 0. Writing 1 to ABORT while a job is in
+progress ends or halts it as section 7.2 states, and has no effect with
+no job in progress. Writing 1 to RESUME clears STATUS.HALTED, and has no
 effect while the block is not halted.
 
 3.2 Ring
@@ -325,8 +337,41 @@ table lists the counters.
    * - 16
      - MERGES
      - C rows merged
+   * - 17
+     - RD_BEATS
+     - read data beats taken on the AXI4 master port
+   * - 18
+     - IDLE_WINDOW
+     - cluster-cycles with an empty operation queue while every cluster's
+       queue is empty (waiting for fill, partition or schedule)
+   * - 19
+     - IDLE_TAIL
+     - cluster-cycles with an empty operation queue while another cluster
+       still has work (imbalance at a window's tail)
+   * - 20
+     - IDLE_BLINE
+     - cluster-cycles in which the operation at the head waits for a B line
+   * - 21
+     - IDLE_HOLD
+     - cluster-cycles in which the operation at the head waits on the
+       accumulator (hold or same-line distance)
+   * - 22
+     - IDLE_DRAIN
+     - cluster-cycles in which a DRAIN or MARK at the head waits on the
+       accumulator's drain path or the merge unit
+   * - 23
+     - C_EVICT
+     - resident C rows drained to free a slot for a later window
+   * - 24
+     - C_MOVE
+     - partial rows drained because their row moved to another cluster
 
-MAC busy is LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS).
+MAC busy is LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS). Counters 18 to 22
+count only cycles from the first MAC issue to the last C write response,
+and each cluster is counted in exactly one of BUSY (a MAC operation
+computing), IDLE_WINDOW, IDLE_TAIL, IDLE_BLINE, IDLE_HOLD and IDLE_DRAIN
+in every such cycle, so their sum with the busy cluster-cycles is
+ACTIVE x N_CLUSTERS. Read-port utilization is RD_BEATS / ACTIVE.
 
 4 Descriptor
 ============
@@ -533,7 +578,9 @@ as follows.
 * Software may change RING_HEAD at any time. The block compares it with
   RING_TAIL only between jobs.
 * Writes to the PART registers during a job take effect from the next
-  window that starts partitioning.
+  window that starts partitioning. WIN_CTRL is sampled when a job
+  starts. C_LEVEL values 1 to 8 are used as written, and 0 and values
+  above 8 act as 8.
 * Merges of different C rows reach memory in any order. Merges into one
   C row reach memory in window order, each after the write response of
   the one before.
@@ -548,7 +595,7 @@ as follows.
 ==================
 
 The table lists the causes. Cause and detail appear in ERR_CAUSE and in
-the descriptor STATUS word, and STATUS.bits 7:4 holds the cause.
+the descriptor STATUS word, and STATUS bits 7:4 hold the cause.
 
 .. list-table::
    :header-rows: 1
@@ -567,7 +614,8 @@ the descriptor STATUS word, and STATUS.bits 7:4 holds the cause.
      - 2
      - mode
      - 0
-     - nonzero number
+     - nonzero number of the first out-of-range index to arrive (the
+       lowest one within a read beat)
    * - RDERR
      - 3
      - read stream: 0 descriptor, 1 coordinate, 2 row, 3 merge read
@@ -585,7 +633,9 @@ the descriptor STATUS word, and STATUS.bits 7:4 holds the cause.
      - 0
 
 On any of them the block stops issuing MAC operations and new AXI
-requests within 2,000 cycles, completes every outstanding AXI
+requests within 2,000 cycles, counted from the abort write, the
+descriptor's last read beat, the read beat that carries the out-of-range
+index, or the error response. It then completes every outstanding AXI
 transaction (it takes all read data and write responses, and finishes
 every write burst whose address was issued), clears its job state,
 writes the STATUS word, advances RING_TAIL, sets IRQ_STATUS.ERROR and
@@ -593,3 +643,91 @@ sets STATUS.HALTED. C may hold some merged windows of the failed job.
 A failed status write itself leaves the STATUS word unwritten and is
 reported with cause WRERR. The next job after RESUME runs as if the
 failed job had not been started.
+
+7.1 Error registers
+-------------------
+
+A job is in progress from the cycle in which the block leaves idle to
+fetch its descriptor up to the cycle in which RING_TAIL advances past
+it. ERR_CAUSE, ERR_ADDR_LO, ERR_ADDR_HI and ERR_NNZ are cleared to zero
+when a job's descriptor fetch starts, and then record the first cause
+of that job. A later cause of the same job does not replace it, with
+one exception: a failed status write replaces any earlier cause with
+WRERR and detail 5, because the STATUS word that would carry the
+earlier cause was not written. The registers hold their values after
+the job ends and through RESUME until the next job's descriptor fetch
+starts, so they read zero after a job that ended without error. Because
+the ring halts on every error, software can read them before the next
+job starts.
+
+When causes arise in the same cycle, an AXI error is taken before an
+index error, an index error before an abort, and an abort before a
+failed descriptor check.
+
+STATUS bits 7:4 are not cleared at job start. They hold the cause of
+the last job that ended with IRQ_STATUS.ERROR and keep it until another
+job does.
+
+7.2 Abort
+---------
+
+An abort is a write of 1 to CTRL.ABORT. It acts in the cycle in which
+the block raises BVALID for that write, and it is taken at every point
+of a job in progress. The table gives the outcome at each point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point at which the abort acts
+     - Memory traffic after the abort
+     - STATUS word
+     - ERR_CAUSE
+     - IRQ_STATUS bits set
+   * - No job in progress (idle, or a job waiting for ENABLE, STATUS.INIT
+       or RESUME)
+     - unchanged
+     - not written
+     - unchanged
+     - none
+   * - Descriptor read requested, before its last beat
+     - the read completes and its data is discarded, then the status
+       write
+     - ABORT
+     - ABORT
+     - ERROR
+   * - Descriptor checks
+     - the status write only
+     - ABORT
+     - ABORT
+     - ERROR
+   * - From job start up to the status write (fill, partition, compute,
+       merges, and the cycles after the last merge response)
+     - issue stops within 2,000 cycles, outstanding transactions
+       complete, then the status write
+     - ABORT
+     - ABORT
+     - ERROR
+   * - Status write, from its issue up to the RING_TAIL advance
+     - the status write completes as issued
+     - as issued (DONE, or the cause of the job)
+     - ABORT if the job had no cause, otherwise the job's cause
+     - DONE if the word is DONE, and ERROR
+   * - Job already ending on another cause
+     - as for that cause
+     - that cause
+     - that cause
+     - ERROR
+
+In every row but the first, RING_TAIL advances by one and STATUS.HALTED
+is set, both in the cycle of the interrupt. An abort taken during the
+status write therefore leaves the finished job as it is and halts the
+ring before the next job. Once RING_TAIL has advanced, a new abort
+belongs to the next job if the block has started to fetch its
+descriptor, and otherwise has no effect.
+
+The block decides the STATUS word when it hands the status write to its
+AXI master, up to 16 cycles before AWVALID of that write rises. An
+abort that acts in those cycles can take either of the two outcomes on
+either side of that boundary. The STATUS word shows which one was taken,
+and both leave ERR_CAUSE at ABORT, IRQ_STATUS.ERROR set and the ring
+halted.

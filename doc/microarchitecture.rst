@@ -107,9 +107,13 @@ row ids and key ids from 0 in order of first appearance, and nonzero
 indices from 0 in stream order. A window closes when it holds
 WINDOW_NNZ nonzeros, when the next nonzero would bring its distinct B
 rows above b_rows_cap or its distinct C rows above N_CLUSTERS x
-c_rows_cap, when a hash set of either table is full, or after the final
-nonzero of the job. The nonzero that caused an early close opens the
-next window.
+c_rows_level, when a hash set of either table is full, or after the final
+nonzero of the job. ``c_rows_level`` is floor(c_rows_cap x C_LEVEL / 8)
+(WIN_CTRL, default 4), and dsk_window takes a level of zero as one. The
+default leaves half of every accumulator to the other compute-side
+window and to rows kept resident from earlier windows, and gives the
+partitioner room to balance. The nonzero that caused an early close
+opens the next window.
 
 A closed window is offered to dsk_part as ``dsk_win_info_t``. The
 buffer's contents are read through fixed-latency ports with
@@ -124,6 +128,12 @@ WIN_RD_LAT = 2:
 Chains list the nonzeros of a row or key in stream order. dsk_part and
 dsk_sched never read the same buffer in the same cycle.
 
+Each record is also offered to dsk_sched in the cycle it is written
+(``o_tap_*``, no ready): buffer, nonzero index, key id and value, and,
+when the record's row already has a record in the window, the index of
+that earlier record, whose next nonzero of the same row is the new one.
+Only records committed to a window appear, once each and in index order.
+
 A row carries over when its output key also appears in the window just
 before it in the same job. dsk_window looks every new output key up in
 the previous window's output-key table while it fills, and sets
@@ -137,45 +147,96 @@ far the previous window has got through partitioning or scheduling.
 
 dsk_part takes one closed window at a time. Every row of the window is
 placed on exactly one cluster before the window is offered to dsk_sched.
-A carried row is placed on the cluster of its previous-window row. A
-cluster receives at most c_rows_cap rows. The result is a list of rows
-per cluster, carried rows first, read through a fixed-latency port
-(LIST_RD_LAT = 2) by buffer, cluster and index, with the counts in
-``dsk_part_out_t``. The lists of a buffer stay valid until dsk_sched
-releases it.
+A carried row starts on the cluster of its previous-window row. Every
+other row is looked up by output key in dsk_sched's resident-row
+directory (``o_res_rd_en``, ``o_res_rd_okey``, result ``i_res_rd_hit``
+and ``i_res_rd_cluster`` RES_RD_LAT = 2 cycles later). A hit is an
+affinity only: it reserves nothing, and the schedule walk confirms it.
+A carried or resident row placed on a cluster other than the one where
+it sits is a move. It is accepted only when its gain exceeds
+PART_MOVE_COST, and it is written to the old cluster's leaving list.
 
-6 Schedule and operation queues
-===============================
+The row room of cluster i for window w + 1 is c_rows_cap minus the rows
+of window w placed on cluster i, because the rows of window w are the
+only ones that cannot be evicted when window w + 1 is scheduled. Rows
+that window w + 1 keeps on the same cluster as in window w count once.
+No placement step exceeds a cluster's room.
+
+The result is a list of rows per cluster and a leaving list per
+cluster, read through a fixed-latency port (LIST_RD_LAT = 2) by buffer,
+list select (``leave``), cluster and index, with the counts in
+``dsk_part_out_t``. Each row list starts with the rows kept on their
+affinity cluster (carried rows and directory hits), and ``carried``
+counts exactly those. The lists of a buffer stay valid
+until dsk_sched releases it.
+
+6 Schedule, resident rows and operation queues
+==============================================
 
 dsk_sched takes partitioned windows in order. It starts window w + 2
 only after every cluster has reported the end of window w, so at most
 two windows are on the compute side. It streams the window's keys in
-key-id order to dsk_rowcache (``dsk_win_key_t``, wpar = window bit 0),
-writes each cluster's operations into that cluster's queue, and then
-releases the buffer. The clusters' operations of window w are written only
-after dsk_rowcache has taken the first key of window w, because row-cache
-requests name only the window parity.
+key-id order to dsk_rowcache (``dsk_win_key_t``, wpar = window bit 0).
+Each cluster has its own walker, which walks the rows of its list
+through the row chains and writes that cluster's queue. The walkers read a banked copy of the window records
+that dsk_sched takes from the window fill, so every cluster walks in
+parallel at up to one nonzero per cycle per cluster. A full window at
+k = 128 in FP32 must be scheduled within 448 cycles of its acceptance, so
+that fill (2,048 cycles), partition seed (1,088), refinement (PART_BUDGET,
+512) and schedule fit in two compute times (2 x 2,048 cycles). The
+buffer is released when every walker has finished.
+The clusters' operations of window w are written only after dsk_rowcache
+has taken the first key of window w, because row-cache requests name
+only the window parity.
 
-The operation sequence of one cluster is, for windows w = 0 to L:
+A row keeps its accumulator slot after its window. dsk_sched holds, per
+cluster, the resident rows with output key, slot, first window (the
+window that opened the partial), latest window and a use score. A row of
+window w that is resident on its cluster reuses its slot. Otherwise the
+walker opens a slot, from the free slots first, else by evicting a
+victim. Rows whose latest window is w or w - 1 are never victims. A
+cluster's list starts with the rows that may be resident on it (carried
+rows and rows placed there by a directory hit), counted in ``carried``,
+and no victim is taken on the cluster before each of them has been looked
+up, so a row of window w is never evicted ahead of its own open. The
+victim order among the others is stated in the scheduler's own notes.
+An evicted row is drained before the slot is reused. A row on a leaving
+list is drained on its old cluster at the start of that cluster's part
+of window w. A row whose key cannot be entered in the directory is
+opened unindexed, and drains in the section after its window.
 
-1. when w > 0, a DRAIN for every row of window w - 1 on this cluster
-   that is not carried into w, then MARK(w - 1);
-2. the MAC operations of window w;
-3. WEND(w).
+The operation sequence of one cluster for window w is:
 
-After WEND(L) of the final window follow a DRAIN for every row of
-window L on this cluster and MARK(L) with ``last`` set. Every cluster
-receives WEND and MARK for every window, also when it holds no row.
+1. DRAIN for every row of its leaving list of window w that is resident
+   on this cluster, and for every unindexed row of window w - 1;
+2. MARK(w - 1) when w > 0;
+3. the MAC operations of window w, interleaved over up to eight open
+   rows, with the DRAIN of each victim placed before the first operation
+   that uses its slot;
+4. WEND(w).
+
+After WEND(L) of the final window follow a DRAIN for every row resident
+on this cluster and MARK(L) with ``last`` set. Every cluster receives
+WEND and MARK for every window, also when it holds no row.
+
+Take a row with an earlier partial on cluster A and a later partial,
+first window f, on cluster B (B may be A). The earlier partial's drain
+precedes MARK(f - 1) in A's queue in every case. A row of window f that
+sits on another cluster is on that cluster's leaving list for f. A row
+with no operations in f that is evicted during the walk of window e
+gets its next partial no earlier than e + 1. An unindexed row of f - 1
+drains before MARK(f - 1).
 
 A MAC operation names the accumulator base line (``slot``) of one output
 row, up to 1, 2 or 4 products (by prod_log2) of that row with a valid bit
 each, their values packed in ``value`` (FP32 in bits 31:0, 16-bit
 product p in bits 16p+15:16p, 8-bit product p in bits 8p+7:8p) and the
 key id of each product's B row. An invalid product contributes exactly
-+0. A DRAIN names the slot, output key and window of a row, where the
-window is the latest window in which the row had operations. Slots are
-allocated per row at base lines that are multiples of c_lines and
-returned by dsk_acc after the drain.
++0. A DRAIN names the slot, output key, latest window (``window``) and
+first window (``first_window``) of a partial row. Slots are allocated
+per row at base lines that are multiples of c_lines and returned by
+dsk_acc after the drain. A victim's slot is given to the new row at
+once, without waiting for that return.
 
 7 Lanes, row cache and accumulators
 ===================================
@@ -189,33 +250,46 @@ responses return in request order without backpressure, and a cluster
 keeps at most RC_CREDITS requests outstanding.
 
 A cluster pulses ``wend_valid`` when it takes WEND from its queue. It
-forwards DRAIN and MARK in queue order to dsk_acc once no write of an
-earlier operation is in its adder pipeline.
+forwards DRAIN and MARK in queue order to dsk_acc, a DRAIN once no
+write of an earlier operation to its slot is in its adder pipeline.
+Each cycle it reports its state (``dsk_cl_state_e``) for the lane-idle
+counters.
 
 The accumulator read port returns a line ACC_RD_LAT = 2 cycles after the
 read. A line never written since its slot was freed reads as zero. A
 read issued in the same cycle as a write to the same line, or later,
 returns the written data. The cluster issues no read in a cycle where
 ``hold`` is high, and ``hold`` leaves room for L_ADD_MAX writes in
-flight. The cluster never reads a line while a write to it is still in
-its adder pipeline.
+flight. An operation on a line whose earlier update is still in the
+adder pipeline takes the in-flight result where the addend enters the
+adder, and the cluster stalls only below the minimum same-line distance
+stated in the lane's notes.
 
 For a DRAIN, dsk_acc reads the row's c_lines lines after every earlier
 write, sends them to dsk_wb in order with ``last`` on the final line,
-marks them zero and returns the slot. A MARK passes to dsk_wb after the
-cluster's earlier drains. Lines of one row reach dsk_wb consecutively.
-dsk_acc offers the first line of a row of window w only after every
-cluster has passed MARK(w - 2). The clusters share one stream into
-dsk_wb, so a row held at the head of that stream would block the marks
-it waits for.
+marks them zero and returns the slot (``slot_free``, to dsk_sched and to
+the cluster) two cycles after the last read. A MAC operation that
+follows a DRAIN of its own slot in the queue adds into the zeroed slot,
+because the cluster holds it until that slot return. A MARK passes to
+dsk_wb after the cluster's earlier drains. Lines of one row reach dsk_wb consecutively.
+dsk_acc offers the first line of a drained row with first window f only
+after every cluster has passed MARK(f - 1) (no wait for f = 0). The
+clusters share one stream into dsk_wb, so a row held at the head of that
+stream would block the marks it waits for.
 
 8 Merge
 =======
 
-dsk_wb accepts a drain of window w only after every cluster has passed
-MARK(w - 2), and starts the merge of a row of window w only after every
-merge of windows up to w - 2 has its write response. A row present in
-two consecutive windows is carried, so two merges of one row are at
-least two windows apart, and merges of one row reach memory in window
-order. ``job_done`` pulses when every cluster's final MARK has arrived
-and every merge has its write response.
+dsk_wb accepts drained rows in the order dsk_acc offers them. The merge
+of a row starts only after every earlier accepted merge of the same
+output key has its write response. Because the drain of an earlier
+partial of a row precedes MARK(f - 1) on its cluster, and the later
+partial is offered only after every cluster has passed MARK(f - 1), two
+partials of one row are accepted in window order, and their merges reach
+memory in that order. dsk_wb keeps the rule without a search: each row
+takes a ticket of an order bucket formed from its output key and starts
+when the bucket's head reaches it, and every write response advances
+the head of its bucket. Rows of different keys that share a bucket are
+serialized too, which only delays them. ``job_done`` pulses when every
+cluster's final MARK has arrived and every merge has its write
+response.

@@ -31,6 +31,8 @@
 #define DSK_PART_BUDGET     0x04Cu
 #define DSK_PART_CAP        0x050u
 #define DSK_PART_CTRL       0x054u
+#define DSK_PART_MOVE_COST  0x058u
+#define DSK_WIN_CTRL        0x05Cu
 
 /* Counter i: low word at DSK_CNT_LO(i), whose read captures the high word
  * returned by DSK_CNT_HI(i). */
@@ -71,12 +73,18 @@
 #define DSK_PART_FIELD_MASK  0xFFFFu
 #define DSK_PART_CTRL_YIELD  (1u << 0)
 
+/* C_LEVEL in eighths of the accumulator rows; 0 and values above 8 act as 8 */
+#define DSK_WIN_CTRL_C_LEVEL_SHIFT 0
+#define DSK_WIN_CTRL_C_LEVEL_MASK  (0xFu << DSK_WIN_CTRL_C_LEVEL_SHIFT)
+
 /* reset values of the partition registers */
 #define DSK_PART_ALPHA_RESET      0x0100u
 #define DSK_PART_LAMBDA_CUT_RESET 0x0100u
 #define DSK_PART_LAMBDA_B_RESET   0x0004u
 #define DSK_PART_BUDGET_RESET     0x0200u
 #define DSK_PART_CAP_RESET        0x0126u
+#define DSK_PART_MOVE_COST_RESET  0x0400u
+#define DSK_WIN_CTRL_RESET        0x0004u
 
 /* -----------------------------------------------------------------------------
  * Counters
@@ -99,7 +107,15 @@ enum dsk_counter {
   DSK_CNT_STALL_ROW   = 14,
   DSK_CNT_STALL_DRAIN = 15,
   DSK_CNT_MERGES      = 16,
-  DSK_N_COUNTERS      = 17
+  DSK_CNT_RD_BEATS    = 17,
+  DSK_CNT_IDLE_WINDOW = 18,
+  DSK_CNT_IDLE_TAIL   = 19,
+  DSK_CNT_IDLE_BLINE  = 20,
+  DSK_CNT_IDLE_HOLD   = 21,
+  DSK_CNT_IDLE_DRAIN  = 22,
+  DSK_CNT_C_EVICT     = 23,
+  DSK_CNT_C_MOVE      = 24,
+  DSK_N_COUNTERS      = 25
 };
 
 /* -----------------------------------------------------------------------------

@@ -48,6 +48,7 @@ package dsk_pkg;
 
   // Row-cache requests a cluster may have outstanding
   localparam int unsigned RC_CREDITS   = 8;
+  localparam int unsigned RES_RD_LAT   = 2;
 
   // AXI
   localparam int unsigned AXI_ID_W     = 6;
@@ -121,6 +122,15 @@ package dsk_pkg;
     OP_MARK  = 2'd3
   } dsk_op_kind_e;
 
+  // State of one cluster in one cycle, for the lane-idle counters
+  typedef enum logic [2:0] {
+    CL_BUSY  = 3'd0,
+    CL_EMPTY = 3'd1,
+    CL_WAITB = 3'd2,
+    CL_HOLD  = 3'd3,
+    CL_DRAIN = 3'd4
+  } dsk_cl_state_e;
+
   // ---------------------------------------------------------------------------
   // Descriptor layout, byte offsets within the 128-byte ring entry
   // ---------------------------------------------------------------------------
@@ -163,6 +173,8 @@ package dsk_pkg;
   localparam logic [11:0] CSR_PART_BUDGET = 12'h04C;
   localparam logic [11:0] CSR_PART_CAP    = 12'h050;
   localparam logic [11:0] CSR_PART_CTRL   = 12'h054;
+  localparam logic [11:0] CSR_PART_MOVE   = 12'h058;
+  localparam logic [11:0] CSR_WIN_CTRL    = 12'h05C;
   localparam logic [11:0] CSR_CNT_BASE    = 12'h100;
 
   localparam logic [31:0] ID_VALUE        = 32'h4453_4B54;
@@ -186,9 +198,17 @@ package dsk_pkg;
     CNT_STALL_SLOT   = 5'd13,
     CNT_STALL_ROW    = 5'd14,
     CNT_STALL_DRAIN  = 5'd15,
-    CNT_MERGES       = 5'd16
+    CNT_MERGES       = 5'd16,
+    CNT_RD_BEATS     = 5'd17,
+    CNT_IDLE_WINDOW  = 5'd18,
+    CNT_IDLE_TAIL    = 5'd19,
+    CNT_IDLE_BLINE   = 5'd20,
+    CNT_IDLE_HOLD    = 5'd21,
+    CNT_IDLE_DRAIN   = 5'd22,
+    CNT_C_EVICT      = 5'd23,
+    CNT_C_MOVE       = 5'd24
   } dsk_cnt_e;
-  localparam int unsigned N_COUNTERS = 17;
+  localparam int unsigned N_COUNTERS = 25;
 
   // ---------------------------------------------------------------------------
   // Job configuration, decoded once per job by dsk_cmd
@@ -215,6 +235,8 @@ package dsk_pkg;
     logic [LPR_W-1:0]                    c_lines;
     logic [RC_LINE_W:0]                  b_rows_cap;
     logic [SLOT_W:0]                     c_rows_cap;
+    // Per-cluster C-row level of a window, floor(c_rows_cap x C_LEVEL / 8)
+    logic [SLOT_W:0]                     c_rows_level;
   } dsk_job_cfg_t;
 
   // Partition registers
@@ -225,6 +247,7 @@ package dsk_pkg;
     logic [15:0] budget;
     logic [15:0] cap;
     logic        yield_en;
+    logic [15:0] move_cost;
   } dsk_part_regs_t;
 
   localparam logic [15:0] PART_ALPHA_RST  = 16'h0100;
@@ -232,6 +255,8 @@ package dsk_pkg;
   localparam logic [15:0] PART_LBAL_RST   = 16'h0004;
   localparam logic [15:0] PART_BUDGET_RST = 16'd512;
   localparam logic [15:0] PART_CAP_RST    = 16'h0126;
+  localparam logic [15:0] PART_MOVE_RST   = 16'h0400;
+  localparam logic [3:0]  C_LEVEL_RST     = 4'd4;
 
   // ---------------------------------------------------------------------------
   // dsk_coord to dsk_window
@@ -294,10 +319,13 @@ package dsk_pkg;
     dsk_win_info_t                      win;
     logic [MAX_CLUSTERS-1:0][SLOT_W:0]  rows;
     logic [MAX_CLUSTERS-1:0][SLOT_W:0]  carried;
+    // Rows of this window that leave a cluster where they are resident
+    logic [MAX_CLUSTERS-1:0][SLOT_W:0]  leaving;
   } dsk_part_out_t;
 
   typedef struct packed {
     logic            buf_sel;
+    logic            leave;
     logic [CL_W-1:0] cluster;
     logic [SLOT_W-1:0] index;
   } dsk_list_rd_t;
@@ -325,6 +353,7 @@ package dsk_pkg;
     logic [VAL_W-1:0]                 value;
     logic [MAX_PROD-1:0][ID_W-1:0]    key_id;
     logic [KEY_W-1:0]                 okey;
+    logic [WIN_W-1:0]                 first_window;
     logic                             last;
   } dsk_op_t;
 
@@ -351,6 +380,7 @@ package dsk_pkg;
     logic [SLOT_W-1:0] slot;
     logic [KEY_W-1:0]  okey;
     logic [WIN_W-1:0]  window;
+    logic [WIN_W-1:0]  first_window;
     logic              last;
   } dsk_drain_req_t;
 
@@ -362,6 +392,7 @@ package dsk_pkg;
     logic [CL_W-1:0]       cluster;
     logic [KEY_W-1:0]      okey;
     logic [WIN_W-1:0]      window;
+    logic [WIN_W-1:0]      first_window;
     logic [LINE_IDX_W-1:0] line;
     logic                  last;
     logic [LINE_W-1:0]     data;
@@ -419,6 +450,10 @@ package dsk_pkg;
     logic                   stall_row;
     logic                   stall_drain;
     logic                   merge_write;
+    logic                   rd_beat;
+    logic                   c_evict;
+    logic                   c_move;
+    dsk_cl_state_e [MAX_CLUSTERS-1:0] cl_state;
   } dsk_perf_t;
 
   /* verilator lint_on UNUSEDPARAM */
