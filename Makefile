@@ -11,11 +11,31 @@ JOBS      ?= $(shell nproc)
 RTL_F     := rtl/dsk_top.f
 RTL_FILES := $(shell cat $(RTL_F))
 
-# Simulation builds: assertions on, X values randomized at start.
+# Simulation builds: assertions on, X values randomized at start. Unit
+# testbenches simulate for seconds but take minutes to compile, so their C++
+# is built without optimization. The top-level builds add -O1 after it.
 VSIM_FLAGS := --binary --timing --assert -j $(JOBS) -Wall -Wno-fatal \
               -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+              --x-assign unique --x-initial unique -O2 -CFLAGS -O0
+VSIM_TOP_OPT := -CFLAGS -O1
 VSIM_RUN   := +verilator+rand+reset+2
+
+# Builds that hold the clusters compile the lane once as a hierarchical
+# block. They are verilated without --build and then compiled by the
+# generated makefile, because --build with parallel jobs runs two makes of
+# the block library at once, which race on its precompiled header.
+VSIM_HIER  := $(filter-out --binary,$(VSIM_FLAGS)) --main --exe --hierarchical dv/tb/hier.vlt
+vsim_hier_make = $(MAKE) -C $(1) -f $(2)_hier.mk hier_build -j $(JOBS) \
+                 $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
+# Every build compiles the same Verilator runtime, so the objects are taken
+# from a compiler cache when there is one. The cache sits in the build
+# folder, because CI may run without a home folder.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+  export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+  VSIM_FLAGS += -MAKEFLAGS OBJCACHE=$(CCACHE)
+endif
 
 UNIT_TESTS :=
 TOP_TESTS  :=
@@ -32,15 +52,26 @@ all: lint test elab
 -include dv/tb/top.mk
 -include dv/model/model.mk
 -include formal/formal.mk
+-include syn/*.mk
 
 # -----------------------------------------------------------------------------
 # lint : Verilator -Wall and slang on each shipped build
 # -----------------------------------------------------------------------------
-lint:
+# The four runs are independent, so make -j runs them side by side.
+.PHONY: lint-verilator lint-verilator-small lint-slang lint-slang-small
+lint: lint-verilator lint-verilator-small lint-slang lint-slang-small
+
+lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module dsk_top
+
+lint-verilator-small:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module dsk_top \
 	  -GN_CLUSTERS=2 -GWINDOW_NNZ=512
+
+lint-slang:
 	slang -f $(RTL_F) --top dsk_top
+
+lint-slang-small:
 	slang -f $(RTL_F) --top dsk_top -G N_CLUSTERS=2 -G WINDOW_NNZ=512
 
 # -----------------------------------------------------------------------------
@@ -58,7 +89,8 @@ elab:
 # test : unit and top-level tests, summary line at the end
 # -----------------------------------------------------------------------------
 test:
-	@KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
+	@BUILD="$(BUILD)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
+	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:
 	rm -rf $(BUILD)
@@ -69,4 +101,4 @@ clean:
 MUTANT_UNITS ?= cmd,axi,coord,window,part,sched,rowcache,pe,acc,wb
 
 mutants:
-	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)"
+	$(PYTHON) scripts/mutants.py run --units "$(MUTANT_UNITS)" --build "$(BUILD)"

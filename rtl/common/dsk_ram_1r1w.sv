@@ -16,16 +16,35 @@ module dsk_ram_1r1w #(
   input  logic [WIDTH-1:0]  i_wdata
 );
 
-  // Behavioral model. A read of the address written in the same cycle
-  // returns the old contents; callers forward where they need the new value.
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  // A read of the address written in the same cycle returns the old
+  // contents, so callers forward where they need the new value. Arrays above
+  // 4,096 bits are tiled from the platform fakeregfile, which the flow's
+  // synthesis needs. Smaller arrays stay as flops.
+  localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      o_rdata <= mem_r[i_raddr];
-    end
-    if (i_we) begin
-      mem_r[i_waddr] <= i_wdata;
+  if (WIDTH * DEPTH > FLOP_MAX_BITS) begin : g_macro
+    dsk_ram_1r1w_macro #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+    ) u_macro (
+      .i_clk  (i_clk),
+      .i_re   (i_re),
+      .i_raddr(i_raddr),
+      .o_rdata(o_rdata),
+      .i_we   (i_we),
+      .i_waddr(i_waddr),
+      .i_wdata(i_wdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r [DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_re) begin
+        o_rdata <= mem_r[i_raddr];
+      end
+      if (i_we) begin
+        mem_r[i_waddr] <= i_wdata;
+      end
     end
   end
 

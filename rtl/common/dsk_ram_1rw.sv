@@ -15,15 +15,32 @@ module dsk_ram_1rw #(
   output logic [WIDTH-1:0]  o_rdata
 );
 
-  // Behavioral model. Layout builds replace this body with fakeram tiles.
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  // Arrays above 4,096 bits are tiled from the platform fakeram, which the
+  // flow's synthesis needs. Smaller arrays stay as flops.
+  localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem_r[i_addr] <= i_wdata;
-      end else begin
-        o_rdata <= mem_r[i_addr];
+  if (WIDTH * DEPTH > FLOP_MAX_BITS) begin : g_macro
+    dsk_ram_1rw_macro #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+    ) u_macro (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_we   (i_we),
+      .i_addr (i_addr),
+      .i_wdata(i_wdata),
+      .o_rdata(o_rdata)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem_r [DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          o_rdata <= mem_r[i_addr];
+        end
       end
     end
   end

@@ -1,0 +1,89 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for one unit of the layout configuration
+# =============================================================================
+
+# The layout configuration (two clusters, 512-nonzero window) is laid out unit
+# by unit from this file. DSK_UNIT names the unit. dsk_pe is laid out as its
+# lane and its cluster front end, which places the routed lanes as macros.
+# make synth uses the same file with DSK_CONFIG = product.
+
+DSK_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+DSK_UNIT   ?= dsk_cmd
+DSK_CONFIG ?= layout
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(DSK_UNIT)
+export DESIGN_NICKNAME = $(DSK_UNIT)
+
+# -----------------------------------------------------------------------------
+# Sources and parameters
+# -----------------------------------------------------------------------------
+export VERILOG_FILES      = $(addprefix $(DSK_ROOT)/,$(shell cat $(DSK_ROOT)/rtl/dsk_top.f))
+export SDC_FILE           = $(DSK_ROOT)/syn/dsk.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+ifeq ($(DSK_CONFIG),product)
+CLUSTERS = 8
+WINDOW   = 2048
+else
+CLUSTERS = 2
+WINDOW   = 512
+endif
+
+PARAMS_dsk_cmd      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) RC_LINES 4096 ACC_LINES 512
+PARAMS_dsk_window   = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part     = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_sched    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) ACC_LINES 512
+PARAMS_dsk_rowcache = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_pe       = N_CLUSTERS $(CLUSTERS)
+PARAMS_dsk_acc      = N_CLUSTERS $(CLUSTERS)
+PARAMS_dsk_wb       = N_CLUSTERS $(CLUSTERS)
+PARAMS_dsk_top      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+DSK_MACROS = fakeram7_256x256 fakeram7_128x64 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(DSK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(DSK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# In layout the cluster front end places the lane routed by the dsk_pe_lane
+# run. Synthesis keeps the lanes as logic.
+DSK_LANE_MACRO   ?= 0
+DSK_LANE_RESULTS ?= $(DSK_ROOT)/build_pnr/dsk_pe_lane/results/asap7/dsk_pe_lane/base
+ifeq ($(DSK_UNIT)$(DSK_LANE_MACRO),dsk_pe_cluster1)
+export ADDITIONAL_LEFS += $(DSK_LANE_RESULTS)/dsk_pe_lane.lef
+DSK_LANE_WC_LIB = $(DSK_LANE_RESULTS)/dsk_pe_lane_WC.lib
+DSK_LANE_BC_LIB = $(DSK_LANE_RESULTS)/dsk_pe_lane_BC.lib
+export ADDITIONAL_LIBS += $(DSK_LANE_WC_LIB)
+export ADDITIONAL_GDS  += $(DSK_LANE_RESULTS)/6_final.gds
+endif
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# The fakeram Liberty has one corner, so it serves both.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(DSK_LANE_WC_LIB),$(ADDITIONAL_LIBS)) $(DSK_LANE_BC_LIB)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+UTIL_dsk_window   = 30
+UTIL_dsk_rowcache = 30
+UTIL_dsk_acc      = 30
+UTIL_dsk_pe_cluster = 30
+export CORE_UTILIZATION  = $(or $(UTIL_$(DSK_UNIT)),45)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY_LB_ADDON = 0.20
