@@ -32,7 +32,10 @@ best.
 
 Offsets outside the register map, including offsets that are not a
 multiple of four, answer SLVERR and have no effect. ABORT, RESUME and the
-IRQ_STATUS clear act in the cycle the write is done.
+IRQ_STATUS clear act in the cycle the write is done. The PART registers,
+PART_MOVE_COST included, drive ``o_part_regs`` directly, so a write
+reaches dsk_part in the cycle after it is done. WIN_CTRL, like RING_HEAD,
+takes a write only when byte 0 is strobed.
 
 3 Job sequence
 ==============
@@ -75,12 +78,14 @@ The sequencer states are listed in the table.
      - END, or STOP when the response has ``err``
    * - END
      - advances RING_TAIL, sets IRQ_STATUS.DONE or .ERROR and, after an
-       error, STATUS.HALTED
+       error or an abort taken in STATUS_REQ to END, STATUS.HALTED
      - IDLE
 
 ``cfg`` is loaded when the checks pass and a job with nonzeros starts.
 It is valid from the cycle of ``job_start`` and holds until the next
-such job.
+such job. WIN_CTRL.C_LEVEL is copied when the sequencer leaves IDLE for
+a descriptor, with 0 and values above 8 replaced by 8, and the decoder
+uses that copy.
 ``job_gen`` advances with ``job_start``. ``job_active`` falls when the
 status write request has been taken. The status word is written at the
 descriptor address with strobes on bytes 12 to 15 (WSTRB 0xF000).
@@ -134,18 +139,24 @@ The table lists the fields that the decoder adds to the descriptor.
      - floor(4096 / b_lines) shifted right by log2(4096 / RC_LINES)
    * - c_rows_cap
      - floor(4096 / c_lines) shifted right by log2(4096 / ACC_LINES)
+   * - c_rows_level
+     - floor(c_rows_cap x C_LEVEL / 8), per cluster
 
 The capacities use one constant table of floor(4096 / n) for n = 1 to
-32. Shifting a floor by a power of two gives the floor of the smaller
+32. c_rows_level is formed in the two address-sum steps of the decoder:
+c_rows_cap is registered in the first, and the shifted copies of it
+selected by the bits of C_LEVEL are added and shifted right by three in
+the second. Shifting a floor by a power of two gives the floor of the smaller
 quotient, so RC_LINES and ACC_LINES must be powers of two up to 4096,
 which an elaboration check enforces.
 
 5 Errors and abort
 ==================
 
-The first cause of a job is recorded in ERR_CAUSE, ERR_ADDR and ERR_NNZ
-and in the status word. The table lists the sources and when each is
-taken.
+ERR_CAUSE, ERR_ADDR and ERR_NNZ are cleared when the sequencer leaves
+IDLE for a descriptor. The first cause of the job is then recorded in
+them and in the status word. The table lists the sources and when each
+is taken.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +176,9 @@ taken.
    * - ABORT
      - FETCH_REQ to RUN
      - none
+   * - ABORT (late)
+     - STATUS_REQ, STATUS_WAIT, END, when the job has no cause
+     - none, the status word is kept
    * - WRERR (status)
      - STATUS_WAIT, replaces any earlier cause
      - 5, SLVERR, descriptor address
@@ -181,8 +195,15 @@ the master's single error report is rearmed for the next job. The
 status word is then not written, the cause is WRERR with detail 5, and
 the ring halts.
 
-STATUS bits 7:4 hold the cause of the last job that ended in error.
-ERR_CAUSE and its companions keep their values until the next error.
+An abort taken in STATUS_REQ, STATUS_WAIT or END sets ``abort_late_r``
+and writes ABORT into ERR_CAUSE, but leaves ``cause_valid_r`` low so
+that the status word, which is already offered to the master, does not
+change. END then sets IRQ_STATUS.DONE and .ERROR together and halts the
+ring. An abort in STOP or FLUSH belongs to a job that already has a
+cause (or a failed descriptor beat) and changes nothing.
+
+STATUS bits 7:4 hold the cause of the last job that ended with
+IRQ_STATUS.ERROR and are not cleared at job start.
 
 6 Counters
 ==========
@@ -192,6 +213,7 @@ count from the cycle of the descriptor request to the cycle in which
 both the status request and its data have been taken, inclusive. A
 status write that fails afterwards adds no further cycles. The
 table lists how each counter uses ``i_perf``.
+Only the clusters below N_CLUSTERS are counted from ``cl_state``.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +239,22 @@ table lists how each counter uses ``i_perf``.
      - the matching stall flag
    * - MERGES
      - ``merge_write``
+   * - RD_BEATS
+     - ``rd_beat`` (RVALID and RREADY of the AXI4 master port)
+   * - IDLE_WINDOW
+     - N_CLUSTERS in cycles where every ``cl_state`` is EMPTY, loaded
+       like ACTIVE
+   * - IDLE_TAIL
+     - the clusters in EMPTY in other cycles, loaded like ACTIVE
+   * - IDLE_BLINE, IDLE_HOLD, IDLE_DRAIN
+     - the clusters in WAITB, HOLD and DRAIN, loaded like ACTIVE
+   * - C_EVICT, C_MOVE
+     - ``c_evict``, ``c_move``
+
+The five counters loaded like ACTIVE run ahead in their own registers
+from the first ``issue`` and are copied out in each cycle with
+``merge_write``, that cycle included, so they cover exactly the cycles
+of ACTIVE.
 
 A read of CNT_i_LO copies bits 63:32 of counter i into its own capture
 register, which CNT_i_HI returns.
@@ -231,7 +269,8 @@ writes from a memory model with random ready and latency, answers
 outstanding transfers and an optional busy period. The descriptor checks
 and derived fields are computed by a model in the testbench written from
 the interface specification, with 256-bit arithmetic. The table lists
-the check groups; the last run passed all of them (145,143 checks).
+the check groups. The last run of ``make test-cmd`` passed all of them
+(148,266 checks).
 
 .. list-table::
    :header-rows: 1
@@ -250,13 +289,18 @@ the check groups; the last run passed all of them (145,143 checks).
      - the read returns the value before the write
    * - good job
      - descriptor address and length, one ``job_start``, status word and
-       strobes, RING_TAIL, IRQ and ``o_irq``, ``job_gen``, all 17
-       counters against a counter model with random ``i_perf``
+       strobes, RING_TAIL, IRQ and ``o_irq``, ``job_gen``, all 25
+       counters against a counter model with random ``i_perf`` (cycles
+       with every cluster EMPTY included), and the idle counters plus
+       the modelled busy cluster-cycles equal to ACTIVE x N_CLUSTERS
    * - random descriptors
      - 240 descriptors with up to three faults: first failing field, or
-       every derived field against the model
+       every derived field against the model, c_rows_level at a random
+       C_LEVEL of 0 to 15 written before the job and a different one
+       written after it starts
    * - row capacities
-     - every b_lines and c_lines value for 4-, 2- and 1-byte formats
+     - every b_lines and c_lines value for 4-, 2- and 1-byte formats,
+       with c_rows_level at a random C_LEVEL
    * - one test per malformed field
      - fields 1 to 10, no ``job_start``, only the descriptor read and
        the status write, HALTED until RESUME
@@ -271,6 +315,15 @@ the check groups; the last run passed all of them (145,143 checks).
    * - AXI error paths
      - merge read, merge write and descriptor read errors, status write
        failure, a good job afterwards
+   * - abort at each point
+     - descriptor request held, beats outstanding, checks, status
+       request held, status response outstanding, the END cycle, after
+       the job, during the stop of an index error, and before a failed
+       status write; the sequencer state at the abort is checked for
+       each, and a job waiting in the ring is not fetched until RESUME
+   * - error registers across two failing jobs
+     - INDEX then RDERR, registers held through RESUME, cleared at the
+       next job start, zero after a good job, STATUS cause kept
    * - W1C of IRQ_STATUS
      - a clear done in the cycle that sets DONE leaves it set
    * - ENABLE gating
@@ -290,8 +343,9 @@ repair with wire-load parasitics, no placement and an ideal clock. At
 8 Limitations
 =============
 
-* ERR_CAUSE, ERR_ADDR and ERR_NNZ are not cleared when a job starts.
-* An abort written during STATUS_REQ, STATUS_WAIT or END is ignored
-  because the job is already ending.
+* The idle counters rely on ``cl_state`` from dsk_pe, and C_EVICT and
+  C_MOVE on pulses from dsk_sched. Until those are wired, dsk_top ties
+  them to BUSY and zero, so the counters read zero at the top level and
+  are tested only in ``tb_cmd``.
 * B_LINES adds ``line_fetch`` only in cycles with ``row_fetch``, which
   assumes the row cache reports a row's line count with its fetch.

@@ -5,9 +5,9 @@
 module dsk_cmd
   import dsk_pkg::*;
 #(
-    // cluster count and window size are part of the common parameter set only
-    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned N_CLUSTERS = 8,
+    // the window size is part of the common parameter set only
+    /* verilator lint_off UNUSEDPARAM */
     parameter int unsigned WINDOW_NNZ = 2048,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned RC_LINES   = 4096,
@@ -88,6 +88,7 @@ module dsk_cmd
   localparam int unsigned STOP_SETTLE = 2;
   localparam logic [STRB_W-1:0] STATUS_STRB = STRB_W'(64'h0000_0000_0000_F000);
   localparam int unsigned STATUS_LSB = 8 * DESC_OFS_STATUS;
+  localparam logic [3:0] C_LEVEL_MAX = 4'd8;
 
   typedef enum logic [3:0] {
     J_IDLE,
@@ -116,6 +117,8 @@ module dsk_cmd
   logic           [             1:0] irq_enable_r;
   logic                              irq_r;
   dsk_part_regs_t                    part_r;
+  logic           [             3:0] c_level_r;
+  logic           [             3:0] c_level_job_r;
   logic           [             3:0] last_cause_r;
   logic           [             3:0] err_cause_r;
   logic           [             7:0] err_detail_r;
@@ -131,6 +134,7 @@ module dsk_cmd
   logic                              fetch_err_r;
   logic                              status_failed_r;
   logic                              cause_valid_r;
+  logic                              abort_late_r;
   logic           [             1:0] stop_wait_r;
   logic                              stat_req_done_r;
   logic                              stat_dat_done_r;
@@ -213,7 +217,7 @@ module dsk_cmd
       CSR_RING_HEAD, CSR_RING_TAIL, CSR_IRQ_STATUS, CSR_IRQ_ENABLE,
       CSR_ERR_CAUSE, CSR_ERR_ADDR_LO, CSR_ERR_ADDR_HI, CSR_ERR_NNZ,
       CSR_PART_ALPHA, CSR_PART_LCUT, CSR_PART_LBAL, CSR_PART_BUDGET,
-      CSR_PART_CAP, CSR_PART_CTRL: begin
+      CSR_PART_CAP, CSR_PART_CTRL, CSR_PART_MOVE, CSR_WIN_CTRL: begin
         mapped = 1'b1;
       end
       default: begin
@@ -252,6 +256,8 @@ module dsk_cmd
       CSR_PART_BUDGET: rd_value = {16'b0, part_r.budget};
       CSR_PART_CAP: rd_value = {16'b0, part_r.cap};
       CSR_PART_CTRL: rd_value = {31'b0, part_r.yield_en};
+      CSR_PART_MOVE: rd_value = {16'b0, part_r.move_cost};
+      CSR_WIN_CTRL: rd_value = {28'b0, c_level_r};
       default: rd_value = count_space ? count_rdata : '0;
     endcase
   end
@@ -313,6 +319,8 @@ module dsk_cmd
       part_r.budget     <= PART_BUDGET_RST;
       part_r.cap        <= PART_CAP_RST;
       part_r.yield_en   <= 1'b0;
+      part_r.move_cost  <= PART_MOVE_RST;
+      c_level_r         <= C_LEVEL_RST;
     end else if (wr_do) begin
       unique case (wr_addr_r)
         CSR_CTRL: begin
@@ -344,6 +352,12 @@ module dsk_cmd
             part_r.yield_en <= wr_data_r[0];
           end
         end
+        CSR_PART_MOVE: part_r.move_cost <= merge16(part_r.move_cost, wr_data_r[15:0], wmask[15:0]);
+        CSR_WIN_CTRL: begin
+          if (wr_strb_r[0]) begin
+            c_level_r <= wr_data_r[3:0];
+          end
+        end
         default: begin
         end
       endcase
@@ -373,6 +387,7 @@ module dsk_cmd
       .i_start    (decode_start),
       .i_desc     (desc_r),
       .i_desc_addr(desc_addr_r),
+      .i_c_level  (c_level_job_r),
       .o_done     (decode_done),
       .o_fail     (decode_fail),
       .o_field    (decode_field),
@@ -387,7 +402,10 @@ module dsk_cmd
   logic       take_coord_err;
   logic       take_abort;
   logic       take_desc_err;
+  logic       take_late_abort;
   logic       status_fail;
+  logic       job_begin;
+  logic       end_error;
   logic [7:0] axi_detail;
 
   assign job_running    = (state_r == J_FETCH_REQ) || (state_r == J_FETCH_WAIT)
@@ -401,6 +419,14 @@ module dsk_cmd
                           && job_running;
   assign take_desc_err = !cause_valid_r && (state_r == J_DECODE) && decode_done && decode_fail;
   assign status_fail = (state_r == J_STATUS_WAIT) && i_stat_rsp_valid && i_stat_rsp.err;
+  assign job_begin = (state_r == J_IDLE) && (next_state == J_FETCH_REQ);
+
+  // An abort during the status write leaves the word as issued and halts
+  // the ring at the end of the job. A failed status write takes precedence.
+  assign take_late_abort = !cause_valid_r && !status_fail && abort_req
+                           && ((state_r == J_STATUS_REQ) || (state_r == J_STATUS_WAIT)
+                               || (state_r == J_END));
+  assign end_error = cause_valid_r || abort_late_r || take_late_abort;
 
   // A failed descriptor fetch with no AXI report by the flush is recorded as
   // a read error of the descriptor stream.
@@ -410,6 +436,7 @@ module dsk_cmd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cause_valid_r <= 1'b0;
+      abort_late_r  <= 1'b0;
       last_cause_r  <= CAUSE_NONE;
       err_cause_r   <= CAUSE_NONE;
       err_detail_r  <= '0;
@@ -417,8 +444,15 @@ module dsk_cmd
       err_addr_r    <= '0;
       err_nnz_r     <= '0;
     end else begin
-      if ((state_r == J_IDLE) && (next_state == J_FETCH_REQ)) begin
+      // error registers describe the current or the last job only
+      if (job_begin) begin
         cause_valid_r <= 1'b0;
+        abort_late_r  <= 1'b0;
+        err_cause_r   <= CAUSE_NONE;
+        err_detail_r  <= '0;
+        err_resp_r    <= '0;
+        err_addr_r    <= '0;
+        err_nnz_r     <= '0;
       end
       if (take_axi_err) begin
         cause_valid_r <= 1'b1;
@@ -463,9 +497,21 @@ module dsk_cmd
         err_resp_r    <= RESP_SLVERR;
         err_addr_r    <= desc_addr_r;
         err_nnz_r     <= '0;
+      end else if (take_late_abort) begin
+        // cause_valid_r stays low so that the status word in flight is kept
+        abort_late_r <= 1'b1;
+        err_cause_r  <= CAUSE_ABORT;
+        err_detail_r <= '0;
+        err_resp_r   <= '0;
+        err_addr_r   <= '0;
+        err_nnz_r    <= '0;
       end
-      if (state_r == J_END && cause_valid_r) begin
-        last_cause_r <= err_cause_r;
+      if (state_r == J_END) begin
+        if (cause_valid_r) begin
+          last_cause_r <= err_cause_r;
+        end else if (abort_late_r || take_late_abort) begin
+          last_cause_r <= CAUSE_ABORT;
+        end
       end
     end
   end
@@ -544,8 +590,12 @@ module dsk_cmd
     endcase
   end
 
+  // C_LEVEL of 0 or above 8 acts as 8
+  logic [3:0] c_level_used;
+  assign c_level_used = ((c_level_r == '0) || (c_level_r > C_LEVEL_MAX)) ? C_LEVEL_MAX : c_level_r;
+
   assign decode_start = (state_r == J_FETCH_WAIT) && (next_state == J_DECODE);
-  assign irq_set      = (state_r == J_END) ? (cause_valid_r ? 2'b10 : 2'b01) : 2'b00;
+  assign irq_set      = (state_r == J_END) ? {end_error, !cause_valid_r} : 2'b00;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -565,14 +615,16 @@ module dsk_cmd
       irq_r           <= 1'b0;
       init_r          <= 1'b0;
       desc_addr_r     <= '0;
+      c_level_job_r   <= C_LEVEL_RST;
     end else begin
       state_r     <= next_state;
       init_r      <= i_init_done;
       job_start_r <= (state_r == J_DECODE) && (next_state == J_RUN);
       irq_r       <= |(irq_status_r & irq_enable_r);
 
-      if ((state_r == J_IDLE) && (next_state == J_FETCH_REQ)) begin
+      if (job_begin) begin
         desc_addr_r     <= ring_base + {51'b0, ring_tail_r, 7'b0};
+        c_level_job_r   <= c_level_used;
         beats_r         <= '0;
         fetch_err_r     <= 1'b0;
         status_failed_r <= 1'b0;
@@ -615,7 +667,7 @@ module dsk_cmd
       // completion, interrupt and halt
       if (state_r == J_END) begin
         ring_tail_r <= ring_tail_r + 1'b1;
-        if (cause_valid_r) begin
+        if (end_error) begin
           halted_r <= 1'b1;
         end
       end
@@ -677,7 +729,7 @@ module dsk_cmd
   logic count_window_r;
 
   // the window closes with the status write, also when it fails later
-  assign count_clear = (state_r == J_IDLE) && (next_state == J_FETCH_REQ);
+  assign count_clear = job_begin;
   assign count_run   = count_window_r || count_clear;
 
   always_ff @(posedge i_clk) begin
@@ -690,7 +742,9 @@ module dsk_cmd
     end
   end
 
-  dsk_cmd_count u_count (
+  dsk_cmd_count #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_count (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_clear  (count_clear),
@@ -725,7 +779,15 @@ module dsk_cmd
     (o_stat_req_valid && !i_stat_req_ready) |=> o_stat_req_valid);
   a_stat_dat_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_stat_dat_valid && !i_stat_dat_ready) |=> o_stat_dat_valid);
+    (o_stat_dat_valid && !i_stat_dat_ready) |=> (o_stat_dat_valid && $stable(
+      o_stat_dat
+  )));
+  a_late_abort_halts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (abort_late_r && (state_r == J_END)) |=> halted_r);
+  a_level_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (c_level_job_r >= 4'd1) && (c_level_job_r <= C_LEVEL_MAX));
   a_bvalid_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_csr_bvalid && !i_csr_bready) |=> (o_csr_bvalid && $stable(

@@ -5,7 +5,8 @@
 module dsk_cmd_count
   import dsk_pkg::*;
 #(
-    localparam int unsigned CNT_BITS = 64
+    parameter  int unsigned N_CLUSTERS = 8,
+    localparam int unsigned CNT_BITS   = 64
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
@@ -23,6 +24,44 @@ module dsk_cmd_count
   logic [N_COUNTERS-1:0][CNT_BITS-1:0] incr;
   logic                                started_r;
   logic [  CNT_BITS-1:0]               elapsed_r;
+
+  // Cluster-cycle counters of the ACTIVE span run ahead in their own
+  // registers and are copied out at each merge write, because the span only
+  // ends at the last merge write of the job.
+  localparam int unsigned N_SPAN = 5;
+  localparam int unsigned CL_CNT_W = $clog2(MAX_CLUSTERS + 1);
+
+  logic [  N_SPAN-1:0][CNT_BITS-1:0] span_r;
+  logic [  N_SPAN-1:0][CL_CNT_W-1:0] span_incr;
+  logic [CL_CNT_W-1:0]               n_empty;
+  logic [CL_CNT_W-1:0]               n_waitb;
+  logic [CL_CNT_W-1:0]               n_hold;
+  logic [CL_CNT_W-1:0]               n_drain;
+  logic                              all_empty;
+
+  // ---------------------------------------------------------------------------
+  // Cluster states
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    n_empty = '0;
+    n_waitb = '0;
+    n_hold  = '0;
+    n_drain = '0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      n_empty = n_empty + CL_CNT_W'(i_perf.cl_state[c] == CL_EMPTY);
+      n_waitb = n_waitb + CL_CNT_W'(i_perf.cl_state[c] == CL_WAITB);
+      n_hold  = n_hold + CL_CNT_W'(i_perf.cl_state[c] == CL_HOLD);
+      n_drain = n_drain + CL_CNT_W'(i_perf.cl_state[c] == CL_DRAIN);
+    end
+    all_empty = (n_empty == CL_CNT_W'(N_CLUSTERS));
+  end
+
+  // same order as CNT_IDLE_WINDOW to CNT_IDLE_DRAIN
+  assign span_incr[0] = all_empty ? n_empty : '0;
+  assign span_incr[1] = all_empty ? '0 : n_empty;
+  assign span_incr[2] = n_waitb;
+  assign span_incr[3] = n_hold;
+  assign span_incr[4] = n_drain;
 
   // ---------------------------------------------------------------------------
   // Increments per counter
@@ -45,24 +84,35 @@ module dsk_cmd_count
     incr[CNT_STALL_ROW]   = CNT_BITS'(i_perf.stall_row);
     incr[CNT_STALL_DRAIN] = CNT_BITS'(i_perf.stall_drain);
     incr[CNT_MERGES]      = CNT_BITS'(i_perf.merge_write);
+    incr[CNT_RD_BEATS]    = CNT_BITS'(i_perf.rd_beat);
+    incr[CNT_C_EVICT]     = CNT_BITS'(i_perf.c_evict);
+    incr[CNT_C_MOVE]      = CNT_BITS'(i_perf.c_move);
   end
+
+  function automatic logic span_counter(input int index);
+    return (index == int'(CNT_ACTIVE))
+           || ((index >= int'(CNT_IDLE_WINDOW)) && (index <= int'(CNT_IDLE_DRAIN)));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  // ACTIVE is loaded, not counted: it takes the cycles from the first issue
-  // up to and including each merge write, so it ends at the last one.
+  // ACTIVE and the span counters are loaded, not counted: they take the
+  // cycles from the first issue up to and including each merge write, so
+  // they end at the last one.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       count_r   <= '0;
       started_r <= 1'b0;
       elapsed_r <= '0;
+      span_r    <= '0;
     end else if (i_run) begin
       for (int i = 0; i < N_COUNTERS; i++) begin
-        if (i != int'(CNT_ACTIVE)) begin
+        if (!span_counter(i)) begin
           count_r[i] <= count_r[i] + incr[i];
         end
       end
+
       if (started_r) begin
         elapsed_r <= elapsed_r + 1'b1;
         if (i_perf.merge_write) begin
@@ -71,6 +121,17 @@ module dsk_cmd_count
       end else if (i_perf.issue) begin
         started_r <= 1'b1;
         elapsed_r <= CNT_BITS'(1);
+      end
+
+      if (started_r || i_perf.issue) begin
+        for (int s = 0; s < N_SPAN; s++) begin
+          span_r[s] <= span_r[s] + CNT_BITS'(span_incr[s]);
+        end
+        if (started_r && i_perf.merge_write) begin
+          for (int s = 0; s < N_SPAN; s++) begin
+            count_r[int'(CNT_IDLE_WINDOW)+s] <= span_r[s] + CNT_BITS'(span_incr[s]);
+          end
+        end
       end
     end
   end
@@ -94,8 +155,17 @@ module dsk_cmd_count
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    assert ((N_CLUSTERS >= 1) && (N_CLUSTERS <= MAX_CLUSTERS))
+    else $error("dsk_cmd_count: N_CLUSTERS must be 1 to MAX_CLUSTERS");
+    assert ((int'(CNT_IDLE_DRAIN) - int'(CNT_IDLE_WINDOW)) == (N_SPAN - 1))
+    else $error("dsk_cmd_count: span counters must be consecutive");
+  end
   a_capture_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !i_high);
+  a_span_share :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (32'(n_empty) + 32'(n_waitb) + 32'(n_hold) + 32'(n_drain)) <= N_CLUSTERS);
 `endif
 
 endmodule

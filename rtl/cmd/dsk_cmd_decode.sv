@@ -17,6 +17,7 @@ module dsk_cmd_decode
     input  logic         [8*DESC_BYTES-1:0] i_desc,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [      ADDR_W-1:0] i_desc_addr,
+    input  logic         [             3:0] i_c_level,
     output logic                            o_done,
     output logic                            o_fail,
     output dsk_field_e                      o_field,
@@ -28,6 +29,7 @@ module dsk_cmd_decode
   localparam int unsigned TABLE_N = 32;
   localparam int unsigned RC_SHIFT = $clog2(4096 / RC_LINES);
   localparam int unsigned ACC_SHIFT = $clog2(4096 / ACC_LINES);
+  localparam int unsigned LEVEL_W = SLOT_W + 4;
 
   // floor(4096 / n) for n = 1 to 32
   localparam logic [TABLE_N-1:0][CAP_W-1:0] CAP_TABLE = {
@@ -441,11 +443,35 @@ module dsk_cmd_decode
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  logic [5:0] b_lines;
-  logic [5:0] c_lines;
+  logic [        5:0] b_lines;
+  logic [        5:0] c_lines;
+  logic [   SLOT_W:0] c_rows_cap;
+  logic [   SLOT_W:0] c_cap_r;
+  logic [   SLOT_W:0] c_level_rows_r;
+  logic [LEVEL_W-1:0] c_level_sum;
 
-  assign b_lines = 6'((row_bytes_b + 13'd63) >> 6);
-  assign c_lines = 6'((16'(k[9:0]) + 16'd15) >> 4);
+  assign b_lines    = 6'((row_bytes_b + 13'd63) >> 6);
+  assign c_lines    = 6'((16'(k[9:0]) + 16'd15) >> 4);
+  assign c_rows_cap = (SLOT_W + 1)'(CAP_TABLE[5'(c_lines-1'b1)] >> ACC_SHIFT);
+
+  // C-row level, c_rows_cap x C_LEVEL / 8 by shift and add in two steps
+  always_comb begin
+    c_level_sum = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (i_c_level[b]) begin
+        c_level_sum = c_level_sum + (LEVEL_W'(c_cap_r) << b);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == D_SUM_BASE) begin
+      c_cap_r <= c_rows_cap;
+    end
+    if (state_r == D_SUM_END) begin
+      c_level_rows_r <= (SLOT_W + 1)'(c_level_sum >> 3);
+    end
+  end
 
   always_comb begin
     o_cfg                = '0;
@@ -468,7 +494,8 @@ module dsk_cmd_decode
     o_cfg.b_lines        = LPR_W'(b_lines);
     o_cfg.c_lines        = LPR_W'(c_lines);
     o_cfg.b_rows_cap     = (RC_LINE_W + 1)'(CAP_TABLE[5'(b_lines-1'b1)] >> RC_SHIFT);
-    o_cfg.c_rows_cap     = (SLOT_W + 1)'(CAP_TABLE[5'(c_lines-1'b1)] >> ACC_SHIFT);
+    o_cfg.c_rows_cap     = c_rows_cap;
+    o_cfg.c_rows_level   = c_level_rows_r;
   end
 
   assign o_done  = done_r;
@@ -487,6 +514,9 @@ module dsk_cmd_decode
     i_start |-> (state_r == D_IDLE));
   a_mul_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) mul_start |-> !mul_busy);
+  a_level_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (state_r == D_SUM_END) |-> ((i_c_level >= 4'd1) && (i_c_level <= 4'd8)));
   a_lines_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (done_r && !fail_r) |-> ((b_lines >= 6'd1) && (b_lines <= 6'd32)

@@ -9,6 +9,7 @@ module tb_cmd;
 
   localparam int RC_LINES = 4096;
   localparam int ACC_LINES = 512;
+  localparam int N_CLUSTERS = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -68,8 +69,9 @@ module tb_cmd;
   logic                       irq;
 
   dsk_cmd #(
-      .RC_LINES (RC_LINES),
-      .ACC_LINES(ACC_LINES)
+      .N_CLUSTERS(N_CLUSTERS),
+      .RC_LINES  (RC_LINES),
+      .ACC_LINES (ACC_LINES)
   ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -425,6 +427,9 @@ module tb_cmd;
   bit                       stat_err_now = 0;
   int                       extra_busy = 0;
   int                       busy_until = 0;
+  bit                       desc_block = 0;
+  bit                       stat_block = 0;
+  int                       stat_extra = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -438,9 +443,9 @@ module tb_cmd;
       stat_have_req = 0;
       stat_have_dat = 0;
     end else begin
-      desc_req_ready <= ($urandom_range(99) < 70);
-      stat_req_ready <= ($urandom_range(99) < 70);
-      stat_dat_ready <= ($urandom_range(99) < 70);
+      desc_req_ready <= !desc_block && ($urandom_range(99) < 70);
+      stat_req_ready <= !stat_block && ($urandom_range(99) < 70);
+      stat_dat_ready <= !stat_block && ($urandom_range(99) < 70);
       desc_rsp_valid <= 1'b0;
       stat_rsp_valid <= 1'b0;
 
@@ -490,7 +495,7 @@ module tb_cmd;
         last_stat_strb = stat_dat.strb;
       end
       if (stat_have_req && stat_have_dat && stat_due < 0) begin
-        stat_due = cycle + mem_lat;
+        stat_due = cycle + mem_lat + stat_extra;
       end
       if (stat_due >= 0 && cycle >= stat_due) begin
         stat_rsp_valid <= 1'b1;
@@ -543,6 +548,10 @@ module tb_cmd;
   longint unsigned cnt_elapsed = 0;
   bit              req_done_seen = 0;
   bit              dat_done_seen = 0;
+  longint unsigned span_run                  [5];
+  longint unsigned busy_run = 0;
+  longint unsigned exp_busy = 0;
+  int              all_empty_cycles = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -580,9 +589,40 @@ module tb_cmd;
         exp_cnt[CNT_STALL_ROW] += perf.stall_row;
         exp_cnt[CNT_STALL_DRAIN] += perf.stall_drain;
         exp_cnt[CNT_MERGES] += perf.merge_write;
+        exp_cnt[CNT_RD_BEATS] += perf.rd_beat;
+        exp_cnt[CNT_C_EVICT] += perf.c_evict;
+        exp_cnt[CNT_C_MOVE] += perf.c_move;
+        if (cnt_started || perf.issue) begin
+          automatic int empty = 0;
+          automatic int other[5] = '{0, 0, 0, 0, 0};
+          if (!cnt_started) begin
+            foreach (span_run[i]) span_run[i] = 0;
+            busy_run = 0;
+          end
+          for (int c = 0; c < N_CLUSTERS; c++) begin
+            case (perf.cl_state[c])
+              CL_EMPTY: empty++;
+              CL_WAITB: other[2]++;
+              CL_HOLD:  other[3]++;
+              CL_DRAIN: other[4]++;
+              default:  busy_run++;
+            endcase
+          end
+          if (empty == N_CLUSTERS) begin
+            span_run[0] += empty;
+            all_empty_cycles++;
+          end else begin
+            span_run[1] += empty;
+          end
+          for (int i = 2; i < 5; i++) span_run[i] += other[i];
+        end
         if (cnt_started) begin
           cnt_elapsed++;
-          if (perf.merge_write) exp_cnt[CNT_ACTIVE] = cnt_elapsed;
+          if (perf.merge_write) begin
+            exp_cnt[CNT_ACTIVE] = cnt_elapsed;
+            for (int i = 0; i < 5; i++) exp_cnt[int'(CNT_IDLE_WINDOW)+i] = span_run[i];
+            exp_busy = busy_run;
+          end
         end else if (perf.issue) begin
           cnt_started = 1;
           cnt_elapsed = 1;
@@ -609,6 +649,15 @@ module tb_cmd;
         p.stall_row   = $urandom_range(1);
         p.stall_drain = $urandom_range(1);
         p.merge_write = ($urandom_range(7) == 0);
+        p.rd_beat     = $urandom_range(1);
+        p.c_evict     = ($urandom_range(5) == 0);
+        p.c_move      = ($urandom_range(9) == 0);
+        // every cluster empty in about a quarter of the cycles
+        if ($urandom_range(3) == 0) begin
+          for (int c = 0; c < MAX_CLUSTERS; c++) p.cl_state[c] = CL_EMPTY;
+        end else begin
+          for (int c = 0; c < MAX_CLUSTERS; c++) p.cl_state[c] = dsk_cl_state_e'($urandom_range(0, 4));
+        end
         perf <= p;
       end else begin
         perf <= '0;
@@ -681,6 +730,45 @@ module tb_cmd;
     wr(CSR_CTRL, 32'h5);
   endtask
 
+  // state of the sequencer in the cycle an abort write is done
+  int abort_state = -1;
+  always @(posedge clk) begin
+    if (rst_n && dut.abort_req) abort_state = int'(dut.state_r);
+  end
+
+  task automatic abort_write();
+    abort_state = -1;
+    wr(CSR_CTRL, 32'h3);
+  endtask
+
+  task automatic read_err(output logic [31:0] cause, output logic [63:0] eaddr,
+                          output logic [31:0] enz);
+    logic [31:0] v;
+    rd(CSR_ERR_CAUSE, cause);
+    rd(CSR_ERR_ADDR_LO, v);
+    eaddr[31:0] = v;
+    rd(CSR_ERR_ADDR_HI, v);
+    eaddr[63:32] = v;
+    rd(CSR_ERR_NNZ, enz);
+  endtask
+
+  // a job that completed and was then halted by an abort during its status write
+  task automatic expect_late_abort(input string name, input logic [5:0] tail_before,
+                                   input int flushes_before);
+    logic [31:0] v;
+    check(last_stat_word == 32'h1, {name, ": status word DONE as issued"});
+    check(flushes == flushes_before, {name, ": no stop or flush"});
+    rd(CSR_STATUS, v);
+    check(v[1] == 1'b1 && v[7:4] == 4'(CAUSE_ABORT), $sformatf(
+          "%s: STATUS %h halted with cause ABORT", name, v));
+    rd(CSR_ERR_CAUSE, v);
+    check(v == 32'(CAUSE_ABORT), $sformatf("%s: ERR_CAUSE %h is ABORT", name, v));
+    rd(CSR_IRQ_STATUS, v);
+    check(v[1:0] == 2'b11, $sformatf("%s: IRQ_STATUS %h has DONE and ERROR", name, v));
+    rd(CSR_RING_TAIL, v);
+    check(v[5:0] == tail_before + 6'd1, {name, ": RING_TAIL advanced"});
+  endtask
+
   // a job expected to fail with a cause and detail
   task automatic expect_error(input string name, input int cause, input int detail,
                               input longint unsigned eaddr, input longint unsigned enz,
@@ -722,9 +810,9 @@ module tb_cmd;
   logic [11:0] unmapped[8] = '{
       12'h028,
       12'h02C,
-      12'h058,
+      12'h060,
       12'h0FC,
-      12'h188,
+      12'h1C8,
       12'h001,
       12'h102,
       12'hFFC
@@ -750,7 +838,9 @@ module tb_cmd;
       '{CSR_PART_LBAL, 32'h0004, 32'hFFFF},
       '{CSR_PART_BUDGET, 32'h0200, 32'hFFFF},
       '{CSR_PART_CAP, 32'h0126, 32'hFFFF},
-      '{CSR_PART_CTRL, 32'h0, 32'h1}
+      '{CSR_PART_CTRL, 32'h0, 32'h1},
+      '{CSR_PART_MOVE, 32'h0400, 32'hFFFF},
+      '{CSR_WIN_CTRL, 32'h4, 32'hF}
   };
 
   initial begin
@@ -762,6 +852,8 @@ module tb_cmd;
     longint unsigned        addr;
     int                     s0;
     bit                     quiet;
+    int                     level_set;
+    bit                     levels_seen[int];
 
     void'($urandom(7));
     init_done       = 1'b0;
@@ -814,7 +906,8 @@ module tb_cmd;
     check(
         part_regs.alpha == 16'h0100 && part_regs.lambda_cut == 16'h0100
           && part_regs.lambda_bal == 16'h0004 && part_regs.budget == 16'h0200
-          && part_regs.cap == 16'h0126 && !part_regs.yield_en,
+          && part_regs.cap == 16'h0126 && !part_regs.yield_en
+          && part_regs.move_cost == 16'h0400,
         "partition outputs at reset values");
     group("register reset values");
 
@@ -832,7 +925,7 @@ module tb_cmd;
         csr_write(regs[i].addr, pattern, strb, resp);
         check(resp == 2'b00, $sformatf("write %h OKAY", regs[i].addr));
         if (regs[i].addr == CSR_RING_HEAD || regs[i].addr == CSR_IRQ_ENABLE
-            || regs[i].addr == CSR_PART_CTRL) begin
+            || regs[i].addr == CSR_PART_CTRL || regs[i].addr == CSR_WIN_CTRL) begin
           expect_value = strb[0] ? (pattern & regs[i].rw_mask) : prior;
         end else begin
           expect_value = (prior & ~(mask & regs[i].rw_mask)) | (pattern & mask & regs[i].rw_mask);
@@ -845,8 +938,10 @@ module tb_cmd;
     end
     wr(CSR_PART_ALPHA, 32'h1234);
     wr(CSR_PART_CTRL, 32'h1);
-    check(part_regs.alpha == 16'h1234 && part_regs.yield_en,
+    wr(CSR_PART_MOVE, 32'h0987);
+    check(part_regs.alpha == 16'h1234 && part_regs.yield_en && part_regs.move_cost == 16'h0987,
           "partition outputs follow the registers");
+    wr(CSR_WIN_CTRL, 32'h4);
     wr(CSR_CTRL, 32'h0);
     rd(CSR_CTRL, v);
     check(v == 0, "CTRL reads ENABLE only");
@@ -944,6 +1039,18 @@ module tb_cmd;
       check({hi, lo} == exp_cnt[i], $sformatf(
             "counter %0d is %0d, model %0d", i, {hi, lo}, exp_cnt[i]));
     end
+    begin
+      automatic longint unsigned idle_sum = 0;
+      for (int i = int'(CNT_IDLE_WINDOW); i <= int'(CNT_IDLE_DRAIN); i++) begin
+        idle_sum += dut.u_count.count_r[i];
+      end
+      check(dut.u_count.count_r[CNT_ACTIVE] > 0 && all_empty_cycles > 0
+            && dut.u_count.count_r[CNT_IDLE_WINDOW] > 0 && dut.u_count.count_r[CNT_IDLE_TAIL] > 0,
+            "ACTIVE span and both kinds of empty cluster seen");
+      check(idle_sum + exp_busy == dut.u_count.count_r[CNT_ACTIVE] * N_CLUSTERS, $sformatf(
+            "idle %0d plus busy %0d cluster-cycles is ACTIVE x N_CLUSTERS (%0d)", idle_sum,
+            exp_busy, dut.u_count.count_r[CNT_ACTIVE] * N_CLUSTERS));
+    end
     wr(CSR_IRQ_STATUS, 32'h1);
     rd(CSR_IRQ_STATUS, v);
     check(v == 0, "W1C clears DONE");
@@ -986,7 +1093,12 @@ module tb_cmd;
         end
         e  = model(d);
         s0 = starts;
+        level_set = $urandom_range(0, 15);
+        wr(CSR_WIN_CTRL, level_set);
         push_job(d, addr);
+        // a write after the job has started is not seen by that job
+        while (dut.state_r == dut.J_IDLE) @(posedge clk);
+        wr(CSR_WIN_CTRL, $urandom_range(0, 15));
         wait_end(5000, ended);
         check(ended, "random descriptor ends");
         if (e.field == 0) begin
@@ -1014,6 +1126,13 @@ module tb_cmd;
                 e.b_cap,
                 e.c_cap
                 ));
+          begin
+            automatic int level = (level_set == 0 || level_set > 8) ? 8 : level_set;
+            check(cfg.c_rows_level == 10'(e.c_cap * level / 8), $sformatf(
+                  "C-row level %0d at C_LEVEL %0d and capacity %0d, model %0d",
+                  cfg.c_rows_level, level_set, e.c_cap, e.c_cap * level / 8));
+            levels_seen[level] = 1;
+          end
           wr(CSR_IRQ_STATUS, 32'h3);
         end else begin
           fails++;
@@ -1025,6 +1144,7 @@ module tb_cmd;
       end
       check(passes > 40 && fails > 40, $sformatf(
             "both outcomes seen (%0d pass, %0d fail)", passes, fails));
+      check(levels_seen.num() == 8, "every C level from 1 to 8 seen");
     end
     group("derived cfg fields and checks, random descriptors");
 
@@ -1041,12 +1161,15 @@ module tb_cmd;
         d.c_base = d.b_base + contraction_rows(d) * d.b_stride + 64'h1_0000;
         e = model(d);
         check(e.field == 0, "sweep descriptor passes the model");
+        level_set = $urandom_range(1, 8);
+        wr(CSR_WIN_CTRL, level_set);
         push_job(d, addr);
         wait_end(5000, ended);
         check(ended && last_stat_word == 32'h1, "sweep job completes");
         check(
             cfg.b_lines == 6'(e.b_lines) && cfg.c_lines == 6'(e.c_lines)
-              && cfg.b_rows_cap == 13'(e.b_cap) && cfg.c_rows_cap == 10'(e.c_cap),
+              && cfg.b_rows_cap == 13'(e.b_cap) && cfg.c_rows_cap == 10'(e.c_cap)
+              && cfg.c_rows_level == 10'(e.c_cap * level_set / 8),
             $sformatf(
             "format %0d k %0d: lines %0d %0d caps %0d %0d, model %0d %0d %0d %0d",
             d.fmt,
@@ -1241,6 +1364,238 @@ module tb_cmd;
     check(v[1] == 0, "not halted after a good job");
     wr(CSR_IRQ_STATUS, 32'h3);
     group("AXI error paths through stop, idle, flush, status, halt, resume");
+
+    // abort at every point of a job
+    begin
+      automatic logic [ 5:0] tail0;
+      automatic int          f0;
+      automatic int          r0;
+      automatic longint unsigned addr2;
+      logic [31:0] cause;
+      logic [63:0] eaddr;
+      logic [31:0] enz;
+
+      // descriptor request not yet accepted
+      desc_block = 1;
+      d = good_desc();
+      s0 = starts;
+      f0 = flushes;
+      r0 = desc_reads;
+      push_job(d, addr);
+      while (dut.state_r != dut.J_FETCH_REQ) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_FETCH_REQ), "abort done before the descriptor request");
+      desc_block = 0;
+      wait_end(5000, ended);
+      check(ended && starts == s0 && desc_reads == r0 + 1 && flushes == f0 + 1,
+            "abort before the fetch: the read completes, no job_start, one flush");
+      expect_error("abort before the fetch", CAUSE_ABORT, 0, 0, 0, 0);
+      clear_irq_resume();
+
+      // descriptor beats outstanding
+      mem_lat = 200;
+      d = good_desc();
+      s0 = starts;
+      push_job(d, addr);
+      while (!beats_open) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_FETCH_WAIT), "abort done while the beats are outstanding");
+      wait_end(5000, ended);
+      mem_lat = 10;
+      check(ended && starts == s0 && !beats_open, "abort during the fetch: no job_start");
+      expect_error("abort during the fetch", CAUSE_ABORT, 0, 0, 0, 0);
+      clear_irq_resume();
+
+      // descriptor checks
+      d = good_desc();
+      s0 = starts;
+      push_job(d, addr);
+      while (dut.state_r != dut.J_DECODE) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_DECODE), "abort done during the checks");
+      wait_end(5000, ended);
+      check(ended && starts == s0, "abort during the checks: no job_start");
+      expect_error("abort during the checks", CAUSE_ABORT, 0, 0, 0, 0);
+      clear_irq_resume();
+
+      // status request held by the memory side; a second job waits in the ring
+      stat_block = 1;
+      d = good_desc();
+      rd(CSR_RING_TAIL, v);
+      tail0 = v[5:0];
+      f0 = flushes;
+      push_job(d, addr);
+      d = good_desc();
+      push_job(d, addr2);
+      while (dut.state_r != dut.J_STATUS_REQ) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_STATUS_REQ), "abort done while the status request waits");
+      stat_block = 0;
+      wait_end(5000, ended);
+      check(ended && last_stat_addr == addr, "status write of the first job");
+      r0 = desc_reads;
+      expect_late_abort("abort during the status request", tail0, f0);
+      wait_cycles(50);
+      check(desc_reads == r0, "the ring halts before the waiting job");
+      clear_irq_resume();
+      wait_end(5000, ended);
+      check(ended && last_stat_addr == addr2 && last_stat_word == 32'h1,
+            "the waiting job runs after RESUME");
+      read_err(cause, eaddr, enz);
+      check(cause == 0 && eaddr == 0 && enz == 0, "error registers cleared by the next job");
+      rd(CSR_STATUS, v);
+      check(v[7:4] == 4'(CAUSE_ABORT), "STATUS keeps the cause of the last error");
+      wr(CSR_IRQ_STATUS, 32'h3);
+
+      // write response outstanding
+      stat_extra = 100;
+      d = good_desc();
+      rd(CSR_RING_TAIL, v);
+      tail0 = v[5:0];
+      f0 = flushes;
+      push_job(d, addr);
+      while (dut.state_r != dut.J_STATUS_WAIT) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_STATUS_WAIT), "abort done while the status response waits");
+      wait_end(5000, ended);
+      stat_extra = 0;
+      expect_late_abort("abort during the status response", tail0, f0);
+      clear_irq_resume();
+
+      // last cycle of the job, the one that advances RING_TAIL
+      d = good_desc();
+      d.nnz = 0;
+      rd(CSR_RING_TAIL, v);
+      tail0 = v[5:0];
+      f0 = flushes;
+      push_job(d, addr);
+      do @(negedge clk); while (!stat_rsp_valid);
+      abort_state = -1;
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      awaddr  = CSR_CTRL;
+      wdata   = 32'h3;
+      wstrb   = 4'hF;
+      @(posedge clk);
+      check(awready && wready, "abort write accepted");
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      bready  = 1'b1;
+      while (!bvalid) @(negedge clk);
+      @(negedge clk);
+      bready = 1'b0;
+      check(abort_state == int'(dut.J_END), "abort done in the cycle RING_TAIL advances");
+      wait_cycles(4);
+      expect_late_abort("abort as the job ends", tail0, f0);
+      clear_irq_resume();
+
+      // after the job: no job in progress, no effect
+      d = good_desc();
+      push_job(d, addr);
+      wait_end(5000, ended);
+      abort_write();
+      check(abort_state == int'(dut.J_IDLE), "abort done with no job in progress");
+      wait_cycles(10);
+      rd(CSR_STATUS, v);
+      check(v[1:0] == 2'b00, "abort after the job has no effect");
+      rd(CSR_IRQ_STATUS, v);
+      check(v == 32'h1, "only DONE after an abort that follows the job");
+      wr(CSR_IRQ_STATUS, 32'h3);
+
+      // abort during the stop of another cause, then during its status write
+      hold_done = 1;
+      d = good_desc();
+      push_job(d, addr);
+      while (!job_active) @(posedge clk);
+      busy_until = cycle + 200;
+      @(negedge clk);
+      coord_err_valid = 1'b1;
+      coord_err_mode  = 3'd1;
+      coord_err_nnz   = 32'd777;
+      @(negedge clk);
+      coord_err_valid = 1'b0;
+      while (!stop) @(posedge clk);
+      abort_write();
+      check(abort_state == int'(dut.J_STOP), "abort done during the stop of an index error");
+      stat_extra = 100;
+      while (dut.state_r != dut.J_STATUS_WAIT) @(posedge clk);
+      abort_write();
+      wait_end(5000, ended);
+      stat_extra = 0;
+      expect_error("index error with aborts during its stop and status", CAUSE_INDEX, 1, 0, 777,
+                   0);
+      clear_irq_resume();
+
+      // a later abort, then a failed status write: the failure wins
+      hold_done = 0;
+      stat_extra = 100;
+      stat_fail = 1;
+      d = good_desc();
+      push_job(d, addr);
+      while (dut.state_r != dut.J_STATUS_WAIT) @(posedge clk);
+      abort_write();
+      wait_end(5000, ended);
+      stat_fail = 0;
+      stat_extra = 0;
+      wait_cycles(30);
+      expect_error("abort, then a failed status write", CAUSE_WRERR, 5, addr, 0, 0);
+      clear_irq_resume();
+    end
+    group("abort at each point of a job");
+
+    // two failing jobs in a row: the registers describe the last job only
+    begin
+      logic [31:0] cause;
+      logic [63:0] eaddr;
+      logic [31:0] enz;
+      hold_done = 1;
+      d = good_desc();
+      push_job(d, addr);
+      while (!job_active) @(posedge clk);
+      @(negedge clk);
+      coord_err_valid = 1'b1;
+      coord_err_mode  = 3'd3;
+      coord_err_nnz   = 32'hABCD_0123;
+      @(negedge clk);
+      coord_err_valid = 1'b0;
+      wait_end(5000, ended);
+      expect_error("first failing job", CAUSE_INDEX, 3, 0, 64'hABCD_0123, 0);
+      wait_cycles(20);
+      read_err(cause, eaddr, enz);
+      check(cause[3:0] == 4'(CAUSE_INDEX) && enz == 32'hABCD_0123,
+            "first error held while the ring is halted");
+      clear_irq_resume();
+      read_err(cause, eaddr, enz);
+      check(cause[3:0] == 4'(CAUSE_INDEX) && enz == 32'hABCD_0123,
+            "first error held through RESUME");
+
+      d = good_desc();
+      push_job(d, addr);
+      while (!job_active) @(posedge clk);
+      read_err(cause, eaddr, enz);
+      check(cause == 0 && eaddr == 0 && enz == 0, "error registers cleared at the next job start");
+      @(negedge clk);
+      axi_err_valid = 1'b1;
+      axi_err       = '{write: 1'b0, stream: 2'd1, resp: 2'b10, addr: 64'h0000_4444_0000_0080};
+      @(negedge clk);
+      axi_err_valid = 1'b0;
+      wait_end(5000, ended);
+      expect_error("second failing job", CAUSE_RDERR, 1, 64'h0000_4444_0000_0080, 0, 0);
+      clear_irq_resume();
+      hold_done = 0;
+
+      d = good_desc();
+      push_job(d, addr);
+      wait_end(5000, ended);
+      check(ended && last_stat_word == 32'h1, "good job after two failing jobs");
+      read_err(cause, eaddr, enz);
+      check(cause == 0 && eaddr == 0 && enz == 0, "error registers zero after a good job");
+      rd(CSR_STATUS, v);
+      check(v[7:4] == 4'(CAUSE_RDERR), "STATUS cause of the last error kept");
+      wr(CSR_IRQ_STATUS, 32'h3);
+    end
+    group("error registers across two failing jobs");
 
     // set and clear of IRQ_STATUS.DONE in one cycle
     d = good_desc();
