@@ -127,15 +127,28 @@ below 2^48.
 5 Errors, stop and flush
 ========================
 
-The range check is registered in stage 1. When a nonzero in stage 1 has
-an index at or above its extent, dsk_coord pulses ``o_err_valid`` for
-one cycle with ``o_err_mode`` set to the lowest failing mode and
-``o_err_nnz`` set to the zero-based nonzero number. That nonzero and
-the one behind it in stage 0 are dropped, the join stops, and no
-stream asks for another request. The nonzeros ahead of it are
-delivered. A request already held in the output register keeps its
-valid until it is taken, as the stream protocol requires, so at most
-one request can transfer after the error.
+Every index is checked twice. The first check runs on arrival: each
+beat of an index array is compared against the mode's extent, element by
+element, in a three-stage pipeline beside the read-ahead buffer (compare,
+mask the padding past the last nonzero, pick the lowest failing element).
+It does not wait for the beat to be consumed, because the read-ahead can
+hold a beat for thousands of cycles while both windows are busy, and the
+error must stop issue within 2,000 cycles of the data reaching the port.
+The second check runs in stage 1 of the key pipeline, so that no nonzero
+with a bad index leaves the unit when it passed the join before the
+arrival report.
+
+The first check to fire pulses ``o_err_valid`` for one cycle with
+``o_err_mode`` set to the failing mode and ``o_err_nnz`` set to the
+zero-based nonzero number. Later failures are not reported. On arrival
+the lowest failing element of a beat is reported, and where several
+beats hold bad indices the first to arrive wins. In stage 1 the lowest
+failing mode is reported. After the report the join stops, no stream
+asks for another request, and nothing from the failing nonzero on is
+delivered. Nonzeros ahead of it may or may not be delivered. A request
+already held in the output register keeps its valid until it is taken,
+as the stream protocol requires, so at most one request can transfer
+after the error.
 
 While ``i_stop`` is high no request is granted and the join does not
 fire. Response beats are still written into the buffers. ``i_flush``
@@ -176,8 +189,8 @@ that run.
      - a crossing in the first request of every array and in mid-array
      - pass
    * - out-of-range index in each mode
-     - one error pulse, mode, nonzero number, nonzeros delivered before it,
-       at most one request transfer after the error
+     - one error pulse, mode, nonzero number, only nonzeros before it
+       delivered and in order, at most one request transfer after the error
      - pass
    * - stop, flush and the next job
      - no request after stop, outstanding beats drained, clean next job

@@ -72,6 +72,8 @@ module dsk_coord
   logic [ ARRAY_W-1:0]              rsp_array;
   logic                             halt_requests;
   logic                             err_r;
+  logic [N_ARRAYS-1:0]              bad_valid;
+  logic [N_ARRAYS-1:0][  NNZ_W-1:0] bad_nnz;
 
   assign rsp_array     = i_rd_rsp.tag[SLOT_IW+:ARRAY_W];
   assign halt_requests = i_stop || err_r;
@@ -115,7 +117,11 @@ module dsk_coord
         .o_elem_valid(elem_valid[a]),
         .i_elem_ready(elem_take[a]),
         .o_elem      (elem[a]),
-        .o_elem_err  (elem_err[a])
+        .o_elem_err  (elem_err[a]),
+        .i_check     ((a != VAL_ARRAY) && array_used[a]),
+        .i_limit     ((a != VAL_ARRAY) ? i_cfg.extent[a % MAX_ORDER] : '0),
+        .o_bad_valid (bad_valid[a]),
+        .o_bad_nnz   (bad_nnz[a])
     );
   end
 
@@ -257,13 +263,32 @@ module dsk_coord
   // ---------------------------------------------------------------------------
   // Error report, first out-of-range index only
   // ---------------------------------------------------------------------------
-  logic [2:0] err_mode;
+  // An index is normally caught on arrival. The check at key forming
+  // remains, so that no nonzero with a bad index that passed the join before
+  // the arrival report leaves the unit.
+  logic [      2:0] err_mode;
+  logic             arrive_hit;
+  logic [      2:0] arrive_mode;
+  logic [NNZ_W-1:0] arrive_nnz;
 
   always_comb begin
     err_mode = '0;
     for (int m = MAX_ORDER - 1; m >= 0; m--) begin
       if (out_of_range_r[m]) begin
         err_mode = 3'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    arrive_hit  = 1'b0;
+    arrive_mode = '0;
+    arrive_nnz  = '0;
+    for (int m = MAX_ORDER - 1; m >= 0; m--) begin
+      if (bad_valid[m]) begin
+        arrive_hit  = 1'b1;
+        arrive_mode = 3'(m);
+        arrive_nnz  = bad_nnz[m];
       end
     end
   end
@@ -275,11 +300,15 @@ module dsk_coord
       o_err_mode  <= '0;
       o_err_nnz   <= '0;
     end else begin
-      o_err_valid <= err_hit;
-      if (err_hit) begin
+      o_err_valid <= (err_hit || arrive_hit) && !err_r;
+      if (err_hit && !err_r) begin
         err_r      <= 1'b1;
         o_err_mode <= err_mode;
         o_err_nnz  <= seq_pipe_r[1];
+      end else if (arrive_hit && !err_r) begin
+        err_r      <= 1'b1;
+        o_err_mode <= arrive_mode;
+        o_err_nnz  <= arrive_nnz;
       end
     end
   end

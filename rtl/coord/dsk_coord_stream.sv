@@ -41,7 +41,13 @@ module dsk_coord_stream
     output logic             o_elem_valid,
     input  logic             i_elem_ready,
     output logic [VAL_W-1:0] o_elem,
-    output logic             o_elem_err
+    output logic             o_elem_err,
+
+    // range check of index arrays on arrival
+    input  logic             i_check,
+    input  logic [IDX_W-1:0] i_limit,
+    output logic             o_bad_valid,
+    output logic [NNZ_W-1:0] o_bad_nnz
 );
 
   // ---------------------------------------------------------------------------
@@ -52,6 +58,9 @@ module dsk_coord_stream
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned POS_W = 6;
   localparam int unsigned ADDR_HALF = ADDR_W / 2;
+  localparam int unsigned IDX_PER_BEAT = LINE_W / IDX_W;
+  localparam int unsigned IDX_POS_W = $clog2(IDX_PER_BEAT);
+  localparam int unsigned BEAT_NUM_W = NNZ_W - IDX_POS_W;
 
   // ---------------------------------------------------------------------------
   // State
@@ -259,6 +268,95 @@ module dsk_coord_stream
   );
 
   // ---------------------------------------------------------------------------
+  // Range check on arrival
+  // ---------------------------------------------------------------------------
+  // Indices are checked as their beat arrives rather than when the nonzero is
+  // formed, because the read-ahead can hold a beat for thousands of cycles
+  // while the windows are busy, and the error must stop issue promptly.
+  logic [     SLOTS-1:0][BEAT_NUM_W-1:0] slot_beat_r;
+  logic [BEAT_NUM_W-1:0]                 req_beat_r;
+  logic                                  chk_valid_r;
+  logic [IDX_PER_BEAT-1:0]               chk_bad_r;
+  logic [BEAT_NUM_W-1:0]                 chk_beat_r;
+  logic                                  enc_valid_r;
+  logic [IDX_PER_BEAT-1:0]               enc_bad_r;
+  logic [BEAT_NUM_W-1:0]                 enc_beat_r;
+  logic [     NNZ_W:0]                   enc_left;
+  logic [IDX_PER_BEAT-1:0]               in_count;
+  logic [ IDX_POS_W-1:0]                 bad_pos;
+
+  // beat number of each request's first beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      req_beat_r <= '0;
+    end else if (take) begin
+      req_beat_r <= req_beat_r + BEAT_NUM_W'(REQ_BEATS);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      slot_beat_r[req_slot_r] <= req_beat_r;
+    end
+  end
+
+  // stage 1: compare every index of the beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      chk_valid_r <= 1'b0;
+    end else begin
+      chk_valid_r <= i_rsp_valid && i_check && !i_rsp_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    chk_beat_r <= slot_beat_r[i_rsp_slot] + BEAT_NUM_W'(i_rsp_beat);
+    for (int i = 0; i < IDX_PER_BEAT; i++) begin
+      chk_bad_r[i] <= (i_rsp_data[IDX_W*i+:IDX_W] >= i_limit);
+    end
+  end
+
+  // stage 2: drop the padding past the last element
+  assign enc_left = (NNZ_W + 1)'(count_r) - (NNZ_W + 1)'({chk_beat_r, IDX_POS_W'(0)});
+
+  for (genvar i = 0; i < IDX_PER_BEAT; i++) begin : g_in_count
+    assign in_count[i] = !enc_left[NNZ_W] && (enc_left[NNZ_W-1:0] > NNZ_W'(i));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      enc_valid_r <= 1'b0;
+    end else begin
+      enc_valid_r <= chk_valid_r && ((chk_bad_r & in_count) != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    enc_bad_r  <= chk_bad_r & in_count;
+    enc_beat_r <= chk_beat_r;
+  end
+
+  // stage 3: lowest failing element of the beat
+  always_comb begin
+    bad_pos = '0;
+    for (int i = IDX_PER_BEAT - 1; i >= 0; i--) begin
+      if (enc_bad_r[i]) begin
+        bad_pos = IDX_POS_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      o_bad_valid <= 1'b0;
+      o_bad_nnz   <= '0;
+    end else begin
+      o_bad_valid <= enc_valid_r;
+      o_bad_nnz   <= {enc_beat_r, bad_pos};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -267,6 +365,9 @@ module dsk_coord_stream
     i_rsp_valid |-> !beat_valid_r[wr_beat]);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rd_pending_r |-> out_ready);
+  a_bad_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_start)
+    enc_valid_r |-> (enc_bad_r != '0));
   a_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_slots_r <= (SLOT_IW + 1)'(SLOTS));
   a_req_hold :

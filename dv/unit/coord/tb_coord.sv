@@ -352,6 +352,16 @@ module tb_coord;
     repeat (20) @(posedge clk);
   endtask
 
+  task automatic wait_error(input int unsigned timeout);
+    int unsigned t;
+    t = 0;
+    while (err_seen == 0 && t < timeout) begin
+      @(posedge clk);
+      t++;
+    end
+    check(err_seen != 0, "timeout waiting for the index error");
+  endtask
+
   task automatic drain_responder();
     while (pending.size() != 0) @(posedge clk);
     repeat (4) @(posedge clk);
@@ -525,12 +535,15 @@ module tb_coord;
       bad = $urandom_range(150, 1);
       make_job(6, 6'b100010, 300, m % 6, m, bad);
       start_job();
-      wait_done(100000);
+      // The index is caught when its beat arrives, so delivery may stop
+      // anywhere before the bad nonzero. Every nonzero delivered is checked
+      // in order against the expected queue.
+      wait_error(100000);
       repeat (300) @(posedge clk);
       check(err_seen == 1, $sformatf("mode %0d: one error pulse (saw %0d)", m, err_seen));
       check(err_seen_mode == 3'(m), $sformatf("mode %0d: error mode %0d", m, err_seen_mode));
       check(err_seen_nnz == bad, $sformatf("mode %0d: error nonzero %0d, expected %0d", m, err_seen_nnz, bad));
-      check(got_count == bad, $sformatf("mode %0d: %0d delivered req_mark the error", m, got_count));
+      check(got_count <= bad, $sformatf("mode %0d: %0d delivered, beyond the error at %0d", m, got_count, bad));
       check(req_after_err <= 1, $sformatf("mode %0d: %0d requests after the error", m, req_after_err));
       drain_responder();
       do_flush();
