@@ -20,7 +20,7 @@ fixed-latency ports. The fill takes one nonzero per cycle. Each window
 close costs about six cycles, because the nonzeros already in the
 lookup pipeline are replayed into the next window. The fill test
 measured 0.998 nonzeros per cycle over four windows of 2,048 nonzeros
-(section 10).
+(section 11).
 
 2 Parameters
 ============
@@ -35,7 +35,7 @@ The table lists the parameters.
      - Meaning
    * - N_CLUSTERS
      - 8
-     - clusters, multiplies c_rows_cap into the C-row capacity
+     - clusters, multiplies c_rows_level into the window's C-row limit
    * - WINDOW_NNZ
      - 2048
      - nonzeros per window, a power of two, at least 16
@@ -130,7 +130,8 @@ checked after it is taken.
      - new contraction key and the window already has b_rows_cap keys
    * - CCAP
      - 2
-     - new output key and the window already has N_CLUSTERS x c_rows_cap rows
+     - new output key and the window already has N_CLUSTERS x c_rows_level
+       rows
    * - HASH
      - 3
      - new key of either table whose two sets are full
@@ -141,8 +142,12 @@ checked after it is taken.
      - 4
      - the nonzero carries ``last``
 
-A window that reaches WINDOW_NNZ with the last nonzero of the job
-reports NNZ with ``last`` set. The closed window is pushed into a
+The C-row limit is sampled at job start from ``c_rows_level`` of the job
+configuration, which dsk_cmd forms as floor(c_rows_cap x C_LEVEL / 8).
+A level of zero is taken as one, because a limit of zero rows would
+close every window before its first nonzero. A window that reaches
+WINDOW_NNZ with the last nonzero of the job reports NNZ with ``last``
+set. The closed window is pushed into a
 two-entry queue toward dsk_part as ``dsk_win_info_t``, with
 ``has_prev`` set for every window but the first of the job. The
 nonzero counts, row and key counts include the closing nonzero when
@@ -215,8 +220,38 @@ and returns the data WIN_RD_LAT = 2 cycles after the enable. A record
 read also reads both link copies at the same address, and a chain ends
 where the link is not valid for the buffer's epoch.
 
-9 Counters and storage
-======================
+9 Record tap
+============
+
+Every record written in stage F is also presented on the tap outputs in
+the same cycle, so that dsk_sched can build its own banked copy of the
+window during the fill. The tap has no ready and carries only committed
+records, once each and in index order within a buffer. The table lists
+the outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - o_tap_valid
+     - a record is written, low in reset and after a flush
+   * - o_tap_buf
+     - buffer of the record
+   * - o_tap_index
+     - nonzero index within the window
+   * - o_tap_key_id
+     - key id of the record
+   * - o_tap_value
+     - raw value
+   * - o_tap_link
+     - the record's row already had a record in this window
+   * - o_tap_tail
+     - that earlier record, whose next nonzero of the same row is now
+       o_tap_index
+
+10 Counters and storage
+=======================
 
 The counter outputs are registered. ``o_perf_close`` pulses once per
 closed window with the cause and the window's distinct contraction
@@ -249,7 +284,7 @@ WINDOW_NNZ = 2048, N_PORTS = 2 and EPOCH_W = 12.
      - 2 buffers x N_PORTS each
      - 2048 x 24
 
-10 Verification
+11 Verification
 ===============
 
 The testbench (dv/unit/window) drives nonzeros with random gaps and
@@ -262,7 +297,8 @@ written from this document and the microarchitecture specification,
 including the hash functions of section 4. For every job the nonzeros
 rebuilt from the read-back (key of the record's key id, output key of
 its row id, value) must equal the input stream, so no nonzero is lost
-or duplicated across a window boundary. ``make test-window`` runs a
+or duplicated across a window boundary. The record tap of every window
+is compared with the model when the window is taken. ``make test-window`` runs a
 small build (WINDOW_NNZ = 32, N_CLUSTERS = 2, EPOCH_W = 5) and a
 product build (WINDOW_NNZ = 2048, N_CLUSTERS = 8, EPOCH_W = 12). The
 table gives the results of that run.
@@ -281,6 +317,18 @@ table gives the results of that run.
      - pass
    * - small
      - C-capacity and B-capacity closes
+     - pass
+   * - small
+     - C-row level with C_LEVEL 1, 4 and 8, C_LEVEL 3 of 12 rows and
+       C_LEVEL 5 of 13 rows (floor not a multiple of the level), and a
+       level of zero rows (C_LEVEL 1 of 3 rows)
+     - pass
+   * - product
+     - C-row level at 64 rows (k = 128) with C_LEVEL 1, 4, 8 and 3, and
+       C_LEVEL 5 of 21 rows
+     - pass
+   * - both
+     - record tap of every window against the model
      - pass
    * - small
      - hash-set overflow by colliding contraction keys and by colliding
@@ -324,7 +372,7 @@ table gives the results of that run.
      - part and sched ports reading the two buffers in the same cycles
      - pass
 
-The run totals 86,304 checks in the small build and 86,878 in the
+The run totals 120,817 checks in the small build and 249,805 in the
 product build, with no failure. Six single-line faults were applied to
 copies of the RTL and run against the small build: no stage C
 forwarding, no D-to-E set update, no same-key compare in D, the
@@ -332,19 +380,18 @@ scrubber stopped after the init sweep, carry forced to zero, and ties
 of the insertion rule sent to sub-table 1. Each one failed the run,
 the first and third through the design's one-hit assertion.
 
-11 Limitations
+12 Limitations
 ==============
 
 The following points are known.
 
 * Timing at 3.0 ns has not been signed off. Stage E holds the way
   selection, the entry update, the set write and the close decision in
-  one cycle. A Yosys and ABC mapping to the ASAP7 RVT slow-corner cells
-  at WINDOW_NNZ = 16, with flops in place of the RAMs and no wires,
-  gave a worst delay of 2.03 ns in ABC. OpenSTA on that unplaced
-  netlist fails only where one flop (the buffer select of stage C)
-  drives about 2,000 loads without buffering. The layout flow has not
-  been run.
+  one cycle. ``make synth-dsk_window`` (product size, ASAP7 RVT slow
+  corner, unplaced, no wires) gave a worst slack of +257 ps, and all 40
+  worst paths run from the schedule's record read address into the
+  record store macros, so stage E is not among them. That run was made
+  before the record tap was added. The layout flow has not been run.
 * The window number is WIN_W = 16 bits and wraps in jobs of more than
   65,536 windows. Carry-over does not depend on it, but no test reaches
   the wrap.

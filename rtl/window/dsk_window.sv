@@ -60,6 +60,15 @@ module dsk_window
     input  dsk_win_rd_t   i_sched_rec_rd,
     output dsk_rec_t      o_sched_rec_rd_data,
 
+    // record writes of the fill, for the schedule's own copies
+    output logic             o_tap_valid,
+    output logic             o_tap_buf,
+    output logic [ ID_W-1:0] o_tap_index,
+    output logic [ ID_W-1:0] o_tap_key_id,
+    output logic [VAL_W-1:0] o_tap_value,
+    output logic             o_tap_link,
+    output logic [ ID_W-1:0] o_tap_tail,
+
     // counters
     output logic                   o_perf_close,
     output dsk_close_e             o_perf_close_cause,
@@ -115,6 +124,12 @@ module dsk_window
   logic       [CAP_W-1:0]              c_cap_r;
   logic                                prev_en_r;
   logic                                open_now;
+
+  // A level of zero would close every window before its first nonzero, so
+  // it acts as one.
+  logic [SLOT_W:0] c_level;
+
+  assign c_level = (i_cfg.c_rows_level == '0) ? (SLOT_W + 1)'(1) : i_cfg.c_rows_level;
 
   assign cur_buf = window_r[0];
   assign open_now = job_active_r && !open_r && init_done_r && !i_stop
@@ -324,7 +339,7 @@ module dsk_window
         window_r     <= '0;
         first_r      <= 1'b1;
         b_cap_r      <= CAP_W'(i_cfg.b_rows_cap);
-        c_cap_r      <= CAP_W'(i_cfg.c_rows_cap) * CAP_W'(N_CLUSTERS);
+        c_cap_r      <= CAP_W'(c_level) * CAP_W'(N_CLUSTERS);
       end
       if (open_now) begin
         open_r    <= 1'b1;
@@ -499,6 +514,15 @@ module dsk_window
   assign f_key_info.ckey     = f_key_r.key;
   assign f_key_info.degree   = f_key_r.degree;
   assign f_key_info.head     = f_key_r.head;
+
+  // record tap
+  assign o_tap_valid  = i_rst_n && f_valid_r;
+  assign o_tap_buf    = f_buf_r;
+  assign o_tap_index  = f_index_r;
+  assign o_tap_key_id = f_key_r.id;
+  assign o_tap_value  = f_value_r;
+  assign o_tap_link   = f_row_hit_r;
+  assign o_tap_tail   = f_row_tail_r;
 
   dsk_window_store #(
       .WINDOW_NNZ(WINDOW_NNZ),

@@ -57,6 +57,13 @@ module tb_window #(
   logic                        sched_rec_en;
   dsk_win_rd_t                 sched_rec_rd;
   dsk_rec_t                    sched_rec_data;
+  logic                        tap_valid;
+  logic                        tap_buf;
+  logic [ID_W-1:0]             tap_index;
+  logic [ID_W-1:0]             tap_key_id;
+  logic [VAL_W-1:0]            tap_value;
+  logic                        tap_link;
+  logic [ID_W-1:0]             tap_tail;
   logic                        perf_close;
   dsk_close_e                  perf_cause;
   logic [CNT_W-1:0]            perf_keys;
@@ -105,6 +112,13 @@ module tb_window #(
     .i_sched_rec_rd_en  (sched_rec_en),
     .i_sched_rec_rd     (sched_rec_rd),
     .o_sched_rec_rd_data(sched_rec_data),
+    .o_tap_valid        (tap_valid),
+    .o_tap_buf          (tap_buf),
+    .o_tap_index        (tap_index),
+    .o_tap_key_id       (tap_key_id),
+    .o_tap_value        (tap_value),
+    .o_tap_link         (tap_link),
+    .o_tap_tail         (tap_tail),
     .o_perf_close       (perf_close),
     .o_perf_close_cause (perf_cause),
     .o_perf_win_keys    (perf_keys),
@@ -297,6 +311,48 @@ module tb_window #(
         cur = new(w);
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Record tap, kept per buffer until the window is taken
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned index;
+    int unsigned key_id;
+    logic [31:0] value;
+    bit          link;
+    int unsigned tail;
+  } tap_t;
+
+  tap_t tap_q[2][$];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      tap_q[0].delete();
+      tap_q[1].delete();
+    end else if (tap_valid) begin
+      tap_q[tap_buf].push_back('{tap_index, tap_key_id, tap_value, tap_link, tap_tail});
+    end
+  end
+
+  // every committed record once, in index order, with its row link
+  task automatic check_taps(input win_model m);
+    int unsigned last_of_row[int unsigned];
+    tap_t        t;
+    check(tap_q[m.buf_sel].size() == m.rec_row.size(),
+          $sformatf("window %0d: %0d taps for %0d records", m.window, tap_q[m.buf_sel].size(),
+                    m.rec_row.size()));
+    for (int n = 0; n < m.rec_row.size() && tap_q[m.buf_sel].size() > 0; n++) begin
+      bit seen;
+      t = tap_q[m.buf_sel].pop_front();
+      seen = last_of_row.exists(m.rec_row[n]);
+      check(t.index == n && t.key_id == m.rec_key[n] && t.value == m.rec_val[n]
+            && t.link == seen && (!seen || t.tail == last_of_row[m.rec_row[n]]),
+            $sformatf("window %0d tap %0d: index %0d key %0d link %0d tail %0d", m.window, n,
+                      t.index, t.key_id, t.link, t.tail));
+      last_of_row[m.rec_row[n]] = n;
+    end
+    tap_q[m.buf_sel].delete();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -528,6 +584,7 @@ module tb_window #(
         continue;
       end
       m = expect_q.pop_front();
+      check_taps(m);
       check(w.buf_sel == 1'(m.buf_sel) && w.window == WIN_W'(m.window) && w.nnz == CNT_W'(m.rec_row.size())
             && w.nrows == CNT_W'(m.row_okey.size()) && w.nkeys == CNT_W'(m.key_ckey.size())
             && w.cause == dsk_close_e'(m.cause) && w.last == m.last && w.has_prev == m.has_prev,
@@ -665,12 +722,46 @@ module tb_window #(
     s[s.size()-1].last = 1'b1;
   endfunction
 
-  task automatic set_caps(input int unsigned b_rows, input int unsigned c_rows);
-    cfg            = '0;
-    cfg.b_rows_cap = (RC_LINE_W + 1)'(b_rows);
-    cfg.c_rows_cap = (SLOT_W + 1)'(c_rows);
-    b_cap          = b_rows;
-    c_cap          = c_rows * N_CLUSTERS;
+  // C_LEVEL in eighths of the accumulator rows, 8 for a full accumulator.
+  // The level is formed here as dsk_cmd forms it, and a level of zero
+  // rows acts as one.
+  task automatic set_caps(input int unsigned b_rows, input int unsigned c_rows,
+                          input int unsigned c_level = 8);
+    int unsigned level_rows;
+    level_rows       = (c_rows * c_level) / 8;
+    cfg              = '0;
+    cfg.b_rows_cap   = (RC_LINE_W + 1)'(b_rows);
+    cfg.c_rows_cap   = (SLOT_W + 1)'(c_rows);
+    cfg.c_rows_level = (SLOT_W + 1)'(level_rows);
+    b_cap            = b_rows;
+    c_cap            = ((level_rows == 0) ? 1 : level_rows) * N_CLUSTERS;
+  endtask
+
+  // Windows of random rows close at N_CLUSTERS x level rows
+  task automatic level_case(input int unsigned c_rows, input int unsigned c_level,
+                            input int unsigned n, input int unsigned row_span,
+                            input int unsigned key_span);
+    dsk_nz_t s[$];
+    int unsigned expect_rows;
+    int unsigned ccap_windows;
+    set_caps(4096, c_rows, c_level);
+    expect_rows = c_cap;
+    for (int i = 0; i < n; i++) s.push_back(mk($urandom_range(key_span, 0), $urandom_range(row_span, 0)));
+    finish_stream(s);
+    expect_q.delete();
+    model_job(s);
+    ccap_windows = 0;
+    foreach (expect_q[i]) begin
+      if (expect_q[i].cause == CLOSE_CCAP) begin
+        ccap_windows++;
+        check(expect_q[i].row_okey.size() == expect_rows,
+              $sformatf("level model: window %0d has %0d rows", i, expect_q[i].row_okey.size()));
+      end
+    end
+    check(ccap_windows > 0, $sformatf("level %0d of %0d rows: no window closed on C rows",
+                                      c_level, c_rows));
+    run_job(s, 400000, $sformatf("C_LEVEL %0d of %0d rows, %0d rows a window",
+                                 c_level, c_rows, expect_rows));
   endtask
 
   // keys colliding in both sub-tables
@@ -780,6 +871,15 @@ module tb_window #(
       release_max = 40;
       group_end("carry flags and previous rows");
 
+      // C-row level at k = 128 (64 rows) and k = 368 (21 rows)
+      group_begin();
+      level_case(64, 1, 3000, 5000, 3000);
+      level_case(64, 4, 3000, 5000, 3000);
+      level_case(64, 8, 5000, 20000, 3000);
+      level_case(64, 3, 3000, 5000, 3000);
+      level_case(21, 5, 3000, 5000, 3000);
+      group_end("C-row level: C_LEVEL 1, 4, 8, 3 and 5");
+
       // rate: no read-back, prompt release
       group_begin();
       begin
@@ -843,6 +943,15 @@ module tb_window #(
       finish_stream(s);
       run_job(s, 200000, "B capacity");
       group_end("capacity closes");
+
+      group_begin();
+      level_case(16, 1, 400, 60, 20);
+      level_case(16, 4, 400, 60, 20);
+      level_case(12, 8, 400, 200, 20);
+      level_case(12, 3, 400, 60, 20);
+      level_case(13, 5, 400, 60, 20);
+      level_case(3, 1, 200, 60, 20);
+      group_end("C-row level: C_LEVEL 1, 4, 8, 3, 5 and a zero level");
 
       group_begin();
       set_caps(1000, 1000);
