@@ -6,17 +6,20 @@ dsk_sched scheduler
 ========
 
 dsk_sched turns a partitioned window into operations in the queue of each
-cluster. It walks the row chains of the window buffer, groups the
-nonzeros of one output row into MAC operations, allocates an accumulator
-slot to every row, drains the rows that leave the accumulators, and
-streams the window's keys to the row cache. Each cluster has its own
-walk, slot allocator, resident-row table and operation queue. The
-clusters share one list port, one row-info port and one record port, and
-a cluster that waits on a full queue or a slot does not hold the others.
+cluster. Each cluster has its own walker, which follows the row chains of
+its rows at up to one nonzero per cycle, groups the nonzeros of one output
+row into MAC operations and interleaves up to eight open rows. The walkers
+read a banked copy of the window records held inside dsk_sched, so they run
+in parallel. dsk_sched also owns accumulator slot allocation and the
+resident rows: a finished row keeps its slot after its window and drains
+only when the slot is needed, when the row moves to another cluster, or at
+the end of the job. A key index, shared by the clusters, maps an output key
+to the cluster and slot where the row is resident, and answers the
+partitioner's directory reads.
 
 Windows are scheduled one at a time, in order. The buffer of a window is
-released when every cluster has written its last operation of the window
-and every key of the window has been sent.
+released when every cluster has written its last operation of the window,
+every key of the window has been sent and the record copy is complete.
 
 2 Ports
 =======
@@ -34,10 +37,18 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - ready while idle and the two-window limit allows
    * - row lists
      - o_list_rd_en, o_list_rd, i_list_rd_data
-     - one read per cycle, LIST_RD_LAT = 2
+     - one read per cycle, LIST_RD_LAT = 2, ``leave`` selects the
+       leaving list
+   * - directory
+     - i_res_rd_en, i_res_rd_okey, o_res_rd_hit, o_res_rd_cluster
+     - one read per cycle, result RES_RD_LAT = 2 cycles later
    * - window buffer reads
      - o_row_rd_*, o_key_rd_*, o_rec_rd_*
      - one read per port per cycle, WIN_RD_LAT = 2
+   * - record tap
+     - i_tap_valid, i_tap_buf, i_tap_index, i_tap_key_id, i_tap_value,
+       i_tap_link, i_tap_tail
+     - record writes of the window fill, used when FILL_TAP = 1
    * - release
      - o_release_valid, o_release_buf
      - one-cycle pulse per window
@@ -49,16 +60,22 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - one valid/ready stream per cluster
    * - progress
      - i_wend_valid, i_slot_free_valid, i_slot_free
-     - one pulse per WEND taken, one per freed slot
+     - one pulse per WEND taken, one per drained slot
    * - hint and counters
-     - o_compute_waiting, o_perf_stall_queue, o_perf_stall_slot
-     - registered levels
+     - o_compute_waiting, o_perf_stall_queue, o_perf_stall_slot,
+       o_perf_c_evict, o_perf_c_move
+     - registered levels and one-cycle pulses
 
 ``o_part_ready`` is low in reset, and from the first clock edge of reset
-no read enable or valid is high. ``i_stop`` stops window acceptance, new
-buffer reads and new queue writes. Reads and drains already in the
-pipeline when ``i_stop`` rises finish within five cycles. ``i_flush`` empties the queues and the key
-list and returns every state machine to idle.
+no read enable or valid is high and ``o_res_rd_hit`` is low. ``i_stop``
+stops window acceptance, new buffer reads and new queue writes. Reads and
+drains already in the pipeline when ``i_stop`` rises finish within eight
+cycles. ``i_flush`` and ``i_job_start`` empty the queues, the key index,
+the resident rows and the key list and return every state machine to idle.
+
+A directory read returns the cluster of a valid index entry of the key.
+While a row moves, its key can have an entry on two clusters for a few
+cycles, and the read then names either. The result is an affinity only.
 
 3 Window flow
 =============
@@ -67,8 +84,9 @@ A window is accepted when dsk_sched is idle and every cluster has taken
 WEND of the window two before it, so at most two windows are on the
 compute side. A per-cluster count of accepted windows minus WENDs taken
 enforces the limit. On acceptance the key list starts (``wpar`` is bit 0
-of the window number, ``last`` on the final key) and every cluster starts
-its sequence.
+of the window number, ``last`` on the final key), the record copy starts,
+and every cluster starts its section once the row cache has taken the
+first key.
 
 The operations of one cluster follow the sequence given in Doeskin-SpTC
 microarchitecture, section 6. The phases below produce it.
@@ -78,40 +96,32 @@ microarchitecture, section 6. The phases below produce it.
 
    * - Phase
      - Work
-   * - CARRY
-     - for each carried row, read its list entry and row info, take the
-       slot of ``prev_row`` from the row-to-slot table of the other
-       buffer, and record it in this buffer's table, the resident table
-       and this window's slot list
-   * - DRAIN
-     - walk the previous window's slot list and push DRAIN for every row
-       whose latest window is not the current one
+   * - LEAVE
+     - look up every row of the cluster's leaving list, and push DRAIN for
+       each one resident on this cluster
+   * - UNIDX
+     - push DRAIN for every unindexed row of the previous window, then wait
+       until every drain of the section has reached the queue
    * - MARK
-     - push MARK(w - 1)
+     - push MARK(w - 1), skipped for window 0
    * - MAC
-     - open rows, walk their chains and push MAC operations
+     - open rows, walk their chains and push MAC operations, with the
+       DRAIN of each victim ahead of any later MAC
    * - WEND
      - push WEND(w)
    * - FLUSH, MARK_LAST
-     - after the final window, push DRAIN for every row of the window,
-       then MARK(w) with ``last``
+     - after the final window, push DRAIN for every resident row, then
+       MARK(w) with ``last``
 
-A carried row has its latest window moved to the current one during
-CARRY, so the drain walk skips it and the row keeps its slot. Every DRAIN
-carries the slot, the output key and the latest window from the resident
-table, so nothing is read from a released buffer. Rows of window w are
-opened and fetched during DRAIN and MARK, but MAC operations are pushed
-only after MARK.
+Every DRAIN carries the slot, output key, first window and latest window
+from the resident record, so nothing is read from a released buffer.
 
 4 Row opening
 =============
 
-Rows are opened through one pipeline shared by all clusters, one row
-per cycle. Requests of clusters in their MAC phase go first in
-round-robin order. Carry requests are served by fixed priority, so the
-carry passes finish one cluster after another. A request reserves a free
-context and, for a row that is not carried, an accumulator slot, so the
-pipeline never stalls. The table gives the stages.
+Rows and leaving-list entries are opened through one pipeline shared by
+all clusters, one per cycle, granted in round-robin order. A cluster has
+at most two opens in flight. The table gives the stages.
 
 .. list-table::
    :header-rows: 1
@@ -119,24 +129,56 @@ pipeline never stalls. The table gives the stages.
    * - Cycle
      - Action
    * - 0
-     - grant, list read at {buffer, cluster, index}
+     - grant, list read at {buffer, leave, cluster, index}
    * - 2
      - row info read at the row id
    * - 4
-     - row-to-slot read, at {other buffer, prev_row} for a carry pass or
-       {buffer, row} for a carried row being opened
-   * - 5
-     - slot known, tables written, context installed
+     - key index read at the output key
+   * - 6
+     - install: the key index result (hit and slot for this cluster, or a
+       free place), the cluster's slot decision and the index write
+
+A row that hits on its own cluster reuses its slot. A row that misses
+takes a never-used slot, then a returned slot, then the prefetched victim.
+When none is available the open is rejected, the context is freed and the
+list index is retried later, and ``o_perf_stall_slot`` is high for the
+cycle. A leaving-list entry that hits on its own cluster deletes its index
+entry and is queued for a DRAIN. A hit names the slot by key, so a row
+that was resident at partition time and has been evicted since opens a
+new slot (the walk confirms by key, never by a remembered slot).
+
+The list of a cluster starts with ``carried`` entries that may be resident
+on this cluster (carried rows and rows placed by a directory hit). No
+victim is taken on the cluster before each of those entries has been
+looked up once, so a row of the current window is never evicted ahead of
+its own open. The two opens in flight each reserve an entry of the drain
+FIFO, so a victim drain never waits at install.
 
 5 Walk, grouping and spacing
 ============================
 
+The record copy holds, per buffer and nonzero index, the key id, the value
+and the next nonzero of the same row. It is banked 2 x N_CLUSTERS ways by
+nonzero index, one 1R1W bank pair per bank, and each bank grants one
+cluster per cycle in round-robin order. A cluster whose read loses the
+bank retries the next cycle, and only that cluster loses the cycle. The
+data returns WIN_RD_LAT = 2 cycles after the grant.
+
+The copy is written in one of two ways, set by the parameter FILL_TAP.
+With FILL_TAP = 1 the record writes of the window fill are taken from
+dsk_window as they happen, so the copy is complete when the window
+arrives. With FILL_TAP = 0 the copy is read through the record port at
+one record per cycle in index order once the window is accepted, and a
+walker reads a record only after it has been copied. A walker ends a row
+after the row's degree (from row info) of records, so the copy needs no
+end flags.
+
 Each cluster has eight contexts, one per open row. A context fetches the
 nonzeros of its row along the row chain, one record at a time, until it
 holds a group of 1, 2 or 4 nonzeros (prod_log2 = 0, 1, 2) or reaches the
-end of the row. The record port takes one read per cycle, chosen in
-round-robin order over clusters and over the contexts of a cluster. A
-context issues its next read three cycles after the previous one.
+end of the row. A cluster issues one record read per cycle, chosen in
+round-robin order over its contexts, and a context issues its next read
+three cycles after the previous one.
 
 A MAC operation carries one group: the slot, the key id and value of each
 product, and a valid bit per product. Values are packed as given in
@@ -157,12 +199,53 @@ cluster are still unfinished.
 
 A slot is the accumulator base line of a row, a multiple of c_lines. A
 cluster hands out never-used slots first (0, c_lines, 2 x c_lines, up to
-c_rows_cap of them), then slots returned on ``i_slot_free``, from a FIFO.
-Both are reset at job start, so no initialisation loop is needed. A row
-that is not carried takes a slot when it is opened. If none is free the
-cluster waits and ``o_perf_stall_slot`` is high.
+c_rows_cap of them), then slots returned on ``i_slot_free``, from a FIFO,
+then a victim. A victim's slot goes to the new row at once, and dsk_acc's
+later return of that slot is dropped through a per-slot count of returns
+to ignore.
 
-The tables are listed below.
+The per-slot state of a cluster is held in flops: owned, used in a window
+of each parity, unindexed, queued for the victim search, and the count of
+returns to ignore. The use bit of parity p is cleared when the cluster
+starts a window of parity p, so a row is a victim candidate exactly when
+it is owned, indexed and was used in neither the current window nor the
+one before it (latest window at most w - 2).
+
+The key index is d-left hashed with two sub-tables of 4-way sets, with
+N_CLUSTERS x ACC_LINES / 4 sets per sub-table, so it has twice as many
+entries as accumulator slots in total. An entry holds the output key, the
+cluster and the slot, and its valid bit is a flop. A key k of KEY_W bits
+uses set h0(k) of sub-table 0 and h1(k) of sub-table 1, where fold(x) is
+the XOR of the SET_W-bit pieces of x (bit b of x goes to bit b mod SET_W)
+and
+
+* h0(k) = fold(k),
+* h1(k) = fold(rotl(k, 13) XOR (k >> 7)) on 48 bits.
+
+A new row goes to the sub-table whose set has fewer valid ways, sub-table 0
+on a tie, in the lowest free way. When both sets are full the row is opened
+unindexed: it owns its slot, cannot be found or evicted, and drains in the
+UNIDX phase of the cluster's next section. A full set therefore never
+stalls allocation or overwrites a live entry. A way written in the cycle
+of a lookup read or the one after is masked from that lookup, because the
+read returned the older entry.
+
+The victim order is a clock (second-chance) order per cluster. Every owned, indexed slot
+has one entry in the cluster's victim queue. A background step pops the
+head each cycle while no victim is held: a free or unindexed slot is
+dropped, a slot used in the current or previous window goes back to the
+tail, and a candidate is read from the resident record into the victim
+register. The victim register is checked again at use and returned to the
+queue when its row has been used since. The order approximates recency by
+latest window: rows that keep being used move behind rows that were not.
+No RAM is searched, and a victim costs at most one pass over the queue.
+The reference model measured a class-queue order (four FIFOs by the
+number of windows that used the row) as better than recency by latest
+window, with about 4% fewer merges and 20% fewer B fetches on the full
+Zipf tensor of the throughput target. That order is not built, and the clock order was
+not measured in the model.
+
+The tables of one cluster are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -171,37 +254,50 @@ The tables are listed below.
      - Words x bits (product)
      - Index
      - Content
-   * - row-to-slot
-     - 2 x WINDOW_NNZ x 9
-     - {buffer, row id}
-     - slot of the row
-   * - resident rows, per cluster
-     - ACC_LINES x 64
+   * - key index, shared
+     - 2 x 4 x 1,024 x 60, two copies
+     - {sub-table, way, set}
+     - output key, cluster, slot
+   * - resident record
+     - ACC_LINES x 78
      - slot
-     - output key, latest window
-   * - slot lists, per cluster
-     - 2 x 512 x 9
-     - {window bit 0, index}
-     - slots of the window's rows
-   * - free slots, per cluster
-     - ACC_LINES x 9
+     - output key, first window, index place, indexed
+   * - latest window
+     - ACC_LINES x 16
+     - slot
+     - latest window with operations
+   * - record copy, shared
+     - 16 banks x 256 x (43 + 11)
+     - {buffer, index / 16}
+     - key id, value; next nonzero of the row
+   * - free, victim and unindexed slots
+     - 3 x ACC_LINES x 9
      - FIFO
-     - returned slots
-   * - operation queue, per cluster
-     - (2 x WINDOW_NNZ / N_CLUSTERS) x 157
+     - slots
+   * - operation queue
+     - (2 x WINDOW_NNZ / N_CLUSTERS) x 173
      - FIFO
      - ``dsk_op_t``
 
-No table is searched. A drain walk reads one slot-list entry and one
-resident entry per cycle.
+The perf pulse ``o_perf_c_evict`` marks a victim taken, and
+``o_perf_c_move`` a leaving-list row drained. Installs are serialized by
+the open pipeline, so at most one of them pulses per cycle.
 
 7 Rates
 =======
 
-The record port sets the schedule rate at one nonzero per cycle. The
-table gives the rates measured by ``make test-sched-throughput`` (8
-clusters, 2,048-nonzero windows of 400 rows over 300 keys, FP32, queues
-always ready).
+The period per window equals the compute time when fill, partition and
+schedule of a window take at most two compute times. For a full window at
+k = 128 in FP32 the compute time is 2,048 / 8 operations x 8 cycles =
+2,048 cycles, so the schedule budget is 2 x 2,048 - 2,048 (fill) -
+1,088 (partition seed) - 512 (default PART_BUDGET) = 448 cycles from
+acceptance to release. Each cluster walks at up to one nonzero per cycle,
+256 cycles for a balanced full window, and the open pipeline adds its
+latency and at most one row per cycle across the clusters.
+
+The table gives the rates measured by ``make test-sched-throughput`` (8
+clusters, FILL_TAP = 1, 2,048-nonzero windows of 256 rows over 300 keys at
+c_lines = 8, FP32, queues always ready).
 
 .. list-table::
    :header-rows: 1
@@ -209,30 +305,47 @@ always ready).
    * - Measurement
      - Target
      - Measured
-   * - one window, first to last record read
-     - 1 nonzero per cycle
-     - 2,048 in 2,065 cycles (0.992)
-   * - eight windows, 40% of rows carried, first offer to end of job
-     - 1 nonzero per cycle
-     - 16,384 in 17,138 cycles (0.956)
+   * - one window, acceptance to release
+     - 448 cycles
+     - 531 cycles, clusters done after 401 to 531 cycles (0.48 to 0.64
+       nonzeros per cycle per cluster)
+   * - eight windows, 40% of rows carried, 20% recurring, 10% moved,
+       worst window
+     - 448 cycles
+     - 487 to 558 cycles per window (0.42 to 0.68 nonzeros per cycle per
+       cluster), 731 evictions
 
-Both fall short. Inside a window the record port is busy in every cycle.
-The last nonzeros of a window belong to few rows, and a single row chain
-advances one record every three cycles. Between windows the port also
-idles while the carry passes run and while the next window starts,
-because windows are scheduled one at a time.
+Both miss the budget, and the test is listed as a known issue. The walk of
+one context runs at one nonzero every four cycles, and the rotation over
+eight contexts reaches one per cycle per cluster only while all eight hold
+rows. When a row ends, its context stays free until the next open installs
+a row there, and the rotation waits at it for the open pipeline's latency
+(about eleven cycles to the first group). Rows of eight nonzeros on
+average make that wait frequent. Opening rows ahead into a small ready
+queue, from which a freed context loads at once, removes the wait and
+leaves the shared open pipeline (one row per cycle, 256 rows per window)
+as the limit.
+
+dsk_top connects the record tap of dsk_window and sets FILL_TAP = 1. With
+FILL_TAP = 0 the copy runs at one record per cycle and a full window takes
+at least 2,048 cycles, so the condition cannot be met without the tap.
 
 8 Verification
 ==============
 
-The testbench (dv/unit/sched) models the window buffer and dsk_part at
-the inputs and the clusters at the queues. Cluster models pop with random
-stalls, pulse ``i_wend_valid`` when they take WEND and return each
-drained slot after a random delay. Every nonzero has a per-key serial
+The testbench (dv/unit/sched) models the window buffer, the fill tap and
+dsk_part at the inputs and the clusters at the queues. The partition model
+reads the scheduler's directory once the buffer is free, places carried
+rows and directory hits on their cluster (a set share of them on another
+cluster, through a leaving list) and lists them first. Cluster models pop
+with random stalls, pulse ``i_wend_valid`` when they take WEND and return
+each drained slot after a random delay. Every nonzero has a per-key serial
 number in its low value bits, so every product identifies one nonzero.
-``make test-sched`` runs 8 clusters and a 2,048-nonzero window, ``make
-test-sched-2cl`` 2 clusters and a 512-nonzero window, and ``make
-test-sched-throughput`` the measurements of section 7.
+The expected residency is a model of owned slots built from the queues,
+never from the design's state. ``make test-sched`` runs 8 clusters and a
+2,048-nonzero window, ``make test-sched-2cl`` 2 clusters and a
+512-nonzero window, and ``make test-sched-throughput`` the measurements of
+section 7 and two jobs through the tap.
 
 The check groups are listed below.
 
@@ -247,16 +360,25 @@ The check groups are listed below.
    * - grouping
      - products of one operation from one row, valid bits a prefix of the
        group size, invalid products empty, one partial group per row
-   * - slots
+   * - slots, resident rows
      - slot a multiple of c_lines below the cap, one slot per row, no slot
-       held by two live rows until its return
-   * - carried rows
-     - carried rows keep the slot of their previous-window row
-   * - sequence, final flush
-     - DRAIN for exactly the rows not carried, then MARK(w - 1), MACs,
-       WEND(w), and after the final window DRAINs and MARK with ``last``
+       owned by two live rows, a resident row keeps its slot
    * - drain key
-     - output key and latest window of every DRAIN
+     - every DRAIN names an owned slot with its output key, first window
+       and latest window
+   * - victims
+     - a victim's latest window is at most w - 2, and its slot goes to a
+       new row of the same window
+   * - leaving rows
+     - every leaving row resident on the cluster drains before MARK(w - 1)
+   * - merge order
+     - for every pair of partials of a row, the earlier one drains before
+       MARK(f - 1) of its cluster, f the first window of the later one
+   * - sequence, final flush
+     - DRAINs, MARK(w - 1), MACs and victim DRAINs, WEND(w), and after the
+       final window a DRAIN for every resident row and MARK with ``last``
+   * - counters
+     - C_EVICT and C_MOVE pulses equal the victim and leaving drains
    * - spacing
      - two operations of one row closer than 8 entries only when fewer
        than 8 rows of the cluster had operations still to come
@@ -267,8 +389,33 @@ The check groups are listed below.
      - keys in order with degree and parity, released buffers never read,
        releases in window order after the window's keys
    * - reset, stop and flush
-     - no ready or read during reset or stop, clean jobs afterwards
+     - no ready, read or directory hit during reset or stop, clean jobs
+       afterwards
 
-The jobs cover FP32, BF16 and INT8 grouping, caps of 16 to 512 rows with
-slow slot return, a window with one output row, a window with one key,
-all rows on one cluster, and a single-window job.
+The jobs cover FP32, BF16 and INT8 grouping, rows found resident windows
+later, accumulators of 16 rows where every window evicts (a row evicted
+and touched in the next window, and rows that the directory named but
+that were evicted before their walk), leaving lists, output keys forced
+into one index set pair (built from the hashes of section 6), caps of 16
+to 512 rows with slow slot return, a window with one output row, a window
+with one key, all rows on one cluster, and a single-window job.
+Concurrent assertions in the RTL cover the invariants: no slot allocated
+while owned, victims of window w - 2 or older only, at most two windows on
+the compute side, one index hit per lookup, and no index insert into a
+valid way.
+
+9 Known issues and limits
+=========================
+
+The list below gives what is open in this unit.
+
+* ``make test-sched-throughput`` misses its 448-cycle budget (section 7).
+* The victim order is the clock order, not the class-queue order that the
+  reference model recommends (section 6).
+* A row placed on its resident cluster must sit in the list prefix counted
+  by ``carried``. If the partitioner lists such a row after the prefix, an
+  eviction can take it before its own open, and its new partial then
+  opens in the same window on the same cluster. Queue order still keeps
+  the two merges in order, but the earlier drain follows MARK(w - 1).
+* The victim gate holds rows that need a victim until the list prefix has
+  been looked up, which delays those rows when the prefix is long.

@@ -103,6 +103,10 @@ module fv_sched
   logic          [N_CLUSTERS-1:0][SLOT_W-1:0] slot_free;
   logic                                       perf_stall_queue;
   logic                                       perf_stall_slot;
+  logic                                       perf_c_evict;
+  logic                                       perf_c_move;
+  logic                                       res_rd_hit;
+  logic          [      CL_W-1:0]             res_rd_cluster;
 
   always_comb begin
     cfg                = '0;
@@ -132,6 +136,10 @@ module fv_sched
       .o_list_rd         (list_rd),
       .i_list_rd_data    (list_rd_data),
       .o_compute_waiting (compute_waiting),
+      .i_res_rd_en       (1'b0),
+      .i_res_rd_okey     ('0),
+      .o_res_rd_hit      (res_rd_hit),
+      .o_res_rd_cluster  (res_rd_cluster),
       .o_row_rd_en       (row_rd_en),
       .o_row_rd          (row_rd),
       .i_row_rd_data     (row_rd_data),
@@ -143,6 +151,13 @@ module fv_sched
       .i_rec_rd_data     (rec_rd_data),
       .o_release_valid   (release_valid),
       .o_release_buf     (release_buf),
+      .i_tap_valid       (1'b0),
+      .i_tap_buf         (1'b0),
+      .i_tap_index       ('0),
+      .i_tap_key_id      ('0),
+      .i_tap_value       ('0),
+      .i_tap_link        (1'b0),
+      .i_tap_tail        ('0),
       .o_key_valid       (key_valid),
       .i_key_ready       (i_key_ready),
       .o_key             (key),
@@ -153,7 +168,9 @@ module fv_sched
       .i_slot_free_valid (slot_free_valid),
       .i_slot_free       (slot_free),
       .o_perf_stall_queue(perf_stall_queue),
-      .o_perf_stall_slot (perf_stall_slot)
+      .o_perf_stall_slot (perf_stall_slot),
+      .o_perf_c_evict    (perf_c_evict),
+      .o_perf_c_move     (perf_c_move)
   );
 
   // ---------------------------------------------------------------------------
@@ -252,7 +269,7 @@ module fv_sched
 
   always_comb begin
     row_rd_data          = '0;
-    row_rd_data.okey     = KEY_W'({window_r[rb], rrow});
+    row_rd_data.okey     = KEY_W'(rrow);
     row_rd_data.carry    = carry_r[rb][rrow];
     row_rd_data.prev_row = ID_W'(prev_row_r[rb][rrow]);
     row_rd_data.head     = '0;
@@ -458,7 +475,8 @@ module fv_sched
         end
       end
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        assume (rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b0) <= ROWS_W'(ACC_LINES));
+        // two consecutive windows fit every cluster's accumulator
+        assume (rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b0) <= ROWS_W'(ACC_LINES / 2));
       end
     end
   end

@@ -20,9 +20,9 @@ timeout 2700
 smtbmc yices
 
 [script]
-once: read_slang -D FORMAL dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-bound: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_sched_keys.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+once: read_slang -D FORMAL dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 
 [files]
@@ -32,7 +32,14 @@ rtl/common/dsk_arb_rr.sv
 rtl/common/dsk_fifo.sv
 rtl/common/dsk_fifo_ram.sv
 rtl/common/dsk_ram_1r1w.sv
+rtl/common/dsk_ram_1r1w_macro.sv
+rtl/common/fakeregfile_128x64.sv
+rtl/common/fakeregfile_64x64.sv
+rtl/common/fakeregfile_32x46.sv
 rtl/sched/dsk_sched_keys.sv
+rtl/sched/dsk_sched_index.sv
+rtl/sched/dsk_sched_mirror.sv
+rtl/sched/dsk_sched_resident.sv
 rtl/sched/dsk_sched_cluster.sv
 rtl/sched/dsk_sched.sv
 formal/sched/fv_sched.sv

@@ -7,7 +7,8 @@ module dsk_sched
 #(
     parameter int unsigned N_CLUSTERS = 8,
     parameter int unsigned WINDOW_NNZ = 2048,
-    parameter int unsigned ACC_LINES  = 512
+    parameter int unsigned ACC_LINES  = 512,
+    parameter bit          FILL_TAP   = 1'b0
 ) (
     input logic         i_clk,
     input logic         i_rst_n,
@@ -25,6 +26,12 @@ module dsk_sched
     input  logic          [ID_W-1:0] i_list_rd_data,
     output logic                     o_compute_waiting,
 
+    // resident-row directory for the partitioner
+    input  logic             i_res_rd_en,
+    input  logic [KEY_W-1:0] i_res_rd_okey,
+    output logic             o_res_rd_hit,
+    output logic [ CL_W-1:0] o_res_rd_cluster,
+
     // window buffer reads and release
     output logic          o_row_rd_en,
     output dsk_win_rd_t   o_row_rd,
@@ -37,6 +44,15 @@ module dsk_sched
     input  dsk_rec_t      i_rec_rd_data,
     output logic          o_release_valid,
     output logic          o_release_buf,
+
+    // record writes of the window fill, used when FILL_TAP is set
+    input logic             i_tap_valid,
+    input logic             i_tap_buf,
+    input logic [ ID_W-1:0] i_tap_index,
+    input logic [ ID_W-1:0] i_tap_key_id,
+    input logic [VAL_W-1:0] i_tap_value,
+    input logic             i_tap_link,
+    input logic [ ID_W-1:0] i_tap_tail,
 
     // window keys to the row cache
     output logic         o_key_valid,
@@ -54,7 +70,9 @@ module dsk_sched
     input logic [N_CLUSTERS-1:0][SLOT_W-1:0] i_slot_free,
 
     output logic o_perf_stall_queue,
-    output logic o_perf_stall_slot
+    output logic o_perf_stall_slot,
+    output logic o_perf_c_evict,
+    output logic o_perf_c_move
 );
 
   // ---------------------------------------------------------------------------
@@ -63,8 +81,11 @@ module dsk_sched
   localparam int unsigned OPEN_ROWS = 8;
   localparam int unsigned CTX_W = $clog2(OPEN_ROWS);
   localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
-  localparam int unsigned ROW_IDX_W = $clog2(WINDOW_NNZ);
-  localparam int unsigned OPEN_LAT = 2 * WIN_RD_LAT + 1;
+  localparam int unsigned NZ_W = $clog2(WINDOW_NNZ);
+  localparam int unsigned IDX_SETS = (N_CLUSTERS * ACC_LINES) / 4;
+  localparam int unsigned LOC_W = 1 + $clog2(IDX_SETS) + 2;
+  localparam int unsigned LOOKUP_AT = LIST_RD_LAT + WIN_RD_LAT;
+  localparam int unsigned OPEN_LAT = LOOKUP_AT + 2;
 
   typedef enum logic {
     T_IDLE,
@@ -87,6 +108,7 @@ module dsk_sched
   logic                                part_take;
   logic          [N_CLUSTERS-1:0]      cl_done;
   logic                                keys_busy;
+  logic                                copy_busy;
   logic                                buf_sel;
 
   assign buf_sel = part_r.win.buf_sel;
@@ -130,7 +152,8 @@ module dsk_sched
           end
         end
         T_BUSY: begin
-          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy) begin
+          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy && !copy_busy)
+          begin
             state_r   <= T_IDLE;
             release_r <= 1'b1;
           end
@@ -162,7 +185,7 @@ module dsk_sched
   assign first_key = key_wait_r && o_key_valid && i_key_ready;
 
   assign o_release_valid = release_r;
-  assign o_release_buf   = buf_sel;
+  assign o_release_buf = buf_sel;
 
   // ---------------------------------------------------------------------------
   // Key list
@@ -188,102 +211,97 @@ module dsk_sched
   );
 
   // ---------------------------------------------------------------------------
-  // Row open pipeline: list, row info, row-to-slot table
+  // Record mirror, one read per cluster per cycle
+  // ---------------------------------------------------------------------------
+  logic [N_CLUSTERS-1:0]            rec_req;
+  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_addr;
+  logic [N_CLUSTERS-1:0]            rec_grant;
+  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_key_id;
+  logic [N_CLUSTERS-1:0][VAL_W-1:0] rec_value;
+  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_next;
+  logic [        NZ_W:0]            copied;
+
+  dsk_sched_mirror #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .FILL_TAP  (FILL_TAP)
+  ) u_mirror (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_stop       (i_stop),
+      .i_start      (start_r),
+      .i_buf_sel    (buf_sel),
+      .i_nnz        (part_r.win.nnz),
+      .o_copied     (copied),
+      .o_copy_busy  (copy_busy),
+      .o_rec_rd_en  (o_rec_rd_en),
+      .o_rec_rd     (o_rec_rd),
+      .i_rec_rd_data(i_rec_rd_data),
+      .i_tap_valid  (i_tap_valid),
+      .i_tap_buf    (i_tap_buf),
+      .i_tap_index  (i_tap_index),
+      .i_tap_key_id (i_tap_key_id),
+      .i_tap_value  (i_tap_value),
+      .i_tap_link   (i_tap_link),
+      .i_tap_tail   (i_tap_tail),
+      .i_rd_req     (rec_req),
+      .i_rd_addr    (rec_addr),
+      .o_rd_grant   (rec_grant),
+      .o_rd_key_id  (rec_key_id),
+      .o_rd_value   (rec_value),
+      .o_rd_next    (rec_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row open pipeline: list, row info, key index
   // ---------------------------------------------------------------------------
   logic [N_CLUSTERS-1:0]             open_req;
-  logic [N_CLUSTERS-1:0]             open_carry;
-  logic [N_CLUSTERS-1:0]             open_old;
+  logic [N_CLUSTERS-1:0]             open_leave;
   logic [N_CLUSTERS-1:0][SLOT_W-1:0] open_idx;
+  logic [N_CLUSTERS-1:0]             open_retry;
   logic [N_CLUSTERS-1:0][ CTX_W-1:0] open_ctx;
-  logic [N_CLUSTERS-1:0][SLOT_W-1:0] open_slot;
   logic [N_CLUSTERS-1:0]             open_grant;
   logic [  CL_IDX_W-1:0]             open_cl;
   logic                              open_any;
 
-  logic [N_CLUSTERS-1:0]             open_row;
-  logic [N_CLUSTERS-1:0]             row_grant;
-  logic [  CL_IDX_W-1:0]             row_cl;
-  logic                              row_any;
-  logic [N_CLUSTERS-1:0]             carry_grant;
-  logic [  CL_IDX_W-1:0]             carry_cl;
-  logic                              carry_any;
-
-  // Row opens go first. Carry passes are served one cluster at a time, so
-  // early clusters reach their MAC phase while later ones still carry.
   dsk_arb_rr #(
       .N(N_CLUSTERS)
   ) u_open_arb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (open_row),
+      .i_req    (open_req),
       .i_advance(1'b1),
-      .o_grant  (row_grant),
-      .o_index  (row_cl),
-      .o_valid  (row_any)
+      .o_grant  (open_grant),
+      .o_index  (open_cl),
+      .o_valid  (open_any)
   );
-
-  dsk_arb_fixed #(
-      .N(N_CLUSTERS)
-  ) u_carry_arb (
-      .i_req  (open_req & ~open_row),
-      .o_grant(carry_grant),
-      .o_index(carry_cl),
-      .o_valid(carry_any)
-  );
-
-  assign open_any   = row_any || carry_any;
-  assign open_cl    = row_any ? row_cl : carry_cl;
-  assign open_grant = row_any ? row_grant : carry_grant;
 
   typedef struct packed {
     logic [CL_IDX_W-1:0] cluster;
-    logic                carry;
-    logic                old;
+    logic                leave;
+    logic [SLOT_W-1:0]   idx;
+    logic                retry;
     logic [CTX_W-1:0]    ctx;
-    logic [SLOT_W-1:0]   slot;
-    logic [ID_W-1:0]     row;
     logic [KEY_W-1:0]    okey;
     logic [ID_W-1:0]     head;
+    logic [CNT_W-1:0]    degree;
   } open_stage_t;
 
-  logic        [ OPEN_LAT:1] os_valid_r;
-  open_stage_t [ OPEN_LAT:1] os_r;
-  logic                      slot_re;
-  logic        [ROW_IDX_W:0] slot_raddr;
-  logic        [ SLOT_W-1:0] slot_rdata;
-  logic        [ SLOT_W-1:0] ev_slot;
-  logic                      ev_write;
-  open_stage_t               os_last;
+  logic        [OPEN_LAT:1] os_valid_r;
+  open_stage_t [OPEN_LAT:1] os_r;
+  open_stage_t              os_last;
 
-  assign o_list_rd_en = open_any;
+  assign o_list_rd_en      = open_any;
   assign o_list_rd.buf_sel = buf_sel;
+  assign o_list_rd.leave   = open_leave[open_cl];
   assign o_list_rd.cluster = CL_W'(open_cl);
-  assign o_list_rd.index = open_idx[open_cl];
+  assign o_list_rd.index   = open_idx[open_cl];
 
   // row info read once the list entry is back
-  assign o_row_rd_en = os_valid_r[WIN_RD_LAT];
-  assign o_row_rd.buf_sel = buf_sel;
-  assign o_row_rd.addr = i_list_rd_data;
-
-  // A carried row takes the slot of its previous-window row; an opened row
-  // that was carried finds its own entry written during the carry pass.
-  assign slot_re = os_valid_r[2*WIN_RD_LAT] && (os_r[2*WIN_RD_LAT].carry || os_r[2*WIN_RD_LAT].old);
-  assign slot_raddr = os_r[2*WIN_RD_LAT].carry
-                      ? {!buf_sel, i_row_rd_data.prev_row[ROW_IDX_W-1:0]}
-                      : {buf_sel, os_r[2*WIN_RD_LAT].row[ROW_IDX_W-1:0]};
-
-  dsk_ram_1r1w #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2 * WINDOW_NNZ)
-  ) u_row_slot (
-      .i_clk  (i_clk),
-      .i_re   (slot_re),
-      .i_raddr(slot_raddr),
-      .o_rdata(slot_rdata),
-      .i_we   (os_valid_r[OPEN_LAT] && ev_write),
-      .i_waddr({buf_sel, os_last.row[ROW_IDX_W-1:0]}),
-      .i_wdata(ev_slot)
-  );
+  assign o_row_rd_en       = os_valid_r[LIST_RD_LAT];
+  assign o_row_rd.buf_sel  = buf_sel;
+  assign o_row_rd.addr     = i_list_rd_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -295,73 +313,67 @@ module dsk_sched
 
   always_ff @(posedge i_clk) begin
     os_r[1].cluster <= open_cl;
-    os_r[1].carry   <= open_carry[open_cl];
-    os_r[1].old     <= open_old[open_cl];
+    os_r[1].leave   <= open_leave[open_cl];
+    os_r[1].idx     <= open_idx[open_cl];
+    os_r[1].retry   <= open_retry[open_cl];
     os_r[1].ctx     <= open_ctx[open_cl];
-    os_r[1].slot    <= open_slot[open_cl];
-    os_r[1].row     <= '0;
     os_r[1].okey    <= '0;
     os_r[1].head    <= '0;
+    os_r[1].degree  <= '0;
     for (int s = 2; s <= int'(OPEN_LAT); s++) begin
-      os_r[s].cluster <= os_r[s-1].cluster;
-      os_r[s].carry   <= os_r[s-1].carry;
-      os_r[s].old     <= os_r[s-1].old;
-      os_r[s].ctx     <= os_r[s-1].ctx;
-      os_r[s].slot    <= os_r[s-1].slot;
-      os_r[s].row     <= os_r[s-1].row;
-      os_r[s].okey    <= os_r[s-1].okey;
-      os_r[s].head    <= os_r[s-1].head;
+      os_r[s] <= os_r[s-1];
     end
-    os_r[WIN_RD_LAT+1].row    <= i_list_rd_data;
-    os_r[2*WIN_RD_LAT+1].okey <= i_row_rd_data.okey;
-    os_r[2*WIN_RD_LAT+1].head <= i_row_rd_data.head;
+    os_r[LOOKUP_AT+1].okey   <= i_row_rd_data.okey;
+    os_r[LOOKUP_AT+1].head   <= i_row_rd_data.head;
+    os_r[LOOKUP_AT+1].degree <= i_row_rd_data.degree;
   end
 
-  assign os_last  = os_r[OPEN_LAT];
-  assign ev_slot  = (os_last.carry || os_last.old) ? slot_rdata : os_last.slot;
-  assign ev_write = os_last.carry || !os_last.old;
+  assign os_last = os_r[OPEN_LAT];
 
   // ---------------------------------------------------------------------------
-  // Record reads, one per cycle over every open row of every cluster
+  // Key index and directory
   // ---------------------------------------------------------------------------
-  logic [N_CLUSTERS-1:0]               rec_req;
-  logic [N_CLUSTERS-1:0][    ID_W-1:0] rec_addr;
-  logic [N_CLUSTERS-1:0][   CTX_W-1:0] rec_ctx;
-  logic [N_CLUSTERS-1:0]               rec_grant;
-  logic [  CL_IDX_W-1:0]               rec_cl;
-  logic                                rec_any;
-  logic [WIN_RD_LAT-1:0]               rt_valid_r;
-  logic [WIN_RD_LAT-1:0][CL_IDX_W-1:0] rt_cluster_r;
-  logic [WIN_RD_LAT-1:0][   CTX_W-1:0] rt_ctx_r;
+  logic                              lk_hit;
+  logic [    SLOT_W-1:0]             lk_slot;
+  logic [     LOC_W-1:0]             lk_loc;
+  logic                              lk_room;
+  logic [     LOC_W-1:0]             lk_free_loc;
+  logic [N_CLUSTERS-1:0]             ins_en;
+  logic [N_CLUSTERS-1:0][ LOC_W-1:0] ins_loc;
+  logic [N_CLUSTERS-1:0][SLOT_W-1:0] ins_slot;
+  logic [N_CLUSTERS-1:0]             del_en;
+  logic [N_CLUSTERS-1:0][ LOC_W-1:0] del_loc;
+  logic [      CL_W-1:0]             res_rd_cluster;
 
-  dsk_arb_rr #(
-      .N(N_CLUSTERS)
-  ) u_rec_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rec_req),
-      .i_advance(1'b1),
-      .o_grant  (rec_grant),
-      .o_index  (rec_cl),
-      .o_valid  (rec_any)
+  dsk_sched_index #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .ACC_LINES (ACC_LINES)
+  ) u_index (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_flush || i_job_start),
+      .i_lk_en      (os_valid_r[LOOKUP_AT]),
+      .i_lk_okey    (i_row_rd_data.okey),
+      .i_lk_cluster (CL_W'(os_r[LOOKUP_AT].cluster)),
+      .o_lk_hit     (lk_hit),
+      .o_lk_slot    (lk_slot),
+      .o_lk_loc     (lk_loc),
+      .o_lk_room    (lk_room),
+      .o_lk_free_loc(lk_free_loc),
+      .i_ins_en     (|ins_en),
+      .i_ins_loc    (ins_loc[os_last.cluster]),
+      .i_ins_okey   (os_last.okey),
+      .i_ins_cluster(CL_W'(os_last.cluster)),
+      .i_ins_slot   (ins_slot[os_last.cluster]),
+      .i_del_en     (del_en),
+      .i_del_loc    (del_loc),
+      .i_dir_en     (i_res_rd_en),
+      .i_dir_okey   (i_res_rd_okey),
+      .o_dir_hit    (o_res_rd_hit),
+      .o_dir_cluster(res_rd_cluster)
   );
 
-  assign o_rec_rd_en      = rec_any;
-  assign o_rec_rd.buf_sel = buf_sel;
-  assign o_rec_rd.addr    = rec_addr[rec_cl];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      rt_valid_r <= '0;
-    end else begin
-      rt_valid_r <= {rt_valid_r[WIN_RD_LAT-2:0], rec_any};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rt_cluster_r <= {rt_cluster_r[WIN_RD_LAT-2:0], rec_cl};
-    rt_ctx_r     <= {rt_ctx_r[WIN_RD_LAT-2:0], rec_ctx[rec_cl]};
-  end
+  assign o_res_rd_cluster = res_rd_cluster;
 
   // ---------------------------------------------------------------------------
   // Clusters
@@ -369,59 +381,75 @@ module dsk_sched
   logic [N_CLUSTERS-1:0] queue_empty;
   logic [N_CLUSTERS-1:0] stall_queue;
   logic [N_CLUSTERS-1:0] stall_slot;
+  logic [N_CLUSTERS-1:0] evict;
+  logic [N_CLUSTERS-1:0] move;
 
   for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_cluster
     dsk_sched_cluster #(
         .N_CLUSTERS(N_CLUSTERS),
         .WINDOW_NNZ(WINDOW_NNZ),
         .ACC_LINES (ACC_LINES),
-        .OPEN_ROWS (OPEN_ROWS)
+        .OPEN_ROWS (OPEN_ROWS),
+        .LOC_W     (LOC_W)
     ) u_cluster (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_job_start(i_job_start),
-        .i_stop(i_stop),
-        .i_flush(i_flush),
-        .i_prod_log2(i_cfg.prod_log2),
-        .i_val_bytes_log2(i_cfg.val_bytes_log2),
-        .i_c_lines(i_cfg.c_lines),
-        .i_cap(i_cfg.c_rows_cap),
-        .i_start(cl_start_r),
-        .i_window(part_r.win.window),
-        .i_rows(part_r.rows[c]),
-        .i_carried(part_r.carried[c]),
-        .i_last(part_r.win.last),
-        .o_done(cl_done[c]),
-        .o_open_req(open_req[c]),
-        .o_open_carry(open_carry[c]),
-        .o_open_row(open_row[c]),
-        .o_open_old(open_old[c]),
-        .o_open_idx(open_idx[c]),
-        .o_open_ctx(open_ctx[c]),
-        .o_open_slot(open_slot[c]),
-        .i_open_grant(open_grant[c]),
-        .i_ev_valid(os_valid_r[OPEN_LAT] && (os_last.cluster == CL_IDX_W'(c))),
-        .i_ev_carry(os_last.carry),
-        .i_ev_write(ev_write),
-        .i_ev_ctx(os_last.ctx),
-        .i_ev_slot(ev_slot),
-        .i_ev_okey(os_last.okey),
-        .i_ev_head(os_last.head),
-        .o_rec_req(rec_req[c]),
-        .o_rec_addr(rec_addr[c]),
-        .o_rec_ctx(rec_ctx[c]),
-        .i_rec_grant(rec_grant[c]),
-        .i_rec_valid(rt_valid_r[WIN_RD_LAT-1] && (rt_cluster_r[WIN_RD_LAT-1] == CL_IDX_W'(c))),
-        .i_rec_ctx(rt_ctx_r[WIN_RD_LAT-1]),
-        .i_rec(i_rec_rd_data),
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_job_start      (i_job_start),
+        .i_stop           (i_stop),
+        .i_flush          (i_flush),
+        .i_prod_log2      (i_cfg.prod_log2),
+        .i_val_bytes_log2 (i_cfg.val_bytes_log2),
+        .i_c_lines        (i_cfg.c_lines),
+        .i_cap            (i_cfg.c_rows_cap),
+        .i_start          (cl_start_r),
+        .i_window         (part_r.win.window),
+        .i_rows           (part_r.rows[c]),
+        .i_carried        (part_r.carried[c]),
+        .i_leaving        (part_r.leaving[c]),
+        .i_last           (part_r.win.last),
+        .o_done           (cl_done[c]),
+        .o_open_req       (open_req[c]),
+        .o_open_leave     (open_leave[c]),
+        .o_open_idx       (open_idx[c]),
+        .o_open_retry     (open_retry[c]),
+        .o_open_ctx       (open_ctx[c]),
+        .i_open_grant     (open_grant[c]),
+        .i_inst_next      (os_valid_r[OPEN_LAT-1] && (os_r[OPEN_LAT-1].cluster == CL_IDX_W'(c))),
+        .i_ev_valid       (os_valid_r[OPEN_LAT] && (os_last.cluster == CL_IDX_W'(c))),
+        .i_ev_leave       (os_last.leave),
+        .i_ev_idx         (os_last.idx),
+        .i_ev_retry       (os_last.retry),
+        .i_ev_ctx         (os_last.ctx),
+        .i_ev_okey        (os_last.okey),
+        .i_ev_head        (os_last.head),
+        .i_ev_degree      (os_last.degree),
+        .i_ev_hit         (lk_hit),
+        .i_ev_hit_slot    (lk_slot),
+        .i_ev_hit_loc     (lk_loc),
+        .i_ev_room        (lk_room),
+        .i_ev_free_loc    (lk_free_loc),
+        .o_ins_en         (ins_en[c]),
+        .o_ins_loc        (ins_loc[c]),
+        .o_ins_slot       (ins_slot[c]),
+        .o_del_en         (del_en[c]),
+        .o_del_loc        (del_loc[c]),
+        .o_rec_req        (rec_req[c]),
+        .o_rec_addr       (rec_addr[c]),
+        .i_rec_grant      (rec_grant[c]),
+        .i_copied         (copied),
+        .i_rec_key_id     (rec_key_id[c]),
+        .i_rec_value      (rec_value[c]),
+        .i_rec_next       (rec_next[c]),
         .i_slot_free_valid(i_slot_free_valid[c]),
-        .i_slot_free(i_slot_free[c]),
-        .o_op_valid(o_op_valid[c]),
-        .i_op_ready(i_op_ready[c]),
-        .o_op(o_op[c]),
-        .o_queue_empty(queue_empty[c]),
-        .o_stall_queue(stall_queue[c]),
-        .o_stall_slot(stall_slot[c])
+        .i_slot_free      (i_slot_free[c]),
+        .o_op_valid       (o_op_valid[c]),
+        .i_op_ready       (i_op_ready[c]),
+        .o_op             (o_op[c]),
+        .o_queue_empty    (queue_empty[c]),
+        .o_stall_queue    (stall_queue[c]),
+        .o_stall_slot     (stall_slot[c]),
+        .o_evict          (evict[c]),
+        .o_move           (move[c])
     );
   end
 
@@ -433,17 +461,21 @@ module dsk_sched
       o_compute_waiting  <= 1'b0;
       o_perf_stall_queue <= 1'b0;
       o_perf_stall_slot  <= 1'b0;
+      o_perf_c_evict     <= 1'b0;
+      o_perf_c_move      <= 1'b0;
     end else begin
       o_compute_waiting  <= job_live_r && (state_r == T_IDLE) && (&queue_empty);
       o_perf_stall_queue <= |stall_queue;
       o_perf_stall_slot  <= |stall_slot;
+      o_perf_c_evict     <= |evict;
+      o_perf_c_move      <= |move;
     end
   end
 
   // Configuration fields and window fields used elsewhere
   /* verilator lint_off UNUSEDSIGNAL */
   logic inputs_unused;
-  assign inputs_unused = ^{i_cfg, i_part.win, i_row_rd_data, i_list_rd_data, part_r};
+  assign inputs_unused = ^{i_cfg, i_part.win, i_row_rd_data, part_r};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -464,10 +496,12 @@ module dsk_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_part_valid && !o_part_ready) |=> i_part_valid);
   a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(open_grant));
+  a_one_install :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
-      open_grant
+      ins_en
   ) && $onehot0(
-      rec_grant
+      evict | move
   ));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) release_r |=> !release_r);

@@ -1,5 +1,5 @@
 // =============================================================================
-// dsk_sched_cluster.sv : one cluster's walk, slots and queue
+// dsk_sched_cluster.sv : one cluster's walk, sequence and queue
 // =============================================================================
 
 module dsk_sched_cluster
@@ -9,8 +9,10 @@ module dsk_sched_cluster
     parameter  int unsigned WINDOW_NNZ = 2048,
     parameter  int unsigned ACC_LINES  = 512,
     parameter  int unsigned OPEN_ROWS  = 8,
+    parameter  int unsigned LOC_W      = 13,
     localparam int unsigned CTX_W      = $clog2(OPEN_ROWS),
-    localparam int unsigned ROWS_W     = SLOT_W + 1
+    localparam int unsigned ROWS_W     = SLOT_W + 1,
+    localparam int unsigned NZ_W       = $clog2(WINDOW_NNZ)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -29,36 +31,49 @@ module dsk_sched_cluster
     input  logic [ WIN_W-1:0] i_window,
     input  logic [ROWS_W-1:0] i_rows,
     input  logic [ROWS_W-1:0] i_carried,
+    input  logic [ROWS_W-1:0] i_leaving,
     input  logic              i_last,
     output logic              o_done,
 
     // row open requests
     output logic              o_open_req,
-    output logic              o_open_carry,
-    output logic              o_open_row,
-    output logic              o_open_old,
+    output logic              o_open_leave,
     output logic [SLOT_W-1:0] o_open_idx,
+    output logic              o_open_retry,
     output logic [ CTX_W-1:0] o_open_ctx,
-    output logic [SLOT_W-1:0] o_open_slot,
     input  logic              i_open_grant,
 
-    // opened rows
+    // install stage of an open
+    input logic              i_inst_next,
     input logic              i_ev_valid,
-    input logic              i_ev_carry,
-    input logic              i_ev_write,
+    input logic              i_ev_leave,
+    input logic [SLOT_W-1:0] i_ev_idx,
+    input logic              i_ev_retry,
     input logic [ CTX_W-1:0] i_ev_ctx,
-    input logic [SLOT_W-1:0] i_ev_slot,
     input logic [ KEY_W-1:0] i_ev_okey,
     input logic [  ID_W-1:0] i_ev_head,
+    input logic [ CNT_W-1:0] i_ev_degree,
+    input logic              i_ev_hit,
+    input logic [SLOT_W-1:0] i_ev_hit_slot,
+    input logic [ LOC_W-1:0] i_ev_hit_loc,
+    input logic              i_ev_room,
+    input logic [ LOC_W-1:0] i_ev_free_loc,
 
-    // record reads
-    output logic                 o_rec_req,
-    output logic     [ ID_W-1:0] o_rec_addr,
-    output logic     [CTX_W-1:0] o_rec_ctx,
-    input  logic                 i_rec_grant,
-    input  logic                 i_rec_valid,
-    input  logic     [CTX_W-1:0] i_rec_ctx,
-    input  dsk_rec_t             i_rec,
+    // key index updates
+    output logic              o_ins_en,
+    output logic [ LOC_W-1:0] o_ins_loc,
+    output logic [SLOT_W-1:0] o_ins_slot,
+    output logic              o_del_en,
+    output logic [ LOC_W-1:0] o_del_loc,
+
+    // record reads from the mirror
+    output logic             o_rec_req,
+    output logic [ ID_W-1:0] o_rec_addr,
+    input  logic             i_rec_grant,
+    input  logic [   NZ_W:0] i_copied,
+    input  logic [ ID_W-1:0] i_rec_key_id,
+    input  logic [VAL_W-1:0] i_rec_value,
+    input  logic [ ID_W-1:0] i_rec_next,
 
     // freed slots
     input logic              i_slot_free_valid,
@@ -71,7 +86,9 @@ module dsk_sched_cluster
     output logic    o_queue_empty,
 
     output logic o_stall_queue,
-    output logic o_stall_slot
+    output logic o_stall_slot,
+    output logic o_evict,
+    output logic o_move
 );
 
   // ---------------------------------------------------------------------------
@@ -79,16 +96,13 @@ module dsk_sched_cluster
   // ---------------------------------------------------------------------------
   localparam int unsigned QDEPTH = 2 * WINDOW_NNZ / N_CLUSTERS;
   localparam int unsigned Q_CNT_W = $clog2(QDEPTH + 3);
-  localparam int unsigned RES_A_W = $clog2(ACC_LINES);
-  localparam int unsigned LIST_DEPTH = (ACC_LINES < WINDOW_NNZ) ? ACC_LINES : WINDOW_NNZ;
-  localparam int unsigned LIST_A_W = $clog2(LIST_DEPTH);
-  localparam int unsigned FREE_CNT_W = $clog2(ACC_LINES + 3);
-  localparam int unsigned RES_W = KEY_W + WIN_W;
+  localparam int unsigned MAX_INFLIGHT = 2;
+  localparam int unsigned RETRY_CNT_W = $clog2(ACC_LINES + 3);
 
   typedef enum logic [3:0] {
     P_IDLE,
-    P_CARRY,
-    P_DRAIN,
+    P_LEAVE,
+    P_UNIDX,
     P_MARK,
     P_MAC,
     P_WEND,
@@ -103,83 +117,127 @@ module dsk_sched_cluster
     C_ACTIVE
   } ctx_state_e;
 
-  phase_e                          phase_r;
-  logic   [ WIN_W-1:0]             window_r;
-  logic   [ROWS_W-1:0]             rows_r;
-  logic   [ROWS_W-1:0]             carried_r;
-  logic                            last_r;
-  logic   [ROWS_W-1:0]             carry_idx_r;
-  logic   [ROWS_W-1:0]             carry_done_r;
-  logic   [ROWS_W-1:0]             open_idx_r;
-  logic                            cur_par;
-  logic   [       1:0][ROWS_W-1:0] list_cnt_r;
+  phase_e              phase_r;
+  logic   [ WIN_W-1:0] window_r;
+  logic   [ROWS_W-1:0] rows_r;
+  logic   [ROWS_W-1:0] carried_r;
+  logic   [ROWS_W-1:0] looked_r;
+  logic   [ROWS_W-1:0] leaving_r;
+  logic                last_r;
+  logic   [ROWS_W-1:0] leave_idx_r;
+  logic   [ROWS_W-1:0] leave_done_r;
+  logic   [ROWS_W-1:0] open_idx_r;
+  logic   [       1:0] inflight_r;
+  logic                win_start_r;
+  logic                cur_par;
 
   assign cur_par = window_r[0];
   assign o_done  = (phase_r == P_DONE);
 
-  // queue push, one source per phase
-  logic                     push_valid;
-  dsk_op_t                  push_op;
-  logic                     push_ready;
-  logic    [   Q_CNT_W-1:0] q_count;
+  logic                  push_valid;
+  dsk_op_t               push_op;
+  logic                  push_ready;
+  logic    [Q_CNT_W-1:0] q_count;
 
   // ---------------------------------------------------------------------------
-  // Slot allocation: never-used slots first, then freed ones
+  // Resident rows, slots and drains
   // ---------------------------------------------------------------------------
-  logic    [    ROWS_W-1:0] fresh_cnt_r;
-  logic    [      SLOT_W:0] fresh_base_r;
-  logic                     free_valid;
-  logic    [    SLOT_W-1:0] free_slot;
-  logic                     free_pop;
-  logic                     free_push_ready;
-  logic    [FREE_CNT_W-1:0] free_count;
-  logic                     fresh_avail;
-  logic                     slot_avail;
-  logic    [    SLOT_W-1:0] slot_next;
+  // The list starts with the rows that may be resident here. No victim is
+  // taken until each of them has been looked up, so a row of this window is
+  // never evicted ahead of its own open.
+  logic                  inst_ok;
+  logic    [ SLOT_W-1:0] inst_slot;
+  logic                  can_open;
+  logic                  res_idle;
+  logic                  flush_done;
+  logic                  drain_valid;
+  logic                  drain_ready;
+  dsk_op_t               drain_op;
+  logic                  inst_row;
+  logic                  victim_gate;
 
-  assign fresh_avail = (fresh_cnt_r < i_cap);
-  assign slot_avail  = fresh_avail || free_valid;
-  assign slot_next   = fresh_avail ? fresh_base_r[SLOT_W-1:0] : free_slot;
+  assign inst_row = i_ev_valid && !i_ev_leave;
 
-  dsk_fifo_ram #(
-      .WIDTH(SLOT_W),
-      .DEPTH(ACC_LINES)
-  ) u_free (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush || i_job_start),
-      .i_push_valid(i_slot_free_valid),
-      .o_push_ready(free_push_ready),
-      .i_push_data (i_slot_free),
-      .o_pop_valid (free_valid),
-      .i_pop_ready (free_pop),
-      .o_pop_data  (free_slot),
-      .o_count     (free_count)
+  dsk_sched_resident #(
+      .ACC_LINES(ACC_LINES),
+      .LOC_W    (LOC_W)
+  ) u_resident (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (i_flush || i_job_start),
+      .i_c_lines        (i_c_lines),
+      .i_cap            (i_cap),
+      .i_win_start      (win_start_r),
+      .i_window         (window_r),
+      .i_inst_next      (i_inst_next),
+      .i_inflight       (inflight_r),
+      .i_victim_gate    (victim_gate),
+      .i_inst_valid     (i_ev_valid),
+      .i_inst_leave     (i_ev_leave),
+      .i_inst_hit       (i_ev_hit),
+      .i_inst_hit_slot  (i_ev_hit_slot),
+      .i_inst_hit_loc   (i_ev_hit_loc),
+      .i_inst_okey      (i_ev_okey),
+      .i_inst_room      (i_ev_room),
+      .i_inst_free_loc  (i_ev_free_loc),
+      .o_inst_ok        (inst_ok),
+      .o_inst_slot      (inst_slot),
+      .o_can_open       (can_open),
+      .o_ins_en         (o_ins_en),
+      .o_ins_loc        (o_ins_loc),
+      .o_del_en         (o_del_en),
+      .o_del_loc        (o_del_loc),
+      .i_unidx_go       (phase_r == P_UNIDX),
+      .i_flush_go       (phase_r == P_FLUSH),
+      .o_idle           (res_idle),
+      .o_flush_done     (flush_done),
+      .o_drain_valid    (drain_valid),
+      .i_drain_ready    (drain_ready),
+      .o_drain          (drain_op),
+      .i_slot_free_valid(i_slot_free_valid),
+      .i_slot_free      (i_slot_free),
+      .o_evict          (o_evict),
+      .o_move           (o_move),
+      .o_stall_slot     (o_stall_slot)
   );
+
+  assign o_ins_slot = inst_slot;
 
   // ---------------------------------------------------------------------------
   // Open contexts
   // ---------------------------------------------------------------------------
-  ctx_state_e [OPEN_ROWS-1:0]                         ctx_state_r;
-  logic       [OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
-  logic       [OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
-  logic       [OPEN_ROWS-1:0]                         ctx_wait_r;
-  logic       [OPEN_ROWS-1:0]                         ctx_end_r;
-  logic       [OPEN_ROWS-1:0]                         grp_full_r;
-  logic       [OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
-  logic       [OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
-  logic       [OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
-  logic       [OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
+  ctx_state_e [  OPEN_ROWS-1:0]                         ctx_state_r;
+  logic       [  OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
+  logic       [  OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
+  logic       [  OPEN_ROWS-1:0][   CNT_W-1:0]           ctx_left_r;
+  logic       [  OPEN_ROWS-1:0]                         ctx_wait_r;
+  logic       [  OPEN_ROWS-1:0]                         ctx_end_r;
+  logic       [  OPEN_ROWS-1:0]                         grp_full_r;
+  logic       [  OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
+  logic       [  OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
+  logic       [  OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
+  logic       [  OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
 
-  logic       [OPEN_ROWS-1:0]                         ctx_free;
-  logic       [OPEN_ROWS-1:0]                         free_grant;
-  logic                                               any_free;
-  logic       [    CTX_W-1:0]                         first_free;
-  logic                                               all_opened;
-  logic       [          2:0]                         grp_size;
+  logic       [  OPEN_ROWS-1:0]                         ctx_free;
+  logic       [  OPEN_ROWS-1:0]                         free_grant;
+  logic                                                 any_free;
+  logic       [      CTX_W-1:0]                         first_free;
+  logic                                                 all_opened;
+  logic       [            2:0]                         grp_size;
+
+  // Rejected opens wait here. They go before the next list entry once
+  // victims may be taken, and only then, so they never hold up the lookups
+  // that open the victim gate.
+  logic                                                 retry_valid;
+  logic       [     SLOT_W-1:0]                         retry_idx;
+  logic                                                 retry_pop;
+  logic                                                 retry_push_ready;
+  logic       [RETRY_CNT_W-1:0]                         retry_count;
+  logic                                                 retry_first;
 
   assign grp_size   = 3'd1 << i_prod_log2;
-  assign all_opened = (open_idx_r == rows_r);
+  // The retry count covers an entry still on its way through the FIFO.
+  assign all_opened = (open_idx_r == rows_r) && (retry_count == '0) && (inflight_r == '0);
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
@@ -196,44 +254,60 @@ module dsk_sched_cluster
       .o_valid(any_free)
   );
 
-  // ---------------------------------------------------------------------------
-  // Row open requests
-  // ---------------------------------------------------------------------------
-  logic walk_phase;
-  logic open_carry_req;
-  logic open_row_req;
-  logic open_old;
-  logic open_new_take;
+  dsk_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ACC_LINES)
+  ) u_retry (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush || i_start),
+      .i_push_valid(inst_row && !inst_ok),
+      .o_push_ready(retry_push_ready),
+      .i_push_data (i_ev_idx),
+      .o_pop_valid (retry_valid),
+      .i_pop_ready (retry_pop),
+      .o_pop_data  (retry_idx),
+      .o_count     (retry_count)
+  );
 
-  // Rows are opened and fetched while the previous window drains. Only the
-  // emission of MAC operations waits for MARK.
-  assign walk_phase     = (phase_r == P_DRAIN) || (phase_r == P_MARK) || (phase_r == P_MAC);
-  assign open_carry_req = (phase_r == P_CARRY) && (carry_idx_r != carried_r);
-  assign open_old       = (open_idx_r < carried_r);
-  assign open_row_req   = walk_phase && !all_opened && any_free && (open_old || slot_avail);
-  assign o_open_req     = (open_carry_req || open_row_req) && !i_stop;
-  assign o_open_carry   = open_carry_req;
-  assign o_open_row     = open_row_req && !i_stop;
-  assign o_open_old     = open_old;
-  assign o_open_idx     = open_carry_req ? carry_idx_r[SLOT_W-1:0] : open_idx_r[SLOT_W-1:0];
-  assign o_open_ctx     = first_free;
-  assign o_open_slot    = slot_next;
-  assign open_new_take  = i_open_grant && open_row_req && !open_old;
-  assign free_pop       = open_new_take && !fresh_avail;
-  assign o_stall_slot   = walk_phase && !all_opened && any_free && !open_old && !slot_avail;
+  // ---------------------------------------------------------------------------
+  // Open requests, at most two in flight
+  // ---------------------------------------------------------------------------
+  logic leave_req;
+  logic row_req;
+  logic row_grant;
+
+  assign leave_req = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
+  assign victim_gate = (looked_r >= carried_r);
+  assign retry_first = retry_valid && (victim_gate || (open_idx_r == rows_r));
+  assign row_req = (phase_r == P_MAC) && any_free && (retry_first || (open_idx_r != rows_r));
+  assign o_open_req   = (leave_req || row_req) && can_open && (inflight_r < 2'(MAX_INFLIGHT))
+                        && !i_stop;
+  assign o_open_leave = leave_req;
+  assign o_open_idx   = leave_req ? leave_idx_r[SLOT_W-1:0]
+                      : retry_first ? retry_idx : open_idx_r[SLOT_W-1:0];
+  assign o_open_ctx = first_free;
+  assign o_open_retry = !leave_req && retry_first;
+  assign row_grant = i_open_grant && !leave_req;
+  assign retry_pop = row_grant && retry_first;
 
   // ---------------------------------------------------------------------------
   // Record reads
   // ---------------------------------------------------------------------------
-  logic [OPEN_ROWS-1:0] rec_elig;
-  logic [OPEN_ROWS-1:0] rec_pick;
-  logic [    CTX_W-1:0] rec_pick_idx;
-  logic                 rec_any;
+  logic [ OPEN_ROWS-1:0]            rec_elig;
+  logic [ OPEN_ROWS-1:0]            rec_pick;
+  logic [     CTX_W-1:0]            rec_pick_idx;
+  logic                             rec_any;
+  logic [WIN_RD_LAT-1:0]            rt_valid_r;
+  logic [WIN_RD_LAT-1:0][CTX_W-1:0] rt_ctx_r;
+  logic                             rec_valid;
+  logic [     CTX_W-1:0]            rec_ctx;
+  logic                             rec_last;
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
-      rec_elig[k] = walk_phase && (ctx_state_r[k] == C_ACTIVE) && !ctx_wait_r[k]
-                    && !ctx_end_r[k] && !grp_full_r[k];
+      rec_elig[k] = (ctx_state_r[k] == C_ACTIVE) && !ctx_wait_r[k] && !ctx_end_r[k]
+                    && !grp_full_r[k] && ((NZ_W + 1)'(ctx_next_r[k]) < i_copied);
     end
   end
 
@@ -250,8 +324,22 @@ module dsk_sched_cluster
   );
 
   assign o_rec_req  = rec_any && !i_stop;
-  assign o_rec_ctx  = rec_pick_idx;
   assign o_rec_addr = ctx_next_r[rec_pick_idx];
+  assign rec_valid  = rt_valid_r[WIN_RD_LAT-1];
+  assign rec_ctx    = rt_ctx_r[WIN_RD_LAT-1];
+  assign rec_last   = (ctx_left_r[rec_ctx] == CNT_W'(1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rt_valid_r <= '0;
+    end else begin
+      rt_valid_r <= {rt_valid_r[WIN_RD_LAT-2:0], i_rec_grant};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rt_ctx_r <= {rt_ctx_r[WIN_RD_LAT-2:0], rec_pick_idx};
+  end
 
   // ---------------------------------------------------------------------------
   // Emission in rotation over the open contexts
@@ -288,10 +376,12 @@ module dsk_sched_cluster
       .o_valid(cand_any)
   );
 
+  // A victim's drain leaves the drain FIFO before any MAC, so it precedes the
+  // first operation on its slot.
   assign cand       = rot_r + cand_ofs;
   assign cand_ready = cand_any && (ctx_state_r[cand] == C_ACTIVE) && grp_full_r[cand];
-  assign mac_push   = (phase_r == P_MAC) && cand_ready && push_ready && !i_stop;
-  assign mac_done   = all_opened && !cand_any;
+  assign mac_push   = (phase_r == P_MAC) && cand_ready && !drain_valid && push_ready && !i_stop;
+  assign mac_done   = all_opened && !cand_any && !drain_valid;
 
   always_comb begin
     mac_op        = '0;
@@ -311,6 +401,7 @@ module dsk_sched_cluster
     if (!i_rst_n || i_flush) begin
       ctx_state_r <= {OPEN_ROWS{C_FREE}};
       ctx_wait_r  <= '0;
+      ctx_end_r   <= '0;
       grp_full_r  <= '0;
       rot_r       <= '0;
     end else begin
@@ -319,14 +410,15 @@ module dsk_sched_cluster
       end
 
       // reserve
-      if (i_open_grant && open_row_req) begin
+      if (row_grant) begin
         ctx_state_r[first_free] <= C_OPENING;
       end
 
-      // install
-      if (i_ev_valid && !i_ev_carry) begin
-        ctx_state_r[i_ev_ctx] <= C_ACTIVE;
+      // install or give the context back
+      if (inst_row) begin
+        ctx_state_r[i_ev_ctx] <= inst_ok ? C_ACTIVE : C_FREE;
         ctx_wait_r[i_ev_ctx]  <= 1'b0;
+        ctx_end_r[i_ev_ctx]   <= 1'b0;
         grp_full_r[i_ev_ctx]  <= 1'b0;
       end
 
@@ -336,10 +428,13 @@ module dsk_sched_cluster
       end
 
       // record returned
-      if (i_rec_valid) begin
-        ctx_wait_r[i_rec_ctx] <= 1'b0;
-        if (i_rec.row_end || (grp_cnt_r[i_rec_ctx] + 1'b1) == grp_size) begin
-          grp_full_r[i_rec_ctx] <= 1'b1;
+      if (rec_valid) begin
+        ctx_wait_r[rec_ctx] <= 1'b0;
+        if (rec_last) begin
+          ctx_end_r[rec_ctx] <= 1'b1;
+        end
+        if (rec_last || (grp_cnt_r[rec_ctx] + 1'b1) == grp_size) begin
+          grp_full_r[rec_ctx] <= 1'b1;
         end
       end
 
@@ -355,29 +450,27 @@ module dsk_sched_cluster
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_ev_valid && !i_ev_carry) begin
-      ctx_slot_r[i_ev_ctx]  <= i_ev_slot;
+    if (inst_row) begin
+      ctx_slot_r[i_ev_ctx]  <= inst_slot;
       ctx_next_r[i_ev_ctx]  <= i_ev_head;
-      ctx_end_r[i_ev_ctx]   <= 1'b0;
+      ctx_left_r[i_ev_ctx]  <= i_ev_degree;
       grp_cnt_r[i_ev_ctx]   <= '0;
       grp_valid_r[i_ev_ctx] <= '0;
       grp_value_r[i_ev_ctx] <= '0;
       grp_key_r[i_ev_ctx]   <= '0;
     end
-    if (i_rec_valid) begin
-      grp_cnt_r[i_rec_ctx]                              <= grp_cnt_r[i_rec_ctx] + 1'b1;
-      grp_valid_r[i_rec_ctx][grp_cnt_r[i_rec_ctx][1:0]] <= 1'b1;
-      grp_key_r[i_rec_ctx][grp_cnt_r[i_rec_ctx][1:0]]   <= i_rec.key_id;
+    if (rec_valid) begin
+      ctx_left_r[rec_ctx]                           <= ctx_left_r[rec_ctx] - 1'b1;
+      grp_cnt_r[rec_ctx]                            <= grp_cnt_r[rec_ctx] + 1'b1;
+      grp_valid_r[rec_ctx][grp_cnt_r[rec_ctx][1:0]] <= 1'b1;
+      grp_key_r[rec_ctx][grp_cnt_r[rec_ctx][1:0]]   <= i_rec_key_id;
       // packed by element size, so FP8 dot2 uses bytes 0 and 1
       unique case (i_val_bytes_log2)
-        2'd1: grp_value_r[i_rec_ctx][16*grp_cnt_r[i_rec_ctx][0]+:16] <= i_rec.value[15:0];
-        2'd0: grp_value_r[i_rec_ctx][8*grp_cnt_r[i_rec_ctx][1:0]+:8] <= i_rec.value[7:0];
-        default: grp_value_r[i_rec_ctx] <= i_rec.value;
+        2'd1: grp_value_r[rec_ctx][16*grp_cnt_r[rec_ctx][0]+:16] <= i_rec_value[15:0];
+        2'd0: grp_value_r[rec_ctx][8*grp_cnt_r[rec_ctx][1:0]+:8] <= i_rec_value[7:0];
+        default: grp_value_r[rec_ctx] <= i_rec_value;
       endcase
-      ctx_next_r[i_rec_ctx] <= i_rec.row_next;
-      if (i_rec.row_end) begin
-        ctx_end_r[i_rec_ctx] <= 1'b1;
-      end
+      ctx_next_r[rec_ctx] <= i_rec_next;
     end
     if (mac_push) begin
       grp_cnt_r[cand]   <= '0;
@@ -388,142 +481,46 @@ module dsk_sched_cluster
   end
 
   // ---------------------------------------------------------------------------
-  // Resident rows and per-window slot lists
-  // ---------------------------------------------------------------------------
-  logic [ RES_W-1:0] res_rdata;
-  logic              res_re;
-  logic [SLOT_W-1:0] res_raddr;
-  logic [SLOT_W-1:0] list_rdata;
-  logic              list_re;
-  logic [LIST_A_W:0] list_raddr;
-  logic              ev_store;
-  logic [ROWS_W-1:0] list_widx;
-
-  assign ev_store  = i_ev_valid && i_ev_write;
-  assign list_widx = list_cnt_r[cur_par];
-
-  dsk_ram_1r1w #(
-      .WIDTH(RES_W),
-      .DEPTH(ACC_LINES)
-  ) u_resident (
-      .i_clk  (i_clk),
-      .i_re   (res_re),
-      .i_raddr(res_raddr[RES_A_W-1:0]),
-      .o_rdata(res_rdata),
-      .i_we   (ev_store),
-      .i_waddr(i_ev_slot[RES_A_W-1:0]),
-      .i_wdata({i_ev_okey, window_r})
-  );
-
-  dsk_ram_1r1w #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2 * LIST_DEPTH)
-  ) u_slot_list (
-      .i_clk  (i_clk),
-      .i_re   (list_re),
-      .i_raddr(list_raddr),
-      .o_rdata(list_rdata),
-      .i_we   (ev_store),
-      .i_waddr({cur_par, list_widx[LIST_A_W-1:0]}),
-      .i_wdata(i_ev_slot)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Drain walk over a window's slot list
-  // ---------------------------------------------------------------------------
-  logic                 walk_active;
-  logic                 walk_par;
-  logic    [ROWS_W-1:0] walk_idx_r;
-  logic                 walk_s1_r;
-  logic                 walk_s2_r;
-  logic    [SLOT_W-1:0] walk_slot_r;
-  logic                 walk_issue;
-  logic                 walk_done;
-  logic                 walk_emit;
-  logic    [ KEY_W-1:0] res_okey;
-  logic    [ WIN_W-1:0] res_window;
-  dsk_op_t              drain_op;
-
-  assign walk_active = (phase_r == P_DRAIN) || (phase_r == P_FLUSH);
-  assign walk_par = (phase_r == P_DRAIN) ? !cur_par : cur_par;
-  assign walk_issue  = walk_active && (walk_idx_r != list_cnt_r[walk_par]) && !i_stop
-                       && ((32'(q_count) + 32'(walk_s1_r) + 32'(walk_s2_r)) < QDEPTH);
-  assign walk_done   = walk_active && (walk_idx_r == list_cnt_r[walk_par]) && !walk_s1_r
-                       && !walk_s2_r;
-  assign list_re = walk_issue;
-  assign list_raddr = {walk_par, walk_idx_r[LIST_A_W-1:0]};
-  assign res_re = walk_s1_r;
-  assign res_raddr = list_rdata;
-  assign res_okey = res_rdata[RES_W-1-:KEY_W];
-  assign res_window = res_rdata[WIN_W-1:0];
-
-  // A row carried into this window has its latest window moved on, so it
-  // is skipped here and keeps its slot.
-  assign walk_emit = walk_s2_r && ((phase_r == P_FLUSH) || (res_window != window_r));
-
-  always_comb begin
-    drain_op        = '0;
-    drain_op.kind   = OP_DRAIN;
-    drain_op.wpar   = res_window[0];
-    drain_op.window = res_window;
-    drain_op.slot   = walk_slot_r;
-    drain_op.okey   = res_okey;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      walk_s1_r <= 1'b0;
-      walk_s2_r <= 1'b0;
-    end else begin
-      walk_s1_r <= walk_issue;
-      walk_s2_r <= walk_s1_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (walk_s1_r) begin
-      walk_slot_r <= list_rdata;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Queue push and phase sequence
   // ---------------------------------------------------------------------------
+  assign drain_ready = push_ready && !i_stop;
+
   always_comb begin
     push_valid = 1'b0;
     push_op    = '0;
-    unique case (phase_r)
-      P_DRAIN, P_FLUSH: begin
-        push_valid = walk_emit;
-        push_op    = drain_op;
-      end
-      P_MARK: begin
-        push_valid    = !i_stop;
-        push_op.kind  = OP_MARK;
-        push_op.window = window_r - 1'b1;
-        push_op.wpar  = !cur_par;
-      end
-      P_MAC: begin
-        push_valid = mac_push;
-        push_op    = mac_op;
-      end
-      P_WEND: begin
-        push_valid     = !i_stop;
-        push_op.kind   = OP_WEND;
-        push_op.window = window_r;
-        push_op.wpar   = cur_par;
-      end
-      P_MARK_LAST: begin
-        push_valid     = !i_stop;
-        push_op.kind   = OP_MARK;
-        push_op.window = window_r;
-        push_op.wpar   = cur_par;
-        push_op.last   = 1'b1;
-      end
-      default: begin
-        push_valid = 1'b0;
-      end
-    endcase
+    if (drain_valid) begin
+      push_valid = !i_stop;
+      push_op    = drain_op;
+    end else begin
+      unique case (phase_r)
+        P_MARK: begin
+          push_valid     = !i_stop;
+          push_op.kind   = OP_MARK;
+          push_op.window = window_r - 1'b1;
+          push_op.wpar   = !cur_par;
+        end
+        P_MAC: begin
+          push_valid = mac_push;
+          push_op    = mac_op;
+        end
+        P_WEND: begin
+          push_valid     = !i_stop;
+          push_op.kind   = OP_WEND;
+          push_op.window = window_r;
+          push_op.wpar   = cur_par;
+        end
+        P_MARK_LAST: begin
+          push_valid     = !i_stop;
+          push_op.kind   = OP_MARK;
+          push_op.window = window_r;
+          push_op.wpar   = cur_par;
+          push_op.last   = 1'b1;
+        end
+        default: begin
+          push_valid = 1'b0;
+        end
+      endcase
+    end
   end
 
   dsk_fifo_ram #(
@@ -542,10 +539,12 @@ module dsk_sched_cluster
       .o_count     (q_count)
   );
 
+  logic push_done;
+
+  assign push_done = push_valid && push_ready && !drain_valid;
   assign o_queue_empty = (q_count == '0);
-  assign o_stall_queue = ((phase_r == P_MAC) && cand_ready && !push_ready)
-                         || (walk_active && (walk_idx_r != list_cnt_r[walk_par]) && !walk_issue)
-                         || ((phase_r inside {P_MARK, P_WEND, P_MARK_LAST}) && !push_ready);
+  assign o_stall_queue = !push_ready && (drain_valid || (phase_r == P_MAC && cand_ready)
+                                         || (phase_r inside {P_MARK, P_WEND, P_MARK_LAST}));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -553,49 +552,45 @@ module dsk_sched_cluster
       window_r     <= '0;
       rows_r       <= '0;
       carried_r    <= '0;
+      looked_r     <= '0;
+      leaving_r    <= '0;
       last_r       <= 1'b0;
-      carry_idx_r  <= '0;
-      carry_done_r <= '0;
+      leave_idx_r  <= '0;
+      leave_done_r <= '0;
       open_idx_r   <= '0;
-      walk_idx_r   <= '0;
-      list_cnt_r   <= '0;
-      fresh_cnt_r  <= '0;
-      fresh_base_r <= '0;
+      inflight_r   <= '0;
+      win_start_r  <= 1'b0;
     end else begin
-      if (i_job_start) begin
-        list_cnt_r   <= '0;
-        fresh_cnt_r  <= '0;
-        fresh_base_r <= '0;
-      end
+      win_start_r <= i_start;
 
       unique case (phase_r)
         P_IDLE, P_DONE: begin
           if (i_start) begin
-            phase_r      <= P_CARRY;
+            phase_r      <= P_LEAVE;
             window_r     <= i_window;
             rows_r       <= i_rows;
             carried_r    <= i_carried;
+            looked_r     <= '0;
+            leaving_r    <= i_leaving;
             last_r       <= i_last;
-            carry_idx_r  <= '0;
-            carry_done_r <= '0;
+            leave_idx_r  <= '0;
+            leave_done_r <= '0;
             open_idx_r   <= '0;
-            walk_idx_r   <= '0;
           end
         end
-        P_CARRY: begin
-          if (carry_done_r == carried_r) begin
-            phase_r <= (window_r != '0) ? P_DRAIN : P_MAC;
+        P_LEAVE: begin
+          if (!win_start_r && (leave_done_r == leaving_r)) begin
+            phase_r <= P_UNIDX;
           end
         end
-        P_DRAIN: begin
-          if (walk_done) begin
-            phase_r <= P_MARK;
+        P_UNIDX: begin
+          if (res_idle) begin
+            phase_r <= (window_r != '0) ? P_MARK : P_MAC;
           end
         end
         P_MARK: begin
-          if (push_valid && push_ready) begin
-            phase_r              <= P_MAC;
-            list_cnt_r[!cur_par] <= '0;
+          if (push_done) begin
+            phase_r <= P_MAC;
           end
         end
         P_MAC: begin
@@ -604,87 +599,77 @@ module dsk_sched_cluster
           end
         end
         P_WEND: begin
-          if (push_valid && push_ready) begin
-            phase_r    <= last_r ? P_FLUSH : P_DONE;
-            walk_idx_r <= '0;
+          if (push_done) begin
+            phase_r <= last_r ? P_FLUSH : P_DONE;
           end
         end
         P_FLUSH: begin
-          if (walk_done) begin
+          if (flush_done) begin
             phase_r <= P_MARK_LAST;
           end
         end
         P_MARK_LAST: begin
-          if (push_valid && push_ready) begin
-            phase_r             <= P_DONE;
-            list_cnt_r[cur_par] <= '0;
+          if (push_done) begin
+            phase_r <= P_DONE;
           end
         end
         default: phase_r <= P_IDLE;
       endcase
 
-      if (i_open_grant && open_carry_req) begin
-        carry_idx_r <= carry_idx_r + 1'b1;
+      if (i_open_grant && leave_req) begin
+        leave_idx_r <= leave_idx_r + 1'b1;
       end
-      if (i_open_grant && open_row_req) begin
+      if (row_grant && !retry_first) begin
         open_idx_r <= open_idx_r + 1'b1;
       end
-      if (i_ev_valid && i_ev_carry) begin
-        carry_done_r <= carry_done_r + 1'b1;
+      if (i_ev_valid && i_ev_leave) begin
+        leave_done_r <= leave_done_r + 1'b1;
       end
-      if (ev_store) begin
-        list_cnt_r[cur_par] <= list_widx + 1'b1;
+      if (inst_row && !i_ev_retry) begin
+        looked_r <= looked_r + 1'b1;
       end
-      if (walk_issue) begin
-        walk_idx_r <= walk_idx_r + 1'b1;
-      end
-      if (open_new_take && fresh_avail) begin
-        fresh_cnt_r  <= fresh_cnt_r + 1'b1;
-        fresh_base_r <= fresh_base_r + (SLOT_W + 1)'(i_c_lines);
-      end
+      inflight_r <= inflight_r + 2'(i_open_grant) - 2'(i_ev_valid);
     end
   end
 
-  // One-hot grants, record fields that only the row cache follows, and slot
-  // bits above a small accumulator
+  // One-hot grants and record fields that only the row cache follows
   /* verilator lint_off UNUSEDSIGNAL */
   logic cluster_unused;
-  assign cluster_unused = ^{
-    free_grant, rot_grant, rec_pick, i_rec.row_id, i_rec.key_next, i_rec.key_end, res_raddr
-  };
+  assign cluster_unused = ^{free_grant, rot_grant, rec_pick};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    push_valid |-> push_ready || (phase_r != P_DRAIN && phase_r != P_FLUSH));
-  a_free_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_slot_free_valid |-> free_push_ready);
-  a_free_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(free_count) <= ACC_LINES);
+    (push_valid && !push_ready) |-> (drain_valid || phase_r inside {P_MARK, P_MAC, P_WEND,
+                                                                     P_MARK_LAST}));
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_open_grant |-> o_open_req);
   a_rec_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rec_grant |-> o_rec_req);
   a_install_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_ev_valid && !i_ev_carry) |-> (ctx_state_r[i_ev_ctx] == C_OPENING));
+    inst_row |-> (ctx_state_r[i_ev_ctx] == C_OPENING));
   a_rec_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_rec_valid |-> (ctx_wait_r[i_rec_ctx] && ctx_state_r[i_rec_ctx] == C_ACTIVE));
+    rec_valid |-> (ctx_wait_r[rec_ctx] && ctx_state_r[rec_ctx] == C_ACTIVE));
   a_group_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_rec_valid |-> (grp_cnt_r[i_rec_ctx] < grp_size));
-  a_rows_bound :
+    rec_valid |-> (grp_cnt_r[rec_ctx] < grp_size) && (ctx_left_r[rec_ctx] != '0));
+  a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    ev_store |-> (32'(list_widx) < LIST_DEPTH));
-  a_slot_range :
+    (inflight_r <= 2'(MAX_INFLIGHT)) && (!i_ev_valid || (inflight_r != '0)));
+  a_retry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    ev_store |-> (32'(i_ev_slot) < ACC_LINES));
+    (inst_row && !inst_ok) |-> retry_push_ready);
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_start |-> (phase_r == P_IDLE || phase_r == P_DONE));
+  a_mac_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) mac_push |-> !drain_valid);
+  a_slot_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    mac_push |-> (32'(ctx_slot_r[cand]) < ACC_LINES));
   a_op_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_op_valid && !i_op_ready) |=> (o_op_valid && $stable(

@@ -8,8 +8,16 @@ module tb_dsk_sched;
   parameter int unsigned N_CLUSTERS = 8;
   parameter int unsigned WINDOW_NNZ = 2048;
   parameter int unsigned ACC_LINES = 512;
+  parameter bit FILL_TAP = 1'b0;
 
   localparam int unsigned OPEN_ROWS = 8;
+  localparam int unsigned IDX_SETS = N_CLUSTERS * ACC_LINES / 4;
+  localparam int unsigned SET_W = $clog2(IDX_SETS);
+
+  // Schedule budget of a full window at k = 128 FP32: two compute times
+  // (2 x 2,048 / 8 operations x 8 cycles) less the fill (2,048), the seed
+  // budget (2,048 / 2 + 64) and the default PART_BUDGET (512).
+  localparam int unsigned SCHED_BUDGET = 2 * 2048 - 2048 - (2048 / 2 + 64) - 512;
 
   // ---------------------------------------------------------------------------
   // Reference window: rows, keys, records, placement and observed slots
@@ -43,7 +51,10 @@ module tb_dsk_sched;
     int     key_degree         [];
     int     key_head           [];
     int     nz_lookup[longint];
+    int     row_home           [];
     int     list               [N_CLUSTERS] [$];
+    int     leave              [N_CLUSTERS] [$];
+    bit     leave_okey         [N_CLUSTERS] [longint];
     int     carried            [N_CLUSTERS];
   endclass
 
@@ -85,11 +96,25 @@ module tb_dsk_sched;
   logic          [N_CLUSTERS-1:0][SLOT_W-1:0] slot_free;
   logic                                       perf_stall_queue;
   logic                                       perf_stall_slot;
+  logic                                       perf_c_evict;
+  logic                                       perf_c_move;
+  logic                                       res_rd_en;
+  logic          [     KEY_W-1:0]             res_rd_okey;
+  logic                                       res_rd_hit;
+  logic          [      CL_W-1:0]             res_rd_cluster;
+  logic                                       tap_valid;
+  logic                                       tap_buf;
+  logic          [      ID_W-1:0]             tap_index;
+  logic          [      ID_W-1:0]             tap_key_id;
+  logic          [     VAL_W-1:0]             tap_value;
+  logic                                       tap_link;
+  logic          [      ID_W-1:0]             tap_tail;
 
   dsk_sched #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ),
-      .ACC_LINES (ACC_LINES)
+      .ACC_LINES (ACC_LINES),
+      .FILL_TAP  (FILL_TAP)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -104,6 +129,10 @@ module tb_dsk_sched;
       .o_list_rd         (list_rd),
       .i_list_rd_data    (list_rd_data),
       .o_compute_waiting (compute_waiting),
+      .i_res_rd_en       (res_rd_en),
+      .i_res_rd_okey     (res_rd_okey),
+      .o_res_rd_hit      (res_rd_hit),
+      .o_res_rd_cluster  (res_rd_cluster),
       .o_row_rd_en       (row_rd_en),
       .o_row_rd          (row_rd),
       .i_row_rd_data     (row_rd_data),
@@ -115,6 +144,13 @@ module tb_dsk_sched;
       .i_rec_rd_data     (rec_rd_data),
       .o_release_valid   (release_valid),
       .o_release_buf     (release_buf),
+      .i_tap_valid       (tap_valid),
+      .i_tap_buf         (tap_buf),
+      .i_tap_index       (tap_index),
+      .i_tap_key_id      (tap_key_id),
+      .i_tap_value       (tap_value),
+      .i_tap_link        (tap_link),
+      .i_tap_tail        (tap_tail),
       .o_key_valid       (key_valid),
       .i_key_ready       (key_ready),
       .o_key             (key),
@@ -125,7 +161,9 @@ module tb_dsk_sched;
       .i_slot_free_valid (slot_free_valid),
       .i_slot_free       (slot_free),
       .o_perf_stall_queue(perf_stall_queue),
-      .o_perf_stall_slot (perf_stall_slot)
+      .o_perf_stall_slot (perf_stall_slot),
+      .o_perf_c_evict    (perf_c_evict),
+      .o_perf_c_move     (perf_c_move)
   );
 
   initial clk = 1'b0;
@@ -238,7 +276,13 @@ module tb_dsk_sched;
     end
     if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
       m = buf_win[list_rd.buf_sel];
-      if (int'(list_rd.index) < m.list[list_rd.cluster].size()) begin
+      if (list_rd.leave) begin
+        if (int'(list_rd.index) < m.leave[list_rd.cluster].size()) begin
+          li = ID_W'(m.leave[list_rd.cluster][list_rd.index]);
+        end else begin
+          check(1'b0, "buffer release", "list read past the cluster's leaving rows");
+        end
+      end else if (int'(list_rd.index) < m.list[list_rd.cluster].size()) begin
         li = ID_W'(m.list[list_rd.cluster][list_rd.index]);
       end else begin
         check(1'b0, "buffer release", "list read past the cluster's rows");
@@ -275,10 +319,9 @@ module tb_dsk_sched;
 
   function automatic win_model gen_window(input int w, input int nnz, input int nrows,
                                           input int nkeys, input int carry_pct, input int recur_pct,
-                                          input place_e place, input bit last);
+                                          input bit last);
     win_model m;
     win_model prev;
-    win_model prev2;
     int       label_of_row[];
     int       labels      [$         ];
     int       label_id    [];
@@ -286,7 +329,6 @@ module tb_dsk_sched;
     int       label_degree[];
     bit       label_carry [];
     int       label_prev  [];
-    int       count       [N_CLUSTERS];
     int       serial      [];
     int       last_in_row [];
     int       last_in_key [];
@@ -298,9 +340,8 @@ module tb_dsk_sched;
     m.window = w;
     m.last   = last;
     prev     = wins.exists(w - 1) ? wins[w-1] : null;
-    prev2    = wins.exists(w - 2) ? wins[w-2] : null;
     if (nnz > int'(WINDOW_NNZ)) nnz = WINDOW_NNZ;
-    if (nrows > int'(N_CLUSTERS) * cap) nrows = N_CLUSTERS * cap;
+    if (nrows > int'(N_CLUSTERS) * row_limit()) nrows = N_CLUSTERS * row_limit();
     if (nrows > nnz) nrows = nnz;
     if (nkeys > nnz) nkeys = nnz;
     if ((nnz + nkeys - 1) / nkeys > serial_limit())
@@ -317,6 +358,7 @@ module tb_dsk_sched;
     if (prev != null) begin
       for (int r = 0; r < prev.nrows; r++) pool.push_back(r);
       pool.shuffle();
+      for (int r = 0; r < prev.nrows; r++) used_okeys[prev.row_okey[r]] = 1;
     end
     for (int l = 0; l < nrows; l++) begin
       label_carry[l] = 1'b0;
@@ -325,21 +367,16 @@ module tb_dsk_sched;
         label_prev[l]  = pool.pop_front();
         label_carry[l] = 1'b1;
         label_okey[l]  = prev.row_okey[label_prev[l]];
-      end else if (prev2 != null && $urandom_range(99) < recur_pct) begin
-        // a row of window w - 2 that is absent from w - 1 comes back as new
-        longint cand;
-        bit     in_prev;
-        cand    = prev2.row_okey[$urandom_range(prev2.nrows - 1)];
-        in_prev = 1'b0;
-        if (prev != null) begin
-          for (int r = 0; r < prev.nrows; r++) if (prev.row_okey[r] == cand) in_prev = 1'b1;
-        end
-        if (in_prev || used_okeys.exists(cand)) begin
-          cand = next_okey++;
-        end
+      end else if (w >= 2 && $urandom_range(99) < recur_pct) begin
+        // a row of an older window that is absent from w - 1 comes back
+        win_model old;
+        longint   cand;
+        old  = wins[w-2-$urandom_range((w >= 5) ? 3 : w - 2)];
+        cand = old.row_okey[$urandom_range(old.nrows - 1)];
+        if (used_okeys.exists(cand)) cand = new_okey();
         label_okey[l] = cand;
       end else begin
-        label_okey[l] = next_okey++;
+        label_okey[l] = new_okey();
       end
       used_okeys[label_okey[l]] = 1;
       label_degree[l] = 1;
@@ -375,6 +412,7 @@ module tb_dsk_sched;
     m.row_partial    = new[nrows];
     m.row_last_pos   = new[nrows];
     m.row_seen       = new[nrows];
+    m.row_home       = new[nrows];
     for (int l = 0; l < nrows; l++) begin
       int r;
       r                   = label_id[l];
@@ -387,34 +425,8 @@ module tb_dsk_sched;
       m.row_partial[r]    = 0;
       m.row_last_pos[r]   = -1;
       m.row_seen[r]       = 0;
+      m.row_home[r]       = -1;
       if (label_carry[l]) prev.row_carried_on[label_prev[l]] = 1'b1;
-    end
-
-    // placement: carried rows pinned, others where there is room
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      count[c]     = 0;
-      m.carried[c] = 0;
-      m.list[c].delete();
-    end
-    for (int r = 0; r < nrows; r++) begin
-      if (m.row_carry[r]) begin
-        int c;
-        c = prev.row_cluster[m.row_prev[r]];
-        m.row_cluster[r] = c;
-        m.list[c].push_back(r);
-        m.carried[c]++;
-        count[c]++;
-      end
-    end
-    for (int r = 0; r < nrows; r++) begin
-      if (!m.row_carry[r]) begin
-        int c;
-        c = (place == PLACE_ONE) ? 0 : $urandom_range(N_CLUSTERS - 1);
-        while (count[c] >= cap) c = (c + 1) % N_CLUSTERS;
-        m.row_cluster[r] = c;
-        m.list[c].push_back(r);
-        count[c]++;
-      end
     end
 
     // records: keys by first appearance, per-key serial in the low value bits
@@ -474,8 +486,162 @@ module tb_dsk_sched;
     return m;
   endfunction
 
+  // Rows per cluster and window, so two consecutive windows always fit
+  function automatic int row_limit();
+    return (cap >= 2) ? cap / 2 : 1;
+  endfunction
+
+  // Output keys: fresh ones, or members of one index set pair when forced
+  function automatic longint new_okey();
+    if (force_set && $urandom_range(99) < force_pct) begin
+      longint k;
+      k = force_base;
+      foreach (kernel[b]) if ($urandom_range(1)) k = k ^ kernel[b];
+      if (!force_used.exists(k)) begin
+        force_used[k] = 1;
+        return k;
+      end
+    end
+    return next_okey++;
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Per-cluster operation checks
+  // Resident-row index hashes, as the scheduler's notes define them
+  // ---------------------------------------------------------------------------
+  function automatic int hash_fold(input longint key);
+    int acc;
+    acc = 0;
+    for (int b = 0; b < int'(KEY_W); b++) if (key[b]) acc = acc ^ (1 << (b % SET_W));
+    return acc;
+  endfunction
+
+  function automatic int hash_pair(input longint key);
+    longint mixed;
+    key   = key & 48'hFFFF_FFFF_FFFF;
+    mixed = ((key << 13) | (key >> 35)) & 48'hFFFF_FFFF_FFFF;
+    mixed = mixed ^ (key >> 7);
+    return (hash_fold(mixed) << SET_W) | hash_fold(key);
+  endfunction
+
+  // Keys whose hash pair is zero, by elimination over the unit keys
+  function automatic void build_kernel();
+    longint vec [KEY_W];
+    longint comb[KEY_W];
+    bit     used[KEY_W];
+    kernel.delete();
+    for (int b = 0; b < int'(KEY_W); b++) begin
+      vec[b]  = hash_pair(longint'(1) << b);
+      comb[b] = longint'(1) << b;
+      used[b] = 1'b0;
+    end
+    for (int p = 0; p < 2 * int'(SET_W); p++) begin
+      int piv;
+      piv = -1;
+      for (int b = 0; b < int'(KEY_W); b++) if (!used[b] && vec[b][p] && piv < 0) piv = b;
+      if (piv < 0) continue;
+      used[piv] = 1'b1;
+      for (int b = 0; b < int'(KEY_W); b++) begin
+        if (b != piv && vec[b][p]) begin
+          vec[b]  = vec[b] ^ vec[piv];
+          comb[b] = comb[b] ^ comb[piv];
+        end
+      end
+    end
+    for (int b = 0; b < int'(KEY_W); b++) if (vec[b] == 0) kernel.push_back(comb[b]);
+  endfunction
+
+  // Placement as dsk_part makes it: carried rows on their cluster, resident
+  // rows on the cluster the directory names, a few moved to another one
+  function automatic void place_window(input win_model m, input int move_pct, input place_e place);
+    win_model prev;
+    int       count [N_CLUSTERS];
+    int       others[N_CLUSTERS] [$];
+    prev = wins.exists(m.window - 1) ? wins[m.window-1] : null;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      count[c]     = 0;
+      m.carried[c] = 0;
+      m.list[c].delete();
+      m.leave[c].delete();
+      m.leave_okey[c].delete();
+    end
+    // carried rows, then rows resident by the directory, then the rest
+    for (int pass = 0; pass < 3; pass++) begin
+      for (int r = 0; r < m.nrows; r++) begin
+        int home;
+        int c;
+        int cls;
+        cls = m.row_carry[r] ? 0 : (m.row_home[r] >= 0) ? 1 : 2;
+        if (cls != pass) continue;
+        home = m.row_carry[r] ? prev.row_cluster[m.row_prev[r]] : m.row_home[r];
+        if (home >= 0) begin
+          c = home;
+          if ($urandom_range(99) < move_pct) c = $urandom_range(N_CLUSTERS - 1);
+        end else begin
+          c = (place == PLACE_ONE) ? 0 : $urandom_range(N_CLUSTERS - 1);
+        end
+        while (count[c] >= row_limit()) c = (c + 1) % N_CLUSTERS;
+        m.row_cluster[r] = c;
+        count[c]++;
+        if (home >= 0 && c == home) begin
+          m.list[c].push_back(r);
+          m.carried[c]++;
+        end else begin
+          others[c].push_back(r);
+        end
+        if (home >= 0 && c != home) begin
+          m.leave[home].push_back(r);
+          m.leave_okey[home][m.row_okey[r]] = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      foreach (others[c][i]) m.list[c].push_back(others[c][i]);
+    end
+  endfunction
+
+  // Directory lookups of the rows that are not carried, one per cycle
+  task automatic resolve_home(input win_model m);
+    int req[$];
+    for (int r = 0; r < m.nrows; r++) if (!m.row_carry[r]) req.push_back(r);
+    for (int i = 0; i < req.size() + 3; i++) begin
+      @(posedge clk);
+      if (i >= 3) begin
+        m.row_home[req[i-3]] = res_rd_hit ? int'(res_rd_cluster) : -1;
+        if (res_rd_hit) begin
+          check(int'(res_rd_cluster) < int'(N_CLUSTERS), "directory", "hit names a cluster");
+          dir_hits++;
+        end
+      end
+      res_rd_en   <= (i < req.size());
+      res_rd_okey <= (i < req.size()) ? KEY_W'(m.row_okey[req[i]]) : '0;
+    end
+    res_rd_en <= 1'b0;
+  endtask
+
+  // Record writes of the window fill, as dsk_window makes them
+  task automatic fill_tap(input win_model m);
+    int last_in_row[];
+    last_in_row = new[m.nrows];
+    foreach (last_in_row[r]) last_in_row[r] = -1;
+    for (int i = 0; i < m.nnz; i++) begin
+      int r;
+      r = m.nz_row[i];
+      @(posedge clk);
+      tap_valid  <= 1'b1;
+      tap_buf    <= m.window[0];
+      tap_index  <= ID_W'(i);
+      tap_key_id <= ID_W'(m.nz_key[i]);
+      tap_value  <= m.nz_value[i];
+      tap_link   <= (last_in_row[r] >= 0);
+      tap_tail   <= ID_W'((last_in_row[r] >= 0) ? last_in_row[r] : 0);
+      last_in_row[r] = i;
+    end
+    @(posedge clk);
+    tap_valid <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Per-cluster operation checks against a resident-row model
   // ---------------------------------------------------------------------------
   typedef enum int {
     SB_PRE,
@@ -484,16 +650,44 @@ module tb_dsk_sched;
     SB_DONE
   } sb_phase_e;
 
-  sb_phase_e sb_phase    [N_CLUSTERS];
-  int        sb_window   [N_CLUSTERS];
-  int        sb_pos      [N_CLUSTERS];
-  int        sb_spacing_q[N_CLUSTERS] [$];
-  int        sb_pending  [N_CLUSTERS] [int];
-  bit        sb_loaded   [N_CLUSTERS];
-  int        live_owner  [N_CLUSTERS] [int];
-  int        free_due    [N_CLUSTERS] [$];
-  int        free_slot_q [N_CLUSTERS] [$];
+  typedef struct {
+    longint okey;
+    int     first;
+    int     latest;
+    int     part;
+  } owner_t;
+
+  typedef struct {
+    int cluster;
+    int first;
+    bit drained;
+    int mark_after;
+    int evicted_in;
+  } partial_t;
+
+  sb_phase_e sb_phase      [N_CLUSTERS];
+  int        sb_window     [N_CLUSTERS];
+  int        sb_pos        [N_CLUSTERS];
+  int        sb_spacing_q  [N_CLUSTERS] [$];
+  owner_t    owner         [N_CLUSTERS] [int];
+  int        res_slot      [N_CLUSTERS] [longint];
+  bit        victim_wait   [N_CLUSTERS] [int];
+  longint    await_okey    [N_CLUSTERS] [$];
+  int        await_part    [N_CLUSTERS] [$];
+  partial_t  partials      [longint] [$];
+  int        free_due      [N_CLUSTERS] [$];
+  int        free_slot_q   [N_CLUSTERS] [$];
   int        nz_issued;
+  int        evict_seen;
+  int        move_seen;
+  int        move_either;
+  int        unidx_seen;
+  int        evict_pulses;
+  int        move_pulses;
+  int        confirm_miss;
+  int        retouch;
+  int        dir_hits;
+  int        resident_reuse;
 
   function automatic void sb_reset();
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
@@ -501,39 +695,79 @@ module tb_dsk_sched;
       sb_window[c] = 0;
       sb_pos[c]    = 0;
       sb_spacing_q[c].delete();
-      sb_pending[c].delete();
-      live_owner[c].delete();
+      owner[c].delete();
+      res_slot[c].delete();
+      victim_wait[c].delete();
+      await_okey[c].delete();
+      await_part[c].delete();
       wend_seen[c] = 0;
     end
+    partials.delete();
+    evict_seen   = 0;
+    move_seen    = 0;
+    move_either  = 0;
+    unidx_seen   = 0;
+    evict_pulses = 0;
+    move_pulses  = 0;
+    confirm_miss = 0;
+    retouch      = 0;
+    dir_hits     = 0;
+    resident_reuse = 0;
   endfunction
 
-  // Rows of window w - 1 on cluster c that must drain before MARK(w - 1)
-  function automatic void sb_enter_pre(input int c, input int w);
-    win_model p;
-    sb_pending[c].delete();
-    p = wins[w-1];
-    foreach (p.list[c][i]) begin
-      int r;
-      r = p.list[c][i];
-      if (!p.row_carried_on[r]) sb_pending[c][p.row_slot[r]] = r;
-    end
-  endfunction
-
-  function automatic void sb_drain(input int c, input dsk_op_t o, input int w);
-    win_model p;
-    int       r;
-    p = wins[w];
-    check(sb_pending[c].exists(int'(o.slot)), "sequence", "DRAIN of a slot with no row to drain");
-    if (!sb_pending[c].exists(int'(o.slot))) begin
+  // A DRAIN in section w of cluster c: a leaving row or an unindexed row of
+  // w - 1 before MARK(w - 1), a victim of window w - 2 or older, or a row of
+  // the final flush.
+  function automatic void sb_drain(input int c, input dsk_op_t o);
+    owner_t ow;
+    int     s;
+    int     w;
+    string  kind;
+    s = int'(o.slot);
+    w = sb_window[c];
+    if (!owner[c].exists(s)) begin
+      check(1'b0, "drain key", "DRAIN of a slot that no row owns");
       return;
     end
-    r = sb_pending[c][int'(o.slot)];
-    sb_pending[c].delete(int'(o.slot));
-    check(o.okey == p.row_okey[r], "drain key", "DRAIN carries the row's output key");
-    check(int'(o.window) == w, "drain key", "DRAIN carries the row's latest window");
+    ow = owner[c][s];
+    check(o.okey == ow.okey, "drain key", "DRAIN carries the row's output key");
+    check(int'(o.window) == ow.latest, "drain key", "DRAIN carries the latest window");
+    check(int'(o.first_window) == ow.first, "drain key", "DRAIN carries the first window");
     check(o.wpar == o.window[0], "drain key", "DRAIN window parity");
+    if (sb_phase[c] == SB_FLUSH) begin
+      kind = "flush";
+    end else if (sb_phase[c] == SB_PRE && wins[w].leave_okey[c].exists(ow.okey)) begin
+      // an unindexed row of w - 1 also drains here, and is no move
+      kind = "move";
+      if (ow.latest == w - 1) move_either++;
+      else move_seen++;
+    end else if (sb_phase[c] == SB_PRE && ow.latest == w - 1) begin
+      kind = "unindexed";
+      unidx_seen++;
+    end else begin
+      kind = "victim";
+      check(ow.latest <= w - 2, "victims", "victim is no row of window w or w - 1");
+      victim_wait[c][s] = 1'b1;
+      evict_seen++;
+      partials[ow.okey][ow.part].evicted_in = w;
+    end
+    partials[ow.okey][ow.part].drained = 1'b1;
+    await_okey[c].push_back(ow.okey);
+    await_part[c].push_back(ow.part);
+    owner[c].delete(s);
+    res_slot[c].delete(ow.okey);
     free_due[c].push_back(cycle + $urandom_range(free_delay_max, 1));
-    free_slot_q[c].push_back(int'(o.slot));
+    free_slot_q[c].push_back(s);
+  endfunction
+
+  function automatic void sb_mark_passed(input int c, input int w);
+    while (await_okey[c].size() > 0) begin
+      longint k;
+      int     p;
+      k = await_okey[c].pop_front();
+      p = await_part[c].pop_front();
+      partials[k][p].mark_after = w;
+    end
   endfunction
 
   function automatic void sb_mac(input int c, input dsk_op_t o);
@@ -592,22 +826,34 @@ module tb_dsk_sched;
     if (nvalid < (1 << prod_log2)) m.row_partial[row]++;
     check(m.row_partial[row] <= 1, "grouping", "at most one partial group per row");
 
-    // slot
+    // slot: reuse while resident on this cluster, else a slot no live row owns
     if (m.row_slot[row] < 0) begin
-      int s;
+      int     s;
+      longint k;
       s = int'(o.slot);
+      k = m.row_okey[row];
       m.row_slot[row] = s;
       check(s % c_lines == 0 && s / c_lines < cap, "slots", "slot is a base line below the cap");
-      if (m.row_carry[row]) begin
-        win_model p;
-        p = wins[w-1];
-        check(s == p.row_slot[m.row_prev[row]], "carried rows", "carried row keeps its slot");
-        check(live_owner[c].exists(s) && live_owner[c][s] == (w - 1) * 4096 + m.row_prev[row],
-              "slots", "carried slot still held by the previous row");
+      if (res_slot[c].exists(k)) begin
+        check(s == res_slot[c][k], "resident rows", "resident row keeps its slot");
+        if (s == res_slot[c][k]) owner[c][s].latest = w;
+        if (!m.row_carry[row]) resident_reuse++;
       end else begin
-        check(!live_owner[c].exists(s), "slots", "no slot used by two live rows");
+        partial_t p;
+        owner_t   ow;
+        check(!owner[c].exists(s), "slots", "no slot owned by two live rows");
+        if (!m.row_carry[row] && m.row_home[row] == c) confirm_miss++;
+        if (partials.exists(k) && partials[k].size() > 0
+            && partials[k][$].evicted_in == w - 1) begin
+          retouch++;
+        end
+        p = '{cluster: c, first: w, drained: 1'b0, mark_after: -1, evicted_in: -1};
+        partials[k].push_back(p);
+        ow = '{okey: k, first: w, latest: w, part: partials[k].size() - 1};
+        owner[c][s] = ow;
+        res_slot[c][k] = s;
+        victim_wait[c].delete(s);
       end
-      live_owner[c][s] = w * 4096 + row;
     end else begin
       check(int'(o.slot) == m.row_slot[row], "slots", "one slot per row");
     end
@@ -631,6 +877,7 @@ module tb_dsk_sched;
       r = m.list[c][i];
       check(m.row_seen[r] == m.row_degree[r], "MAC products", "every nonzero of the row issued");
     end
+    check(victim_wait[c].size() == 0, "victims", "a victim's slot goes to the new row at once");
     foreach (sb_spacing_q[c][i]) begin
       int p;
       int later;
@@ -644,12 +891,9 @@ module tb_dsk_sched;
     wend_seen[c]++;
     if (m.last) begin
       sb_phase[c] = SB_FLUSH;
-      sb_pending[c].delete();
-      foreach (m.list[c][i]) sb_pending[c][m.row_slot[m.list[c][i]]] = m.list[c][i];
     end else begin
       sb_phase[c]  = SB_PRE;
       sb_window[c] = w + 1;
-      sb_loaded[c] = 1'b0;
     end
   endfunction
 
@@ -662,16 +906,14 @@ module tb_dsk_sched;
           check(1'b0, "sequence", "operation of a window not yet offered");
           return;
         end
-        if (!sb_loaded[c]) begin
-          sb_enter_pre(c, w);
-          sb_loaded[c] = 1'b1;
-        end
         if (o.kind == OP_DRAIN) begin
-          sb_drain(c, o, w - 1);
+          sb_drain(c, o);
         end else if (o.kind == OP_MARK) begin
-          check(sb_pending[c].size() == 0, "sequence", "every row not carried drains before MARK");
+          foreach (wins[w].leave_okey[c][k]) begin
+            check(!res_slot[c].exists(k), "leaving rows", "leaving row drained before MARK");
+          end
           check(int'(o.window) == w - 1 && !o.last, "sequence", "MARK names the previous window");
-          sb_pending[c].delete();
+          sb_mark_passed(c, w - 1);
           sb_phase[c] = SB_MAC;
         end else begin
           check(1'b0, "sequence", $sformatf("expected DRAIN or MARK, got %s", o.kind.name()));
@@ -680,14 +922,16 @@ module tb_dsk_sched;
       SB_MAC: begin
         if (o.kind == OP_MAC) sb_mac(c, o);
         else if (o.kind == OP_WEND) sb_wend(c, o);
-        else check(1'b0, "sequence", $sformatf("expected MAC or WEND, got %s", o.kind.name()));
+        else if (o.kind == OP_DRAIN) sb_drain(c, o);
+        else check(1'b0, "sequence", $sformatf("expected MAC, DRAIN or WEND, got %s", o.kind.name()));
       end
       SB_FLUSH: begin
         if (o.kind == OP_DRAIN) begin
-          sb_drain(c, o, w);
+          sb_drain(c, o);
         end else if (o.kind == OP_MARK) begin
-          check(sb_pending[c].size() == 0, "final flush", "every row drains after the final WEND");
+          check(owner[c].size() == 0, "final flush", "every resident row drains at the end");
           check(int'(o.window) == w && o.last, "final flush", "final MARK with last set");
+          sb_mark_passed(c, w);
           sb_phase[c] = SB_DONE;
         end else begin
           check(1'b0, "final flush", $sformatf("expected DRAIN or MARK, got %s", o.kind.name()));
@@ -695,6 +939,32 @@ module tb_dsk_sched;
       end
       default: check(1'b0, "sequence", "operation after the final MARK");
     endcase
+  endfunction
+
+  // Merge order: the DRAIN of a row's earlier partial precedes MARK(f - 1) on
+  // its cluster, where f is the first window of the next partial.
+  function automatic void sb_job_end(input string group);
+    foreach (partials[k]) begin
+      partial_t list[$];
+      list = partials[k];
+      list.sort(x) with (x.first);
+      foreach (list[i]) begin
+        check(list[i].drained && list[i].mark_after >= 0, "merge order", "every partial drains");
+        if (i > 0) begin
+          check(list[i-1].mark_after <= list[i].first - 1, "merge order",
+                $sformatf("row %0h: partial of window %0d on cluster %0d drains before MARK(%0d) of cluster %0d, passed MARK(%0d) first",
+                          k, list[i].first, list[i].cluster, list[i].first - 1,
+                          list[i-1].cluster, list[i-1].mark_after));
+        end
+      end
+    end
+    check(evict_pulses == evict_seen, "counters",
+          $sformatf("C_EVICT pulses %0d match victim drains %0d", evict_pulses, evict_seen));
+    check(move_pulses >= move_seen && move_pulses <= move_seen + move_either, "counters",
+          $sformatf("C_MOVE pulses %0d match leaving drains %0d (%0d more may be unindexed)",
+                    move_pulses, move_seen, move_either));
+    $display("%s: %0d evictions, %0d moves, %0d leaving or unindexed, %0d unindexed drains, %0d directory hits, %0d stale affinities, %0d rows back after eviction",
+             group, evict_seen, move_seen, move_either, unidx_seen, dir_hits, confirm_miss, retouch);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -717,7 +987,6 @@ module tb_dsk_sched;
           s = free_slot_q[c].pop_front();
           slot_free_valid[c] <= 1'b1;
           slot_free[c]       <= SLOT_W'(s);
-          live_owner[c].delete(s);
         end
       end
     end
@@ -756,9 +1025,13 @@ module tb_dsk_sched;
   always @(posedge clk) begin
     if (rst_n && perf_stall_queue) stall_queue_cycles++;
     if (rst_n && perf_stall_slot) stall_slot_cycles++;
+    if (rst_n && perf_c_evict) evict_pulses++;
+    if (rst_n && perf_c_move) move_pulses++;
   end
 
   int limit_waits;
+  int accept_cycle[int];
+  int sched_cycles[int];
   always @(posedge clk) begin
     if (rst_n && part_valid && !part_ready && accepted >= 2) begin
       bit held;
@@ -774,6 +1047,7 @@ module tb_dsk_sched;
         check(wend_seen[c] >= w - 1, "two-window limit", "window w + 2 waits for WEND(w)");
       end
       key_window_q.push_back(w);
+      accept_cycle[w] = cycle;
       accepted++;
     end
     if (rst_n && release_valid) begin
@@ -785,18 +1059,22 @@ module tb_dsk_sched;
         check(key_window_q.size() == 0 || key_window_q[0] > released, "buffer release",
               "keys sent before release");
         buf_live[release_buf] = 1'b0;
+        sched_cycles[released] = cycle - accept_cycle[released];
       end
       released++;
     end
   end
 
-  task automatic offer(input win_model m);
+  task automatic offer(input win_model m, input int move_pct, input place_e place);
     int b;
     b = m.window % 2;
     while (buf_live[b]) @(posedge clk);
     wins[m.window] = m;
-    buf_win[b]     = m;
-    buf_live[b]    = 1'b1;
+    resolve_home(m);
+    place_window(m, move_pct, place);
+    if (FILL_TAP) fill_tap(m);
+    buf_win[b]  = m;
+    buf_live[b] = 1'b1;
     @(posedge clk);
     part_valid        <= 1'b1;
     part.win          <= '0;
@@ -810,6 +1088,7 @@ module tb_dsk_sched;
     for (int c = 0; c < int'(MAX_CLUSTERS); c++) begin
       part.rows[c]    <= (c < int'(N_CLUSTERS)) ? (SLOT_W + 1)'(m.list[c].size()) : '0;
       part.carried[c] <= (c < int'(N_CLUSTERS)) ? (SLOT_W + 1)'(m.carried[c]) : '0;
+      part.leaving[c] <= (c < int'(N_CLUSTERS)) ? (SLOT_W + 1)'(m.leave[c].size()) : '0;
     end
     do @(posedge clk); while (!part_ready);
     part_valid <= 1'b0;
@@ -825,8 +1104,22 @@ module tb_dsk_sched;
     int     nkeys;
     int     carry_pct;
     int     recur_pct;
+    int     move_pct;
     place_e place;
   } job_shape_t;
+
+  longint kernel    [$];
+  longint force_base;
+  bit     force_set;
+  int     force_pct;
+  longint force_used[longint];
+  int     wend_cycle[int][N_CLUSTERS];
+
+  always @(posedge clk) begin
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      if (rst_n && wend_valid[c]) wend_cycle[int'(op[c].window)][c] = cycle;
+    end
+  end
 
   task automatic start_job(input int log2, input int lines);
     $display("cycle %0d: job with prod_log2 %0d, c_lines %0d", cycle, log2, lines);
@@ -844,6 +1137,10 @@ module tb_dsk_sched;
     released    = 0;
     key_next    = 0;
     key_window_q.delete();
+    accept_cycle.delete();
+    sched_cycles.delete();
+    wend_cycle.delete();
+    force_used.delete();
     sb_reset();
     @(posedge clk);
     cfg            <= '0;
@@ -873,6 +1170,7 @@ module tb_dsk_sched;
     check(all_done, group, "job completes: final MARK on every cluster, every buffer released");
     check(!compute_waiting, "compute waiting", "low once the final window is taken");
     repeat (4) @(posedge clk);
+    sb_job_end(group);
   endtask
 
   task automatic run_job(input string group, input int log2, input int lines,
@@ -887,10 +1185,9 @@ module tb_dsk_sched;
           shape.nkeys,
           shape.carry_pct,
           shape.recur_pct,
-          shape.place,
           w == shape.windows - 1
       );
-      offer(m);
+      offer(m, shape.move_pct, shape.place);
     end
     wait_job_end(group);
   endtask
@@ -905,14 +1202,9 @@ module tb_dsk_sched;
   // Scenarios
   // ---------------------------------------------------------------------------
   job_shape_t shape;
-  int         tp_first;
-  int         tp_last;
-  int         tp_reads;
-  bit         tp_on;
 
-  // ---------------------------------------------------------------------------
   task automatic run_functional();
-    // FP32, random rows with carries and recurring rows
+    // FP32, random rows with carries, recurring rows and a few moves
     shape = '{
         windows: 6,
         nnz: 1500,
@@ -920,6 +1212,7 @@ module tb_dsk_sched;
         nkeys: 200,
         carry_pct: 40,
         recur_pct: 30,
+        move_pct: 10,
         place: PLACE_RANDOM
     };
     run_job("job fp32", 0, 8, shape);
@@ -932,48 +1225,103 @@ module tb_dsk_sched;
         nkeys: 300,
         carry_pct: 30,
         recur_pct: 20,
+        move_pct: 10,
         place: PLACE_RANDOM
     };
     run_job("job bf16", 1, 2, shape);
-    shape = '{
-        windows: 5,
-        nnz: 2048,
-        nrows: 700,
-        nkeys: 400,
-        carry_pct: 30,
-        recur_pct: 20,
-        place: PLACE_RANDOM
-    };
+    shape.nnz   = 2048;
+    shape.nrows = 700;
+    shape.nkeys = 400;
     run_job("job int8", 2, 1, shape);
 
-    // small accumulator capacity, slow slot return, slow clusters
+    // rows kept resident and found again windows later
+    shape = '{
+        windows: 8,
+        nnz: 1200,
+        nrows: 256,
+        nkeys: 150,
+        carry_pct: 30,
+        recur_pct: 60,
+        move_pct: 0,
+        place: PLACE_RANDOM
+    };
+    run_job("resident reuse", 0, 8, shape);
+    check(dir_hits > 0 && resident_reuse > 0, "resident rows",
+          "rows of older windows found in the directory and their slots reused");
+
+    // small accumulators: every window evicts, rows come back after eviction,
+    // and rows the directory named are gone by the walk
     ready_pct = 30;
     free_delay_max = 80;
     shape = '{
-        windows: 10,
+        windows: 12,
         nnz: 600,
-        nrows: 128,
+        nrows: 64,
         nkeys: 100,
-        carry_pct: 60,
-        recur_pct: 50,
+        carry_pct: 20,
+        recur_pct: 60,
+        move_pct: 0,
         place: PLACE_RANDOM
     };
-    run_job("job small slots", 0, 32, shape);
+    run_job("eviction", 0, 32, shape);
+    check(evict_seen > 0, "victims", "victims drained when slots run out");
+    check(retouch > 0, "victims", "a row evicted in one window is touched in the next");
+    check(confirm_miss > 0, "resident rows",
+          "a row found resident at partition was evicted before its walk");
+
+    // carried and resident rows moved by leaving lists
+    ready_pct = 60;
+    free_delay_max = 20;
+    shape = '{
+        windows: 8,
+        nnz: 1000,
+        nrows: 200,
+        nkeys: 100,
+        carry_pct: 50,
+        recur_pct: 40,
+        move_pct: 30,
+        place: PLACE_RANDOM
+    };
+    run_job("moves", 1, 4, shape);
+    check(move_seen + move_either > 0 && move_pulses > 0, "leaving rows",
+          "rows drained from the cluster they leave");
+
+    // output keys forced into one index set pair
+    build_kernel();
+    check(kernel.size() >= 8, "index sets", "enough keys share one set pair");
+    force_base = 48'h1234_5678_9ABC;
+    force_set  = 1'b1;
+    force_pct  = 50;
+    shape = '{
+        windows: 6,
+        nnz: 1000,
+        nrows: 300,
+        nkeys: 100,
+        carry_pct: 30,
+        recur_pct: 30,
+        move_pct: 10,
+        place: PLACE_RANDOM
+    };
+    run_job("one index set", 0, 1, shape);
+    check(unidx_seen > 0, "index sets", "rows past a full set drain after their window");
+    force_set = 1'b0;
+
+    // slow slot return and slow clusters
+    ready_pct = 30;
+    free_delay_max = 300;
+    stall_slot_cycles = 0;
     shape = '{
         windows: 8,
         nnz: 1000,
         nrows: 128,
         nkeys: 50,
-        carry_pct: 80,
+        carry_pct: 0,
         recur_pct: 10,
+        move_pct: 0,
         place: PLACE_RANDOM
     };
-    stall_slot_cycles = 0;
-    free_delay_max = 300;
-    shape.carry_pct = 0;
-    run_job("job small slots", 1, 32, shape);
+    run_job("small slots", 1, 32, shape);
     free_delay_max = 80;
-    check(stall_slot_cycles > 0, "counters", "slot stalls counted when slots run out");
     // clusters far slower than scheduling, so window w + 2 waits for WEND(w)
     ready_pct = 4;
     shape = '{
@@ -983,9 +1331,10 @@ module tb_dsk_sched;
         nkeys: 100,
         carry_pct: 30,
         recur_pct: 30,
+        move_pct: 10,
         place: PLACE_RANDOM
     };
-    run_job("job slow clusters", 0, 4, shape);
+    run_job("slow clusters", 0, 4, shape);
     check(limit_waits > 0, "two-window limit", "a window waited on the limit");
     ready_pct = 60;
     free_delay_max = 20;
@@ -998,6 +1347,7 @@ module tb_dsk_sched;
         nkeys: 64,
         carry_pct: 100,
         recur_pct: 0,
+        move_pct: 0,
         place: PLACE_RANDOM
     };
     run_job("one output row", 0, 8, shape);
@@ -1008,6 +1358,7 @@ module tb_dsk_sched;
         nkeys: 1,
         carry_pct: 50,
         recur_pct: 0,
+        move_pct: 20,
         place: PLACE_RANDOM
     };
     run_job("one key", 2, 1, shape);
@@ -1018,6 +1369,7 @@ module tb_dsk_sched;
         nkeys: 100,
         carry_pct: 50,
         recur_pct: 30,
+        move_pct: 0,
         place: PLACE_ONE
     };
     ready_pct = 10;
@@ -1032,6 +1384,7 @@ module tb_dsk_sched;
         nkeys: 5,
         carry_pct: 0,
         recur_pct: 0,
+        move_pct: 0,
         place: PLACE_RANDOM
     };
     run_job("single window", 1, 4, shape);
@@ -1048,12 +1401,12 @@ module tb_dsk_sched;
     bit       quiet;
     ready_pct = 20;
     start_job(2, 1);
-    m = gen_window(0, 1800, 300, 100, 0, 0, PLACE_RANDOM, 1'b0);
-    offer(m);
+    m = gen_window(0, 1800, 300, 100, 0, 0, 1'b0);
+    offer(m, 0, PLACE_RANDOM);
     repeat (200) @(posedge clk);
     stop <= 1'b1;
     // a row open already granted finishes its reads
-    repeat (6) @(posedge clk);
+    repeat (8) @(posedge clk);
     quiet = 1'b1;
     repeat (50) begin
       @(posedge clk);
@@ -1078,6 +1431,7 @@ module tb_dsk_sched;
         nkeys: 100,
         carry_pct: 40,
         recur_pct: 20,
+        move_pct: 10,
         place: PLACE_RANDOM
     };
     run_job("stop and flush", 0, 4, shape);
@@ -1088,8 +1442,8 @@ module tb_dsk_sched;
     bit       quiet;
     ready_pct = 20;
     start_job(0, 2);
-    m = gen_window(0, 1800, 300, 100, 0, 0, PLACE_RANDOM, 1'b0);
-    offer(m);
+    m = gen_window(0, 1800, 300, 100, 0, 0, 1'b0);
+    offer(m, 0, PLACE_RANDOM);
     repeat (300) @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
@@ -1097,11 +1451,11 @@ module tb_dsk_sched;
     repeat (3) begin
       @(posedge clk);
       if (part_ready || (|op_valid) || key_valid || release_valid || rec_rd_en || list_rd_en
-          || row_rd_en || key_rd_en) begin
+          || row_rd_en || key_rd_en || res_rd_hit) begin
         quiet = 1'b0;
       end
     end
-    check(quiet, "reset", "no valid, ready or read enable during reset");
+    check(quiet, "reset", "no valid, ready, read enable or directory hit during reset");
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       free_due[c].delete();
       free_slot_q[c].delete();
@@ -1115,60 +1469,85 @@ module tb_dsk_sched;
         nkeys: 100,
         carry_pct: 40,
         recur_pct: 20,
+        move_pct: 10,
         place: PLACE_RANDOM
     };
     run_job("reset", 1, 2, shape);
   endtask
 
-  // Free queues, quick slot return: one full window, then a run of windows
+  // Schedule time of full windows at k = 128 FP32 (R = 64, 32 rows per
+  // cluster), free queues and quick slot return
+  task automatic tp_window_report(input int w, input int nnz, output int worst);
+    int fastest;
+    int slowest;
+    fastest = 1 << 30;
+    slowest = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      int t;
+      t = wend_cycle[w][c] - accept_cycle[w];
+      if (t < fastest) fastest = t;
+      if (t > slowest) slowest = t;
+    end
+    worst = sched_cycles[w];
+    $display("throughput: window %0d, %0d nonzeros scheduled in %0d cycles (budget %0d), clusters done after %0d to %0d cycles (%0.2f to %0.2f nonzeros per cycle per cluster)",
+             w, nnz, sched_cycles[w], SCHED_BUDGET, fastest, slowest,
+             real'(nnz) / N_CLUSTERS / slowest, real'(nnz) / N_CLUSTERS / fastest);
+  endtask
+
   task automatic run_throughput();
-    longint total_nnz;
-    int     run_first;
+    int worst;
+    int t;
     ready_pct      = 100;
     key_ready_pct  = 100;
     free_delay_max = 4;
-    start_job(0, 4);
-    begin
-      win_model m;
-      m = gen_window(0, WINDOW_NNZ, 400, 300, 0, 0, PLACE_RANDOM, 1'b1);
-      tp_on = 1'b1;
-      offer(m);
-      wait_job_end("throughput");
-      tp_on = 1'b0;
-      $display("throughput: %0d records in %0d cycles from first to last read (%0.3f per cycle)",
-               tp_reads, tp_last - tp_first + 1, real'(tp_reads) / real'(tp_last - tp_first + 1));
-      check(tp_reads == WINDOW_NNZ, "throughput", "each record read once");
-      check(tp_reads >= tp_last - tp_first + 1, "throughput",
-            "one nonzero per cycle over a full window");
-    end
+    shape = '{
+        windows: 1,
+        nnz: WINDOW_NNZ,
+        nrows: 256,
+        nkeys: 300,
+        carry_pct: 0,
+        recur_pct: 0,
+        move_pct: 0,
+        place: PLACE_RANDOM
+    };
+    run_job("throughput", 0, 8, shape);
+    tp_window_report(0, WINDOW_NNZ, t);
+    check(t <= int'(SCHED_BUDGET), "throughput", "one full window within the schedule budget");
 
-    start_job(0, 4);
-    total_nnz = 0;
-    run_first = cycle;
+    shape.windows   = 8;
+    shape.carry_pct = 40;
+    shape.recur_pct = 20;
+    shape.move_pct  = 10;
+    run_job("throughput", 0, 8, shape);
+    worst = 0;
     for (int w = 0; w < 8; w++) begin
-      win_model m;
-      m = gen_window(w, WINDOW_NNZ, 400, 300, 40, 10, PLACE_RANDOM, w == 7);
-      total_nnz += m.nnz;
-      offer(m);
+      tp_window_report(w, WINDOW_NNZ, t);
+      if (t > worst) worst = t;
     end
-    wait_job_end("throughput");
-    $display("throughput: %0d nonzeros over 8 windows in %0d cycles (%0.3f per cycle)", total_nnz,
-             cycle - run_first, real'(total_nnz) / real'(cycle - run_first));
-    check(total_nnz >= cycle - run_first, "throughput", "one nonzero per cycle over 8 windows");
+    $display("throughput: worst of 8 windows with resident rows %0d cycles", worst);
+    check(worst <= int'(SCHED_BUDGET), "throughput", "every full window within the schedule budget");
+
+    // the tap path also carries the functional jobs
+    ready_pct      = 60;
+    key_ready_pct  = 70;
+    free_delay_max = 20;
+    shape = '{
+        windows: 6,
+        nnz: 1500,
+        nrows: 300,
+        nkeys: 200,
+        carry_pct: 40,
+        recur_pct: 30,
+        move_pct: 10,
+        place: PLACE_RANDOM
+    };
+    run_job("tap fp32", 0, 8, shape);
+    run_job("tap bf16", 1, 2, shape);
   endtask
 
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-
-  always @(posedge clk) begin
-    if (tp_on && rec_rd_en) begin
-      if (tp_reads == 0) tp_first = cycle;
-      tp_last = cycle;
-      tp_reads++;
-    end
-  end
-
   initial begin
     errors             = 0;
     checks             = 0;
@@ -1178,6 +1557,7 @@ module tb_dsk_sched;
     cycle              = 0;
     nz_issued          = 0;
     next_okey          = 1;
+    force_set          = 1'b0;
     rst_n              = 1'b0;
     cfg                = '0;
     job_start          = 1'b0;
@@ -1185,11 +1565,18 @@ module tb_dsk_sched;
     flush              = 1'b0;
     part_valid         = 1'b0;
     part               = '0;
+    res_rd_en          = 1'b0;
+    res_rd_okey        = '0;
+    tap_valid          = 1'b0;
+    tap_buf            = 1'b0;
+    tap_index          = '0;
+    tap_key_id         = '0;
+    tap_value          = '0;
+    tap_link           = 1'b0;
+    tap_tail           = '0;
     ready_pct          = 60;
     key_ready_pct      = 70;
     free_delay_max     = 20;
-    tp_on              = 1'b0;
-    tp_reads           = 0;
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       free_due[c].delete();
       free_slot_q[c].delete();
@@ -1212,7 +1599,7 @@ module tb_dsk_sched;
   end
 
   initial begin
-    #100_000_000;
+    #200_000_000;
     $fatal(1, "tb_dsk_sched: time-out");
   end
 

@@ -1,0 +1,591 @@
+// =============================================================================
+// dsk_sched_resident.sv : one cluster's resident rows, slots and drains
+// =============================================================================
+
+module dsk_sched_resident
+  import dsk_pkg::*;
+#(
+    parameter  int unsigned ACC_LINES = 512,
+    parameter  int unsigned LOC_W     = 13,
+    localparam int unsigned ROWS_W    = SLOT_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    // job constants
+    input logic [ LPR_W-1:0] i_c_lines,
+    input logic [ROWS_W-1:0] i_cap,
+
+    // window of the cluster's current section
+    input logic             i_win_start,
+    input logic [WIN_W-1:0] i_window,
+
+    // install stage of this cluster's open
+    input  logic              i_inst_next,
+    input  logic [       1:0] i_inflight,
+    input  logic              i_victim_gate,
+    input  logic              i_inst_valid,
+    input  logic              i_inst_leave,
+    input  logic              i_inst_hit,
+    input  logic [SLOT_W-1:0] i_inst_hit_slot,
+    input  logic [ LOC_W-1:0] i_inst_hit_loc,
+    input  logic [ KEY_W-1:0] i_inst_okey,
+    input  logic              i_inst_room,
+    input  logic [ LOC_W-1:0] i_inst_free_loc,
+    output logic              o_inst_ok,
+    output logic [SLOT_W-1:0] o_inst_slot,
+    output logic              o_can_open,
+
+    // key index updates
+    output logic             o_ins_en,
+    output logic [LOC_W-1:0] o_ins_loc,
+    output logic             o_del_en,
+    output logic [LOC_W-1:0] o_del_loc,
+
+    // drains of a section's first step and of the final flush
+    input  logic i_unidx_go,
+    input  logic i_flush_go,
+    output logic o_idle,
+    output logic o_flush_done,
+
+    output logic    o_drain_valid,
+    input  logic    i_drain_ready,
+    output dsk_op_t o_drain,
+
+    // slots returned after their drain
+    input logic              i_slot_free_valid,
+    input logic [SLOT_W-1:0] i_slot_free,
+
+    output logic o_evict,
+    output logic o_move,
+    output logic o_stall_slot
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SLOT_CNT_W = $clog2(ACC_LINES + 3);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned LEAVE_DEPTH = 4;
+  localparam int unsigned LEAVE_CNT_W = $clog2(LEAVE_DEPTH + 1);
+
+  typedef struct packed {
+    logic [KEY_W-1:0] okey;
+    logic [WIN_W-1:0] first;
+    logic [LOC_W-1:0] loc;
+    logic             indexed;
+  } info_t;
+
+  typedef enum logic [1:0] {
+    SRC_LEAVE,
+    SRC_UNIDX,
+    SRC_FLUSH
+  } source_e;
+
+  // ---------------------------------------------------------------------------
+  // Per-slot state
+  // ---------------------------------------------------------------------------
+  logic [ACC_LINES-1:0]                valid_r;
+  logic [          1:0][ACC_LINES-1:0] seen_r;
+  logic [ACC_LINES-1:0]                unidx_r;
+  logic [ACC_LINES-1:0]                queued_r;
+  logic [ACC_LINES-1:0][          1:0] ignore_r;
+  logic                                cur_par;
+
+  assign cur_par = i_window[0];
+
+  function automatic logic evictable(input logic [SLOT_W-1:0] s);
+    return valid_r[s] && !seen_r[0][s] && !seen_r[1][s] && !unidx_r[s];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot sources: never-used slots, returned slots, a prefetched victim
+  // ---------------------------------------------------------------------------
+  logic [    ROWS_W-1:0] fresh_cnt_r;
+  logic [      SLOT_W:0] fresh_base_r;
+  logic                  fresh_avail;
+  logic                  free_valid;
+  logic [    SLOT_W-1:0] free_slot;
+  logic                  free_pop;
+  logic                  free_push;
+  logic                  free_push_ready;
+  logic [SLOT_CNT_W-1:0] free_count;
+
+  assign fresh_avail = (fresh_cnt_r < i_cap);
+
+  dsk_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ACC_LINES)
+  ) u_free (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(free_push),
+      .o_push_ready(free_push_ready),
+      .i_push_data (i_slot_free),
+      .o_pop_valid (free_valid),
+      .i_pop_ready (free_pop),
+      .o_pop_data  (free_slot),
+      .o_count     (free_count)
+  );
+
+  // A victim's slot is reused before dsk_acc returns it, so that return is
+  // dropped here.
+  assign free_push = i_slot_free_valid && (ignore_r[i_slot_free] == 2'd0);
+
+  logic               victim_v_r;
+  logic  [SLOT_W-1:0] victim_slot_r;
+  info_t              victim_info_r;
+  logic  [ WIN_W-1:0] victim_latest_r;
+  logic               victim_ok;
+  logic               victim_use;
+
+  assign victim_ok  = victim_v_r && evictable(victim_slot_r);
+  assign victim_use = victim_ok && i_victim_gate;
+
+  // ---------------------------------------------------------------------------
+  // Install
+  // ---------------------------------------------------------------------------
+  logic              alloc;
+  logic              take_fresh;
+  logic              take_free;
+  logic              take_victim;
+  logic              reuse;
+  logic              leave_hit;
+  logic              touch;
+  logic [SLOT_W-1:0] touch_slot;
+  logic              clock_push_inst;
+
+  always_comb begin
+    take_fresh  = 1'b0;
+    take_free   = 1'b0;
+    take_victim = 1'b0;
+    o_inst_ok   = 1'b0;
+    o_inst_slot = i_inst_hit_slot;
+    if (i_inst_valid && !i_inst_leave) begin
+      if (i_inst_hit) begin
+        o_inst_ok = 1'b1;
+      end else if (fresh_avail) begin
+        take_fresh  = 1'b1;
+        o_inst_ok   = 1'b1;
+        o_inst_slot = fresh_base_r[SLOT_W-1:0];
+      end else if (free_valid) begin
+        take_free   = 1'b1;
+        o_inst_ok   = 1'b1;
+        o_inst_slot = free_slot;
+      end else if (victim_use) begin
+        take_victim = 1'b1;
+        o_inst_ok   = 1'b1;
+        o_inst_slot = victim_slot_r;
+      end
+    end
+  end
+
+  assign reuse           = i_inst_valid && !i_inst_leave && i_inst_hit;
+  assign alloc           = take_fresh || take_free || take_victim;
+  assign leave_hit       = i_inst_valid && i_inst_leave && i_inst_hit;
+  assign touch           = reuse || alloc;
+  assign touch_slot      = o_inst_slot;
+  assign free_pop        = take_free;
+  assign o_stall_slot    = i_inst_valid && !i_inst_leave && !o_inst_ok;
+  assign o_evict         = take_victim;
+  assign o_move          = leave_hit;
+
+  assign o_ins_en        = alloc && i_inst_room;
+  assign o_ins_loc       = i_inst_free_loc;
+  assign o_del_en        = leave_hit || (take_victim && victim_info_r.indexed);
+  assign o_del_loc       = leave_hit ? i_inst_hit_loc : victim_info_r.loc;
+
+  assign clock_push_inst = touch && !queued_r[touch_slot] && (reuse || i_inst_room);
+
+  // ---------------------------------------------------------------------------
+  // Row records: key, first window and index place; latest window
+  // ---------------------------------------------------------------------------
+  logic               rd_en;
+  logic  [SLOT_W-1:0] rd_slot;
+  info_t              rd_info;
+  logic  [ WIN_W-1:0] rd_latest;
+  info_t              wr_info;
+
+  assign wr_info = '{
+          okey: i_inst_okey,
+          first: i_window,
+          loc: i_inst_free_loc,
+          indexed: i_inst_room
+      };
+
+  dsk_ram_1r1w #(
+      .WIDTH($bits(info_t)),
+      .DEPTH(ACC_LINES)
+  ) u_info (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_slot),
+      .o_rdata(rd_info),
+      .i_we   (alloc),
+      .i_waddr(touch_slot),
+      .i_wdata(wr_info)
+  );
+
+  dsk_ram_1r1w #(
+      .WIDTH(WIN_W),
+      .DEPTH(ACC_LINES)
+  ) u_latest (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_slot),
+      .o_rdata(rd_latest),
+      .i_we   (touch),
+      .i_waddr(touch_slot),
+      .i_wdata(i_window)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Drain engine: leaving rows, unindexed rows, final flush
+  // ---------------------------------------------------------------------------
+  logic                   leave_push;
+  logic                   leave_valid;
+  logic [     SLOT_W-1:0] leave_slot;
+  logic                   leave_pop;
+  logic [LEAVE_CNT_W-1:0] leave_count;
+  logic                   leave_push_ready;
+
+  assign leave_push = leave_hit;
+
+  dsk_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(LEAVE_DEPTH)
+  ) u_leave (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(leave_push),
+      .o_push_ready(leave_push_ready),
+      .i_push_data (i_inst_hit_slot),
+      .o_pop_valid (leave_valid),
+      .i_pop_ready (leave_pop),
+      .o_pop_data  (leave_slot),
+      .o_count     (leave_count)
+  );
+
+  logic                  unidx_push;
+  logic                  unidx_valid;
+  logic [    SLOT_W-1:0] unidx_slot;
+  logic                  unidx_pop;
+  logic                  unidx_push_ready;
+  logic [SLOT_CNT_W-1:0] unidx_count;
+
+  assign unidx_push = alloc && !i_inst_room;
+
+  dsk_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ACC_LINES)
+  ) u_unidx (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(unidx_push),
+      .o_push_ready(unidx_push_ready),
+      .i_push_data (touch_slot),
+      .o_pop_valid (unidx_valid),
+      .i_pop_ready (unidx_pop),
+      .o_pop_data  (unidx_slot),
+      .o_count     (unidx_count)
+  );
+
+  logic                    out_push;
+  dsk_op_t                 out_op;
+  logic                    out_push_ready;
+  logic    [OUT_CNT_W-1:0] out_count;
+  logic                    eng_s1_r;
+  logic    [   SLOT_W-1:0] eng_slot_r;
+  logic                    eng_room;
+  logic                    eng_issue;
+  logic    [   SLOT_W-1:0] eng_slot;
+  source_e                 eng_src;
+  logic                    eng_any;
+  logic    [     SLOT_W:0] scan_r;
+  logic                    scan_live;
+
+  // An entry stays free for the victim drain of each open in flight.
+  assign eng_room  = (32'(out_count) + 32'(eng_s1_r) + 32'(i_inflight)) < OUT_DEPTH;
+  assign scan_live = i_flush_go && (scan_r < fresh_base_r);
+
+  always_comb begin
+    eng_any  = 1'b1;
+    eng_src  = SRC_LEAVE;
+    eng_slot = leave_slot;
+    if (leave_valid) begin
+      eng_src  = SRC_LEAVE;
+      eng_slot = leave_slot;
+    end else if (i_unidx_go && unidx_valid) begin
+      eng_src  = SRC_UNIDX;
+      eng_slot = unidx_slot;
+    end else if (scan_live) begin
+      eng_src  = SRC_FLUSH;
+      eng_slot = scan_r[SLOT_W-1:0];
+    end else begin
+      eng_any = 1'b0;
+    end
+  end
+
+  // The engine stays off the cycle before an install, whose victim drain
+  // takes the output push that cycle.
+  assign eng_issue = eng_any && eng_room && !i_inst_next
+                     && !((eng_src == SRC_FLUSH) && !valid_r[eng_slot]);
+  assign leave_pop = eng_issue && (eng_src == SRC_LEAVE);
+  assign unidx_pop = eng_issue && (eng_src == SRC_UNIDX);
+
+  // ---------------------------------------------------------------------------
+  // Victim prefetch in clock order
+  // ---------------------------------------------------------------------------
+  logic                  clock_valid;
+  logic [    SLOT_W-1:0] clock_slot;
+  logic                  clock_pop;
+  logic                  clock_push;
+  logic [    SLOT_W-1:0] clock_push_slot;
+  logic                  clock_push_ready;
+  logic [SLOT_CNT_W-1:0] clock_count;
+  logic                  victim_stale;
+  logic                  stale_push;
+  logic                  stale_done;
+  logic                  scan_act;
+  logic                  scan_drop;
+  logic                  scan_keep;
+  logic                  scan_pick;
+  logic                  pick_s1_r;
+  logic [    SLOT_W-1:0] pick_slot_r;
+
+  assign victim_stale = victim_v_r && !victim_ok;
+  assign stale_push   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
+                        && !queued_r[victim_slot_r]
+                        && !(clock_push_inst && (touch_slot == victim_slot_r));
+  assign stale_done = victim_stale && (!stale_push || !clock_push_inst);
+  assign scan_act = clock_valid && !victim_v_r && !pick_s1_r && !clock_push_inst && !eng_issue;
+  assign scan_drop = scan_act && (!valid_r[clock_slot] || unidx_r[clock_slot]);
+  assign scan_pick = scan_act && evictable(clock_slot);
+  assign scan_keep = scan_act && !scan_drop && !scan_pick;
+  assign clock_pop = scan_act;
+
+  always_comb begin
+    clock_push      = 1'b0;
+    clock_push_slot = touch_slot;
+    if (clock_push_inst) begin
+      clock_push = 1'b1;
+    end else if (scan_keep) begin
+      clock_push      = 1'b1;
+      clock_push_slot = clock_slot;
+    end else if (stale_push) begin
+      clock_push      = 1'b1;
+      clock_push_slot = victim_slot_r;
+    end
+  end
+
+  dsk_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ACC_LINES)
+  ) u_clock (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(clock_push),
+      .o_push_ready(clock_push_ready),
+      .i_push_data (clock_push_slot),
+      .o_pop_valid (clock_valid),
+      .i_pop_ready (clock_pop),
+      .o_pop_data  (clock_slot),
+      .o_count     (clock_count)
+  );
+
+  assign rd_en   = eng_issue || scan_pick;
+  assign rd_slot = eng_issue ? eng_slot : clock_slot;
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO of drain operations
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    out_push = 1'b0;
+    out_op = '0;
+    out_op.kind = OP_DRAIN;
+    if (take_victim) begin
+      out_push            = 1'b1;
+      out_op.slot         = victim_slot_r;
+      out_op.okey         = victim_info_r.okey;
+      out_op.window       = victim_latest_r;
+      out_op.wpar         = victim_latest_r[0];
+      out_op.first_window = victim_info_r.first;
+    end else if (eng_s1_r) begin
+      out_push            = 1'b1;
+      out_op.slot         = eng_slot_r;
+      out_op.okey         = rd_info.okey;
+      out_op.window       = rd_latest;
+      out_op.wpar         = rd_latest[0];
+      out_op.first_window = rd_info.first;
+    end
+  end
+
+  dsk_fifo #(
+      .WIDTH($bits(dsk_op_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_clear),
+      .i_push_valid(out_push),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_op),
+      .o_pop_valid (o_drain_valid),
+      .i_pop_ready (i_drain_ready),
+      .o_pop_data  (o_drain),
+      .o_count     (out_count)
+  );
+
+  assign o_can_open   = ((32'(out_count) + 32'(eng_s1_r) + 32'(i_inflight)) < OUT_DEPTH)
+                        && ((32'(leave_count) + 32'(i_inflight)) < LEAVE_DEPTH);
+  assign o_idle = !leave_valid && !eng_s1_r && !o_drain_valid && !(i_unidx_go && unidx_valid);
+  assign o_flush_done = i_flush_go && !scan_live && !eng_s1_r && !o_drain_valid && !leave_valid;
+
+  // ---------------------------------------------------------------------------
+  // State updates
+  // ---------------------------------------------------------------------------
+  logic [ACC_LINES-1:0][1:0] ignore_nxt;
+
+  always_comb begin
+    ignore_nxt = ignore_r;
+    if (take_victim) begin
+      ignore_nxt[victim_slot_r] = ignore_nxt[victim_slot_r] + 2'd1;
+    end
+    if (i_slot_free_valid && (ignore_r[i_slot_free] != 2'd0)) begin
+      ignore_nxt[i_slot_free] = ignore_nxt[i_slot_free] - 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_r      <= '0;
+      seen_r       <= '0;
+      unidx_r      <= '0;
+      queued_r     <= '0;
+      ignore_r     <= '0;
+      fresh_cnt_r  <= '0;
+      fresh_base_r <= '0;
+      victim_v_r   <= 1'b0;
+      eng_s1_r     <= 1'b0;
+      pick_s1_r    <= 1'b0;
+      scan_r       <= '0;
+    end else begin
+      eng_s1_r  <= eng_issue;
+      pick_s1_r <= scan_pick;
+
+      if (i_win_start) begin
+        seen_r[i_window[0]] <= '0;
+      end
+
+      ignore_r <= ignore_nxt;
+
+      // install
+      if (touch) begin
+        valid_r[touch_slot]         <= 1'b1;
+        seen_r[cur_par][touch_slot] <= 1'b1;
+      end
+      if (alloc) begin
+        unidx_r[touch_slot] <= !i_inst_room;
+      end
+      if (take_fresh) begin
+        fresh_cnt_r  <= fresh_cnt_r + 1'b1;
+        fresh_base_r <= fresh_base_r + (SLOT_W + 1)'(i_c_lines);
+      end
+      if (take_victim) begin
+        victim_v_r <= 1'b0;
+      end
+      if (leave_hit) begin
+        valid_r[i_inst_hit_slot] <= 1'b0;
+      end
+
+      // drain engine
+      if (eng_issue && (eng_src != SRC_LEAVE)) begin
+        valid_r[eng_slot] <= 1'b0;
+        unidx_r[eng_slot] <= 1'b0;
+      end
+      if (i_flush_go) begin
+        if (scan_live && (eng_issue || !valid_r[scan_r[SLOT_W-1:0]])
+            && !leave_valid && !(i_unidx_go && unidx_valid)) begin
+          scan_r <= scan_r + (SLOT_W + 1)'(i_c_lines);
+        end
+      end else begin
+        scan_r <= '0;
+      end
+
+      // clock queue membership
+      if (scan_drop || scan_pick) begin
+        queued_r[clock_slot] <= 1'b0;
+      end
+      if (clock_push) begin
+        queued_r[clock_push_slot] <= 1'b1;
+      end
+
+      // victim register
+      if (pick_s1_r) begin
+        victim_v_r <= 1'b1;
+      end else if (stale_done) begin
+        victim_v_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (eng_issue) begin
+      eng_slot_r <= eng_slot;
+    end
+    if (scan_pick) begin
+      pick_slot_r <= clock_slot;
+    end
+    if (pick_s1_r) begin
+      victim_slot_r   <= pick_slot_r;
+      victim_info_r   <= rd_info;
+      victim_latest_r <= rd_latest;
+    end
+  end
+
+  // FIFO levels kept for the assertions
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic resident_unused;
+  assign resident_unused = ^{free_count, unidx_count, clock_count};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  a_alloc_unowned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (take_fresh || take_free) |-> !valid_r[touch_slot]);
+  a_victim_old :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take_victim |-> evictable(
+      victim_slot_r
+  ) && (victim_latest_r + 16'd2 <= i_window));
+  a_reuse_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    reuse |-> valid_r[i_inst_hit_slot] && !unidx_r[i_inst_hit_slot]);
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    touch |-> (32'(touch_slot) < ACC_LINES));
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) out_push |-> out_push_ready);
+  a_one_out_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) !(take_victim && eng_s1_r));
+  a_leave_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    leave_push |-> leave_push_ready);
+  a_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (free_push |-> free_push_ready) and (unidx_push |-> unidx_push_ready)
+    and (clock_push |-> clock_push_ready));
+  a_return_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    free_push |-> !valid_r[i_slot_free]);
+  a_victim_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    take_victim |-> victim_info_r.indexed);
+`endif
+
+endmodule
