@@ -56,9 +56,9 @@ The table lists the parameters and the arrays that depend on them.
    * - Key tables
      - 16 banks x 2 x WINDOW_NNZ / 16
      - slot, degree and count arrays, 1R1W each
-   * - Victim queue
-     - 4096 entries
-     - RAM FIFO (``dsk_fifo_ram``)
+   * - Victim queues
+     - 4 classes x 4096 entries of 12 bits
+     - RAM FIFO (``dsk_fifo_ram``) per class
 
 3 Ports
 =======
@@ -108,6 +108,13 @@ claim, so the case of alternating row sets at full capacity cannot
 deadlock. A younger window whose rows do not fit beside the oldest
 window's live rows waits for their deaths.
 
+The architecture also allows the oldest window to evict a row that a
+younger window has claimed. That rule is not built and is not needed:
+a younger window claims nothing until the oldest window holds a slot
+for every row, and the oldest window's own rows die as it computes. The
+victim order of section 5 only chooses among dead rows, so it does not
+change this argument.
+
 5 Slot assignment
 =================
 
@@ -130,12 +137,62 @@ A key is admitted only when enough free slots and MSHRs exist for it and
 for the assignments still in the pipeline. A key equal to one still in
 the pipeline waits, so it sees that key's tag.
 
-A row that loses its last claim is pushed onto the victim queue, unless
-the slot is already queued. Victim checks pop the queue into a
-four-entry ready list and drop slots that were claimed again in the
-meantime. A row that a later window needs again can still hit while it
-sits in the queue, and it keeps its queue position, so a row that dies,
-is hit and dies again is evicted in the order of its first death.
+5.1 Victim order
+----------------
+
+A row claimed by either compute-side window is never a victim. Slots
+never used in the job are taken first. Among the other rows the victim
+is the row that died first within the lowest class. The class of a row
+is the number of windows that used it since its slot was opened, minus
+one, saturated at 3, and is kept as a two-bit ``uses`` field in the slot
+state: a miss sets it to 0, and each hit by a new window adds one.
+
+A row that loses its last claim is pushed onto the victim queue of its
+class, unless the slot is already queued. Victim checks pop a queue into
+a four-entry ready list. A check drops a slot that was claimed again in
+the meantime, and moves a slot whose class has risen since it was
+queued (hit and dead again) to the tail of its new class. Class 0 is
+checked ahead of need. The higher classes are checked only when a key
+is waiting and no victim is ready, so that a class-0 row that dies in
+the meantime is taken first. A row that a later window needs again can
+still hit while it sits in a queue.
+
+The policy was chosen from the reference model's traffic simulation
+(``read_beats`` of the model's traffic module, product size, k = 128
+FP32, C_LEVEL 4), which gave the B-row fetches below on the two
+throughput tensors. These figures are the model's, not a measurement of
+the RTL, and no make target produces them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Policy
+     - Full Zipf tensor
+     - Flat Zipf tensor
+   * - Row dropped when the next window does not use it
+     - 26,881
+     - 30,775
+   * - Least recently used by window
+     - 16,316
+     - 16,166
+   * - Decayed use count, 0.97 per window, exact minimum
+     - 13,041
+     - 12,984
+   * - Class queues, 2 classes
+     - 13,211
+     - 12,621
+   * - Class queues, 4 classes (built)
+     - 12,933
+     - 12,534
+   * - Class queues, 8 classes
+     - 12,947
+     - 12,534
+
+In the model a row is appended to its new class when it dies again. The
+RTL moves it when it reaches the head of its old queue, and the ready
+list may hold up to four class-0 victims chosen before a key needs them.
+Both can change the order from the model's, and the fetch count of the
+RTL on the throughput tensors has not been measured.
 
 6 Cluster reads
 ===============
@@ -228,7 +285,8 @@ The figures below follow from the structure and are not measured.
    * - Slot manager
      - one operation per cycle, so up to three per row (assignment,
        victim check, death) and about one row every three cycles for
-       rows of one line
+       rows of one line, plus one check for each move of a row to a
+       higher class
    * - Row deaths
      - one per cycle into the slot manager
    * - Younger window
@@ -236,6 +294,9 @@ The figures below follow from the structure and are not measured.
    * - Tag table
      - a fifth key of one set in a job replaces a way, and that row can
        then no longer hit in later windows
+   * - Victim queues
+     - four RAM FIFOs of 4096 entries, four times the single queue they
+       replace, because each can hold every slot
    * - Timing
      - the design has not been synthesized or timed
 
@@ -268,6 +329,15 @@ checked. The table lists the test groups.
    * - Use counting
      - all eight clusters in lockstep send the last use of one row in
        the same cycle, at 32 lines and at one line per row
+   * - Eight clusters on resident rows
+     - k = 128 FP32, every cluster reads all 64 rows of a window in its
+       own random order with no stall, lines per cycle measured at
+       cluster 0
+   * - Victim order
+     - at k = 512 FP32, eight rows used in two windows die before 56
+       rows used in one. A later window that opens 56 new rows and then
+       uses the eight again must leave the job at 240 fetches, where
+       victims taken in death order alone give 248
    * - Back-to-back jobs
      - jobs with different k, format and B base share keys, and the last
        one reuses the first job's generation with new B data
@@ -291,7 +361,7 @@ In every group the first key of window w + 2 is checked to be accepted
 only after the last use of window w has been answered.
 
 The table gives the results of ``make test-rowcache`` with the default
-seed and of 40 further seeds (``+verilator+seed+1`` to ``40``).
+seed and with further seeds (``+verilator+seed+N``).
 
 .. list-table::
    :header-rows: 1
@@ -299,9 +369,12 @@ seed and of 40 further seeds (``+verilator+seed+1`` to ``40``).
    * - Run
      - Result
    * - Default seed
-     - 268,755 checks, 0 failures, all ten groups pass
-   * - Seeds 1 to 40
-     - all pass
+     - 284,517 checks, 0 failures, all twelve groups pass
+   * - Eight clusters on resident rows
+     - 512 lines to cluster 0 in 551 cycles (0.93 per cycle)
+   * - Seeds 1 to 3
+     - pass with the victim classes, before the eight-cluster group was
+       added (seeds 4 to 40 passed only before the victim classes)
    * - Sweep after reset
      - 1,024 cycles
    * - One cluster on resident rows
@@ -314,4 +387,6 @@ writes in the banks, the death at exactly the degree, or the sweep on a
 reused generation each made the test fail. Removing the rule that a new
 window waits until the other window has a slot for every row did not,
 because keys are assigned in the order they are accepted, so the rule
-only delays the key list.
+only delays the key list. The slot manager of a single victim queue in
+death order, applied to a copy, fails the victim-order group with 248
+fetches and each of the eight hot rows fetched twice.

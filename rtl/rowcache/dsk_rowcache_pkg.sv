@@ -16,6 +16,10 @@ package dsk_rowcache_pkg;
   localparam int unsigned RC_WAY_W = 2;
   localparam int unsigned RC_MAX_BEATS = 32;
 
+  // Victim classes: windows that used a row since its slot was opened
+  localparam int unsigned RC_CLASSES = 4;
+  localparam int unsigned RC_CLASS_W = 2;
+
   // ---------------------------------------------------------------------------
   // Key table entry written at slot assignment
   // ---------------------------------------------------------------------------
@@ -69,6 +73,7 @@ package dsk_rowcache_pkg;
     logic                 pend;
     logic [RC_MSHR_W-1:0] mshr;
     logic                 queued;
+    logic [RC_CLASS_W-1:0] uses;
   } rc_slot_state_t;
 
   // ---------------------------------------------------------------------------

@@ -98,39 +98,56 @@ module dsk_rowcache_slots
   assign victims = 3'(fresh_avail) + vr_count;
 
   // ---------------------------------------------------------------------------
-  // Victim queue in death order
+  // Victim queues, one per class, each in death order
   // ---------------------------------------------------------------------------
-  logic                 vq_push;
-  logic [RC_LINE_W-1:0] vq_push_base;
-  logic                 vq_push_ready;
-  logic                 vq_valid;
-  logic [RC_LINE_W-1:0] vq_head;
-  logic                 vq_pop;
+  // A slot sits in at most one queue at a time (its queued flag), so each
+  // queue needs no more entries than there are lines.
+  logic                                 vq_push;
+  logic [RC_CLASS_W-1:0]                vq_push_class;
+  logic [RC_LINE_W-1:0]                 vq_push_base;
+  logic [RC_CLASSES-1:0]                vq_push_ready;
+  logic [RC_CLASSES-1:0]                vq_valid;
+  logic [RC_CLASSES-1:0][RC_LINE_W-1:0] vq_head;
+  logic                                 vq_pop;
+  logic [RC_CLASS_W-1:0]                vq_class;
 
-  // only the empty and full flags are used
-  /* verilator lint_off PINCONNECTEMPTY */
-  dsk_fifo_ram #(
-      .WIDTH(RC_LINE_W),
-      .DEPTH(RC_LINES)
-  ) u_victims (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_clear),
-      .i_push_valid(vq_push),
-      .o_push_ready(vq_push_ready),
-      .i_push_data (vq_push_base),
-      .o_pop_valid (vq_valid),
-      .i_pop_ready (vq_pop),
-      .o_pop_data  (vq_head),
-      .o_count     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  for (genvar c = 0; c < RC_CLASSES; c++) begin : g_victims
+    // only the empty and full flags are used
+    /* verilator lint_off PINCONNECTEMPTY */
+    dsk_fifo_ram #(
+        .WIDTH(RC_LINE_W),
+        .DEPTH(RC_LINES)
+    ) u_victims (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_clear),
+        .i_push_valid(vq_push && (vq_push_class == RC_CLASS_W'(c))),
+        .o_push_ready(vq_push_ready[c]),
+        .i_push_data (vq_push_base),
+        .o_pop_valid (vq_valid[c]),
+        .i_pop_ready (vq_pop && (vq_class == RC_CLASS_W'(c))),
+        .o_pop_data  (vq_head[c]),
+        .o_count     ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+  end
+
+  // lowest class first
+  always_comb begin
+    vq_class = '0;
+    for (int c = RC_CLASSES - 1; c >= 0; c--) begin
+      if (vq_valid[c]) begin
+        vq_class = RC_CLASS_W'(c);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Stage A : pick one operation
   // ---------------------------------------------------------------------------
   logic                       b_valid_r;
   slot_op_e                   b_kind_r;
+  logic     [ RC_CLASS_W-1:0] b_class_r;
   logic                       b_wpar_r;
   logic     [       ID_W-1:0] b_key_id_r;
   logic     [      KEY_W-1:0] b_ckey_r;
@@ -138,6 +155,7 @@ module dsk_rowcache_slots
   logic     [      SET_W-1:0] b_set_r;
   logic                       c_valid_r;
   slot_op_e                   c_kind_r;
+  logic     [ RC_CLASS_W-1:0] c_class_r;
   logic                       c_wpar_r;
   logic     [       ID_W-1:0] c_key_id_r;
   logic     [      KEY_W-1:0] c_ckey_r;
@@ -150,6 +168,7 @@ module dsk_rowcache_slots
   logic     [            1:0] assigns_in_flight;
   logic     [            2:0] checks_in_flight;
   logic                       same_key_in_flight;
+  logic                       need_victim;
   logic                       admit;
   logic                       pick_release;
   logic                       pick_assign;
@@ -169,9 +188,14 @@ module dsk_rowcache_slots
                  && (i_mshr_free > MCNT_W'(assigns_in_flight))
                  && !same_key_in_flight && !i_sweep_valid;
 
+  // Rows of the lowest class are checked ahead of need. Higher classes are
+  // checked only for a waiting key, so that a row of a lower class that dies
+  // in the meantime is taken first.
+  assign need_victim  = i_asg_valid && (victims <= 3'(assigns_in_flight));
   assign pick_release = i_death_valid;
   assign pick_assign = !pick_release && i_asg_valid && admit;
-  assign pick_check   = !pick_release && !pick_assign && vq_valid
+  assign pick_check   = !pick_release && !pick_assign
+                        && (vq_valid[0] || ((vq_valid != '0) && need_victim))
                         && ((vr_count + checks_in_flight) < 3'(VR_DEPTH));
 
   assign o_death_ready = pick_release;
@@ -198,8 +222,9 @@ module dsk_rowcache_slots
       b_ckey_r   <= i_asg.ckey;
       b_set_r    <= set_of(i_asg.ckey);
     end else if (pick_check) begin
-      b_kind_r <= SOP_CHECK;
-      b_slot_r <= vq_head;
+      b_kind_r  <= SOP_CHECK;
+      b_class_r <= vq_class;
+      b_slot_r  <= vq_head[vq_class];
     end
   end
 
@@ -281,6 +306,7 @@ module dsk_rowcache_slots
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
       c_kind_r     <= b_kind_r;
+      c_class_r    <= b_class_r;
       c_wpar_r     <= b_wpar_r;
       c_key_id_r   <= b_key_id_r;
       c_ckey_r     <= b_ckey_r;
@@ -312,6 +338,8 @@ module dsk_rowcache_slots
   logic           [          1:0] claim_left;
   logic           [ RC_WAY_W-1:0] repl_r;
   logic           [ RC_WAY_W-1:0] repl_way;
+  logic                           reclass;
+  logic           [RC_CLASS_W-1:0] uses_next;
 
   // The slot state read in the cycle of the previous write is stale.
   assign ss        = (fwd_valid_r && (fwd_addr_r == c_slot_r)) ? fwd_data_r : ss_rdata;
@@ -357,16 +385,23 @@ module dsk_rowcache_slots
 
   assign claim_left = ss.claim & ~(2'b01 << c_wpar_r);
 
+  // A checked row that was used by another window since it was queued has
+  // moved up a class, and goes to the tail of that class's queue.
+  assign reclass   = c_check && (ss.claim == '0) && (ss.uses != c_class_r);
+  assign uses_next = (ss.uses == '1) ? ss.uses : ss.uses + 1'b1;
+
   always_comb begin
-    ss_we        = c_valid_r;
-    ss_waddr     = c_slot_r;
-    ss_wdata     = ss;
-    vq_push      = 1'b0;
-    vq_push_base = c_slot_r;
+    ss_we         = c_valid_r;
+    ss_waddr      = c_slot_r;
+    ss_wdata      = ss;
+    vq_push       = 1'b0;
+    vq_push_class = ss.uses;
+    vq_push_base  = c_slot_r;
     unique case (c_kind_r)
       SOP_ASSIGN: begin
         if (hit) begin
           ss_wdata.claim[c_wpar_r] = 1'b1;
+          ss_wdata.uses            = uses_next;
         end else begin
           ss_waddr        = victim;
           ss_wdata.ckey   = c_ckey_r;
@@ -374,6 +409,7 @@ module dsk_rowcache_slots
           ss_wdata.pend   = 1'b1;
           ss_wdata.mshr   = i_mshr_id;
           ss_wdata.queued = 1'b0;
+          ss_wdata.uses   = '0;
         end
       end
       SOP_RELEASE: begin
@@ -384,7 +420,8 @@ module dsk_rowcache_slots
         end
       end
       default: begin
-        ss_wdata.queued = 1'b0;
+        vq_push         = reclass;
+        ss_wdata.queued = reclass;
       end
     endcase
   end
@@ -436,7 +473,7 @@ module dsk_rowcache_slots
         vr_valid_r <= vr_valid_r & ~vr_match;
       end else if (c_assign && !use_fresh) begin
         vr_valid_r <= vr_valid_r & ~vr_first;
-      end else if (c_check && (ss.claim == '0)) begin
+      end else if (c_check && (ss.claim == '0) && !reclass) begin
         vr_valid_r <= vr_valid_r | vr_free_first;
       end
     end
@@ -444,7 +481,7 @@ module dsk_rowcache_slots
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < VR_DEPTH; i++) begin
-      if (c_check && vr_free_first[i]) begin
+      if (c_check && !reclass && vr_free_first[i]) begin
         vr_base_r[i] <= c_slot_r;
       end
     end
@@ -469,7 +506,12 @@ module dsk_rowcache_slots
 
 `ifndef SYNTHESIS
   a_victim_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) vq_push |-> vq_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) vq_push |-> vq_push_ready[vq_push_class]);
+  a_reclass_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reclass |-> (ss.uses > c_class_r));
+  a_check_lowest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (pick_check && (vq_class != '0)) |-> (need_victim && !vq_valid[0]));
   a_victim_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c_assign && !hit) |-> (use_fresh || (vr_valid_r != '0)));

@@ -124,6 +124,41 @@ initial begin
   end_group("capacity k=512: alternating sets, no deadlock", fail_before);
 
   // -------------------------------------------------------------------------
+  // Victim order: a row used in two windows outlives rows used in one
+  // -------------------------------------------------------------------------
+  // 128 slots at k = 512 FP32, one cluster reading in key-id order. Eight
+  // hot rows H are used in windows 0 and 1 and die first in window 1, then
+  // 56 rows Y of window 1 die. Window 2 takes the 8 unused slots and the 56
+  // rows X of window 0. Window 3 opens 56 new rows Q before it looks up H
+  // again. Lowest class first takes the 56 rows Y and H hits, so the job
+  // fetches 64 + 56 + 64 + 56 = 240 rows. Death order alone would evict H
+  // and fetch it again, 248 rows.
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  lockstep  = 1'b1;
+  stall_pct = 0;
+  set_job(512, 4, 64'h5400_0000, 2048);
+  clear_plan();
+  for (int w = 0; w < 4; w++) win_keys[w] = 64;
+  for (int k = 0; k < 64; k++) begin
+    win_ckey[0][k] = (k < 8) ? 64'(16'h0100 + k) : 64'(16'h0200 + k);
+    win_ckey[1][k] = (k < 8) ? 64'(16'h0100 + k) : 64'(16'h0300 + k);
+    win_ckey[2][k] = 64'(16'h0400 + k);
+    win_ckey[3][k] = (k < 56) ? 64'(16'h0500 + k) : 64'(16'h0100 + k - 56);
+    for (int w = 0; w < 4; w++) win_degree[w][k] = 1;
+  end
+  for (int w = 0; w < 4; w++) plan_window(w, 1);
+  run_job("victim class", 400000, 0);
+  check(fetches == 240, $sformatf("victim class: %0d fetches, 240 expected", fetches));
+  for (int k = 0; k < 8; k++) begin
+    check(fetch_count[64'(16'h0100 + k)] == 1, $sformatf(
+          "victim class: hot row %0d fetched %0d times", k, fetch_count[64'(16'h0100 + k)]));
+  end
+  lockstep = 1'b0;
+  end_group("victim order: rows of two windows kept over rows of one", fail_before);
+
+  // -------------------------------------------------------------------------
   // Same cycle last uses from every cluster
   // -------------------------------------------------------------------------
   begin_group();
@@ -228,6 +263,33 @@ initial begin
           "wrap job %0d: %0d fetches, %0d expected", j, fetches, win_keys[0]));
   end
   end_group("generation wrap: a key of job 0 reused 256 jobs later", fail_before);
+
+  // -------------------------------------------------------------------------
+  // Eight clusters on resident rows of eight lines
+  // -------------------------------------------------------------------------
+  // Every cluster reads every row of window 2 in its own random order, with
+  // no stall. The figure is the lines per cycle that cluster 0 receives.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  epoch++;
+  set_job(128, 4, 64'hB800_0000, 512);
+  clear_plan();
+  for (int w = 0; w < 3; w++) begin
+    win_keys[w] = 64;
+    for (int k = 0; k < 64; k++) begin
+      win_ckey[w][k]   = 64'(k * 5 + 11);
+      win_degree[w][k] = (w == 0) ? 1 : N_CLUSTERS;
+    end
+    plan_window(w, 1);
+  end
+  run_job("eight clusters", 400000, 0);
+  check(fetches == 64, $sformatf("eight clusters: %0d fetches, 64 expected", fetches));
+  $display("     eight clusters on resident rows: 512 lines to cluster 0 in %0d cycles",
+           last_rsp[2] - first_rsp[2] + 1);
+  end_group($sformatf("eight clusters on resident rows: 512 lines in %0d cycles",
+                      last_rsp[2] - first_rsp[2] + 1), fail_before);
 
   // -------------------------------------------------------------------------
   // One cluster on resident rows : one response per cycle
