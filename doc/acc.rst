@@ -110,6 +110,15 @@ the data of every write issued in the same cycle or earlier. A write
 made in cycle t + 1 or later is not seen. Writes clear the zero flag of
 their line in the cycle they are made.
 
+The lanes forward across their adder pipeline (dsk_pe multiply-accumulate
+clusters, section 6), so a line can be read again 5 cycles after its
+previous read, while the write of that read is still owed. Such a read
+returns the older data, which the lane replaces with its forwarded
+result, and the write that follows replaces the buffer entry of its line
+or goes to its bank like any other write. At a distance of L_ADD = 7 the read meets the write in
+the same cycle and returns the written data. dsk_acc adds no forwarding
+of its own across the adder.
+
 ``o_hold`` is registered. It is raised for the next cycle when the
 buffer will hold more than HOLD_LEVEL entries after the current cycle,
 or when the drain engine lost its bank to a lane read in the current
@@ -135,19 +144,31 @@ taken through the forwarding path, a buffer entry for the line is
 dropped so that it cannot shadow the zero flag, and the line enters
 the output buffer with the output key, the window and its index. The
 final line carries ``last``. ``o_slot_free_valid`` pulses two cycles
-after the final read. A MARK takes no bank and enters the output buffer
+after the final read, and the slot return goes to dsk_sched and to the
+cluster in dsk_pe, which holds a MAC operation on that slot until then.
+A DRAIN can arrive at any time in a window, while lane traffic to other
+slots continues. A MARK takes no bank and enters the output buffer
 behind the lines of every earlier DRAIN of the cluster.
 
 The output arbiter is round-robin over the clusters and changes cluster
 only at the end of a row (a line with ``last``) or after a mark, so the
-lines of one row reach dsk_wb back to back. The arbiter offers the first
-line of a row of window w only after every cluster has passed MARK(w - 2)
-at the output. dsk_wb applies the same rule, and a row waiting at its
-input would block the very marks that it waits for, since they travel
-behind it on the one stream. Marks are counted per cluster modulo 2^16,
-the lowest count is registered, and the counts return to zero once every
-cluster has sent its final MARK. The arbiter feeds a skid buffer that
-drives ``o_wb``.
+lines of one row reach dsk_wb back to back. Each drained line carries
+the first window of its partial row (``first_window``, taken from the
+DRAIN). The arbiter offers the first line of a row with first window f
+only after every cluster has passed MARK(f - 1) at the output, and a row
+with f = 0 does not wait. An earlier partial of the same row drains
+ahead of MARK(f - 1) on its own cluster, so partials of one row reach
+dsk_wb in window order. The rule is applied here because a row waiting
+at the input of dsk_wb would block the very marks that it waits for,
+since they travel behind it on the one stream. A cluster never sends a
+row of first window f ahead of its own MARK(f - 1)
+(``a_first_after_mark``), otherwise the row could never leave.
+
+Marks are counted per cluster modulo 2^16, the lowest count is
+registered, and a row is eligible when f minus that count, taken as a
+signed 16-bit number, is zero or less. The counts return to zero once
+every cluster has sent its final MARK. The arbiter feeds a skid buffer
+that drives ``o_wb``.
 
 6 Flush and reset
 =================
@@ -163,16 +184,24 @@ ends is taken in that cycle.
 
 The testbench (``dv/unit/acc/tb_acc.sv``, ``make test-acc``) models the
 eight lane clusters, the scheduler and the merge unit. Each cluster
-opens rows at random free slots, runs read-modify-write operations of
-c_lines consecutive lines with its own adder latency (2 to 8 cycles),
-never reads a line with a write still in its pipeline, obeys hold, and
-at each window end drains the rows it does not carry and sends the mark.
+opens rows at random free slots and runs read-modify-write operations of
+c_lines consecutive lines with its own adder latency (2 to 8 cycles). A
+cluster whose latency is 5 or more forwards like the lanes, so it reads
+a line again 5 cycles after its previous read with the write still
+owed. Others never read a line with a write still in their pipeline.
+Every lane obeys hold. In 4% of operations a row is evicted in
+mid-window: its DRAIN goes as soon as no write to its slot is owed,
+while traffic to other slots continues, and the slot opens a new row at
+once, whose reads wait for the slot return. At each window end the
+cluster drains the rows it does not carry and sends the mark. Every
+drain carries the first window of its row.
+
 Expected read data, drained lines, marks and slot returns come from the
 testbench's own line model. Every transfer at the output is checked for
-the cluster's order, whole rows, the window rule, and a round-robin wait
-of at most N_CLUSTERS - 1 row starts while the cluster has an eligible
-row or mark. The stall event is checked every cycle. The table lists the
-check groups with the results of the last run (seed 23).
+the cluster's order, whole rows, the first-window rule, and a
+round-robin wait of at most N_CLUSTERS - 1 row starts while the cluster
+has an eligible row or mark. The stall event is checked every cycle. The
+table lists the check groups with the results of the last run (seed 23).
 
 .. list-table::
    :header-rows: 1
@@ -180,12 +209,12 @@ check groups with the results of the last run (seed 23).
    * - Group
      - Stimulus
      - Result
-   * - random, k = 128, 48, 16 and 512
-     - 6 windows per cluster, carried rows, 60% output ready
+   * - random, k = 128, 16, 48 and 512
+     - 6 windows per cluster, carried rows, evictions, 60% output ready
      - pass
    * - bank conflicts, hold and drain steals
      - every row in bank 0, a read every cycle, 30% output ready
-     - pass, hold high in 6,162 cluster-cycles
+     - pass, hold high in 6,276 cluster-cycles
    * - bank conflicts, short reuse distance
      - every row in bank 0, nine rows, so lines recur at the adder latency
      - pass
@@ -199,13 +228,25 @@ check groups with the results of the last run (seed 23).
      - outputs low in every reset cycle, a read and a mark in the first
        cycle after reset
      - pass
+   * - first-window rule, directed
+     - a row of first window 1 behind MARK(0) of its own cluster, a row
+       of first window 0, then MARK(0) from the other clusters with
+       cluster 1 last
+     - pass, the row of window 0 leaves at once, the row of window 1
+       only after the last MARK(0)
+   * - back-to-back reads of one line, slot reuse
+     - over all groups, reads of a line 5 to 8 cycles after its previous
+       read, and slots reused after a mid-window drain
+     - pass, 3,477 reads at distance 5, 1,397 slots reused
    * - reads at write distances 0 to 8
      - over all groups, reads of a line 0 to 8 cycles after its write
-     - pass, 5,131 reads in the cycle of the write
+     - pass, 3,065 reads in the cycle of the write
 
 The concurrent assertions check that no read is issued under hold, that
 the buffer never overflows and holds one entry per line, that no held
-entry has its zero flag set, and the handshake rules.
+entry has its zero flag set, that no write meets a drain read of its
+line, that a row drains behind its own cluster's MARK(f - 1), and the
+handshake rules.
 
 8 Known limitations
 ===================
@@ -217,6 +258,10 @@ entry has its zero flag set, and the handshake rules.
 * Taking a bank from the lane for a waiting drain line is not needed by
   any test: lane traffic that keeps one bank busy always raises hold
   first. A variant without it passes the tests.
-* The arbiter applies the window rule of dsk_wb (first line of a row of
-  window w after every MARK(w - 2)), which the microarchitecture
-  specification states for dsk_wb only.
+* A read whose addend the lane forwards still takes its bank, although
+  its data is not used. Suppressing it would free bank cycles for
+  retirement and drains, but needs a read-less write path in the hold
+  accounting, and is not built.
+* The first-window rule relies on the 16-bit mark counts, so a row may
+  not wait on a window more than 2^15 windows ahead of the slowest
+  cluster. dsk_sched keeps at most two windows on the compute side.

@@ -35,9 +35,8 @@ specification. The table summarizes how dsk_pe drives them.
    * - i_op_valid, o_op_ready, i_op
      - in, out, in
      - one operation per cluster per cycle at most; ready is low in reset,
-       under stop, when the cluster's operation buffer is full, or while
-       the row requests of the previous MAC operation are still being
-       formed
+       under stop, or when the cluster's operation buffer or request queue
+       is full, and no other input reaches it
    * - o_wend_valid
      - out
      - one-cycle pulse when WEND reaches the issue stage
@@ -60,9 +59,17 @@ specification. The table summarizes how dsk_pe drives them.
    * - o_drain_valid, i_drain_ready, o_drain
      - out, in, out
      - DRAIN and MARK in queue order, registered, held until taken
+   * - i_slot_free_valid, i_slot_free
+     - in
+     - slot return of dsk_acc, one pulse per DRAIN after its last line
+       was read
    * - o_perf_issue, o_perf_lane_busy, o_perf_stall_row
      - out
      - counter events, registered twice (section 8)
+   * - o_cl_state
+     - out
+     - state of each cluster (``dsk_cl_state_e``), registered twice
+       (section 8)
 
 3 Lane datapath
 ===============
@@ -107,7 +114,7 @@ lists the stages and the main logic of each.
      - pass
      - round to 24 bits, unbounded exponent
      - pass
-   * - r8
+   * - r8 (addend select)
      - unpack accumulator, compare exponents
      - as FP32
      - INT32 add with wrap
@@ -131,8 +138,8 @@ lists the stages and the main logic of each.
 The stages are sized for the 3.0 ns clock with a 32-bit add of about
 1.1 ns and a 16 x 16 multiply of about 1.5 ns at the slow corner. No
 stage holds more than one carry-propagate adder of up to 53 bits or one
-leading-zero count with its shifter. The timing has not yet been checked
-by synthesis.
+leading-zero count with its shifter. The addend select of section 6 adds
+a 3-input word multiplexer in front of r8, with registered selects.
 
 4 Formats and rounding
 ======================
@@ -171,10 +178,13 @@ accumulator, and accumulator words above k stay +0.
 ===================
 
 An accepted operation enters a 16-entry operation buffer at once, and a
-MAC operation with valid products also starts the request generator.
-The generator forms one row-cache request per cycle, line by line and
-within a line in product order, with ``last_use`` on the final line of
-each product's row. A request is formed only when the B line buffer has
+MAC operation with valid products also enters a 2-entry request queue.
+The request generator takes the next entry of that queue in the cycle
+it forms the last request of the previous one, so back-to-back
+operations of one line each get one request per cycle. Ready follows
+only the counts of the two queues. The generator forms one row-cache
+request per cycle, line by line and within a line in product order,
+with ``last_use`` on the final line of each product's row. A request is formed only when the B line buffer has
 a free entry for its response. The buffer holds RC_CREDITS (8) lines, so
 at most 8 requests are outstanding. Each entry is tagged with the
 product of its line and whether the line ends its group.
@@ -195,27 +205,75 @@ adder pipeline, the issue stage loses no cycle for a row-cache response
 that arrives up to 6 cycles after the request is accepted, in every
 format. dsk_rowcache answers a hit in 5 cycles.
 
-6 Accumulator interlock
-=======================
+6 Accumulator forwarding
+========================
 
 A beat reads its line while in r5 and writes it from r12, so
-L_ADD = 7 cycles including the read latency. The read is held while
-i_acc_hold is high or while the same line is held by a beat in r6 to
-r11. A read in the cycle of the write to its line is allowed because
-dsk_acc returns the written data. The line address of every stage is
-kept in the cluster's control pipeline, which is what forwarding at
-distance L_ADD will compare against. Forwarding itself is not built, so
-two operations on one line run L_ADD cycles apart at best.
+L_ADD = 7 cycles lie between the read and the write. The addend enters
+the adder at r8, two cycles after the read, and the adder takes five
+more cycles to its result. An earlier beat on the same line that is
+still in the adder hands its result over at r8, so two reads of one line
+need only SAME_LINE_DIST = 5 cycles between them, measured at r5. The
+table gives the source of the addend for each distance d between the
+read of a beat and the previous read of its line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - d (cycles)
+     - Addend at r8
+   * - 1 to 4
+     - not allowed, the read waits in r5
+   * - 5
+     - result register r12 of the earlier beat (forwarding tap 0)
+   * - 6
+     - that result one cycle later (forwarding tap 1)
+   * - 7 (L_ADD)
+     - accumulator data, because dsk_acc returns a write made in the
+       cycle of the read
+   * - 8 or more
+     - accumulator data
+
+The tap is chosen at r5 by comparing the line of the reading beat with
+the lines of r10 and r11 in the control pipeline, and travels with the
+beat to r7, so the select of the word multiplexer is a flop. The
+nearest tap wins, and at most one can match because of the distance
+rule. Forwarding changes only where the addend comes from. The rounding
+sequence of section 4 is unchanged, and the forwarded word is the same
+FP32 or INT32 word that is written to dsk_acc.
+
+The read in r5 is held while i_acc_hold is high or while a beat in r6 to
+r9 has the same line. The line compare for the beat that sits in r5 in
+the next cycle is made one cycle early into a flop, so the stall of r0
+to r5 is formed from i_acc_hold, that flop and the valid bit of r5. The
+assertion ``a_same_line_distance`` checks at the read port that no two
+reads of one line are closer than SAME_LINE_DIST, and
+``a_conflict_early`` checks the early compare against the direct one.
+
+A cluster that runs operations of one line each on one row therefore
+issues one operation every 5 cycles, and on r rows in turn r every 5
+cycles up to one per cycle at r = 5. dsk_sched interleaves open rows so
+that such streams are rare.
 
 7 Drain, mark and window end
 ============================
 
-DRAIN and MARK leave the issue stage in queue order once no beat is in
-r0 to r11, so every write of an earlier operation has been issued. They
-go to a registered output that holds until i_drain_ready. MAC operations
-that follow may issue while the output waits. WEND pulses o_wend_valid
-when it reaches the issue stage, which is after every earlier MAC
-operation has received its B lines. Under i_stop no operation is
+DRAIN and MARK leave the issue stage in queue order and go to a
+registered output that holds until i_drain_ready. A DRAIN leaves once no
+beat in r0 to r11 belongs to its slot, so every write of an earlier
+operation to that slot has been issued. A MARK does not wait for the
+adder pipeline. MAC operations that follow may issue while the output
+waits.
+
+A DRAIN that leaves also enters a 4-entry list of drains awaiting
+read-out, which dsk_acc empties in order with its slot return
+(i_slot_free_valid, two cycles after the last line of the drain was
+read). A MAC operation at the head whose slot is in that list waits, so
+an operation that reuses a drained slot at once adds into zeros. A DRAIN
+waits while the list is full.
+
+WEND pulses o_wend_valid when it reaches the issue stage, which is
+after every earlier MAC operation has received its B lines. Under i_stop no operation is
 accepted, no request is formed, and the issue stage starts nothing, while
 beats already in the lanes complete. i_flush returns every control
 register and buffer to its reset state. Ready and every valid output are
@@ -230,7 +288,8 @@ does not.
 ==========
 
 The counter outputs are registered in the cluster and again after the
-sum over clusters. The table gives their meaning.
+sum over clusters, and o_cl_state is registered in the same way. The
+table gives their meaning.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +303,29 @@ sum over clusters. The table gives their meaning.
        below k, in operations with at least one valid product
    * - o_perf_stall_row
      - some cluster waits at a line boundary for B lines
+   * - o_cl_state[c]
+     - state of cluster c in the cycle, one of the values below
+
+Every cluster reports exactly one state in every cycle. The table lists
+the states and the conditions at the head of the operation buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Condition
+   * - CL_BUSY
+     - a MAC operation steps one cycle, including the cycles from
+       c_lines on that pace the row-cache reads
+   * - CL_WAITB
+     - the MAC operation waits at a line boundary for its B lines
+   * - CL_HOLD
+     - the MAC operation waits on i_acc_hold, on the same-line distance,
+       on the read-out of a DRAIN of its slot, or on stop
+   * - CL_DRAIN
+     - a DRAIN or MARK is at the head, waiting or leaving
+   * - CL_EMPTY
+     - the buffer is empty, or a WEND leaves
 
 9 Verification
 ==============
@@ -273,25 +355,71 @@ latest run.
    * - ``make test-pe-cluster``
      - two clusters with a behavioral queue, an in-order row cache with
        random latency and backpressure, and an accumulator model with
-       zero lines and the read-after-write rule. 54 random jobs cover
-       every format and k of 1, 15, 16, 17, 20, 33, 100, 257 and 512 with
-       repeated lines at distances of 1 to 8 operations, invalid products
-       pointing at rows of infinities, random hold, drain backpressure and
-       a stop in mid-job. 12 jobs run without random delays and a
+       zero lines that returns the older data to a read whose write is
+       still owed, so a result is right only if the lanes forward. 54
+       random jobs cover every format and k of 1, 15, 16, 17, 20, 33,
+       100, 257 and 512 with repeated lines at distances of 1 to 8
+       operations, invalid products pointing at rows of infinities,
+       random hold, drain backpressure, a stop in mid-job and, in 6% of
+       operations, a victim DRAIN in mid-window whose slot the next MAC
+       operation reuses at once. 12 jobs run without random delays and a
        row-cache response 5 cycles after acceptance. Two jobs are cut by
        a reset and two by stop and flush, each followed by a normal job.
-       The test checks every row-cache request, every drained line against
-       the model, the write count at each DRAIN and MARK, the WEND count,
-       the lane-busy total, the read span of the jobs without delays,
-       that nothing is offered or taken in reset, that an operation is
-       taken in the first cycle after reset, and that nothing is offered
-       after a flush
-     - 32,097 checks in 74 jobs, no error
+       One job holds each cluster state in turn (section 8). 42 jobs
+       sweep back-to-back operations of one line each on 1 to 7 rows in
+       turn in every format at k = 16.
+       The test checks every row-cache request, every drained line and
+       its first window against the model, that no write to a slot is
+       owed when its DRAIN is offered, that no read or write touches a
+       slot between its DRAIN and its slot return, that no line is read
+       again within SAME_LINE_DIST cycles, the WEND count, the lane-busy
+       total, the CL_BUSY count (the sum of the operation lengths), the
+       read span of the jobs without delays, the exact read span of the
+       sweep, that nothing is offered or taken in reset, that an
+       operation is taken in the first cycle after reset, and that
+       nothing is offered after a flush
+     - 40,007 checks in 117 jobs, no error; reads at distances 5, 6
+       and 7 from the previous read of the line: 6,719, 1,487 and 1,778
+
+The sweep takes its expected read span from a timing model in
+``gen_cluster.py`` in which a beat reads no earlier than one cycle after
+the previous beat and SAME_LINE_DIST cycles after the previous read of
+its line. The table gives the issue rate of 60 operations measured by
+``make test-pe-cluster``, equal in all six formats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows in turn
+     - Same-line distance (cycles)
+     - Read span (cycles)
+     - Operations per cycle
+   * - 1
+     - 1
+     - 296
+     - 0.203
+   * - 2
+     - 2
+     - 147
+     - 0.408
+   * - 3
+     - 3
+     - 98
+     - 0.612
+   * - 4
+     - 4
+     - 74
+     - 0.811
+   * - 5 to 7
+     - 5 to 7
+     - 60
+     - 1.000
 
 With the jobs without delays alone, 200 operations each, the read span
 stayed at its ideal for row-cache responses up to 6 cycles after
 acceptance in every format, and grew by about 12% at 7 cycles. That
-sweep was run once and is not part of ``make test-pe-cluster``.
+sweep was run once, before forwarding was built, and is not part of
+``make test-pe-cluster``.
 
 10 Known issues
 ===============
@@ -304,15 +432,34 @@ below the smallest subnormal. The lane test reports such results as
 subnormal-range misses, and ``check_lane.py --strict`` fails on them. All
 836 of them in the latest run are bit exact against the model.
 
-Forwarding across the adder pipeline is not built. Operations on one line
-closer than L_ADD cycles wait, so a cluster whose open rows are fewer
-than L_ADD / c_lines loses cycles.
+A cluster with fewer open rows than SAME_LINE_DIST / c_lines still loses
+cycles, down to one operation every 5 cycles on a single row of one
+line. Going below 5 would mean forwarding the rounded result of r12
+combinationally into r8, a path of a 31-bit increment followed by the
+exponent compare and the INT32 add, which does not fit the clock.
+
+A MAC operation that reuses a drained slot waits for the slot return,
+which comes two cycles after dsk_acc has read the last line of the
+drain, and the operations behind it wait in order. Reasoned from the
+pipeline and not measured, the cost is about c_lines + 6 cycles per
+reuse when dsk_acc takes the drain at once, more under merge
+backpressure, and it is counted as CL_HOLD.
 
 The row-cache responses of requests still outstanding at a flush are
 assumed to be dropped by dsk_rowcache.
 
-The design has not been synthesized, so the stage timing of section 3
-and the area are estimates. The stall of r0 to r5 is one signal from
-i_acc_hold and the line compare that fans out to the enables of about
-8,000 flops per cluster. i_acc_hold and i_rc_req_ready reach o_op_ready
-and o_acc_rd_valid through logic without a register.
+``make synth-dsk_pe_lane`` (product, slow corner, no wires) gives the
+lane 13,971 cells and a worst slack of +851 ps, on the path from the
+forwarding select (a port there, with 0.9 ns of input delay) through the
+addend select to the r8 alignment shift. ``make synth-dsk_pe_cluster``
+gives one cluster with its 16 lanes 263,963 cells (34,538 um^2) and a
+worst slack of +750 ps, on the path from i_acc_rd_data (0.9 ns of input
+delay) through the addend select and the INT32 add into r8. None of the
+40 worst endpoints lies on the stall of r0 to r5 or on o_op_ready. The
+slacks are before placement and wires, so they are optimistic.
+
+o_op_ready depends on queue counts only. The stall of r0 to r5 is
+formed from i_acc_hold, a flop and the valid bit of r5, and fans out to
+the enables of about 8,000 flops per cluster. i_acc_hold still reaches
+o_acc_rd_valid through that gate, because the read must not be issued
+in a cycle where hold is high.

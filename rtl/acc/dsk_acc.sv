@@ -105,9 +105,12 @@ module dsk_acc
   // ---------------------------------------------------------------------------
   // Window order
   // ---------------------------------------------------------------------------
-  // A row of window w is offered only once every cluster has passed
-  // MARK(w - 2). The merge unit applies the same rule at its input, and a
-  // row held there would block the marks it waits for behind it.
+  // A row whose partial opened in window f is offered only once every
+  // cluster has passed MARK(f - 1). Every earlier partial of the row drains
+  // ahead of that mark, so merges of one row are accepted in window order.
+  // The rule sits here rather than at the merge unit because a row held on
+  // the shared stream would block the marks it waits for.
+
   // lowest count relative to cluster 0, as a tree
   always_comb begin
     logic signed [N_CLUSTERS-1:0][WIN_W-1:0] delta;
@@ -128,7 +131,7 @@ module dsk_acc
     for (int c = 0; c < N_CLUSTERS; c++) begin
       head_eligible[c] = head_valid[c] &&
           (head[c].mark || (head[c].line != '0) ||
-           ($signed(head[c].window - min_marks_r) <= $signed(WIN_W'(1))));
+           ($signed(head[c].first_window - min_marks_r) <= $signed(WIN_W'(0))));
     end
   end
 

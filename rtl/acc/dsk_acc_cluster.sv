@@ -120,6 +120,7 @@ module dsk_acc_cluster
   logic           [    SLOT_W-1:0]              d1_slot_r;
   logic           [     KEY_W-1:0]              d1_okey_r;
   logic           [     WIN_W-1:0]              d1_window_r;
+  logic           [     WIN_W-1:0]              d1_first_r;
   logic                                         d1_last_r;
 
   dsk_drain_t                                   out_push;
@@ -396,18 +397,20 @@ module dsk_acc_cluster
       d1_slot_r   <= req.slot;
       d1_okey_r   <= req.okey;
       d1_window_r <= req.window;
+      d1_first_r  <= req.first_window;
       d1_last_r   <= req.mark ? req.last : dr_final;
     end
   end
 
   always_comb begin
-    out_push         = '0;
-    out_push.mark    = d1_mark_r;
-    out_push.cluster = CL_W'(CLUSTER);
-    out_push.okey    = d1_mark_r ? '0 : d1_okey_r;
-    out_push.window  = d1_window_r;
-    out_push.line    = d1_mark_r ? '0 : d1_idx_r;
-    out_push.last    = d1_last_r;
+    out_push              = '0;
+    out_push.mark         = d1_mark_r;
+    out_push.cluster      = CL_W'(CLUSTER);
+    out_push.okey         = d1_mark_r ? '0 : d1_okey_r;
+    out_push.window       = d1_window_r;
+    out_push.first_window = d1_mark_r ? '0 : d1_first_r;
+    out_push.line         = d1_mark_r ? '0 : d1_idx_r;
+    out_push.last         = d1_last_r;
     if (d1_mark_r) begin
       out_push.data = '0;
     end else if (|wbb_dr_hit) begin
@@ -508,6 +511,24 @@ module dsk_acc_cluster
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_drain_valid && !o_drain_ready) |=> i_drain_valid);
+  // A row drains behind its own cluster's MARK(first window - 1), or the
+  // first-window rule at the output could never release it.
+  logic [WIN_W-1:0] in_marks_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      in_marks_r <= '0;
+    end else if (i_drain_valid && o_drain_ready && i_drain.mark) begin
+      in_marks_r <= i_drain.last ? '0 : in_marks_r + WIN_W'(1);
+    end
+  end
+  a_first_after_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_drain_valid && o_drain_ready && !i_drain.mark) |->
+      ($signed(
+      i_drain.first_window - in_marks_r
+  ) <= $signed(
+      WIN_W'(0)
+  )));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_out_valid && !i_out_ready) |=> (o_out_valid && (o_out == $past(

@@ -36,57 +36,65 @@ module dsk_pe
     output logic           [N_CLUSTERS-1:0]             o_drain_valid,
     input  logic           [N_CLUSTERS-1:0]             i_drain_ready,
     output dsk_drain_req_t [N_CLUSTERS-1:0]             o_drain,
+    input  logic           [N_CLUSTERS-1:0]             i_slot_free_valid,
+    input  logic           [N_CLUSTERS-1:0][SLOT_W-1:0] i_slot_free,
 
-    output logic       o_perf_issue,
-    output logic [7:0] o_perf_lane_busy,
-    output logic       o_perf_stall_row
+    output logic                           o_perf_issue,
+    output logic          [           7:0] o_perf_lane_busy,
+    output logic                           o_perf_stall_row,
+    output dsk_cl_state_e [N_CLUSTERS-1:0] o_cl_state
 );
 
-  logic [N_CLUSTERS-1:0]      issue;
-  logic [N_CLUSTERS-1:0][4:0] lane_busy;
-  logic [N_CLUSTERS-1:0]      stall_row;
+  logic          [N_CLUSTERS-1:0]      issue;
+  logic          [N_CLUSTERS-1:0][4:0] lane_busy;
+  logic          [N_CLUSTERS-1:0]      stall_row;
+  dsk_cl_state_e [N_CLUSTERS-1:0]      cl_state;
 
   // ---------------------------------------------------------------------------
   // Clusters
   // ---------------------------------------------------------------------------
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_cluster
     dsk_pe_cluster u_cluster (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_cfg           (i_cfg),
-        .i_stop          (i_stop),
-        .i_flush         (i_flush),
-        .i_op_valid      (i_op_valid[c]),
-        .o_op_ready      (o_op_ready[c]),
-        .i_op            (i_op[c]),
-        .o_wend_valid    (o_wend_valid[c]),
-        .o_rc_req_valid  (o_rc_req_valid[c]),
-        .i_rc_req_ready  (i_rc_req_ready[c]),
-        .o_rc_req        (o_rc_req[c]),
-        .i_rc_rsp_valid  (i_rc_rsp_valid[c]),
-        .i_rc_rsp_data   (i_rc_rsp_data[c]),
-        .o_acc_rd_valid  (o_acc_rd_valid[c]),
-        .o_acc_rd_line   (o_acc_rd_line[c]),
-        .i_acc_rd_data   (i_acc_rd_data[c]),
-        .o_acc_wr_valid  (o_acc_wr_valid[c]),
-        .o_acc_wr        (o_acc_wr[c]),
-        .i_acc_hold      (i_acc_hold[c]),
-        .o_drain_valid   (o_drain_valid[c]),
-        .i_drain_ready   (i_drain_ready[c]),
-        .o_drain         (o_drain[c]),
-        .o_perf_issue    (issue[c]),
-        .o_perf_lane_busy(lane_busy[c]),
-        .o_perf_stall_row(stall_row[c])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_cfg            (i_cfg),
+        .i_stop           (i_stop),
+        .i_flush          (i_flush),
+        .i_op_valid       (i_op_valid[c]),
+        .o_op_ready       (o_op_ready[c]),
+        .i_op             (i_op[c]),
+        .o_wend_valid     (o_wend_valid[c]),
+        .o_rc_req_valid   (o_rc_req_valid[c]),
+        .i_rc_req_ready   (i_rc_req_ready[c]),
+        .o_rc_req         (o_rc_req[c]),
+        .i_rc_rsp_valid   (i_rc_rsp_valid[c]),
+        .i_rc_rsp_data    (i_rc_rsp_data[c]),
+        .o_acc_rd_valid   (o_acc_rd_valid[c]),
+        .o_acc_rd_line    (o_acc_rd_line[c]),
+        .i_acc_rd_data    (i_acc_rd_data[c]),
+        .o_acc_wr_valid   (o_acc_wr_valid[c]),
+        .o_acc_wr         (o_acc_wr[c]),
+        .i_acc_hold       (i_acc_hold[c]),
+        .o_drain_valid    (o_drain_valid[c]),
+        .i_drain_ready    (i_drain_ready[c]),
+        .o_drain          (o_drain[c]),
+        .i_slot_free_valid(i_slot_free_valid[c]),
+        .i_slot_free      (i_slot_free[c]),
+        .o_perf_issue     (issue[c]),
+        .o_perf_lane_busy (lane_busy[c]),
+        .o_perf_stall_row (stall_row[c]),
+        .o_cl_state       (cl_state[c])
     );
   end
 
   // ---------------------------------------------------------------------------
   // Counters, summed over clusters
   // ---------------------------------------------------------------------------
-  logic       perf_issue_r;
-  logic [7:0] perf_lane_busy_r;
-  logic       perf_stall_row_r;
-  logic [7:0] lane_busy_sum;
+  logic                           perf_issue_r;
+  logic          [           7:0] perf_lane_busy_r;
+  logic                           perf_stall_row_r;
+  logic          [           7:0] lane_busy_sum;
+  dsk_cl_state_e [N_CLUSTERS-1:0] cl_state_r;
 
   always_comb begin
     lane_busy_sum = '0;
@@ -100,7 +108,9 @@ module dsk_pe
       perf_issue_r     <= 1'b0;
       perf_lane_busy_r <= '0;
       perf_stall_row_r <= 1'b0;
+      cl_state_r       <= {N_CLUSTERS{CL_EMPTY}};
     end else begin
+      cl_state_r       <= cl_state;
       perf_issue_r     <= |issue;
       perf_stall_row_r <= |stall_row;
       perf_lane_busy_r <= lane_busy_sum;
@@ -110,6 +120,7 @@ module dsk_pe
   assign o_perf_issue     = i_rst_n && perf_issue_r;
   assign o_perf_lane_busy = i_rst_n ? perf_lane_busy_r : '0;
   assign o_perf_stall_row = i_rst_n && perf_stall_row_r;
+  assign o_cl_state       = i_rst_n ? cl_state_r : {N_CLUSTERS{CL_EMPTY}};
 
   // ---------------------------------------------------------------------------
   // Assertions

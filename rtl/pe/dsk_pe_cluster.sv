@@ -38,10 +38,13 @@ module dsk_pe_cluster
     output logic                        o_drain_valid,
     input  logic                        i_drain_ready,
     output dsk_drain_req_t              o_drain,
+    input  logic                        i_slot_free_valid,
+    input  logic           [SLOT_W-1:0] i_slot_free,
 
-    output logic       o_perf_issue,
-    output logic [4:0] o_perf_lane_busy,
-    output logic       o_perf_stall_row
+    output logic                o_perf_issue,
+    output logic          [4:0] o_perf_lane_busy,
+    output logic                o_perf_stall_row,
+    output dsk_cl_state_e       o_cl_state
 );
 
   // ---------------------------------------------------------------------------
@@ -50,10 +53,14 @@ module dsk_pe_cluster
   localparam int unsigned B_DEPTH = RC_CREDITS;
   localparam int unsigned B_PTR_W = $clog2(B_DEPTH);
   localparam int unsigned B_CNT_W = $clog2(B_DEPTH + 1);
+  localparam int unsigned JOBQ_DEPTH = 2;
+  localparam int unsigned JOBQ_CNT_W = $clog2(JOBQ_DEPTH + 1);
+  localparam int unsigned JOB_W = $bits(fetch_job_t);
   localparam int unsigned OPQ_DEPTH = 16;
   localparam int unsigned OPQ_CNT_W = $clog2(OPQ_DEPTH + 1);
+  localparam int unsigned PEND_DEPTH = 4;
+  localparam int unsigned PEND_PTR_W = $clog2(PEND_DEPTH);
   localparam int unsigned BEAT_W = LPR_W + 2;
-  localparam int unsigned PROD_W = $clog2(MAX_PROD);
 
   typedef struct packed {
     dsk_op_kind_e        kind;
@@ -64,6 +71,7 @@ module dsk_pe_cluster
     logic [VAL_W-1:0]    value;
     logic [KEY_W-1:0]    okey;
     logic [WIN_W-1:0]    window;
+    logic [WIN_W-1:0]    first_window;
     logic                last;
   } issue_op_t;
 
@@ -76,19 +84,6 @@ module dsk_pe_cluster
       count = count + (PROD_W + 1)'(mask[p]);
     end
     return count;
-  endfunction
-
-  // Lowest product of mask at or above index from
-  function automatic logic [PROD_W:0] next_product(input logic [MAX_PROD-1:0] mask,
-                                                   input logic [PROD_W:0] from);
-    logic [PROD_W:0] found;
-    found = (PROD_W + 1)'(MAX_PROD);
-    for (int p = MAX_PROD - 1; p >= 0; p--) begin
-      if (mask[p] && ((PROD_W + 1)'(p) >= from)) begin
-        found = (PROD_W + 1)'(p);
-      end
-    end
-    return found;
   endfunction
 
   // ===========================================================================
@@ -122,29 +117,21 @@ module dsk_pe_cluster
   end
 
   // ===========================================================================
-  // Operation intake and row-cache requests
+  // Operation intake
   // ===========================================================================
-  logic        [MAX_PROD-1:0]           op_mask;
-  logic        [    PROD_W:0]           op_n_valid;
-  logic        [  BEAT_W-1:0]           op_lines;
-  issue_op_t                            op_entry;
-  logic                                 op_accept;
-  logic                                 opq_push_ready;
+  logic       [MAX_PROD-1:0]             op_mask;
+  logic       [    PROD_W:0]             op_n_valid;
+  logic       [  BEAT_W-1:0]             op_lines;
+  issue_op_t                             op_entry;
+  logic                                  op_accept;
+  logic                                  opq_push_ready;
 
-  logic                                 gen_busy_r;
-  logic                                 gen_wpar_r;
-  logic        [MAX_PROD-1:0][ID_W-1:0] gen_key_r;
-  logic        [MAX_PROD-1:0]           gen_mask_r;
-  logic        [    PROD_W:0]           gen_prod_r;
-  logic        [   LPR_W-1:0]           gen_group_r;
-  logic        [    PROD_W:0]           gen_next;
-  logic                                 gen_load;
-  logic                                 gen_last;
-  logic        [    PROD_W:0]           b_pop;
-
-  logic                                 req_valid_r;
-  dsk_rc_req_t                          req_r;
-  logic        [ B_CNT_W-1:0]           reserved_r;
+  fetch_job_t                            fetch_job;
+  logic                                  fetch_push;
+  logic                                  fetch_ready;
+  logic                                  group_valid;
+  logic       [MAX_PROD-1:0][LINE_W-1:0] next_line;
+  logic                                  group_swap;
 
   always_comb begin
     op_mask    = i_op.valid & prod_mask_r;
@@ -163,8 +150,64 @@ module dsk_pe_cluster
     op_entry.value   = i_op.value;
     op_entry.okey    = i_op.okey;
     op_entry.window  = i_op.window;
+    op_entry.first_window = i_op.first_window;
     op_entry.last    = i_op.last;
+    fetch_job.wpar   = i_op.wpar;
+    fetch_job.key    = i_op.key_id;
+    fetch_job.mask   = op_mask;
   end
+
+  // Ready and every valid output are gated by the reset, because the flops
+  // behind them clear only at the first edge of a synchronous reset. Ready
+  // depends only on the queue counts, so no row-cache or accumulator input
+  // reaches it.
+  assign o_op_ready = i_rst_n && !i_stop && opq_push_ready && fetch_ready;
+  assign op_accept  = i_op_valid && o_op_ready;
+  assign fetch_push = op_accept && (i_op.kind == OP_MAC) && (op_n_valid != '0);
+
+  // ===========================================================================
+  // Row-cache requests
+  // ===========================================================================
+  fetch_job_t                             gen_job;
+  logic        [     JOB_W-1:0]           jobq_data;
+  logic                                   jobq_valid;
+  logic        [JOBQ_CNT_W-1:0]           jobq_count;
+  logic                                   gen_start;
+
+  logic                                   gen_busy_r;
+  logic                                   gen_wpar_r;
+  logic        [  MAX_PROD-1:0][ID_W-1:0] gen_key_r;
+  logic        [  MAX_PROD-1:0]           gen_mask_r;
+  logic        [      PROD_W:0]           gen_prod_r;
+  logic        [     LPR_W-1:0]           gen_group_r;
+  logic        [      PROD_W:0]           gen_next;
+  logic                                   gen_load;
+  logic                                   gen_last;
+  logic        [      PROD_W:0]           b_pop;
+
+  logic                                   req_valid_r;
+  dsk_rc_req_t                            req_r;
+  logic        [   B_CNT_W-1:0]           reserved_r;
+
+  // one entry per MAC operation with a valid product
+  dsk_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(JOBQ_DEPTH)
+  ) u_jobq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(fetch_push),
+      .o_push_ready(fetch_ready),
+      .i_push_data (fetch_job),
+      .o_pop_valid (jobq_valid),
+      .i_pop_ready (gen_start),
+      .o_pop_data  (jobq_data),
+      .o_count     (jobq_count)
+  );
+
+  assign gen_job = fetch_job_t'(jobq_data);
+  assign gen_start = jobq_valid && !i_stop && (!gen_busy_r || gen_last);
 
   // one line request per cycle, group by group, products in order
   assign gen_next = next_product(gen_mask_r, gen_prod_r + 1'b1);
@@ -172,10 +215,6 @@ module dsk_pe_cluster
                       (reserved_r - B_CNT_W'(b_pop) < B_CNT_W'(B_DEPTH));
   assign gen_last   = gen_load && (gen_next == (PROD_W + 1)'(MAX_PROD)) &&
                       (gen_group_r == b_lines_r - 1'b1);
-  // Ready and every valid output are gated by the reset, because the flops
-  // behind them clear only at the first edge of a synchronous reset.
-  assign o_op_ready = i_rst_n && !i_stop && opq_push_ready && (!gen_busy_r || gen_last);
-  assign op_accept = i_op_valid && o_op_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -197,12 +236,12 @@ module dsk_pe_cluster
       if (gen_last) begin
         gen_busy_r <= 1'b0;
       end
-      if (op_accept && (i_op.kind == OP_MAC) && (op_n_valid != '0)) begin
+      if (gen_start) begin
         gen_busy_r  <= 1'b1;
-        gen_wpar_r  <= i_op.wpar;
-        gen_key_r   <= i_op.key_id;
-        gen_mask_r  <= op_mask;
-        gen_prod_r  <= next_product(op_mask, '0);
+        gen_wpar_r  <= gen_job.wpar;
+        gen_key_r   <= gen_job.key;
+        gen_mask_r  <= gen_job.mask;
+        gen_prod_r  <= next_product(gen_job.mask, '0);
         gen_group_r <= '0;
       end
     end
@@ -240,7 +279,6 @@ module dsk_pe_cluster
   logic [ B_CNT_W-1:0]             b_count_r;
   logic [MAX_PROD-1:0][LINE_W-1:0] next_line_r;
   logic                            next_full_r;
-  logic                            group_swap;
 
   // A line moves on while the staged group is free or leaves this cycle.
   assign b_pop = (PROD_W + 1)'((b_count_r != '0) && (!next_full_r || group_swap));
@@ -280,6 +318,9 @@ module dsk_pe_cluster
     end
   end
 
+  assign group_valid = next_full_r;
+  assign next_line   = next_line_r;
+
   // ===========================================================================
   // Operation queue
   // ===========================================================================
@@ -310,48 +351,85 @@ module dsk_pe_cluster
   // ===========================================================================
   // Issue
   // ===========================================================================
-  logic           [LANE_STAGES:0]             ctl_valid_r;
-  logic           [LANE_STAGES:0][SLOT_W-1:0] ctl_line_r;
-  logic                                       front_advance;
-  logic                                       line_conflict;
-  logic                                       pipe_empty;
+  logic           [  LANE_STAGES:0]             ctl_valid_r;
+  logic           [  LANE_STAGES:0][SLOT_W-1:0] ctl_line_r;
+  logic           [LANE_STAGES-1:0][SLOT_W-1:0] ctl_slot_r;
+  logic                                         front_advance;
+  logic                                         conflict_r;
+  logic                                         conflict_nxt;
+  logic           [   FWD_TAPS-1:0]             fwd_nxt;
+  logic           [   FWD_TAPS-1:0]             r6_fwd_r;
+  logic           [   FWD_TAPS-1:0]             r7_fwd_r;
+  logic                                         slot_in_flight;
 
-  logic           [   BEAT_W-1:0]             beat_r;
-  logic                                       head_mac;
-  logic                                       head_drain;
-  logic                                       compute;
-  logic                                       group_start;
-  logic                                       lines_ready;
-  logic                                       mac_step;
-  logic                                       op_done;
-  logic                                       drain_take;
-  logic                                       wend_take;
-  logic                                       stall_row;
-  logic           [    LANES-1:0]             lane_mask;
+  logic           [     BEAT_W-1:0]             beat_r;
+  logic                                         head_mac;
+  logic                                         head_drain;
+  logic                                         compute;
+  logic                                         group_start;
+  logic                                         lines_ready;
+  logic                                         mac_go;
+  logic                                         mac_step;
+  logic                                         op_done;
+  logic                                         drain_clear;
+  logic                                         drain_take;
+  logic                                         wend_take;
+  logic                                         stall_row;
+  logic           [      LANES-1:0]             lane_mask;
 
-  logic                                       drain_valid_r;
-  dsk_drain_req_t                             drain_r;
-  logic                                       wend_r;
+  logic           [ PEND_DEPTH-1:0]             pend_valid_r;
+  logic           [ PEND_DEPTH-1:0][SLOT_W-1:0] pend_slot_r;
+  logic           [ PEND_PTR_W-1:0]             pend_wr_ptr_r;
+  logic           [ PEND_PTR_W-1:0]             pend_rd_ptr_r;
+  logic                                         pend_push;
+  logic                                         slot_wait;
 
-  logic           [          1:0]             r0_phase;
-  logic           [    LANES-1:0]             r0_lanes;
-  logic           [ MAX_PROD-1:0]             r0_mask;
-  logic           [    VAL_W-1:0]             r0_value;
-  logic           [ MAX_PROD-1:0][LINE_W-1:0] cur_line_r;
+  logic                                         drain_valid_r;
+  dsk_drain_req_t                               drain_r;
+  logic                                         wend_r;
+
+  logic           [            1:0]             r0_phase;
+  logic           [      LANES-1:0]             r0_lanes;
+  logic           [   MAX_PROD-1:0]             r0_mask;
+  logic           [      VAL_W-1:0]             r0_value;
+  logic           [   MAX_PROD-1:0][LINE_W-1:0] cur_line_r;
+
+  // A MAC operation on a slot whose DRAIN has not yet been read out by
+  // dsk_acc waits, so a reused slot starts from zero.
+  always_comb begin
+    slot_wait = 1'b0;
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      if (pend_valid_r[i] && (pend_slot_r[i] == head.slot)) begin
+        slot_wait = 1'b1;
+      end
+    end
+  end
+
+  // A DRAIN waits only for writes to its own slot.
+  always_comb begin
+    slot_in_flight = 1'b0;
+    for (int s = 0; s < LANE_STAGES; s++) begin
+      if (ctl_valid_r[s] && (ctl_slot_r[s] == head.slot)) begin
+        slot_in_flight = 1'b1;
+      end
+    end
+  end
 
   assign head_mac    = opq_valid && (head.kind == OP_MAC);
   assign head_drain  = opq_valid && ((head.kind == OP_DRAIN) || (head.kind == OP_MARK));
   assign compute     = (beat_r < BEAT_W'(c_lines_r));
   assign group_start = compute && ((beat_r[1:0] & phase_mask_r) == 2'b00);
-  assign lines_ready = (head.n_valid == '0) || next_full_r;
-  assign mac_step    = head_mac && !i_stop && front_advance && (!group_start || lines_ready);
+  assign lines_ready = (head.n_valid == '0) || group_valid;
+  assign mac_go      = head_mac && !i_stop && !slot_wait && front_advance;
+  assign mac_step    = mac_go && (!group_start || lines_ready);
   assign op_done     = mac_step && (beat_r == head.length - 1'b1);
-  assign stall_row   = head_mac && !i_stop && front_advance && group_start && !lines_ready;
-  assign pipe_empty  = (ctl_valid_r[LANE_STAGES-1:0] == '0);
-  assign drain_take  = head_drain && !i_stop && pipe_empty && (!drain_valid_r || i_drain_ready);
+  assign stall_row   = mac_go && group_start && !lines_ready;
+  assign drain_clear = (head.kind == OP_MARK) || (!slot_in_flight && !pend_valid_r[pend_wr_ptr_r]);
+  assign drain_take  = head_drain && !i_stop && drain_clear && (!drain_valid_r || i_drain_ready);
   assign wend_take   = opq_valid && (head.kind == OP_WEND) && !i_stop;
   assign opq_pop     = op_done || drain_take || wend_take;
   assign group_swap  = mac_step && group_start && (head.n_valid != '0);
+  assign pend_push   = drain_take && (head.kind == OP_DRAIN);
 
   // lanes whose feature is below k
   always_comb begin
@@ -379,7 +457,7 @@ module dsk_pe_cluster
   // lines of the current group
   always_ff @(posedge i_clk) begin
     if (group_swap) begin
-      cur_line_r <= next_line_r;
+      cur_line_r <= next_line;
     end
   end
 
@@ -393,40 +471,97 @@ module dsk_pe_cluster
   end
 
   // ===========================================================================
-  // Beat control pipeline
+  // Drains awaiting read-out
   // ===========================================================================
-  // r0..r5 stall together while the read in r5 waits, and r6 onward never
-  // stalls because the accumulator data arrives at a fixed time.
-  always_comb begin
-    line_conflict = 1'b0;
-    for (int s = READ_STAGE + 1; s < LANE_STAGES; s++) begin
-      if (ctl_valid_r[s] && (ctl_line_r[s] == ctl_line_r[READ_STAGE])) begin
-        line_conflict = 1'b1;
+  // dsk_acc reads out drains in order and frees each slot after its last
+  // line, so the entries retire in push order.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pend_valid_r  <= '0;
+      pend_wr_ptr_r <= '0;
+      pend_rd_ptr_r <= '0;
+    end else begin
+      if (i_slot_free_valid) begin
+        pend_valid_r[pend_rd_ptr_r] <= 1'b0;
+        pend_rd_ptr_r               <= pend_rd_ptr_r + 1'b1;
+      end
+      if (pend_push) begin
+        pend_valid_r[pend_wr_ptr_r] <= 1'b1;
+        pend_wr_ptr_r               <= pend_wr_ptr_r + 1'b1;
       end
     end
   end
 
-  assign front_advance = !(ctl_valid_r[READ_STAGE] && (i_acc_hold || line_conflict));
+  always_ff @(posedge i_clk) begin
+    if (pend_push) begin
+      pend_slot_r[pend_wr_ptr_r] <= head.slot;
+    end
+  end
+
+  // ===========================================================================
+  // Beat control pipeline
+  // ===========================================================================
+  // r0..r5 stall together while the read in r5 waits, and r6 onward never
+  // stalls because the accumulator data arrives at a fixed time. The
+  // same-line check for the beat that sits in r5 next cycle is made one
+  // cycle early, so the stall is a hold input and one flop.
+  always_comb begin
+    conflict_nxt = 1'b0;
+    for (int d = 1; d < SAME_LINE_DIST; d++) begin
+      if (front_advance) begin
+        if (ctl_valid_r[READ_STAGE+d-1] &&
+            (ctl_line_r[READ_STAGE+d-1] == ctl_line_r[READ_STAGE-1])) begin
+          conflict_nxt = 1'b1;
+        end
+      end else if ((d > 1) && ctl_valid_r[READ_STAGE+d-1] &&
+                   (ctl_line_r[READ_STAGE+d-1] == ctl_line_r[READ_STAGE])) begin
+        conflict_nxt = 1'b1;
+      end
+    end
+  end
+
+  // forwarding taps for the beat read this cycle
+  always_comb begin
+    for (int t = 0; t < FWD_TAPS; t++) begin
+      fwd_nxt[t] = ctl_valid_r[READ_STAGE+SAME_LINE_DIST+t] &&
+                   (ctl_line_r[READ_STAGE+SAME_LINE_DIST+t] == ctl_line_r[READ_STAGE]);
+    end
+  end
+
+  assign front_advance = !(ctl_valid_r[READ_STAGE] && (i_acc_hold || conflict_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ctl_valid_r <= '0;
       ctl_line_r  <= '0;
+      ctl_slot_r  <= '0;
+      conflict_r  <= 1'b0;
+      r6_fwd_r    <= '0;
+      r7_fwd_r    <= '0;
     end else begin
+      conflict_r <= conflict_nxt;
       if (front_advance) begin
         ctl_valid_r[0] <= mac_step && compute;
         ctl_line_r[0]  <= head.slot + SLOT_W'(beat_r);
+        ctl_slot_r[0]  <= head.slot;
         for (int s = 1; s <= READ_STAGE; s++) begin
           ctl_valid_r[s] <= ctl_valid_r[s-1];
           ctl_line_r[s]  <= ctl_line_r[s-1];
+          ctl_slot_r[s]  <= ctl_slot_r[s-1];
         end
       end
       ctl_valid_r[READ_STAGE+1] <= ctl_valid_r[READ_STAGE] && front_advance;
       ctl_line_r[READ_STAGE+1]  <= ctl_line_r[READ_STAGE];
+      ctl_slot_r[READ_STAGE+1]  <= ctl_slot_r[READ_STAGE];
       for (int s = READ_STAGE + 2; s <= LANE_STAGES; s++) begin
         ctl_valid_r[s] <= ctl_valid_r[s-1];
         ctl_line_r[s]  <= ctl_line_r[s-1];
       end
+      for (int s = READ_STAGE + 2; s < LANE_STAGES; s++) begin
+        ctl_slot_r[s] <= ctl_slot_r[s-1];
+      end
+      r6_fwd_r <= (ctl_valid_r[READ_STAGE] && front_advance) ? fwd_nxt : '0;
+      r7_fwd_r <= r6_fwd_r;
     end
   end
 
@@ -475,6 +610,7 @@ module dsk_pe_cluster
         .i_b      (b_word),
         .i_valid  (valid),
         .i_acc    (i_acc_rd_data[WORD_W*l+:WORD_W]),
+        .i_fwd    (r7_fwd_r),
         .o_result (wr_data[WORD_W*l+:WORD_W])
     );
   end
@@ -489,12 +625,13 @@ module dsk_pe_cluster
       wend_r        <= 1'b0;
     end else begin
       if (drain_take) begin
-        drain_valid_r  <= 1'b1;
-        drain_r.mark   <= (head.kind == OP_MARK);
-        drain_r.slot   <= head.slot;
-        drain_r.okey   <= head.okey;
-        drain_r.window <= head.window;
-        drain_r.last   <= head.last;
+        drain_valid_r        <= 1'b1;
+        drain_r.mark         <= (head.kind == OP_MARK);
+        drain_r.slot         <= head.slot;
+        drain_r.okey         <= head.okey;
+        drain_r.window       <= head.window;
+        drain_r.first_window <= head.first_window;
+        drain_r.last         <= head.last;
       end else if (i_drain_ready) begin
         drain_valid_r <= 1'b0;
       end
@@ -506,6 +643,25 @@ module dsk_pe_cluster
   assign o_drain       = drain_r;
   assign o_wend_valid  = i_rst_n && wend_r;
 
+  // cluster state for the lane-idle counters
+  dsk_cl_state_e cl_state;
+  dsk_cl_state_e cl_state_r;
+
+  always_comb begin
+    cl_state = CL_EMPTY;
+    if (head_mac) begin
+      if (mac_step) begin
+        cl_state = CL_BUSY;
+      end else if (stall_row) begin
+        cl_state = CL_WAITB;
+      end else begin
+        cl_state = CL_HOLD;
+      end
+    end else if (head_drain) begin
+      cl_state = CL_DRAIN;
+    end
+  end
+
   logic       perf_issue_r;
   logic [4:0] perf_lanes_r;
   logic       perf_stall_r;
@@ -515,6 +671,7 @@ module dsk_pe_cluster
       perf_issue_r <= 1'b0;
       perf_lanes_r <= '0;
       perf_stall_r <= 1'b0;
+      cl_state_r   <= CL_EMPTY;
     end else begin
       perf_issue_r <= mac_step && compute;
       perf_lanes_r <= '0;
@@ -522,17 +679,20 @@ module dsk_pe_cluster
         perf_lanes_r <= 5'($countones(lane_mask));
       end
       perf_stall_r <= stall_row;
+      cl_state_r   <= cl_state;
     end
   end
 
   assign o_perf_issue     = i_rst_n && perf_issue_r;
   assign o_perf_lane_busy = i_rst_n ? perf_lanes_r : '0;
   assign o_perf_stall_row = i_rst_n && perf_stall_r;
+  assign o_cl_state       = i_rst_n ? cl_state_r : CL_EMPTY;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic line_conflict;
   logic [B_CNT_W:0] outstanding;
   assign outstanding = (B_CNT_W + 1)'(reserved_r) - (B_CNT_W + 1)'(b_count_r) -
                        (B_CNT_W + 1)'(req_valid_r);
@@ -552,6 +712,20 @@ module dsk_pe_cluster
     o_rc_req_valid && !i_rc_req_ready |=> o_rc_req_valid && $stable(
       o_rc_req
   ));
+  a_jobq_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) jobq_count <= JOBQ_CNT_W'(JOBQ_DEPTH));
+  a_take_staged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) group_swap |-> group_valid);
+
+  always_comb begin
+    line_conflict = 1'b0;
+    for (int s = READ_STAGE + 1; s < READ_STAGE + SAME_LINE_DIST; s++) begin
+      if (ctl_valid_r[s] && (ctl_line_r[s] == ctl_line_r[READ_STAGE])) begin
+        line_conflict = 1'b1;
+      end
+    end
+  end
+
   a_drain_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
@@ -559,19 +733,40 @@ module dsk_pe_cluster
   ));
   a_read_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_rd_valid |-> !i_acc_hold);
-  a_read_after_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_rd_valid |-> !line_conflict);
+  a_conflict_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ctl_valid_r[READ_STAGE] |-> (conflict_r == line_conflict));
   a_drain_after_writes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    drain_take |-> (ctl_valid_r[LANE_STAGES-1:0] == '0));
+    (drain_take && (head.kind == OP_DRAIN)) |-> !slot_in_flight);
   a_opq_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) opq_count <= OPQ_CNT_W'(OPQ_DEPTH));
   a_length_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_mac |-> (head.length != '0) && (head.length <= BEAT_W'(32)));
+  a_slot_free_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_slot_free_valid |-> pend_valid_r[pend_rd_ptr_r] &&
+                          (i_slot_free == pend_slot_r[pend_rd_ptr_r]));
+  a_no_mac_on_draining :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) mac_step |-> !slot_wait);
+  a_fwd_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(r7_fwd_r));
+
+  // Two reads of one line are never closer than the same-line distance.
+  for (genvar d = 1; d < SAME_LINE_DIST; d++) begin : g_distance
+    a_same_line_distance :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_acc_rd_valid |-> !($past(
+        o_acc_rd_valid, d
+    ) && ($past(
+        o_acc_rd_line, d
+    ) == o_acc_rd_line)));
+  end
+
   initial begin
     a_add_latency : assert (L_ADD <= L_ADD_MAX);
     a_acc_timing : assert (ACC_STAGE == READ_STAGE + ACC_RD_LAT);
+    a_fwd_taps : assert ((FWD_TAPS >= 1) && (SAME_LINE_DIST + FWD_TAPS == L_ADD));
   end
 `endif
 

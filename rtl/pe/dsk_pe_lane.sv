@@ -13,6 +13,7 @@ module dsk_pe_lane
     input  logic     [  WORD_W-1:0] i_b,
     input  logic     [MAX_PROD-1:0] i_valid,
     input  logic     [  WORD_W-1:0] i_acc,
+    input  logic     [FWD_TAPS-1:0] i_fwd,
     output logic     [  WORD_W-1:0] o_result
 );
 
@@ -522,6 +523,7 @@ module dsk_pe_lane
       .i_exp    (r7_exp),
       .i_special(r7_special),
       .i_acc    (i_acc),
+      .i_fwd    (i_fwd),
       .o_result (o_result)
   );
 

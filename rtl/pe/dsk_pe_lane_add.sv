@@ -6,16 +6,36 @@ module dsk_pe_lane_add
   import dsk_pkg::*;
   import dsk_pe_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_int8,
-    input  logic     [      47:0] i_x,
-    input  logic                  i_sign,
-    input  logic                  i_zero,
-    input  exp_t                  i_exp,
-    input  special_t              i_special,
-    input  logic     [WORD_W-1:0] i_acc,
-    output logic     [WORD_W-1:0] o_result
+    input  logic                    i_clk,
+    input  logic                    i_int8,
+    input  logic     [        47:0] i_x,
+    input  logic                    i_sign,
+    input  logic                    i_zero,
+    input  exp_t                    i_exp,
+    input  special_t                i_special,
+    input  logic     [  WORD_W-1:0] i_acc,
+    input  logic     [FWD_TAPS-1:0] i_fwd,
+    output logic     [  WORD_W-1:0] o_result
 );
+
+  // ===========================================================================
+  // Addend select
+  // ===========================================================================
+  // Tap t holds the result written t cycles ago. A beat whose line was
+  // updated SAME_LINE_DIST + t reads earlier takes that tap instead of the
+  // stale accumulator data, and the nearest tap wins.
+  logic [FWD_TAPS-1:0][WORD_W-1:0] recent;
+  logic [  WORD_W-1:0]             addend;
+  logic [  WORD_W-1:0]             r12_result;
+
+  always_comb begin
+    addend = i_acc;
+    for (int t = FWD_TAPS - 1; t >= 0; t--) begin
+      if (i_fwd[t]) begin
+        addend = recent[t];
+      end
+    end
+  end
 
   // ===========================================================================
   // r8 : accumulator decode, exponent compare, INT32 add
@@ -45,11 +65,11 @@ module dsk_pe_lane_add
     logic       acc_nan;
     exp_t       diff;
 
-    exp_field = i_acc[30:23];
-    acc_sig   = {exp_field != '0, i_acc[22:0]};
+    exp_field = addend[30:23];
+    acc_sig   = {exp_field != '0, addend[22:0]};
     acc_exp   = ((exp_field == '0) ? exp_t'(1) : exp_t'(exp_field)) - exp_t'(127);
-    acc_inf   = (exp_field == 8'hFF) && (i_acc[22:0] == '0);
-    acc_nan   = (exp_field == 8'hFF) && (i_acc[22:0] != '0);
+    acc_inf   = (exp_field == 8'hFF) && (addend[22:0] == '0);
+    acc_nan   = (exp_field == 8'hFF) && (addend[22:0] != '0);
     x_big     = !i_zero && (i_exp > acc_exp);
     diff      = x_big ? (i_exp - acc_exp) : (acc_exp - i_exp);
     if (i_zero || (diff > exp_t'(63))) begin
@@ -58,15 +78,15 @@ module dsk_pe_lane_add
       align_shift = 6'(diff);
     end
     final_special.nan = i_special.nan || acc_nan ||
-                        (i_special.infinity && acc_inf && (i_special.infinity_sign != i_acc[31]));
+                        (i_special.infinity && acc_inf && (i_special.infinity_sign != addend[31]));
     final_special.infinity = (i_special.infinity || acc_inf) && !final_special.nan;
-    final_special.infinity_sign = i_special.infinity ? i_special.infinity_sign : i_acc[31];
-    int_result = i_acc + i_x[31:0];
+    final_special.infinity_sign = i_special.infinity ? i_special.infinity_sign : addend[31];
+    int_result = addend + i_x[31:0];
   end
 
   always_ff @(posedge i_clk) begin
     r8_acc_sig  <= acc_sig;
-    r8_acc_sign <= i_acc[31];
+    r8_acc_sign <= addend[31];
     r8_x        <= i_x;
     r8_x_sign   <= i_sign;
     r8_x_big    <= x_big;
@@ -197,7 +217,6 @@ module dsk_pe_lane_add
   // r12 : round, pack and select
   // ===========================================================================
   logic [WORD_W-1:0] result_nxt;
-  logic [WORD_W-1:0] r12_result;
 
   always_comb begin
     logic [30:0] packed_mag;
@@ -228,6 +247,21 @@ module dsk_pe_lane_add
     r12_result <= result_nxt;
   end
 
-  assign o_result = r12_result;
+  assign o_result  = r12_result;
+
+  // ===========================================================================
+  // Forwarding taps
+  // ===========================================================================
+  assign recent[0] = r12_result;
+
+  for (genvar t = 1; t < FWD_TAPS; t++) begin : g_tap
+    logic [WORD_W-1:0] tap_r;
+
+    always_ff @(posedge i_clk) begin
+      tap_r <= recent[t-1];
+    end
+
+    assign recent[t] = tap_r;
+  end
 
 endmodule

@@ -4,6 +4,8 @@
 
 package dsk_pe_pkg;
 
+  import dsk_pkg::*;
+
   // ---------------------------------------------------------------------------
   // Lane pipeline
   // ---------------------------------------------------------------------------
@@ -12,6 +14,12 @@ package dsk_pe_pkg;
   localparam int unsigned ACC_STAGE = 7;  // accumulator data meets r7
   localparam int unsigned LANE_STAGES = 12;  // result in r12
   localparam int unsigned L_ADD = LANE_STAGES - READ_STAGE;
+
+  // Same-line distance. The addend enters the adder at r8, and a result in
+  // r12 or the cycle after is forwarded there, so two beats on one line
+  // need only the adder's own latency between their reads.
+  localparam int unsigned SAME_LINE_DIST = LANE_STAGES - ACC_STAGE;
+  localparam int unsigned FWD_TAPS = L_ADD - SAME_LINE_DIST;
 
   localparam int unsigned EXP_W = 12;  // signed product exponents
   localparam int unsigned MUL_W = 12;  // one multiplier block port
@@ -27,6 +35,16 @@ package dsk_pe_pkg;
   localparam int unsigned BLK_HH = 3;
 
   typedef logic signed [EXP_W-1:0] exp_t;
+
+  // Products of one operation
+  localparam int unsigned PROD_W = $clog2(MAX_PROD);
+
+  // Row reads of one MAC operation, queued for the request generator
+  typedef struct packed {
+    logic                          wpar;
+    logic [MAX_PROD-1:0][ID_W-1:0] key;
+    logic [MAX_PROD-1:0]           mask;
+  } fetch_job_t;
 
   // Special-value summary that rides beside a partial result
   typedef struct packed {
@@ -53,6 +71,21 @@ package dsk_pe_pkg;
       end
     end
     return count;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lowest product of mask at or above index from, MAX_PROD for none
+  // ---------------------------------------------------------------------------
+  function automatic logic [PROD_W:0] next_product(input logic [MAX_PROD-1:0] mask,
+                                                   input logic [PROD_W:0] from);
+    logic [PROD_W:0] found;
+    found = (PROD_W + 1)'(MAX_PROD);
+    for (int p = MAX_PROD - 1; p >= 0; p--) begin
+      if (mask[p] && ((PROD_W + 1)'(p) >= from)) begin
+        found = (PROD_W + 1)'(p);
+      end
+    end
+    return found;
   endfunction
 
 endpackage

@@ -12,6 +12,8 @@ module tb_acc;
   localparam int unsigned BANK_LINES = 128;
   localparam int unsigned LINES = BANKS * BANK_LINES;
   localparam longint TIMEOUT = 200000;
+  // lanes forward across their adder, so a line is read again after this
+  localparam int unsigned SAME_LINE_DIST = 5;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -108,6 +110,7 @@ module tb_acc;
     bit                mark;
     logic [KEY_W-1:0]  okey;
     int                window;
+    int                first;
     int                line;
     bit                last;
     logic [LINE_W-1:0] data;
@@ -116,6 +119,7 @@ module tb_acc;
   typedef struct {
     int               slot;
     logic [KEY_W-1:0] okey;
+    int               first;
   } row_t;
 
   typedef enum int {
@@ -150,6 +154,10 @@ module tb_acc;
   longint                      cyc;
   int                          hold_cycles;
   longint                      last_write      [N_CLUSTERS] [LINES];
+  longint                      last_read       [N_CLUSTERS] [LINES];
+  bit                          slot_held       [N_CLUSTERS] [LINES];
+  int                          same_line_seen  [        9];
+  int                          evictions;
   int                          distance_seen   [        17];
   int                          busy_cycles;
 
@@ -161,6 +169,7 @@ module tb_acc;
   int                          wb_ready_pct;
   int                          read_pct;
   int                          carry_pct;
+  int                          evict_pct;
   bit                          one_bank;
   bit                          traffic;
 
@@ -189,6 +198,8 @@ module tb_acc;
         model[c][l]      = '0;
         wr_pending[c][l] = 0;
         last_write[c][l] = -100;
+        last_read[c][l]  = -100;
+        slot_held[c][l]  = 1'b0;
       end
       pipe[c].delete();
       expect_rd[c].delete();
@@ -237,8 +248,9 @@ module tb_acc;
       if (free_slots[c].size() == 0) begin
         break;
       end
-      row.slot = free_slots[c].pop_front();
-      row.okey = {$urandom(), $urandom()};
+      row.slot  = free_slots[c].pop_front();
+      row.okey  = {$urandom(), $urandom()};
+      row.first = window[c];
       open_rows[c].push_back(row);
     end
   endtask
@@ -253,10 +265,11 @@ module tb_acc;
         keep.push_back(open_rows[c][i]);
       end else begin
         dsk_drain_req_t d;
-        d        = '0;
-        d.slot   = SLOT_W'(open_rows[c][i].slot);
-        d.okey   = open_rows[c][i].okey;
-        d.window = WIN_W'(window[c]);
+        d              = '0;
+        d.slot         = SLOT_W'(open_rows[c][i].slot);
+        d.okey         = open_rows[c][i].okey;
+        d.window       = WIN_W'(window[c]);
+        d.first_window = WIN_W'(open_rows[c][i].first);
         control[c].push_back(d);
       end
     end
@@ -292,7 +305,12 @@ module tb_acc;
         s = expect_free[c].pop_front();
         check(int'(slot_free[c]) == s, $sformatf(
               "cluster %0d freed slot %0d, expected %0d", c, slot_free[c], s));
-        free_slots[c].push_back(s);
+        // an evicted slot already belongs to its next row
+        if (slot_held[c][s]) begin
+          slot_held[c][s] = 1'b0;
+        end else begin
+          free_slots[c].push_back(s);
+        end
       end
     end
 
@@ -319,11 +337,32 @@ module tb_acc;
         op_active[c] = 1'b1;
         op_row[c]    = $urandom_range(open_rows[c].size() - 1);
         op_line[c]   = 0;
+        // A victim drains in mid-window and its slot opens the next row at
+        // once. The lane holds that row until the slot comes back.
+        if ((control[c].size() == 0) && ($urandom_range(99) < evict_pct)) begin
+          dsk_drain_req_t d;
+          row_t row;
+          row            = open_rows[c][op_row[c]];
+          d              = '0;
+          d.slot         = SLOT_W'(row.slot);
+          d.okey         = row.okey;
+          d.window       = WIN_W'(window[c]);
+          d.first_window = WIN_W'(row.first);
+          control[c].push_back(d);
+          slot_held[c][row.slot] = 1'b1;
+          row.okey = {$urandom(), $urandom()};
+          row.first = window[c];
+          open_rows[c][op_row[c]] = row;
+          evictions++;
+        end
       end
-      if (op_active[c] && !hold[c] && ($urandom_range(99) < read_pct)) begin
+      if (op_active[c] && !hold[c] && ($urandom_range(99) < read_pct) &&
+          !slot_held[c][open_rows[c][op_row[c]].slot]) begin
         int line;
         line = open_rows[c][op_row[c]].slot + op_line[c];
-        if (wr_pending[c][line] == 0) begin
+        // a line is read again only after the lane's same-line distance
+        if ((wr_pending[c][line] == 0) ||
+            ((l_add[c] >= SAME_LINE_DIST) && (cyc - last_read[c][line] >= SAME_LINE_DIST))) begin
           pend_t p;
           pend_t e;
           rd_valid[c] = 1'b1;
@@ -331,6 +370,10 @@ module tb_acc;
           if ((last_write[c][line] >= 0) && (cyc - last_write[c][line] <= 16)) begin
             distance_seen[cyc-last_write[c][line]]++;
           end
+          if (cyc - last_read[c][line] <= 8) begin
+            same_line_seen[cyc-last_read[c][line]]++;
+          end
+          last_read[c][line] = cyc;
           e.line = line;
           e.data = model[c][line];
           e.due  = cyc + 2;
@@ -354,7 +397,21 @@ module tb_acc;
       end
     end
 
-    // control items wait for an empty adder pipeline
+    // An eviction goes during the window once its slot has no write owed.
+    // Window-end items wait for an empty adder pipeline.
+    if ((mode[c] == RUN) && (control[c].size() > 0) && !control[c][0].mark) begin
+      bit owed;
+      owed = 1'b0;
+      for (int j = 0; j < c_lines; j++) begin
+        if (wr_pending[c][int'(control[c][0].slot)+j] != 0) begin
+          owed = 1'b1;
+        end
+      end
+      if (!owed) begin
+        drain_valid[c] = 1'b1;
+        drain[c]       = control[c][0];
+      end
+    end
     if ((mode[c] == QUIET) && (pipe[c].size() == 0)) begin
       mode[c] = CONTROL;
     end
@@ -380,6 +437,7 @@ module tb_acc;
         it.mark   = 1'b1;
         it.okey   = '0;
         it.window = int'(d.window);
+        it.first  = 0;
         it.line   = 0;
         it.last   = d.last;
         it.data   = '0;
@@ -390,6 +448,7 @@ module tb_acc;
           it.mark   = 1'b0;
           it.okey   = d.okey;
           it.window = int'(d.window);
+          it.first  = int'(d.first_window);
           it.line   = j;
           it.last   = (j == c_lines - 1);
           it.data   = model[c][int'(d.slot)+j];
@@ -414,7 +473,8 @@ module tb_acc;
         check((wb.mark == e.mark) && (int'(wb.window) == e.window) && (wb.last == e.last),
               $sformatf("cluster %0d item kind, window or last wrong", c));
         if (!e.mark) begin
-          check((wb.okey == e.okey) && (int'(wb.line) == e.line) && (wb.data == e.data), $sformatf(
+          check((wb.okey == e.okey) && (int'(wb.line) == e.line) && (wb.data == e.data) &&
+                (int'(wb.first_window) == e.first), $sformatf(
                 "cluster %0d drained line %0d wrong", c, e.line));
         end
       end
@@ -422,10 +482,11 @@ module tb_acc;
         check((c == mid_cluster) && !wb.mark && (int'(wb.line) == mid_line + 1),
               "lines of one row not consecutive");
       end else begin
-        // a row or mark starts: window rule and round-robin gap
+        // a row starts: every cluster has passed MARK(first window - 1)
         if (!wb.mark && (wb.line == '0)) begin
-          check(int'(wb.window) <= min_marks_out() + 1, $sformatf(
-                "row of window %0d before every MARK(%0d)", wb.window, int'(wb.window) - 2));
+          check(int'(wb.first_window) <= min_marks_out(), $sformatf(
+                "row with first window %0d before every MARK(%0d)", wb.first_window,
+                int'(wb.first_window) - 1));
         end
       end
       mid_row     = !wb.mark && !wb.last;
@@ -454,6 +515,103 @@ module tb_acc;
   end
 
   int reset_bad;
+
+  // ---------------------------------------------------------------------------
+  // First-window rule, directed
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int  cluster;
+    bit  mark;
+    int  first;
+  } seen_t;
+
+  bit    gate_test;
+  seen_t gate_seen[$];
+
+  always @(posedge clk) begin
+    if (gate_test && wb_valid && wb_ready) begin
+      seen_t item;
+      item.cluster = int'(wb.cluster);
+      item.mark    = wb.mark;
+      item.first   = int'(wb.first_window);
+      gate_seen.push_back(item);
+    end
+  end
+
+  function automatic bit gate_has(input int cluster, input bit mark, input int first);
+    foreach (gate_seen[i]) begin
+      if ((gate_seen[i].cluster == cluster) && (gate_seen[i].mark == mark) &&
+          (mark || (gate_seen[i].first == first))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic send_req(input int c, input bit mark, input int slot, input int win,
+                          input int first, input bit last);
+    dsk_drain_req_t d;
+    d              = '0;
+    d.mark         = mark;
+    d.slot         = SLOT_W'(slot);
+    d.okey         = KEY_W'(slot + 1);
+    d.window       = WIN_W'(win);
+    d.first_window = WIN_W'(first);
+    d.last         = last;
+    #0.2;
+    drain_valid[c] = 1'b1;
+    drain[c]       = d;
+    #0.5;
+    while (!drain_ready[c]) begin
+      @(posedge clk);
+      #0.5;
+    end
+    @(posedge clk);
+    #0.2;
+    drain_valid[c] = 1'b0;
+  endtask
+
+  // A row whose partial opened in window 1 waits until every cluster has
+  // passed MARK(0), and a row of window 0 goes at once.
+  task automatic first_window_gate();
+    group_begin();
+    flush = 1'b1;
+    @(posedge clk);
+    #0.2;
+    flush = 1'b0;
+    reset_model();
+    cfg         = '0;
+    cfg.c_lines = LPR_W'(1);
+    wb_ready    = 1'b1;
+    gate_seen.delete();
+    gate_test = 1'b1;
+    send_req(0, 1'b1, 0, 0, 0, 1'b0);
+    send_req(0, 1'b0, 8, 1, 1, 1'b0);
+    send_req(2, 1'b0, 4, 0, 0, 1'b0);
+    repeat (30) @(posedge clk);
+    check(gate_has(0, 1'b1, 0), "MARK(0) of cluster 0 did not pass");
+    check(gate_has(2, 1'b0, 0), "row with first window 0 was held");
+    check(!gate_has(0, 1'b0, 1), "row with first window 1 went before any other MARK(0)");
+    for (int c = 2; c < N_CLUSTERS; c++) begin
+      send_req(c, 1'b1, 0, 0, 0, 1'b0);
+    end
+    repeat (30) @(posedge clk);
+    check(!gate_has(0, 1'b0, 1), "row with first window 1 went before MARK(0) of cluster 1");
+    send_req(1, 1'b1, 0, 0, 0, 1'b0);
+    repeat (20) @(posedge clk);
+    check(gate_has(0, 1'b0, 1), "row with first window 1 held after every MARK(0)");
+    check(gate_seen.size() == N_CLUSTERS + 2, $sformatf("%0d items at the output, expected %0d",
+          gate_seen.size(), N_CLUSTERS + 2));
+
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      send_req(c, 1'b1, 0, 1, 0, 1'b1);
+    end
+    repeat (20) @(posedge clk);
+    gate_test = 1'b0;
+    wb_ready  = 1'b0;
+    check(!wb_valid, "output valid after the last mark");
+    group_end("first-window rule, directed");
+  endtask
 
   initial begin
     forever begin
@@ -542,6 +700,12 @@ module tb_acc;
     for (int d = 0; d <= 16; d++) begin
       distance_seen[d] = 0;
     end
+    for (int d = 0; d <= 8; d++) begin
+      same_line_seen[d] = 0;
+    end
+    evictions = 0;
+    evict_pct = 0;
+    gate_test = 1'b0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -553,6 +717,7 @@ module tb_acc;
     wb_ready_pct    = 60;
     read_pct        = 80;
     carry_pct       = 20;
+    evict_pct       = 4;
     c_lines         = 8;
     run_phase("random, k=128, drains in traffic");
     c_lines = 1;
@@ -661,6 +826,29 @@ module tb_acc;
       marks_out[c] = 0;
     end
     run_phase("traffic after reset");
+
+    first_window_gate();
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      marks_out[c] = 0;
+    end
+    run_phase("traffic after the first-window test");
+
+    // same-line reads at the forwarding distance
+    group_begin();
+    for (int d = SAME_LINE_DIST; d <= 8; d++) begin
+      check(same_line_seen[d] > 0, $sformatf("no line read again %0d cycles after its read", d));
+    end
+    check(evictions > 0, "no slot was drained and reused inside a window");
+    begin
+      string counts;
+      counts = "";
+      for (int d = 1; d <= 8; d++) begin
+        counts = {counts, $sformatf(" %0d", same_line_seen[d])};
+      end
+      $display("same-line read distance counts 1 to 8:%s, %0d slots reused after a drain", counts,
+               evictions);
+    end
+    group_end("back-to-back reads of one line, slot reuse");
 
     // read-after-write distances, 0 meaning a read in the cycle of the write
     group_begin();

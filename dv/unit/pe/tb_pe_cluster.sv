@@ -8,10 +8,10 @@ module tb_pe_cluster;
   localparam int unsigned N_CL = 2;
   localparam int unsigned ACC_LINES = 512;
   localparam int unsigned TIMEOUT = 400000;
+  localparam int unsigned SAME_LINE_DIST = 5;
 
   typedef struct {
     dsk_op_t op;
-    int      writes;
   } op_rec_t;
 
   typedef struct {
@@ -25,6 +25,11 @@ module tb_pe_cluster;
     longint       due;
     logic [511:0] data;
   } rsp_rec_t;
+
+  typedef struct {
+    longint due;
+    int     slot;
+  } free_rec_t;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -52,9 +57,12 @@ module tb_pe_cluster;
   logic           [N_CL-1:0]             drain_valid;
   logic           [N_CL-1:0]             drain_ready;
   dsk_drain_req_t [N_CL-1:0]             drain;
+  logic           [N_CL-1:0]             slot_free_valid;
+  logic           [N_CL-1:0][SLOT_W-1:0] slot_free;
   logic                                  perf_issue;
   logic           [     7:0]             perf_lane_busy;
   logic                                  perf_stall_row;
+  dsk_cl_state_e  [N_CL-1:0]             cl_state;
 
   dsk_pe #(
       .N_CLUSTERS(N_CL)
@@ -81,10 +89,13 @@ module tb_pe_cluster;
       .i_acc_hold      (acc_hold),
       .o_drain_valid   (drain_valid),
       .i_drain_ready   (drain_ready),
-      .o_drain         (drain),
-      .o_perf_issue    (perf_issue),
-      .o_perf_lane_busy(perf_lane_busy),
-      .o_perf_stall_row(perf_stall_row)
+      .o_drain          (drain),
+      .i_slot_free_valid(slot_free_valid),
+      .i_slot_free      (slot_free),
+      .o_perf_issue     (perf_issue),
+      .o_perf_lane_busy (perf_lane_busy),
+      .o_perf_stall_row (perf_stall_row),
+      .o_cl_state       (cl_state)
   );
 
   // ---------------------------------------------------------------------------
@@ -97,10 +108,19 @@ module tb_pe_cluster;
   req_rec_t         reqs_q        [N_CL] [        $];
   rsp_rec_t         rsp_q         [N_CL] [        $];
   logic     [511:0] acc_mem       [N_CL] [ACC_LINES];
-  bit               inflight      [N_CL] [ACC_LINES];
+  int               inflight      [N_CL] [ACC_LINES];
+  longint           last_rd       [N_CL] [ACC_LINES];
+  bit               draining      [N_CL] [ACC_LINES];
+  free_rec_t        free_q        [N_CL] [        $];
+  int               state_count   [N_CL] [5];
+  int               distance_seen [8];
+  bit               offer_block;
+  bit               rsp_block;
+  bit               hold_force;
+  bit               drain_block;
+  bit               free_block;
   logic     [511:0] rd_stage      [N_CL];
   longint           last_due      [N_CL];
-  int               writes_seen   [N_CL];
   int               wends_seen    [N_CL];
   bit               drain_seen    [N_CL];
   longint           cycle;
@@ -123,6 +143,13 @@ module tb_pe_cluster;
     if (errors <= 20) begin
       $display("ERROR cycle %0d: %s", cycle, msg);
     end
+  endfunction
+
+  localparam string mode_name[6] = '{"random", "ideal ", "reset ", "flush ", "states", "sweep "};
+
+  // jobs without random delays
+  function automatic bit ideal_mode();
+    return (mode == 1) || (mode >= 4);
   endfunction
 
   function automatic int row_index(input logic wpar, input int key, input int line);
@@ -160,6 +187,7 @@ module tb_pe_cluster;
       rc_req_ready <= '1;
       acc_hold     <= '0;
       drain_ready  <= '1;
+      slot_free_valid <= '0;
       for (int c = 0; c < N_CL; c++) begin
         op_valid[c] <= (ops_q[c].size() > 0);
         if (ops_q[c].size() > 0) begin
@@ -172,6 +200,7 @@ module tb_pe_cluster;
       rc_req_ready <= '0;
       acc_hold     <= '0;
       drain_ready  <= '0;
+      slot_free_valid <= '0;
     end else if (running) begin
       if (stop) begin
         stop_age++;
@@ -199,9 +228,9 @@ module tb_pe_cluster;
           op_valid[c] <= 1'b0;
           taken = 1'b1;
         end
-        if ((!op_valid[c] || taken) && ops_q[c].size() > 0 && (mode == 1 || $urandom_range(
-                99
-            ) < 80)) begin
+        state_count[c][int'(cl_state[c])]++;
+        if ((!op_valid[c] || taken) && ops_q[c].size() > 0 && !offer_block &&
+            (ideal_mode() || $urandom_range(99) < 80)) begin
           op_valid[c] <= 1'b1;
           op[c]       <= ops_q[c][0].op;
         end
@@ -231,8 +260,7 @@ module tb_pe_cluster;
                    ));
             end
           end
-          rsp.due = cycle +
-              ((mode == 1) ? longint'(ideal_latency) : longint'($urandom_range(6, 1)));
+          rsp.due = cycle + (ideal_mode() ? longint'(ideal_latency) : longint'($urandom_range(6, 1)));
           if (rsp.due <= last_due[c]) begin
             rsp.due = last_due[c] + 1;
           end
@@ -240,8 +268,8 @@ module tb_pe_cluster;
           rsp.data = rows[row_index(rc_req[c].wpar, int'(rc_req[c].key_id), int'(rc_req[c].line))];
           rsp_q[c].push_back(rsp);
         end
-        rc_req_ready[c] <= (mode == 1) || ($urandom_range(99) < 85);
-        if (rsp_q[c].size() > 0 && rsp_q[c][0].due <= cycle) begin
+        rc_req_ready[c] <= ideal_mode() || ($urandom_range(99) < 85);
+        if (rsp_q[c].size() > 0 && rsp_q[c][0].due <= cycle && !rsp_block) begin
           rsp_rec_t rsp;
           rsp = rsp_q[c].pop_front();
           rc_rsp_valid[c] <= 1'b1;
@@ -251,48 +279,75 @@ module tb_pe_cluster;
           rc_rsp_data[c]  <= {16{32'hDEAD_BEEF}};
         end
 
-        // accumulator: write first, then the read of the same cycle
+        // Accumulator: the write first, then the read of the same cycle. A
+        // read of a line whose write is still owed returns the old data, so
+        // only forwarding in the lanes gives the right sum.
         if (acc_wr_valid[c]) begin
-          if (!inflight[c][acc_wr[c].line]) begin
+          if (inflight[c][acc_wr[c].line] == 0) begin
             fail($sformatf("cluster %0d write of line %0d without a read", c, acc_wr[c].line));
           end
-          inflight[c][acc_wr[c].line] = 1'b0;
-          acc_mem[c][acc_wr[c].line]  = acc_wr[c].data;
-          writes_seen[c]++;
+          if (draining[c][acc_wr[c].line]) begin
+            fail($sformatf("cluster %0d write of line %0d before its drain was read out", c,
+                           acc_wr[c].line));
+          end
+          inflight[c][acc_wr[c].line]--;
+          acc_mem[c][acc_wr[c].line] = acc_wr[c].data;
         end
         rd_now   = acc_rd_valid[c];
         captured = {16{32'hBAD0_0BAD}};
         if (rd_now) begin
+          int line;
+          line = int'(acc_rd_line[c]);
           if (acc_hold[c]) begin
             fail($sformatf("cluster %0d read while hold was high", c));
           end
-          if (inflight[c][acc_rd_line[c]]) begin
-            fail($sformatf("cluster %0d read of line %0d before its write", c, acc_rd_line[c]));
+          if (draining[c][line]) begin
+            fail($sformatf("cluster %0d read of line %0d before its drain was read out", c, line));
           end
-          inflight[c][acc_rd_line[c]] = 1'b1;
+          // Distances below L_ADD read data whose write is still owed.
+          if (cycle - last_rd[c][line] < longint'(SAME_LINE_DIST)) begin
+            fail($sformatf("cluster %0d read of line %0d %0d cycles after the previous one", c,
+                           line, cycle - last_rd[c][line]));
+          end else if (cycle - last_rd[c][line] < 8) begin
+            distance_seen[int'(cycle - last_rd[c][line])]++;
+          end
+          inflight[c][line]++;
+          last_rd[c][line] = cycle;
           if (first_read[c] < 0) begin
             first_read[c] = cycle;
           end
           last_read[c] = cycle;
-          captured = acc_mem[c][acc_rd_line[c]];
+          captured = acc_mem[c][line];
         end
         acc_rd_data[c] <= rd_stage[c];
         rd_stage[c] = captured;
-        acc_hold[c] <= (mode != 1) && ($urandom_range(99) < 8);
+        acc_hold[c] <= hold_force || (!ideal_mode() && ($urandom_range(99) < 8));
 
-        // drain sink
+        // slot return once the drain has been read out
+        slot_free_valid[c] <= 1'b0;
+        if (free_q[c].size() > 0 && free_q[c][0].due <= cycle && !free_block) begin
+          free_rec_t rec;
+          rec = free_q[c].pop_front();
+          for (int l = 0; l < int'(cfg.c_lines); l++) begin
+            draining[c][rec.slot+l] = 1'b0;
+          end
+          slot_free_valid[c] <= 1'b1;
+          slot_free[c]       <= SLOT_W'(rec.slot);
+        end
+
+        // drain sink: a DRAIN is offered only after every write to its slot
         if (drain_valid[c] && !drain_seen[c]) begin
           drain_seen[c] = 1'b1;
           checks++;
           if (drains_q[c].size() == 0) begin
             fail($sformatf("cluster %0d unexpected drain", c));
-          end else if (drains_q[c][0].writes != writes_seen[c]) begin
-            fail($sformatf(
-                 "cluster %0d drain after %0d writes, expected %0d",
-                 c,
-                 writes_seen[c],
-                 drains_q[c][0].writes
-                 ));
+          end else if (!drain[c].mark) begin
+            for (int l = 0; l < int'(cfg.c_lines); l++) begin
+              if (inflight[c][int'(drain[c].slot)+l] != 0) begin
+                fail($sformatf("cluster %0d drain of slot %0d with a write still owed", c,
+                               drain[c].slot));
+              end
+            end
           end
         end
         if (drain_valid[c] && drain_ready[c]) begin
@@ -302,7 +357,8 @@ module tb_pe_cluster;
             want = drains_q[c].pop_front();
             if (drain[c].mark !== (want.op.kind == OP_MARK) || drain[c].window !== want.op.window ||
                 drain[c].last !== want.op.last ||
-                (!drain[c].mark && (drain[c].slot !== want.op.slot || drain[c].okey !== want.op.okey))) begin
+                (!drain[c].mark && (drain[c].slot !== want.op.slot || drain[c].okey !== want.op.okey ||
+                 drain[c].first_window !== want.op.first_window))) begin
               fail($sformatf(
                    "cluster %0d drain fields differ (mark %0d slot %0d window %0d)",
                    c,
@@ -329,11 +385,18 @@ module tb_pe_cluster;
                        ));
                 end
                 acc_mem[c][line] = '0;
+                draining[c][line] = 1'b1;
+              end
+              begin
+                free_rec_t rec;
+                rec.slot = int'(want.op.slot);
+                rec.due  = cycle + (ideal_mode() ? 3 : longint'($urandom_range(14, 2)));
+                free_q[c].push_back(rec);
               end
             end
           end
         end
-        drain_ready[c] <= (mode == 1) || ($urandom_range(99) < 70);
+        drain_ready[c] <= !drain_block && (ideal_mode() || ($urandom_range(99) < 70));
         if (wend_valid[c]) begin
           wends_seen[c]++;
         end
@@ -342,12 +405,57 @@ module tb_pe_cluster;
   end
 
   // ---------------------------------------------------------------------------
+  // Directed cluster states
+  // ---------------------------------------------------------------------------
+  // Each step holds one condition for 30 cycles and expects the last 15
+  // reports of cluster 0 (both clusters while nothing is offered) to name it.
+  task automatic expect_state(input string name, input int cluster, input dsk_cl_state_e want);
+    int seen;
+    repeat (15) @(posedge clk);
+    seen = 0;
+    for (int i = 0; i < 15; i++) begin
+      @(posedge clk);
+      if (cl_state[cluster] == want) begin
+        seen++;
+      end
+    end
+    checks++;
+    if (seen != 15) begin
+      fail($sformatf("cluster %0d %s: state %s in %0d of 15 cycles", cluster, name, want.name(),
+                     seen));
+    end
+  endtask
+
+  task automatic directed_states();
+    offer_block = 1'b1;
+    expect_state("nothing offered", 0, CL_EMPTY);
+    offer_block = 1'b0;
+    rsp_block   = 1'b1;
+    expect_state("row-cache data withheld", 0, CL_WAITB);
+    rsp_block  = 1'b0;
+    hold_force = 1'b1;
+    expect_state("accumulator hold", 0, CL_HOLD);
+    hold_force = 1'b0;
+    free_block = 1'b1;
+    expect_state("operation on a slot still draining", 0, CL_HOLD);
+    drain_block = 1'b1;
+    free_block  = 1'b0;
+    expect_state("drain refused", 0, CL_DRAIN);
+    drain_block = 1'b0;
+    checks++;
+    if (state_count[1][int'(CL_EMPTY)] < 100) begin
+      fail($sformatf("idle cluster 1 reported EMPTY in only %0d cycles",
+                     state_count[1][int'(CL_EMPTY)]));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Job file
   // ---------------------------------------------------------------------------
   int fd;
 
   task automatic load_job(output bit found, output longint want_lanes, output int want_wend[N_CL],
-                          output int want_span[N_CL]);
+                          output int want_span[N_CL], output int want_busy[N_CL]);
     string text;
     string tag;
     int    cl;
@@ -415,7 +523,7 @@ module tb_pe_cluster;
         rec.op.key_id = {ID_W'(a8), ID_W'(a7), ID_W'(a6), ID_W'(a5)};
         rec.op.okey   = KEY_W'(okey);
         rec.op.last   = a9[0];
-        rec.writes    = a10;
+        rec.op.first_window = WIN_W'(a10);
         ops_q[cl].push_back(rec);
         if (rec.op.kind == OP_DRAIN || rec.op.kind == OP_MARK) begin
           drains_q[cl].push_back(rec);
@@ -435,9 +543,11 @@ module tb_pe_cluster;
         req.last_use = a3[0];
         reqs_q[cl].push_back(req);
       end else if (tag == "P") begin
-        if ($sscanf(text, "P %h %h %h %h %h", a11, a0, a1, a2, a3) != 5) begin
+        if ($sscanf(text, "P %h %h %h %h %h %h %h", a11, a0, a1, a2, a3, a4, a5) != 7) begin
           $fatal(1, "unparsed line: %s", text);
         end
+        want_busy[0] = a4;
+        want_busy[1] = a5;
         want_lanes   = longint'(a11);
         want_wend[0] = a0;
         want_wend[1] = a1;
@@ -454,7 +564,7 @@ module tb_pe_cluster;
   function automatic bit idle();
     for (int c = 0; c < N_CL; c++) begin
       if (ops_q[c].size() != 0 || drains_q[c].size() != 0 || rsp_q[c].size() != 0 ||
-          op_valid[c]) begin
+          free_q[c].size() != 0 || op_valid[c]) begin
         return 1'b0;
       end
     end
@@ -467,6 +577,7 @@ module tb_pe_cluster;
     longint want_lanes;
     int     want_wend   [N_CL];
     int     want_span   [N_CL];
+    int     want_busy   [N_CL];
     bit     after_reset;
     int     jobs;
     longint start;
@@ -482,6 +593,12 @@ module tb_pe_cluster;
       $fatal(1, "cannot open %s", path);
     end
     cycle        = 0;
+    offer_block  = 1'b0;
+    rsp_block    = 1'b0;
+    hold_force   = 1'b0;
+    drain_block  = 1'b0;
+    free_block   = 1'b0;
+    foreach (distance_seen[d]) distance_seen[d] = 0;
     reset_checks = 0;
     mode         = 0;
     errors       = 0;
@@ -497,16 +614,21 @@ module tb_pe_cluster;
     jobs = 0;
     after_reset = 1'b0;
     forever begin
-      load_job(found, want_lanes, want_wend, want_span);
+      load_job(found, want_lanes, want_wend, want_span, want_busy);
       if (!found) begin
         break;
       end
       for (int c = 0; c < N_CL; c++) begin
         for (int l = 0; l < ACC_LINES; l++) begin
           acc_mem[c][l]  = '0;
-          inflight[c][l] = 1'b0;
+          inflight[c][l] = 0;
+          last_rd[c][l]  = -100;
+          draining[c][l] = 1'b0;
         end
-        writes_seen[c] = 0;
+        for (int st = 0; st < 5; st++) begin
+          state_count[c][st] = 0;
+        end
+        free_q[c].delete();
         wends_seen[c]  = 0;
         drain_seen[c]  = 1'b0;
         last_due[c]    = 0;
@@ -559,6 +681,7 @@ module tb_pe_cluster;
           lines_q[c].delete();
           reqs_q[c].delete();
           rsp_q[c].delete();
+          free_q[c].delete();
         end
         repeat (2) @(posedge clk);
         for (int i = 0; i < 10; i++) begin
@@ -587,12 +710,17 @@ module tb_pe_cluster;
           lines_q[c].delete();
           reqs_q[c].delete();
           rsp_q[c].delete();
+          free_q[c].delete();
         end
         $display("job %2d fmt %0d k %3d : reset in mid-traffic after %0d cycles, errors so far %0d",
                  jobs, cfg.fmt, cfg.k, cycle - start, errors);
         jobs++;
         after_reset = 1'b1;
         continue;
+      end
+
+      if (mode == 4) begin
+        directed_states();
       end
 
       while (!idle() && (cycle - start) < longint'(TIMEOUT)) begin
@@ -620,6 +748,24 @@ module tb_pe_cluster;
           end
         end
         // an ideal job reads without a bubble once the first read is out
+        checks++;
+        if (state_count[c][int'(CL_BUSY)] != want_busy[c]) begin
+          fail($sformatf("cluster %0d reported BUSY in %0d cycles, expected %0d", c,
+                         state_count[c][int'(CL_BUSY)], want_busy[c]));
+        end
+        // same-line sweep: exactly the span of the stated distance
+        if (mode == 5) begin
+          checks++;
+          if (last_read[c] - first_read[c] + 1 != longint'(want_span[c])) begin
+            fail($sformatf("cluster %0d read span %0d cycles, expected %0d", c,
+                           last_read[c] - first_read[c] + 1, want_span[c]));
+          end
+          if (c == 0) begin
+            $display("  distance sweep fmt %0d: %0d operations in %0d cycles, issue rate %0.3f",
+                     cfg.fmt, want_busy[c], last_read[c] - first_read[c] + 1,
+                     real'(want_busy[c]) / real'(last_read[c] - first_read[c] + 1));
+          end
+        end
         if (mode == 1) begin
           checks++;
           if (last_read[c] - first_read[c] + 1 > longint'(want_span[c])) begin
@@ -638,7 +784,7 @@ module tb_pe_cluster;
       end
       $display(
           "job %2d fmt %0d k %3d %s: %5d checks, %6d cycles, %5d row-stall cycles, errors so far %0d",
-          jobs, cfg.fmt, cfg.k, (mode == 1) ? "ideal " : "random", checks - job_checks,
+          jobs, cfg.fmt, cfg.k, mode_name[mode], checks - job_checks,
           cycle - start, stall_cycles, errors);
       jobs++;
 
@@ -649,6 +795,20 @@ module tb_pe_cluster;
       repeat (2) @(posedge clk);
     end
     $display("reset: %0d cycles checked in and just after reset", reset_checks);
+    begin
+      string counts;
+      counts = "";
+      for (int d = SAME_LINE_DIST; d < 8; d++) begin
+        counts = {counts, $sformatf(" %0d:%0d", d, distance_seen[d])};
+      end
+      $display("reads of a line within L_ADD of its previous read, by distance:%s", counts);
+      for (int d = SAME_LINE_DIST; d < 8; d++) begin
+        checks++;
+        if (distance_seen[d] == 0) begin
+          fail($sformatf("no read at distance %0d from the previous read of its line", d));
+        end
+      end
+    end
     if (jobs == 0) begin
       $fatal(1, "no jobs ran");
     end

@@ -40,6 +40,7 @@ module tb_pe_lane;
       .i_b      (b),
       .i_valid  (valid),
       .i_acc    (acc),
+      .i_fwd    ('0),
       .o_result (result)
   );
 

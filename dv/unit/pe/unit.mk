@@ -13,10 +13,11 @@ $(PE_BUILD)/lane/tb_pe_lane: $(PE_RTL) $(PE_DV)/tb_pe_lane.sv
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_pe_lane -Mdir $(PE_BUILD)/lane \
 	  -o tb_pe_lane $(PE_RTL) $(PE_DV)/tb_pe_lane.sv
 
-$(PE_BUILD)/cluster/tb_pe_cluster: $(PE_RTL) $(PE_DV)/tb_pe_cluster.sv
+$(PE_BUILD)/cluster/tb_pe_cluster: $(PE_RTL) $(PE_DV)/tb_pe_cluster.sv dv/tb/hier.vlt
 	mkdir -p $(PE_BUILD)/cluster
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_pe_cluster -Mdir $(PE_BUILD)/cluster \
-	  -o tb_pe_cluster $(PE_RTL) $(PE_DV)/tb_pe_cluster.sv
+	$(VERILATOR) $(VSIM_HIER) --top-module tb_pe_cluster \
+	  -Mdir $(PE_BUILD)/cluster -o tb_pe_cluster $(PE_RTL) $(PE_DV)/tb_pe_cluster.sv
+	$(call vsim_hier_make,$(PE_BUILD)/cluster,Vtb_pe_cluster)
 
 # Vectors and expected results come from the numerics model.
 .PHONY: test-pe-lane
