@@ -6,32 +6,35 @@ dsk_wb merge unit
 ========
 
 dsk_wb merges every drained row into C in memory by read, add and
-write. A row is held in one of 64 entries. Entry e owns the c_lines
-buffer lines from e x c_lines of a MERGE_LINES-line merge buffer, so
-the buffer is shared by line and an entry is usable when
+write. A row is held in one of ENTRIES entries (64). Entry e owns the
+c_lines buffer lines from e x c_lines of a MERGE_LINES-line merge
+buffer, so the buffer is shared by line and an entry is usable when
 (e + 1) x c_lines is at most MERGE_LINES. At k = 128 all 64 entries are
 usable, and at k = 512 sixteen. The buffer is split into eight
 ``dsk_ram_1r1w`` banks by line, line l in bank l mod 8.
 
 The life of a row is as follows.
 
-1. Its first line allocates the lowest free usable entry, and its lines
-   are written into the entry's buffer lines as they arrive. The C row
-   address (c_base + okey x c_stride) is formed by a five-stage pipeline
-   from 16 x 16 digit products and kept with the entry.
-2. After its last line the entry joins the read queue of its window.
-   The C read carries the entry number as its tag and c_lines - 1 as its
-   length. Responses need no reserved space beyond the entry itself,
-   because each beat lands on the buffer line of its own index.
+1. Its first line allocates the lowest free usable entry and draws a
+   ticket of the row's order bucket (section 4). Its lines are written
+   into the entry's buffer lines as they arrive. The C row address
+   (c_base + okey x c_stride) is formed by a five-stage pipeline from
+   16 x 16 digit products and kept with the entry.
+2. Once its last line is in and its ticket is at the head of its
+   bucket, the entry joins a start queue. The C read carries the entry
+   number as its tag and c_lines - 1 as its length. Responses need no
+   reserved space beyond the entry itself, because each beat lands on
+   the buffer line of its own index.
 3. Each response beat reads its partial line, sixteen adder lanes add
    the C words to it in three stages, and the sum is written back over
    the partial line four cycles after the beat. The beat with ``last``
    completes the row.
 4. Completed rows queue for the write. The write request carries the
-   row address, c_lines - 1 as its length and the window number modulo 4
-   as its tag. Its beats are read from the buffer in order, and the entry
+   row address, c_lines - 1 as its length and the row's order bucket as
+   its tag. Its beats are read from the buffer in order, and the entry
    is freed when its final beat leaves the buffer.
-5. The write response counts the merge as done for its window.
+5. The write response advances the head of the bucket named by its tag,
+   which lets the next row of that bucket start.
 
 Response beats have priority on the read port of their bank and sums on
 the write port, because responses cannot be held back. The write stream
@@ -56,13 +59,16 @@ The table lists the parameters and local sizes.
      - clusters that send marks
    * - MERGE_LINES
      - 512
-     - merge buffer lines of 512 bits, a power of two
+     - merge buffer lines of 512 bits, a power of two, at least 16
    * - ENTRIES
      - 64
-     - rows held at once (local)
-   * - WIN_SLOTS
-     - 4
-     - windows tracked at once by outstanding counters (local)
+     - rows held at once, a power of two
+   * - ORDER_BUCKETS
+     - 256
+     - order buckets, a power of two, at most 256 (the write tag)
+   * - MAX_ROWS
+     - 2 x ENTRIES
+     - rows taken and not yet answered (local)
    * - MBANKS
      - 8
      - merge buffer banks (local)
@@ -84,7 +90,7 @@ specification, sections 3 and 8. The table summarizes their use.
      - ``k``, ``fmt``, ``c_lines``, ``c_base`` and ``c_stride`` are used
    * - i_job_start
      - in
-     - clears the marks, the window counters and the done state
+     - clears the final marks and the done state
    * - i_stop
      - in
      - no new C read or write request is raised while high
@@ -102,7 +108,7 @@ specification, sections 3 and 8. The table summarizes their use.
      - read data beats, any order, no ready
    * - o_wr_req_valid, i_wr_req_ready, o_wr_req
      - out/in
-     - C row writes, tag = window modulo 4
+     - C row writes, tag = order bucket
    * - o_wr_dat_valid, i_wr_dat_ready, o_wr_dat
      - out/in
      - write beats in request order, with byte strobes
@@ -121,29 +127,47 @@ Valid and ready outputs are forced low while ``i_rst_n`` is low.
 4 Ordering
 ==========
 
-The unit counts the marks of each cluster (modulo 2^16) and registers the
-lowest count m, so every cluster has passed MARK(m - 1). A base window
-b is kept such that every window below b is complete: all of its rows
-have arrived and every merge of it has its write response. Counters for
-windows b to b + 3 hold the number of rows accepted and not yet
-responded. Window b is complete, and b advances, once m is above b and
-its counter is zero. The rules are these.
+Rows are taken in the order dsk_acc offers them, with no wait on window
+marks. The merge of a row starts only after every merge of the same
+output key taken before it has its write response. dsk_acc and the
+schedule make the order in which the partials of one row are offered
+their window order, so same-row merges reach memory in window order.
 
-* The first line of a row of window w is taken only when
-  w <= m + 1, that is after every cluster has passed MARK(w - 2), and
-  w <= b + 3, so that its window has a counter.
-* A row of window w starts its C read only when w <= b + 1, that is when
-  every merge of windows up to w - 2 has its write response. Rows of
-  windows b and b + 1 wait in separate queues, the older served first,
-  so a row of window b + 1 never waits behind one of window b + 2.
-* ``o_job_done`` pulses once when every cluster has sent its final MARK
-  and b has reached m.
+The check uses no search. The output key is folded into an order bucket
+(bit i of the bucket is the XOR of key bits b with b mod log2(ORDER_BUCKETS)
+= i), and each bucket has a tail and a head ticket of
+log2(MAX_ROWS) + 1 bits. The rules are these.
 
-A row present in two consecutive windows is carried, so two merges of
-one C row are at least two windows apart, and the second starts its
-read only after the first has its write response. Merges into one row
-therefore reach memory in window order. Merges of different rows are
-free to overtake each other. Window comparisons are taken modulo 2^16.
+* A row taken into bucket b draws ticket tail[b], and tail[b] advances.
+* The row may start its C read when its ticket equals head[b]. Rows of
+  one bucket therefore start one at a time and in the order taken.
+* A write response carries bucket b in its tag and advances head[b] one
+  cycle later. A row dropped after a read error advances it in the same
+  way. In that cycle the waiting row with ticket head[b] + 1, if any, is
+  woken by comparing every entry's bucket and ticket with the new head,
+  an equality check over registers.
+* A row whose ticket is already at the head when its last line arrives
+  joins the ready queue. A row woken after its last line arrived joins
+  the wake queue, which is served first. Both queues are FIFOs, so no
+  row is passed over indefinitely.
+* At most MAX_ROWS rows are taken and not yet answered, so the tickets
+  of one bucket never wrap onto a live ticket.
+
+Two keys that share a bucket are serialized although they need not be.
+Such a bucket hit only delays the later row by one merge. A row waits
+only for rows taken before it, which need nothing from it, so the wait
+always ends. With 256 buckets and about 35 rows in flight (section 8), a
+row finds another key in its bucket with probability
+1 - (255/256)^34, about one in eight. This is an estimate, not a
+measurement. Merges of different rows are free to overtake each other.
+
+``o_job_done`` pulses once when every cluster has sent its final MARK
+and every row taken has its write response or was dropped.
+
+The design asserts the rule in simulation: a row never starts while
+another row of its bucket has started and has no write response, its
+ticket equals the head when it starts, at most one entry is woken per
+cycle, and the row count stays within MAX_ROWS.
 
 5 Arithmetic
 ============
@@ -164,8 +188,10 @@ written.
 ========================
 
 A read beat with ``err`` marks its entry. When such a row completes, it
-is dropped without a write, its entry is freed and its window counter is
-decremented, because the job is failing and its sum is not valid. While
+is dropped without a write and its entry is freed, because the job is
+failing and its sum is not valid. The drop advances the head of the
+row's order bucket like a write response, and it waits a cycle when a
+write response arrives in the same cycle. While
 ``i_stop`` is high no read or write request is raised. A request already
 offered stays valid until taken, read beats still in flight are added,
 and a write burst whose request was issued is sent in full. ``i_flush``
@@ -176,10 +202,17 @@ cleared.
 ==============
 
 The testbench (``dv/unit/wb/tb_wb.sv``, ``make test-wb``) plays dsk_acc
-and the memory. Its source holds a list of items per cluster (rows, then
-the window's mark), offers a row of window w only after every cluster
-has sent MARK(w - 2), favours some clusters to skew their backlogs, and
-lets rows recur two windows later on another cluster. The memory model
+and the memory. Its source builds each cluster's list by the schedule's
+rules: per window s, the drains placed before MARK(s), then MARK(s). A
+row kept on its cluster extends its partial. A moved row drains its old
+partial before MARK(w - 1) on the old cluster and opens a partial with
+first window w on another cluster. A row idle in windows w - 1 and w can
+be evicted in window w and used again from w + 1. The source offers a
+row with first window f only after every cluster has sent MARK(f - 1),
+as dsk_acc does, and favours some clusters to skew their backlogs. It
+counts the rows taken while an earlier partial of the same row was
+still without its write response, and the groups marked below require
+at least one. The memory model
 accepts reads after a random or fixed latency, returns beats out of
 order and interleaved across reads, applies random backpressure on
 every channel and returns write responses out of order. Expected C
@@ -206,9 +239,17 @@ groups with the results of the last run (seed 17).
        (``+lane_pairs=N`` sets the count, and one run of 1,000,000 pairs
        with seed 99 also passed)
      - pass
-   * - FP32 k = 128, skewed clusters, recurring rows
-     - 400 rows, 12 windows, 200-cycle latency plus up to 50
-     - pass
+   * - moved rows, skewed clusters (overlap required)
+     - FP32 k = 128, 120 rows, 16 windows, 60% of reused rows moved,
+       200-cycle latency plus up to 50, 4 fast and 4 slow clusters
+     - pass, 188 merges, 86 taken during an earlier merge of the row
+   * - evicted rows recurring (overlap required)
+     - as above with 90% of idle rows evicted and used again
+     - pass, 130 merges, 24 overlapping
+   * - one-line rows, slow write responses (overlap required)
+     - FP32 and INT32 k = 16, 60 rows, 20 windows, write responses up to
+       200 cycles late
+     - pass, 232 and 269 merges, 123 and 155 overlapping
    * - FP32 k = 1, FP32 k = 20, INT32 k = 20, INT32 k = 1
      - guard words in the padding, latency 20 to 320 cycles
      - pass
@@ -220,6 +261,7 @@ groups with the results of the last run (seed 17).
      - pass
    * - throughput at k = 128
      - 200-cycle latency, no backpressure, 12 windows of up to 320 rows
+       from 2,048 rows
      - pass, see section 8
    * - stop, then flush
      - stop in mid-traffic, outstanding traffic completed, flush, new job
@@ -228,6 +270,13 @@ groups with the results of the last run (seed 17).
      - outputs low in every reset cycle, job start and first line in the
        first cycle after reset
      - pass
+
+The run totals 116,916 checks with no failure.
+
+A copy of the unit in which every row starts its merge at once, without
+its ticket, and with the design's assertions left out, fails the
+testbench's check that a C read follows the write response of the row's
+earlier merge, in the first group with overlapping partials.
 
 8 Measured results
 ==================
@@ -246,19 +295,21 @@ gives the figures of the last run.
      - Measured
    * - rows in flight, maximum
      - at least 32
-     - 67
+     - 39
    * - rows in flight, mean
      - 
-     - 57.4
+     - 34.0
    * - merges per cycle
      - at least 0.09
-     - 0.102
+     - 0.110
 
 The 0.09 merges per cycle is the rate that the design review finds
-needed on the reuse-heavy tensors at k = 128. Seeds 1 to 3 gave 0.103,
-0.103 and 0.104. The bound set by the memory (one beat per cycle, eight
-beats per row) is 0.125. What holds the rate below it was not isolated,
-and more entries do not raise it.
+needed on the reuse-heavy tensors at k = 128. Seeds 1 to 3
+(``+seed=N``) gave 0.109, 0.109 and 0.108 merges per cycle with at most
+37, 41 and 38 rows in flight. The bound set by the
+memory (one beat per cycle, eight beats per row) is 0.125. Rows are no
+longer held for window marks, so the rows in flight are those that the
+memory latency needs at this rate, well below the 64 entries.
 
 9 Known limitations
 ===================
@@ -266,10 +317,16 @@ and more entries do not raise it.
 * The merge buffer is shared in whole entries of c_lines lines, and at
   most 64 rows are held at once, so rows of one line (k at most 16) use
   64 of the 512 lines.
-* A row that waits for window w - 2 holds its entry. The rate at
-  k = 128 (0.102 to 0.104 merges per cycle against the 0.09 needed) was
-  measured on the testbench's traffic only, not on the throughput tensors
-  of the requirements.
-* The unit takes a row of window w only after MARK(w - 2) of every
-  cluster. A row offered earlier blocks the stream, so dsk_acc must offer
-  rows in that order, which it does.
+* A row that waits on its order bucket holds its entry. The rate at
+  k = 128 was measured on the testbench's traffic only, not on the
+  throughput tensors of the requirements.
+* Merge order across windows rests on the order in which dsk_acc offers
+  partials of one row (section 4). The unit cannot check that order
+  itself, and its testbench and proof assume it.
+* Rows of different keys that share an order bucket are serialized. The
+  share of rows delayed this way has not been measured.
+* Timing at 3.0 ns has not been signed off. ``make synth-dsk_wb``
+  (product size, ASAP7 RVT slow corner, unplaced, no wires) gave a worst
+  slack of +636 ps with no failing endpoint. The 40 worst paths run from
+  the job configuration into the row address multiplier. The layout
+  flow has not been run for this unit.

@@ -5,30 +5,38 @@
 module fv_wb
   import dsk_pkg::*;
 #(
-    parameter int unsigned N_CLUSTERS  = 2,
-    parameter int unsigned MERGE_LINES = 16
+    parameter int unsigned N_CLUSTERS    = 2,
+    parameter int unsigned MERGE_LINES   = 16,
+    parameter int unsigned ENTRIES       = 2,
+    parameter int unsigned ORDER_BUCKETS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
     // free drain stimulus
-    input logic       i_drain_valid,
-    input dsk_drain_t i_drain,
+    input logic                  i_drain_valid,
+    input logic                  i_mark,
+    input logic [ CL_W-1:0]      i_cluster,
+    input logic [      1:0]      i_key,
+    input logic [      1:0]      i_first,
+    input logic [      1:0]      i_latest,
 
     // free memory-side stimulus
-    input logic      i_rd_req_ready,
-    input logic      i_rd_rsp_valid,
-    input dsk_rrsp_t i_rd_rsp,
-    input logic      i_wr_req_ready,
-    input logic      i_wr_dat_ready,
-    input logic      i_wr_rsp_valid
+    input logic                  i_rd_req_ready,
+    input logic                  i_rd_rsp_valid,
+    input logic [TAG_W-1:0]      i_rd_rsp_tag,
+    input logic                  i_wr_req_ready,
+    input logic                  i_wr_dat_ready,
+    input logic                  i_wr_rsp_valid
 );
 
-  localparam int unsigned KEYS = 4;
-  localparam int unsigned KEY_IDX_W = $clog2(KEYS);
-  localparam int unsigned WINDOWS = 8;
-  localparam int unsigned WIN_IDX_W = $clog2(WINDOWS);
-  localparam int unsigned ENTRIES = MERGE_LINES;
+  // Keys 1 and 2 share order bucket 1, key 0 has bucket 0.
+  localparam int unsigned KEYS = 3;
+  localparam int unsigned KEY_IDX_W = 2;
+  localparam int unsigned WINDOWS = 4;
+  localparam int unsigned MAX_MARKS = 3;
+  localparam int unsigned WIN_IDX_W = 2;
+  localparam int unsigned ENT_W = $clog2(ENTRIES);
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
   localparam logic [ADDR_W-1:0] C_STRIDE = ADDR_W'(64);
@@ -36,10 +44,14 @@ module fv_wb
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
+  // INT32 merges of C = 0 write the partial back unchanged, so each write
+  // names its partial by the first window held in word 0.
   dsk_job_cfg_t cfg;
+  dsk_drain_t   drain;
   logic         drain_ready;
   logic         rd_req_valid;
   dsk_mreq_t    rd_req;
+  dsk_rrsp_t    rd_rsp;
   logic         wr_req_valid;
   dsk_mreq_t    wr_req;
   logic         wr_dat_valid;
@@ -50,16 +62,35 @@ module fv_wb
 
   always_comb begin
     cfg          = '0;
-    cfg.fmt      = FMT_FP32;
+    cfg.fmt      = FMT_INT8;
     cfg.k        = K_W'(4);
     cfg.c_lines  = LPR_W'(1);
     cfg.c_base   = '0;
     cfg.c_stride = C_STRIDE;
   end
 
+  always_comb begin
+    drain              = '0;
+    drain.mark         = i_mark;
+    drain.cluster      = i_cluster;
+    drain.okey         = KEY_W'(i_key);
+    drain.window       = WIN_W'(i_latest);
+    drain.first_window = WIN_W'(i_first);
+    drain.last         = !i_mark;
+    drain.data         = LINE_W'(i_first);
+  end
+
+  always_comb begin
+    rd_rsp      = '0;
+    rd_rsp.tag  = i_rd_rsp_tag;
+    rd_rsp.last = 1'b1;
+  end
+
   dsk_wb #(
-      .N_CLUSTERS (N_CLUSTERS),
-      .MERGE_LINES(MERGE_LINES)
+      .N_CLUSTERS   (N_CLUSTERS),
+      .MERGE_LINES  (MERGE_LINES),
+      .ENTRIES      (ENTRIES),
+      .ORDER_BUCKETS(ORDER_BUCKETS)
   ) u_dut (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -69,12 +100,12 @@ module fv_wb
       .i_flush           (1'b0),
       .i_drain_valid     (i_drain_valid),
       .o_drain_ready     (drain_ready),
-      .i_drain           (i_drain),
+      .i_drain           (drain),
       .o_rd_req_valid    (rd_req_valid),
       .i_rd_req_ready    (i_rd_req_ready),
       .o_rd_req          (rd_req),
       .i_rd_rsp_valid    (i_rd_rsp_valid),
-      .i_rd_rsp          (i_rd_rsp),
+      .i_rd_rsp          (rd_rsp),
       .o_wr_req_valid    (wr_req_valid),
       .i_wr_req_ready    (i_wr_req_ready),
       .o_wr_req          (wr_req),
@@ -97,32 +128,38 @@ module fv_wb
   logic                 wr_fire;
   logic                 wd_fire;
   logic                 wrsp_fire;
-  logic [KEY_IDX_W-1:0] drain_key;
   logic [KEY_IDX_W-1:0] rd_key;
   logic [KEY_IDX_W-1:0] wr_key;
-  logic [WIN_IDX_W-1:0] drain_win;
+  logic [WIN_IDX_W-1:0] wd_window;
 
   assign drain_fire = i_drain_valid && drain_ready;
-  assign row_fire   = drain_fire && !i_drain.mark;
-  assign mark_fire  = drain_fire && i_drain.mark;
+  assign row_fire   = drain_fire && !i_mark;
+  assign mark_fire  = drain_fire && i_mark;
   assign rd_fire    = rd_req_valid && i_rd_req_ready;
   assign wr_fire    = wr_req_valid && i_wr_req_ready;
   assign wd_fire    = wr_dat_valid && i_wr_dat_ready;
   assign wrsp_fire  = i_wr_rsp_valid;
-  assign drain_key  = KEY_IDX_W'(i_drain.okey);
-  assign drain_win  = WIN_IDX_W'(i_drain.window);
   assign rd_key     = rd_req.addr[6+:KEY_IDX_W];
   assign wr_key     = wr_req.addr[6+:KEY_IDX_W];
+  assign wd_window  = wr_dat.data[WIN_IDX_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Reference state
   // ---------------------------------------------------------------------------
   logic                                       started_r = 1'b0;
   logic                                       dr_wait_r;
-  dsk_drain_t                                 dr_prev_r;
+  logic       [                       10:0]   dr_prev_r;
   logic       [N_CLUSTERS-1:0][  WIN_IDX_W:0] marks_r;
-  logic       [      KEYS-1:0][  WINDOWS-1:0] drained_r;
-  logic       [      KEYS-1:0][  WINDOWS-1:0] written_r;
+  logic       [ WIN_IDX_W:0]                  min_marks;
+  logic       [      KEYS-1:0]                seen_r;
+  logic       [      KEYS-1:0][  WIN_IDX_W:0] seg_r;
+  logic       [      KEYS-1:0][ CL_W-1:0]     cl_r;
+  logic       [      KEYS-1:0][  WIN_IDX_W:0] latest_r;
+  logic       [      KEYS-1:0][  WINDOWS-1:0] pending_r;
+  logic       [      KEYS-1:0][          1:0] writes_r;
+  logic       [      KEYS-1:0]                overlap_r;
+  logic       [      KEYS-1:0]                moved_r;
+  logic       [      KEYS-1:0]                recur_r;
   logic       [   ENTRIES-1:0]                rd_out_r;
   logic       [      KEYS-1:0][          2:0] merge_open_r;
   logic       [      KEYS-1:0][          2:0] write_open_r;
@@ -130,22 +167,34 @@ module fv_wb
   logic       [  WQ_DEPTH-1:0][    TAG_W-1:0] wq_tag_r;
   logic       [    WQ_PTR_W:0]                wq_count_r;
   logic       [  WQ_PTR_W-1:0]                wq_head_r;
-  logic       [           2:0]                wd_count_r;
-  logic       [      KEYS-1:0][  WINDOWS-1:0] pending;
-  logic       [      KEYS-1:0][WIN_IDX_W-1:0] oldest;
+  logic       [    WQ_PTR_W:0]                wd_count_r;
+  logic       [  WQ_PTR_W-1:0]                wd_head_r;
   logic       [  WQ_PTR_W-1:0]                wq_tail;
+  logic                                       rd_last_r;
+  logic       [     TAG_W-1:0]                rd_last_tag_r;
   logic       [ KEY_IDX_W-1:0]                rsp_key;
+  logic       [ KEY_IDX_W-1:0]                wd_key;
+  logic       [      KEYS-1:0][WIN_IDX_W-1:0] oldest;
 
   assign wq_tail = wq_head_r + WQ_PTR_W'(wq_count_r);
   assign rsp_key = wq_key_r[wq_head_r];
+  assign wd_key  = wq_key_r[wd_head_r];
 
-  // oldest drained window of each key whose merge is not yet written
+  always_comb begin
+    min_marks = marks_r[0];
+    for (int c = 1; c < N_CLUSTERS; c++) begin
+      if (marks_r[c] < min_marks) begin
+        min_marks = marks_r[c];
+      end
+    end
+  end
+
+  // oldest partial of each key taken and not yet written
   always_comb begin
     for (int k = 0; k < KEYS; k++) begin
-      pending[k] = drained_r[k] & ~written_r[k];
-      oldest[k]  = '0;
+      oldest[k] = '0;
       for (int w = WINDOWS - 1; w >= 0; w--) begin
-        if (pending[k][w]) begin
+        if (pending_r[k][w]) begin
           oldest[k] = WIN_IDX_W'(w);
         end
       end
@@ -159,37 +208,57 @@ module fv_wb
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
-    dr_prev_r <= i_drain;
+    dr_prev_r <= {i_mark, i_cluster, i_key, i_first, i_latest, 1'b0};
     if (!i_rst_n) begin
       dr_wait_r    <= 1'b0;
       marks_r      <= '0;
-      drained_r    <= '0;
-      written_r    <= '0;
+      seen_r       <= '0;
+      pending_r    <= '0;
+      writes_r     <= '0;
+      overlap_r    <= '0;
+      moved_r      <= '0;
+      recur_r      <= '0;
       rd_out_r     <= '0;
       merge_open_r <= '0;
       write_open_r <= '0;
       wq_count_r   <= '0;
       wq_head_r    <= '0;
       wd_count_r   <= '0;
+      wd_head_r    <= '0;
+      rd_last_r    <= 1'b0;
     end else begin
+      rd_last_r     <= rd_fire;
+      rd_last_tag_r <= rd_req.tag;
       dr_wait_r <= i_drain_valid && !drain_ready;
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        if (mark_fire && (i_drain.cluster == CL_W'(c))) begin
+        if (mark_fire && (i_cluster == CL_W'(c))) begin
           marks_r[c] <= marks_r[c] + 1'b1;
         end
       end
+
+      // partials taken, with the segment they drained in
       if (row_fire) begin
-        drained_r[drain_key][drain_win] <= 1'b1;
+        seen_r[i_key]              <= 1'b1;
+        seg_r[i_key]               <= marks_r[i_cluster];
+        cl_r[i_key]                <= i_cluster;
+        latest_r[i_key]            <= (WIN_IDX_W + 1)'(i_latest);
+        pending_r[i_key][i_first]  <= 1'b1;
+        overlap_r[i_key]           <= (pending_r[i_key] != '0) || (merge_open_r[i_key] != '0);
+        moved_r[i_key]             <= seen_r[i_key] && (cl_r[i_key] != i_cluster)
+                                      && ((WIN_IDX_W + 1)'(i_first) == seg_r[i_key] + 1'b1);
+        recur_r[i_key]             <= seen_r[i_key] && (latest_r[i_key] < seg_r[i_key])
+                                      && ((WIN_IDX_W + 1)'(i_first) == seg_r[i_key] + 1'b1);
       end
-      if (wr_fire) begin
-        written_r[wr_key][oldest[wr_key]] <= 1'b1;
+      if (wd_fire) begin
+        pending_r[wd_key][wd_window] <= 1'b0;
+        writes_r[wd_key]             <= writes_r[wd_key] + 1'b1;
       end
 
       // reads outstanding by tag
       for (int e = 0; e < ENTRIES; e++) begin
         if (rd_fire && (rd_req.tag == TAG_W'(e))) begin
           rd_out_r[e] <= 1'b1;
-        end else if (i_rd_rsp_valid && i_rd_rsp.last && (i_rd_rsp.tag == TAG_W'(e))) begin
+        end else if (i_rd_rsp_valid && (i_rd_rsp_tag == TAG_W'(e))) begin
           rd_out_r[e] <= 1'b0;
         end
       end
@@ -202,7 +271,7 @@ module fv_wb
                            - 3'(wrsp_fire && (rsp_key == KEY_IDX_W'(k)));
       end
 
-      // writes answered in order, after their data beat
+      // write requests queued for their data beat and their response
       if (wr_fire) begin
         wq_key_r[wq_tail] <= wr_key;
         wq_tag_r[wq_tail] <= wr_req.tag;
@@ -211,7 +280,10 @@ module fv_wb
       if (wrsp_fire) begin
         wq_head_r <= wq_head_r + 1'b1;
       end
-      wd_count_r <= wd_count_r + 3'(wd_fire) - 3'(wrsp_fire);
+      wd_count_r <= wd_count_r + (WQ_PTR_W + 1)'(wr_fire) - (WQ_PTR_W + 1)'(wd_fire);
+      if (wd_fire) begin
+        wd_head_r <= wd_head_r + 1'b1;
+      end
     end
   end
 
@@ -219,6 +291,10 @@ module fv_wb
   // ---------------------------------------------------------------------------
   // Environment
   // ---------------------------------------------------------------------------
+  // A partial [first, latest] of cluster c drains in c's segment s (between
+  // MARK(s - 1) and MARK(s)) with latest <= s, and dsk_acc offers it once
+  // every cluster has passed MARK(first - 1). The next partial of the row
+  // opens after the segment in which the one before drained.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
@@ -226,44 +302,53 @@ module fv_wb
       assume (i_rst_n);
     end
 
-    // drains: held until taken, one line per row, window from the marks
     if (dr_wait_r) begin
-      assume (i_drain_valid && (i_drain == dr_prev_r));
+      assume (i_drain_valid && ({i_mark, i_cluster, i_key, i_first, i_latest, 1'b0}
+                                == dr_prev_r));
     end
-    assume (32'(i_drain.cluster) < N_CLUSTERS);
-    assume (i_drain.okey < KEY_W'(KEYS));
-    assume (i_drain.line == '0);
-    if (i_drain.mark) begin
-      assume (!i_drain.last);
-      assume (marks_r[i_drain.cluster] < (WIN_IDX_W + 1)'(WINDOWS - 2));
-    end else begin
-      assume (i_drain.last);
-      assume (i_drain.window == WIN_W'(marks_r[i_drain.cluster]));
+    assume (32'(i_cluster) < N_CLUSTERS);
+    assume (32'(i_key) < KEYS);
+    if (i_drain_valid && i_mark) begin
+      assume (marks_r[i_cluster] < (WIN_IDX_W + 1)'(MAX_MARKS));
     end
-
-    // one owner per window, and a row recurs two windows later at the earliest
-    if (i_drain_valid && !i_drain.mark) begin
-      assume (!drained_r[drain_key][drain_win]);
-      if (drain_win != '0) begin
-        assume (!drained_r[drain_key][drain_win-1'b1]);
-      end
-      if (drain_win != WIN_IDX_W'(WINDOWS - 1)) begin
-        assume (!drained_r[drain_key][drain_win+1'b1]);
+    if (i_drain_valid && !i_mark) begin
+      assume (i_first <= i_latest);
+      assume ((WIN_IDX_W + 1)'(i_latest) <= marks_r[i_cluster]);
+      assume ((WIN_IDX_W + 1)'(i_first) <= min_marks);
+      if (seen_r[i_key]) begin
+        assume ((WIN_IDX_W + 1)'(i_first) > seg_r[i_key]);
       end
     end
 
-    // C reads answered in any order, one beat, no error
+    // C reads answered in any order, one beat of zeros, no error
     if (i_rd_rsp_valid) begin
-      assume (i_rd_rsp.tag < TAG_W'(ENTRIES));
-      assume (rd_out_r[i_rd_rsp.tag[$clog2(ENTRIES)-1:0]]);
-      assume (i_rd_rsp.beat == '0);
-      assume (i_rd_rsp.last);
-      assume (!i_rd_rsp.err);
+      assume (i_rd_rsp_tag < TAG_W'(ENTRIES));
+      assume (rd_out_r[i_rd_rsp_tag[ENT_W-1:0]]);
     end
 
-    // C writes answered in order once their beat is sent
+    // C writes answered in order, each after its data beat
     assume (!i_wr_req_ready || (wq_count_r < (WQ_PTR_W + 1)'(WQ_DEPTH)));
-    assume (!i_wr_rsp_valid || ((wq_count_r != '0) && (wd_count_r != '0)));
+    assume (!i_wr_rsp_valid || ((wq_count_r != '0) && (wd_count_r < wq_count_r)));
+    assume (!i_wr_dat_ready || (wd_count_r != '0));
+
+`ifdef FV_DIRECTED
+    // The cover task answers every request at once, so that its search
+    // runs over the drain stream only.
+    assume (i_rd_req_ready);
+    assume (i_rd_rsp_valid == rd_last_r);
+    assume (i_rd_rsp_tag == rd_last_tag_r);
+    assume (i_wr_req_ready == (wq_count_r < (WQ_PTR_W + 1)'(WQ_DEPTH)));
+    assume (i_wr_dat_ready == (wd_count_r != '0));
+    assume (i_wr_rsp_valid == ((wq_count_r != '0) && (wd_count_r < wq_count_r)));
+`elsif FV_WRITE_LATE
+    // C reads and write beats are answered at once, and only the write
+    // responses keep their free timing.
+    assume (i_rd_req_ready);
+    assume (i_rd_rsp_valid == rd_last_r);
+    assume (i_rd_rsp_tag == rd_last_tag_r);
+    assume (i_wr_req_ready == (wq_count_r < (WQ_PTR_W + 1)'(WQ_DEPTH)));
+    assume (i_wr_dat_ready == (wd_count_r != '0));
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -277,17 +362,30 @@ module fv_wb
   a_read_after_write :
   assert property (@(posedge i_clk) !(i_rst_n && rd_req_valid) || (merge_open_r[rd_key] == '0));
 
-  // merges of a row are written in window order
+  // merges of a row reach memory in window order, with their own data
   a_window_order :
   assert property (@(posedge i_clk)
-    !(i_rst_n && wr_req_valid)
-    || ((pending[wr_key] != '0) && (wr_req.tag == TAG_W'(oldest[wr_key][1:0]))));
+    !(i_rst_n && wd_fire) || (pending_r[wd_key][wd_window] && (wd_window == oldest[wd_key])));
 
-  // reachability of a first and a second merge write of one row
+  // two merges of one row in memory, the second taken while the first was
+  // in flight, for a moved row and for a row evicted and used again
+  c_row_taken :
+  cover property (@(posedge i_clk) i_rst_n && row_fire);
+  c_first_read :
+  cover property (@(posedge i_clk) i_rst_n && rd_fire);
   c_first_write :
-  cover property (@(posedge i_clk) i_rst_n && wr_fire);
+  cover property (@(posedge i_clk) i_rst_n && wd_fire);
   c_second_write :
-  cover property (@(posedge i_clk) i_rst_n && wr_fire && (written_r[wr_key] != '0));
+  cover property (@(posedge i_clk) i_rst_n && wd_fire && (writes_r[wd_key] != '0));
+  c_second_overlap :
+  cover property (@(posedge i_clk)
+    i_rst_n && wd_fire && (writes_r[wd_key] != '0) && overlap_r[wd_key]);
+  c_second_moved :
+  cover property (@(posedge i_clk)
+    i_rst_n && wd_fire && (writes_r[wd_key] != '0) && overlap_r[wd_key] && moved_r[wd_key]);
+  c_second_recur :
+  cover property (@(posedge i_clk)
+    i_rst_n && wd_fire && (writes_r[wd_key] != '0) && recur_r[wd_key]);
 `else
   // ---------------------------------------------------------------------------
   // Concurrent form for simulation
@@ -300,8 +398,7 @@ module fv_wb
     rd_req_valid |-> (merge_open_r[rd_key] == '0));
   sva_window_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wr_req_valid |-> ((pending[wr_key] != '0)
-                      && (wr_req.tag == TAG_W'(oldest[wr_key][1:0]))));
+    wd_fire |-> (pending_r[wd_key][wd_window] && (wd_window == oldest[wd_key])));
 `endif
 
 endmodule

@@ -4,11 +4,14 @@
 
 [tasks]
 order
+mem
 cover
 
 [options]
 order: mode bmc
-order: depth 16
+order: depth 33
+mem: mode bmc
+mem: depth 26
 cover: mode cover
 cover: depth 34
 timeout 2700
@@ -17,8 +20,18 @@ timeout 2700
 smtbmc yices
 
 [script]
-read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb.sv fv_wb.sv --top fv_wb
+order: read_slang -D FORMAL -D FV_WRITE_LATE dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
+mem: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
+cover: read_slang -D FORMAL -D FV_DIRECTED dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
 prep -top fv_wb
+# Map to single-bit cells so that the data lanes that no property reads
+# are removed. The solver then sees lane 0 of the merge buffer only.
+flatten
+memory_map
+opt -fast
+techmap
+opt -fast
+opt_clean
 
 [files]
 rtl/pkg/dsk_pkg.sv
@@ -27,5 +40,6 @@ rtl/common/dsk_skid.sv
 rtl/common/dsk_ram_1r1w.sv
 rtl/wb/dsk_wb_fadd.sv
 rtl/wb/dsk_wb_addr.sv
+rtl/wb/dsk_wb_order.sv
 rtl/wb/dsk_wb.sv
 formal/wb/fv_wb.sv

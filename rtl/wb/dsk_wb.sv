@@ -5,8 +5,10 @@
 module dsk_wb
   import dsk_pkg::*;
 #(
-    parameter int unsigned N_CLUSTERS  = 8,
-    parameter int unsigned MERGE_LINES = 512
+    parameter int unsigned N_CLUSTERS    = 8,
+    parameter int unsigned MERGE_LINES   = 512,
+    parameter int unsigned ENTRIES       = 64,
+    parameter int unsigned ORDER_BUCKETS = 256
 ) (
     input logic         i_clk,
     input logic         i_rst_n,
@@ -47,11 +49,10 @@ module dsk_wb
     output logic o_perf_merge_write
 );
 
-  localparam int unsigned ENTRIES = 64;
   localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
   localparam int unsigned ENT_W = $clog2(ENTRIES);
-  localparam int unsigned WIN_SLOTS = 4;
-  localparam int unsigned WSLOT_W = $clog2(WIN_SLOTS);
+  localparam int unsigned BKT_W = $clog2(ORDER_BUCKETS);
+  localparam int unsigned MAX_ROWS = 2 * ENTRIES;
   localparam int unsigned MLINE_W = $clog2(MERGE_LINES);
   localparam int unsigned MBANKS = 8;
   localparam int unsigned MBANK_W = $clog2(MBANKS);
@@ -71,11 +72,6 @@ module dsk_wb
     return MLINE_W'(entry * lines);
   endfunction
 
-  function automatic logic window_le(input logic [WIN_W-1:0] a, input logic [WIN_W-1:0] b,
-                                     input logic signed [WIN_W-1:0] distance);
-    return $signed(a - b) <= distance;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
@@ -85,21 +81,15 @@ module dsk_wb
   logic                                       wr_req_valid;
   logic                                       wr_dat_valid;
   logic                                       in_pop;
+  // the windows of a drained row are not needed for the merge order
+  /* verilator lint_off UNUSEDSIGNAL */
   dsk_drain_t                                 in_line;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic       [     DRAIN_W-1:0]              in_data;
 
   logic       [    CL_IDX_W-1:0]              mark_cluster;
-  logic       [  N_CLUSTERS-1:0][  WIN_W-1:0] marks_r;
   logic       [  N_CLUSTERS-1:0]              final_r;
   logic                                       all_final_r;
-  logic       [       WIN_W-1:0]              min_marks;
-  logic       [       WIN_W-1:0]              min_marks_r;
-  logic       [       WIN_W-1:0]              base_r;
-  logic       [   WIN_SLOTS-1:0][  CNT_W-1:0] win_cnt_r;
-  logic       [   WIN_SLOTS-1:0]              win_inc;
-  logic       [   WIN_SLOTS-1:0]              win_dec_rsp;
-  logic       [   WIN_SLOTS-1:0]              win_dec_drop;
-  logic                                       base_step;
   logic                                       done_r;
   logic                                       job_done_r;
   logic                                       merge_write_r;
@@ -108,7 +98,6 @@ module dsk_wb
   logic       [     ENTRIES-1:0]              usable_r;
   logic       [     ENTRIES-1:0]              poison_r;
   logic       [     ENTRIES-1:0]              addr_ok_r;
-  logic       [     ENTRIES-1:0][  WIN_W-1:0] win_r;
   logic       [     ENTRIES-1:0][ ADDR_W-1:0] addr_r;
   logic                                       alloc_any;
   logic       [       ENT_W-1:0]              alloc_idx;
@@ -128,18 +117,13 @@ module dsk_wb
   logic       [       ENT_W-1:0]              addr_entry;
   logic       [      ADDR_W-1:0]              addr_value;
 
-  logic       [   WIN_SLOTS-1:0]              pend_valid;
-  logic       [   WIN_SLOTS-1:0][    ENT_W:0] pend_count;
-  logic       [   WIN_SLOTS-1:0]              pend_push_ready;
-  logic       [   WIN_SLOTS-1:0][  ENT_W-1:0] pend_head;
-  logic       [   WIN_SLOTS-1:0]              pend_pop;
-  logic       [     WSLOT_W-1:0]              pend_old;
-  logic       [     WSLOT_W-1:0]              pend_young;
-  logic                                       pend_ok_old;
-  logic                                       pend_ok_young;
-  logic       [     WSLOT_W-1:0]              pend_sel;
-  logic                                       pend_issue;
-  logic       [       ENT_W-1:0]              pend_entry;
+  logic                                       order_room;
+  logic                                       order_idle;
+  logic                                       start_valid;
+  logic       [       ENT_W-1:0]              start_entry;
+  logic                                       start_issue;
+  logic       [       BKT_W-1:0]              done_bucket;
+  logic                                       drop_ready;
   logic       [         ENT_W:0]              done_count;
   logic                                       rd_skid_ready;
   dsk_mreq_t                                  rd_req;
@@ -216,87 +200,33 @@ module dsk_wb
   assign o_drain_ready = i_rst_n && in_ready;
 
   // ---------------------------------------------------------------------------
-  // Window marks and per-window merge counts
+  // Final marks and job end
   // ---------------------------------------------------------------------------
-  // lowest count relative to cluster 0, as a tree
-  always_comb begin
-    logic signed [N_CLUSTERS-1:0][WIN_W-1:0] delta;
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      delta[c] = $signed(marks_r[c] - marks_r[0]);
-    end
-    for (int stride = 1; stride < N_CLUSTERS; stride = stride * 2) begin
-      for (int c = 0; c + stride < N_CLUSTERS; c = c + 2 * stride) begin
-        if ($signed(delta[c+stride]) < $signed(delta[c])) begin
-          delta[c] = delta[c+stride];
-        end
-      end
-    end
-    min_marks = marks_r[0] + delta[0];
-  end
-
+  // Merge order rests on the order in which rows are taken, so the window
+  // marks only signal the end of the job here.
   always_ff @(posedge i_clk) begin
     if (job_clear) begin
-      marks_r     <= '0;
       final_r     <= '0;
       all_final_r <= 1'b0;
-      min_marks_r <= '0;
     end else begin
-      min_marks_r <= min_marks;
       all_final_r <= &final_r;
       if (in_valid && in_line.mark) begin
-        marks_r[mark_cluster] <= marks_r[mark_cluster] + WIN_W'(1);
         final_r[mark_cluster] <= in_line.last;
       end
     end
   end
 
-  // A window is complete once every cluster has passed its mark and every
-  // merge of it has its write response.
-  assign base_step = window_le(
-      base_r, min_marks_r, -WIN_W'(1)
-  ) && (win_cnt_r[WSLOT_W'(base_r)] == '0);
-
-  always_comb begin
-    win_inc      = '0;
-    win_dec_rsp  = '0;
-    win_dec_drop = '0;
-    if (fill_start) begin
-      win_inc[WSLOT_W'(in_line.window)] = 1'b1;
-    end
-    if (i_wr_rsp_valid) begin
-      win_dec_rsp[WSLOT_W'(i_wr_rsp.tag)] = 1'b1;
-    end
-    if (free_drop) begin
-      win_dec_drop[WSLOT_W'(win_r[done_head])] = 1'b1;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (job_clear) begin
-      base_r    <= '0;
-      win_cnt_r <= '0;
-      done_r    <= 1'b0;
-    end else begin
-      if (base_step) begin
-        base_r <= base_r + WIN_W'(1);
-      end
-      for (int s = 0; s < WIN_SLOTS; s++) begin
-        win_cnt_r[s] <= win_cnt_r[s] + CNT_W'(win_inc[s]) - CNT_W'(win_dec_rsp[s])
-                        - CNT_W'(win_dec_drop[s]);
-      end
-      if (job_done_r) begin
-        done_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (job_clear) begin
+      done_r        <= 1'b0;
       job_done_r    <= 1'b0;
       merge_write_r <= 1'b0;
     end else begin
-      job_done_r    <= all_final_r && (base_r == min_marks_r) && !done_r && !job_done_r;
+      job_done_r    <= all_final_r && order_idle && !row_open_r && !done_r && !job_done_r;
       merge_write_r <= i_wr_rsp_valid;
+      if (job_done_r) begin
+        done_r <= 1'b1;
+      end
     end
   end
 
@@ -341,12 +271,6 @@ module dsk_wb
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (fill_start) begin
-      win_r[alloc_idx] <= in_line.window;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Row fill
   // ---------------------------------------------------------------------------
@@ -356,8 +280,7 @@ module dsk_wb
   always_comb begin
     fill_ok = 1'b1;
     if (in_line.line == '0) begin
-      fill_ok = alloc_any && !row_open_r && window_le(in_line.window, min_marks_r, WIN_W'(1)) &&
-          window_le(in_line.window, base_r, WIN_W'(WIN_SLOTS - 1));
+      fill_ok = alloc_any && !row_open_r && order_room;
     end
     if (p_valid_r[ADD_LAT] && (p_line_r[ADD_LAT][MBANK_W-1:0] == fill_line[MBANK_W-1:0])) begin
       fill_ok = 1'b0;
@@ -418,50 +341,45 @@ module dsk_wb
   end
 
   // ---------------------------------------------------------------------------
+  // Same-key order
+  // ---------------------------------------------------------------------------
+  dsk_wb_order #(
+      .ENTRIES (ENTRIES),
+      .BUCKETS (ORDER_BUCKETS),
+      .MAX_ROWS(MAX_ROWS)
+  ) u_order (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (i_flush),
+      .o_alloc_room  (order_room),
+      .i_alloc_valid (fill_start),
+      .i_alloc_entry (alloc_idx),
+      .i_alloc_okey  (in_line.okey),
+      .i_filled_valid(fill_done),
+      .i_filled_entry(fill_entry),
+      .o_start_valid (start_valid),
+      .o_start_entry (start_entry),
+      .i_start_pop   (start_issue),
+      .i_tag_entry   (done_head),
+      .o_tag_bucket  (done_bucket),
+      .i_rsp_valid   (i_wr_rsp_valid),
+      .i_rsp_bucket  (BKT_W'(i_wr_rsp.tag)),
+      .i_drop_valid  (done_valid && poison_r[done_head]),
+      .o_drop_ready  (drop_ready),
+      .i_drop_bucket (done_bucket),
+      .o_idle        (order_idle)
+  );
+
+  // ---------------------------------------------------------------------------
   // C reads
   // ---------------------------------------------------------------------------
-  // One queue per window slot, so rows of window w - 1 pass rows of
-  // window w that still wait for window w - 2.
-  for (genvar q = 0; q < WIN_SLOTS; q++) begin : g_pend
-    dsk_fifo #(
-        .WIDTH(ENT_W),
-        .DEPTH(ENTRIES)
-    ) u_pend (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_flush     (i_flush),
-        .i_push_valid(fill_done && (WSLOT_W'(in_line.window) == WSLOT_W'(q))),
-        .o_push_ready(pend_push_ready[q]),
-        .i_push_data (fill_entry),
-        .o_pop_valid (pend_valid[q]),
-        .i_pop_ready (pend_pop[q]),
-        .o_pop_data  (pend_head[q]),
-        .o_count     (pend_count[q])
-    );
-  end
-
-  // A row of window w starts once windows up to w - 2 are complete, so only
-  // the slots of windows base and base + 1 are read, the older first.
-  assign pend_old = WSLOT_W'(base_r);
-  assign pend_young = WSLOT_W'(base_r + WIN_W'(1));
-  assign pend_ok_old = pend_valid[pend_old] && addr_ok_r[pend_head[pend_old]];
-  assign pend_ok_young = pend_valid[pend_young] && addr_ok_r[pend_head[pend_young]];
-  assign pend_sel = pend_ok_old ? pend_old : pend_young;
-  assign pend_issue = (pend_ok_old || pend_ok_young) && !i_stop && rd_skid_ready;
-  assign pend_entry = pend_head[pend_sel];
-
-  always_comb begin
-    pend_pop = '0;
-    if (pend_issue) begin
-      pend_pop[pend_sel] = 1'b1;
-    end
-  end
+  assign start_issue = start_valid && addr_ok_r[start_entry] && !i_stop && rd_skid_ready;
 
   always_comb begin
     rd_req      = '0;
-    rd_req.addr = addr_r[pend_entry];
+    rd_req.addr = addr_r[start_entry];
     rd_req.len  = LEN_W'(i_cfg.c_lines - LPR_W'(1));
-    rd_req.tag  = TAG_W'(pend_entry);
+    rd_req.tag  = TAG_W'(start_entry);
   end
 
   dsk_skid #(
@@ -470,7 +388,7 @@ module dsk_wb
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_flush(i_flush),
-      .i_valid(pend_issue),
+      .i_valid(start_issue),
       .o_ready(rd_skid_ready),
       .i_data (rd_req),
       .o_valid(rd_req_valid),
@@ -589,7 +507,7 @@ module dsk_wb
 
   // A row with a read error is dropped: the job is failing and its sum is
   // not written back.
-  assign free_drop = done_valid && poison_r[done_head];
+  assign free_drop = done_valid && poison_r[done_head] && drop_ready;
   assign wr_issue  = done_valid && !poison_r[done_head] && !i_stop && wr_skid_ready
                      && stream_push_ready;
   assign done_pop = free_drop || wr_issue;
@@ -598,7 +516,7 @@ module dsk_wb
     wr_req      = '0;
     wr_req.addr = addr_r[done_head];
     wr_req.len  = LEN_W'(i_cfg.c_lines - LPR_W'(1));
-    wr_req.tag  = TAG_W'(WSLOT_W'(win_r[done_head]));
+    wr_req.tag  = TAG_W'(done_bucket);
   end
 
   dsk_skid #(
@@ -699,8 +617,9 @@ module dsk_wb
 
 `ifndef SYNTHESIS
   initial begin
-    assert (MERGE_LINES == (1 << MLINE_W))
-    else $error("dsk_wb merge lines must be a power of two");
+    assert ((MERGE_LINES == (1 << MLINE_W)) && (ENTRIES == (1 << ENT_W))
+            && (ORDER_BUCKETS == (1 << BKT_W)) && (BKT_W <= TAG_W))
+    else $error("dsk_wb sizes must be powers of two and buckets must fit the tag");
   end
   a_rsp_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -710,7 +629,7 @@ module dsk_wb
     i_rd_rsp_valid |-> (7'(i_rd_rsp.beat) < 7'(i_cfg.c_lines)));
   a_wr_rsp_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_wr_rsp_valid |-> (win_cnt_r[WSLOT_W'(i_wr_rsp.tag)] != '0));
+    i_wr_rsp_valid |-> (32'(i_wr_rsp.tag) < ORDER_BUCKETS) && !order_idle);
   a_row_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (in_valid && !in_line.mark) |-> ((in_line.line == '0) != row_open_r));
@@ -719,8 +638,7 @@ module dsk_wb
     (in_valid && !in_line.mark) |-> (7'(in_line.line) < 7'(i_cfg.c_lines)));
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (!fill_done || (&pend_push_ready)) && (!(p_valid_r[ADD_LAT] && p_last_r[ADD_LAT])
-                                        || done_push_ready));
+    (p_valid_r[ADD_LAT] && p_last_r[ADD_LAT]) |-> done_push_ready);
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     q1_valid_r |-> out_push_ready);
@@ -729,11 +647,10 @@ module dsk_wb
     (free_drop && free_stream) |-> (done_head != stream_head));
   a_entry_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (32'(pend_count[WSLOT_W'(base_r)]) <= ENTRIES) && (32'(done_count) <= ENTRIES));
-  a_pend_window :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pend_issue |-> window_le(
-      win_r[pend_entry], base_r, WIN_W'(1)
-  ));
+    32'(done_count) <= ENTRIES);
+  a_start_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    start_issue |-> (busy_r[start_entry] && !(row_open_r && (cur_r == start_entry))));
   a_stream_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     32'(stream_count) <= STREAM_DEPTH);

@@ -372,6 +372,7 @@ module tb_wb;
   // ---------------------------------------------------------------------------
   class merge_c;
     int          row;
+    int          first;
     int          window;
     int          cluster;
     logic [31:0] data    [];
@@ -558,8 +559,6 @@ module tb_wb;
     end
     idx = row_merges[row][row_writes[row]];
     m   = merges[idx];
-    check(burst.tag == (m.window % 4), $sformatf(
-          "row %0d write tag %0d, window %0d", row, burst.tag, m.window));
     for (int w = 0; w < job_k; w++) begin
       c_model[row][w] = model_add(job_int, c_model[row][w], m.data[w]);
     end
@@ -670,8 +669,9 @@ module tb_wb;
   // ---------------------------------------------------------------------------
   // Drain source
   // ---------------------------------------------------------------------------
-  // Plays the accumulators: per-cluster item lists, a row of window w only
-  // after every cluster has sent MARK(w - 2), lines of a row back to back.
+  // Plays the accumulators: per-cluster item lists, a row with first window
+  // f only after every cluster has sent MARK(f - 1), lines of a row back to
+  // back.
   int marks_sent[N_CLUSTERS];
   bit src_enable;
   bit src_mid_row;
@@ -680,6 +680,8 @@ module tb_wb;
   int src_line;
   int rows_accepted;
   int items_left;
+  int overlaps;
+  int row_accepts[int];
 
   function automatic int min_marks();
     int lowest;
@@ -701,8 +703,9 @@ module tb_wb;
       d.window = WIN_W'(-item - 1);
       d.last   = (cl_items[cluster].size() == 1);
     end else begin
-      d.okey   = KEY_W'(merges[item].row);
-      d.window = WIN_W'(merges[item].window);
+      d.okey         = KEY_W'(merges[item].row);
+      d.window       = WIN_W'(merges[item].window);
+      d.first_window = WIN_W'(merges[item].first);
       d.line   = LINE_IDX_W'(line);
       d.last   = (line == job_lines - 1);
       for (int w = 0; w < LANES; w++) begin
@@ -730,6 +733,11 @@ module tb_wb;
         end else begin
           if (src_line == 0) begin
             rows_accepted++;
+            // an earlier partial of this row still waits for its response
+            if (row_accepts[merges[src_item].row] > row_bresp[merges[src_item].row]) begin
+              overlaps++;
+            end
+            row_accepts[merges[src_item].row]++;
           end
           if (src_line == job_lines - 1) begin
             void'(cl_items[src_cluster].pop_front());
@@ -753,7 +761,7 @@ module tb_wb;
               if (cl_items[c].size() > 0) begin
                 automatic int head;
                 head = cl_items[c][0];
-                if ((head < 0) || (merges[head].window <= min_marks() + 1)) begin
+                if ((head < 0) || (merges[head].first <= min_marks())) begin
                   for (int r = 0; r < skew[c]; r++) begin
                     candidates.push_back(c);
                   end
@@ -793,14 +801,44 @@ module tb_wb;
   // ---------------------------------------------------------------------------
   // Job set-up
   // ---------------------------------------------------------------------------
-  // Rows of window w never repeat in w + 1 (they would be carried), and a
-  // share of them repeats rows of window w - 2 on another cluster.
+  // Partials follow the schedule's rules. A cluster's list holds, for each
+  // window s, the drains placed before MARK(s) and then MARK(s). A row kept
+  // on its cluster extends its partial. A moved row drains its old partial
+  // before MARK(w - 1) on the old cluster and opens one with first window w
+  // elsewhere. A row idle for two windows may be evicted during window w,
+  // draining before MARK(w), and its next partial opens in w + 1 or later.
+  int move_pct;
+  int evict_pct;
+  int hot_rows;
+  bit want_overlap;
+
+  class open_c;
+    int idx;
+    int cluster;
+  endclass
+
+  task automatic new_merge(input int row, input int first, input int cluster,
+                           output int idx);
+    merge_c m;
+    m         = new();
+    m.row     = row;
+    m.first   = first;
+    m.window  = first;
+    m.cluster = cluster;
+    m.data    = new[job_lines * LANES];
+    for (int j = 0; j < job_lines * LANES; j++) begin
+      m.data[j] = job_int ? $urandom() : rand_f32();
+    end
+    merges.push_back(m);
+    row_merges[row].push_back(merges.size() - 1);
+    idx = merges.size() - 1;
+  endtask
+
   task automatic build_job(input int k, input bit int_mode, input int rows, input int windows,
                            input int per_cluster, input int recur_pct);
-    int prev1[$];
-    int prev2[$];
-    int prev2_cl[int];
-    bit used[int];
+    open_c open_rows[int];
+    int    segment  [N_CLUSTERS][][$];
+    int    last_used[int];
     job_k      = k;
     job_lines  = (k + 15) / 16;
     job_rows   = rows;
@@ -813,73 +851,100 @@ module tb_wb;
     row_reads.delete();
     row_writes.delete();
     row_bresp.delete();
+    row_accepts.delete();
     for (int c = 0; c < N_CLUSTERS; c++) begin
       cl_items[c].delete();
       marks_sent[c] = 0;
+      segment[c] = new[windows];
     end
     items_left = 0;
     total_bresp = 0;
     total_perf = 0;
     n_dropped = 0;
     rows_accepted = 0;
+    overlaps = 0;
     total_lines_written = 0;
+    hot_rows = rows / 6 + 1;
 
     for (int w = 0; w < windows; w++) begin
-      int now_rows[$];
-      used.delete();
-      foreach (prev1[i]) begin
-        used[prev1[i]] = 1'b1;
-      end
+      bit used[int];
+      int want;
+      want = 0;
       for (int c = 0; c < N_CLUSTERS; c++) begin
-        int n;
-        n = $urandom_range(per_cluster);
-        for (int i = 0; i < n; i++) begin
-          int row;
-          merge_c m;
-          row = -1;
-          if (($urandom_range(99) < recur_pct) && (prev2.size() > 0)) begin
-            row = prev2[$urandom_range(prev2.size()-1)];
-            if (used.exists(row) || (prev2_cl[row] == c)) begin
-              row = -1;
-            end
-          end
-          for (int tries = 0; (row < 0) && (tries < 20); tries++) begin
+        want += $urandom_range(per_cluster);
+      end
+      for (int i = 0; i < want; i++) begin
+        int row;
+        row = -1;
+        for (int tries = 0; (row < 0) && (tries < 20); tries++) begin
+          if (($urandom_range(99) < recur_pct) && (hot_rows > 0)) begin
+            row = $urandom_range(((hot_rows < rows) ? hot_rows : rows) - 1);
+          end else begin
             row = $urandom_range(rows - 1);
-            if (used.exists(row)) begin
-              row = -1;
-            end
           end
-          if (row < 0) begin
-            continue;
+          if (used.exists(row)) begin
+            row = -1;
           end
-          used[row] = 1'b1;
-          now_rows.push_back(row);
-          m         = new();
-          m.row     = row;
-          m.window  = w;
-          m.cluster = c;
-          m.data    = new[job_lines * LANES];
-          for (int j = 0; j < job_lines * LANES; j++) begin
-            m.data[j] = int_mode ? $urandom() : rand_f32();
+        end
+        if (row < 0) begin
+          continue;
+        end
+        used[row] = 1'b1;
+        last_used[row] = w;
+        if (open_rows.exists(row)) begin
+          if ((w > 0) && ($urandom_range(99) < move_pct)) begin
+            // moved: the old partial leaves before MARK(w - 1)
+            int     old_cl;
+            int     idx;
+            open_c  o;
+            old_cl = open_rows[row].cluster;
+            segment[old_cl][w-1].push_back(open_rows[row].idx);
+            o         = new();
+            o.cluster = (old_cl + 1 + $urandom_range(N_CLUSTERS - 2)) % N_CLUSTERS;
+            new_merge(row, w, o.cluster, idx);
+            o.idx          = idx;
+            open_rows[row] = o;
+          end else begin
+            merges[open_rows[row].idx].window = w;
           end
-          merges.push_back(m);
-          row_merges[row].push_back(merges.size() - 1);
-          cl_items[c].push_back(merges.size() - 1);
-          items_left++;
+        end else begin
+          int    idx;
+          open_c o;
+          o         = new();
+          o.cluster = $urandom_range(N_CLUSTERS - 1);
+          new_merge(row, w, o.cluster, idx);
+          o.idx          = idx;
+          open_rows[row] = o;
         end
       end
-      for (int c = 0; c < N_CLUSTERS; c++) begin
+      // victims: rows idle in w and w - 1, drained before MARK(w)
+      begin
+        int victims[$];
+        foreach (open_rows[row]) begin
+          if ((last_used[row] <= w - 2) && ($urandom_range(99) < evict_pct)) begin
+            victims.push_back(row);
+          end
+        end
+        foreach (victims[i]) begin
+          segment[open_rows[victims[i]].cluster][w].push_back(open_rows[victims[i]].idx);
+          open_rows.delete(victims[i]);
+        end
+      end
+    end
+    // end of job: every resident row drains before the final mark
+    foreach (open_rows[row]) begin
+      segment[open_rows[row].cluster][windows-1].push_back(open_rows[row].idx);
+    end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int w = 0; w < windows; w++) begin
+        segment[c][w].shuffle();
+        foreach (segment[c][w][i]) begin
+          cl_items[c].push_back(segment[c][w][i]);
+          items_left++;
+        end
         cl_items[c].push_back(-w - 1);
         items_left++;
       end
-      prev2 = prev1;
-      prev2_cl.delete();
-      foreach (merges[i]) begin
-        if (merges[i].window == w) begin
-          prev2_cl[merges[i].row] = merges[i].cluster;
-        end
-      end
-      prev1 = now_rows;
     end
 
     // C_in from memory, guard values in the padding
@@ -888,6 +953,7 @@ module tb_wb;
       row_reads[r] = 0;
       row_writes[r] = 0;
       row_bresp[r] = 0;
+      row_accepts[r] = 0;
       for (int w = 0; w < int'(job_stride / 4); w++) begin
         if (w < k) begin
           cmem[word_addr(r, w)] = int_mode ? $urandom() : rand_f32();
@@ -979,9 +1045,12 @@ module tb_wb;
     build_job(k, int_mode, rows, windows, per_cluster, recur_pct);
     start_job();
     finish_job(name, cycles_used);
-    group_end(
-        $sformatf(
-        "%s (%0d merges, %0d dropped, %0d cycles)", name, merges.size(), n_dropped, cycles_used));
+    if (want_overlap) begin
+      check(overlaps > 0, $sformatf("%s: no row taken while its earlier merge was in flight",
+                                    name));
+    end
+    group_end($sformatf("%s (%0d merges, %0d overlapping, %0d dropped, %0d cycles)", name,
+                        merges.size(), overlaps, n_dropped, cycles_used));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1014,6 +1083,8 @@ module tb_wb;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       skew[c] = 1;
     end
+    move_pct  = 20;
+    evict_pct = 60;
     build_job(128, 0, 2048, 12, 40, 30);
     in_flight_sum     = 0;
     in_flight_samples = 0;
@@ -1128,6 +1199,9 @@ module tb_wb;
     src_early      = 1'b0;
     measuring      = 1'b0;
     err_pct        = 0;
+    move_pct       = 20;
+    evict_pct      = 40;
+    want_overlap   = 1'b0;
     lane_int       = 1'b0;
     lane_a         = '0;
     lane_b         = '0;
@@ -1148,14 +1222,29 @@ module tb_wb;
     test_lane();
     test_addr();
 
-    // DR-03: rows recur every other window on other clusters, four fast
-    // clusters and four slow ones
+    // Two partials of one row in flight at once: moved rows (first windows
+    // f and f + 1 on different clusters) and rows evicted and touched again
+    // in the next window, with four fast clusters and four slow ones.
     set_memory(200, 50, 75, 15, 1, 60);
     drain_gap_pct = 10;
     for (int c = 0; c < N_CLUSTERS; c++) begin
       skew[c] = (c < 4) ? 12 : 1;
     end
-    run_job("FP32 k=128, skewed clusters, recurring rows", 128, 0, 400, 12, 12, 60);
+    want_overlap = 1'b1;
+    move_pct     = 60;
+    evict_pct    = 20;
+    run_job("moved rows, skewed clusters, 200-cycle memory", 128, 0, 120, 16, 4, 70);
+    move_pct  = 10;
+    evict_pct = 90;
+    run_job("evicted rows recurring, 200-cycle memory", 128, 0, 120, 16, 4, 70);
+    set_memory(200, 0, 100, 0, 1, 200);
+    move_pct  = 40;
+    evict_pct = 50;
+    run_job("one line, slow write responses", 16, 0, 60, 20, 6, 80);
+    run_job("INT32 one line, slow write responses", 16, 1, 60, 20, 6, 80);
+    want_overlap = 1'b0;
+    move_pct     = 20;
+    evict_pct    = 40;
 
     for (int c = 0; c < N_CLUSTERS; c++) begin
       skew[c] = 1 + $urandom_range(6);
