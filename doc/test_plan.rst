@@ -25,24 +25,31 @@ The model sits in ``dv/model``. The table lists its commands.
    * - ``python3 dv/model/gen_cases.py --out build/top --case NAME``
      - writes ``build/top/NAME`` (``mem.hex``, ``script.txt``,
        ``expect.json``, ``expect_j*.npz``)
-   * - ``python3 dv/model/gen_cases.py --list [--ci]``
-     - every case name, or the CI subset, one per line
+   * - ``python3 dv/model/gen_cases.py --list [--ci] [--small]``
+     - every case name, or the CI subset of the product or the two-cluster
+       build, one per line
    * - ``python3 dv/model/gen_cases.py --stats NAME``
      - window and partition figures of the case's last job
    * - ``python3 dv/model/check.py build/top/NAME``
      - prints each miss, the measured figures, then ``CHECK PASS`` (exit 0)
        or ``CHECK FAIL n misses`` (exit 1)
-   * - ``python3 dv/model/selftest.py``
-     - self-test of the model and the checker, non-zero exit on failure
-   * - ``make top-NAME``
+   * - ``python3 dv/model/selftest.py [--throughput]``
+     - self-test of the model and the checker, non-zero exit on failure,
+       with the traffic figures of the three throughput tensors on request
+   * - ``make top-NAME``, ``make top-small-NAME``
      - generates, simulates and checks one case in the product
-       configuration
+       configuration, or in the two-cluster, 512-nonzero build
    * - ``make test``
      - runs the CI subset among the other tests
 
 Every case has a fixed seed, the CRC-32 of its name, so a case folder is
-the same on every run with the same NumPy and ml-dtypes versions. Cases target the product configuration (8
-clusters, 2,048-nonzero windows), which ``expect.json`` records.
+the same on every run with the same NumPy and ml-dtypes versions. Cases
+are built for the product configuration (8 clusters, 2,048-nonzero
+windows), or with ``--small`` for the build with ``-GN_CLUSTERS=2
+-GWINDOW_NNZ=512``, and ``expect.json`` records which. Window sizes,
+capacity closes and cluster counts of a case come from that
+configuration, so the same case name exercises the same situation in
+both builds.
 
 2 Model
 =======
@@ -100,8 +107,9 @@ match bit for bit.
 The window model follows the microarchitecture specification, section
 4.2. A window closes when it holds WINDOW_NNZ nonzeros, when the next
 nonzero would bring its distinct B rows above floor(4096 / ceil(k x bytes
-/ 64)) or its distinct C rows above N_CLUSTERS x floor(512 / ceil(k /
-16)), or after the final nonzero. The nonzero that causes an early close
+/ 64)) or its distinct C rows above N_CLUSTERS x floor(R x C_LEVEL / 8)
+with R = floor(512 / ceil(k / 16)) and C_LEVEL at its reset value of 4,
+or after the final nonzero. The nonzero that causes an early close
 opens the next window. A row carries over when its output key occurs in
 the window just before. A window that closes on a full hash set cannot
 be predicted, because the hash function is the implementation's own, so
@@ -109,8 +117,11 @@ the model leaves that cause out (section 4, decision 5).
 
 The model gives per window the nonzero count, distinct keys, distinct
 rows, carried rows and close cause, and per job the sum of window
-distinct keys (WIN_KEYS) and the merge count (one per run of consecutive
-windows that hold a row).
+distinct keys (WIN_KEYS). Which resident rows leave the accumulators is
+the scheduler's choice, so the merge count is a range: at least one
+merge per distinct row of the job and at most one per row of each
+window (section 4, decision 13). The traffic model of section 6.1 gives
+its own merge, eviction and move estimate beside the measured counters.
 
 2.5 Partition
 -------------
@@ -127,19 +138,21 @@ the model) accepts any row placement, with or without key homes. Without homes e
 key is placed on the cluster that holds most of its edges, lowest index
 first on a tie, which is the best home for that row placement.
 
-The seed is a BFS grown in parallel from min(rows, N_CLUSTERS) seed
-rows. Rows carried from the previous window are pinned to their cluster
-and act as that cluster's seeds. The other seeds are the heaviest
-unpinned rows. In each round every region takes one row from its queue,
-admits it when its load stays at most W / N_CLUSTERS and the cluster has
-row room, and then queues the rows of the row's keys, except keys of
-degree above WINDOW_NNZ / N_CLUSTERS. Rows left over go, heaviest first,
-to the least-loaded cluster with row room. Refinement then moves single
-vertices without a budget: each unpinned row to its best gaining
-cluster (a move is rejected above PART_CAP x W / N_CLUSTERS load or at
-the row capacity), then each key to its majority cluster, until a pass
-makes no move. The per-window balance check reports busiest over mean
-load and whether the 1.15 target applies (no row above the mean).
+The model runs the dsk_part algorithm of the partitioner's specification
+(load with affinity and seed rows, BFS seed, leftover rows, refinement)
+with every step run to completion, so refinement ends only after a
+whole pass without a move. It keeps that specification's integer
+quantities (SHARE, CAPLOAD, HUB, ROOM_i, PART_MOVE_COST), and it reports
+the objective as the exact integer 256 x N_CLUSTERS x F with each key at
+its best home. ``dsk_model.partition.place_window`` takes one window
+(row id and key id per nonzero, carried flags, affinities and the
+previous window's rows per cluster) and returns the placement, the row
+and leaving lists, F_model and the balance figures. The module also reads
+windows as JSON lines from the command line. Over a job,
+``partition_job`` gives carried rows the previous window's cluster and
+other rows the cluster where the traffic model of section 6.1 holds them
+resident. The per-window balance check reports busiest over mean load
+and whether the 1.15 target applies (no row above the mean).
 
 3 Case folder and checks
 ========================
@@ -169,15 +182,30 @@ checks below. A missing dump file, a line absent from a dump, a missing
      - one of the values allowed for the job (DONE = 0x1, or
        0x2 | cause << 4 | detail << 8, or the initial value)
    * - Window counters
-     - WINDOWS, WIN_KEYS and MERGES equal the model, CLOSE_NNZ,
+     - WINDOWS and WIN_KEYS equal the model, MERGES and CLOSE_NNZ,
        CLOSE_BCAP and CLOSE_CCAP lie in the model's range, when CLOSE_HASH
        is 0
    * - Row counters
-     - B_ROWS is at least the distinct keys of the job, B_LINES equals
-       B_ROWS x ceil(k x bytes / 64)
+     - B_ROWS is at least the distinct keys of the job and at most
+       WIN_KEYS, B_LINES equals B_ROWS x ceil(k x bytes / 64)
    * - LANE_BUSY
      - exactly NNZ x k for FP32, between the model's operation count x k
-       and NNZ x k for dot2 and dot4, at most ACTIVE x 16 x N_CLUSTERS
+       and NNZ x k for dot2 and dot4, at most ACTIVE x 16 x N_CLUSTERS,
+       and at most 16 x the busy cluster-cycles (ACTIVE x N_CLUSTERS
+       minus the five idle counters)
+   * - RD_BEATS
+     - at least the descriptor's two lines, every line of the index and
+       value arrays, B_LINES and c_lines per merge
+   * - Counters that cannot read zero
+     - after a job with nonzeros, ACTIVE, RD_BEATS, MERGES and IDLE_WINDOW
+       (the last merge's response follows the last queue entry), and
+       C_EVICT + C_MOVE when the job's distinct rows exceed the
+       accumulator rows (N_CLUSTERS x R)
+   * - Merge order
+     - in cases that trace C writes, each write of the first line of a
+       traced row holds C_in plus that row's products of every window up
+       to some window, within the bound of section 2.3, that window grows
+       from write to write, and the last write holds the whole sum
    * - ERR_ADDR
      - for a read or write error injected on a range, a 64-byte aligned
        burst start that can reach the range
@@ -252,6 +280,44 @@ The table lists the commands.
    * - ``end``
      - finish with ``TB PASS`` (exit 0) or ``TB FAIL reason`` (exit 1)
 
+The commands below reach the phases of a job from the port and measure
+the stop after an error. A beat counts toward ``wait_rd`` and
+``wait_wr`` when its burst's address lies in the range, and toward
+``wait_beat`` when the R beat itself carries a line of the range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``wait_rd LO HI COUNT MAXCYC``, ``wait_wr ...``, ``wait_beat ...``
+     - wait until COUNT (decimal) beats in [LO, HI) have been requested on
+       AR, requested on AW, or taken on R since the command started, fail
+       after MAXCYC cycles
+   * - ``arm error|abort LO HI``, ``arm line LO HI ADDR``
+     - set the trigger to the first R or B response with SLVERR or
+       DECERR, to the next ``abort`` command, or to the R beat of line
+       ADDR; AR and AW requests in [LO, HI) (the ring) are left out of the
+       stop measurement
+   * - ``expect_armed``
+     - fail if the trigger has already fired
+   * - ``wait_trigger OFFSET MAXCYC``
+     - wait until OFFSET (decimal) cycles after the trigger
+   * - ``expect_stop LIMIT MAXCYC``
+     - wait until the port has been quiet outside the ring for 10,000
+       cycles with nothing outstanding, then fail unless the last AR or AW
+       request outside the ring came at most LIMIT cycles after the
+       trigger; prints ``STOP trigger T issue_stop N last AR|AW ADDR outstanding M``
+   * - ``snap OFS``, ``snap_same OFS``
+     - read a register and keep it, or fail unless it still reads the kept
+       value
+   * - ``wr_delay LO HI CYC``
+     - write bursts starting in [LO, HI) get their response CYC (decimal)
+       cycles late
+   * - ``trace_wr LO HI``
+     - print a ``MEMWR ADDR DATA STRB`` line for every beat written in
+       [LO, HI), in the order the beats reach memory
+
 The testbench also fails on an assertion, on an AXI or AXI4-Lite
 protocol violation, and on its watchdog (200,000 cycles without AXI or
 CSR activity while a wait is pending), and prints ``MEMSTAT`` lines at
@@ -288,16 +354,48 @@ following decisions.
    nonzero counts k.
 8. STATUS.BUSY reads 0 once the block has halted after an error or
    abort.
-9. After an abort the script allows 2,000 + 64 x 64 + 2 x LAT_MAX + 100
-   cycles to the last AR or AW handshake, because the status write
-   follows the drain of every outstanding burst. The 2,000-cycle stop of
-   issue alone is not measured by the script (section 8).
+9. In abort_traffic and abort_traffic_full the script allows 2,000 +
+   64 x 64 + 2 x LAT_MAX + 100 cycles to the last AR or AW handshake,
+   because the status write follows the drain of every outstanding
+   burst. The phase cases of section 5.4 measure the 2,000-cycle stop
+   itself, with the ring left out (decision 15).
 10. A reset during a job leaves that job's STATUS word either unwritten
     or DONE, and its reached C rows free.
 11. After a failed status write, C must be complete and exact, and the
     STATUS word keeps its initial value.
 12. Register bits above the documented fields are not checked, nor are
     ERR_CAUSE bits 17:16 for causes other than RDERR and WRERR.
+13. MERGES lies between the distinct rows of the job and the sum over
+    windows of their distinct rows. A row merges once per partial, a
+    partial starts in a window that holds the row, and one cluster owns
+    a row per window, so no window starts two partials of one row.
+14. The phases of a job are reached from the port as follows. Fill is
+    the first R beat of the mode-0 index array. Partition is 8 cycles
+    after the R beat of the value line holding the first nonzero of
+    window 1, which closes window 0. Compute is 16 cycles after the
+    first R beat of B. Merges in flight is the first AW request in C.
+    The last merge is the AW request that brings the C write beats to
+    c_lines x (rows - 1), in a job where every row merges exactly once.
+    An out-of-range index cannot be placed in time: the script waits for
+    the phase and then requires that the line holding the bad index has
+    not yet arrived (``expect_armed``).
+15. Issue stop is measured at the AXI port, from the trigger to the last
+    AR or AW request outside the descriptor ring, so the status write
+    is left out. The trigger is the R or B response that carries the
+    error, the R beat of the line with the bad index or of the
+    descriptor's last line, or the cycle in which the testbench takes
+    the response of the ABORT write, at most a few cycles after the
+    block raises BVALID. The interface gives one observable for
+    operation issue, LANE_BUSY, and it is read 2,100 cycles after the
+    trigger and again after the halt, and must not change. The 100
+    cycles cover an operation issued at the 2,000-cycle limit that is
+    still computing (32 cycles at k = 512 plus the adder pipeline).
+16. In abort_status_write_* the response of the status write is held for
+    300 cycles and ABORT is written after the status write's AW request,
+    so the abort acts between AWVALID and the RING_TAIL advance, which is
+    the status-write row of the interface specification's abort table.
+    The 16-cycle window before AWVALID, where either outcome is allowed,
+    is not exercised.
 
 5 Case matrix
 =============
@@ -536,18 +634,153 @@ after the error interrupt.
        with no job, INIT within 4,300 cycles, reset values after a
        second reset
 
-The CI subset holds 52 of the 196 cases, with 13,536 nonzeros in total
-and at most 750 in one case.
+5.4 Errors, abort and reset by phase
+------------------------------------
+
+Each cause is raised at each phase of a job where it can occur, with the
+memory model at full backpressure (latency 150 to 250 cycles, every
+ready and valid of the model withheld in half the cycles, reordered
+read data). The failing job is an FP32 job at k = 128 of four windows
+that close on C-row capacity (ten for the index and coordinate-stream
+cases, because coordinate reads run far ahead of the windows), with
+rows and keys that never recur across windows, so every row merges exactly once and from the third
+window on rows of the first are evicted while later windows fill and
+fetch B rows. Each case checks the four outcomes of the requirements:
+the stop of section 4, decision 15 (``expect_stop 2000`` and LANE_BUSY
+unchanged from 2,100 cycles after the trigger), every AXI transaction
+complete, the cause in STATUS, ERR_CAUSE, ERR_ADDR and ERR_NNZ, and a
+good job after RESUME that matches the model. The phases are those of
+decision 14. Merge-stream errors are injected over the whole C range
+when the phase is reached, so the next merge burst fails. Coordinate and
+row reads may be requested long before their data is used, so their
+errors sit from the start on one line that belongs to the phase (a
+coordinate line of window 0, 1 or 6, the first B row of window 0 or of
+the last window), and ``expect_armed`` shows that the error has not
+arrived before the phase point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Phases
+   * - abort_phase_PHASE
+     - merge
+     - fill, partition, compute, merge, last
+   * - slverr_rd_coord_phase_PHASE
+     - no
+     - fill, partition, compute
+   * - slverr_rd_row_phase_PHASE, decerr_rd_row_phase_compute
+     - no
+     - compute, merge
+   * - slverr_rd_merge_phase_merge
+     - no
+     - merge
+   * - slverr_wr_merge_phase_PHASE, decerr_wr_merge_phase_last
+     - last
+     - merge, last
+   * - index_err_phase_PHASE
+     - compute
+     - fill, partition, compute, merge
+   * - desc_err_phase_fetch
+     - no
+     - descriptor checks, stop measured from the descriptor's last beat
+   * - reset_phase_PHASE
+     - compute
+     - fill, partition, compute, merge, last, each followed by reads of
+       ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
+       after reset and a good job from a second ring
+   * - err_regs_sequence
+     - yes
+     - an index error, a row-stream SLVERR, a malformed descriptor and an
+       abort in four consecutive jobs, each checked in the error
+       registers, then a good job after which ERR_CAUSE, ERR_ADDR and
+       ERR_NNZ read zero and STATUS keeps cause ABORT
+   * - abort_status_write_done, abort_status_write_failed
+     - first
+     - ABORT during the status write of a job that completes (STATUS word
+       DONE, ERR_CAUSE ABORT, IRQ_STATUS DONE and ERROR, ring halted) and
+       of a job that failed on a row read (its own cause kept)
+
+Some pairs cannot occur and have no case. Coordinate reads end before
+the merges of the last windows, so the coordinate stream has no merge
+or last-merge phase. Row reads start at the compute phase, and an error
+injected earlier lands there. Merge reads run ahead of merge writes by
+up to the merge buffer, so none is left at the last merge. Every
+coordinate has been read before the last merge, so an index error cannot
+arrive there. Descriptor checks precede all data traffic, so a malformed
+descriptor has the fetch phase only, and the status write has only its
+own (slverr_wr_status).
+
+5.5 Resident and moved rows
+---------------------------
+
+These cases follow the resident-row rules of the microarchitecture
+specification, sections 5 to 8. Each is checked on C contents and
+counters. The cases marked traced also record every C write and check
+the merge order of 24 rows (section 3), because the interface
+specification fixes that merges into one C row reach memory in window
+order and the written data shows which windows a merge holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Content
+   * - resident_evict_return_k512 (traced)
+     - yes, both builds
+     - row sets A, B, C, A, B, C in windows closing at the C-row level.
+       Two compute-side windows fill every accumulator slot, so each
+       window evicts the set of the window two before, and the next
+       window brings that set back. The window that brings a set back
+       fills while the window before it evicts the set, which is the
+       fill-time lookup of a row that then leaves (design review DR-14)
+   * - resident_evict_return_k128 (traced)
+     - no
+     - the same with three rounds at k = 128
+   * - resident_moved_row (traced)
+     - yes, both builds
+     - every window holds the same rows in groups with their own keys, and
+       from window 1 two rows take six of seven nonzeros on the next
+       group's keys, so moving them gains far more than PART_MOVE_COST.
+       Windows close on B-row capacity with no new row, so no cluster
+       needs a slot after the move and the old partial drains only
+       because its window leaves the compute side (DR-15). Whether the
+       partitioner moves a row is not visible at the port, so C_MOVE is
+       reported, not required
+   * - resident_own_rows_k1
+     - two-cluster build
+     - k = 1, every nonzero in its own row over three full windows, so the
+       resident-row index holds two windows of distinct rows and every
+       later window evicts a whole window (DR-17)
+
+5.6 Two-cluster build
+---------------------
+
+``gen_cases.py --small`` builds every case for the build with
+N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
+subset (``--list --ci --small``, 20 cases) holds the CI sets of the
+matrix (every format, orders 2 to 6, every k including 1 and 512),
+fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur
+and the three residency cases above. The matrix jobs fit one window in
+both builds. The window, residency and phase cases take their sizes
+from the configuration, so they close windows the same way in both.
+
+The CI subset of the product build holds 60 of the 229 cases, with
+28,986 nonzeros in total and at most 5,270 in one case
+(index_err_phase_compute).
 
 6 Throughput tensors
 ====================
 
-The throughput and partition targets are measured on two order-4 FP32
+The throughput and partition targets are measured on three order-4 FP32
 tensors of 200,000 nonzeros at k = 128, with modes 1 and 3 contracted.
 Each mode index is drawn independently from a Zipf distribution over
 its extent, P(rank r) proportional to 1 / r^s for r = 1 to E, and the
-ranks are relabelled by a fixed random permutation per mode. The
-parameters below are fixed and are not changed after RTL measurements.
+ranks are relabelled by a fixed random permutation per mode. The table
+gives the parameters, which are fixed and are not changed after RTL
+measurements.
 
 .. list-table::
    :header-rows: 1
@@ -567,12 +800,53 @@ parameters below are fixed and are not changed after RTL measurements.
      - 1.3, 1.8, 1.3, 1.8
      - 0xF1A7
      - perf_zipf_flat_200k
+   * - reuse
+     - 16, 32, 16, 16
+     - 1.0, 1.5, 1.0, 1.5
+     - 0x4E05
+     - perf_zipf_reuse_200k
+
+The reuse tensor is reuse-heavy in the engine's own terms, by the
+following rule. The product of its free-mode extents (256) is at most
+the C-row level of a window at the reset C_LEVEL, N_CLUSTERS x floor(R x
+4 / 8) = 256 rows at k = 128, so no window closes on C-row capacity and
+every output row of the job can stay resident. The product of its
+contraction extents (512) is at most the row-cache capacity floor(4096 /
+ceil(k x 4 / 64)) = 512 rows, so every B row of the job can stay cached.
+The free-mode exponent of 1.0 keeps the heaviest row of a full window
+below the mean load, so the balance target applies to its windows. The
+full and flat tensors break both halves of the rule.
 
 The reduced variants use the first 20,000 and 600 nonzeros of the full
 tensor. C_in is random and the memory model returns data after 200
-cycles at one 64-byte beat per cycle without backpressure. The table
-gives the model's figures for the product configuration at the reset
-register values (``gen_cases.py --stats``).
+cycles at one 64-byte beat per cycle without backpressure.
+
+6.1 Model figures
+-----------------
+
+The traffic model (``dsk_model.traffic``) replays the windows of a job
+at the window level. Windows close at the C-row level of the reset
+C_LEVEL, and every window is placed by the model partition of section
+2.5. Output rows stay resident in their cluster's R accumulator slots
+after their window. Rows of the two compute-side windows are never
+victims, and a row resident from an older window is the partition's
+affinity for that row (the resident-row directory after the previous
+window was scheduled). B rows stay in the 4,096-line row cache, and the
+keys of the two compute-side windows are never victims. Hits of a window
+are claimed before its first allocation. Both stores take victims from
+per-class FIFO queues, where a row's class is the number of windows
+that used it since its slot opened (saturating at 4). A row enters the
+queue of its class when it stops being protected, and the victim is
+the head of the lowest non-empty class.
+
+The read beats of a job are its coordinate beats (ceil(W x 20 / 64) for
+an order-4 FP32 job), b_lines per B row fetched and c_lines per C row
+merged. The compute time is the sum over MAC operations of max(c_lines,
+lines read) cycles divided by N_CLUSTERS, which is 200,000 cycles for
+all three tensors. The MAC-busy ceiling is the compute time over the
+read beats, at most 1. The table gives the model's figures for the
+product configuration at the reset register values (``selftest.py
+--throughput``, which calls ``traffic.job_figures``).
 
 .. list-table::
    :header-rows: 1
@@ -580,49 +854,82 @@ register values (``gen_cases.py --stats``).
    * - Figure
      - full
      - flat
+     - reuse
    * - Distinct keys, distinct rows in the job
      - 5,560, 5,603
      - 5,516, 8,443
+     - 512, 256
    * - Windows
-     - 99
-     - 162
+     - 269
+     - 413
+     - 98
    * - Close causes
-     - 64 NNZ, 34 C-row capacity, 1 end
-     - 161 C-row capacity, 1 end
+     - 268 C-row level, 1 end
+     - 412 C-row level, 1 end
+     - 97 NNZ, 1 end
    * - Nonzeros per window (min, mean, max)
-     - 1,501, 2,020, 2,048
-     - 869, 1,235, 1,370
+     - 548, 743.5, 896
+     - 111, 484.3, 564
+     - 1,344, 2,040.8, 2,048
    * - Distinct keys per window (min, mean, max)
-     - 253, 326.8, 361
-     - 196, 234.6, 269
+     - 134, 167.6, 207
+     - 47, 125.0, 147
+     - 188, 226.3, 243
    * - Distinct rows per window (min, mean, max)
-     - 411, 501.7, 512
-     - 397, 511.3, 512
+     - 209, 255.8, 256
+     - 78, 255.6, 256
+     - 213, 227.7, 242
    * - Carried rows per window (min, mean, max)
-     - 0, 225.6, 246
-     - 0, 195.3, 221
+     - 0, 101.1, 117
+     - 0, 81.3, 99
+     - 0, 205.2, 217
    * - Sum of window distinct keys
-     - 32,355
-     - 38,011
-   * - C row merges
-     - 27,328
-     - 51,188
+     - 45,074
+     - 51,616
+     - 22,174
+   * - B rows fetched (over the sum of window keys)
+     - 12,933 (0.29)
+     - 12,534 (0.24)
+     - 512 (0.02)
+   * - C rows merged (of them, moved rows)
+     - 31,558 (310)
+     - 53,813 (431)
+     - 1,790 (1,534)
+   * - Read beats
+     - 418,428
+     - 593,276
+     - 80,916
+   * - MAC-busy ceiling
+     - 0.478
+     - 0.337
+     - 1.0 (compute over reads 2.47)
    * - Model F after refinement (min, mean, max)
-     - -1,567.7, -1,193.9, -594.3
-     - -354.1, -243.0, -64.3
+     - -253.8, -149.5, -48.9
+     - -80.1, -11.2, 115.9
+     - -979.0, -878.3, -513.1
    * - Refinement moves per window (mean, max)
-     - 0.18, 18
-     - 0.24, 39
+     - 103.2, 259
+     - 95.5, 172
+     - 145.9, 325
    * - Windows where the balance target applies
      - 0
-     - 162
+     - 398
+     - 98
+   * - Of them, busiest over mean above 1.15
+     - none
+     - 76
+     - 0
    * - Busiest over mean load (min, mean, max)
-     - 1.42, 1.59, 1.83
-     - 1.14, 1.35, 1.54
+     - 1.09, 1.35, 1.72
+     - 1.02, 1.15, 1.37
+     - 1.02, 1.06, 1.13
 
-The reduced variant of 20,000 nonzeros gives 10 windows with 291 to 341
-distinct keys (3,202 in total). The CI variant of 600 nonzeros is one
-window of 134 keys and 224 rows.
+The full and flat tensors cannot reach 0.65 MAC busy at one read beat
+per cycle. Their ceilings are reported beside the measured figures and
+the target is judged on all three tensors. The reduced variant of 20,000
+nonzeros gives 28 windows with 45 to 192 distinct keys (4,493 in
+total). The CI variant of 600 nonzeros is one window of 134 keys and
+224 rows.
 
 7 Targets and measurement
 =========================
@@ -644,7 +951,8 @@ measured and by which target of the Makefile.
    * - MAC busy
      - at least 0.65
      - LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS) from the log
-     - ``make top-perf_zipf_full_200k``, ``make top-perf_zipf_flat_200k``
+     - ``make top-perf_zipf_full_200k``, ``make top-perf_zipf_flat_200k``,
+       ``make top-perf_zipf_reuse_200k``
    * - B reads
      - at most 1.15
      - B_ROWS over the model's sum of window distinct keys
@@ -659,11 +967,21 @@ measured and by which target of the Makefile.
      - dsk_part testbench (not yet connected, section 8)
    * - Error stop
      - issue stops within 2,000 cycles
-     - ``expect_quiet`` after ABORT, allowance of decision 9
-     - abort_traffic, abort_traffic_full
+     - ``expect_stop 2000`` at the AXI port and LANE_BUSY unchanged after
+       2,100 cycles (decision 15), each cause at each phase of section 5.4
+     - ``make top-NAME`` for the cases of section 5.4 (``abort_phase_merge``,
+       ``slverr_wr_merge_phase_last``, ``index_err_phase_compute`` in CI)
 
 The reduced throughput cases report MAC busy and B reads without judging
-them, because the targets are stated for the full tensors.
+them, because the targets are stated for the full tensors. The three
+200,000-nonzero tensors run outside CI, each with ``make top-NAME``, and
+the checker asserts both targets on each.
+For every throughput case the checker prints, from the counters read
+after the job, MAC busy, read-port utilization (RD_BEATS / ACTIVE), the
+five idle counters as fractions of ACTIVE x N_CLUSTERS, B_ROWS over
+WIN_KEYS and over the model's window keys, MERGES, C_EVICT and C_MOVE,
+and beside them the model's MAC-busy ceiling with its read beats, merge,
+eviction, move and B-fetch estimate (section 6.1).
 
 8 Cover points
 ==============
@@ -700,54 +1018,152 @@ that reach them by construction.
      - ``reset_traffic``, ``csr_reset_values``
    * - 48-bit keys and extent products above 2^32
      - ``*_bigext``, ``*_maxidx``
+   * - each error cause and abort at fill, partition, compute, merges in
+       flight and the last merge, at full backpressure
+     - ``*_phase_*`` (section 5.4)
+   * - reset at each phase, with the memory behind the isolator
+     - ``reset_phase_*``
+   * - abort during the status write, with and without an earlier cause
+     - ``abort_status_write_*``
+   * - error registers over consecutive failing jobs and cleared at the
+       next job
+     - ``err_regs_sequence``
+   * - row evicted and touched again in the next window, row found
+       resident at fill and evicted before its walk
+     - ``resident_evict_return_*``
+   * - carried row moved to another cluster, no later slot demand on the
+       old cluster
+     - ``resident_moved_row`` (C_MOVE reported)
+   * - k = 1 with two compute-side windows of distinct rows in every slot
+     - ``resident_own_rows_k1``
+   * - merges of one row reach memory in window order
+     - traced cases of section 5.5
 
 9 Status and open items
 =======================
 
-The model self-test (``selftest.py``) runs 88 unit checks and then one
+The model self-test (``selftest.py``) runs 118 unit checks and then one
 check per case: format decoding of every 8-bit and 16-bit code and
 200,000 FP32 codes against an independent bit-field decoder, with round
 trips through ml-dtypes; keys of 300 random jobs against
 ``numpy.ravel_multi_index``; descriptor layout and each descriptor
 check; the bound, including a planted error one ulp beyond it on either
 side; expected C against per-element ``math.fsum`` sums; window closes
-on a hand example; the partition scorer on a hand-computed example and
-refinement ending where no single move gains; and the checker on
+on a hand example; the partition scorer on a hand-computed example; the
+partition model on hand-computed seeds, affinities, row room and lists,
+on disjoint components whose optimum is known (confirmed by brute force
+where small), on the gain of a row move against a recomputed objective,
+on refinement ending where no move of the partitioner's rules gains, and
+through its command line; the traffic model on hand victim sequences,
+the baseline merge count, a fully resident job and the reuse-heavy
+tensor rule; and the checker on
 correctly rounded dumps made by the model, with planted errors (one ulp
 beyond the bound, an INT32 element off by one, a guard word, a status
 word, a descriptor byte, a finite value where NaN or infinity is
-expected, a wrong counter, a missing log, a missing dump, and a dot2
-lane that pads an odd row with 0 x infinity). The per-case checks build
+expected, a wrong counter, a missing log, a missing dump, a dot2
+lane that pads an odd row with 0 x infinity, RD_BEATS and IDLE_WINDOW
+read as zero, and a merge of an earlier window written after the whole
+sum). The per-case checks build
 each CI case (every case with ``--all-cases``) and require the checker
-to pass it on model-made dumps. The last run passed 140 checks by
-default and 284 with ``--all-cases``. No case has yet run against the
-RTL.
+to pass it on model-made dumps. The last run passed 178 checks by
+default.
+
+The CI subset and the other cases of sections 5.4 and 5.5 and the
+throughput tensors were run against the RTL in the product build, and
+the CI subset of the two-cluster build in that build, one case at a
+time (generate, simulate, check, as ``make top-NAME`` does). The other
+generated cases were not rerun after the model changes of this
+revision. The table gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases
+     - Build
+     - Result
+   * - CI subset of section 5.6 (20 cases)
+     - two-cluster
+     - all pass
+   * - CI subset (60 cases) and the rest of sections 5.4 and 5.5
+       (24 cases)
+     - product
+     - all pass
+   * - index_err_phase_compute, index_err_phase_merge
+     - product
+     - pass since indices are checked on arrival. Before that change
+       issue continued 3,469 and 4,454 cycles after the line with the
+       bad index arrived (limit 2,000).
+   * - perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k
+     - product
+     - C and counters pass. MAC busy misses 0.65 on all three (table
+       below). B reads meet 1.15 on all three. Known issue.
+
+The table lists the figures of the throughput tensors (``make
+top-perf_zipf_*_200k``, product build, reset registers).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - full
+     - flat
+     - reuse
+   * - MAC busy (target 0.65)
+     - 0.413
+     - 0.266
+     - 0.539
+   * - Model ceiling
+     - 0.478
+     - 0.337
+     - 1.0
+   * - B_ROWS over window keys (target 1.15)
+     - 0.353
+     - 0.293
+     - 0.023
+   * - Read port, beats per cycle
+     - 0.968
+     - 0.881
+     - 0.185
+   * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN
+     - 0.001, 0.012, 0.346, 0.181, 0.047
+     - 0.001, 0.082, 0.139, 0.414, 0.098
+     - 0.001, 0.029, 0.430, 0.000, 0.002
+   * - MERGES, C_EVICT, C_MOVE
+     - 34,799, 34,328, 0
+     - 59,939, 59,427, 0
+     - 256, 0, 0
 
 The items below are not covered yet or are known issues.
 
 * The model's own partition misses the balance target on the flat tensor
-  in 161 of its 162 windows (busiest over mean up to 1.54). Those
-  windows close on C-row capacity, so nearly all of them hold 512 rows
-  and every cluster is at its limit of 64 rows at k = 128. Pinned
-  carried rows fix about 40 percent of the rows, and a single-vertex
-  move then always meets a full cluster. A heaviest-first greedy
-  placement under the same pins and row limit reaches only 1.19 to 1.44
-  on the first twelve windows. The target stands. Meeting it needs
-  either swaps in refinement or windows that close below the C-row
-  capacity.
+  at the reset registers in 76 of the 398 windows where it applies
+  (busiest over mean up to 1.36). In those windows most of the busiest
+  cluster's load is carried rows, which the load step places whatever
+  the load, and the balance gain of moving one rarely exceeds
+  PART_MOVE_COST plus its cut. The target stands.
+* The full and flat tensors have MAC-busy ceilings of 0.478 and 0.337
+  in the traffic model (section 6.1), so they cannot meet 0.65 at one
+  read beat per cycle under any victim order measured. The target
+  stands and is reported for all three tensors.
 * The partition and balance targets need the hardware's placement per
   window, which the top level does not expose. The scorer exists but no
   testbench feeds it yet.
-* The 2,000-cycle issue stop is not measured apart from the drain and
-  status write (decision 9).
+* The issue stop of the phase cases is measured from a trigger the
+  testbench sees at the port (decision 15). Which internal event a
+  phase corresponds to is inferred from port traffic (decision 14), and
+  an out-of-range index or a stream error placed by address can reach
+  the block before its phase on a different implementation, in which
+  case ``expect_armed`` or the phase wait fails and names the trigger
+  cycle.
+* Whether a row was moved between clusters, and which rows were evicted,
+  is not visible at the port. resident_moved_row reports C_MOVE and
+  does not require it.
 * Window counters are not compared when a window closes on a full hash
   set (decision 5).
 * Writes outside the dumped regions are not seen. B and the arrays are
   dumped only when small (B up to 256 KiB whole or 16,384 lines of
   rows, arrays up to 256 KiB), and the checker prints a note when B is
   skipped.
-* Cases are generated for the product configuration only. The
-  two-cluster, 512-nonzero build would need its own window figures.
 * Not exercised: CSR byte strobes, a CSR read and write in one cycle,
   PART register writes during a job, PART_CTRL.YIELD, ENABLE cleared
   during a job, RING_HEAD written during a job, an interrupt bit set in

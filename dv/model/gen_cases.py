@@ -7,14 +7,14 @@ import argparse
 import json
 import sys
 
-from dsk_model import cases, partition, window
+from dsk_model import build, cases, partition, window
 
 
-def stats(name):
+def stats(name, cfg):
     case = cases.case_by_name(name)
-    state = case.build()
+    state = case.build(cfg)
     job = state.counter_job
-    windows = window.split_windows(job.ckeys(), job.okeys(), job.k, job.fmt.nbytes, state.cfg)
+    windows = build.job_windows(job, state.cfg)
     summary = window.summary(windows)
     parts = partition.partition_job(windows, state.cfg, job.k)
     seed_scores = [p["seed_score"] for p in parts]
@@ -42,22 +42,31 @@ def main():
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--ci", action="store_true")
     parser.add_argument("--all", action="store_true")
+    parser.add_argument("--small", action="store_true",
+                        help="two clusters and 512-nonzero windows (-GN_CLUSTERS=2 -GWINDOW_NNZ=512)")
     parser.add_argument("--stats", metavar="NAME")
     args = parser.parse_args()
 
+    cfg = window.PNR if args.small else window.PRODUCT
     registry = cases.registry()
+
+    def selected(case):
+        if not args.ci:
+            return True
+        return case.small_ci if args.small else case.ci
+
     if args.list:
         for case in registry:
-            if case.ci or not args.ci:
+            if selected(case):
                 print(case.name)
         return 0
     if args.stats:
-        stats(args.stats)
+        stats(args.stats, cfg)
         return 0
 
     names = list(args.case)
     if args.all:
-        names += [case.name for case in registry if case.ci or not args.ci]
+        names += [case.name for case in registry if selected(case)]
     if not names:
         parser.error("no case named")
     known = {case.name: case for case in registry}
@@ -65,7 +74,7 @@ def main():
         if name not in known:
             print("unknown case %s" % name, file=sys.stderr)
             return 2
-        folder = known[name].build().write(args.out)
+        folder = known[name].build(cfg).write(args.out)
         print("wrote %s" % folder)
     return 0
 

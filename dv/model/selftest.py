@@ -5,6 +5,7 @@
 
 import argparse
 import io
+import json
 import math
 import os
 import shutil
@@ -15,7 +16,7 @@ import ml_dtypes
 import numpy as np
 
 from dsk_model import cases, checker, formats as fm, job as jb, partition as pm
-from dsk_model import window as wm
+from dsk_model import traffic as tr, window as wm
 from dsk_model.memory import Memory
 from dsk_model.synth import synthesize
 
@@ -270,12 +271,90 @@ def example_graph():
     return pm.Graph(rows, keys, 4, 3)
 
 
+def brute_force_best(graph, n_clusters, regs=pm.RESET_REGS):
+    best = None
+    for code in range(n_clusters ** graph.rows):
+        placement = [(code // n_clusters ** r) % n_clusters for r in range(graph.rows)]
+        value = pm.objective(graph, placement, n_clusters, regs)
+        best = value if best is None else max(best, value)
+    return best
+
+
+def component_graph(rng, sizes, keys_per_component):
+    """Disjoint complete row-key blocks in turn, shuffled within each block."""
+    edges = []
+    row_base = key_base = 0
+    for size in sizes:
+        block = [(row_base + row, key_base + key)
+                 for row in range(size) for key in range(keys_per_component)]
+        edges += [block[i] for i in rng.permutation(len(block))]
+        row_base += size
+        key_base += keys_per_component
+    rows = relabel([e[0] for e in edges])
+    keys = relabel([e[1] for e in edges])
+    return pm.Graph(rows, keys, max(rows) + 1, max(keys) + 1)
+
+
+def relabel(values):
+    ids = {}
+    return [ids.setdefault(v, len(ids)) for v in values]
+
+
+def fixed_point(result, graph, n_clusters, c_rows_cap, carried, affinity, previous, regs):
+    """No single row or key move of the refinement rules gains."""
+    placement = list(result["placement"])
+    homes = list(result["homes"])
+    shift = n_clusters.bit_length() - 1
+    capload = (regs.cap * graph.nnz) >> (8 + shift)
+    room = [c_rows_cap - previous[i] for i in range(n_clusters)]
+    ew = regs.alpha + regs.lambda_cut
+
+    def use(row, cluster):
+        return 0 if carried[row] and affinity[row] == cluster else 1
+
+    load = [0] * n_clusters
+    used = [0] * n_clusters
+    for row, cluster in enumerate(placement):
+        load[cluster] += int(graph.row_degree[row])
+        used[cluster] += use(row, cluster)
+    for row in range(graph.rows):
+        source = placement[row]
+        degree = int(graph.row_degree[row])
+        hist = [0] * n_clusters
+        for n in graph.row_chain[row]:
+            if homes[graph.key_of[n]] >= 0:
+                hist[homes[graph.key_of[n]]] += 1
+        for target in range(n_clusters):
+            if target == source or used[target] + use(row, target) > room[target]:
+                continue
+            if load[target] + degree > capload:
+                continue
+            gain = ew * (hist[target] - hist[source]) + pm.balance_delta(
+                degree, load[source], load[target], regs)
+            if affinity[row] >= 0:
+                gain -= regs.move_cost * (int(target != affinity[row])
+                                          - int(source != affinity[row]))
+            if gain > 0:
+                return False
+    for key in range(graph.keys):
+        hist = [0] * n_clusters
+        for n in graph.key_chain[key]:
+            hist[placement[graph.row_of[n]]] += 1
+        current = hist[homes[key]] if homes[key] >= 0 else 0
+        if max(hist) > current:
+            return False
+    return True
+
+
 def test_partition():
     graph = example_graph()
     placement = [0, 0, 1, 1]
     # internal 6, cut 1, loads 4 and 3 around a mean of 3.5
     value = pm.score(graph, placement, 2, pm.RESET_REGS, homes=[0, 0, 1])
     check("partition", value == 6 - 1 - (4 / 256) * 0.5, "hand example at reset weights")
+    scaled = pm.objective(graph, placement, 2, pm.RESET_REGS, homes=[0, 0, 1])
+    check("partition", scaled == 2 * (256 * 6 - 256 * 1) - 4 * (2 * 25 - 49),
+          "hand example as 256 x N x F")
     regs = pm.Regs(alpha=0x0200, lambda_cut=0x0080, lambda_bal=0x0100)
     value = pm.score(graph, placement, 2, regs, homes=[0, 0, 1])
     check("partition", value == 12 - 0.5 - 0.5, "hand example at other weights")
@@ -285,39 +364,247 @@ def test_partition():
     # homes k0 -> 0 (2 of 3), k1 -> 0 (tie), k2 -> 0 (tie): internal 2 + 1 + 1 = 4
     check("partition", value == 4 - 3 - (4 / 256) * 0.5, "second placement")
 
-    rng = np.random.default_rng(6)
-    for trial in range(20):
-        nnz = int(rng.integers(30, 120))
-        rows = rng.integers(0, 20, nnz)
-        keys = rng.integers(0, 12, nnz)
-        _, rows = np.unique(rows, return_inverse=True)
-        _, keys = np.unique(keys, return_inverse=True)
-        graph = pm.Graph(rows, keys, rows.max() + 1, keys.max() + 1)
-        result = pm.partition(graph, 4, 64, 128)
-        placement, homes = result["placement"], result["homes"]
-        base = pm.score(graph, placement, 4, pm.RESET_REGS, homes)
-        cap = pm.RESET_REGS.cap_ratio * nnz / 4
+    # Seed by hand: seeds r0 and r2, BFS adds r1 to cluster 0 and r3 to
+    # cluster 1, the cap stops every refinement move
+    graph = pm.Graph([0, 1, 2, 3, 0, 3], [0, 0, 1, 1, 2, 2], 4, 3)
+    result = pm.place_window(None, None, n_clusters=2, window_nnz=8, c_rows_cap=4,
+                             graph=graph)
+    check("partition", list(result["seed_placement"]) == [0, 0, 1, 1]
+          and list(result["homes"]) == [0, 1, 0], "hand seed, homes from the BFS")
+    check("partition", result["objective"] == 2048 and result["score"] == 4.0
+          and result["passes"] == 1 and result["moves"] == 0, "hand seed, objective 4")
+
+    # Affinity and room by hand: ROOM = (0, 1); the carried row stays,
+    # the resident row does not fit its cluster and seeds region 1, the
+    # third row finds room nowhere and takes the accumulator rule
+    graph = pm.Graph([0, 1, 2], [0, 1, 2], 3, 3)
+    result = pm.place_window(None, None, carried=[True, False, False], affinity=[0, 0, -1],
+                             previous_rows=[2, 1], n_clusters=2, window_nnz=8,
+                             c_rows_cap=2, graph=graph)
+    check("partition", list(result["placement"]) == [0, 1, 0]
+          and result["row_lists"] == [[0, 2], [1]] and result["carried_counts"] == [1, 0]
+          and result["leaving_lists"] == [[1], []] and result["rows_per_cluster"] == [2, 1],
+          "affinity, row room, lists and leaving lists by hand")
+    check("partition", result["key_moves"] == 3 and result["passes"] == 2,
+          "homeless keys take their majority cluster")
+
+    # Refinement needed: the resident row r1 starts on cluster 1, moves to
+    # its key's cluster, and the homeless r2 then moves for balance
+    graph = pm.Graph([0, 0, 1, 1, 2, 2, 3, 3], [0, 0, 0, 0, 1, 1, 1, 1], 4, 2)
+    result = pm.place_window(None, None, affinity=[-1, 1, -1, -1], n_clusters=2,
+                             window_nnz=8, c_rows_cap=4, graph=graph,
+                             regs=pm.Regs(cap=0x200, move_cost=0))
+    check("partition", list(result["seed_placement"]) == [0, 1, 0, 1]
+          and list(result["placement"]) == [0, 0, 1, 1] and result["row_moves"] == 2
+          and result["objective"] == 2 * 256 * 8 and result["leaving_lists"] == [[], [1]],
+          "refinement reaches the optimum by hand")
+
+    # Known optima: disjoint equal components reach F = ALPHA x W
+    rng = np.random.default_rng(11)
+    for clusters, sizes, keys in ((2, (3, 3), 2), (2, (2, 2), 3), (4, (2, 2, 2, 2), 2)):
+        graph = component_graph(rng, sizes, keys)
+        result = pm.place_window(None, None, n_clusters=clusters, window_nnz=64,
+                                 c_rows_cap=8, graph=graph)
+        best = clusters * pm.RESET_REGS.alpha * graph.nnz
+        check("partition", result["objective"] == best,
+              "%d components on %d clusters reach the optimum" % (len(sizes), clusters))
+        if clusters ** graph.rows <= 4096:
+            check("partition", brute_force_best(graph, clusters) == best,
+                  "brute force agrees on %d components" % len(sizes))
+
+    # Balance term of a move against a recomputed objective
+    rng = np.random.default_rng(5)
+    good = True
+    for trial in range(200):
+        nnz = int(rng.integers(10, 60))
+        rows = relabel(rng.integers(0, 12, nnz).tolist())
+        keys = relabel(rng.integers(0, 8, nnz).tolist())
+        graph = pm.Graph(rows, keys, max(rows) + 1, max(keys) + 1)
+        placement = rng.integers(0, 4, graph.rows)
+        homes = rng.integers(0, 4, graph.keys)
+        row = int(rng.integers(0, graph.rows))
+        target = int((placement[row] + rng.integers(1, 4)) % 4)
+        moved = placement.copy()
+        moved[row] = target
         load = pm.loads(graph, placement, 4)
-        gain = False
-        for row in range(graph.rows):
-            for target in range(4):
-                if target == placement[row] or load[target] + graph.row_degree[row] > cap:
-                    continue
-                moved = placement.copy()
-                moved[row] = target
-                gain |= pm.score(graph, moved, 4, pm.RESET_REGS, homes) > base
-        for key in range(graph.keys):
-            for target in range(4):
-                moved = homes.copy()
-                moved[key] = target
-                gain |= pm.score(graph, placement, 4, pm.RESET_REGS, moved) > base
-        if gain or result["score"] < result["seed_score"]:
-            check("partition", False, "refinement trial %d left a gaining move" % trial)
-            return
-    check("partition", True, "refinement ends where no single move gains (20 graphs)")
+        hist = np.bincount(homes[graph.key_of[graph.row_chain[row]]], minlength=4)
+        regs = pm.Regs(alpha=int(rng.integers(0, 1024)), lambda_cut=int(rng.integers(0, 1024)),
+                       lambda_bal=int(rng.integers(0, 64)))
+        degree = int(graph.row_degree[row])
+        delta = 4 * ((regs.alpha + regs.lambda_cut) * int(hist[target] - hist[placement[row]])
+                     + pm.balance_delta(degree, int(load[placement[row]]), int(load[target]),
+                                        regs))
+        recomputed = (pm.objective(graph, moved, 4, regs, homes)
+                      - pm.objective(graph, placement, 4, regs, homes))
+        good &= delta == recomputed
+        good &= abs(pm.objective(graph, placement, 4, regs) / 1024.0
+                    - pm.score(graph, placement, 4, regs)) < 1e-9
+    check("partition", good, "row-move gain and balance delta equal the recomputed F (200 moves)")
+
+    # Fixed point with affinities, room and the move cost
+    rng = np.random.default_rng(6)
+    good = True
+    at_room = 0
+    for trial in range(30):
+        nnz = int(rng.integers(30, 160))
+        rows = relabel(rng.integers(0, 24, nnz).tolist())
+        keys = relabel(rng.integers(0, 14, nnz).tolist())
+        graph = pm.Graph(rows, keys, max(rows) + 1, max(keys) + 1)
+        carried = [bool(rng.random() < 0.3) for _ in range(graph.rows)]
+        affinity = [int(rng.integers(0, 4)) if carried[r] or rng.random() < 0.3 else -1
+                    for r in range(graph.rows)]
+        # Rooms tight but covering every row, so no row needs the accumulator rule
+        c_rows_cap = 12
+        extra = [int(rng.integers(0, 5)) for _ in range(4)]
+        kept = [sum(1 for r in range(graph.rows) if carried[r] and affinity[r] == i)
+                for i in range(4)]
+        c_rows_cap = max(c_rows_cap, max(kept) + 1)
+        while sum(c_rows_cap - kept[i] - extra[i] for i in range(4)) < graph.rows:
+            extra[int(np.argmax(extra))] -= 1 if max(extra) > 0 else 0
+            if max(extra) == 0:
+                c_rows_cap += 1
+        previous = [kept[i] + extra[i] for i in range(4)]
+        regs = pm.Regs(move_cost=int(rng.choice([0, 0x100, 0x400])))
+        result = pm.place_window(None, None, carried=carried, affinity=affinity,
+                                 previous_rows=previous, n_clusters=4, window_nnz=128,
+                                 c_rows_cap=c_rows_cap, regs=regs, graph=graph)
+        good &= fixed_point(result, graph, 4, c_rows_cap, carried, affinity, previous, regs)
+        for cluster in range(4):
+            used = sum(1 for r in range(graph.rows) if result["placement"][r] == cluster
+                       and not (carried[r] and affinity[r] == cluster))
+            good &= used <= c_rows_cap - previous[cluster]
+            at_room += used == c_rows_cap - previous[cluster]
+        listed = sorted(r for lst in result["row_lists"] for r in lst)
+        good &= listed == list(range(graph.rows))
+        for cluster in range(4):
+            kept = [r for r in range(graph.rows) if carried[r]
+                    and affinity[r] == cluster and result["placement"][r] == cluster]
+            head = result["row_lists"][cluster][:result["carried_counts"][cluster]]
+            good &= head == kept
+            good &= all(result["placement"][r] == cluster for r in result["row_lists"][cluster])
+        leaving = sorted(r for lst in result["leaving_lists"] for r in lst)
+        good &= leaving == [r for r in range(graph.rows)
+                            if affinity[r] >= 0 and result["placement"][r] != affinity[r]]
+    check("partition", good and at_room > 0,
+          "refinement stops where no move gains, row room kept (%d clusters at room), "
+          "lists complete (30 graphs)" % at_room)
+
+    # Command line, one window per JSON line
+    folder = fresh_folder("partition")
+    source = os.path.join(folder, "windows.jsonl")
+    target = os.path.join(folder, "placed.jsonl")
+    with open(source, "w") as out:
+        out.write(json.dumps({"row_of": [0, 1, 2, 3, 0, 3], "key_of": [0, 0, 1, 1, 2, 2],
+                              "n_clusters": 2, "window_nnz": 8, "c_rows_cap": 4}) + "\n")
+        out.write(json.dumps({"row_of": [0, 1, 2], "key_of": [0, 1, 2],
+                              "carried": [True, False, False], "affinity": [0, 0, -1],
+                              "previous_rows": [2, 1], "n_clusters": 2, "window_nnz": 8,
+                              "c_rows_cap": 2, "regs": {"move_cost": 0x400}}) + "\n")
+    pm.main([source, target])
+    with open(target) as placed:
+        lines = [json.loads(line) for line in placed]
+    check("partition", [line["placement"] for line in lines] == [[0, 0, 1, 1], [0, 1, 0]]
+          and lines[0]["objective"] == 2048, "command line places two windows")
+    shutil.rmtree(folder)
+
     check("partition", pm.meets_objective(-105.0, -100.0) and not pm.meets_objective(-111.0, -100.0)
           and pm.meets_objective(90.0, 100.0) and not pm.meets_objective(89.0, 100.0),
           "90 percent objective rule")
+    ratio, applies = pm.balance(example_graph(), [0, 0, 1, 1], 2)
+    check("partition", ratio == 4 / 3.5 and applies, "balance ratio, no row above the mean")
+    ratio, applies = pm.balance(example_graph(), [0, 0, 1, 1], 4)
+    check("partition", ratio == 4 / 1.75 and not applies, "row above the mean")
+
+
+# -----------------------------------------------------------------------------
+# Read traffic
+# -----------------------------------------------------------------------------
+def plain_windows(rows_per_window, keys_per_window=None):
+    windows = []
+    for number, rows in enumerate(rows_per_window):
+        window = wm.Window(number=number, start=0)
+        window.row_keys = list(rows)
+        window.key_keys = list(keys_per_window[number]) if keys_per_window else []
+        windows.append(window)
+    return windows
+
+
+def test_traffic():
+    cfg = wm.Config(n_clusters=1, window_nnz=8, rc_lines=3, acc_lines=3)
+    windows = plain_windows([["a", "b", "c"], ["a"], ["a", "d"], ["e"], ["f"]])
+    remaining = {}
+    for policy in (tr.Policy("class", classes=4), tr.Policy("lru")):
+        residency = tr.RowResidency(cfg, 16, policy)
+        for window in windows:
+            residency.schedule(window, [0] * window.rows)
+        remaining[policy.kind] = sorted(residency.where)
+        counts = residency.finish()
+        check("traffic", counts["merges"] == 6 and counts["evictions"] == 3,
+              "%s merges and evictions by hand" % policy.label)
+    check("traffic", remaining == {"class": ["a", "e", "f"], "lru": ["d", "e", "f"]},
+          "class queues keep the row used in three windows, LRU the latest")
+
+    keys = plain_windows([[], [], [], [], []],
+                         [["a", "b", "c"], ["a"], ["a", "d"], ["e"], ["f"]])
+    fetches = tr.b_fetches(keys, cfg, 16, 4, tr.Policy("class", classes=4))
+    check("traffic", fetches == {"fetches": 6, "forced": 0}, "row fetches by hand")
+    fetches = tr.b_fetches(keys, cfg, 16, 4, tr.Policy("next"))
+    check("traffic", fetches["fetches"] == 6, "row fetches, drop after the next window")
+
+    # Drain after the next window gives the window model's merge count
+    rng = np.random.default_rng(3)
+    okeys = rng.integers(0, 40, 600)
+    ckeys = rng.integers(0, 30, 600)
+    small = wm.Config(n_clusters=2, window_nnz=64)
+    windows = wm.split_windows(ckeys, okeys, 16, 4, small)
+    merges = tr.c_merges(windows, tr.sticky_placement(windows, small, 16), small, 16,
+                         tr.Policy("next"))
+    check("traffic", merges["merges"] == wm.merge_count(windows) and merges["moves"] == 0,
+          "baseline merges equal one per run of windows")
+
+    # Every key and row fits: one fetch per key, one merge per row
+    job = cases.make_job(rng, 3, 0b001, 128, "fp32", 3000, extents=[20, 8, 10])
+    figures = tr.read_beats(job, wm.PRODUCT)
+    keys = len(np.unique(job.ckeys()))
+    rows = len(np.unique(job.okeys()))
+    check("traffic", figures["b_fetches"] == keys and figures["merges"] == rows + figures["moves"],
+          "resident job: fetches %d, merges %d" % (figures["b_fetches"], figures["merges"]))
+    check("traffic", figures["coord_beats"] == -(-3000 * 16 // 64)
+          and figures["compute_cycles"] == 3000 * 8 / 8
+          and figures["read_beats"] == figures["coord_beats"] + 8 * (keys + figures["merges"]),
+          "read beats and compute cycles of an FP32 job")
+    job = cases.make_job(rng, 3, 0b001, 40, "bf16", 500, extents=[4, 3, 5])
+    windows = tr.level_windows(job)
+    operations = sum(int(np.sum(-(-w.row_degrees() // 2))) for w in windows)
+    # Two rows of two lines each take four cycles against c_lines = 3
+    check("traffic", tr.compute_cycles(windows, wm.PRODUCT, 40, job.fmt) == operations * 4 / 8,
+          "dot2 operations pair nonzeros of one row")
+    check("traffic", tr.c_rows_level(wm.PRODUCT, 128, 4) == 32
+          and tr.c_rows_level(wm.PRODUCT, 17, 3) == 96
+          and max(w.rows for w in tr.level_windows(job, wm.PRODUCT, 1)) <= 8 * 64,
+          "C-row level of a window")
+
+    # Reuse-heavy tensor rule
+    params = cases.ZIPF_TENSORS["reuse"]
+    extents = params["extents"]
+    free = extents[0] * extents[2]
+    contracted = extents[1] * extents[3]
+    registry = {case.name: case for case in cases.registry()}
+    check("traffic", free <= 8 * tr.c_rows_level(wm.PRODUCT, 128, 4)
+          and contracted <= wm.PRODUCT.b_rows_cap(128, 4)
+          and not registry["perf_zipf_reuse_200k"].ci,
+          "reuse-heavy tensor: rows within the C-row level, keys within the row cache")
+
+
+def test_throughput():
+    """Model figures of the full throughput tensors (slow, on request)."""
+    for tensor in ("full", "flat", "reuse"):
+        job = cases.zipf_job(np.random.default_rng(1), tensor, cases.ZIPF_NNZ)
+        figures = tr.job_figures(job)
+        print("%s %s" % (tensor, json.dumps(figures, indent=1)))
+        if tensor == "reuse":
+            check("throughput", figures["ceiling"] >= 0.65,
+                  "reuse-heavy tensor allows 65 percent MAC busy")
 
 
 # -----------------------------------------------------------------------------
@@ -344,6 +631,15 @@ def edit_dump(folder, addr, new_bytes):
             mem.save_hex(path)
             return
     raise KeyError("address %x not dumped" % addr)
+
+
+def edit_log(folder, change):
+    """Rewrite sim.log line by line."""
+    path = os.path.join(folder, "sim.log")
+    with open(path) as src:
+        lines = [change(line) for line in src.read().splitlines()]
+    with open(path, "w") as out:
+        out.write("\n".join(lines) + "\n")
 
 
 def fresh_folder(name):
@@ -472,6 +768,32 @@ def test_checker():
         os.remove(os.path.join(folder, "dump_001.hex"))
         status, misses, _ = run_checker(folder)
         check("checker", status == 1, "missing dump fails")
+
+        # Counters of the read port and the idle split
+        for offset, what in ((0x188, "RD_BEATS"), (0x190, "IDLE_WINDOW")):
+            synthesize(folder)
+            edit_log(folder, lambda line: "CSR %03x 00000000" % offset
+                     if line.split()[:2] == ["CSR", "%03x" % offset] else line)
+            status, misses, _ = run_checker(folder)
+            check("checker", status == 1 and any(what in m.what for m in misses),
+                  "%s read as zero" % what)
+
+        # Merge order: the whole sum and then the first window's prefix
+        folder = cases.case_by_name("resident_evict_return_k512").build().write(root)
+        expect = synthesize(folder)
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 0, "resident_evict_return_k512 passes clean")
+        entry = expect["order_rows"][0]
+        first = fm.acc_encode(np.asarray([entry["prefixes"][0]["value"]]), entry["format"])[0]
+        line = np.zeros(16, dtype="<u4")
+        line[:entry["width"]] = first
+        late = "MEMWR %016x %s %016x" % (entry["addr"], line.tobytes()[::-1].hex(),
+                                         (1 << (4 * entry["width"])) - 1)
+        edit_log(folder, lambda text: text + "\n" + late
+                 if text.startswith("MEMWR %016x" % entry["addr"]) else text)
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 1 and any("out of window order" in m.what for m in misses),
+              "merge of an earlier window after the whole sum")
     finally:
         shutil.rmtree(root)
 
@@ -493,12 +815,17 @@ def main():
     parser = argparse.ArgumentParser(description="Self-test of the model and checker.")
     parser.add_argument("--all-cases", action="store_true",
                         help="check every case on model-made dumps, not only the CI subset")
+    parser.add_argument("--throughput", action="store_true",
+                        help="also run the traffic model on the 200,000-nonzero tensors")
     args = parser.parse_args()
-    tests = (test_formats, test_keys, test_descriptor, test_bound, test_expected,
-             test_windows, test_partition, test_checker,
-             lambda: test_cases(not args.all_cases))
-    names = ("formats", "keys", "descriptor", "bound", "expected", "windows", "partition",
-             "checker", "cases")
+    tests = [test_formats, test_keys, test_descriptor, test_bound, test_expected,
+             test_windows, test_partition, test_traffic, test_checker,
+             lambda: test_cases(not args.all_cases)]
+    names = ["formats", "keys", "descriptor", "bound", "expected", "windows", "partition",
+             "traffic", "checker", "cases"]
+    if args.throughput:
+        tests.append(test_throughput)
+        names.append("throughput")
     for name, test in zip(names, tests):
         before = len(RESULTS)
         test()

@@ -75,6 +75,7 @@ module tb_axi_mem (
     logic [8:0]  beats;
     logic [8:0]  written;
     logic [1:0]  resp;
+    logic [31:0] delay;
   } wr_burst_t;
 
   typedef struct packed {
@@ -108,6 +109,11 @@ module tb_axi_mem (
   bit                     reorder = 1'b0;
   err_range_t             rd_err              [          $];
   err_range_t             wr_err              [          $];
+  logic            [63:0] trace_lo = '0;
+  logic            [63:0] trace_hi = '0;
+  logic            [63:0] delay_lo = '0;
+  logic            [63:0] delay_hi = '0;
+  int unsigned            delay_cycles = 0;
 
   // ---------------------------------------------------------------------------
   // Transaction state
@@ -127,6 +133,9 @@ module tb_axi_mem (
   logic                   wready_r = 1'b0;
   logic                   rvalid_r = 1'b0;
   logic                   bvalid_r = 1'b0;
+
+  // Line address of the beat on the R channel, for testbench triggers
+  logic            [63:0] rbeat_addr = '0;
 
   // ---------------------------------------------------------------------------
   // Statistics
@@ -174,6 +183,21 @@ module tb_axi_mem (
     range.resp = resp;
     if (write) wr_err.push_back(range);
     else rd_err.push_back(range);
+  endfunction
+
+  // Written beats in [lo, hi) are printed as MEMWR lines, in the order they
+  // reach memory
+  function automatic void set_trace(input logic [63:0] lo, input logic [63:0] hi);
+    trace_lo = lo;
+    trace_hi = hi;
+  endfunction
+
+  // Write bursts starting in [lo, hi) get their response `cycles` later
+  function automatic void set_write_delay(input logic [63:0] lo, input logic [63:0] hi,
+                                         input int unsigned cycles);
+    delay_lo     = lo;
+    delay_hi     = hi;
+    delay_cycles = cycles;
   endfunction
 
   function automatic void clear_errors();
@@ -379,6 +403,7 @@ module tb_axi_mem (
       aw.beats   = {1'b0, i_awlen} + 9'd1;
       aw.written = '0;
       aw.resp    = error_for(1'b1, aw.addr, 32'(aw.beats));
+      aw.delay   = (aw.addr >= delay_lo && aw.addr < delay_hi) ? delay_cycles : 0;
       aw_q.push_back(aw);
       stat_wr_bursts++;
       if (aw.resp != RESP_OKAY) stat_wr_err++;
@@ -395,12 +420,16 @@ module tb_axi_mem (
     while (aw_q.size() > 0 && w_q.size() > 0) begin
       beat      = w_q.pop_front();
       beat_addr = aw_q[0].addr + 64'(aw_q[0].written) * 64;
-      if (aw_q[0].resp == RESP_OKAY) write_strobed(beat_addr, beat.data, beat.strb);
+      if (aw_q[0].resp == RESP_OKAY) begin
+        write_strobed(beat_addr, beat.data, beat.strb);
+        if (beat_addr >= trace_lo && beat_addr < trace_hi)
+          $display("MEMWR %016h %0128h %016h", beat_addr, beat.data, beat.strb);
+      end
       aw_q[0].written = aw_q[0].written + 9'd1;
       if (aw_q[0].written == aw_q[0].beats) begin
         rsp.id       = aw_q[0].id;
         rsp.resp     = aw_q[0].resp;
-        rsp.ready_at = cycle + 64'(rand_range(1, 4));
+        rsp.ready_at = cycle + 64'(rand_range(1, 4)) + 64'(aw_q[0].delay);
         b_q.push_back(rsp);
         void'(aw_q.pop_front());
       end
@@ -420,6 +449,7 @@ module tb_axi_mem (
           rvalid_r <= 1'b1;
           o_rid    <= rd.id;
           o_rdata  <= (rd.resp == RESP_OKAY) ? peek(beat_addr) : POISON;
+          rbeat_addr <= beat_addr;
           o_rresp  <= rd.resp;
           o_rlast  <= (rd.sent + 9'd1 == rd.beats);
         end

@@ -287,6 +287,73 @@ module tb_top #(
   end
 
   // ---------------------------------------------------------------------------
+  // Phase points and error stop
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    TRIG_NONE,
+    TRIG_ERROR,
+    TRIG_LINE,
+    TRIG_ABORT
+  } trigger_e;
+
+  logic            [63:0] phase_lo = '0;
+  logic            [63:0] phase_hi = '0;
+  longint unsigned        phase_rd = 0;
+  longint unsigned        phase_wr = 0;
+  longint unsigned        phase_beat = 0;
+  trigger_e               trig_kind = TRIG_NONE;
+  logic            [63:0] trig_line = '0;
+  logic            [63:0] quiet_lo = '0;
+  logic            [63:0] quiet_hi = '0;
+  bit                     trig_fired = 1'b0;
+  longint unsigned        trig_cycle = 0;
+  longint unsigned        last_issue_out = 0;
+  logic            [63:0] last_issue_addr = '0;
+  bit                     last_issue_write = 1'b0;
+  logic            [31:0] snap_value [logic [11:0]];
+
+  function automatic bit in_range(input logic [63:0] addr, input logic [63:0] lo,
+                                  input logic [63:0] hi);
+    return addr >= lo && addr < hi;
+  endfunction
+
+  // Handshakes are sampled at the falling edge, where both sides are stable,
+  // and belong to the rising edge that follows.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (mem_arvalid && mem_arready) begin
+        if (in_range(mem_araddr, phase_lo, phase_hi)) phase_rd += 64'(mem_arlen) + 1;
+        if (!in_range(mem_araddr, quiet_lo, quiet_hi)) begin
+          last_issue_out   = cycle + 1;
+          last_issue_addr  = mem_araddr;
+          last_issue_write = 1'b0;
+        end
+      end
+      if (mem_awvalid && mem_awready) begin
+        if (in_range(mem_awaddr, phase_lo, phase_hi)) phase_wr += 64'(mem_awlen) + 1;
+        if (!in_range(mem_awaddr, quiet_lo, quiet_hi)) begin
+          last_issue_out   = cycle + 1;
+          last_issue_addr  = mem_awaddr;
+          last_issue_write = 1'b1;
+        end
+      end
+      if (mem_rvalid && mem_rready && in_range(u_mem.rbeat_addr, phase_lo, phase_hi)) phase_beat++;
+      if (!trig_fired) begin
+        if (trig_kind == TRIG_ERROR && ((mem_rvalid && mem_rready && mem_rresp != RESP_OKAY) ||
+                                        (mem_bvalid && mem_bready && mem_bresp != RESP_OKAY))) begin
+          trig_fired = 1'b1;
+          trig_cycle = cycle + 1;
+        end
+        if (trig_kind == TRIG_LINE && mem_rvalid && mem_rready &&
+            u_mem.rbeat_addr == trig_line) begin
+          trig_fired = 1'b1;
+          trig_cycle = cycle + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // End of run
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
@@ -450,6 +517,90 @@ module tb_top #(
                    ));
   endtask
 
+  // Counts beats in [lo, hi): requested on AR or AW, or taken on R
+  task automatic do_wait_phase(input string name, input logic [63:0] lo, input logic [63:0] hi,
+                               input longint unsigned count, input longint unsigned limit);
+    longint unsigned start = cycle;
+    longint unsigned seen = 0;
+    phase_lo     = lo;
+    phase_hi     = hi;
+    phase_rd     = 0;
+    phase_wr     = 0;
+    phase_beat   = 0;
+    wait_pending = 1'b1;
+    while (!tb_pkg::failed) begin
+      seen = (name == "wait_wr") ? phase_wr : (name == "wait_rd") ? phase_rd : phase_beat;
+      if (seen >= count) break;
+      if (cycle - start >= limit) begin
+        script_error($sformatf("%s: %0d of %0d beats in [%0h, %0h) after %0d cycles%s", name,
+                               seen, count, lo, hi, limit,
+                               trig_fired ? $sformatf(", trigger fired at cycle %0d", trig_cycle)
+                               : ""));
+        break;
+      end
+      @(negedge clk);
+    end
+    wait_pending = 1'b0;
+    phase_lo     = '0;
+    phase_hi     = '0;
+    $display("PHASE %s %0d beats at cycle %0d", name, count, cycle);
+  endtask
+
+  task automatic do_wait_trigger(input longint unsigned offset, input longint unsigned limit);
+    longint unsigned start = cycle;
+    wait_pending = 1'b1;
+    while (!tb_pkg::failed && !(trig_fired && cycle >= trig_cycle + offset)) begin
+      if (!trig_fired && cycle - last_activity >= QUIET_CYCLES) begin
+        script_error($sformatf("wait_trigger: no trigger, port quiet for %0d cycles", QUIET_CYCLES));
+        break;
+      end
+      if (cycle - start >= limit) begin
+        script_error(trig_fired ? "wait_trigger: offset not reached" :
+                                  $sformatf("wait_trigger: no trigger within %0d cycles", limit));
+        break;
+      end
+      @(negedge clk);
+    end
+    wait_pending = 1'b0;
+  endtask
+
+  // Issue must stop within `limit` cycles of the trigger, the port must then
+  // stay quiet outside the excluded range, and nothing may stay outstanding.
+  task automatic do_expect_stop(input longint unsigned limit, input longint unsigned wait_max);
+    longint unsigned start = cycle;
+    longint unsigned stop_after;
+    wait_pending = 1'b1;
+    while (!tb_pkg::failed) begin
+      if (trig_fired && cycle >= trig_cycle + limit && cycle - last_issue_out >= QUIET_CYCLES &&
+          u_mem_check.outstanding() == 0)
+        break;
+      if (cycle - start >= wait_max) break;
+      @(negedge clk);
+    end
+    wait_pending = 1'b0;
+    if (tb_pkg::failed) return;
+    if (!trig_fired) begin
+      script_error($sformatf("expect_stop: trigger never fired within %0d cycles", wait_max));
+      return;
+    end
+    stop_after = (last_issue_out > trig_cycle) ? last_issue_out - trig_cycle : 0;
+    $display("STOP trigger %0d issue_stop %0d last %s %016h outstanding %0d", trig_cycle,
+             stop_after, last_issue_write ? "AW" : "AR", last_issue_addr,
+             u_mem_check.outstanding());
+    if (stop_after > limit)
+      script_error($sformatf(
+                   "expect_stop: AR or AW issued %0d cycles after the trigger, limit %0d",
+                   stop_after,
+                   limit
+                   ));
+    else if (u_mem_check.outstanding() != 0)
+      script_error($sformatf(
+                   "expect_stop: %0d AXI transactions still outstanding", u_mem_check.outstanding()
+                   ));
+    else if (cycle - last_issue_out < QUIET_CYCLES)
+      script_error($sformatf("expect_stop: port not quiet after %0d cycles", wait_max));
+  endtask
+
   task automatic wait_cycles(input longint unsigned count);
     for (longint unsigned i = 0; i < count; i++) @(negedge clk);
   endtask
@@ -547,6 +698,17 @@ module tb_top #(
           script_error($sformatf("%s takes LO HI in hex and RESP 2 or 3", cmd));
         else u_mem.add_error(cmd == "err_wr", hex[0], hex[1], hex[2][1:0]);
       end
+      "wr_delay": begin
+        if (fields.size() != 4 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]) ||
+            !parse_dec(fields[3], dec[0]))
+          script_error("wr_delay takes LO HI in hex and CYC in decimal");
+        else u_mem.set_write_delay(hex[0], hex[1], 32'(dec[0]));
+      end
+      "trace_wr": begin
+        if (fields.size() != 3 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]))
+          script_error("trace_wr takes LO HI in hex");
+        else u_mem.set_trace(hex[0], hex[1]);
+      end
       "err_clear": begin
         if (fields.size() != 1) script_error("err_clear takes no argument");
         else u_mem.clear_errors();
@@ -554,6 +716,60 @@ module tb_top #(
       "abort": begin
         if (fields.size() != 1) script_error("abort takes no argument");
         else csr_write({52'd0, CSR_CTRL}, 64'h3, RESP_OKAY, cmd);
+        if (trig_kind == TRIG_ABORT && !trig_fired) begin
+          trig_fired = 1'b1;
+          trig_cycle = cycle;
+        end
+      end
+      "wait_rd", "wait_wr", "wait_beat": begin
+        if (fields.size() != 5 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]) ||
+            !parse_dec(fields[3], dec[0]) || !parse_dec(fields[4], dec[1]))
+          script_error($sformatf("%s takes LO HI in hex and COUNT MAXCYC in decimal", cmd));
+        else do_wait_phase(cmd, hex[0], hex[1], dec[0], dec[1]);
+      end
+      "arm": begin
+        if (fields.size() < 4 || !parse_hex(fields[2], hex[0]) || !parse_hex(fields[3], hex[1]) ||
+            (fields[1] == "line") != (fields.size() == 5) ||
+            (fields.size() == 5 && !parse_hex(fields[4], hex[2])))
+          script_error("arm takes error|abort LO HI, or line LO HI ADDR, in hex");
+        else if (fields[1] != "error" && fields[1] != "abort" && fields[1] != "line")
+          script_error($sformatf("arm: unknown trigger '%s'", fields[1]));
+        else begin
+          trig_kind  = (fields[1] == "error") ? TRIG_ERROR :
+                       (fields[1] == "abort") ? TRIG_ABORT : TRIG_LINE;
+          trig_line  = {hex[2][63:6], 6'd0};
+          quiet_lo   = hex[0];
+          quiet_hi   = hex[1];
+          trig_fired = 1'b0;
+        end
+      end
+      "expect_armed": begin
+        if (fields.size() != 1) script_error("expect_armed takes no argument");
+        else if (trig_kind == TRIG_NONE) script_error("expect_armed before arm");
+        else if (trig_fired)
+          script_error($sformatf("expect_armed: trigger fired at cycle %0d, before this point",
+                                 trig_cycle));
+      end
+      "wait_trigger", "expect_stop": begin
+        if (fields.size() != 3 || !parse_dec(fields[1], dec[0]) || !parse_dec(fields[2], dec[1]))
+          script_error($sformatf("%s takes two decimal cycle counts", cmd));
+        else if (trig_kind == TRIG_NONE) script_error($sformatf("%s before arm", cmd));
+        else if (cmd == "wait_trigger") do_wait_trigger(dec[0], dec[1]);
+        else do_expect_stop(dec[0], dec[1]);
+      end
+      "snap", "snap_same": begin
+        if (fields.size() != 2 || !parse_hex(fields[1], hex[0]))
+          script_error($sformatf("%s takes OFS in hex", cmd));
+        else begin
+          csr_read(hex[0], RESP_OKAY, cmd, data, ok);
+          if (ok) $display("SNAP %0h %08h", hex[0], data);
+          if (ok && cmd == "snap") snap_value[hex[0][11:0]] = data;
+          else if (ok && !snap_value.exists(hex[0][11:0]))
+            script_error($sformatf("snap_same %03h without snap", hex[0]));
+          else if (ok && snap_value[hex[0][11:0]] != data)
+            script_error($sformatf("snap_same %03h: read %08h, %08h at the snapshot", hex[0],
+                                   data, snap_value[hex[0][11:0]]));
+        end
       end
       "end": begin
         if (fields.size() != 1) script_error("end takes no argument");

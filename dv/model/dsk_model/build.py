@@ -7,7 +7,9 @@ import os
 
 import numpy as np
 
+from . import formats as fm
 from . import job as jb
+from . import traffic as tm
 from . import window as wm
 from .memory import LINE_BYTES, Memory, line_range, merge_ranges
 
@@ -32,6 +34,8 @@ CSR_PART_LBAL = 0x048
 CSR_PART_BUDGET = 0x04C
 CSR_PART_CAP = 0x050
 CSR_PART_CTRL = 0x054
+CSR_PART_MOVE_COST = 0x058
+CSR_WIN_CTRL = 0x05C
 CSR_CNT_BASE = 0x100
 
 CTRL_ENABLE = 0x1
@@ -46,8 +50,11 @@ COUNTERS = [
     "CYCLES", "ACTIVE", "LANE_BUSY", "B_ROWS", "B_LINES", "WIN_KEYS",
     "WINDOWS", "CLOSE_NNZ", "CLOSE_BCAP", "CLOSE_CCAP", "CLOSE_HASH",
     "STALL_COORD", "STALL_QUEUE", "STALL_SLOT", "STALL_ROW", "STALL_DRAIN",
-    "MERGES",
+    "MERGES", "RD_BEATS", "IDLE_WINDOW", "IDLE_TAIL", "IDLE_BLINE", "IDLE_HOLD",
+    "IDLE_DRAIN", "C_EVICT", "C_MOVE",
 ]
+
+IDLE_COUNTERS = ["IDLE_WINDOW", "IDLE_TAIL", "IDLE_BLINE", "IDLE_HOLD", "IDLE_DRAIN"]
 
 INIT_CYCLES = 4200
 
@@ -113,6 +120,7 @@ class CaseBuild:
         self.measure = None
         self.csr_checks = []
         self.notes = []
+        self.order_rows = []
 
     # -------------------------------------------------------------------------
     # Rings and jobs
@@ -210,6 +218,49 @@ class CaseBuild:
     def resume(self):
         self.csr_wr(CSR_CTRL, CTRL_ENABLE | CTRL_RESUME)
 
+    def trace_order(self, job, rows):
+        """Print the job's C writes, and expect each traced row's merges in window order.
+
+        Memory after each merge of a row holds C_in plus the row's products of
+        every window up to some window, and that window grows from merge to
+        merge. The first line of the row is compared.
+        """
+        self.line("trace_wr %016x %016x" % (job.c_base, job.c_end()))
+        windows = job_windows(job, self.cfg)
+        window_of = np.zeros(job.nnz, dtype=np.int64)
+        for window in windows:
+            window_of[window.start:window.start + window.nnz] = window.number
+        width = min(job.k, 16)
+        okeys = job.okeys()
+        ckeys = job.ckeys()
+        values = fm.decode(job.val_bits, job.fmt).astype(np.float64)
+        bvals = fm.decode(job.b_bits, job.fmt).astype(np.float64)
+        for row in rows:
+            cpos = int(np.searchsorted(job.c_rows, row))
+            total = job.c_values[cpos, :width].astype(np.float64).copy()
+            magnitude = np.abs(total)
+            count = 0
+            prefixes = []
+            members = np.flatnonzero(okeys == row)
+            for number in sorted(set(window_of[members].tolist())):
+                for n in members[window_of[members] == number]:
+                    bpos = int(np.searchsorted(job.b_keys, ckeys[n]))
+                    product = values[n] * bvals[bpos, :width].astype(np.float64)
+                    total = total + product
+                    magnitude = magnitude + np.abs(product)
+                    count += 1
+                if job.fmt.is_int:
+                    bound = np.zeros(width)
+                    value = fm.wrap_int32(total.astype(np.int64)).astype(np.float64)
+                else:
+                    bound = jb.error_bound(total, magnitude, count + 2)
+                    value = total
+                prefixes.append({"window": int(number), "value": value.tolist(),
+                                 "bound": np.asarray(bound).tolist()})
+            self.order_rows.append({"job": self.jobs.index(job), "row": int(row),
+                                    "addr": job.c_addr(row), "width": width,
+                                    "format": job.fmt.name, "prefixes": prefixes})
+
     # -------------------------------------------------------------------------
     # Dumps
     # -------------------------------------------------------------------------
@@ -277,6 +328,7 @@ class CaseBuild:
             "measure": self.measure,
             "csr_checks": self.csr_checks,
             "notes": self.notes,
+            "order_rows": self.order_rows,
         }
         with open(os.path.join(folder, "expect.json"), "w") as out:
             json.dump(record, out, indent=1)
@@ -317,9 +369,14 @@ class CaseBuild:
         job = self.counter_job
         if job is None:
             return None
-        windows = wm.split_windows(job.ckeys(), job.okeys(), job.k, job.fmt.nbytes, self.cfg)
+        windows = job_windows(job, self.cfg)
         limits = wm.counter_limits(windows)
         distinct = len(np.unique(job.ckeys())) if job.nnz else 0
+        rows = len(np.unique(job.okeys())) if job.nnz else 0
+        # A row merges once per partial: at least once, at most once per
+        # window that holds it. Which rows stay resident is the scheduler's
+        # choice, so only the range is checked.
+        limits["MERGES"] = (rows, sum(w.rows for w in windows))
         b_lines = self.cfg.b_lines(job.k, job.fmt.nbytes)
         if job.fmt.prod_log2 == 0:
             lane_busy = (job.nnz * job.k, job.nnz * job.k)
@@ -327,13 +384,31 @@ class CaseBuild:
             group = 1 << job.fmt.prod_log2
             ops = sum(int(np.sum(-(-w.row_degrees() // group))) for w in windows)
             lane_busy = (ops * job.k, job.nnz * job.k)
-        return {
+        coord_lines = sum(len(line_range(addr, size)) for addr, size in job.array_spans())
+        record = {
             "limits": {name: list(value) for name, value in limits.items()},
             "lane_busy": list(lane_busy),
             "b_rows_min": distinct,
             "b_lines_per_row": b_lines,
+            "c_lines_per_row": self.cfg.c_lines(job.k),
             "window_key_sum": limits["WIN_KEYS"][0],
+            "nnz": job.nnz,
+            "distinct_rows": rows,
+            "c_rows_total": self.cfg.n_clusters * self.cfg.c_rows_cap(job.k),
+            # Descriptor (two lines) and every line of the index and value arrays
+            "rd_beats_fixed": (2 + coord_lines) if job.nnz else 0,
         }
+        if self.measure is not None and job.nnz:
+            estimate = tm.read_beats(job, self.cfg, windows=windows)
+            record["model_traffic"] = {name: estimate[name] for name in (
+                "read_beats", "compute_cycles", "ceiling", "merges", "moves", "evictions",
+                "b_fetches", "c_policy", "b_policy", "c_level")}
+        return record
+
+
+def job_windows(job, cfg):
+    """Windows of a job at the reset C-row level."""
+    return tm.level_windows(job, cfg, tm.C_LEVEL_RESET)
 
 
 def job_status_record(job):

@@ -9,11 +9,15 @@ import numpy as np
 
 from . import formats as fm
 from . import job as jb
+from . import phases
+from . import resident
+from . import traffic as tm
 from . import window as wm
 from .build import (CSR_CNT_BASE, CSR_CTRL, CSR_ERR_ADDR_HI, CSR_ERR_ADDR_LO,
                     CSR_ERR_CAUSE, CSR_ERR_NNZ, CSR_ID, CSR_IRQ_ENABLE,
                     CSR_IRQ_STATUS, CSR_PART_ALPHA, CSR_PART_BUDGET,
                     CSR_PART_CAP, CSR_PART_CTRL, CSR_PART_LBAL, CSR_PART_LCUT,
+                    CSR_PART_MOVE_COST, CSR_WIN_CTRL,
                     CSR_RING_HEAD, CSR_RING_HI, CSR_RING_LO, CSR_RING_TAIL,
                     CSR_STATUS, CSR_VERSION, COUNTERS, CTRL_ABORT,
                     CTRL_RESUME, INIT_CYCLES, STATUS_INIT, CaseBuild,
@@ -30,6 +34,9 @@ ZIPF_CMASK = 0b1010
 ZIPF_TENSORS = {
     "full": {"exponents": (1.5, 1.8, 1.5, 1.8), "seed": 0x5A11},
     "flat": {"exponents": (1.3, 1.8, 1.3, 1.8), "seed": 0xF1A7},
+    # Every output row fits one window's C-row level and every key the row cache
+    "reuse": {"exponents": (1.0, 1.5, 1.0, 1.5), "seed": 0x4E05,
+              "extents": (16, 32, 16, 16)},
 }
 ZIPF_NNZ = 200000
 ZIPF_NNZ_CI = 600
@@ -249,8 +256,13 @@ def case_k512_bcap(b):
     single_run(b, [job])
 
 
+def c_rows_window(cfg, k):
+    """C rows at which a window closes, at the reset C-row level."""
+    return cfg.n_clusters * tm.c_rows_level(cfg, k, tm.C_LEVEL_RESET)
+
+
 def case_k512_ccap(b):
-    cap = b.cfg.n_clusters * b.cfg.c_rows_cap(512)
+    cap = c_rows_window(b.cfg, 512)
     extents = [8, 20, 20]
     nnz = cap + 72
     rows = b.rng.permutation(400)[:nnz]
@@ -273,10 +285,12 @@ def case_k512_alternating_keys(b):
 
 
 def case_recurring_rows(k, rows_per_window, windows, nnz_per_window):
+    """Two row sets in alternate windows; rows_per_window None is the C-row close."""
     def build(b):
-        extents = [16, 16, 2 * rows_per_window // 16]
-        set_a = b.rng.permutation(rows_per_window)
-        set_b = rows_per_window + b.rng.permutation(rows_per_window)
+        rows = rows_per_window or c_rows_window(b.cfg, k)
+        extents = [16, 16, -(-2 * rows // 16)]
+        set_a = b.rng.permutation(rows)
+        set_b = rows + b.rng.permutation(rows)
         okeys = []
         for number in range(windows):
             chosen = set_a if number % 2 == 0 else set_b
@@ -683,6 +697,8 @@ CSR_RESET = [
     (CSR_PART_BUDGET, 0x0200, 0xFFFF),
     (CSR_PART_CAP, 0x0126, 0xFFFF),
     (CSR_PART_CTRL, 0, 0x1),
+    (CSR_PART_MOVE_COST, 0x0400, 0xFFFF),
+    (CSR_WIN_CTRL, 0x4, 0xF),
 ]
 
 
@@ -694,7 +710,7 @@ def case_csr(b):
     for index in range(len(COUNTERS)):
         b.csr_rd(CSR_CNT_BASE + 8 * index, 0)
         b.csr_rd(CSR_CNT_BASE + 8 * index + 4, 0)
-    for ofs in (0x028, 0x02C, 0x058, 0x0FC, 0x100 + 8 * len(COUNTERS), 0xFFC):
+    for ofs in (0x028, 0x02C, 0x060, 0x0FC, 0x100 + 8 * len(COUNTERS), 0xFFC):
         b.line("csr_rd_err %03x" % ofs)
     b.line("csr_wr_err 028 12345678")
     b.line("csr_wr_err ffc ffffffff")
@@ -737,19 +753,20 @@ def zipf_job(rng, tensor, nnz, cin=False):
     params = ZIPF_TENSORS[tensor]
     # Indices come from the tensor's own stream, so every variant draws the
     # same distribution and the reduced variant is a prefix of the full one.
+    extents = params.get("extents", ZIPF_EXTENTS)
     index_rng = np.random.default_rng(params["seed"])
-    relabels = [index_rng.permutation(e) for e in ZIPF_EXTENTS]
+    relabels = [index_rng.permutation(e) for e in extents]
     weights = []
-    for extent, exponent in zip(ZIPF_EXTENTS, params["exponents"]):
+    for extent, exponent in zip(extents, params["exponents"]):
         w = 1.0 / np.arange(1, extent + 1, dtype=np.float64) ** exponent
         weights.append(np.cumsum(w / w.sum()))
     uniform = index_rng.random((ZIPF_NNZ, 4))[:nnz]
     idx = np.zeros((nnz, 4), dtype=np.uint64)
     for m in range(4):
         rank = np.minimum(np.searchsorted(weights[m], uniform[:, m], side="right"),
-                          ZIPF_EXTENTS[m] - 1)
+                          extents[m] - 1)
         idx[:, m] = relabels[m][rank]
-    return make_job(rng, 4, ZIPF_CMASK, 128, "fp32", nnz, extents=ZIPF_EXTENTS,
+    return make_job(rng, 4, ZIPF_CMASK, 128, "fp32", nnz, extents=extents,
                     idx=idx, cin=cin)
 
 
@@ -773,11 +790,22 @@ def case_perf(tensor, nnz, targets):
 # -----------------------------------------------------------------------------
 # Registry
 # -----------------------------------------------------------------------------
+# Two-cluster, 512-nonzero build: the matrix's CI sets hold every format, every
+# order and every k, and the window cases close on both capacities.
+SMALL_CI = {entry["name"] for entry in matrix_entries() if entry["ci"]} | {
+    "fp32_order3_c2_k512_bcap",
+    "fp32_order3_c0_k512_ccap",
+    "fp32_order3_c1_k512_recur",
+    "fp32_order3_c1_k1_guard",
+}
+
+
 class Case:
-    def __init__(self, name, build, ci, group, note):
+    def __init__(self, name, build, ci, group, note, small_ci=False):
         self.name = name
         self.build_fn = build
         self.ci = ci
+        self.small_ci = small_ci
         self.group = group
         self.note = note
 
@@ -790,8 +818,10 @@ class Case:
 def registry():
     cases = []
 
-    def add(name, build, ci, group, note):
-        cases.append(Case(name, build, ci, group, note))
+    def add(name, build, ci, group, note, small_ci=None):
+        if small_ci is None:
+            small_ci = name in SMALL_CI
+        cases.append(Case(name, build, ci, group, note, small_ci))
 
     for entry in matrix_entries():
         add(entry["name"], matrix_case(entry), entry["ci"], "matrix",
@@ -820,6 +850,10 @@ def registry():
         "every nonzero in one output row")
     add("int8_order4_c12_k1_onerow", case_one_row("int8", 1), False, "corner",
         "every nonzero in one output row")
+    add("fp32_order4_c12_k16_onerow", case_one_row("fp32", 16), True, "corner",
+        "every nonzero in one output row, same-line distance")
+    add("fp32_order4_c12_k1_onerow", case_one_row("fp32", 1), False, "corner",
+        "every nonzero in one output row, same-line distance")
     add("fp32_order3_c1_k1_guard", case_guard("fp32", 1, 2, 1), True, "corner",
         "k = 1 with guard words in the row padding")
     add("fp32_order3_c1_k20_guard", case_guard("fp32", 20, 1, 2), True, "corner",
@@ -832,7 +866,7 @@ def registry():
         "window closes on C-row capacity")
     add("fp32_order3_c0_k512_altkeys", case_k512_alternating_keys, True, "window",
         "capacity windows with alternating B row sets")
-    add("fp32_order3_c1_k512_recur", case_recurring_rows(512, 128, 4, 128), True,
+    add("fp32_order3_c1_k512_recur", case_recurring_rows(512, None, 4, 128), True,
         "window", "rows recurring every other window, capacity-closed windows")
     add("fp32_order3_c1_k16_recur_full", case_recurring_rows(16, 256, 5, 2048), False,
         "window", "rows recurring every other full window")
@@ -880,6 +914,11 @@ def registry():
         "reset in mid-traffic, first-cycle access, then a good job")
     add("csr_reset_values", case_csr, True, "reset",
         "register reset values, access rules, first-cycle access")
+    for name, build, group, note in phases.phase_cases():
+        add(name, build, name in phases.PHASE_CI, group, note)
+    for name, build, group, note in resident.resident_cases():
+        add(name, build, name in resident.RESIDENT_CI, group, note,
+            name in resident.RESIDENT_SMALL_CI)
 
     add("perf_zipf_full_600", case_perf("full", ZIPF_NNZ_CI, False), True, "perf",
         "throughput tensor, reduced")
@@ -889,6 +928,8 @@ def registry():
         "throughput tensor")
     add("perf_zipf_flat_200k", case_perf("flat", ZIPF_NNZ, True), False, "perf",
         "throughput tensor")
+    add("perf_zipf_reuse_200k", case_perf("reuse", ZIPF_NNZ, True), False, "perf",
+        "reuse-heavy throughput tensor")
     return cases
 
 

@@ -10,13 +10,15 @@ import numpy as np
 
 from . import formats as fm
 from . import job as jb
-from .build import COUNTERS, CSR_CNT_BASE, CSR_ERR_ADDR_HI, CSR_ERR_ADDR_LO
+from .build import (COUNTERS, CSR_CNT_BASE, CSR_ERR_ADDR_HI, CSR_ERR_ADDR_LO,
+                    IDLE_COUNTERS)
 from .memory import LINE_BYTES, Memory, line_of, line_range
 
 # FP32 results at or above this magnitude round to infinity
 FP32_OVERFLOW = (2.0 - 2.0 ** -24) * 2.0 ** 127
 
 CSR_LINE = re.compile(r"\bCSR\s+(?:0x)?([0-9a-fA-F]+)\s+(?:0x)?([0-9a-fA-F]+)\b")
+WRITE_LINE = re.compile(r"\bMEMWR\s+([0-9a-fA-F]{16})\s+([0-9a-fA-F]{128})\s+([0-9a-fA-F]{16})\b")
 
 
 class Miss:
@@ -93,6 +95,8 @@ class Checker:
                 self.final.lines[addr] = got.lines[addr]
                 self.dumped.add(addr)
         self.csr = {}
+        self.writes = {}
+        traced = {entry["addr"] for entry in self.expect.get("order_rows", [])}
         self.log_found = os.path.exists(self.path("sim.log"))
         if self.log_found:
             with open(self.path("sim.log"), errors="replace") as src:
@@ -100,6 +104,11 @@ class Checker:
                     match = CSR_LINE.search(text)
                     if match:
                         self.csr[int(match.group(1), 16)] = int(match.group(2), 16)
+                        continue
+                    match = WRITE_LINE.search(text)
+                    if match and int(match.group(1), 16) in traced:
+                        data = bytes.fromhex(match.group(2))[::-1]
+                        self.writes.setdefault(int(match.group(1), 16), []).append(data)
         else:
             self.fail("sim.log missing")
 
@@ -264,9 +273,46 @@ class Checker:
         if values["LANE_BUSY"] > values["ACTIVE"] * lanes:
             self.fail("counter LANE_BUSY above ACTIVE x lanes",
                       expected="<= %d" % (values["ACTIVE"] * lanes), actual="%d" % values["LANE_BUSY"])
-        self.measure(values, record, lanes)
+        self.check_traffic(values, record, config)
+        self.measure(values, record, lanes, config)
 
-    def measure(self, values, record, lanes):
+    def check_traffic(self, values, record, config):
+        """Read beats, idle split and liveness of the counters added with residency."""
+        if "rd_beats_fixed" not in record:
+            return
+        clusters = config["n_clusters"]
+        if values["B_ROWS"] > values["WIN_KEYS"]:
+            self.fail("counter B_ROWS above WIN_KEYS (a B row is fetched once per window)",
+                      expected="<= %d" % values["WIN_KEYS"], actual="%d" % values["B_ROWS"])
+        floor = record["rd_beats_fixed"] + values["B_LINES"] \
+            + values["MERGES"] * record["c_lines_per_row"]
+        if values["RD_BEATS"] < floor:
+            self.fail("counter RD_BEATS below descriptor, arrays, B lines and merge reads",
+                      expected=">= %d" % floor, actual="%d" % values["RD_BEATS"])
+        idle = sum(values[name] for name in IDLE_COUNTERS)
+        span = values["ACTIVE"] * clusters
+        if idle > span:
+            self.fail("idle counters above ACTIVE x N_CLUSTERS", expected="<= %d" % span,
+                      actual="%d" % idle)
+        elif values["LANE_BUSY"] > (span - idle) * config["lanes"]:
+            self.fail("counter LANE_BUSY above lanes x busy cluster-cycles",
+                      expected="<= %d" % ((span - idle) * config["lanes"]),
+                      actual="%d" % values["LANE_BUSY"])
+        if record["nnz"] == 0:
+            return
+        # Work happened, so these cannot read zero. The last merge's write
+        # response comes after every queue has emptied, which is IDLE_WINDOW.
+        for name in ("ACTIVE", "RD_BEATS", "MERGES", "IDLE_WINDOW"):
+            if values[name] == 0:
+                self.fail("counter %s reads zero after a job with nonzeros" % name,
+                          expected="> 0", actual="0")
+        if record["distinct_rows"] > record["c_rows_total"] \
+                and values["C_EVICT"] + values["C_MOVE"] == 0:
+            self.fail("C_EVICT and C_MOVE read zero while the job's rows exceed the "
+                      "accumulator rows", expected="> 0 with %d rows over %d slots"
+                      % (record["distinct_rows"], record["c_rows_total"]), actual="0")
+
+    def measure(self, values, record, lanes, config):
         measure = self.expect.get("measure")
         busy = values["LANE_BUSY"] / (values["ACTIVE"] * lanes) if values["ACTIVE"] else 0.0
         if values["CLOSE_HASH"] == 0:
@@ -280,6 +326,8 @@ class Checker:
                             % (busy, values["LANE_BUSY"], values["ACTIVE"]))
         self.figures.append("B reads %.4f x window keys (B_ROWS %d, keys %d from %s)"
                             % (reads, values["B_ROWS"], keys, source))
+        if "RD_BEATS" in values:
+            self.report_traffic(values, record, config, reads, bool(measure))
         if not measure:
             return
         if measure["targets"]:
@@ -291,6 +339,77 @@ class Checker:
                           actual="%.4f" % reads)
         else:
             self.notes.append("reduced tensor: figures reported, targets apply to the full tensor")
+
+    def report_traffic(self, values, record, config, reads, perf):
+        active = values["ACTIVE"]
+        span = active * config["n_clusters"]
+        util = values["RD_BEATS"] / active if active else 0.0
+        self.figures.append("read port %.4f beats per cycle (RD_BEATS %d)"
+                            % (util, values["RD_BEATS"]))
+        split = ", ".join("%s %.4f" % (name, values[name] / span if span else 0.0)
+                          for name in IDLE_COUNTERS)
+        self.figures.append("idle of ACTIVE x N_CLUSTERS: %s" % split)
+        win_reads = values["B_ROWS"] / values["WIN_KEYS"] if values["WIN_KEYS"] else 0.0
+        self.figures.append("B_ROWS %d over WIN_KEYS %d = %.4f (target 1.15), over model "
+                            "window keys %.4f" % (values["B_ROWS"], values["WIN_KEYS"],
+                                                  win_reads, reads))
+        self.figures.append("MERGES %d, C_EVICT %d, C_MOVE %d"
+                            % (values["MERGES"], values["C_EVICT"], values["C_MOVE"]))
+        model = record.get("model_traffic")
+        if model:
+            self.figures.append(
+                "model ceiling %.4f (compute %.0f cycles over %d read beats, C level %d, "
+                "C %s, B %s; model merges %d, evictions %d, moves %d, B fetches %d)"
+                % (model["ceiling"], model["compute_cycles"], model["read_beats"],
+                   model["c_level"], model["c_policy"], model["b_policy"], model["merges"],
+                   model["evictions"], model["moves"], model["b_fetches"]))
+        elif perf:
+            self.fail("model read-beat ceiling missing from expect.json")
+
+    def check_order(self):
+        """Each merge of a traced row leaves a window prefix of its sum, in window order."""
+        for entry in self.expect.get("order_rows", []):
+            fmt = fm.fmt_of(entry["format"])
+            width = entry["width"]
+            prefixes = entry["prefixes"]
+            seen = self.writes.get(entry["addr"], [])
+            if not seen:
+                self.fail("no C write traced for the row", entry["job"], entry["row"])
+                continue
+            reached = -1
+            for number, data in enumerate(seen):
+                words = np.frombuffer(data[:4 * width], dtype="<u4")
+                actual = fm.acc_decode(words, fmt).astype(np.float64)
+                match = None
+                for position, prefix in enumerate(prefixes):
+                    expected = np.asarray(prefix["value"])
+                    bound = np.asarray(prefix["bound"])
+                    if fmt.is_int:
+                        good = actual == expected
+                    else:
+                        good = compare_float(expected, actual, bound)
+                    if good.all():
+                        match = position
+                # A value can only match the prefix after the one already reached
+                if match is None:
+                    self.fail("merge %d of the row matches no window prefix" % number,
+                              entry["job"], entry["row"], "-",
+                              " or ".join("w%d" % p["window"] for p in prefixes),
+                              "%.9g" % actual[0])
+                    break
+                if match <= reached:
+                    self.fail("merge %d of the row out of window order" % number, entry["job"],
+                              entry["row"], "-", "after window %d" % prefixes[reached]["window"],
+                              "window %d" % prefixes[match]["window"])
+                    break
+                reached = match
+            else:
+                if reached != len(prefixes) - 1:
+                    self.fail("last merge of the row is not the whole sum", entry["job"],
+                              entry["row"], "-", "window %d" % prefixes[-1]["window"],
+                              "window %d" % prefixes[reached]["window"])
+            self.order_checked = getattr(self, "order_checked", 0) + 1
+            self.order_merges = getattr(self, "order_merges", 0) + len(seen)
 
     def check_registers(self):
         for check in self.expect.get("csr_checks", []):
@@ -323,6 +442,7 @@ class Checker:
         if self.log_found:
             self.check_counters()
             self.check_registers()
+            self.check_order()
         return self.misses
 
     def report(self, out):
@@ -335,6 +455,9 @@ class Checker:
         if self.relaxed:
             out.write("relaxed %d elements below the FP32 normal range, %d of them above the "
                       "smallest subnormal\n" % (self.relaxed, self.relaxed_wide))
+        if getattr(self, "order_checked", 0):
+            out.write("merge order checked on %d rows, %d merges\n"
+                      % (self.order_checked, self.order_merges))
         for figure in self.figures:
             out.write("FIGURE %s\n" % figure)
         for note in self.notes + self.expect.get("notes", []) if hasattr(self, "expect") else self.notes:

@@ -1,11 +1,16 @@
 # =============================================================================
-# partition.py : partition objective, BFS seed and refinement
+# partition.py : partition objective, seed and unbudgeted refinement
 # =============================================================================
 
-from collections import deque
+import argparse
+import json
+import sys
 from dataclasses import dataclass
 
 import numpy as np
+
+NONE = -1
+PASS_LIMIT = 10000
 
 
 @dataclass(frozen=True)
@@ -15,6 +20,7 @@ class Regs:
     lambda_cut: int = 0x0100
     lambda_bal: int = 0x0004
     cap: int = 0x0126
+    move_cost: int = 0x0400
 
     @property
     def weights(self):
@@ -39,6 +45,7 @@ class Graph:
         self.nnz = len(self.row_of)
         self.row_degree = np.bincount(self.row_of, minlength=rows)
         self.key_degree = np.bincount(self.key_of, minlength=keys)
+
         # Chains in stream order
         self.row_chain = [[] for _ in range(rows)]
         self.key_chain = [[] for _ in range(keys)]
@@ -56,6 +63,7 @@ class Graph:
 # -----------------------------------------------------------------------------
 def majority_homes(graph, placement, n_clusters):
     """Home of each key: the cluster holding most of its edges, lowest on a tie."""
+    placement = np.asarray(placement, dtype=np.int64)
     homes = np.zeros(graph.keys, dtype=np.int64)
     for key in range(graph.keys):
         hist = np.bincount(placement[graph.row_of[graph.key_chain[key]]],
@@ -65,7 +73,26 @@ def majority_homes(graph, placement, n_clusters):
 
 
 def loads(graph, placement, n_clusters):
+    placement = np.asarray(placement, dtype=np.int64)
     return np.bincount(placement[graph.row_of], minlength=n_clusters).astype(np.int64)
+
+
+def objective(graph, placement, n_clusters, regs=RESET_REGS, homes=None):
+    """256 x N x F as an exact integer, each key at its best home by default."""
+    placement = np.asarray(placement, dtype=np.int64)
+    if homes is None:
+        homes = majority_homes(graph, placement, n_clusters)
+    homes = np.asarray(homes, dtype=np.int64)
+    internal = int(np.sum(placement[graph.row_of] == homes[graph.key_of]))
+    load = loads(graph, placement, n_clusters)
+    squares = int(np.sum(load * load))
+    w = graph.nnz
+    return (n_clusters * (regs.alpha * internal - regs.lambda_cut * (w - internal))
+            - regs.lambda_bal * (n_clusters * squares - w * w))
+
+
+def objective_value(scaled, n_clusters):
+    return scaled / (256.0 * n_clusters)
 
 
 def score(graph, placement, n_clusters, regs=RESET_REGS, homes=None):
@@ -83,162 +110,282 @@ def score(graph, placement, n_clusters, regs=RESET_REGS, homes=None):
     cut = graph.nnz - internal
     load = loads(graph, placement, n_clusters)
     mean = graph.nnz / n_clusters
-    balance = float(np.sum((load - mean) ** 2))
-    return alpha * internal - lambda_cut * cut - lambda_bal * balance
+    balance_term = float(np.sum((load - mean) ** 2))
+    return alpha * internal - lambda_cut * cut - lambda_bal * balance_term
+
+
+def balance_delta(degree, load_source, load_target, regs=RESET_REGS):
+    """Change of 256 x F's balance term when a row moves, without the mean."""
+    return -regs.lambda_bal * 2 * degree * (load_target - load_source + degree)
 
 
 # -----------------------------------------------------------------------------
-# BFS seed
+# Placement state
 # -----------------------------------------------------------------------------
-def seed(graph, n_clusters, row_cap, window_nnz, pinned=None):
-    """Parallel BFS from min(rows, N) seed rows, each region capped at W / N.
+class Placer:
+    """dsk_part's placement of one window, every step run to completion."""
 
-    Pinned rows (carried from the previous window) start on their cluster
-    and count as that region's seed. The remaining seeds are the heaviest
-    unpinned rows, lowest row id first on a tie. A key of degree above
-    WINDOW_NNZ / N is not expanded. Rows left over go, heaviest first, to
-    the least-loaded cluster with accumulator room.
-    """
-    pinned = pinned or {}
-    placement = np.full(graph.rows, -1, dtype=np.int64)
-    load = np.zeros(n_clusters, dtype=np.int64)
-    count = np.zeros(n_clusters, dtype=np.int64)
-    share = graph.nnz / n_clusters
-    expand_limit = window_nnz // n_clusters
-    queues = [deque() for _ in range(n_clusters)]
+    def __init__(self, graph, n_clusters, window_nnz, c_rows_cap, carried, affinity,
+                 previous_rows, regs=RESET_REGS):
+        assert n_clusters & (n_clusters - 1) == 0
+        self.graph = graph
+        self.n = n_clusters
+        self.nb = n_clusters.bit_length() - 1
+        self.regs = regs
+        self.c_rows_cap = c_rows_cap
+        rows = graph.rows
+        w = graph.nnz
+        self.row_of = graph.row_of.tolist()
+        self.key_of = graph.key_of.tolist()
+        self.degree = graph.row_degree.tolist()
+        self.key_degree = graph.key_degree.tolist()
+        self.carried = [bool(x) for x in carried] if carried is not None else [False] * rows
+        self.affinity = ([int(x) for x in affinity] if affinity is not None
+                         else [NONE] * rows)
+        for row in range(rows):
+            if self.carried[row]:
+                assert self.affinity[row] != NONE, "carried row %d has no cluster" % row
 
-    for row, cluster in sorted(pinned.items()):
-        placement[row] = cluster
-        load[cluster] += graph.row_degree[row]
-        count[cluster] += 1
-        queues[cluster].append(row)
+        # Per-window constants
+        self.ew = regs.alpha + regs.lambda_cut
+        self.share = (w + self.n - 1) >> self.nb
+        self.capload = (regs.cap * w) >> (8 + self.nb)
+        self.hub = window_nnz >> self.nb
+        self.seeds = min(rows, self.n)
+        previous = list(previous_rows) if previous_rows is not None else [0] * self.n
+        self.room = [c_rows_cap - previous[i] for i in range(self.n)]
 
-    by_weight = sorted(range(graph.rows), key=lambda r: (-graph.row_degree[r], r))
-    free = iter(r for r in by_weight if placement[r] < 0)
-    seeds = min(graph.rows, n_clusters)
-    have = sum(1 for q in queues if q)
-    for cluster in range(n_clusters):
-        if have >= seeds:
-            break
-        if queues[cluster]:
-            continue
-        row = next(free, None)
-        if row is None:
-            break
-        placement[row] = cluster
-        load[cluster] += graph.row_degree[row]
-        count[cluster] += 1
-        queues[cluster].append(row)
-        have += 1
+        self.place = [NONE] * rows
+        self.home = [NONE] * graph.keys
+        self.load = [0] * self.n
+        self.count = [0] * self.n
+        self.used = [0] * self.n
+        self.queue = [[] for _ in range(self.n)]
+        self.row_moves = 0
+        self.key_moves = 0
+        self.passes = 0
 
-    expanded = np.zeros(graph.rows, dtype=bool)
-    while any(queues):
-        for cluster in range(n_clusters):
-            if not queues[cluster]:
+    def use(self, row, cluster):
+        return 0 if self.carried[row] and cluster == self.affinity[row] else 1
+
+    def fits(self, row, cluster):
+        return self.used[cluster] + self.use(row, cluster) <= self.room[cluster]
+
+    def put(self, row, cluster):
+        self.place[row] = cluster
+        self.load[cluster] += self.degree[row]
+        self.count[cluster] += 1
+        self.used[cluster] += self.use(row, cluster)
+        self.queue[cluster].append(row)
+
+    def take(self, row):
+        cluster = self.place[row]
+        self.load[cluster] -= self.degree[row]
+        self.count[cluster] -= 1
+        self.used[cluster] -= self.use(row, cluster)
+
+    # -------------------------------------------------------------------------
+    # Load: affinity rows and seed rows
+    # -------------------------------------------------------------------------
+    def load_rows(self):
+        rows = self.graph.rows
+        for row in range(rows):
+            cluster = self.affinity[row]
+            if self.carried[row]:
+                self.put(row, cluster)
                 continue
-            row = queues[cluster].popleft()
-            if placement[row] < 0:
-                degree = graph.row_degree[row]
-                if load[cluster] + degree <= share and count[cluster] < row_cap:
-                    placement[row] = cluster
-                    load[cluster] += degree
-                    count[cluster] += 1
-                else:
-                    continue
-            if placement[row] != cluster or expanded[row]:
+            if cluster != NONE and self.fits(row, cluster):
+                self.put(row, cluster)
                 continue
-            expanded[row] = True
+            for region in range(self.seeds):
+                if (self.count[region] == 0 and (region * rows) >> self.nb <= row
+                        and self.fits(row, region)):
+                    self.put(row, region)
+                    break
+
+    # -------------------------------------------------------------------------
+    # BFS seed
+    # -------------------------------------------------------------------------
+    def has_turn(self, cluster, expanded):
+        return (expanded[cluster] < len(self.queue[cluster])
+                and self.load[cluster] < self.share
+                and self.used[cluster] < self.room[cluster])
+
+    def grow(self):
+        graph = self.graph
+        expanded = [0] * self.n
+        pointer = 0
+        while True:
+            for step in range(self.n):
+                cluster = (pointer + step) % self.n
+                if self.has_turn(cluster, expanded):
+                    break
+            else:
+                return
+            row = self.queue[cluster][expanded[cluster]]
+            expanded[cluster] += 1
             for n in graph.row_chain[row]:
-                key = graph.key_of[n]
-                if graph.key_degree[key] > expand_limit:
+                key = self.key_of[n]
+                if self.home[key] != NONE or self.key_degree[key] > self.hub:
                     continue
+                self.home[key] = cluster
                 for m in graph.key_chain[key]:
-                    other = graph.row_of[m]
-                    if placement[other] < 0:
-                        queues[cluster].append(other)
+                    other = self.row_of[m]
+                    if (self.place[other] == NONE
+                            and self.load[cluster] + self.degree[other] <= self.share
+                            and self.fits(other, cluster)):
+                        self.put(other, cluster)
+            pointer = (cluster + 1) % self.n
 
-    for row in by_weight:
-        if placement[row] >= 0:
-            continue
-        room = [c for c in range(n_clusters) if count[c] < row_cap]
-        cluster = min(room, key=lambda c: (load[c], c))
-        placement[row] = cluster
-        load[cluster] += graph.row_degree[row]
-        count[cluster] += 1
-    return placement
-
-
-# -----------------------------------------------------------------------------
-# Refinement without a budget
-# -----------------------------------------------------------------------------
-def refine(graph, placement, n_clusters, row_cap, regs=RESET_REGS, pinned=None,
-           homes=None):
-    """Single-vertex moves of rows and keys until no move gains."""
-    pinned = pinned or {}
-    alpha, lambda_cut, lambda_bal = regs.weights
-    edge_weight = alpha + lambda_cut
-    placement = np.array(placement, dtype=np.int64)
-    if homes is None:
-        homes = majority_homes(graph, placement, n_clusters)
-    homes = np.array(homes, dtype=np.int64)
-    load = loads(graph, placement, n_clusters)
-    count = np.bincount(placement, minlength=n_clusters)
-    load_cap = regs.cap_ratio * graph.nnz / n_clusters
-    row_keys = [graph.key_of[chain] for chain in graph.row_chain]
-    key_rows = [graph.row_of[chain] for chain in graph.key_chain]
-    moves = 0
-    changed = True
-    while changed:
-        changed = False
-        for row in range(graph.rows):
-            if row in pinned:
+    # -------------------------------------------------------------------------
+    # Leftover rows
+    # -------------------------------------------------------------------------
+    def leftover(self):
+        for row in range(self.graph.rows):
+            if self.place[row] != NONE:
                 continue
-            source = placement[row]
-            degree = graph.row_degree[row]
-            hist = np.bincount(homes[row_keys[row]], minlength=n_clusters)
-            best_gain = 0.0
-            best = -1
-            for target in range(n_clusters):
-                if target == source:
-                    continue
-                if load[target] + degree > load_cap or count[target] >= row_cap:
-                    continue
-                gain = (edge_weight * (hist[target] - hist[source])
-                        - lambda_bal * 2 * degree * (load[target] - load[source] + degree))
-                if gain > best_gain:
-                    best_gain = gain
-                    best = target
-            if best >= 0:
-                placement[row] = best
-                load[source] -= degree
-                load[best] += degree
-                count[source] -= 1
-                count[best] += 1
-                moves += 1
-                changed = True
-        for key in range(graph.keys):
-            hist = np.bincount(placement[key_rows[key]], minlength=n_clusters)
-            source = homes[key]
-            target = int(np.argmax(hist))
-            if hist[target] > hist[source]:
-                homes[key] = target
-                moves += 1
-                changed = True
-    return placement, homes, moves
+            degree = self.degree[row]
+            sets = (
+                [j for j in range(self.n)
+                 if self.fits(row, j) and self.load[j] + degree <= self.capload],
+                [j for j in range(self.n) if self.fits(row, j)],
+                [j for j in range(self.n) if self.count[j] < self.c_rows_cap],
+            )
+            choice = next((s for s in sets if s), None)
+            if choice is None:
+                raise RuntimeError("row %d has no cluster with accumulator room" % row)
+            self.put(row, min(choice, key=lambda j: (self.load[j], j)))
+
+    # -------------------------------------------------------------------------
+    # Refinement without a budget
+    # -------------------------------------------------------------------------
+    def move_row(self, row):
+        graph = self.graph
+        source = self.place[row]
+        degree = self.degree[row]
+        hist = [0] * self.n
+        for n in graph.row_chain[row]:
+            home = self.home[self.key_of[n]]
+            if home != NONE:
+                hist[home] += 1
+        affinity = self.affinity[row]
+        best = NONE
+        best_eff = 0
+        for target in range(self.n):
+            if target == source or not self.fits(row, target):
+                continue
+            if self.load[target] + degree > self.capload:
+                continue
+            gain = (self.ew * (hist[target] - hist[source])
+                    + balance_delta(degree, self.load[source], self.load[target], self.regs))
+            if affinity != NONE:
+                gain -= self.regs.move_cost * (int(target != affinity)
+                                               - int(source != affinity))
+            if best == NONE or gain > best_eff:
+                best = target
+                best_eff = gain
+        if best == NONE or best_eff <= 0:
+            return False
+        self.take(row)
+        self.place[row] = best
+        self.load[best] += degree
+        self.count[best] += 1
+        self.used[best] += self.use(row, best)
+        self.row_moves += 1
+        return True
+
+    def move_key(self, key):
+        hist = [0] * self.n
+        for m in self.graph.key_chain[key]:
+            hist[self.place[self.row_of[m]]] += 1
+        target = max(range(self.n), key=lambda j: (hist[j], -j))
+        source = self.home[key]
+        current = hist[source] if source != NONE else 0
+        if self.ew * (hist[target] - current) > 0:
+            self.home[key] = target
+            self.key_moves += 1
+            return True
+        return False
+
+    def refine(self):
+        while True:
+            self.passes += 1
+            if self.passes > PASS_LIMIT:
+                raise RuntimeError("refinement did not converge")
+            moved = False
+            for row in range(self.graph.rows):
+                moved |= self.move_row(row)
+            for key in range(self.graph.keys):
+                moved |= self.move_key(key)
+            if not moved:
+                return
+
+    # -------------------------------------------------------------------------
+    # Lists
+    # -------------------------------------------------------------------------
+    def lists(self):
+        kept = [[] for _ in range(self.n)]
+        others = [[] for _ in range(self.n)]
+        leaving = [[] for _ in range(self.n)]
+        for row in range(self.graph.rows):
+            cluster = self.place[row]
+            affinity = self.affinity[row]
+            if affinity != NONE and cluster == affinity:
+                kept[cluster].append(row)
+            else:
+                others[cluster].append(row)
+            if affinity != NONE and cluster != affinity:
+                leaving[affinity].append(row)
+        return ([kept[i] + others[i] for i in range(self.n)],
+                [len(kept[i]) for i in range(self.n)], leaving)
 
 
-def partition(graph, n_clusters, row_cap, window_nnz, regs=RESET_REGS, pinned=None):
-    placement = seed(graph, n_clusters, row_cap, window_nnz, pinned)
-    seed_homes = majority_homes(graph, placement, n_clusters)
-    seed_score = score(graph, placement, n_clusters, regs, seed_homes)
-    placement, homes, moves = refine(graph, placement, n_clusters, row_cap, regs,
-                                     pinned, seed_homes)
+def place_window(row_of, key_of, rows=None, keys=None, carried=None, affinity=None,
+                 previous_rows=None, n_clusters=8, window_nnz=2048, c_rows_cap=64,
+                 regs=RESET_REGS, graph=None):
+    """Model placement of one window and its objective.
+
+    row_of and key_of give each nonzero's row id and key id in stream order.
+    carried and affinity are per row (affinity -1 for none), previous_rows
+    the previous window's row count per cluster (P_i).
+    """
+    if graph is None:
+        if rows is None:
+            rows = int(max(row_of)) + 1 if len(row_of) else 0
+        if keys is None:
+            keys = int(max(key_of)) + 1 if len(key_of) else 0
+        graph = Graph(row_of, key_of, rows, keys)
+    placer = Placer(graph, n_clusters, window_nnz, c_rows_cap, carried, affinity,
+                    previous_rows, regs)
+    placer.load_rows()
+    placer.grow()
+    placer.leftover()
+    seed = list(placer.place)
+    placer.refine()
+    placement = np.asarray(placer.place, dtype=np.int64)
+    scaled = objective(graph, placement, n_clusters, regs) if graph.nnz else 0
+    seed_scaled = objective(graph, seed, n_clusters, regs) if graph.nnz else 0
+    row_lists, carried_counts, leaving = placer.lists()
+    ratio, applies = balance(graph, placement, n_clusters)
     return {
         "placement": placement,
-        "homes": homes,
-        "seed_score": seed_score,
-        "score": score(graph, placement, n_clusters, regs, homes),
-        "moves": moves,
+        "homes": np.asarray(placer.home, dtype=np.int64),
+        "seed_placement": np.asarray(seed, dtype=np.int64),
+        "objective": scaled,
+        "score": objective_value(scaled, n_clusters),
+        "seed_objective": seed_scaled,
+        "seed_score": objective_value(seed_scaled, n_clusters),
+        "row_moves": placer.row_moves,
+        "key_moves": placer.key_moves,
+        "moves": placer.row_moves + placer.key_moves,
+        "passes": placer.passes,
+        "row_lists": row_lists,
+        "carried_counts": carried_counts,
+        "leaving_lists": leaving,
+        "loads": list(placer.load),
+        "rows_per_cluster": list(placer.count),
+        "balance": ratio,
+        "balance_applies": applies,
     }
 
 
@@ -247,7 +394,7 @@ def partition(graph, n_clusters, row_cap, window_nnz, regs=RESET_REGS, pinned=No
 # -----------------------------------------------------------------------------
 def meets_objective(hw_score, model_score):
     """Hardware objective at least F_model - 0.1 x abs(F_model)."""
-    return hw_score >= model_score - 0.1 * abs(model_score)
+    return 10 * hw_score >= 10 * model_score - abs(model_score)
 
 
 def balance(graph, placement, n_clusters):
@@ -259,23 +406,74 @@ def balance(graph, placement, n_clusters):
     return ratio, applies
 
 
-def partition_job(windows, cfg, k, regs=RESET_REGS):
-    """Model partition of every window, carried rows pinned."""
+# -----------------------------------------------------------------------------
+# Whole job
+# -----------------------------------------------------------------------------
+def partition_job(windows, cfg, k, regs=RESET_REGS, residency=None):
+    """Model partition of every window of a job.
+
+    Carried rows take the cluster of the previous window's placement. Other
+    rows take the cluster of the residency model (the resident-row directory
+    after the previous window was scheduled) as their affinity.
+    """
+    from . import traffic
+
+    if residency is None:
+        residency = traffic.RowResidency(cfg, k)
     results = []
     previous = {}
+    previous_rows = [0] * cfg.n_clusters
     row_cap = cfg.c_rows_cap(k)
     for window in windows:
         graph = Graph.of_window(window)
-        pinned = {}
-        for row, okey in enumerate(window.row_keys):
-            if window.carried[row] and okey in previous:
-                pinned[row] = previous[okey]
-        result = partition(graph, cfg.n_clusters, row_cap, cfg.window_nnz, regs, pinned)
-        ratio, applies = balance(graph, result["placement"], cfg.n_clusters)
-        result["balance"] = ratio
-        result["balance_applies"] = applies
-        result["pinned"] = len(pinned)
+        carried = []
+        affinity = []
+        for okey in window.row_keys:
+            if okey in previous:
+                carried.append(True)
+                affinity.append(previous[okey])
+            else:
+                carried.append(False)
+                affinity.append(residency.cluster_of(okey))
+        result = place_window(None, None, carried=carried, affinity=affinity,
+                              previous_rows=previous_rows, n_clusters=cfg.n_clusters,
+                              window_nnz=cfg.window_nnz, c_rows_cap=row_cap, regs=regs,
+                              graph=graph)
+        result["carried"] = sum(carried)
+        result["affine"] = sum(1 for c, a in zip(carried, affinity) if not c and a != NONE)
+        residency.schedule(window, result["placement"])
         results.append(result)
         previous = {okey: int(result["placement"][row])
                     for row, okey in enumerate(window.row_keys)}
+        previous_rows = result["rows_per_cluster"]
     return results
+
+
+# -----------------------------------------------------------------------------
+# Command line: one window per JSON line in, one result per line out
+# -----------------------------------------------------------------------------
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Model placement of dsk_part windows.")
+    parser.add_argument("input", help="JSON lines: row_of, key_of, carried, affinity, "
+                        "previous_rows, n_clusters, window_nnz, c_rows_cap, regs")
+    parser.add_argument("output")
+    args = parser.parse_args(argv)
+    with open(args.input) as source, open(args.output, "w") as sink:
+        for line in source:
+            if not line.strip():
+                continue
+            spec = json.loads(line)
+            regs = Regs(**spec.get("regs", {}))
+            result = place_window(spec["row_of"], spec["key_of"], spec.get("rows"),
+                                  spec.get("keys"), spec.get("carried"),
+                                  spec.get("affinity"), spec.get("previous_rows"),
+                                  spec.get("n_clusters", 8), spec.get("window_nnz", 2048),
+                                  spec.get("c_rows_cap", 64), regs)
+            out = {name: (value.tolist() if isinstance(value, np.ndarray) else value)
+                   for name, value in result.items()}
+            sink.write(json.dumps(out) + "\n")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

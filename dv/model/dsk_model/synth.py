@@ -44,10 +44,25 @@ def synthesize(folder):
         values["LANE_BUSY"] = record["lane_busy"][0]
         values["ACTIVE"] = -(-values["LANE_BUSY"] * 10 // (7 * lanes))
         values["CYCLES"] = values["ACTIVE"] + 5000
+        if "rd_beats_fixed" in record:
+            values["RD_BEATS"] = record["rd_beats_fixed"] + values["B_LINES"] \
+                + values["MERGES"] * record["c_lines_per_row"]
+            span = values["ACTIVE"] * config["n_clusters"]
+            busy = -(-values["LANE_BUSY"] // config["lanes"])
+            values["IDLE_WINDOW"] = max(span - busy, 1 if record["nnz"] else 0)
+            if record["distinct_rows"] > record["c_rows_total"]:
+                values["C_EVICT"] = values["MERGES"] - record["distinct_rows"] + 1
         for index, name in enumerate(COUNTERS):
             value = values.get(name, 0)
             log.append("CSR %03x %08x" % (CSR_CNT_BASE + 8 * index, value & 0xFFFFFFFF))
             log.append("CSR %03x %08x" % (CSR_CNT_BASE + 8 * index + 4, value >> 32))
+    # One merge per traced row, holding the whole sum
+    for entry in expect.get("order_rows", []):
+        words = fm.acc_encode(np.asarray([entry["prefixes"][-1]["value"]]), entry["format"])
+        line = np.zeros(16, dtype="<u4")
+        line[:entry["width"]] = words[0]
+        log.append("MEMWR %016x %s %016x" % (entry["addr"], line.tobytes()[::-1].hex(),
+                                               (1 << (4 * entry["width"])) - 1))
     for check in expect.get("csr_checks", []):
         if check["check"] == "err_addr":
             addr = check["high"] - 64
