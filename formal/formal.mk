@@ -4,7 +4,7 @@
 
 FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
-                 wb:order wb:cover \
+                 wb:order wb:mem wb:cover \
                  part:owner part:cover \
                  sched:once sched:bound sched:cover
 

@@ -12,8 +12,10 @@ TB_CASE_DIR   := dv/tests/cases
 TB_CASES      := $(notdir $(wildcard $(TB_CASE_DIR)/*))
 TOP_GEN       := dv/model/gen_cases.py
 TOP_CHECK     := dv/model/check.py
+TOP_SMALL_GEN := --small
 
-.PHONY: tb-build tb-build-small tb-selftest top-model-missing top-list-failed
+.PHONY: tb-build tb-build-small tb-selftest top-model-missing top-list-failed \
+        top-small-list-failed
 
 # -----------------------------------------------------------------------------
 # Builds: product configuration and the two-cluster, 512-nonzero one
@@ -22,12 +24,15 @@ tb-build: $(BUILD)/tb/Vtb_top
 
 tb-build-small: $(BUILD)/tb_small/Vtb_top
 
-$(BUILD)/tb/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F)
-	$(VERILATOR) $(VSIM_FLAGS) -f $(RTL_F) $(TB_FILES) --top-module tb_top -Mdir $(BUILD)/tb
+$(BUILD)/tb/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F) $(TB_DIR)/hier.vlt
+	$(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) -f $(RTL_F) $(TB_FILES) \
+	  --top-module tb_top -Mdir $(BUILD)/tb
+	$(call vsim_hier_make,$(BUILD)/tb,Vtb_top)
 
-$(BUILD)/tb_small/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F)
-	$(VERILATOR) $(VSIM_FLAGS) $(TB_SMALL) -f $(RTL_F) $(TB_FILES) --top-module tb_top \
-	  -Mdir $(BUILD)/tb_small
+$(BUILD)/tb_small/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F) $(TB_DIR)/hier.vlt
+	$(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) -f $(RTL_F) $(TB_FILES) \
+	  --top-module tb_top -Mdir $(BUILD)/tb_small
+	$(call vsim_hier_make,$(BUILD)/tb_small,Vtb_top)
 
 # -----------------------------------------------------------------------------
 # Memory model self-test
@@ -45,7 +50,10 @@ $(BUILD)/tb/selftest/Vtb_mem_selftest: $(TB_SELF_FILES)
 # Generated cases: model, simulation, checker
 # -----------------------------------------------------------------------------
 # A missing generator or a failing case list is a failed test, never an
-# empty list.
+# empty list. The lists take a few seconds of Python, so only the goals
+# that run the whole suite build them.
+TOP_LIST_GOALS := all test
+ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
   ifneq ($(.SHELLSTATUS),0)
@@ -55,9 +63,24 @@ ifneq ($(wildcard $(TOP_GEN)),)
   else
     TOP_TESTS += $(addprefix top-,$(TOP_CI_CASES))
   endif
+  TOP_SMALL_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci $(TOP_SMALL_GEN))
+  ifneq ($(.SHELLSTATUS),0)
+    TOP_TESTS += top-small-list-failed
+  else ifeq ($(strip $(TOP_SMALL_CI_CASES)),)
+    TOP_TESTS += top-small-list-failed
+  else
+    TOP_TESTS += $(addprefix top-small-,$(TOP_SMALL_CI_CASES))
+  endif
 else
   TOP_TESTS += top-model-missing
 endif
+endif
+
+# Cases that fail on a listed known issue run after the suite and do not
+# fail it.
+TOP_KNOWN_ISSUES  :=
+TOP_TESTS         := $(filter-out $(TOP_KNOWN_ISSUES),$(TOP_TESTS))
+KNOWN_ISSUE_TESTS += $(TOP_KNOWN_ISSUES)
 
 top-model-missing:
 	@echo "FAIL: $(TOP_GEN) is missing, so no generated top-level case can run" >&2
@@ -67,12 +90,25 @@ top-list-failed:
 	@echo "FAIL: $(TOP_GEN) --list --ci failed or listed no case" >&2
 	@exit 1
 
+top-small-list-failed:
+	@echo "FAIL: $(TOP_GEN) --list --ci $(TOP_SMALL_GEN) failed or listed no case" >&2
+	@exit 1
+
 top-%: tb-build
 	mkdir -p $(BUILD)/top
 	$(PYTHON) $(TOP_GEN) --out $(BUILD)/top --case $*
 	$(BUILD)/tb/Vtb_top +case=$(BUILD)/top/$* $(VSIM_RUN) > $(BUILD)/top/$*/sim.log || \
 	  { tail -n 5 $(BUILD)/top/$*/sim.log; exit 1; }
 	$(PYTHON) $(TOP_CHECK) $(BUILD)/top/$*
+
+# Same cases on the two-cluster, 512-nonzero build, from the model in the
+# same configuration
+top-small-%: tb-build-small
+	mkdir -p $(BUILD)/top_small
+	$(PYTHON) $(TOP_GEN) $(TOP_SMALL_GEN) --out $(BUILD)/top_small --case $*
+	$(BUILD)/tb_small/Vtb_top +case=$(BUILD)/top_small/$* $(VSIM_RUN) \
+	  > $(BUILD)/top_small/$*/sim.log || { tail -n 5 $(BUILD)/top_small/$*/sim.log; exit 1; }
+	$(PYTHON) $(TOP_CHECK) $(BUILD)/top_small/$*
 
 # -----------------------------------------------------------------------------
 # Hand-written cases, both configurations
@@ -114,4 +150,11 @@ TOP_ALL_CASES = $(shell $(PYTHON) $(TOP_GEN) --list)
 
 .PHONY: top-all
 top-all: tb-build
-	@scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))
+	@BUILD="$(BUILD)" scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))
+
+# Throughput targets of use case 2 on the 200,000-nonzero tensors
+PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
+
+.PHONY: perf
+perf: tb-build
+	@BUILD="$(BUILD)" scripts/run_tests.sh $(addprefix top-,$(PERF_CASES))
