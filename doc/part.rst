@@ -5,22 +5,76 @@ dsk_part partitioner
 1 Design
 ========
 
-dsk_part places every output row of a closed window on one cluster and
-writes one row list per cluster for dsk_sched. This version places rows
-by load alone. A row carried over from the previous window stays on the
-cluster of its previous-window row, and every other row goes to the
-least-loaded cluster that still has accumulator room. The load of a
-cluster is the number of nonzeros of the rows it holds, and its room is
-cfg.c_rows_cap rows, carried rows included.
+dsk_part places every output row of a closed window on one cluster with
+the partition objective of the architecture. It copies the window's rows,
+keys and chains into its own arrays, places carried and resident rows on
+the cluster where they sit, grows regions by breadth-first search from one
+seed row per empty region, places the rows that no region reached,
+refines the placement by single-vertex moves until the window's deadline,
+and writes one row list and one leaving list per cluster for dsk_sched.
 
-The BFS seed, the budgeted single-vertex refinement and the fixed-point
-scoring of the partition objective (internal edge weight, cut weight and
-load imbalance, weighted by the PART registers) are not built yet. Their
-ports are in place: the key and record read ports, ``i_regs`` with the
-weights, budget, cap and YIELD, and ``i_compute_waiting``. The key and
-record read enables are held low, and ``i_regs``, ``i_compute_waiting``
-and ``i_job_start`` are not used. PART_CAP is not applied, so balance
-comes only from the least-loaded choice.
+One engine walks every chain, one nonzero per cycle. The steps below
+run in the order given, and each is exact, so a model that runs the same
+steps in the same order gets the same placement, except where the
+deadline, PART_BUDGET or YIELD cut a step short. The phases and their
+lengths are listed below, with W nonzeros, R rows and K keys in the
+window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Work
+     - Cycles
+   * - load
+     - copy rows (one per cycle), keys and records (two per cycle),
+       look up affinities, place affinity and seed rows
+     - max(R, ceil(W / 2), ceil(K / 2)) + 6
+   * - seed
+     - breadth-first growth of the regions (section 5)
+     - one per chain entry walked, plus 4 per row turn and 3 per key
+       expansion, cut at the deadline
+   * - leftover
+     - place every row still unplaced (section 6)
+     - R + 1 per unplaced row + 2
+   * - refine
+     - row and key moves (section 7)
+     - about D(r) + 10 per row and deg(c) + 6 per key evaluated, cut at the
+       deadline, at PART_BUDGET and on YIELD
+   * - output
+     - row lists, leaving lists and the assignment table
+     - R + 4
+
+The unit is built from the modules in the table below. dsk_part_engine
+steps through the phases and, in each phase, routes the control module
+of that phase to the arrays, the chain walker and the placement write.
+A control module drives requests only while its own phase is active.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - dsk_part
+     - window intake, load reads through the window ports, directory
+       lookups, output pass, lists and assignment table
+   * - dsk_part_engine
+     - phase sequence, selection of reads, walker starts and writes,
+       cluster counters
+   * - dsk_part_walk
+     - record, row, key, home, placement and queue arrays, chain walker
+   * - dsk_part_seed
+     - load seed rows (section 4) and seed turns (section 5)
+   * - dsk_part_left
+     - leftover pass (section 6)
+   * - dsk_part_refine
+     - refinement passes, histograms and key targets (section 7)
+   * - dsk_part_gain
+     - row move gains and best target
+   * - dsk_part_argmin
+     - least-loaded cluster of a mask
+   * - dsk_part_bank2
+     - two-bank RAM with two writes per cycle
 
 2 Ports
 =======
@@ -32,105 +86,384 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
 
    * - Group
      - Ports
-     - Use in this version
+     - Use
    * - window in
      - i_win_valid, o_win_ready, i_win
      - one closed window at a time, ready only while idle
-   * - row info reads
-     - o_row_rd_en, o_row_rd, i_row_rd_data
-     - port 0 only, WIN_RD_LAT = 2
-   * - key and record reads
-     - o_key_rd_*, o_rec_rd_*
-     - enables held low
+   * - window reads
+     - o_row_rd_*, o_key_rd_*, o_rec_rd_*, and their data
+     - WIN_RD_LAT = 2; row info on port 0, keys and records on both
+       ports during the load only
+   * - resident directory
+     - o_res_rd_en, o_res_rd_okey, i_res_rd_hit, i_res_rd_cluster
+     - one lookup per non-carried row, result RES_RD_LAT = 2 cycles later
    * - window out
      - o_out_valid, i_out_ready, o_out
      - registered, holds until taken
-   * - row lists
+   * - lists
      - i_list_rd_en, i_list_rd, o_list_rd_data
-     - any cycle, LIST_RD_LAT = 2
+     - any cycle, LIST_RD_LAT = 2, ``leave`` selects the leaving list
    * - control
-     - i_cfg, i_job_start, i_stop, i_flush
-     - c_rows_cap is sampled when a window is taken
+     - i_cfg, i_regs, i_job_start, i_stop, i_flush, i_compute_waiting
+     - cfg and regs are sampled when a window is taken
 
 ``o_win_ready`` is low in reset, while ``i_stop`` or ``i_flush`` is high,
-and while a window is being placed. ``i_stop`` stops row reads and
-placements. ``i_flush`` returns the unit to idle and drops the window in
-progress and an untaken result.
+and while a window is in progress. ``i_stop`` stops new window reads,
+directory lookups and seed turns. Reads already issued return, and a
+chain walk in progress and the later passes run on until the flush that
+follows a stop. ``i_flush`` returns the unit to idle. ``i_job_start``
+forgets the row counts of the previous window, so the first window of a
+job has full row room.
 
-3 Placement
+3 Quantities
+============
+
+Every quantity of the algorithm is an integer. The weights are the PART
+registers as written (unsigned 8.8), so every gain below is an exact
+integer in units of 2^-8 of the objective. No term saturates and none is
+rounded, because each width holds its extreme value. N is N_CLUSTERS, a
+power of two, and NB = log2(N). The table gives the per-window constants,
+computed when the window is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Width
+   * - EW
+     - ALPHA + LAMBDA_CUT
+     - 17 bits
+   * - SHARE
+     - (W + N - 1) >> NB, the work share of a seed region
+     - 12 bits
+   * - CAPLOAD
+     - (PART_CAP x W) >> (8 + NB), the balance cap in nonzeros
+     - 20 bits
+   * - HUB
+     - WINDOW_NNZ >> NB, the largest key degree that is expanded
+     - 12 bits
+   * - S
+     - min(R, N), the number of seed regions
+     - 4 bits
+   * - ROOM_i
+     - c_rows_cap - P_i, where P_i is the number of rows of the previous
+       window placed on cluster i (0 for the first window of a job)
+     - 10 bits
+   * - T
+     - 2 x max(W, E) - W - (W >> NB), where
+       E = (c_lines x W) >> (NB + prod_log2)
+     - 16 bits
+
+The state of a placement is p(r), the cluster of row r or none, h(c), the
+home of key c or none, and per cluster the load L_i (nonzeros of its
+rows), the row count n_i and the room used U_i. A row r has degree D(r)
+and a key c degree deg(c). The affinity a(r) of a carried row is the
+cluster of its previous-window row, and that of a non-carried row whose
+directory lookup hits is the returned cluster. Other rows have none.
+
+Placing row r on cluster j uses one unit of room unless r is carried and
+j = a(r), because a carried row kept on its cluster is already one of
+the P_j rows. The placement fits when U_j + use(r, j) <= ROOM_j.
+
+4 Load and seed rows
+====================
+
+The load reads the window's rows in row-id order, one per cycle. For
+each row r, in that order:
+
+1. A carried row is placed on a(r). It always fits, as it uses no room.
+2. A non-carried row with an affinity is placed on a(r) if it fits.
+3. Otherwise the row is the seed of the lowest region g < S for which
+   n_g = 0, (g x R) >> NB <= r and the row fits on g, if there is one,
+   and is placed on g.
+4. Otherwise the row stays unplaced.
+
+A placement by steps 1 to 3 adds D(r) to L_j, one to n_j and use(r, j)
+to U_j, and appends r to the queue of cluster j. A region with an
+affinity row before its seed position takes no seed row, and the seed of
+region g is the first row at or after (g x R) >> NB that steps 1 and 2
+did not place and that no lower region took. Carried rows are placed whatever the load,
+so a cluster can start above SHARE.
+
+5 BFS seed
+==========
+
+The regions grow in turns, one row expansion per turn, taken round-robin
+over the clusters in index order from cluster 0. Cluster g has a turn
+while its queue holds a row it has not expanded, L_g < SHARE and
+U_g < ROOM_g. A turn of cluster g takes the next row r of its queue and
+walks the chain of r. For each nonzero of r, in chain order, with key c:
+
+* if h(c) is none and deg(c) <= HUB, then h(c) = g and the chain of c is
+  walked. Each nonzero of c, in chain order, with row r', places r' on g
+  when p(r') is none, L_g + D(r') <= SHARE and r' fits on g. The row is
+  appended to the queue of g.
+* otherwise the nonzero is passed over. A key above HUB never gets a home
+  in the seed, because it spans clusters anyway.
+
+The seed ends when no cluster has a turn or at the deadline T, counted
+from the cycle the window was taken. At the deadline the walk stops at
+once and the placements made so far stand.
+
+6 Leftover rows
+===============
+
+The leftover pass reads the rows in row-id order and places every row r
+that is still unplaced on the least-loaded cluster (lowest index on equal
+loads) of the first non-empty set of:
+
+1. the clusters j where r fits and L_j + D(r) <= CAPLOAD;
+2. the clusters j where r fits;
+3. the clusters j with n_j < c_rows_cap.
+
+With C_LEVEL of 4 or less the second set is never empty. The window holds
+at most N x c_rows_level rows and the previous window at most as many,
+so the room left always covers the rows still to place. With C_LEVEL
+above 4 the room rule cannot always hold, and the third set keeps every
+row placed within the accumulator. The pass does not count against the
+deadline or the budget.
+
+7 Refinement
+============
+
+7.1 Moves
+---------
+
+Refinement runs passes. A pass evaluates every row in row-id order and
+then every key in key-id order. A move is made at once, and later
+evaluations see it.
+
+For row r on cluster i, the engine walks the chain of r and counts H_j,
+the number of its nonzeros whose key has home j (keys without a home
+count nowhere). For every cluster j != i where r fits and
+L_j + D(r) <= CAPLOAD:
+
+* gain_j = EW x (H_j - H_i) - 2 x LAMBDA_B x D(r) x (L_j - L_i + D(r))
+* eff_j = gain_j - PART_MOVE_COST x ([j != a(r)] - [i != a(r)]) for a
+  row with an affinity, and eff_j = gain_j otherwise.
+
+The row moves to the j with the largest eff_j (lowest index on equal
+values) when that eff_j is above 0. The move subtracts D(r), one and
+use(r, i) from cluster i and adds them to cluster j.
+
+For key c with home i (or none), the engine walks the chain of c and
+counts G_j, the number of its nonzeros whose row is on j. With j the
+cluster of the largest G_j (lowest index on equal counts), the key moves
+to j when EW x (G_j - G_i) > 0, where G_i is 0 for a key without a home.
+Key moves change no load.
+
+The gain of a row move is the exact change of the objective for the
+current homes, and a key move raises the internal count, so every
+accepted move raises F minus PART_MOVE_COST for each row away from its
+affinity, and refinement ends.
+
+7.2 Widths
+----------
+
+The table gives the width of each signed term. H, G, D and L are 12-bit
+counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Width
+   * - EW x (H_j - H_i)
+     - 30 bits
+   * - LAMBDA_B x D(r)
+     - 28 bits, unsigned
+   * - L_j - L_i + D(r)
+     - 14 bits
+   * - 2 x LAMBDA_B x D(r) x (L_j - L_i + D(r))
+     - 43 bits
+   * - gain_j
+     - 44 bits
+   * - eff_j
+     - 45 bits
+
+7.3 Stop
+--------
+
+Refinement stops at the first of:
+
+* a whole pass without a move;
+* the deadline T, counted from the cycle the window was taken;
+* PART_BUDGET cycles after refinement started (a budget of 0 makes no
+  evaluation);
+* a cycle in which PART_CTRL.YIELD is set and ``i_compute_waiting`` is
+  high.
+
+The last three are checked every cycle, and the vertex being evaluated is
+then left as it is. The reference model has no budget and stops only on
+the first condition.
+
+8 Lists and row room
+====================
+
+The output pass reads the rows in row-id order and appends each row to
+one list. The row list of cluster i holds first the rows kept on their
+affinity (p(r) = a(r) = i, carried rows and directory hits alike), then
+its other rows, each group in row-id order. ``o_out.rows[i]`` is the
+list length and ``o_out.carried[i]`` the length of the first group.
+dsk_sched looks every row of that group up before it takes a victim on
+the cluster, so a resident row of the window is never evicted ahead of
+its own use.
+
+A row with an affinity that ends on another cluster (p(r) != a(r)) is a
+move. It is appended to the leaving list of cluster a(r), in row-id
+order, and ``o_out.leaving[i]`` gives that list's length. dsk_sched drains
+the row's old partial on that cluster before the window's first operation
+there, under the older window number, and opens a new slot on p(r). A row
+whose directory lookup hit is on a leaving list even when the room rule,
+not a gain, moved it.
+
+The output pass writes p(r) into the assignment table of the window's
+buffer, where the next window reads the clusters of its carried rows.
+The row counts n_i become the P_i of the next window of the job.
+
+9 Objective
 ===========
 
-A window is placed in two passes over its rows in row-id order.
+The objective of a placement is evaluated with each key at its best
+home, the cluster holding most of its nonzeros (lowest index on equal
+counts). For that placement no other choice of homes scores higher, and
+dsk_sched and dsk_rowcache never see the homes. With I the internal count
+under those homes, the testbench and the reference model compute the
+exact integer
 
-1. The carry pass reads each row's info. A carried row reads the cluster
-   of ``prev_row`` from the assignment table of the other buffer and is
-   placed there at once. Every other row is written to a pending list.
-2. The placement pass takes the pending rows in row-id order. A row goes
-   to the cluster with the smallest load among the clusters with room,
-   leaving out the cluster that took the previous row of this pass. Equal
-   loads go to the lower cluster index. When no other cluster has room
-   the row goes to the previous row's cluster.
+   256 x N x F = N x (ALPHA x I - LAMBDA_CUT x (W - I)) - LAMBDA_B x (N x sum of L_i^2 - W^2)
 
-The left-out cluster is the price of a pipelined choice. The comparator
-tree reads registered loads, and the placement in the commit register is
-not in them yet, so the previous row's cluster is the only one whose load
-may be stale. Because the window closes before N_CLUSTERS x c_rows_cap
-rows, a row always finds a cluster with room. The rule is exact, so the
-testbench recomputes every list from it.
+and compare F_hw with F_model, the model's unbudgeted result.
 
-Each placement appends the row to its cluster's list, so every list
-holds its carried rows first, in row-id order, then the placed rows in
-row-id order. ``o_out.rows[c]`` and ``o_out.carried[c]`` give the list
-length and the number of carried rows at its head.
-
-4 Storage
+10 Timing
 =========
 
-The arrays are listed below. All sit behind ``dsk_ram_1r1w``.
+The table gives the bounds that the RTL asserts, in cycles counted from
+the cycle after the window was taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Bound
+     - Assertion
+   * - end of the load
+     - max(R, ceil(W / 2), ceil(K / 2)) + 8
+     - a_load_bound
+   * - last cycle of the seed
+     - max(T, end of the load) + 2
+     - a_seed_deadline
+   * - refinement cycles
+     - none after T, apart from its first cycle
+     - a_refine_deadline
+   * - result offered on ``o_out``
+     - end of refinement + R + 8
+     - a_list_bound
+
+The leftover pass lies between the seed and refinement and takes at most
+2 x R + 2 cycles, so a window is offered at most max(T, end of the load)
++ 3 x R + 32 cycles after it was taken, which the testbench checks for
+every window.
+
+The table gives the measured cycle counts of windows at k = 128 in FP32
+(``make test-part``, group "cycle counts by window size"), with R near
+W / 3 and at most 256 rows. In every one of them the deadline cut the
+seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - W
+     - Rows
+     - Keys
+     - T
+     - Seed cycles
+     - Window taken to result
+   * - 64
+     - 21
+     - 26
+     - 56
+     - 22
+     - 116
+   * - 256
+     - 85
+     - 103
+     - 224
+     - 94
+     - 453
+   * - 1024
+     - 256
+     - 393
+     - 896
+     - 382
+     - 1,526
+   * - 2048
+     - 256
+     - 794
+     - 1,792
+     - 766
+     - 2,388
+
+11 Storage
+==========
+
+The arrays are listed below. All sit behind ``dsk_ram_1r1w``. The
+assignment table and the lists are placed in dsk_part, the other arrays
+in dsk_part_walk. The record, key and home arrays have two banks by the
+low bit of the index, so the load writes two entries per cycle.
 
 .. list-table::
    :header-rows: 1
 
    * - Array
      - Words x bits (product)
-     - Written
-     - Read
+     - Use
+   * - records
+     - WINDOW_NNZ x 46, 2 banks
+     - row id, key id, next of each chain, end flags
+   * - row info
+     - WINDOW_NNZ x 29
+     - chain head, degree, carried, affinity
+   * - key info
+     - WINDOW_NNZ x 23, 2 banks
+     - chain head, degree
+   * - homes
+     - WINDOW_NNZ x 4, 2 banks
+     - h(c) with a valid bit
+   * - placement
+     - WINDOW_NNZ x 4
+     - p(r) with a valid bit
+   * - queues
+     - N x 512 x 11
+     - rows in placement order, per cluster
    * - assignment table
      - 2 x WINDOW_NNZ x 3
-     - every placement, at {buffer, row}
-     - carry pass, at {other buffer, prev_row}
-   * - pending rows
-     - WINDOW_NNZ x 23
-     - carry pass, rows not carried
-     - placement pass
-   * - row lists
-     - 2 x N_CLUSTERS x 512 x 11
-     - every placement, at {buffer, cluster, index}
-     - list port
+     - p(r) of both buffers, for carried rows
+   * - row lists, leaving lists
+     - 2 x 2 x N x 512 x 11
+     - read by dsk_sched
 
-A cluster list holds up to min(512, WINDOW_NNZ) rows. The lists of a
-buffer are written only while a window of that buffer is placed, which
-happens only after dsk_sched has released the buffer, so list reads never
-meet a write to the same buffer.
+A list holds up to min(512, WINDOW_NNZ) rows. The lists of a buffer are
+written only while a window of that buffer is partitioned, after
+dsk_sched has released the buffer, so list reads never meet a write to
+the same buffer.
 
-5 Timing
-========
+12 Verification
+===============
 
-The carry pass issues one row read per cycle, and the placement pass
-places one row per cycle. The comparator tree spans the loads of all
-clusters in one stage and the load update takes the next, so the
-tree and the adder are never in one cycle. A window of R rows of which P
-are carried is offered on ``o_out`` about R + (R - P) + 10 cycles after it
-was taken. The testbench bounds it by R + (R - P) + 16.
-
-6 Verification
-==============
-
-The testbench (dv/unit/part) drives windows from a window-buffer model
-behind the row read port and reads every list back through the list
-port. It runs with 8 clusters and a 2,048-nonzero window (``make
-test-part``) and with 2 clusters and a 512-nonzero window (``make
-test-part-2cl``). The check groups are listed below.
+The testbench (dv/unit/part) models the window buffer behind the read
+ports and the resident directory behind its port, reads every list back
+through the list port, and runs its own implementation of sections 4 to
+7. Every window is checked for: each row on exactly one row list, kept
+carried rows at the head and in row order, carried counts and list
+lengths equal to ``o_out``, leaving lists equal to the rows placed away
+from their affinity, no cluster above its row room, and the cycle bound
+of section 10. When the deadline did not cut the seed, the placement and
+the move count must equal the testbench's reference. A refinement cut by
+the deadline, the budget or YIELD has made a prefix of the unbudgeted
+move sequence, so the reference then stops after the same number of
+moves. The test groups are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -138,24 +471,107 @@ test-part-2cl``). The check groups are listed below.
    * - Group
      - Windows
    * - random windows
-     - 48 windows over 6 jobs, random caps, light and heavy rows, 40% carried
+     - 24 windows over 4 jobs, carried and resident rows, unbudgeted
+       registers at k = 512
    * - single output row
-     - one row of WINDOW_NNZ nonzeros, then one carried row
-   * - heavy rows above the cap
-     - N_CLUSTERS + 1 rows of equal weight, and 12 heavy rows among light ones
-   * - rows at c_rows_cap
-     - caps of 1 to 3 rows with every cluster full, and WINDOW_NNZ rows at cap 256
-   * - carried rows pinned
-     - seven windows in which every row is carried
-   * - reset mid-window
-     - reset during the carry pass, then clean windows
-   * - stop and flush
-     - stop and flush during a window, then clean windows
+     - one row of WINDOW_NNZ nonzeros on distinct keys, on one key, then a
+       carried single row
+   * - every nonzero on one key
+     - one key above the hub limit, 256 rows
+   * - hub keys
+     - three keys above WINDOW_NNZ / N_CLUSTERS among thin ones
+   * - budget 0
+     - no move and at most one refinement cycle
+   * - YIELD in mid-refinement
+     - refinement stops within two cycles of ``i_compute_waiting``, and
+       does not stop without YIELD
+   * - every row carried
+     - four windows of the same rows
+   * - carried rows that move
+     - moves at PART_MOVE_COST = 0, none at 0xFFFF
+   * - resident rows
+     - directory hits from older windows, some evicted
+   * - rows at capacity
+     - N x c_rows_cap rows for caps 1 to 3, and half that with the room
+       rule
+   * - light rows with a few heavy ones
+     - four heavy rows among 252 light rows at c_rows_cap = 64
+   * - register effects
+     - ALPHA, LAMBDA_CUT, LAMBDA_B, BUDGET, CAP, MOVE_COST and YIELD each
+       change the placement of the same window
+   * - cycle counts
+     - W from 64 to WINDOW_NNZ at k = 128
+   * - reset and flush
+     - reset and stop with flush in mid-window, then clean windows
 
-Every window is checked for: each row placed exactly once, no cluster
-above c_rows_cap, carried rows on the cluster of their previous-window
-row and at the head of the list, carried counts and list lengths equal to
-``o_out``, every list equal to the reference placement of section 3, and
-the cycle bound of section 5. The RTL asserts that no row is placed twice,
-that every row is placed before the result is offered, and that no
-placement exceeds the cap.
+The table gives the results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``make test-part`` (8 clusters, 2,048 nonzeros)
+     - 181,163 checks, no error, 93 windows equal to the reference (2 of
+       them converged)
+   * - ``make test-part-2cl`` (2 clusters, 512 nonzeros)
+     - 47,215 checks, no error, 103 windows equal to the reference (76 of
+       them converged)
+   * - ``make test-part-uc3`` (reset registers, k = 128)
+     - objective met in 2 of 34 throughput-tensor windows, balance met in
+       31 of 34 (known issue, section 13)
+
+The row-ownership proof of the formal proofs document (tasks part:owner
+and part:cover) runs on this RTL at a window of 16 nonzeros and two
+clusters. The first window there is offered at step 17 and a second
+window's carried row is read back at step 35. part:owner passes at depth
+20, so it sees the lists of the first window only, in its last two steps
+(section 5 of that document).
+
+The reference of the testbench and the reference model were written
+from this document separately. They have not yet been compared with each
+other window by window, because every throughput-tensor window has its
+seed cut by the deadline.
+
+``make test-part-uc3`` writes the first 12 windows of each of the three
+throughput tensors (20,000 nonzeros, C_LEVEL = 4) with part_windows.py,
+runs them at the reset register values, and compares each placement's
+objective with the reference model's unbudgeted partition of the same
+window, with the same carried rows.
+
+13 Known limitations
+====================
+
+The architecture's seed budget of WINDOW_NNZ / 2 + 64 cycles is not met.
+One engine walks one chain entry per cycle, the load alone takes about
+W / 2 cycles through the two window ports, and a seed walks up to 2 x W
+entries. At k of 128 or less the deadline T = 7 x W / 8 leaves the seed
+about 3 x W / 8 cycles, so it is cut in every measured window and
+refinement gets no cycle. The leftover and list passes add up to 3 x R
+cycles after T, so a window with many rows misses the window-period
+condition.
+
+The use-case-3 targets are therefore missed at the reset register values
+(``make test-part-uc3``): F_hw reaches F_model - 0.1 x abs(F_model) in 2
+of 34 throughput-tensor windows, and the busiest cluster stays within
+1.15 of the mean in 31 of 34. Meeting them needs the chains copied into
+dsk_part while the window fills, so that no load phase remains, a seed
+grown by one walker per region on replicated chain arrays, and a
+refinement that gathers the histograms of several vertices at once.
+
+A copy made during fill from the record tap of dsk_window would remove
+the ceil(W / 2) term of the load, which would then take
+max(R, ceil(K / 2)) + 6 cycles (403 instead of 1,030 for the 2,048-nonzero
+window of section 10). It is not built. It needs the row id and the key
+link and key tail of each record on the tap, beside the row link and row
+tail that are there now. dsk_window fills one buffer while dsk_part
+partitions the other, so the record array must hold both buffers. Each
+tap cycle writes the new record and the next field of its row tail and
+of its key tail, so the two next fields need arrays of their own, and
+the end flags must come from an epoch or from the degrees, because
+setting them at the new record would take a second write to each next
+array in the same cycle. The unit testbench must drive the tap, or the
+port-based load stays the only path it tests.
+
+With C_LEVEL above 4 the row room cannot always hold, and the third
+leftover set places a row on a cluster that may wait for slots.

@@ -6,6 +6,13 @@ rtl/common/dsk_arb_rr.sv
 rtl/common/dsk_arb_fixed.sv
 rtl/common/dsk_freelist.sv
 rtl/common/dsk_ram_1rw.sv
+rtl/common/fakeram7_256x256.sv
+rtl/common/fakeram7_128x64.sv
+rtl/common/fakeregfile_128x64.sv
+rtl/common/fakeregfile_64x64.sv
+rtl/common/fakeregfile_32x46.sv
+rtl/common/dsk_ram_1rw_macro.sv
+rtl/common/dsk_ram_1r1w_macro.sv
 rtl/common/dsk_ram_1r1w.sv
 rtl/cmd/dsk_cmd_mul.sv
 rtl/cmd/dsk_cmd_decode.sv
@@ -25,8 +32,18 @@ rtl/window/dsk_window_table.sv
 rtl/window/dsk_window_store.sv
 rtl/window/dsk_window.sv
 rtl/part/dsk_part_argmin.sv
+rtl/part/dsk_part_bank2.sv
+rtl/part/dsk_part_gain.sv
+rtl/part/dsk_part_walk.sv
+rtl/part/dsk_part_seed.sv
+rtl/part/dsk_part_left.sv
+rtl/part/dsk_part_refine.sv
+rtl/part/dsk_part_engine.sv
 rtl/part/dsk_part.sv
 rtl/sched/dsk_sched_keys.sv
+rtl/sched/dsk_sched_index.sv
+rtl/sched/dsk_sched_mirror.sv
+rtl/sched/dsk_sched_resident.sv
 rtl/sched/dsk_sched_cluster.sv
 rtl/sched/dsk_sched.sv
 rtl/rowcache/dsk_rowcache_pkg.sv
@@ -45,5 +62,6 @@ rtl/acc/dsk_acc_cluster.sv
 rtl/acc/dsk_acc.sv
 rtl/wb/dsk_wb_fadd.sv
 rtl/wb/dsk_wb_addr.sv
+rtl/wb/dsk_wb_order.sv
 rtl/wb/dsk_wb.sv
 rtl/top/dsk_top.sv

@@ -17,8 +17,14 @@ module fv_part
     input dsk_win_info_t                             i_win,
     input logic          [WINDOW_NNZ-1:0]            i_carry,
     input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_prev_row,
-    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_degree,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_row_of,
+    input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_key_of,
     input logic          [      SLOT_W:0]            i_cap,
+    input logic          [       LPR_W-1:0]          i_c_lines,
+    input dsk_part_regs_t                            i_regs,
+    input logic                                      i_res_hit,
+    input logic          [        CL_W-1:0]          i_res_cluster,
+    input logic                                      i_compute_waiting,
     input logic                                      i_out_ready,
 
     // free list reads, and the one read result kept per buffer
@@ -47,11 +53,17 @@ module fv_part
   dsk_part_out_t               out;
   logic          [   ID_W-1:0] list_rd_data;
   logic          [   SLOT_W:0] cap_r;
+  logic          [  LPR_W-1:0] c_lines_r;
+  dsk_part_regs_t              regs_r;
+  dsk_key_info_t [N_PORTS-1:0] key_rd_data;
+  dsk_rec_t      [N_PORTS-1:0] rec_rd_data;
+  logic                        res_rd_en;
+  logic          [  KEY_W-1:0] res_rd_okey;
 
   always_comb begin
     cfg            = '0;
     cfg.k          = K_W'(4);
-    cfg.c_lines    = LPR_W'(1);
+    cfg.c_lines    = c_lines_r;
     cfg.c_rows_cap = cap_r;
   end
 
@@ -64,7 +76,7 @@ module fv_part
       .i_rst_n          (i_rst_n),
       .i_cfg            (cfg),
       .i_job_start      (1'b0),
-      .i_regs           ('0),
+      .i_regs           (regs_r),
       .i_stop           (1'b0),
       .i_flush          (1'b0),
       .i_win_valid      (i_win_valid),
@@ -75,17 +87,21 @@ module fv_part
       .i_row_rd_data    (row_rd_data),
       .o_key_rd_en      (key_rd_en),
       .o_key_rd         (key_rd),
-      .i_key_rd_data    ('0),
+      .i_key_rd_data    (key_rd_data),
       .o_rec_rd_en      (rec_rd_en),
       .o_rec_rd         (rec_rd),
-      .i_rec_rd_data    ('0),
+      .i_rec_rd_data    (rec_rd_data),
+      .o_res_rd_en      (res_rd_en),
+      .o_res_rd_okey    (res_rd_okey),
+      .i_res_rd_hit     (i_res_hit),
+      .i_res_rd_cluster (i_res_cluster),
       .o_out_valid      (out_valid),
       .i_out_ready      (i_out_ready),
       .o_out            (out),
       .i_list_rd_en     (i_list_rd_en),
       .i_list_rd        (i_list_rd),
       .o_list_rd_data   (list_rd_data),
-      .i_compute_waiting(1'b0)
+      .i_compute_waiting(i_compute_waiting)
   );
 
   // ---------------------------------------------------------------------------
@@ -97,12 +113,16 @@ module fv_part
   logic                                               win_take;
   logic        [      1:0][WINDOW_NNZ-1:0]            carry_r;
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] prev_row_r;
-  logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] degree_r;
+  logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] row_of_r;
+  logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] key_of_r;
+  logic        [      1:0][     CNT_W-1:0]            nnz_r;
   logic        [      1:0][     CNT_W-1:0]            nrows_r;
   logic        [      1:0]                            filled_r;
   logic                                               next_buf_r;
   logic        [      2:1]                            rd_valid_r;
   dsk_win_rd_t [      2:1]                            rd_addr_r;
+  dsk_win_rd_t [N_PORTS-1:0][2:1]                     key_addr_r;
+  dsk_win_rd_t [N_PORTS-1:0][2:1]                     rec_addr_r;
   logic                                               rd_buf;
   logic        [ROW_W-1:0]                            rd_row;
 
@@ -110,23 +130,87 @@ module fv_part
   assign rd_buf   = rd_addr_r[2].buf_sel;
   assign rd_row   = rd_addr_r[2].addr[ROW_W-1:0];
 
-  // row info returns WIN_RD_LAT cycles after the read
+  // Degree, chain head and chain links follow from the nonzeros' ids.
+  function automatic logic [CNT_W-1:0] count_of(input logic b, input logic is_key,
+                                               input logic [ROW_W-1:0] id);
+    logic [CNT_W-1:0] n;
+    n = '0;
+    for (int i = 0; i < WINDOW_NNZ; i++) begin
+      if ((CNT_W'(i) < nnz_r[b]) && ((is_key ? key_of_r[b][i] : row_of_r[b][i]) == id)) begin
+        n = n + 1'b1;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic [ID_W-1:0] head_of(input logic b, input logic is_key,
+                                             input logic [ROW_W-1:0] id);
+    logic [ID_W-1:0] h;
+    h = '0;
+    for (int i = WINDOW_NNZ - 1; i >= 0; i--) begin
+      if ((CNT_W'(i) < nnz_r[b]) && ((is_key ? key_of_r[b][i] : row_of_r[b][i]) == id)) begin
+        h = ID_W'(i);
+      end
+    end
+    return h;
+  endfunction
+
+  function automatic dsk_rec_t rec_of(input logic b, input logic [ROW_W-1:0] n);
+    dsk_rec_t rec;
+    rec         = '0;
+    rec.row_id  = ID_W'(row_of_r[b][n]);
+    rec.key_id  = ID_W'(key_of_r[b][n]);
+    rec.row_end = 1'b1;
+    rec.key_end = 1'b1;
+    for (int i = WINDOW_NNZ - 1; i >= 0; i--) begin
+      if ((i > 32'(n)) && (CNT_W'(i) < nnz_r[b])) begin
+        if (row_of_r[b][i] == row_of_r[b][n]) begin
+          rec.row_next = ID_W'(i);
+          rec.row_end  = 1'b0;
+        end
+        if (key_of_r[b][i] == key_of_r[b][n]) begin
+          rec.key_next = ID_W'(i);
+          rec.key_end  = 1'b0;
+        end
+      end
+    end
+    return rec;
+  endfunction
+
+  // reads return WIN_RD_LAT cycles after the read
   always_comb begin
     row_rd_data             = '0;
     row_rd_data[0].okey     = KEY_W'(rd_row);
-    row_rd_data[0].degree   = CNT_W'(degree_r[rd_buf][rd_row]);
+    row_rd_data[0].degree   = count_of(rd_buf, 1'b0, rd_row);
+    row_rd_data[0].head     = head_of(rd_buf, 1'b0, rd_row);
     row_rd_data[0].carry    = carry_r[rd_buf][rd_row];
     row_rd_data[0].prev_row = ID_W'(prev_row_r[rd_buf][rd_row]);
+    for (int p = 0; p < N_PORTS; p++) begin
+      key_rd_data[p]        = '0;
+      key_rd_data[p].degree = count_of(key_addr_r[p][2].buf_sel, 1'b1,
+                                       key_addr_r[p][2].addr[ROW_W-1:0]);
+      key_rd_data[p].head   = head_of(key_addr_r[p][2].buf_sel, 1'b1,
+                                      key_addr_r[p][2].addr[ROW_W-1:0]);
+      rec_rd_data[p]        = rec_of(rec_addr_r[p][2].buf_sel, rec_addr_r[p][2].addr[ROW_W-1:0]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     started_r    <= 1'b1;
     rd_addr_r[1] <= row_rd[0];
     rd_addr_r[2] <= rd_addr_r[1];
+    for (int p = 0; p < N_PORTS; p++) begin
+      key_addr_r[p][1] <= key_rd[p];
+      key_addr_r[p][2] <= key_addr_r[p][1];
+      rec_addr_r[p][1] <= rec_rd[p];
+      rec_addr_r[p][2] <= rec_addr_r[p][1];
+    end
     if (win_take) begin
       carry_r[i_win.buf_sel]    <= i_carry;
       prev_row_r[i_win.buf_sel] <= i_prev_row;
-      degree_r[i_win.buf_sel]   <= i_degree;
+      row_of_r[i_win.buf_sel]   <= i_row_of;
+      key_of_r[i_win.buf_sel]   <= i_key_of;
+      nnz_r[i_win.buf_sel]      <= i_win.nnz;
       nrows_r[i_win.buf_sel]    <= i_win.nrows;
     end
     if (!i_rst_n) begin
@@ -142,10 +226,12 @@ module fv_part
     end
   end
 
-  // job constant
+  // job constants
   always_ff @(posedge i_clk) begin
     if (!started_r) begin
-      cap_r <= i_cap;
+      cap_r     <= i_cap;
+      c_lines_r <= i_c_lines;
+      regs_r    <= i_regs;
     end
   end
 
@@ -222,12 +308,36 @@ module fv_part
 
     // the window fits the clusters and alternates buffers
     assume ((i_cap != '0) && (i_cap <= (SLOT_W + 1)'(WINDOW_NNZ)));
+    assume ((i_c_lines != '0) && (i_c_lines <= LPR_W'(32)));
     if (i_win_valid) begin
       assume (i_win.buf_sel == next_buf_r);
       assume ((i_win.nrows != '0) && (i_win.nrows <= CNT_W'(WINDOW_NNZ)));
       assume (32'(i_win.nrows) <= N_CLUSTERS * 32'(cap_r));
+      assume ((i_win.nnz != '0) && (i_win.nnz <= CNT_W'(WINDOW_NNZ)));
+      assume ((i_win.nkeys != '0) && (i_win.nkeys <= i_win.nnz));
+      assume (i_win.nrows <= i_win.nnz);
+      // every id below the counts has a nonzero, and no nonzero names another
+      for (int i = 0; i < WINDOW_NNZ; i++) begin
+        if (CNT_W'(i) < i_win.nnz) begin
+          assume (CNT_W'(i_row_of[i]) < i_win.nrows);
+          assume (CNT_W'(i_key_of[i]) < i_win.nkeys);
+        end
+      end
       for (int r = 0; r < WINDOW_NNZ; r++) begin
-        assume (i_degree[r] != '0);
+        logic row_seen;
+        logic key_seen;
+        row_seen = 1'b0;
+        key_seen = 1'b0;
+        for (int i = 0; i < WINDOW_NNZ; i++) begin
+          if (CNT_W'(i) < i_win.nnz) begin
+            row_seen = row_seen || (32'(i_row_of[i]) == r);
+            key_seen = key_seen || (32'(i_key_of[i]) == r);
+          end
+        end
+        if (CNT_W'(r) < i_win.nrows) assume (row_seen);
+        if (CNT_W'(r) < i_win.nkeys) assume (key_seen);
+      end
+      for (int r = 0; r < WINDOW_NNZ; r++) begin
         // a carried row names a distinct row of the window before
         if (i_carry[r] && (r < 32'(i_win.nrows))) begin
           assume (filled_r[!i_win.buf_sel]);
@@ -244,6 +354,8 @@ module fv_part
     // list reads within the list depth
     assume (32'(i_list_rd.cluster) < N_CLUSTERS);
     assume (32'(i_list_rd.index) < WINDOW_NNZ);
+    // the ownership properties read the row lists
+    assume (!i_list_rd.leave);
   end
 
   // ---------------------------------------------------------------------------
@@ -266,12 +378,11 @@ module fv_part
           || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
     || (kept_row_r[lr_buf] != list_rd_data));
 
-  // a carried row stays on the cluster that held it in the window before
-  a_carry_home :
-  assert property (@(posedge i_clk)
-    !(lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
-      && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])))
-    || (kept_cluster_r[!lr_buf] == lr_cluster));
+  c_out_offered :
+  cover property (@(posedge i_clk) i_rst_n && out_valid);
+
+  c_list_live :
+  cover property (@(posedge i_clk) lr_live);
 
   c_carry_checked :
   cover property (@(posedge i_clk)
@@ -293,11 +404,6 @@ module fv_part
      && ((kept_cluster_r[lr_buf] != lr_cluster)
          || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
     |-> (kept_row_r[lr_buf] != list_rd_data));
-  sva_carry_home :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
-     && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])))
-    |-> (kept_cluster_r[!lr_buf] == lr_cluster));
 `endif
 
 endmodule

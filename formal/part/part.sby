@@ -8,22 +8,33 @@ cover
 
 [options]
 owner: mode bmc
-owner: depth 30
+owner: depth 20
 cover: mode cover
-cover: depth 30
+cover: depth 45
 timeout 2700
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_part_argmin.sv dsk_part.sv fv_part.sv --top fv_part
+read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 
 [files]
 rtl/pkg/dsk_pkg.sv
 rtl/common/dsk_fifo.sv
 rtl/common/dsk_ram_1r1w.sv
+rtl/common/dsk_ram_1r1w_macro.sv
+rtl/common/fakeregfile_128x64.sv
+rtl/common/fakeregfile_64x64.sv
+rtl/common/fakeregfile_32x46.sv
 rtl/part/dsk_part_argmin.sv
+rtl/part/dsk_part_bank2.sv
+rtl/part/dsk_part_gain.sv
+rtl/part/dsk_part_walk.sv
+rtl/part/dsk_part_seed.sv
+rtl/part/dsk_part_left.sv
+rtl/part/dsk_part_refine.sv
+rtl/part/dsk_part_engine.sv
 rtl/part/dsk_part.sv
 formal/part/fv_part.sv

@@ -33,12 +33,18 @@ module dsk_part
     output dsk_win_rd_t   [N_PORTS-1:0] o_rec_rd,
     input  dsk_rec_t      [N_PORTS-1:0] i_rec_rd_data,
 
+    // resident-row directory of dsk_sched
+    output logic             o_res_rd_en,
+    output logic [KEY_W-1:0] o_res_rd_okey,
+    input  logic             i_res_rd_hit,
+    input  logic [ CL_W-1:0] i_res_rd_cluster,
+
     // partitioned window out
     output logic          o_out_valid,
     input  logic          i_out_ready,
     output dsk_part_out_t o_out,
 
-    // per-cluster row lists
+    // per-cluster row and leaving lists
     input  logic                    i_list_rd_en,
     input  dsk_list_rd_t            i_list_rd,
     output logic         [ID_W-1:0] o_list_rd_data,
@@ -50,361 +56,468 @@ module dsk_part
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
-  localparam int unsigned ROW_IDX_W = $clog2(WINDOW_NNZ);
+  localparam int unsigned NB = $clog2(N_CLUSTERS);
+  localparam int unsigned WIN_IDX_W = $clog2(WINDOW_NNZ);
   localparam int unsigned LIST_DEPTH = ((1 << SLOT_W) < WINDOW_NNZ) ? (1 << SLOT_W) : WINDOW_NNZ;
   localparam int unsigned LIST_IDX_W = $clog2(LIST_DEPTH);
-  localparam int unsigned LIST_ADDR_W = 1 + CL_IDX_W + LIST_IDX_W;
   localparam int unsigned LIST_WORDS = 2 * (1 << CL_IDX_W) * LIST_DEPTH;
-  localparam int unsigned PEND_W = ID_W + CNT_W;
-  localparam int unsigned ROWS_W = SLOT_W + 1;
-  localparam int unsigned FEED_DEPTH = 4;
-  localparam int unsigned FEED_CNT_W = $clog2(FEED_DEPTH + 1);
+  localparam int unsigned ROOM_W = SLOT_W + 1;
+  localparam int unsigned CAP_W = 20;
+  localparam int unsigned TIME_W = 20;
+  localparam int unsigned REC_W = 4 * WIN_IDX_W + 2;
+  localparam int unsigned KINFO_W = WIN_IDX_W + CNT_W;
 
   typedef enum logic [1:0] {
     S_IDLE,
-    S_CARRY,
-    S_PLACE,
-    S_OUT
+    S_RUN,
+    S_LIST,
+    S_OFFER
   } state_e;
 
   // ---------------------------------------------------------------------------
-  // Window state
+  // Window take and per-window constants
   // ---------------------------------------------------------------------------
   state_e                                     state_r;
   dsk_win_info_t                              win_r;
-  logic          [    ROWS_W-1:0]             cap_r;
-  logic          [     CNT_W-1:0]             issue_idx_r;
-  logic          [     CNT_W-1:0]             pend_cnt_r;
-  logic          [     CNT_W-1:0]             pend_rd_idx_r;
-  logic          [N_CLUSTERS-1:0][ CNT_W-1:0] load_r;
-  logic          [N_CLUSTERS-1:0][ROWS_W-1:0] count_r;
-  logic          [N_CLUSTERS-1:0][ROWS_W-1:0] carried_r;
-  logic          [N_CLUSTERS-1:0]             room_r;
-  logic                                       prev_valid_r;
-  logic          [  CL_IDX_W-1:0]             prev_r;
   logic                                       win_take;
-  logic                                       commit_valid_r;
-  logic                                       commit_carried_r;
-  logic          [      ID_W-1:0]             commit_row_r;
-  logic          [     CNT_W-1:0]             commit_degree_r;
-  logic          [  CL_IDX_W-1:0]             commit_cluster_r;
-  logic          [    ROWS_W-1:0]             commit_index;
+  logic          [    ROOM_W-1:0]             rows_cap_r;
+  logic          [     LPR_W-1:0]             c_lines_r;
+  logic          [           1:0]             prod_log2_r;
+  logic          [          16:0]             edge_weight_r;
+  logic          [          15:0]             lambda_bal_r;
+  logic          [          15:0]             move_cost_r;
+  logic          [          15:0]             budget_r;
+  logic          [          15:0]             cap_r;
+  logic                                       yield_en_r;
+  logic          [N_CLUSTERS-1:0][ROOM_W-1:0] prev_rows_r;
+  logic          [N_CLUSTERS-1:0][ROOM_W-1:0] room_r;
+  logic          [     CNT_W-1:0]             share_r;
+  logic          [     CAP_W-1:0]             capload_r;
+  logic          [N_CLUSTERS-1:0][ CNT_W-1:0] seed_pos_r;
+  logic          [N_CLUSTERS-1:0]             seed_region_r;
+  logic          [    TIME_W-1:0]             compute_est_r;
+  logic          [    TIME_W-1:0]             deadline_r;
+  logic          [    TIME_W-1:0]             elapsed_r;
+  logic                                       engine_start;
 
-  assign o_win_ready = i_rst_n && (state_r == S_IDLE) && !i_stop && !i_flush;
-  assign win_take    = i_win_valid && o_win_ready;
+  assign o_win_ready  = i_rst_n && (state_r == S_IDLE) && !i_stop && !i_flush;
+  assign win_take     = i_win_valid && o_win_ready;
+  assign engine_start = win_take;
+
+  always_ff @(posedge i_clk) begin
+    if (win_take) begin
+      win_r         <= i_win;
+      rows_cap_r    <= i_cfg.c_rows_cap;
+      c_lines_r     <= i_cfg.c_lines;
+      prod_log2_r   <= i_cfg.prod_log2;
+      edge_weight_r <= 17'(i_regs.alpha) + 17'(i_regs.lambda_cut);
+      lambda_bal_r  <= i_regs.lambda_bal;
+      move_cost_r   <= i_regs.move_cost;
+      budget_r      <= i_regs.budget;
+      cap_r         <= i_regs.cap;
+      yield_en_r    <= i_regs.yield_en;
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        room_r[c] <= i_cfg.c_rows_cap - (i_win.has_prev ? prev_rows_r[c] : '0);
+      end
+    end
+  end
+
+  // Second cycle: shares, caps and seed positions from the registered window
+  always_ff @(posedge i_clk) begin
+    logic [CNT_W+16-1:0] cap_product;
+    logic [  TIME_W-1:0] compute_product;
+    cap_product     = (CNT_W + 16)'(cap_r) * (CNT_W + 16)'(win_r.nnz);
+    compute_product = TIME_W'(c_lines_r) * TIME_W'(win_r.nnz);
+    share_r       <= CNT_W'((32'(win_r.nnz) + N_CLUSTERS - 1) >> NB);
+    capload_r     <= CAP_W'(cap_product >> (8 + NB));
+    compute_est_r <= (compute_product >> NB) >> prod_log2_r;
+    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+      seed_pos_r[g]    <= CNT_W'((32'(g) * 32'(win_r.nrows)) >> NB);
+      seed_region_r[g] <= 32'(g) < 32'(win_r.nrows);
+    end
+  end
+
+  // Third cycle: the deadline, 2 x max(fill, compute) - fill - schedule
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W-1:0] fill;
+    logic [TIME_W-1:0] longer;
+    fill   = TIME_W'(win_r.nnz);
+    longer = (compute_est_r > fill) ? compute_est_r : fill;
+    deadline_r <= (longer << 1) - fill - (fill >> NB);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      elapsed_r <= '0;
+    end else if (win_take) begin
+      elapsed_r <= '0;
+    end else if (elapsed_r != '1) begin
+      elapsed_r <= elapsed_r + 1'b1;
+    end
+  end
+
+  // The constants settle by cycle 3, before the first row decision.
+  logic deadline_hit;
+  assign deadline_hit = (elapsed_r >= 3) && (elapsed_r >= deadline_r);
 
   // ---------------------------------------------------------------------------
-  // Carry pass: row info reads
+  // Load: window reads
   // ---------------------------------------------------------------------------
-  logic                          row_rd_issue;
-  logic          [2:1]           row_tag_valid_r;
-  logic          [2:1][ID_W-1:0] row_tag_r;
-  dsk_row_info_t                 row_info;
-  logic                          row_is_carried;
-  logic                          row_is_new;
+  logic             loading_r;
+  logic [CNT_W-1:0] row_issue_r;
+  logic [CNT_W-1:0] key_issue_r;
+  logic [CNT_W-1:0] rec_issue_r;
+  logic             row_rd_fire;
+  logic             key_rd_fire;
+  logic             rec_rd_fire;
+  logic [      1:0] key_rd_lane;
+  logic [      1:0] rec_rd_lane;
 
-  assign row_rd_issue   = (state_r == S_CARRY) && (issue_idx_r != win_r.nrows) && !i_stop;
-  assign row_info       = i_row_rd_data[0];
-  assign row_is_carried = row_tag_valid_r[2] && row_info.carry;
-  assign row_is_new     = row_tag_valid_r[2] && !row_info.carry;
+  assign row_rd_fire = loading_r && (row_issue_r != win_r.nrows) && !i_stop;
+  assign key_rd_fire = loading_r && (key_issue_r < win_r.nkeys) && !i_stop;
+  assign rec_rd_fire = loading_r && (rec_issue_r < win_r.nnz) && !i_stop;
+  assign key_rd_lane = {key_rd_fire && ((key_issue_r + 1'b1) < win_r.nkeys), key_rd_fire};
+  assign rec_rd_lane = {rec_rd_fire && ((rec_issue_r + 1'b1) < win_r.nnz), rec_rd_fire};
 
   always_comb begin
     o_row_rd_en         = '0;
     o_row_rd            = '0;
-    o_row_rd_en[0]      = row_rd_issue;
+    o_key_rd_en         = '0;
+    o_key_rd            = '0;
+    o_rec_rd_en         = '0;
+    o_rec_rd            = '0;
+    o_row_rd_en[0]      = row_rd_fire;
     o_row_rd[0].buf_sel = win_r.buf_sel;
-    o_row_rd[0].addr    = ID_W'(issue_idx_r);
+    o_row_rd[0].addr    = ID_W'(row_issue_r);
+    for (int p = 0; p < 2; p++) begin
+      o_key_rd_en[p]      = key_rd_lane[p];
+      o_key_rd[p].buf_sel = win_r.buf_sel;
+      o_key_rd[p].addr    = ID_W'(key_issue_r) + ID_W'(p);
+      o_rec_rd_en[p]      = rec_rd_lane[p];
+      o_rec_rd[p].buf_sel = win_r.buf_sel;
+      o_rec_rd[p].addr    = ID_W'(rec_issue_r) + ID_W'(p);
+    end
   end
 
-  // Key and record ports are kept for the seed and refinement.
-  assign o_key_rd_en = '0;
-  assign o_key_rd    = '0;
-  assign o_rec_rd_en = '0;
-  assign o_rec_rd    = '0;
+  // read tags, WIN_RD_LAT cycles deep
+  logic [2:1]            row_tag_valid_r;
+  logic [2:1][CNT_W-1:0] row_tag_r;
+  logic [2:1][      1:0] key_tag_valid_r;
+  logic [2:1][CNT_W-1:0] key_tag_r;
+  logic [2:1][      1:0] rec_tag_valid_r;
+  logic [2:1][CNT_W-1:0] rec_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       row_tag_valid_r <= '0;
+      key_tag_valid_r <= '0;
+      rec_tag_valid_r <= '0;
     end else begin
-      row_tag_valid_r <= {row_tag_valid_r[1], row_rd_issue};
+      row_tag_valid_r <= {row_tag_valid_r[1], row_rd_fire};
+      key_tag_valid_r <= {key_tag_valid_r[1], key_rd_lane};
+      rec_tag_valid_r <= {rec_tag_valid_r[1], rec_rd_lane};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    row_tag_r[1] <= ID_W'(issue_idx_r);
-    row_tag_r[2] <= row_tag_r[1];
+    row_tag_r <= {row_tag_r[1], row_issue_r};
+    key_tag_r <= {key_tag_r[1], key_issue_r};
+    rec_tag_r <= {rec_tag_r[1], rec_issue_r};
   end
 
   // ---------------------------------------------------------------------------
-  // Assignment table, cluster of every row of both buffers
+  // Load: records and keys into the engine
   // ---------------------------------------------------------------------------
-  logic                assign_we;
-  logic [ ROW_IDX_W:0] assign_waddr;
-  logic [CL_IDX_W-1:0] assign_rdata;
-  logic                carry_valid_r;
-  logic [    ID_W-1:0] carry_row_r;
-  logic [   CNT_W-1:0] carry_degree_r;
+  logic [1:0]                eng_rec_we;
+  logic [1:0][WIN_IDX_W-1:0] eng_rec_waddr;
+  logic [1:0][    REC_W-1:0] eng_rec_wdata;
+  logic [1:0]                eng_key_we;
+  logic [1:0][WIN_IDX_W-1:0] eng_key_waddr;
+  logic [1:0][  KINFO_W-1:0] eng_key_wdata;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      // Values and keys themselves play no part in the partition.
+      /* verilator lint_off UNUSEDSIGNAL */
+      dsk_rec_t      rec;
+      dsk_key_info_t key;
+      /* verilator lint_on UNUSEDSIGNAL */
+      rec = i_rec_rd_data[p];
+      key = i_key_rd_data[p];
+      eng_rec_we[p] = rec_tag_valid_r[2][p];
+      eng_rec_waddr[p] = WIN_IDX_W'(rec_tag_r[2]) + WIN_IDX_W'(p);
+      eng_rec_wdata[p] = {
+        rec.row_id[WIN_IDX_W-1:0],
+        rec.key_id[WIN_IDX_W-1:0],
+        rec.row_next[WIN_IDX_W-1:0],
+        rec.row_end,
+        rec.key_next[WIN_IDX_W-1:0],
+        rec.key_end
+      };
+      eng_key_we[p] = key_tag_valid_r[2][p];
+      eng_key_waddr[p] = WIN_IDX_W'(key_tag_r[2]) + WIN_IDX_W'(p);
+      eng_key_wdata[p] = {key.head[WIN_IDX_W-1:0], key.degree};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load: rows, with the carried cluster or the directory's affinity
+  // ---------------------------------------------------------------------------
+  dsk_row_info_t                 row_info;
+  logic                          assign_re;
+  logic          [ CL_IDX_W-1:0] assign_rdata;
+  logic                          assign_we;
+  logic          [  WIN_IDX_W:0] assign_waddr;
+  logic          [ CL_IDX_W-1:0] assign_wdata;
+  logic                          row3_valid_r;
+  logic                          row4_valid_r;
+  dsk_row_info_t                 row3_info_r;
+  dsk_row_info_t                 row4_info_r;
+  logic          [WIN_IDX_W-1:0] row3_id_r;
+  logic          [WIN_IDX_W-1:0] row4_id_r;
+  logic          [ CL_IDX_W-1:0] row4_prev_cluster_r;
+
+  assign row_info      = i_row_rd_data[0];
+  assign assign_re     = row_tag_valid_r[2] && row_info.carry;
+  assign o_res_rd_en   = row_tag_valid_r[2] && !row_info.carry;
+  assign o_res_rd_okey = row_info.okey;
 
   dsk_ram_1r1w #(
       .WIDTH(CL_IDX_W),
       .DEPTH(2 * WINDOW_NNZ)
   ) u_assign (
       .i_clk  (i_clk),
-      .i_re   (row_is_carried),
-      .i_raddr({!win_r.buf_sel, row_info.prev_row[ROW_IDX_W-1:0]}),
+      .i_re   (assign_re),
+      .i_raddr({!win_r.buf_sel, row_info.prev_row[WIN_IDX_W-1:0]}),
       .o_rdata(assign_rdata),
       .i_we   (assign_we),
       .i_waddr(assign_waddr),
-      .i_wdata(commit_cluster_r)
+      .i_wdata(assign_wdata)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      carry_valid_r <= 1'b0;
+      row3_valid_r <= 1'b0;
+      row4_valid_r <= 1'b0;
     end else begin
-      carry_valid_r <= row_is_carried;
+      row3_valid_r <= row_tag_valid_r[2];
+      row4_valid_r <= row3_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    carry_row_r    <= row_tag_r[2];
-    carry_degree_r <= row_info.degree;
+    row3_info_r         <= row_info;
+    row3_id_r           <= WIN_IDX_W'(row_tag_r[2]);
+    row4_info_r         <= row3_info_r;
+    row4_id_r           <= row3_id_r;
+    row4_prev_cluster_r <= assign_rdata;
   end
 
-  // ---------------------------------------------------------------------------
-  // Rows left for the placement pass
-  // ---------------------------------------------------------------------------
-  logic [    PEND_W-1:0] pend_rdata;
-  logic                  pend_rd_issue;
-  logic                  pend_rd_valid_r;
-  logic                  feed_push_ready;
-  logic                  feed_valid;
-  logic                  feed_pop;
-  logic [    PEND_W-1:0] feed_data;
-  logic [FEED_CNT_W-1:0] feed_count;
-  logic [      ID_W-1:0] feed_row;
-  logic [     CNT_W-1:0] feed_degree;
+  logic                eng_row_valid;
+  logic                eng_row_aff_valid;
+  logic [CL_IDX_W-1:0] eng_row_aff;
+  logic                load_busy;
+  logic                load_done;
 
-  dsk_ram_1r1w #(
-      .WIDTH(PEND_W),
-      .DEPTH(WINDOW_NNZ)
-  ) u_pend (
-      .i_clk  (i_clk),
-      .i_re   (pend_rd_issue),
-      .i_raddr(pend_rd_idx_r[ROW_IDX_W-1:0]),
-      .o_rdata(pend_rdata),
-      .i_we   (row_is_new),
-      .i_waddr(pend_cnt_r[ROW_IDX_W-1:0]),
-      .i_wdata({row_tag_r[2], row_info.degree})
-  );
+  assign eng_row_valid = row4_valid_r;
+  assign eng_row_aff_valid = row4_info_r.carry || i_res_rd_hit;
+  assign eng_row_aff = row4_info_r.carry ? row4_prev_cluster_r : i_res_rd_cluster[CL_IDX_W-1:0];
 
-  assign pend_rd_issue = (state_r == S_PLACE) && (pend_rd_idx_r != pend_cnt_r)
-                         && ((32'(feed_count) + 32'(pend_rd_valid_r)) < FEED_DEPTH);
+  assign load_busy = (row_issue_r != win_r.nrows) || (key_issue_r < win_r.nkeys)
+                     || (rec_issue_r < win_r.nnz) || (|row_tag_valid_r) || (|key_tag_valid_r)
+                     || (|rec_tag_valid_r) || row3_valid_r || row4_valid_r;
+  assign load_done = loading_r && !load_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      pend_rd_valid_r <= 1'b0;
+      loading_r   <= 1'b0;
+      row_issue_r <= '0;
+      key_issue_r <= '0;
+      rec_issue_r <= '0;
     end else begin
-      pend_rd_valid_r <= pend_rd_issue;
+      if (win_take) begin
+        loading_r   <= 1'b1;
+        row_issue_r <= '0;
+        key_issue_r <= '0;
+        rec_issue_r <= '0;
+      end else if (load_done) begin
+        loading_r <= 1'b0;
+      end
+      if (row_rd_fire) begin
+        row_issue_r <= row_issue_r + 1'b1;
+      end
+      if (key_rd_fire) begin
+        key_issue_r <= key_issue_r + CNT_W'(2);
+      end
+      if (rec_rd_fire) begin
+        rec_issue_r <= rec_issue_r + CNT_W'(2);
+      end
     end
   end
 
-  dsk_fifo #(
-      .WIDTH(PEND_W),
-      .DEPTH(FEED_DEPTH)
-  ) u_feed (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(pend_rd_valid_r),
-      .o_push_ready(feed_push_ready),
-      .i_push_data (pend_rdata),
-      .o_pop_valid (feed_valid),
-      .i_pop_ready (feed_pop),
-      .o_pop_data  (feed_data),
-      .o_count     (feed_count)
+  // ---------------------------------------------------------------------------
+  // Engine
+  // ---------------------------------------------------------------------------
+  logic                              out_rd_en;
+  logic [ WIN_IDX_W-1:0]             out_rd_row;
+  logic [  CL_IDX_W-1:0]             out_cluster;
+  logic                              out_aff_valid;
+  logic [  CL_IDX_W-1:0]             out_aff;
+  logic                              engine_done;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_rows;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_kept;
+  // Loads, room used and phase flags are watched by the testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [N_CLUSTERS-1:0][ CNT_W-1:0] engine_load;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_used;
+  logic                              seed_active;
+  logic                              refine_active;
+  logic [          15:0]             moves;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dsk_part_engine #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_stop           (i_stop),
+      .i_start          (engine_start),
+      .i_nrows          (win_r.nrows),
+      .i_nkeys          (win_r.nkeys),
+      .i_share          (share_r),
+      .i_capload        (capload_r),
+      .i_room           (room_r),
+      .i_rows_cap       (rows_cap_r),
+      .i_seed_pos       (seed_pos_r),
+      .i_seed_region    (seed_region_r),
+      .i_edge_weight    (edge_weight_r),
+      .i_lambda_bal     (lambda_bal_r),
+      .i_move_cost      (move_cost_r),
+      .i_budget         (budget_r),
+      .i_yield_en       (yield_en_r),
+      .i_compute_waiting(i_compute_waiting),
+      .i_deadline       (deadline_hit),
+      .i_rec_we         (eng_rec_we),
+      .i_rec_waddr      (eng_rec_waddr),
+      .i_rec_wdata      (eng_rec_wdata),
+      .i_key_we         (eng_key_we),
+      .i_key_waddr      (eng_key_waddr),
+      .i_key_wdata      (eng_key_wdata),
+      .i_row_valid      (eng_row_valid),
+      .i_row_id         (row4_id_r),
+      .i_row_head       (row4_info_r.head[WIN_IDX_W-1:0]),
+      .i_row_degree     (row4_info_r.degree),
+      .i_row_carried    (row4_info_r.carry),
+      .i_row_aff_valid  (eng_row_aff_valid),
+      .i_row_aff        (eng_row_aff),
+      .i_load_done      (load_done),
+      .i_out_rd_en      (out_rd_en),
+      .i_out_rd_row     (out_rd_row),
+      .o_out_cluster    (out_cluster),
+      .o_out_aff_valid  (out_aff_valid),
+      .o_out_aff        (out_aff),
+      .o_done           (engine_done),
+      .o_rows           (engine_rows),
+      .o_kept           (engine_kept),
+      .o_load           (engine_load),
+      .o_used           (engine_used),
+      .o_seed_active    (seed_active),
+      .o_refine_active  (refine_active),
+      .o_moves          (moves)
   );
 
-  assign feed_row    = feed_data[PEND_W-1-:ID_W];
-  assign feed_degree = feed_data[CNT_W-1:0];
-
   // ---------------------------------------------------------------------------
-  // Least-loaded choice
+  // List pass: row lists, leaving lists and the assignment table
   // ---------------------------------------------------------------------------
-  // The loads miss the placement still in the commit register, so the cluster
-  // of the previous row is left out. It is taken only when no other cluster
-  // has room. Its own room flag may be stale then, but a window never has
-  // more rows than the clusters can hold, so it must have room.
-  logic [N_CLUSTERS-1:0] prev_mask;
-  logic [N_CLUSTERS-1:0] other_room;
-  logic [N_CLUSTERS-1:0] pick_mask;
-  logic                  pick_valid;
-  logic [  CL_IDX_W-1:0] pick_cluster;
-  logic                  place_fire;
+  logic [     CNT_W-1:0]             list_row_r;
+  logic                              list_data_valid_r;
+  logic [ WIN_IDX_W-1:0]             list_data_row_r;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] kept_next_r;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] other_next_r;
+  logic [N_CLUSTERS-1:0][ROOM_W-1:0] leave_next_r;
+  logic                              list_kept;
+  logic                              list_leave;
+  logic [    ROOM_W-1:0]             list_index;
+  logic                              list_busy;
 
-  always_comb begin
-    prev_mask = '0;
-    if (prev_valid_r) begin
-      prev_mask[prev_r] = 1'b1;
-    end
-  end
+  assign out_rd_en  = (state_r == S_LIST) && (list_row_r != win_r.nrows);
+  assign out_rd_row = WIN_IDX_W'(list_row_r);
+  assign list_busy  = out_rd_en || list_data_valid_r;
 
-  assign other_room = room_r & ~prev_mask;
-  assign pick_mask  = (|other_room) ? other_room : prev_mask;
+  // Every row that may be resident on its cluster heads that cluster's
+  // list, so dsk_sched looks it up before it takes any victim there.
+  assign list_kept  = out_aff_valid && (out_aff == out_cluster);
+  assign list_leave = out_aff_valid && (out_aff != out_cluster);
+  assign list_index = list_kept ? kept_next_r[out_cluster] : other_next_r[out_cluster];
 
-  dsk_part_argmin #(
-      .N     (N_CLUSTERS),
-      .LOAD_W(CNT_W)
-  ) u_argmin (
-      .i_load (load_r),
-      .i_mask (pick_mask),
-      .o_valid(pick_valid),
-      .o_index(pick_cluster)
-  );
-
-  assign place_fire = (state_r == S_PLACE) && feed_valid && pick_valid && !i_stop;
-  assign feed_pop   = place_fire;
-
-  // ---------------------------------------------------------------------------
-  // Commit: list entry, assignment, load and row count
-  // ---------------------------------------------------------------------------
-  logic [LIST_ADDR_W-1:0] list_waddr;
+  assign assign_we    = list_data_valid_r;
+  assign assign_waddr = {win_r.buf_sel, list_data_row_r};
+  assign assign_wdata = out_cluster;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      commit_valid_r <= 1'b0;
+      list_data_valid_r <= 1'b0;
     end else begin
-      commit_valid_r <= carry_valid_r || place_fire;
+      list_data_valid_r <= out_rd_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (carry_valid_r) begin
-      commit_carried_r <= 1'b1;
-      commit_row_r     <= carry_row_r;
-      commit_degree_r  <= carry_degree_r;
-      commit_cluster_r <= assign_rdata;
+    list_data_row_r <= WIN_IDX_W'(list_row_r);
+    if (state_r == S_RUN) begin
+      list_row_r   <= '0;
+      kept_next_r  <= '0;
+      other_next_r <= engine_kept;
+      leave_next_r <= '0;
     end else begin
-      commit_carried_r <= 1'b0;
-      commit_row_r     <= feed_row;
-      commit_degree_r  <= feed_degree;
-      commit_cluster_r <= pick_cluster;
-    end
-  end
-
-  assign commit_index = count_r[commit_cluster_r];
-  assign list_waddr   = {win_r.buf_sel, commit_cluster_r, commit_index[LIST_IDX_W-1:0]};
-  assign assign_we    = commit_valid_r;
-  assign assign_waddr = {win_r.buf_sel, commit_row_r[ROW_IDX_W-1:0]};
-
-  // ---------------------------------------------------------------------------
-  // Window control
-  // ---------------------------------------------------------------------------
-  logic carry_busy;
-  logic place_busy;
-
-  assign carry_busy = (issue_idx_r != win_r.nrows) || (|row_tag_valid_r) || carry_valid_r
-                      || commit_valid_r;
-  assign place_busy = (pend_rd_idx_r != pend_cnt_r) || pend_rd_valid_r || feed_valid
-                      || commit_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      state_r       <= S_IDLE;
-      issue_idx_r   <= '0;
-      pend_cnt_r    <= '0;
-      pend_rd_idx_r <= '0;
-      prev_valid_r  <= 1'b0;
-      prev_r        <= '0;
-      load_r        <= '0;
-      count_r       <= '0;
-      carried_r     <= '0;
-      room_r        <= '0;
-    end else begin
-      unique case (state_r)
-        S_IDLE: begin
-          if (win_take) begin
-            state_r       <= S_CARRY;
-            issue_idx_r   <= '0;
-            pend_cnt_r    <= '0;
-            pend_rd_idx_r <= '0;
-            prev_valid_r  <= 1'b0;
-            load_r        <= '0;
-            count_r       <= '0;
-            carried_r     <= '0;
-            room_r        <= {N_CLUSTERS{i_cfg.c_rows_cap != '0}};
-          end
-        end
-        S_CARRY: begin
-          if (!carry_busy) begin
-            state_r <= S_PLACE;
-          end
-        end
-        S_PLACE: begin
-          if (!place_busy) begin
-            state_r <= S_OUT;
-          end
-        end
-        S_OUT: begin
-          if (!o_out_valid) begin
-            state_r <= S_IDLE;
-          end
-        end
-        default: state_r <= S_IDLE;
-      endcase
-
-      if (row_rd_issue) begin
-        issue_idx_r <= issue_idx_r + 1'b1;
+      if (out_rd_en) begin
+        list_row_r <= list_row_r + 1'b1;
       end
-      if (row_is_new) begin
-        pend_cnt_r <= pend_cnt_r + 1'b1;
-      end
-      if (pend_rd_issue) begin
-        pend_rd_idx_r <= pend_rd_idx_r + 1'b1;
-      end
-      if (place_fire) begin
-        prev_valid_r <= 1'b1;
-        prev_r       <= pick_cluster;
-      end
-
-      if (commit_valid_r) begin
-        load_r[commit_cluster_r]  <= load_r[commit_cluster_r] + commit_degree_r;
-        count_r[commit_cluster_r] <= commit_index + 1'b1;
-        room_r[commit_cluster_r]  <= (commit_index + 1'b1) < cap_r;
-        if (commit_carried_r) begin
-          carried_r[commit_cluster_r] <= carried_r[commit_cluster_r] + 1'b1;
+      if (list_data_valid_r) begin
+        if (list_kept) begin
+          kept_next_r[out_cluster] <= kept_next_r[out_cluster] + 1'b1;
+        end else begin
+          other_next_r[out_cluster] <= other_next_r[out_cluster] + 1'b1;
+        end
+        if (list_leave) begin
+          leave_next_r[out_aff] <= leave_next_r[out_aff] + 1'b1;
         end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      win_r <= i_win;
-      cap_r <= i_cfg.c_rows_cap;
-    end
+  // ---------------------------------------------------------------------------
+  // Row and leaving lists, read back by dsk_sched
+  // ---------------------------------------------------------------------------
+  logic [1:0][              ID_W-1:0] list_rdata;
+  logic                               list_rd_valid_r;
+  logic                               list_rd_leave_r;
+  logic [1:0]                         list_we;
+  logic [1:0][$clog2(LIST_WORDS)-1:0] list_waddr;
+
+  assign list_we[0]    = list_data_valid_r;
+  assign list_waddr[0] = {win_r.buf_sel, out_cluster, list_index[LIST_IDX_W-1:0]};
+  assign list_we[1]    = list_data_valid_r && list_leave;
+  assign list_waddr[1] = {win_r.buf_sel, out_aff, leave_next_r[out_aff][LIST_IDX_W-1:0]};
+
+  for (genvar l = 0; l < 2; l++) begin : g_list
+    dsk_ram_1r1w #(
+        .WIDTH(ID_W),
+        .DEPTH(LIST_WORDS)
+    ) u_list (
+        .i_clk(i_clk),
+        .i_re(i_list_rd_en && (i_list_rd.leave == 1'(l))),
+        .i_raddr({
+          i_list_rd.buf_sel, i_list_rd.cluster[CL_IDX_W-1:0], i_list_rd.index[LIST_IDX_W-1:0]
+        }),
+        .o_rdata(list_rdata[l]),
+        .i_we(list_we[l]),
+        .i_waddr(list_waddr[l]),
+        .i_wdata(ID_W'(list_data_row_r))
+    );
   end
-
-  // ---------------------------------------------------------------------------
-  // Row lists, read back by dsk_sched
-  // ---------------------------------------------------------------------------
-  logic [ID_W-1:0] list_rdata;
-  logic            list_rd_valid_r;
-
-  dsk_ram_1r1w #(
-      .WIDTH(ID_W),
-      .DEPTH(LIST_WORDS)
-  ) u_list (
-      .i_clk(i_clk),
-      .i_re(i_list_rd_en),
-      .i_raddr({
-        i_list_rd.buf_sel, i_list_rd.cluster[CL_IDX_W-1:0], i_list_rd.index[LIST_IDX_W-1:0]
-      }),
-      .o_rdata(list_rdata),
-      .i_we(commit_valid_r),
-      .i_waddr(list_waddr),
-      .i_wdata(commit_row_r)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -415,20 +528,58 @@ module dsk_part
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_list_rd_en) begin
+      list_rd_leave_r <= i_list_rd.leave;
+    end
     if (list_rd_valid_r) begin
-      o_list_rd_data <= list_rdata;
+      o_list_rd_data <= list_rdata[list_rd_leave_r];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Partitioned window out
+  // Window control
   // ---------------------------------------------------------------------------
   logic out_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
+      state_r     <= S_IDLE;
+      prev_rows_r <= '0;
+    end else begin
+      if (i_job_start) begin
+        prev_rows_r <= '0;
+      end
+      unique case (state_r)
+        S_IDLE: begin
+          if (win_take) begin
+            state_r <= S_RUN;
+          end
+        end
+        S_RUN: begin
+          if (engine_done && !loading_r) begin
+            state_r <= S_LIST;
+          end
+        end
+        S_LIST: begin
+          if (!list_busy) begin
+            state_r     <= S_OFFER;
+            prev_rows_r <= engine_rows;
+          end
+        end
+        S_OFFER: begin
+          if (!out_valid_r) begin
+            state_r <= S_IDLE;
+          end
+        end
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
       out_valid_r <= 1'b0;
-    end else if (state_r == S_OUT && !out_valid_r) begin
+    end else if (state_r == S_LIST && !list_busy) begin
       out_valid_r <= 1'b1;
     end else if (i_out_ready) begin
       out_valid_r <= 1'b0;
@@ -436,74 +587,86 @@ module dsk_part
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == S_OUT && !out_valid_r) begin
+    if (state_r == S_LIST && !list_busy) begin
       o_out.win     <= win_r;
       o_out.rows    <= '0;
       o_out.carried <= '0;
+      o_out.leaving <= '0;
       for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-        o_out.rows[c]    <= count_r[c];
-        o_out.carried[c] <= carried_r[c];
+        o_out.rows[c]    <= engine_rows[c];
+        o_out.carried[c] <= engine_kept[c];
+        o_out.leaving[c] <= leave_next_r[c];
       end
     end
   end
 
   assign o_out_valid = out_valid_r;
 
-  // Seed and refinement inputs, unused until those stages are built
+  // Port 1 of the row reads and the cluster bits above the build are unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic seed_inputs_unused;
-  assign seed_inputs_unused = ^{
-    i_job_start,
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    i_row_rd_data[N_PORTS-1:1],
+    i_res_rd_cluster,
+    i_list_rd.cluster,
+    i_list_rd.index,
     i_cfg,
-    i_regs,
     row_info.okey,
     row_info.head,
-    i_compute_waiting,
-    i_key_rd_data,
+    row_info.degree,
+    row4_info_r.okey,
+    row4_info_r.prev_row,
+    row3_info_r,
     i_rec_rd_data,
-    i_row_rd_data[N_PORTS-1:1],
-    feed_push_ready,
-    i_list_rd.cluster,
-    i_list_rd.index
+    i_key_rd_data
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
-  // Every row placed exactly once per window
-  logic [WINDOW_NNZ-1:0] placed_r;
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // Every row listed exactly once per window
+  logic [WINDOW_NNZ-1:0] listed_r;
+  logic [    TIME_W-1:0] load_end_r;
+  logic [    TIME_W-1:0] refine_end_r;
+  logic                  refine_seen_r;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
-      placed_r <= '0;
-    end else if (commit_valid_r) begin
-      placed_r[commit_row_r[ROW_IDX_W-1:0]] <= 1'b1;
+      listed_r <= '0;
+    end else if (list_data_valid_r) begin
+      listed_r[list_data_row_r] <= 1'b1;
     end
   end
 
-  a_place_once :
+  always_ff @(posedge i_clk) begin
+    if (win_take) begin
+      refine_seen_r <= 1'b0;
+    end else if (load_done) begin
+      load_end_r <= elapsed_r;
+    end
+    if (state_r == S_RUN && engine_done && !refine_seen_r) begin
+      refine_seen_r <= 1'b1;
+      refine_end_r  <= elapsed_r;
+    end
+  end
+
+  a_ports :
+  assert property (@(posedge i_clk) N_PORTS >= 2);
+  a_list_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    commit_valid_r |-> !placed_r[commit_row_r[ROW_IDX_W-1:0]]);
-  a_row_in_window :
+    list_data_valid_r |-> !listed_r[list_data_row_r]);
+  a_all_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    commit_valid_r |-> (CNT_W'(commit_row_r) < win_r.nrows));
-  a_all_placed :
+    (state_r == S_OFFER) |-> (listed_r == ((WINDOW_NNZ)'(1) << win_r.nrows) - 1'b1));
+  a_list_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (state_r == S_OUT) |-> (placed_r == ((WINDOW_NNZ)'(1) << win_r.nrows) - 1'b1));
-  a_capacity :
+    list_data_valid_r |-> (32'(list_index) < LIST_DEPTH)
+                          && (32'(leave_next_r[out_aff]) < LIST_DEPTH));
+  a_rows_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    commit_valid_r |-> (commit_index < cap_r));
-  a_pick_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    place_fire |-> room_r[pick_cluster]);
-  a_no_overlap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !(carry_valid_r && place_fire));
-  a_feed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    pend_rd_valid_r |-> feed_push_ready);
-  a_pend_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    32'(pend_cnt_r) <= WINDOW_NNZ);
+    list_data_valid_r |-> (list_index < rows_cap_r));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
@@ -511,11 +674,33 @@ module dsk_part
   )));
   a_win_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    win_take |-> (32'(i_win.nrows) <= WINDOW_NNZ));
+    win_take |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
+                  && (32'(i_win.nnz) <= WINDOW_NNZ)));
   a_list_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_list_rd_en |-> ((32'(i_list_rd.cluster) < N_CLUSTERS)
                       && (32'(i_list_rd.index) < LIST_DEPTH)));
+  a_load_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
+    load_done |-> (32'(elapsed_r) <= ((32'(win_r.nrows) > ((32'(win_r.nnz) + 1) >> 1))
+                                      ? ((32'(win_r.nrows) > ((32'(win_r.nkeys) + 1) >> 1))
+                                         ? 32'(win_r.nrows) : ((32'(win_r.nkeys) + 1) >> 1))
+                                      : ((((32'(win_r.nnz) + 1) >> 1) > ((32'(win_r.nkeys) + 1) >> 1))
+                                         ? ((32'(win_r.nnz) + 1) >> 1) : ((32'(win_r.nkeys) + 1) >> 1)))
+                                     + 8));
+  a_seed_deadline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
+    seed_active |-> (32'(elapsed_r) <= ((32'(deadline_r) > 32'(load_end_r))
+                                        ? 32'(deadline_r) : 32'(load_end_r)) + 2));
+  a_refine_deadline :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
+    refine_active |-> (elapsed_r <= deadline_r) || $rose(
+      refine_active
+  ));
+  a_list_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
+    ((state_r == S_LIST) && !list_busy)
+    |-> (32'(elapsed_r) <= 32'(refine_end_r) + 32'(win_r.nrows) + 8));
 `endif
 
 endmodule

@@ -148,6 +148,13 @@ module dsk_top
   logic          sched_rec_rd_en;
   dsk_win_rd_t   sched_rec_rd;
   dsk_rec_t      sched_rec_rd_data;
+  logic             tap_valid;
+  logic             tap_buf;
+  logic [ ID_W-1:0] tap_index;
+  logic [ ID_W-1:0] tap_key_id;
+  logic [VAL_W-1:0] tap_value;
+  logic             tap_link;
+  logic [ ID_W-1:0] tap_tail;
 
   logic          part_valid;
   logic          part_ready;
@@ -155,6 +162,12 @@ module dsk_top
   logic          list_rd_en;
   dsk_list_rd_t  list_rd;
   logic [ID_W-1:0] list_rd_data;
+
+  // Resident-row directory, read by dsk_part
+  logic             res_rd_en;
+  logic [KEY_W-1:0] res_rd_okey;
+  logic             res_rd_hit;
+  logic [CL_W-1:0]  res_rd_cluster;
   logic          compute_waiting;
 
   // ---------------------------------------------------------------------------
@@ -204,12 +217,21 @@ module dsk_top
   logic             perf_stall_coord;
   logic             perf_stall_queue;
   logic             perf_stall_slot;
+  logic             perf_c_evict;
+  logic             perf_c_move;
   logic             perf_stall_row;
   logic             perf_stall_drain;
   logic             perf_merge_write;
+  dsk_cl_state_e [N_CLUSTERS-1:0] perf_cl_state;
 
   always_comb begin
     perf             = '0;
+    for (int c = 0; c < MAX_CLUSTERS; c++) begin
+      perf.cl_state[c] = CL_EMPTY;
+    end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      perf.cl_state[c] = perf_cl_state[c];
+    end
     perf.issue       = perf_issue;
     perf.lane_busy   = perf_lane_busy;
     perf.row_fetch   = perf_row_fetch;
@@ -220,9 +242,12 @@ module dsk_top
     perf.stall_coord = perf_stall_coord;
     perf.stall_queue = perf_stall_queue;
     perf.stall_slot  = perf_stall_slot;
+    perf.c_evict     = perf_c_evict;
+    perf.c_move      = perf_c_move;
     perf.stall_row   = perf_stall_row;
     perf.stall_drain = perf_stall_drain;
     perf.merge_write = perf_merge_write;
+    perf.rd_beat     = i_mem_rvalid && o_mem_rready;
   end
 
   // ---------------------------------------------------------------------------
@@ -408,6 +433,13 @@ module dsk_top
     .i_sched_rec_rd_en  (sched_rec_rd_en),
     .i_sched_rec_rd     (sched_rec_rd),
     .o_sched_rec_rd_data(sched_rec_rd_data),
+    .o_tap_valid        (tap_valid),
+    .o_tap_buf          (tap_buf),
+    .o_tap_index        (tap_index),
+    .o_tap_key_id       (tap_key_id),
+    .o_tap_value        (tap_value),
+    .o_tap_link         (tap_link),
+    .o_tap_tail         (tap_tail),
     .o_perf_close       (perf_close),
     .o_perf_close_cause (perf_close_cause),
     .o_perf_win_keys    (perf_win_keys),
@@ -441,6 +473,10 @@ module dsk_top
     .o_rec_rd_en      (part_rec_rd_en),
     .o_rec_rd         (part_rec_rd),
     .i_rec_rd_data    (part_rec_rd_data),
+    .o_res_rd_en      (res_rd_en),
+    .o_res_rd_okey    (res_rd_okey),
+    .i_res_rd_hit     (res_rd_hit),
+    .i_res_rd_cluster (res_rd_cluster),
     .o_out_valid      (part_valid),
     .i_out_ready      (part_ready),
     .o_out            (part_out),
@@ -456,7 +492,8 @@ module dsk_top
   dsk_sched #(
     .N_CLUSTERS(N_CLUSTERS),
     .WINDOW_NNZ(WINDOW_NNZ),
-    .ACC_LINES (ACC_LINES)
+    .ACC_LINES (ACC_LINES),
+    .FILL_TAP  (1'b1)
   ) u_sched (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -471,6 +508,10 @@ module dsk_top
     .o_list_rd         (list_rd),
     .i_list_rd_data    (list_rd_data),
     .o_compute_waiting (compute_waiting),
+    .i_res_rd_en       (res_rd_en),
+    .i_res_rd_okey     (res_rd_okey),
+    .o_res_rd_hit      (res_rd_hit),
+    .o_res_rd_cluster  (res_rd_cluster),
     .o_row_rd_en       (sched_row_rd_en),
     .o_row_rd          (sched_row_rd),
     .i_row_rd_data     (sched_row_rd_data),
@@ -482,6 +523,13 @@ module dsk_top
     .i_rec_rd_data     (sched_rec_rd_data),
     .o_release_valid   (release_valid),
     .o_release_buf     (release_buf),
+    .i_tap_valid       (tap_valid),
+    .i_tap_buf         (tap_buf),
+    .i_tap_index       (tap_index),
+    .i_tap_key_id      (tap_key_id),
+    .i_tap_value       (tap_value),
+    .i_tap_link        (tap_link),
+    .i_tap_tail        (tap_tail),
     .o_key_valid       (win_key_valid),
     .i_key_ready       (win_key_ready),
     .o_key             (win_key),
@@ -492,7 +540,9 @@ module dsk_top
     .i_slot_free_valid (slot_free_valid),
     .i_slot_free       (slot_free),
     .o_perf_stall_queue(perf_stall_queue),
-    .o_perf_stall_slot (perf_stall_slot)
+    .o_perf_stall_slot (perf_stall_slot),
+    .o_perf_c_evict    (perf_c_evict),
+    .o_perf_c_move     (perf_c_move)
   );
 
   // ---------------------------------------------------------------------------
@@ -559,9 +609,12 @@ module dsk_top
     .o_drain_valid   (drain_req_valid),
     .i_drain_ready   (drain_req_ready),
     .o_drain         (drain_req),
+    .i_slot_free_valid(slot_free_valid),
+    .i_slot_free     (slot_free),
     .o_perf_issue    (perf_issue),
     .o_perf_lane_busy(perf_lane_busy),
-    .o_perf_stall_row(perf_stall_row)
+    .o_perf_stall_row(perf_stall_row),
+    .o_cl_state      (perf_cl_state)
   );
 
   // ---------------------------------------------------------------------------

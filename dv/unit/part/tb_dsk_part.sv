@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_dsk_part.sv : dsk_part testbench with window-buffer model
+// tb_dsk_part.sv : dsk_part testbench with window and directory models
 // =============================================================================
 
 module tb_dsk_part;
@@ -8,8 +8,9 @@ module tb_dsk_part;
   parameter int unsigned N_CLUSTERS = 8;
   parameter int unsigned WINDOW_NNZ = 2048;
   localparam int unsigned N_PORTS = 2;
-  // Cycles a window may take beyond one per row in each pass
-  localparam int unsigned PART_OVERHEAD = 16;
+  localparam int unsigned NB = $clog2(N_CLUSTERS);
+  localparam int unsigned HUB = WINDOW_NNZ / N_CLUSTERS;
+  localparam int unsigned MAX_LIST = (WINDOW_NNZ < 512) ? WINDOW_NNZ : 512;
 
   // ---------------------------------------------------------------------------
   // DUT
@@ -33,6 +34,10 @@ module tb_dsk_part;
   logic           [N_PORTS-1:0] rec_rd_en;
   dsk_win_rd_t    [N_PORTS-1:0] rec_rd;
   dsk_rec_t       [N_PORTS-1:0] rec_rd_data;
+  logic                         res_rd_en;
+  logic           [  KEY_W-1:0] res_rd_okey;
+  logic                         res_rd_hit;
+  logic           [   CL_W-1:0] res_rd_cluster;
   logic                         out_valid;
   logic                         out_ready;
   dsk_part_out_t                out;
@@ -65,6 +70,10 @@ module tb_dsk_part;
       .o_rec_rd_en      (rec_rd_en),
       .o_rec_rd         (rec_rd),
       .i_rec_rd_data    (rec_rd_data),
+      .o_res_rd_en      (res_rd_en),
+      .o_res_rd_okey    (res_rd_okey),
+      .i_res_rd_hit     (res_rd_hit),
+      .i_res_rd_cluster (res_rd_cluster),
       .o_out_valid      (out_valid),
       .i_out_ready      (out_ready),
       .o_out            (out),
@@ -77,28 +86,54 @@ module tb_dsk_part;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
+  int cycle_count;
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
   // ---------------------------------------------------------------------------
   // Window buffer model, read latency WIN_RD_LAT
   // ---------------------------------------------------------------------------
-  dsk_row_info_t row_mem [      2] [WINDOW_NNZ];
-  int            buf_rows[      2];
-  dsk_row_info_t row_pipe[N_PORTS] [WIN_RD_LAT];
+  dsk_row_info_t row_mem [2][WINDOW_NNZ];
+  dsk_key_info_t key_mem [2][WINDOW_NNZ];
+  dsk_rec_t      rec_mem [2][WINDOW_NNZ];
+  int            buf_rows[2];
+  int            buf_keys[2];
+  int            buf_nnz [2];
+  dsk_row_info_t row_pipe[N_PORTS][WIN_RD_LAT];
+  dsk_key_info_t key_pipe[N_PORTS][WIN_RD_LAT];
+  dsk_rec_t      rec_pipe[N_PORTS][WIN_RD_LAT];
   int            errors;
   int            checks;
+  string         group;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 30) $display("ERROR: %s: %s (window %0d)", group, what, window_no);
+    end
+  endfunction
 
   always @(posedge clk) begin
     for (int p = 0; p < int'(N_PORTS); p++) begin
       for (int s = int'(WIN_RD_LAT) - 1; s > 0; s--) begin
         row_pipe[p][s] <= row_pipe[p][s-1];
+        key_pipe[p][s] <= key_pipe[p][s-1];
+        rec_pipe[p][s] <= rec_pipe[p][s-1];
       end
+      row_pipe[p][0] <= 'x;
+      key_pipe[p][0] <= 'x;
+      rec_pipe[p][0] <= 'x;
       if (rst_n && row_rd_en[p]) begin
-        if (int'(row_rd[p].addr) >= buf_rows[row_rd[p].buf_sel]) begin
-          $error("row read past the window: buffer %0d row %0d", row_rd[p].buf_sel, row_rd[p].addr);
-          errors++;
-        end
+        check(int'(row_rd[p].addr) < buf_rows[row_rd[p].buf_sel], "row read inside the window");
         row_pipe[p][0] <= row_mem[row_rd[p].buf_sel][row_rd[p].addr];
-      end else begin
-        row_pipe[p][0] <= 'x;
+      end
+      if (rst_n && key_rd_en[p]) begin
+        check(int'(key_rd[p].addr) < buf_keys[key_rd[p].buf_sel], "key read inside the window");
+        key_pipe[p][0] <= key_mem[key_rd[p].buf_sel][key_rd[p].addr];
+      end
+      if (rst_n && rec_rd_en[p]) begin
+        check(int'(rec_rd[p].addr) < buf_nnz[rec_rd[p].buf_sel], "record read inside the window");
+        rec_pipe[p][0] <= rec_mem[rec_rd[p].buf_sel][rec_rd[p].addr];
       end
     end
   end
@@ -106,136 +141,488 @@ module tb_dsk_part;
   always_comb begin
     for (int p = 0; p < int'(N_PORTS); p++) begin
       row_rd_data[p] = row_pipe[p][WIN_RD_LAT-1];
+      key_rd_data[p] = key_pipe[p][WIN_RD_LAT-1];
+      rec_rd_data[p] = rec_pipe[p][WIN_RD_LAT-1];
     end
   end
 
-  assign key_rd_data = '0;
-  assign rec_rd_data = '0;
-
   // ---------------------------------------------------------------------------
-  // Reference state
+  // Resident-row directory model, latency RES_RD_LAT
   // ---------------------------------------------------------------------------
-  // Per window: row degree, carry flag and previous row
-  int degree[WINDOW_NNZ];
-  bit carry[WINDOW_NNZ];
-  int prev_row[WINDOW_NNZ];
-  int nrows;
-  int nnz;
-  int cap;
-  int window_no;
-  bit have_prev;
-  // Cluster of every row of the previous window, from the DUT's lists
-  int prev_cluster[WINDOW_NNZ];
-  int prev_nrows;
-  // Lists read back from the DUT
-  int got_list[N_CLUSTERS][$];
-  int got_cluster[WINDOW_NNZ];
-  longint total_cycles;
-  longint total_bound;
+  int                   resident[longint];
+  logic [RES_RD_LAT-1:0] res_valid_pipe;
+  logic [RES_RD_LAT-1:0] res_hit_pipe;
+  int                   res_cluster_pipe[RES_RD_LAT];
+  int                   lookups;
 
-  function automatic void check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 20) $display("ERROR: %s (window %0d)", what, window_no);
+  always @(posedge clk) begin
+    for (int s = int'(RES_RD_LAT) - 1; s > 0; s--) begin
+      res_valid_pipe[s]   <= res_valid_pipe[s-1];
+      res_hit_pipe[s]     <= res_hit_pipe[s-1];
+      res_cluster_pipe[s] <= res_cluster_pipe[s-1];
     end
+    res_valid_pipe[0]   <= rst_n && res_rd_en;
+    res_hit_pipe[0]     <= 1'b0;
+    res_cluster_pipe[0] <= 0;
+    if (rst_n && res_rd_en) begin
+      lookups++;
+      if (resident.exists(longint'(res_rd_okey))) begin
+        res_hit_pipe[0]     <= 1'b1;
+        res_cluster_pipe[0] <= resident[longint'(res_rd_okey)];
+      end
+    end
+  end
+
+  assign res_rd_hit     = res_valid_pipe[RES_RD_LAT-1] && res_hit_pipe[RES_RD_LAT-1];
+  assign res_rd_cluster = CL_W'(res_cluster_pipe[RES_RD_LAT-1]);
+
+  // ---------------------------------------------------------------------------
+  // Phase monitors
+  // ---------------------------------------------------------------------------
+  bit seed_cut;
+  bit refine_cut;
+  bit refine_yield;
+  int seed_cycles;
+  int refine_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_engine.u_seed.seed_stop) seed_cut = 1'b1;
+    if (rst_n && u_dut.u_engine.u_refine.rf_stop) begin
+      refine_cut = 1'b1;
+      if (regs.yield_en && compute_waiting) refine_yield = 1'b1;
+    end
+    if (rst_n && u_dut.seed_active) seed_cycles++;
+    if (rst_n && u_dut.refine_active) refine_cycles++;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Current window
+  // ---------------------------------------------------------------------------
+  int      nnz;
+  int      nrows;
+  int      nkeys;
+  int      row_of  [WINDOW_NNZ];
+  int      key_of  [WINDOW_NNZ];
+  longint  row_okey[WINDOW_NNZ];
+  int      degree  [WINDOW_NNZ];
+  int      kdegree [WINDOW_NNZ];
+  int      row_chain[WINDOW_NNZ][$];
+  int      key_chain[WINDOW_NNZ][$];
+  bit      carried [WINDOW_NNZ];
+  int      prev_row[WINDOW_NNZ];
+  bit      aff_valid[WINDOW_NNZ];
+  int      aff     [WINDOW_NNZ];
+
+  // job and previous window
+  int      cap;
+  int      c_lines;
+  int      window_no;
+  bit      have_prev;
+  int      prev_nrows;
+  longint  prev_okey[WINDOW_NNZ];
+  int      prev_cluster[WINDOW_NNZ];
+  int      prev_rows_on[N_CLUSTERS];
+  longint  older_okeys[$];
+  longint  next_okey;
+
+  // results of the last window
+  int      got_cluster[WINDOW_NNZ];
+  int      got_list[2][N_CLUSTERS][$];
+  longint  last_f_hw;
+  longint  last_f_ref;
+  int      last_cycles;
+  int      last_deadline;
+  int      last_moves;
+  bit      last_exact;
+  int      converged_windows;
+
+  // Skewed pick from 0 to n - 1, lower indices more likely for skew above 1
+  function automatic int pick(input int n, input real skew);
+    real u;
+    int  v;
+    u = real'($urandom) / 4294967296.0;
+    v = int'($floor(real'(n) * (u ** skew)));
+    if (v >= n) v = n - 1;
+    return v;
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Window generation
-  // ---------------------------------------------------------------------------
-  // Rows of the previous window may carry at most once each.
-  task automatic gen_carries(input int percent);
-    int pool[$];
-    for (int r = 0; r < prev_nrows; r++) pool.push_back(r);
-    pool.shuffle();
+  // Build ids, degrees and chains from a stream of (row label, key label).
+  task automatic compact(input int n, input int row_label[WINDOW_NNZ],
+                         input int key_label[WINDOW_NNZ], input longint label_okey[$]);
+    int row_id[int];
+    int key_id[int];
+    int prev_index[longint];
+    nnz   = n;
+    nrows = 0;
+    nkeys = 0;
+    for (int i = 0; i < n; i++) begin
+      if (!row_id.exists(row_label[i])) begin
+        row_id[row_label[i]] = nrows;
+        row_okey[nrows]      = label_okey[row_label[i]];
+        row_chain[nrows].delete();
+        degree[nrows] = 0;
+        nrows++;
+      end
+      if (!key_id.exists(key_label[i])) begin
+        key_id[key_label[i]] = nkeys;
+        key_chain[nkeys].delete();
+        kdegree[nkeys] = 0;
+        nkeys++;
+      end
+      row_of[i] = row_id[row_label[i]];
+      key_of[i] = key_id[key_label[i]];
+      row_chain[row_of[i]].push_back(i);
+      key_chain[key_of[i]].push_back(i);
+      degree[row_of[i]]++;
+      kdegree[key_of[i]]++;
+    end
+    for (int q = 0; q < prev_nrows && have_prev; q++) prev_index[prev_okey[q]] = q;
     for (int r = 0; r < nrows; r++) begin
-      carry[r]    = 1'b0;
+      carried[r]  = 1'b0;
       prev_row[r] = 0;
-      if (have_prev && pool.size() > 0 && ($urandom_range(99) < percent)) begin
-        carry[r]    = 1'b1;
-        prev_row[r] = pool.pop_front();
+      if (have_prev && prev_index.exists(row_okey[r])) begin
+        carried[r]  = 1'b1;
+        prev_row[r] = prev_index[row_okey[r]];
+      end
+      aff_valid[r] = carried[r];
+      aff[r]       = carried[r] ? prev_cluster[prev_row[r]] : 0;
+      if (!carried[r] && resident.exists(row_okey[r])) begin
+        aff_valid[r] = 1'b1;
+        aff[r]       = resident[row_okey[r]];
       end
     end
   endtask
 
-  task automatic gen_random(input int max_rows, input int max_degree, input int carry_pct);
-    int limit;
-    limit = N_CLUSTERS * cap;
-    if (limit > max_rows) limit = max_rows;
-    nrows = $urandom_range(limit, 1);
-    nnz   = 0;
-    for (int r = 0; r < nrows; r++) begin
-      int room;
-      room = WINDOW_NNZ - nnz - (nrows - r - 1);
-      degree[r] = $urandom_range(max_degree, 1);
-      if (degree[r] > room) degree[r] = room;
-      nnz += degree[r];
+  // Random window: rows drawn from the previous window, older windows and
+  // fresh keys, nonzeros spread over them with the given skews.
+  task automatic gen_window(input int rows_target, input int n, input int key_pool,
+                            input real row_skew, input real key_skew, input int carry_pct,
+                            input int old_pct);
+    int     row_label[WINDOW_NNZ];
+    int     key_label[WINDOW_NNZ];
+    longint label_okey[$];
+    longint used[longint];
+    for (int r = 0; r < rows_target; r++) begin
+      longint okey;
+      int     draw;
+      okey = -1;
+      draw = $urandom_range(99);
+      if (have_prev && draw < carry_pct) begin
+        okey = prev_okey[$urandom_range(prev_nrows - 1)];
+      end else if (older_okeys.size() > 0 && draw < carry_pct + old_pct) begin
+        okey = older_okeys[$urandom_range(older_okeys.size() - 1)];
+      end
+      if (okey < 0 || used.exists(okey)) begin
+        okey = next_okey;
+        next_okey++;
+      end
+      used[okey] = 1;
+      label_okey.push_back(okey);
     end
-    gen_carries(carry_pct);
+    for (int i = 0; i < n; i++) begin
+      row_label[i] = (i < rows_target && n >= rows_target) ? i : pick(rows_target, row_skew);
+      key_label[i] = pick(key_pool, key_skew);
+    end
+    // shuffle the stream so first appearances interleave
+    for (int i = n - 1; i > 0; i--) begin
+      int j;
+      int t;
+      j            = $urandom_range(i);
+      t            = row_label[i];
+      row_label[i] = row_label[j];
+      row_label[j] = t;
+    end
+    compact(n, row_label, key_label, label_okey);
   endtask
 
   // ---------------------------------------------------------------------------
-  // Reference placement of the rows that are not carried
+  // Reference partition, written from the partitioner's specification
   // ---------------------------------------------------------------------------
-  task automatic model_place(output int expect_cluster[WINDOW_NNZ],
-                             output int expect_list[N_CLUSTERS][$]);
-    int load [N_CLUSTERS];
-    int count[N_CLUSTERS];
-    int prev;
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      load[c]  = 0;
-      count[c] = 0;
-      expect_list[c].delete();
+  int ref_p[WINDOW_NNZ];
+  int ref_h[WINDOW_NNZ];
+  longint ref_l[N_CLUSTERS];
+  int ref_n[N_CLUSTERS];
+  int ref_u[N_CLUSTERS];
+  int ref_room[N_CLUSTERS];
+  int ref_moves;
+
+  function automatic int use_room(input int r, input int j);
+    return (carried[r] && aff_valid[r] && aff[r] == j) ? 0 : 1;
+  endfunction
+
+  function automatic bit fits(input int r, input int j);
+    return ref_u[j] + use_room(r, j) <= ref_room[j];
+  endfunction
+
+  function automatic void ref_place(input int r, input int j);
+    ref_p[r] = j;
+    ref_l[j] += degree[r];
+    ref_n[j]++;
+    ref_u[j] += use_room(r, j);
+  endfunction
+
+  // A refinement cut short by the deadline, the budget or YIELD has made a
+  // prefix of the unbudgeted move sequence, so max_moves stops the reference
+  // after the same number of moves (-1 for none).
+  task automatic ref_partition(input bit refine_on, input int max_moves = -1);
+    int     queue[N_CLUSTERS][$];
+    int     qhead[N_CLUSTERS];
+    int     seed_pos[N_CLUSTERS];
+    int     s_regions;
+    longint share;
+    longint capload;
+    longint ew;
+    longint lb;
+    longint mc;
+    int     region;
+    for (int j = 0; j < int'(N_CLUSTERS); j++) begin
+      ref_l[j]    = 0;
+      ref_n[j]    = 0;
+      ref_u[j]    = 0;
+      qhead[j]    = 0;
+      ref_room[j] = cap - (have_prev ? prev_rows_on[j] : 0);
+      seed_pos[j] = (j * nrows) >> NB;
     end
+    for (int r = 0; r < nrows; r++) ref_p[r] = -1;
+    for (int c = 0; c < nkeys; c++) ref_h[c] = -1;
+    s_regions = (nrows < int'(N_CLUSTERS)) ? nrows : int'(N_CLUSTERS);
+    share     = (nnz + N_CLUSTERS - 1) >> NB;
+    capload   = (longint'(regs.cap) * nnz) >> (8 + NB);
+    ew        = longint'(regs.alpha) + longint'(regs.lambda_cut);
+    lb        = longint'(regs.lambda_bal);
+    mc        = longint'(regs.move_cost);
+
+    // load: affinity rows, then seeds of empty regions
     for (int r = 0; r < nrows; r++) begin
-      if (carry[r]) begin
+      int to;
+      to = -1;
+      if (carried[r]) begin
+        to = aff[r];
+      end else if (aff_valid[r] && fits(r, aff[r])) begin
+        to = aff[r];
+      end else begin
+        for (int g = 0; g < s_regions && to < 0; g++) begin
+          if (ref_n[g] == 0 && seed_pos[g] <= r && fits(r, g)) to = g;
+        end
+      end
+      if (to >= 0) begin
+        ref_place(r, to);
+        queue[to].push_back(r);
+      end
+    end
+
+    // BFS turns
+    region = N_CLUSTERS - 1;
+    forever begin
+      int g;
+      int r;
+      g = -1;
+      for (int d = 1; d <= int'(N_CLUSTERS) && g < 0; d++) begin
+        int t;
+        t = (region + d) % N_CLUSTERS;
+        if (qhead[t] < queue[t].size() && ref_l[t] < share && ref_u[t] < ref_room[t]) g = t;
+      end
+      if (g < 0) break;
+      region = g;
+      r = queue[g][qhead[g]];
+      qhead[g]++;
+      foreach (row_chain[r][e]) begin
         int c;
-        c = prev_cluster[prev_row[r]];
-        expect_cluster[r] = c;
-        expect_list[c].push_back(r);
-        load[c] += degree[r];
-        count[c]++;
-      end
-    end
-    prev = -1;
-    for (int r = 0; r < nrows; r++) begin
-      if (!carry[r]) begin
-        int best;
-        best = -1;
-        for (int pass = 0; pass < 2 && best < 0; pass++) begin
-          for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-            if (count[c] < cap && (pass == 1 || c != prev)) begin
-              if (best < 0 || load[c] < load[best]) best = c;
+        c = key_of[row_chain[r][e]];
+        if (ref_h[c] < 0 && kdegree[c] <= int'(HUB)) begin
+          ref_h[c] = g;
+          foreach (key_chain[c][f]) begin
+            int r2;
+            r2 = row_of[key_chain[c][f]];
+            if (ref_p[r2] < 0 && ref_l[g] + degree[r2] <= share && fits(r2, g)) begin
+              ref_place(r2, g);
+              queue[g].push_back(r2);
             end
           end
         end
-        expect_cluster[r] = best;
-        if (best >= 0) begin
-          expect_list[best].push_back(r);
-          load[best] += degree[r];
-          count[best]++;
-        end
-        prev = best;
       end
+    end
+
+    // leftover rows
+    for (int r = 0; r < nrows; r++) begin
+      if (ref_p[r] < 0) begin
+        int best;
+        best = -1;
+        for (int set = 0; set < 3 && best < 0; set++) begin
+          for (int j = 0; j < int'(N_CLUSTERS); j++) begin
+            bit ok;
+            case (set)
+              0: ok = fits(r, j) && (ref_l[j] + degree[r] <= capload);
+              1: ok = fits(r, j);
+              default: ok = ref_n[j] < cap;
+            endcase
+            if (ok && (best < 0 || ref_l[j] < ref_l[best])) best = j;
+          end
+        end
+        ref_place(r, best);
+      end
+    end
+
+    // refinement passes until none moves
+    ref_moves = 0;
+    while (refine_on) begin
+      bit moved;
+      moved = 1'b0;
+      for (int r = 0; r < nrows; r++) begin
+        longint hist[N_CLUSTERS];
+        longint best_eff;
+        int     best;
+        int     i;
+        i = ref_p[r];
+        for (int j = 0; j < int'(N_CLUSTERS); j++) hist[j] = 0;
+        foreach (row_chain[r][e]) begin
+          int c;
+          c = key_of[row_chain[r][e]];
+          if (ref_h[c] >= 0) hist[ref_h[c]]++;
+        end
+        best     = -1;
+        best_eff = 0;
+        for (int j = 0; j < int'(N_CLUSTERS); j++) begin
+          longint eff;
+          if (j == i || !fits(r, j) || ref_l[j] + degree[r] > capload) continue;
+          eff = ew * (hist[j] - hist[i])
+                - 2 * lb * degree[r] * (ref_l[j] - ref_l[i] + degree[r]);
+          if (aff_valid[r]) eff -= mc * ((j != aff[r]) - (i != aff[r]));
+          if (best < 0 || eff > best_eff) begin
+            best     = j;
+            best_eff = eff;
+          end
+        end
+        if (max_moves >= 0 && ref_moves >= max_moves) break;
+        if (best >= 0 && best_eff > 0) begin
+          ref_l[i] -= degree[r];
+          ref_n[i]--;
+          ref_u[i] -= use_room(r, i);
+          ref_place(r, best);
+          moved = 1'b1;
+          ref_moves++;
+        end
+      end
+      for (int c = 0; c < nkeys; c++) begin
+        int hist[N_CLUSTERS];
+        int best;
+        for (int j = 0; j < int'(N_CLUSTERS); j++) hist[j] = 0;
+        foreach (key_chain[c][f]) hist[ref_p[row_of[key_chain[c][f]]]]++;
+        best = 0;
+        for (int j = 1; j < int'(N_CLUSTERS); j++) if (hist[j] > hist[best]) best = j;
+        if (max_moves >= 0 && ref_moves >= max_moves) break;
+        if (ew > 0 && (ref_h[c] < 0 || hist[best] > hist[ref_h[c]])) begin
+          ref_h[c] = best;
+          moved = 1'b1;
+          ref_moves++;
+        end
+      end
+      if (!moved || (max_moves >= 0 && ref_moves >= max_moves)) break;
     end
   endtask
 
+  // 256 x N x F with each key at its best home
+  function automatic longint objective(input int p[WINDOW_NNZ]);
+    longint internal;
+    longint load[N_CLUSTERS];
+    longint sq;
+    for (int j = 0; j < int'(N_CLUSTERS); j++) load[j] = 0;
+    for (int r = 0; r < nrows; r++) load[p[r]] += degree[r];
+    internal = 0;
+    for (int c = 0; c < nkeys; c++) begin
+      int hist[N_CLUSTERS];
+      int best;
+      for (int j = 0; j < int'(N_CLUSTERS); j++) hist[j] = 0;
+      foreach (key_chain[c][f]) hist[p[row_of[key_chain[c][f]]]]++;
+      best = 0;
+      for (int j = 0; j < int'(N_CLUSTERS); j++) if (hist[j] > best) best = hist[j];
+      internal += best;
+    end
+    sq = 0;
+    for (int j = 0; j < int'(N_CLUSTERS); j++) sq += load[j] * load[j];
+    return N_CLUSTERS * (longint'(regs.alpha) * internal
+                         - longint'(regs.lambda_cut) * (nnz - internal))
+           - longint'(regs.lambda_bal) * (N_CLUSTERS * sq - longint'(nnz) * nnz);
+  endfunction
+
   // ---------------------------------------------------------------------------
-  // Drive one window and check its result
+  // Drive one window and check the result
   // ---------------------------------------------------------------------------
+  task automatic load_buffer(input int b);
+    for (int r = 0; r < nrows; r++) begin
+      row_mem[b][r]          = '0;
+      row_mem[b][r].okey     = KEY_W'(row_okey[r]);
+      row_mem[b][r].degree   = CNT_W'(degree[r]);
+      row_mem[b][r].head     = ID_W'(row_chain[r][0]);
+      row_mem[b][r].carry    = carried[r];
+      row_mem[b][r].prev_row = ID_W'(prev_row[r]);
+    end
+    for (int c = 0; c < nkeys; c++) begin
+      key_mem[b][c].ckey   = KEY_W'(c * 3 + 1);
+      key_mem[b][c].degree = CNT_W'(kdegree[c]);
+      key_mem[b][c].head   = ID_W'(key_chain[c][0]);
+    end
+    for (int i = 0; i < nnz; i++) begin
+      rec_mem[b][i]          = '0;
+      rec_mem[b][i].row_id   = ID_W'(row_of[i]);
+      rec_mem[b][i].key_id   = ID_W'(key_of[i]);
+      rec_mem[b][i].value    = $urandom;
+      rec_mem[b][i].row_end  = 1'b1;
+      rec_mem[b][i].key_end  = 1'b1;
+    end
+    for (int r = 0; r < nrows; r++) begin
+      for (int e = 0; e + 1 < row_chain[r].size(); e++) begin
+        rec_mem[b][row_chain[r][e]].row_next = ID_W'(row_chain[r][e+1]);
+        rec_mem[b][row_chain[r][e]].row_end  = 1'b0;
+      end
+    end
+    for (int c = 0; c < nkeys; c++) begin
+      for (int e = 0; e + 1 < key_chain[c].size(); e++) begin
+        rec_mem[b][key_chain[c][e]].key_next = ID_W'(key_chain[c][e+1]);
+        rec_mem[b][key_chain[c][e]].key_end  = 1'b0;
+      end
+    end
+    buf_rows[b] = nrows;
+    buf_keys[b] = nkeys;
+    buf_nnz[b]  = nnz;
+  endtask
+
+  // Capture list data LIST_RD_LAT cycles after each read
+  logic [LIST_RD_LAT:1]           lt_valid;
+  logic [LIST_RD_LAT:1]           lt_leave;
+  logic [LIST_RD_LAT:1][CL_W-1:0] lt_cluster;
+
+  always @(posedge clk) begin
+    lt_valid[1]   <= list_rd_en;
+    lt_leave[1]   <= list_rd.leave;
+    lt_cluster[1] <= list_rd.cluster;
+    for (int s = 2; s <= int'(LIST_RD_LAT); s++) begin
+      lt_valid[s]   <= lt_valid[s-1];
+      lt_leave[s]   <= lt_leave[s-1];
+      lt_cluster[s] <= lt_cluster[s-1];
+    end
+    if (lt_valid[LIST_RD_LAT]) begin
+      got_list[lt_leave[LIST_RD_LAT]][lt_cluster[LIST_RD_LAT]].push_back(int'(list_rd_data));
+    end
+  end
+
   task automatic read_lists(input int buf_sel, input dsk_part_out_t result);
-    for (int c = 0; c < int'(N_CLUSTERS); c++) got_list[c].delete();
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      for (int i = 0; i < int'(result.rows[c]); i++) begin
-        @(posedge clk);
-        list_rd_en      <= 1'b1;
-        list_rd.buf_sel <= buf_sel[0];
-        list_rd.cluster <= CL_W'(c);
-        list_rd.index   <= SLOT_W'(i);
-        if ($urandom_range(3) == 0) begin
+    for (int l = 0; l < 2; l++) for (int c = 0; c < int'(N_CLUSTERS); c++) got_list[l][c].delete();
+    for (int l = 0; l < 2; l++) begin
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        int len;
+        len = (l == 0) ? int'(result.rows[c]) : int'(result.leaving[c]);
+        for (int i = 0; i < len; i++) begin
           @(posedge clk);
-          list_rd_en <= 1'b0;
+          list_rd_en      <= 1'b1;
+          list_rd.buf_sel <= buf_sel[0];
+          list_rd.leave   <= l[0];
+          list_rd.cluster <= CL_W'(c);
+          list_rd.index   <= SLOT_W'(i);
+          if ($urandom_range(3) == 0) begin
+            @(posedge clk);
+            list_rd_en <= 1'b0;
+          end
         end
       end
     end
@@ -244,56 +631,45 @@ module tb_dsk_part;
     repeat (4) @(posedge clk);
   endtask
 
-  // Capture list data WIN_RD_LAT cycles after each read
-  logic [LIST_RD_LAT:1]           lt_valid;
-  logic [LIST_RD_LAT:1][CL_W-1:0] lt_cluster;
-  always @(posedge clk) begin
-    lt_valid[1]   <= list_rd_en;
+  // Deadline of the specification for the current window
+  function automatic int deadline();
+    int fill;
+    int compute;
+    int longer;
+    fill    = nnz;
+    compute = ((c_lines * nnz) >> NB) >> cfg.prod_log2;
+    longer  = (compute > fill) ? compute : fill;
+    return 2 * longer - fill - (fill >> NB);
+  endfunction
 
-    lt_cluster[1] <= list_rd.cluster;
-    for (int s = 2; s <= int'(LIST_RD_LAT); s++) begin
-      lt_valid[s]   <= lt_valid[s-1];
-      lt_cluster[s] <= lt_cluster[s-1];
-    end
-    if (lt_valid[LIST_RD_LAT]) begin
-      got_list[lt_cluster[LIST_RD_LAT]].push_back(int'(list_rd_data));
-
-    end
-  end
-
-  task automatic run_window(input string group);
+  // exact: the result must equal the reference (no cut by deadline or budget)
+  task automatic run_window(input bit room_rule = 1'b1, input int yield_after = -1);
     int            buf_sel;
     int            start_cycle;
-    int            cycles;
-    int            ncarried;
-    int            expect_cluster[WINDOW_NNZ];
-    int            expect_list   [N_CLUSTERS] [$];
-    int            seen          [WINDOW_NNZ];
+    int            seen[WINDOW_NNZ];
+    int            used[N_CLUSTERS];
+    int            room[N_CLUSTERS];
+    int            load_bound;
+    bit            exact;
     dsk_win_info_t info;
     dsk_part_out_t result;
 
-    buf_sel  = window_no % 2;
-    ncarried = 0;
-    for (int r = 0; r < nrows; r++) begin
-      row_mem[buf_sel][r].okey     = KEY_W'(r * 7 + window_no);
-      row_mem[buf_sel][r].degree   = CNT_W'(degree[r]);
-      row_mem[buf_sel][r].head     = ID_W'(r);
-      row_mem[buf_sel][r].carry    = carry[r];
-      row_mem[buf_sel][r].prev_row = ID_W'(prev_row[r]);
-      ncarried += carry[r];
-    end
-    buf_rows[buf_sel] = nrows;
+    buf_sel = window_no % 2;
+    load_buffer(buf_sel);
+    info          = '0;
+    info.buf_sel  = buf_sel[0];
+    info.window   = WIN_W'(window_no);
+    info.nnz      = CNT_W'(nnz);
+    info.nrows    = CNT_W'(nrows);
+    info.nkeys    = CNT_W'(nkeys);
+    info.cause    = CLOSE_NNZ;
+    info.has_prev = have_prev;
 
-    info              = '0;
-    info.buf_sel      = buf_sel[0];
-    info.window       = WIN_W'(window_no);
-    info.nnz          = CNT_W'(nnz);
-    info.nrows        = CNT_W'(nrows);
-    info.nkeys        = CNT_W'(1);
-    info.cause        = CLOSE_NNZ;
-    info.has_prev     = have_prev;
-
-    // offer the window
+    seed_cut      = 1'b0;
+    refine_cut    = 1'b0;
+    refine_yield  = 1'b0;
+    seed_cycles   = 0;
+    refine_cycles = 0;
     @(posedge clk);
     win_valid <= 1'b1;
     win       <= info;
@@ -301,286 +677,196 @@ module tb_dsk_part;
     start_cycle = cycle_count;
     win_valid <= 1'b0;
 
-    // take the result after a random delay
+    if (yield_after >= 0) begin
+      while (!u_dut.refine_active) @(posedge clk);
+      repeat (yield_after) @(posedge clk);
+      compute_waiting <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      check(!u_dut.refine_active || !regs.yield_en, "refinement yields within two cycles");
+    end
+
     while (!out_valid) @(posedge clk);
-    cycles = cycle_count - start_cycle;
+    last_cycles = cycle_count - start_cycle;
+    compute_waiting <= 1'b0;
     repeat ($urandom_range(3)) @(posedge clk);
     result = out;
     out_ready <= 1'b1;
     @(posedge clk);
     out_ready <= 1'b0;
     read_lists(buf_sel, result);
+    last_moves = int'(u_dut.moves);
 
-    model_place(expect_cluster, expect_list);
-
-    // window info and counts
-    check(result.win == info, {group, ": window info passed through"});
+    // every row on exactly one row list, carried rows kept first
+    check(result.win == info, "window info passed through");
     for (int r = 0; r < nrows; r++) seen[r] = 0;
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      int ncar;
-      ncar = 0;
-      check(int'(result.rows[c]) <= cap, {group, ": rows within c_rows_cap"});
-      check(got_list[c].size() == int'(result.rows[c]), {group, ": list length matches count"});
-      for (int i = 0; i < got_list[c].size(); i++) begin
+      int kept;
+      int last_kept;
+      int last_other;
+      kept       = 0;
+      last_kept  = -1;
+      last_other = -1;
+      used[c]    = 0;
+      check(got_list[0][c].size() == int'(result.rows[c]), "row list length matches count");
+      check(int'(result.rows[c]) <= cap, "rows within c_rows_cap");
+      for (int i = 0; i < got_list[0][c].size(); i++) begin
         int r;
-        r = got_list[c][i];
+        r = got_list[0][c][i];
         if (r < 0 || r >= nrows) begin
-          check(1'b0, {group, ": list entry names a row of the window"});
+          check(1'b0, "list entry names a row of the window");
           continue;
         end
         seen[r]++;
         got_cluster[r] = c;
-        if (carry[r]) ncar++;
-        check(carry[r] == (i < int'(result.carried[c])), {group, ": carried rows first"});
+        if (i < int'(result.carried[c])) begin
+          check(aff_valid[r] && aff[r] == c, "head of the list holds rows kept on their affinity");
+          check(r > last_kept, "kept rows in row order");
+          last_kept = r;
+          kept++;
+          if (!carried[r]) used[c]++;
+        end else begin
+          check(!(aff_valid[r] && aff[r] == c), "kept rows only at the head");
+          check(r > last_other, "other rows in row order");
+          last_other = r;
+          used[c]++;
+        end
       end
-      check(ncar == int'(result.carried[c]), {group, ": carried count matches"});
-      check(got_list[c] == expect_list[c], {group, ": list equals reference placement"});
+      check(kept == int'(result.carried[c]), "carried count matches");
     end
-    for (int r = 0; r < nrows; r++) begin
-      check(seen[r] == 1, {group, ": row placed exactly once"});
-      if (carry[r]) begin
-        check(got_cluster[r] == prev_cluster[prev_row[r]], {group, ": carried row pinned"});
+    for (int r = 0; r < nrows; r++) check(seen[r] == 1, "row placed exactly once");
+
+    // leaving lists: every row placed away from its affinity, in row order
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      int expect_leave[$];
+      for (int r = 0; r < nrows; r++) begin
+        if (aff_valid[r] && aff[r] == c && seen[r] == 1 && got_cluster[r] != c) begin
+          expect_leave.push_back(r);
+        end
       end
-    end
-    for (int r = 0; r < nrows; r++) begin
-      check(expect_cluster[r] >= 0, {group, ": reference found room"});
+      check(got_list[1][c].size() == int'(result.leaving[c]), "leaving list length matches");
+      check(got_list[1][c] == expect_leave, "leaving list holds the moved rows");
     end
 
-    // both passes at one row per cycle
-    check(cycles <= nrows + (nrows - ncarried) + int'(PART_OVERHEAD), {
-          group, ": placement at one row per cycle"});
-    total_cycles += cycles;
-    total_bound += nrows + (nrows - ncarried);
+    // row room: rows of the previous window on a cluster cannot be evicted
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      room[c] = cap - (have_prev ? prev_rows_on[c] : 0);
+      if (room_rule) check(used[c] <= room[c], "cluster within its row room");
+    end
+
+    // reference result: the whole refinement, or as many moves as were made
+    exact = !seed_cut;
+    if (exact) begin
+      bit same;
+      ref_partition(1'b1, refine_cut ? last_moves : -1);
+      same = 1'b1;
+      for (int r = 0; r < nrows; r++) if (ref_p[r] != got_cluster[r]) same = 1'b0;
+      check(same, "placement equals the reference partition");
+      check(ref_moves == last_moves, "move count equals the reference");
+      exact_windows++;
+      if (!refine_cut) converged_windows++;
+    end
+    ref_partition(1'b1);
+    last_exact = exact;
+    last_f_hw  = objective(got_cluster);
+    last_f_ref = objective(ref_p);
+    f_hw_sum += last_f_hw;
+    f_ref_sum += last_f_ref;
+
+    // cycle bound: load, deadline, leftover and list passes
+    last_deadline = deadline();
+    load_bound = nrows;
+    if ((nnz + 1) / 2 > load_bound) load_bound = (nnz + 1) / 2;
+    if ((nkeys + 1) / 2 > load_bound) load_bound = (nkeys + 1) / 2;
+    load_bound += 8;
+    check(last_cycles <= ((last_deadline > load_bound) ? last_deadline : load_bound)
+          + 3 * nrows + 32, "partition within the deadline and the fixed passes");
 
     // keep this window as the previous one
-    for (int r = 0; r < nrows; r++) prev_cluster[r] = got_cluster[r];
+    for (int r = 0; r < nrows; r++) begin
+      prev_okey[r]    = row_okey[r];
+      prev_cluster[r] = got_cluster[r];
+    end
+    for (int c = 0; c < int'(N_CLUSTERS); c++) prev_rows_on[c] = int'(result.rows[c]);
     prev_nrows = nrows;
     have_prev  = 1'b1;
     window_no++;
   endtask
 
-  task automatic new_job(input int new_cap);
-    cap            = new_cap;
+  // After a window: its rows become resident, and some older rows leave.
+  task automatic age_residents(input int evict_pct);
+    longint keys[$];
+    foreach (resident[k]) keys.push_back(k);
+    foreach (keys[i]) if ($urandom_range(99) < evict_pct) resident.delete(keys[i]);
+    for (int r = 0; r < nrows; r++) begin
+      resident[row_okey[r]] = got_cluster[r];
+      older_okeys.push_back(row_okey[r]);
+    end
+    while (older_okeys.size() > 4 * WINDOW_NNZ) void'(older_okeys.pop_front());
+  endtask
+
+  task automatic new_job(input int new_cap, input int new_c_lines);
+    cap         = new_cap;
+    c_lines     = new_c_lines;
     cfg            = '0;
+    cfg.k          = K_W'(new_c_lines * 16);
+    cfg.c_lines    = LPR_W'(new_c_lines);
     cfg.c_rows_cap = (SLOT_W + 1)'(new_cap);
-    have_prev      = 1'b0;
-    prev_nrows     = 0;
-    window_no      = 0;
+    have_prev   = 1'b0;
+    prev_nrows  = 0;
+    window_no   = 0;
+    resident.delete();
+    older_okeys.delete();
+    for (int c = 0; c < int'(N_CLUSTERS); c++) prev_rows_on[c] = 0;
     @(posedge clk);
     job_start <= 1'b1;
     @(posedge clk);
     job_start <= 1'b0;
   endtask
 
-  task automatic report(input string group, input int before_checks, input int before_errors);
-    $display("%-40s %6d checks %4d errors", group, checks - before_checks, errors - before_errors);
+  function automatic dsk_part_regs_t reset_regs();
+    dsk_part_regs_t v;
+    v.alpha      = PART_ALPHA_RST;
+    v.lambda_cut = PART_LCUT_RST;
+    v.lambda_bal = PART_LBAL_RST;
+    v.budget     = PART_BUDGET_RST;
+    v.cap        = PART_CAP_RST;
+    v.yield_en   = 1'b0;
+    v.move_cost  = PART_MOVE_RST;
+    return v;
+  endfunction
+
+  // Unbudgeted settings: the deadline of k = 512 and the largest budget
+  function automatic dsk_part_regs_t open_regs();
+    dsk_part_regs_t v;
+    v        = reset_regs();
+    v.budget = 16'hFFFF;
+    return v;
+  endfunction
+
+  int     c0;
+  int     e0;
+  int     exact_windows;
+  longint f_hw_sum;
+  longint f_ref_sum;
+
+  task automatic begin_group(input string name);
+    group = name;
+    c0    = checks;
+    e0    = errors;
   endtask
 
-  int cycle_count;
-  always @(posedge clk) cycle_count <= cycle_count + 1;
+  task automatic end_group();
+    $display("%-44s %7d checks %4d errors", group, checks - c0, errors - e0);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
-  initial begin
-    int c0;
-    int e0;
-    errors          = 0;
-    checks          = 0;
-    cycle_count     = 0;
-    total_cycles    = 0;
-    total_bound     = 0;
-    rst_n           = 1'b0;
-    cfg             = '0;
-    job_start       = 1'b0;
-    regs            = '0;
-    stop            = 1'b0;
-    flush           = 1'b0;
-    win_valid       = 1'b0;
-    win             = '0;
-    out_ready       = 1'b0;
-    list_rd_en      = 1'b0;
-    list_rd         = '0;
-    compute_waiting = 1'b0;
-    buf_rows[0]     = 0;
-    buf_rows[1]     = 0;
-    repeat (5) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-
-    // random windows with carried rows across several jobs
-    c0 = checks;
-    e0 = errors;
-    for (int job = 0; job < 6; job++) begin
-      new_job((job % 3 == 0) ? 512 : $urandom_range(64, 4));
-      for (int w = 0; w < 8; w++) begin
-        gen_random(WINDOW_NNZ, (w % 2 == 1) ? 4 : 40, 40);
-        run_window("random windows");
-      end
-    end
-    report("random windows", c0, e0);
-
-    // a window with one output row
-    c0 = checks;
-    e0 = errors;
-    new_job(512);
-    nrows     = 1;
-    degree[0] = WINDOW_NNZ;
-    nnz       = WINDOW_NNZ;
-    gen_carries(0);
-    run_window("single output row");
-    nrows     = 1;
-    degree[0] = 17;
-    nnz       = 17;
-    gen_carries(100);
-    run_window("single output row");
-    report("single output row", c0, e0);
-
-    // more heavy rows than clusters, each above the balance cap
-    c0 = checks;
-    e0 = errors;
-    new_job(294);
-    nrows = N_CLUSTERS + 1;
-    nnz   = 0;
-    for (int r = 0; r < nrows; r++) begin
-      degree[r] = WINDOW_NNZ / nrows;
-      nnz += degree[r];
-    end
-    gen_carries(0);
-    run_window("heavy rows above the cap");
-    nrows = 20;
-    nnz   = 0;
-    for (int r = 0; r < nrows; r++) begin
-      degree[r] = (r < 12) ? (WINDOW_NNZ / 16) : 3;
-      nnz += degree[r];
-    end
-    gen_carries(30);
-    run_window("heavy rows above the cap");
-    report("heavy rows above the cap", c0, e0);
-
-    // row counts at c_rows_cap on every cluster
-    c0 = checks;
-    e0 = errors;
-    for (int job = 0; job < 3; job++) begin
-      new_job(job + 1);
-      for (int w = 0; w < 6; w++) begin
-        nrows = N_CLUSTERS * cap - ((w == 0) ? 0 : $urandom_range(2));
-        nnz   = 0;
-        for (int r = 0; r < nrows; r++) begin
-          degree[r] = $urandom_range(30, 1);
-          nnz += degree[r];
-        end
-        gen_carries(70);
-        run_window("rows at c_rows_cap");
-      end
-    end
-    new_job(256);
-    nrows = WINDOW_NNZ;
-    nnz   = WINDOW_NNZ;
-    for (int r = 0; r < nrows; r++) degree[r] = 1;
-    gen_carries(0);
-    run_window("rows at c_rows_cap");
-    nrows = WINDOW_NNZ;
-    for (int r = 0; r < nrows; r++) degree[r] = 1;
-    gen_carries(90);
-    run_window("rows at c_rows_cap");
-    report("rows at c_rows_cap", c0, e0);
-
-    // every row carried, then none
-    c0 = checks;
-    e0 = errors;
-    new_job(64);
-    gen_random(300, 8, 0);
-    run_window("carried rows pinned");
-    for (int w = 0; w < 6; w++) begin
-      int keep;
-      keep  = prev_nrows;
-      nrows = keep;
-      nnz   = 0;
-      for (int r = 0; r < nrows; r++) begin
-        degree[r] = $urandom_range(8, 1);
-        nnz += degree[r];
-      end
-      gen_carries(100);
-      run_window("carried rows pinned");
-    end
-    report("carried rows pinned", c0, e0);
-
-    // reset in the middle of a window, then a clean window
-    c0 = checks;
-    e0 = errors;
-    new_job(128);
-    gen_random(WINDOW_NNZ, 4, 0);
-    buf_rows[0] = nrows;
-    for (int r = 0; r < nrows; r++) row_mem[0][r] = '0;
-    @(posedge clk);
-    win_valid <= 1'b1;
-    win       <= '0;
-    win.nrows <= CNT_W'(nrows);
-    win.nnz   <= CNT_W'(nnz);
-    do @(posedge clk); while (!win_ready);
-    win_valid <= 1'b0;
-    repeat (nrows / 2) @(posedge clk);
-    rst_n <= 1'b0;
-    @(posedge clk);
-    check(!win_ready && !out_valid, "reset: no transfer accepted in reset");
-    rst_n <= 1'b1;
-    @(posedge clk);
-    new_job(128);
-    gen_random(WINDOW_NNZ, 4, 0);
-    run_window("reset mid-window");
-    gen_random(WINDOW_NNZ, 4, 50);
-    run_window("reset mid-window");
-    report("reset mid-window", c0, e0);
-
-    // stop and flush in the middle of a window, then a clean window
-    c0 = checks;
-    e0 = errors;
-    new_job(64);
-    gen_random(WINDOW_NNZ, 4, 0);
-    buf_rows[0] = nrows;
-    for (int r = 0; r < nrows; r++) row_mem[0][r] = '0;
-    @(posedge clk);
-    win_valid <= 1'b1;
-    win       <= '0;
-    win.nrows <= CNT_W'(nrows);
-    win.nnz   <= CNT_W'(nnz);
-    do @(posedge clk); while (!win_ready);
-    win_valid <= 1'b0;
-    repeat (nrows / 3) @(posedge clk);
-    stop <= 1'b1;
-    @(posedge clk);
-    begin
-      bit quiet;
-      quiet = 1'b1;
-      repeat (20) begin
-        @(posedge clk);
-        if (row_rd_en != '0 || win_ready) quiet = 1'b0;
-      end
-      check(quiet, "stop and flush: no read and no window taken while stopped");
-    end
-    flush <= 1'b1;
-    @(posedge clk);
-    flush <= 1'b0;
-    stop  <= 1'b0;
-    @(posedge clk);
-    check(!out_valid && win_ready, "stop and flush: idle after flush");
-    new_job(64);
-    gen_random(WINDOW_NNZ, 4, 0);
-    run_window("stop and flush");
-    gen_random(WINDOW_NNZ, 4, 50);
-    run_window("stop and flush");
-    report("stop and flush", c0, e0);
-
-    $display("placement cycles %0d against one row per cycle per pass %0d", total_cycles,
-             total_bound);
-    $display("tb_dsk_part: %0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "tb_dsk_part FAILED");
-    $finish;
-  end
+  `include "tb_dsk_part_cases.svh"
 
   initial begin
-    #50_000_000;
+    #400_000_000;
     $fatal(1, "tb_dsk_part: time-out");
   end
 
