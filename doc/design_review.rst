@@ -9,9 +9,12 @@ The plan of the architecture was reviewed against the requirements before
 design work began, by working concrete cases through it: operations that
 meet on one piece of state, full queues, errors and resets in mid-operation,
 and the stage budgets. A second review of the plan followed with the cases
-R-01 to R-05. The table lists every finding with its severity, the fix
-adopted (or the reason there is none) and the test or run that covers it.
-A row whose covering test does not exist yet says so.
+R-01 to R-05, and a review of the revised plan (resident rows, C-row
+level, movable carried rows, per-cluster walks, forwarding across the
+adder) with the cases DR-14 to DR-18. The table lists every finding with
+its severity, the fix adopted (or the reason there is none) and the test
+or run that covers it. A row whose covering test does not exist yet says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -49,14 +52,20 @@ A row whose covering test does not exist yet says so.
        window 3 merges before the drain of window 1, or their read-add-write
        sequences overlap and one update is lost.
      - Data corruption
-     - dsk_wb accepts a drain of window w only after every cluster has passed
-       MARK(w - 2), and starts its merge only after every merge of windows up
-       to w - 2 has its write response. A row in consecutive windows is
-       carried, so it recurs no earlier than w + 2.
-     - dsk_wb unit test with rows recurring every other window on different
-       clusters and skewed backlog; top-level case fp32_order3_c1_k512_recur.
-       The bounded formal proof wb:order passes at depth 16, where no merge
-       write is yet reachable, so it does not cover this finding yet.
+     - Every drain carries the first window f of its partial row, and
+       dsk_acc offers it to dsk_wb only after every cluster has passed
+       MARK(f - 1). The drain of an earlier partial always precedes
+       MARK(f - 1) on its cluster. dsk_wb takes drains in that order and
+       starts a row's merge only after every earlier merge of the same
+       output key has its write response, by tickets per hashed order
+       bucket.
+     - dsk_wb unit test with moved and evicted rows, skewed clusters and
+       200-cycle memory; dsk_acc unit test of the first-window gate; bounded
+       formal proofs wb:order (depth 33, second merge of a row reached at
+       step 32 by wb:cover) and wb:mem (depth 26); top-level cases
+       fp32_order3_c1_k512_recur, fp32_order3_c1_k128_backlog and the traced
+       resident cases, whose every C write must hold C_in plus a growing
+       prefix of window sums.
    * - DR-04
      - Single-port key and slot arrays cannot take one lookup, one insert and
        the use count-down in one cycle. A key repeated two cycles later misses
@@ -89,7 +98,9 @@ A row whose covering test does not exist yet says so.
        resident row is a hint that the oldest window may evict, and the row
        is fetched again later.
      - dsk_rowcache unit test with capacity-closing windows and alternating
-       row sets; top-level case fp32_order3_c0_k512_altkeys.
+       row sets; top-level case fp32_order3_c0_k512_altkeys. The oldest-window
+       eviction rule is not built, because a younger window claims no slot
+       until the oldest window has a slot for every row (dsk_rowcache notes).
    * - DR-07
      - Nine heavy rows and a balance cap that only eight fit under: the ninth
        row is never placed and its nonzeros never issue. A window with one
@@ -98,8 +109,9 @@ A row whose covering test does not exist yet says so.
      - Every row is placed. The cap is a goal, and a row that fits under no
        cap goes to the least-loaded cluster with accumulator room. The seed
        uses min(rows, N_CLUSTERS) seed rows.
-     - dsk_part unit test with heavy rows above the cap and a one-row window;
-       bounded formal proof part:owner at depth 30.
+     - dsk_part unit test groups "single output row" and "light rows with a
+       few heavy ones"; bounded formal proof part:owner at depth 20 (a run
+       at depth 30 was stopped undecided after 34 minutes).
    * - DR-08
      - With two buffers busy through compute, the window period is
        (fill + partition + compute) / 2, which caps MAC busy near 72% for full
@@ -107,8 +119,10 @@ A row whose covering test does not exist yet says so.
      - Missed target
      - Scheduling copies each cluster's operations into its own queue and
        releases the buffer. At most two windows are on the compute side.
-     - MAC-busy measurement on the throughput tensors (top level), not run
-       yet.
+     - MAC-busy measurement on the three throughput tensors (``make perf``),
+       reported with the idle split in the README. IDLE_WINDOW stays near
+       0.1% of cluster-cycles, so the period is no longer set by the
+       window pipeline.
    * - DR-09
      - A BFS seed over a full window walks 4,096 chain entries with one read
        per cycle, and a hub key of about 1,200 nonzeros alone takes 1,200
@@ -116,8 +130,11 @@ A row whose covering test does not exist yet says so.
      - Missed budget
      - Keys of degree above WINDOW_NNZ / N_CLUSTERS are not expanded, and the
        chain and assignment arrays get the read ports the seed budget needs.
-     - Not built yet: the seed is later work. dsk_window provides the
-       parallel read ports.
+     - dsk_part unit test group "cycle counts by window size" and the
+       assertions on the load, seed and refinement bounds. The seed budget
+       of WINDOW_NNZ / 2 + 64 cycles is not met, because one engine walks the
+       chains one entry per cycle after a load of about W / 2 cycles (known
+       issue).
    * - DR-10
      - Eight merge-buffer rows, each held about 226 cycles, give 0.035 rows
        per cycle against about 0.09 needed, capping MAC busy near 25%.
@@ -132,7 +149,8 @@ A row whose covering test does not exist yet says so.
      - Layout cannot finish
      - The layout runs unit by unit from one config and SDC, with dsk_pe laid
        out as its lane and its cluster front end.
-     - Layout not run yet.
+     - ``make pnr`` per unit. The first unit, dsk_cmd, reached detailed
+       routing; no unit has finished layout yet (known issue).
    * - DR-12
      - Full write strobes at k = 1 overwrite 15 words of row padding.
      - Data corruption outside C
@@ -177,10 +195,13 @@ A row whose covering test does not exist yet says so.
        after the first window, and load variation alone exceeds the 1.15
        balance limit in a few windows of a throughput tensor.
      - Missed target
-     - Open. Moving a carried row needs a drain of its old partial row under
-       the older window number and a change to the merge order rule. Listed
-       as a known issue.
-     - Balance measurement on the throughput tensors, not run yet.
+     - Carried and resident rows may move when the gain exceeds
+       PART_MOVE_COST. The old partial drains from the old cluster's
+       leaving list, and the first-window rule of DR-03 keeps the merges in
+       order. The balance limit is still missed in some windows at the
+       reset registers, by the model too (known issue).
+     - dsk_part unit test group "carried rows that move"; top-level case
+       resident_moved_row; test-part-uc3 (known issue).
    * - R-04
      - A buffer stays busy through fill, partition and schedule. With
        scheduling at one nonzero per cycle, a full window at k = 128 gives a
@@ -188,10 +209,11 @@ A row whose covering test does not exist yet says so.
        compute, a ceiling of 72% MAC busy before memory stalls, and about 64%
        for windows closing at 1,400 nonzeros.
      - Missed target
-     - Open. Scheduling runs at one nonzero per cycle over all clusters.
-       Per-cluster walkers with replicated record ports would bring the
-       schedule stage to about 256 cycles. Listed as a known issue.
-     - MAC-busy measurement on the throughput tensors, not run yet.
+     - dsk_sched keeps a banked copy of the window records, filled from a
+       tap of dsk_window's record writes during fill, and walks every
+       cluster's rows in parallel at up to one nonzero per cycle each.
+     - dsk_sched unit test test-sched-throughput; IDLE_WINDOW on the
+       throughput tensors.
    * - R-05
      - Only the engine is reset while 64 reads and half a write burst are
        outstanding. A late response with a reused ID is taken as new data,
@@ -202,3 +224,59 @@ A row whose covering test does not exist yet says so.
        with it or an isolator completes and drops the old transactions.
      - Top-level case reset_traffic, with the memory model behind an
        isolator.
+   * - DR-14
+     - Row X, last used two windows back, is found resident on cluster 3
+       slot 17 while window N + 1 fills. Window N is scheduled later and
+       evicts X to open row Y in slot 17, and the operations of N + 1 for X
+       add into Y. In the mirror case a row of N and N + 1 is not allocated
+       yet when N + 1 fills, so it gets two untracked partials.
+     - Data corruption
+     - A lookup at partition time is an affinity only and reserves nothing.
+       Rows of the previous window are carried by its partition. The
+       schedule walk confirms residency by output key at slot allocation
+       and opens a new slot when the row has gone.
+     - dsk_sched unit test of the walk's confirmation; top-level cases
+       resident_evict_return_k512 and resident_evict_return_k128 (traced).
+   * - DR-15
+     - Window N + 1 moves carried row X from cluster 0 to 1. The old partial
+       drains only on slot demand, cluster 0 never needs a slot, and the new
+       partial's drain waits on it forever.
+     - Hang
+     - A moved row is written to the old cluster's leaving list and drains
+       at the start of that cluster's section of N + 1, ahead of
+       MARK(N).
+     - dsk_part unit test (leaving lists checked in every window); dsk_sched
+       unit test of a leaving-list drain; top-level case resident_moved_row.
+   * - DR-16
+     - At k = 128 (R = 64) a seed region capped only by its work share takes
+       about 210 light rows onto one cluster, and the walk waits for slots
+       held by the same compute-side window forever.
+     - Hang
+     - Every placement step, seed regions included, respects each cluster's
+       row room, c_rows_cap minus the rows of the previous window on that
+       cluster.
+     - dsk_part unit test group "light rows with a few heavy ones" and the
+       room check in every window.
+   * - DR-17
+     - At k = 1 (R = 512) two compute-side windows of 2,048 distinct rows fill
+       every slot, and a resident-row index with one entry per slot has a
+       full set for some key, so allocation waits forever or overwrites a
+       live entry.
+     - Hang or data corruption
+     - The resident-row index of each cluster has twice as many entries as
+       slots, d-left hashed. A row whose key finds a full set is opened
+       unindexed and drains in the section after its window, so allocation
+       never waits on the index.
+     - dsk_sched unit test with keys forced into one set; top-level case
+       resident_own_rows_k1.
+   * - DR-18
+     - A window closing on C rows after 384 nonzeros needs 384 + 256 + 512 +
+       48 = 1,200 cycles of fill, seed, refinement and schedule against two
+       compute times of 768, capping MAC busy near 64% from that alone.
+     - Missed target
+     - Seed and refinement stop at a deadline derived from the window's own
+       size and compute time, and PART_BUDGET only caps the refinement.
+     - dsk_part unit test cycle counts for W = 64 to 2,048 against the
+       deadline, and the deadline assertions. The leftover and list passes
+       after the deadline add up to 3 x R cycles, so windows of many rows
+       can still exceed the condition (known issue).

@@ -43,13 +43,14 @@ The table gives the parameters of each harness.
      - i_stop = 0, i_flush = 0
    * - fv_wb
      - dsk_wb
-     - N_CLUSTERS = 2, MERGE_LINES = 16
-     - c_lines = 1, k = 4, FP32, C base 0, C stride 64 bytes,
-       i_job_start = 0, i_stop = 0, i_flush = 0
+     - N_CLUSTERS = 2, MERGE_LINES = 16, ENTRIES = 2,
+       ORDER_BUCKETS = 2
+     - c_lines = 1, k = 4, INT8 (INT32 merges), C base 0, C stride 64
+       bytes, i_job_start = 0, i_stop = 0, i_flush = 0
    * - fv_part
      - dsk_part
      - N_CLUSTERS = 2, WINDOW_NNZ = 16, N_PORTS = 2
-     - c_lines = 1, k = 4, i_stop = 0, i_flush = 0
+     - k = 4, i_stop = 0, i_flush = 0, i_job_start = 0
    * - fv_sched
      - dsk_sched
      - N_CLUSTERS = 2, WINDOW_NNZ = 16, ACC_LINES = 8
@@ -60,7 +61,11 @@ The AXI proofs use eight IDs rather than the four outstanding reads of
 the formal size, so the ID pool runs dry later than at that size and
 pool exhaustion is reached only near the end of the read proof's
 depth, if at all. dsk_wb needs at least 16 merge lines because its
-merge buffer has eight banks.
+merge buffer has eight banks. The wb harness reads C as zero, so each
+INT32 merge writes its partial back unchanged, and the partial carries
+its first window in word 0. Its script maps the design to single-bit
+cells before the proof, which removes the 15 data lanes that no
+property reads.
 
 3 Properties and results
 ========================
@@ -103,40 +108,54 @@ reset.
      - a_reset_quiet
      - smtbmc yices
      - 4
-     - FAIL at step 1 (section 6)
+     - PASS
    * - wb:order
-     - For two drains of one output row in windows w1 < w2, the write
-       request of the w2 merge is not issued before the write response
-       of the w1 merge, its C read is not issued before that response,
-       and merges of a row are written in window order.
+     - Merges of one output row reach memory in the order of their
+       partials' first windows, each with its own data. The C read and
+       the write request of a merge of a row wait for the write response
+       of the merge of that row before it. C reads and write beats are
+       taken at once and answered in the next cycle, and write responses
+       come at any time after their beat.
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
-     - 16
-     - PASS, but no write is reachable within the depth (section 5)
+     - 33
+     - PASS (15 minutes)
+   * - wb:mem
+     - The properties of wb:order with the memory free as in section 4:
+       C reads answered in any order after any delay, and random
+       backpressure on every channel.
+     - a_write_order, a_read_after_write, a_window_order
+     - smtbmc yices
+     - 26
+     - PASS (9 minutes)
    * - wb:cover
-     - A first merge write, and a second merge write of the same row,
-       are reachable.
-     - c_first_write, c_second_write
+     - A row taken, a first C read, a first merge write, and a second
+       merge write of one row: taken while the first merge was in
+       flight, for a row moved to the other cluster in the next window
+       and for a row drained after its last window and used again in
+       the next one. C reads and writes are answered at once.
+     - c_row_taken, c_first_read, c_first_write, c_second_write,
+       c_second_overlap, c_second_moved, c_second_recur
      - smtbmc yices
      - 34
-     - FAIL: c_first_write reached at step 17, c_second_write not reached in steps 0 to 22, then time-out at step 23
+     - PASS, all reached, the second writes at step 32 (2 minutes)
    * - part:owner
      - The cluster row counts add up to the window's row count, every
-       list entry is a row of its window, no row sits at two list
-       positions (so every row has exactly one owning cluster), and a
-       carried row sits on the cluster that held it in the window
-       before.
-     - a_row_count, a_entry_row, a_one_owner, a_carry_home
+       list entry is a row of its window, and no row sits at two row-list
+       positions (so every row has exactly one owning cluster).
+     - a_row_count, a_entry_row, a_one_owner
      - smtbmc yices
-     - 30
-     - PASS
+     - 20
+     - PASS. A run at depth 30 found no counterexample in steps 0 to 24
+       and was stopped in step 25 after 34 minutes.
    * - part:cover
-     - A carried row is read back from a list while the previous
-       window's owner of its row is known.
-     - c_carry_checked
+     - A window is offered, a row-list entry of a finished window is read,
+       and a carried row is read back while the previous window's owner of
+       its row is known.
+     - c_out_offered, c_list_live, c_carry_checked
      - smtbmc yices
-     - 30
-     - PASS, reached at step 23
+     - 45
+     - PASS, reached at steps 17, 18 and 35
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -145,7 +164,7 @@ reset.
      - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
      - smtbmc yices
      - 25
-     - PASS
+     - PASS (2,089 s)
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue at most 24 + 3 x nnz cycles
@@ -154,13 +173,13 @@ reset.
      - a_issue_bound
      - smtbmc yices
      - 30
-     - UNDECIDED: steps 0 to 25 passed, the run was stopped at step 26
+     - NOT RUN on the resident-row scheduler (see section 6)
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - smtbmc yices
      - 32
-     - PASS, reached at step 25
+     - TIMEOUT after c_wend_both was reached at step 28 (2,700 s limit)
 
 The issue bound of sched:bound is not a figure of the requirements. It
 was set from the latency of a one-nonzero window in the sched:cover trace
@@ -198,36 +217,49 @@ its environment and what it leaves out.
        each hold the other side idle. Client-side responses, error
        reporting, ID quotas and o_idle are not checked.
    * - fv_wb
-     - Drains carry one line per row, window numbers follow each
-       cluster's marks, at most six marks per cluster, and at most
-       four output rows. A row is drained at most once per window and
-       never in consecutive windows. C reads are answered in any order
-       with one beat and no error. C writes are answered in order, each
-       after its data beat.
+     - Drains carry one line per row, three output keys (keys 1 and 2
+       share an order bucket), at most three marks per cluster and
+       windows 0 to 3. A partial [first, latest] of cluster c is drained
+       between MARK(s - 1) and MARK(s) of c with latest <= s, and is
+       offered only once both clusters have passed MARK(first - 1). The
+       next partial of the same row has a first window above s, so a
+       moved row (first windows f and f + 1 on different clusters) and a
+       row drained after its last window and used again are both
+       allowed. C reads return zero, one beat, no error. C writes are
+       answered in order, each after its data beat. wb:order and
+       wb:cover also fix the memory timing as stated in section 3.
      - Read errors (a poisoned merge is dropped without a write
        response, which the reference record cannot see), final marks
-       and job completion, the added data, byte strobes, and more than
-       one line per row.
+       and job completion, the FP32 adder, byte strobes, lanes other
+       than lane 0, more than one line per row, and the order in which
+       dsk_acc offers the partials of one row, which is assumed.
    * - fv_part
-     - Windows alternate buffers, have 1 to 16 rows that fit
-       N_CLUSTERS x c_rows_cap, every degree is nonzero, and a carried
-       row names a distinct row of the window before. Row information
-       returns two cycles after the read. c_rows_cap is any constant
-       from 1 to 16.
-     - Seed and refinement (not built in the unit), the objective and
-       balance targets, the key and record ports, and o_out.carried.
+     - Windows alternate buffers and have 1 to 16 nonzeros, free row and
+       key ids per nonzero with every row and key below the window's
+       counts present, and at most as many rows as fit N_CLUSTERS x
+       c_rows_cap. Degrees, chain heads and chain links follow from the
+       ids. A carried row names a distinct row of the window before. Row,
+       key and record reads return two cycles after the read, and the
+       directory answers any hit and cluster. c_rows_cap (1 to 16),
+       c_lines (1 to 32) and the PART registers are free constants.
+     - Leaving lists (list reads are assumed to name row lists), the
+       objective and balance targets, and o_out.carried.
    * - fv_sched
      - The window is built from free per-nonzero row numbers and
        per-row clusters, with carried rows first in each cluster's list
-       in row order, as dsk_part writes them. Every row has at least
-       one nonzero, a cluster holds at most eight rows, and a carried
-       row names a distinct row of the window before on the same
-       cluster. Window, list and record reads return two cycles after
-       the read. WEND and slot frees follow the queue pops in the same
-       cycle. No window is offered after a last one.
+       in row order. The output key of a row is its row number, so rows
+       recur across windows and stay resident. Every row has at least
+       one nonzero, a cluster holds at most four rows (ACC_LINES / 2, so
+       two consecutive windows fit), and a carried row names a distinct
+       row of the window before on the same cluster. Window, list and
+       record reads return two cycles after the read, and the records
+       are copied through the record port (FILL_TAP = 0). WEND and slot
+       frees follow the queue pops in the same cycle. No window is
+       offered after a last one.
      - Dot2 and dot4 grouping, key ids and the row-cache key stream,
-       slot numbers, drain and mark contents, and windows that take
-       longer than the depth.
+       slot numbers, drain and mark contents, leaving lists, directory
+       reads, the record tap, and windows that take longer than the
+       depth.
 
 5 Reach of the bounded proofs
 =============================
@@ -246,30 +278,37 @@ first step at which its cover statements were reached.
      - steps 5, 6 and 7
      - The read proof (depth 16) and the write proof (depth 13) see
        whole multi-beat bursts on both channels.
-   * - wb: c_first_write
-     - step 17
-     - No merge write request is issued inside the depth of wb:order,
-       so a_write_order and a_window_order are never exercised, and
-       a_read_after_write only sees first reads of a row.
-   * - wb: c_second_write
-     - not reached in steps 0 to 22 (time-out at step 23)
-     - The merge order of one row across windows is not verified by
-       wb:order at any depth that was run.
-   * - part: c_carry_checked
-     - step 23
-     - part:owner (depth 30) reaches the check of a carried row against
-       the window before.
+   * - wb: c_row_taken, c_first_read, c_first_write
+     - steps 2, 10 and 19
+     - wb:mem (depth 26) sees first merges written and the C reads that
+       follow them, but no second merge of a row.
+   * - wb: c_second_write, c_second_overlap, c_second_moved,
+       c_second_recur
+     - step 32
+     - wb:order (depth 33) checks two merges of one row, including a
+       second partial taken while the first merge is in flight, for a
+       moved row and for a row used again after it drained.
+   * - part: c_out_offered, c_list_live, c_carry_checked
+     - steps 17, 18 and 35
+     - A window is offered at step 17 and its first row-list entry read
+       at step 18, so part:owner (depth 20) sees list reads of the first
+       window only in its last two steps. A window at this size takes the deadline's
+       shortcut (T of 8 to a few hundred cycles cuts the seed early), so
+       the proof covers the load, leftover and list passes more than the
+       seed and refinement.
    * - sched: c_wend_both
-     - step 25, a one-nonzero window offered at step 1
-     - The first MAC operation leaves a queue at about step 21, so
-       sched:once checks windows of a few nonzeros only, and
-       sched:bound (depth 30) can find a late WEND only for
-       one-nonzero windows, whose bound is 27 cycles.
+     - step 28
+     - A first WEND on both clusters needs 28 steps, so sched:once at
+       depth 25 sees at most the first MAC operations of a first
+       window, and no second window.
 
-The wb:order task was also run at depth 20. It passed steps 0 to 16 and
-then exceeded its time limit, so depth 16 is the depth that passed.
-Likewise sched:once was run at depth 28 and passed steps 0 to 24
-before it was stopped, so depth 25 is the depth that passed.
+With the memory free, the steps of wb:mem took about 35, 95 and 190
+seconds for steps 23 to 25, doubling at each step, so a run to the
+second merge of a row (step 32) was not attempted. That merge is checked
+only under the memory timing of wb:order. A copy of dsk_wb in which
+every row starts its merge at once, without its ticket, fails
+a_read_after_write at step 13 under the memory timing of wb:cover. sched:once passed steps 0 to 24 (depth 25) on the scheduler with
+resident rows. Steps 23 and 24 took about eight minutes each.
 
 6 Findings
 ==========
@@ -283,28 +322,13 @@ shortest case.
    * - Task
      - Case
      - Cause
-   * - axi:reset
-     - a_reset_quiet fails at step 1 of 4. In step 0, i_rst_n is low
-       and o_mem_awvalid is high, taken from the power-up value of the
-       output register of the write-address skid buffer.
-     - ARVALID, AWVALID, WVALID, RREADY and BREADY come straight from
-       registers that reset synchronously, so in the first cycle of
-       reset they show their power-up state. The Doeskin-SpTC interface
-       specification (section 2.2) requires every VALID and READY
-       output to be low while i_rst_n is low. Gating these outputs
-       with i_rst_n, as the client-side ready outputs already are,
-       would meet it.
    * - sched:bound
-     - The run did not finish. It passed steps 0 to 25, which also
-       check the sched:once assertions under always-ready consumers,
-       and was stopped at step 26 of 30 without a failure.
-     - Each step past 20 takes the solver several minutes on the
-       loaded build machine. An undecided proof counts as failed.
-   * - wb:cover
-     - c_second_write is not reached in steps 0 to 22, and the search exceeded its time limit at step 23 of 34.
-     - A second merge of one row needs the window base to advance past
-       the first window, which takes longer than the depth the solver
-       finishes.
+     - Not run on the scheduler with resident rows. The bound
+       24 + 3 x nnz was set for the earlier walk, and a one-nonzero
+       window now needs more than 24 cycles (c_wend_both at step 28),
+       so the bound must be set again from a cover trace before the
+       proof is run.
+     - A task that was not run counts as failed.
 
 
 7 Simulation form

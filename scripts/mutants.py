@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 SURVIVORS = "dv/mutants/survivors.tsv"
@@ -101,7 +102,9 @@ def draw(units, seed):
     drawn = {(r[2], r[3]) for r in rows}
     next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
     for position, unit in enumerate(units):
-        if any(r[1] == unit for r in rows):
+        have = [r for r in rows if r[1] == unit]
+        need = PER_UNIT - len(have)
+        if need <= 0:
             continue
         files = sorted(f"rtl/{unit}/{name}" for name in os.listdir(f"rtl/{unit}")
                        if name.endswith(".sv"))
@@ -110,12 +113,18 @@ def draw(units, seed):
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
         # Alternate two and one control faults per unit, so half of them
         # land in control logic.
+        # A unit whose row left the table (its line is gone) is topped up
+        # with the kind it lost, from lines not drawn before.
         n_control = 2 if UNITS.index(unit) % 2 == 0 else 1
+        n_control = min(need, max(0, n_control - sum(r[4] == "control" for r in have)))
+        old_text = {r[5] for r in have}
+        control = [c for c in control if (c[0], str(c[1])) not in drawn
+                   and c[2].strip() not in old_text]
+        data = [c for c in data if (c[0], str(c[1])) not in drawn
+                and c[2].strip() not in old_text]
         picks = (shuf(control, f"{seed}-{unit}-control")[:n_control]
-                 + shuf(data, f"{seed}-{unit}-data")[:PER_UNIT - n_control])
+                 + shuf(data, f"{seed}-{unit}-data")[:need - n_control])
         for path, number, text, old, new, start in picks:
-            if (path, str(number)) in drawn:
-                continue
             kind = "control" if CONTROL_WORDS.search(text) else "data"
             mutated = text[:start] + text[start:].replace(old, new, 1)
             rows.append([f"M{next_id:02d}", unit, path, str(number), kind,
@@ -127,9 +136,9 @@ def draw(units, seed):
             handle.write("\t".join(row) + "\n")
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, build):
     ident, unit, path, number, _, old, new, test = row
-    work = os.path.abspath(f"build/mutants/{ident}")
+    work = os.path.abspath(f"{build}/mutants/{ident}")
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ["rtl", "dv", "scripts", "Makefile"]:
@@ -140,11 +149,11 @@ def run_one(row, timeout):
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    # A drawn line that has moved a little is found again by its text.
+    # A drawn line that has moved is found again by its text, the nearest
+    # copy first.
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        found = [i for i, text in enumerate(lines)
-                 if text.strip() == old and abs(i - index) <= 20]
+        found = [i for i, text in enumerate(lines) if text.strip() == old]
         if not found:
             return ident, "GONE", "drawn line no longer found"
         index = min(found, key=lambda i: abs(i - index))
@@ -172,7 +181,16 @@ def run_one(row, timeout):
     return ident, "SURVIVED", test
 
 
-def run(units, timeout, jobs):
+def run_timed(row, timeout, build):
+    start = time.monotonic()
+    ident, status, note = run_one(row, timeout, build)
+    return ident, status, f"{note} ({time.monotonic() - start:.0f} s)"
+
+
+def run(units, timeout, jobs, build):
+    # Every copy shares one compiler cache, so the Verilator runtime is
+    # compiled once.
+    os.environ.setdefault("CCACHE_DIR", os.path.abspath(f"{build}/ccache"))
     rows = [r for r in read_table() if r[1] in units]
     if not rows:
         print("FAIL: no mutant rows for the units given")
@@ -187,8 +205,9 @@ def run(units, timeout, jobs):
     killed = 0
     failed = 0
     known = 0
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, status, note in pool.map(lambda r: run_one(r, timeout), rows):
+        for ident, status, note in pool.map(lambda r: run_timed(r, timeout, build), rows):
             print(f"{ident} {status} {note}")
             if status == "KILLED":
                 killed += 1
@@ -201,6 +220,7 @@ def run(units, timeout, jobs):
                 known += 1
             else:
                 failed += 1
+    print(f"mutant run time: {time.monotonic() - start:.0f} s with {jobs} at a time")
     print(f"known survivors (listed known issues): {known}")
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
@@ -211,14 +231,16 @@ def main():
     parser.add_argument("action", choices=["draw", "run"])
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--seed", default="doeskin")
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() // 2))
+    parser.add_argument("--timeout", type=int, default=1800)
+    # one mutant per core this process may run on, which taskset can limit
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build", default="build")
     args = parser.parse_args()
     units = [u for u in args.units.split(",") if u]
     if args.action == "draw":
         draw(units, args.seed)
         return 0
-    return run(units, args.timeout, args.jobs)
+    return run(units, args.timeout, args.jobs, args.build)
 
 
 if __name__ == "__main__":

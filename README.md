@@ -45,15 +45,35 @@ job at run time.
 | dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), mutant table (`dv/mutants`), test inputs (`dv/tests`) |
 | doc/ | interface specification, microarchitecture, unit notes, test plan, design review |
 | sw/ | register header for software |
-| syn/ | Yosys elaboration script |
+| syn/ | Yosys elaboration script, synthesis and layout flow configuration, SDC and report scripts |
 | scripts/ | test runner and mutant script |
 
 ## Running
 
-The test command is `.ci/run`, which installs the Python packages it needs
-and runs `make lint`, `make elab`, `make test` and `make mutants`. Each
-target can also be run alone. Verilator 5, slang, Yosys with `read_slang`,
-Python 3 with NumPy and ml-dtypes are needed.
+The test command is `.ci/run`, which installs the tools and Python
+packages it needs, runs `make lint` and `make elab` side by side, then
+`make test` and `make mutants`. Each target can also be run alone.
+Verilator 5, slang, Yosys with `read_slang`, ccache, and Python 3 with
+NumPy and ml-dtypes are needed.
+
+`make test` runs one target per core. The product and two-cluster
+top-level testbenches are each built once, alongside the unit tests, and
+every top-level case shares them. The two-cluster build runs the
+hand-written cases and the generated subset that
+`python3 dv/model/gen_cases.py --list --ci --small` lists. The lane of dsk_pe is compiled once as
+a Verilator hierarchical block (`dv/tb/hier.vlt`), which cuts the product
+testbench from 145 MB to 26 MB of C++. Unit testbenches simulate for
+seconds, so their C++ is compiled without optimization, and the Verilator
+runtime comes from ccache, which is kept in the build folder. Each mutant
+is built and run in its own copy of the tree with only the unit testbench
+of its row, one mutant per core.
+
+The CI time on two cores has not been measured to the end. One run of
+`.ci/run` under `taskset -c 0,1` with an empty HOME was made on a shared
+eight-core machine under a load of 15 to 22. It finished lint and elab in
+820 s and was stopped 27 minutes into `make test`, after 31 minutes of CPU
+time. On that machine the hierarchical lane build took the product
+testbench build from 866 s to 405 s with two compile jobs.
 
 The table lists the other targets, which CI does not run.
 
@@ -61,41 +81,92 @@ The table lists the other targets, which CI does not run.
 |---|---|
 | `make top-NAME` | one generated top-level case, NAME as listed by `python3 dv/model/gen_cases.py --list` |
 | `make top-all` | every generated top-level case, including the 200,000-nonzero throughput tensors |
+| `make perf` | the 200,000-nonzero throughput tensors of use case 2, product build |
 | `make formal` | the bounded SymbiYosys proofs of `doc/formal.rst` (needs SymbiYosys and Yices) |
+| `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
+| `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
 
 ## Measured results
 
-The table lists what the make targets have measured so far. Targets that
-no run has measured yet are listed under known issues.
+The table lists what the make targets have measured. Figures that no run
+has measured yet, and targets that are missed, are also listed under
+known issues.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
-| Schedule rate, free queues | at least 1 nonzero per cycle | 0.956 to 0.992 | `make test-sched-throughput` (known issue) |
-| Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 67 | `make test-wb` |
-| Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.102 | `make test-wb` |
-| Top-level CI cases against the reference model, product build | all pass | 52 of 52 pass | `make test` |
-| Hand-written top-level cases, product and two-cluster builds | all pass | 22 of 22 pass | `make test` |
-| All generated top-level cases except the 20,000- and 200,000-nonzero throughput tensors, product build | all pass | 193 of 193 pass | `make top-NAME` per case |
+| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 531 (487 to 558 over eight windows with resident rows) | `make test-sched-throughput` (known issue) |
+| Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles (was 7 before forwarding) | `make test-pe-cluster` |
+| Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
+| Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
+| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 2 of 34 windows | `make test-part-uc3` (known issue) |
+| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 31 of 34 windows | `make test-part-uc3` (known issue) |
+| Top-level CI cases against the reference model, product build | all pass | 61 of 61 generated and 11 of 11 hand-written cases pass | `make test` |
+| Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 20 of 20 generated and 11 of 11 hand-written cases pass | `make test` |
+
+The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
+k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
+plan, section 6. The table gives their figures at the reset register
+values, with the read-port ceiling that the reference model computes from
+the read beats its windows and victim policies imply. The idle split is
+the share of cluster-cycles from first issue to last write that a
+cluster spent waiting, by cause.
+
+| Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
+|---|---:|---:|---:|
+| MAC busy (target at least 0.65) | 0.413 | 0.266 | 0.539 |
+| Model read-port ceiling on MAC busy | 0.478 | 0.337 | 1.0 |
+| Read port, beats per cycle | 0.968 | 0.881 | 0.185 |
+| B rows fetched over window keys (target at most 1.15) | 0.353 | 0.293 | 0.023 |
+| Idle, waiting for a window | 0.001 | 0.001 | 0.001 |
+| Idle, imbalance at a window's tail | 0.012 | 0.082 | 0.029 |
+| Idle, waiting for a B line | 0.346 | 0.139 | 0.430 |
+| Idle, accumulator hold or same-line distance | 0.181 | 0.414 | 0.000 |
+| Idle, drain or merge back-pressure | 0.047 | 0.098 | 0.002 |
+| C merges / evictions / moves | 34,799 / 34,328 / 0 | 59,939 / 59,427 / 0 | 256 / 0 / 0 |
+
+The eight clusters of dsk_pe alone come to about 2.1 million cells, past
+what the flow handles in one run here, so `make synth` synthesizes each
+unit alone at product size
+and times it with `syn/dsk.sdc` (3.0 ns, 0.9 ns port budgets) at the slow
+corner (SS, 0.63 V, 100 C). The slacks are before placement, without wire
+parasitics. RAM wrappers above 4,096 bits are tiled from the platform's
+fakeram (one port) and fakeregfile (one read, one write) macros, which
+count as macros and not as cells. The table lists the units timed so far.
+
+| Unit | Configuration | Cells | Area (um2) | Macros | Worst setup slack | Make target |
+|---|---|---:|---:|---:|---:|---|
+| dsk_cmd | product | 42,001 | 5,786 | 0 | +880 ps | `make synth-dsk_cmd` |
+| dsk_axi | product | 93,576 | 16,512 | 10 | +1,350 ps | `make synth-dsk_axi` |
+| dsk_coord | product | 85,213 | 17,959 | 84 | +545 ps | `make synth-dsk_coord` |
+| dsk_window | product | 108,582 | 205,512 | 704 | +256 ps | `make synth-dsk_window` |
+| dsk_pe_lane (one of 16 per cluster) | product | 13,971 | 1,750 | 0 | +851 ps | `make synth-dsk_pe_lane` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | product | 263,963 | 34,538 | 0 | +750 ps | `make synth-dsk_pe_cluster` |
+| dsk_wb | product | 154,966 | 34,495 | 64 | +636 ps | `make synth-dsk_wb` |
+| dsk_cmd | two clusters, 512 nonzeros | 34,806 | 4,770 | 0 | not timed | `make pnr-dsk_cmd` (synthesis step) |
+| dsk_coord | two clusters, 512 nonzeros | 85,213 | 17,959 | 84 | not timed | `make pnr-dsk_coord` (synthesis step) |
 
 ## Known issues
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- Scheduling reaches 0.956 to 0.992 nonzeros per cycle, short of one; the walk idles at the tail of each window and between windows (`make test-sched-throughput` fails and is run as a known issue).
-- A window buffer stays busy through fill, partition and schedule, so with scheduling at about one nonzero per cycle the window period is near 2,848 cycles for 2,048 of compute at k = 128, a ceiling near 72% MAC busy before memory stalls (design review R-04). Per-cluster walkers are not built.
-- The MAC-busy and B-read targets of use case 2 have not been measured on the 200,000-nonzero throughput tensors; only the reduced 600-nonzero tensor runs in CI, and its figures are reported without a target.
-- dsk_part places rows on the least-loaded cluster with room. The BFS seed, the budgeted refinement and the PART registers (weights, budget, cap, YIELD) are not used yet, so the partition target (90% of the model's objective) is not met and not measured, and the balance target is not measured.
-- Carried rows are pinned to their cluster, which can break the 1.15 balance limit on tensors whose rows recur in every window (design review R-03). The reference model's own partition also misses the balance limit in windows that close on C-row capacity, where every cluster is at its row limit and no single-vertex move fits.
-- Lanes interlock an operation on a line still in the adder pipeline (L_ADD = 7); forwarding across the pipeline is not built.
+- MAC busy misses 0.65 on all three throughput tensors (0.413, 0.266 and 0.539, table above). On perf_zipf_full_200k and perf_zipf_flat_200k the read port is 97% and 88% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38). On perf_zipf_reuse_200k every B row is fetched once and the read port is 81% idle, yet clusters wait for a B line in 43% of cluster-cycles: the row-cache hit path or the dsk_pe line fetch limits it, not memory. A second attempt with 16 row-cache credits per cluster instead of 8 gave 0.548 and was not kept. The cause is not found.
+- The accumulator hold and same-line distance cost 18% and 41% of cluster-cycles on the full and flat tensors; the schedule walk does not always find enough open rows to cover the five-cycle same-line distance.
+- The measured C merges exceed the model's (34,799 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
+- Scheduling a full window at k = 128 takes 531 cycles against a budget of 448 (`make test-sched-throughput`, run as a known issue): a walker's freed row context waits about 11 cycles for the next open row.
+- The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, first 12 windows of each throughput tensor): the objective reaches 90% of the model's in 2 of 34 windows and the balance limit holds in 31 of 34. One engine walks the chains one entry per cycle after a load of about W / 2 cycles, so the window's deadline cuts the seed and refinement gets no cycles, and the seed budget of WINDOW_NNZ / 2 + 64 cycles is not met (design review DR-09). A copy of the records during fill, one seed walker per region and a parallel refinement are needed (dsk_part notes, section 13).
+- At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
+- The leftover and list passes of dsk_part add up to 3 x R cycles after the partition deadline, so a window of many rows can miss the window-period condition (design review DR-18).
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
-- Nothing has been synthesized: `make synth` and `make pnr` are not set up, the 333 MHz target is unverified, and the RAM wrappers have no ASAP7 macro mapping yet. The layout run was not started. Paths flagged as risks: the lane stall fan-out in dsk_pe, stage E of the window table, the row-cache slot manager, and combinational ready paths in dsk_sched and dsk_pe.
+- `make synth` has not timed dsk_part, dsk_sched, dsk_rowcache and dsk_acc. dsk_part did not elaborate at the time of its run, and the flow's ABC mapping of dsk_sched (864,587 generic gates), dsk_rowcache (391,730) and dsk_acc (412,042) had not finished after 23 to 30 minutes. The 333 MHz target is therefore unverified for these units, including the flagged row-cache slot manager and the ready paths of dsk_sched. The units that were timed meet 3.0 ns before placement, including stage E of the window table (+256 ps) and the dsk_pe cluster (+750 ps); the synthesis of the partitioner, scheduler, row cache and accumulators was run before today's last changes to them.
+- No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. dsk_cmd reached detailed routing with +867 ps setup and +39 ps hold at the WC corner after global route. The two-cluster cell count is measured for dsk_cmd (34,806) and dsk_coord (85,213) only, and `make synth-layout` has not been run.
+- The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
-- Four of the 30 mutants survive their unit tests and are listed in `dv/mutants/survivors.tsv`, which `make mutants` reports as known survivors: M06, M17 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07 is equivalent by reasoning only, with no proof yet.
-- The row cache assigns slots strictly in window order, so the rule that lets the oldest window evict a younger window's resident row is not needed and not built; a window with more distinct keys than slots would deadlock, which the window's capacity close prevents.
-- Top-level generated cases target the product configuration; the two-cluster build runs the hand-written cases only.
-- Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
-- ERR_ADDR, ERR_NNZ and ERR_CAUSE are not cleared at job start, and an abort written while the status write is in progress is ignored.
-- The formal proofs are bounded and not yet in CI: `make formal` passes the AXI handshake, partition ownership and schedule exactly-once proofs at their stated depths, but the dsk_wb merge-order proof sees no merge write at the depth reached (its cover task times out) and the schedule issue-bound proof is undecided at depth 26.
+- The generated cases outside the CI subsets were not all rerun on this RTL: the 24 error-phase and residency cases and the three throughput tensors were, the other 143 of the 231 (`make top-all`) were not.
+- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), M17 survives on the rewritten scheduler, and M07 is equivalent by reasoning only, with no proof yet.
+- The formal proofs are bounded and not in CI. `make formal` passes axi:read, axi:write, axi:reset, axi:cover, wb:order (depth 33, two merges of one row reached), wb:mem (depth 26), wb:cover, part:owner (depth 20), part:cover and sched:once (depth 25). sched:cover hit its time limit after step 28, and sched:bound was not rerun on the new scheduler, because its bound must be reset from a cover trace first; both count as failed.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
+- The CI time target of under 60 minutes on two cores is not demonstrated: the only two-core run was made on a loaded machine and stopped inside `make test`.
+- Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
+- A MAC operation on a slot that has just been drained waits about c_lines + 6 cycles, with later operations queued behind it (reasoned, not measured), and a read whose value is forwarded still occupies its accumulator bank.
