@@ -477,8 +477,8 @@ def test_partition():
         listed = sorted(r for lst in result["row_lists"] for r in lst)
         good &= listed == list(range(graph.rows))
         for cluster in range(4):
-            kept = [r for r in range(graph.rows) if carried[r]
-                    and affinity[r] == cluster and result["placement"][r] == cluster]
+            kept = [r for r in range(graph.rows)
+                    if affinity[r] == cluster and result["placement"][r] == cluster]
             head = result["row_lists"][cluster][:result["carried_counts"][cluster]]
             good &= head == kept
             good &= all(result["placement"][r] == cluster for r in result["row_lists"][cluster])
