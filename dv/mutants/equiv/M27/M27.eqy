@@ -8,11 +8,11 @@
 [options]
 
 [gold]
-read_slang -DSYNTHESIS --blackboxed-module dsk_ram_1rw rtl/pkg/dsk_pkg.sv rtl/common/dsk_fifo.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv rtl/acc/dsk_acc_cluster.sv --top dsk_acc_cluster
+read_slang -DSYNTHESIS --blackboxed-module dsk_ram_1rw rtl/pkg/dsk_pkg.sv rtl/common/dsk_fifo.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_ram_1rw_macro.sv rtl/common/fakeram7_256x256.sv rtl/common/fakeram7_128x64.sv rtl/common/dsk_skid.sv rtl/acc/dsk_acc_cluster.sv --top dsk_acc_cluster
 prep -top dsk_acc_cluster
 
 [gate]
-read_slang -DSYNTHESIS --blackboxed-module dsk_ram_1rw rtl/pkg/dsk_pkg.sv rtl/common/dsk_fifo.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_skid.sv build/mutants/M27/rtl/acc/dsk_acc_cluster.sv -Wno-error=index-oob --top dsk_acc_cluster
+read_slang -DSYNTHESIS --blackboxed-module dsk_ram_1rw rtl/pkg/dsk_pkg.sv rtl/common/dsk_fifo.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_ram_1rw_macro.sv rtl/common/fakeram7_256x256.sv rtl/common/fakeram7_128x64.sv rtl/common/dsk_skid.sv build/mutants/M27/rtl/acc/dsk_acc_cluster.sv -Wno-error=index-oob --top dsk_acc_cluster
 prep -top dsk_acc_cluster
 
 [strategy sat]

@@ -144,6 +144,7 @@ count as macros and not as cells. The table lists the units timed so far.
 | dsk_pe_lane (one of 16 per cluster) | product | 13,971 | 1,750 | 0 | +851 ps | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | product | 263,963 | 34,538 | 0 | +750 ps | `make synth-dsk_pe_cluster` |
 | dsk_wb | product | 154,966 | 34,495 | 64 | +636 ps | `make synth-dsk_wb` |
+| dsk_part | product | 114,534 | 84,761 | 256 | -786 ps (1,015 failing endpoints) | `make synth-dsk_part` |
 | dsk_cmd | two clusters, 512 nonzeros | 34,806 | 4,770 | 0 | not timed | `make pnr-dsk_cmd` (synthesis step) |
 | dsk_coord | two clusters, 512 nonzeros | 85,213 | 17,959 | 84 | not timed | `make pnr-dsk_coord` (synthesis step) |
 
@@ -159,12 +160,13 @@ Each line names an unmet target, a missing feature or a failing check.
 - At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - The leftover and list passes of dsk_part add up to 3 x R cycles after the partition deadline, so a window of many rows can miss the window-period condition (design review DR-18).
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
-- `make synth` has not timed dsk_part, dsk_sched, dsk_rowcache and dsk_acc. dsk_part did not elaborate at the time of its run, and the flow's ABC mapping of dsk_sched (864,587 generic gates), dsk_rowcache (391,730) and dsk_acc (412,042) had not finished after 23 to 30 minutes. The 333 MHz target is therefore unverified for these units, including the flagged row-cache slot manager and the ready paths of dsk_sched. The units that were timed meet 3.0 ns before placement, including stage E of the window table (+256 ps) and the dsk_pe cluster (+750 ps); the synthesis of the partitioner, scheduler, row cache and accumulators was run before today's last changes to them.
+- dsk_part misses 3.0 ns by 786 ps before placement (`make synth-dsk_part`, 1,015 failing endpoints): the directory lookup result enters the load placement decision and the cluster counters in one cycle, through 39 logic levels. It needs a register stage after the lookup and a split of the fit and seed choice. This is the first synthesis of the unit; no fix has been tried.
+- `make synth` has not timed dsk_sched, dsk_rowcache and dsk_acc. The flow's ABC mapping of dsk_sched (864,587 generic gates), dsk_rowcache (391,730) and dsk_acc (412,042) had not finished after 23 to 30 minutes. The 333 MHz target is therefore unverified for these units, including the flagged row-cache slot manager and the ready paths of dsk_sched. The other timed units meet 3.0 ns before placement, including stage E of the window table (+256 ps) and the dsk_pe cluster (+750 ps).
 - No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. dsk_cmd reached detailed routing with +867 ps setup and +39 ps hold at the WC corner after global route. The two-cluster cell count is measured for dsk_cmd (34,806) and dsk_coord (85,213) only, and `make synth-layout` has not been run.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
 - The generated cases outside the CI subsets were not all rerun on this RTL: the 24 error-phase and residency cases and the three throughput tensors were, the other 143 of the 231 (`make top-all`) were not.
-- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), M17 survives on the rewritten scheduler, and M07 is equivalent by reasoning only, with no proof yet.
+- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07 and M17 are waived as equivalent by reasoning only. M17's eqy proof was made on the earlier scheduler; on the rewritten one it had not finished after 25 minutes.
 - The formal proofs are bounded and not in CI. `make formal` passes axi:read, axi:write, axi:reset, axi:cover, wb:order (depth 33, two merges of one row reached), wb:mem (depth 26), wb:cover, part:owner (depth 20), part:cover and sched:once (depth 25). sched:cover hit its time limit after step 28, and sched:bound was not rerun on the new scheduler, because its bound must be reset from a cover trace first; both count as failed.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
 - The CI time target of under 60 minutes on two cores is not demonstrated: the only two-core run was made on a loaded machine and stopped inside `make test`.
