@@ -593,6 +593,9 @@
 
     $display("windows compared exactly with the reference: %0d, %0d of them converged",
              exact_windows, converged_windows);
+    // A seed or refinement that stops early leaves every window cut, and a
+    // cut window is only checked against the invariants.
+    check(exact_windows > 0, "some windows are compared exactly with the reference");
     $display("tb_dsk_part: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_dsk_part FAILED");
     $finish;

@@ -166,7 +166,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
 - The generated cases outside the CI subsets were not all rerun on this RTL: the 24 error-phase and residency cases and the three throughput tensors were, the other 143 of the 231 (`make top-all`) were not.
-- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07 and M17 are waived as equivalent by reasoning only. M17's eqy proof was made on the earlier scheduler; on the rewritten one it had not finished after 25 minutes.
+- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07, M17 and M33 are waived as equivalent by reasoning only, one more than the two waivers the requirements allow. M17's eqy proof was made on the earlier scheduler; on the rewritten one it had not finished after 25 minutes, and M33 has no eqy configuration yet. M32 survived the dsk_part test until the test was made to require windows compared exactly with its reference placement.
 - The formal proofs are bounded and not in CI. `make formal` passes axi:read, axi:write, axi:reset, axi:cover, wb:order (depth 33, two merges of one row reached), wb:mem (depth 26), wb:cover, part:owner (depth 20), part:cover and sched:once (depth 25). sched:cover hit its time limit after step 28, and sched:bound was not rerun on the new scheduler, because its bound must be reset from a cover trace first; both count as failed.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
 - The CI time target of under 60 minutes on two cores is not demonstrated: the only two-core run was made on a loaded machine and stopped inside `make test`.
