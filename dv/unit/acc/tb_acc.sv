@@ -872,4 +872,12 @@ module tb_acc;
     $finish;
   end
 
+  // Cycle watchdog: a hang fails the test rather than running into the
+  // wall-clock limit of the caller.
+  longint watchdog_cycles = 0;
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > longint'(200000)) $fatal(1, "tb_acc: cycle watchdog expired");
+  end
+
 endmodule

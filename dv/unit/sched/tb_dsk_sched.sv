@@ -1603,4 +1603,12 @@ module tb_dsk_sched;
     $fatal(1, "tb_dsk_sched: time-out");
   end
 
+  // Cycle watchdog: a hang fails the test rather than running into the
+  // wall-clock limit of the caller.
+  longint watchdog_cycles = 0;
+  always @(posedge clk) begin
+    watchdog_cycles <= watchdog_cycles + 1;
+    if (watchdog_cycles > longint'(2000000)) $fatal(1, "tb_dsk_sched: cycle watchdog expired");
+  end
+
 endmodule
