@@ -68,12 +68,12 @@ runtime comes from ccache, which is kept in the build folder. Each mutant
 is built and run in its own copy of the tree with only the unit testbench
 of its row, one mutant per core.
 
-The CI time on two cores has not been measured to the end. One run of
-`.ci/run` under `taskset -c 0,1` with an empty HOME was made on a shared
-eight-core machine under a load of 15 to 22. It finished lint and elab in
-820 s and was stopped 27 minutes into `make test`, after 31 minutes of CPU
-time. On that machine the hierarchical lane build took the product
-testbench build from 866 s to 405 s with two compile jobs.
+The CI time on two cores has been measured up to `make mutants`. A run
+of `.ci/run` under `taskset -c 0,1` with an empty HOME, pinned to two
+cores while other jobs ran on the other six, took 234 s for lint and elab and 1,987 s for
+`make test` (118 targets and the two known-issue tests). Its mutant step
+was not timed. On eight cores the same steps took 211 s and 16 minutes,
+and the mutant step was not timed to its end.
 
 The table lists the other targets, which CI does not run.
 
@@ -166,9 +166,9 @@ Each line names an unmet target, a missing feature or a failing check.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
 - The generated cases outside the CI subsets were not all rerun on this RTL: the 24 error-phase and residency cases and the three throughput tensors were, the other 143 of the 231 (`make top-all`) were not.
-- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 and M27 are proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07, M17 and M33 are waived as equivalent by reasoning only, one more than the two waivers the requirements allow. M17's eqy proof was made on the earlier scheduler; on the rewritten one it had not finished after 25 minutes, and M33 has no eqy configuration yet. M32 survived the dsk_part test until the test was made to require windows compared exactly with its reference placement.
+- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 is proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07, M17, M27 and M33 are waived as equivalent by reasoning, two more than the two waivers the requirements allow. M17 and M27 were proved by eqy on the earlier scheduler and accumulator, and their reruns on the current RTL did not finish in 25 minutes; M33 has no eqy configuration yet. M32 survived the dsk_part test until the test was made to require windows compared exactly with its reference placement.
 - The formal proofs are bounded and not in CI. `make formal` passes axi:read, axi:write, axi:reset, axi:cover, wb:order (depth 33, two merges of one row reached), wb:mem (depth 26), wb:cover, part:owner (depth 20), part:cover and sched:once (depth 25). sched:cover hit its time limit after step 28, and sched:bound was not rerun on the new scheduler, because its bound must be reset from a cover trace first; both count as failed.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
-- The CI time target of under 60 minutes on two cores is not demonstrated: the only two-core run was made on a loaded machine and stopped inside `make test`.
+- The CI time target of under 60 minutes on two cores is not demonstrated. On two cores lint, elab and `make test` take 37 minutes, and the 30 mutants, each of which builds its unit testbench, are estimated at 40 to 50 minutes more, so the whole run is likely to exceed 60 minutes.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A MAC operation on a slot that has just been drained waits about c_lines + 6 cycles, with later operations queued behind it (reasoned, not measured), and a read whose value is forwarded still occupies its accumulator bank.
