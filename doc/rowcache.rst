@@ -154,7 +154,10 @@ the meantime, and moves a slot whose class has risen since it was
 queued (hit and dead again) to the tail of its new class. Class 0 is
 checked ahead of need. The higher classes are checked only when a key
 is waiting and no victim is ready, so that a class-0 row that dies in
-the meantime is taken first. A row that a later window needs again can
+the meantime is taken first. The lowest class is chosen by queue
+occupancy. A RAM queue shows no head for a cycle or two after
+back-to-back pops, and a check waits for it rather than take a row of a
+higher class. A row that a later window needs again can
 still hit while it sits in a queue.
 
 The policy was chosen from the reference model's traffic simulation
@@ -199,7 +202,17 @@ RTL on the throughput tensors has not been measured.
 
 A request waits in its cluster's queue until its key has a slot in its
 window's table. It is then translated in the key bank of its key id
-(key id mod 16), one cluster per bank and cycle, round robin. The
+(key id mod 16), one cluster per bank and cycle, round robin. A request
+for the same window and key as the port's last key-bank grant takes
+that grant's slot instead and uses no key bank. The lines of one
+nonzero therefore need two translations at most, not ``b_lines``. This
+matters for the hottest keys of a Zipf tensor, whose bank would
+otherwise be asked for about two translations per cycle by eight
+clusters. The remembered grant is dropped while its window table is not
+open, because the next window of the same parity reuses the key ids. A
+reused translation enters the translated queue one cycle after the
+request leaves the request queue, as a key-bank result does, so request
+order is kept. The
 result is ready when the row's fetch is complete or the requested beat
 has been written. Ready requests read their bank, one cluster per bank
 and cycle, round robin, and a fill write takes the bank first. A request
@@ -344,6 +357,10 @@ checked. The table lists the test groups.
    * - Generation wrap
      - a key of job 0 placed where its tag and slot survive is reused 256
        jobs later under the same generation value
+   * - Hot key bank
+     - k = 128 FP32, key ids 0, 16, 32 and 48 (one key bank) carry 29%
+       of the reads of eight clusters, and cluster 0 receives at least
+       0.85 lines per cycle
    * - One cluster on resident rows
      - 256 hits on rows of one line from one cluster without stalls are
        answered in at most 258 cycles
@@ -369,9 +386,12 @@ seed and with further seeds (``+verilator+seed+N``).
    * - Run
      - Result
    * - Default seed
-     - 284,517 checks, 0 failures, all twelve groups pass
+     - 299,762 checks, 0 failures, all thirteen groups pass
    * - Eight clusters on resident rows
-     - 512 lines to cluster 0 in 551 cycles (0.93 per cycle)
+     - 512 lines to cluster 0 in 512 cycles (1.0 per cycle)
+   * - Hot key bank
+     - 672 lines to cluster 0 in 672 cycles (1.0 per cycle). With one
+       translation per line the same group took 1,106 cycles (0.61)
    * - Seeds 1 to 3
      - pass with the victim classes, before the eight-cluster group was
        added (seeds 4 to 40 passed only before the victim classes)

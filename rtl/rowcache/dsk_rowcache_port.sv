@@ -53,10 +53,18 @@ module dsk_rowcache_port
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  logic        req_push_ready;
-  logic        head_valid;
-  dsk_rc_req_t head;
-  logic        head_open;
+  logic                    req_push_ready;
+  logic                    head_valid;
+  dsk_rc_req_t             head;
+  logic                    head_open;
+  logic                    req_pop;
+  logic                    reuse;
+  logic                    reuse_r;
+  dsk_rc_req_t             reuse_req_r;
+  logic                    last_valid_r;
+  logic                    last_wpar_r;
+  logic         [ID_W-1:0] last_key_r;
+  rc_slot_ref_t            last_slot_r;
 
   // only the empty and full flags are used
   /* verilator lint_off PINCONNECTEMPTY */
@@ -71,18 +79,68 @@ module dsk_rowcache_port
       .o_push_ready(req_push_ready),
       .i_push_data (i_req),
       .o_pop_valid (head_valid),
-      .i_pop_ready (i_xreq_grant),
+      .i_pop_ready (req_pop),
       .o_pop_data  (head),
       .o_count     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign o_req_ready  = req_push_ready && i_rst_n;
+  assign o_req_ready = req_push_ready && i_rst_n;
 
   // A request waits until its key has a slot in its window's table.
-  assign head_open    = i_open[head.wpar] && (CNT_W'(head.key_id) < i_assigned[head.wpar]);
-  assign o_xreq_valid = head_valid && head_open;
-  assign o_xreq       = head;
+  assign head_open = i_open[head.wpar] && (CNT_W'(head.key_id) < i_assigned[head.wpar]);
+  assign o_xreq_valid = head_valid && head_open && !reuse;
+  assign o_xreq = head;
+
+  // ---------------------------------------------------------------------------
+  // Translation reuse
+  // ---------------------------------------------------------------------------
+  // The lines of one nonzero ask for the same key, and a hot key's bank
+  // would otherwise take one translation per line from every cluster. A
+  // request for the key of the last key-bank grant takes that grant's slot
+  // instead. The slot stays valid while the key's row is live, and the row
+  // cannot die while this request's own use is uncounted. The entry is
+  // dropped whenever its window table is not open, because the next window
+  // of the same parity reuses the key ids.
+  assign reuse = head_valid && head_open && last_valid_r && (head.wpar == last_wpar_r)
+                 && (head.key_id == last_key_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      last_valid_r <= 1'b0;
+      last_wpar_r  <= 1'b0;
+      last_key_r   <= '0;
+    end else if (i_xreq_grant) begin
+      last_valid_r <= 1'b1;
+      last_wpar_r  <= head.wpar;
+      last_key_r   <= head.key_id;
+    end else if (!i_open[last_wpar_r]) begin
+      last_valid_r <= 1'b0;
+    end
+  end
+
+  // the slot of a grant returns one cycle after it
+  always_ff @(posedge i_clk) begin
+    if (i_xlat_valid) begin
+      last_slot_r <= i_xlat.slot;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      reuse_r <= 1'b0;
+    end else begin
+      reuse_r <= reuse;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (reuse) begin
+      reuse_req_r <= head;
+    end
+  end
+
+  assign req_pop = i_xreq_grant || reuse;
 
   // ---------------------------------------------------------------------------
   // Row readiness
@@ -103,12 +161,26 @@ module dsk_rowcache_port
     return beats[beat];
   endfunction
 
+  // A reused translation enters the queue in the cycle that a key-bank
+  // result would have, so request order is kept, and the two never meet.
+  rc_xlat_t xlat_new;
   rc_xlat_t xlat_in;
+  logic     xlat_push;
 
   always_comb begin
-    xlat_in       = i_xlat;
-    xlat_in.ready = row_ready(i_xlat.slot, i_xlat.beat);
+    xlat_new = i_xlat;
+    if (reuse_r) begin
+      xlat_new.wpar     = reuse_req_r.wpar;
+      xlat_new.key_id   = reuse_req_r.key_id;
+      xlat_new.beat     = reuse_req_r.line;
+      xlat_new.last_use = reuse_req_r.last_use;
+      xlat_new.slot     = last_slot_r;
+    end
+    xlat_in       = xlat_new;
+    xlat_in.ready = row_ready(xlat_new.slot, xlat_new.beat);
   end
+
+  assign xlat_push = i_xlat_valid || reuse_r;
 
   // ---------------------------------------------------------------------------
   // Translated queue
@@ -133,7 +205,7 @@ module dsk_rowcache_port
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(i_xlat_valid),
+      .i_push_valid(xlat_push),
       .o_push_ready(xlat_push_ready),
       .i_push_data (xlat_in),
       .o_pop_valid (wait_valid),
@@ -199,7 +271,14 @@ module dsk_rowcache_port
 
 `ifndef SYNTHESIS
   a_xlat_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xlat_valid |-> xlat_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) xlat_push |-> xlat_push_ready);
+  a_reuse_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(reuse_r && i_xlat_valid));
+  a_reuse_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(reuse && i_xreq_grant));
+  a_reuse_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      reuse |-> (head.wpar == last_wpar_r) && (head.key_id == last_key_r));
   a_grant_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_xreq_grant |-> o_xreq_valid);
   a_read_grant :

@@ -104,16 +104,17 @@ module dsk_rowcache_slots
   // queue needs no more entries than there are lines.
   logic                                 vq_push;
   logic [RC_CLASS_W-1:0]                vq_push_class;
-  logic [RC_LINE_W-1:0]                 vq_push_base;
+  logic [ RC_LINE_W-1:0]                vq_push_base;
   logic [RC_CLASSES-1:0]                vq_push_ready;
   logic [RC_CLASSES-1:0]                vq_valid;
+  logic [RC_CLASSES-1:0]                vq_held;
   logic [RC_CLASSES-1:0][RC_LINE_W-1:0] vq_head;
   logic                                 vq_pop;
   logic [RC_CLASS_W-1:0]                vq_class;
 
   for (genvar c = 0; c < RC_CLASSES; c++) begin : g_victims
-    // only the empty and full flags are used
-    /* verilator lint_off PINCONNECTEMPTY */
+    logic [$clog2(RC_LINES + 3)-1:0] vq_count;
+
     dsk_fifo_ram #(
         .WIDTH(RC_LINE_W),
         .DEPTH(RC_LINES)
@@ -127,16 +128,19 @@ module dsk_rowcache_slots
         .o_pop_valid (vq_valid[c]),
         .i_pop_ready (vq_pop && (vq_class == RC_CLASS_W'(c))),
         .o_pop_data  (vq_head[c]),
-        .o_count     ()
+        .o_count     (vq_count)
     );
-    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign vq_held[c] = (vq_count != '0);
   end
 
-  // lowest class first
+  // Lowest class first. The class is chosen by occupancy, not by the
+  // output flag, because a RAM queue shows no head for a cycle or two after
+  // back-to-back pops, and a higher class must not be taken in that gap.
   always_comb begin
     vq_class = '0;
     for (int c = RC_CLASSES - 1; c >= 0; c--) begin
-      if (vq_valid[c]) begin
+      if (vq_held[c]) begin
         vq_class = RC_CLASS_W'(c);
       end
     end
@@ -191,11 +195,12 @@ module dsk_rowcache_slots
   // Rows of the lowest class are checked ahead of need. Higher classes are
   // checked only for a waiting key, so that a row of a lower class that dies
   // in the meantime is taken first.
-  assign need_victim  = i_asg_valid && (victims <= 3'(assigns_in_flight));
+  assign need_victim = i_asg_valid && (victims <= 3'(assigns_in_flight));
   assign pick_release = i_death_valid;
   assign pick_assign = !pick_release && i_asg_valid && admit;
   assign pick_check   = !pick_release && !pick_assign
-                        && (vq_valid[0] || ((vq_valid != '0) && need_victim))
+                        && (vq_held[0] || ((vq_held != '0) && need_victim))
+                        && vq_valid[vq_class]
                         && ((vr_count + checks_in_flight) < 3'(VR_DEPTH));
 
   assign o_death_ready = pick_release;
@@ -321,24 +326,24 @@ module dsk_rowcache_slots
   // ---------------------------------------------------------------------------
   // Stage C : decide and write back
   // ---------------------------------------------------------------------------
-  logic                           fwd_valid_r;
-  logic           [RC_LINE_W-1:0] fwd_addr_r;
-  rc_slot_state_t                 fwd_data_r;
-  rc_slot_state_t                 ss;
-  logic                           c_assign;
-  logic                           c_release;
-  logic                           c_check;
-  logic                           hit;
-  logic                           use_fresh;
-  logic           [RC_LINE_W-1:0] vr_first_base;
-  logic           [ VR_DEPTH-1:0] vr_first;
-  logic           [ VR_DEPTH-1:0] vr_free_first;
-  logic           [ VR_DEPTH-1:0] vr_match;
-  logic           [RC_LINE_W-1:0] victim;
-  logic           [          1:0] claim_left;
-  logic           [ RC_WAY_W-1:0] repl_r;
-  logic           [ RC_WAY_W-1:0] repl_way;
-  logic                           reclass;
+  logic                            fwd_valid_r;
+  logic           [ RC_LINE_W-1:0] fwd_addr_r;
+  rc_slot_state_t                  fwd_data_r;
+  rc_slot_state_t                  ss;
+  logic                            c_assign;
+  logic                            c_release;
+  logic                            c_check;
+  logic                            hit;
+  logic                            use_fresh;
+  logic           [ RC_LINE_W-1:0] vr_first_base;
+  logic           [  VR_DEPTH-1:0] vr_first;
+  logic           [  VR_DEPTH-1:0] vr_free_first;
+  logic           [  VR_DEPTH-1:0] vr_match;
+  logic           [ RC_LINE_W-1:0] victim;
+  logic           [           1:0] claim_left;
+  logic           [  RC_WAY_W-1:0] repl_r;
+  logic           [  RC_WAY_W-1:0] repl_way;
+  logic                            reclass;
   logic           [RC_CLASS_W-1:0] uses_next;
 
   // The slot state read in the cycle of the previous write is stale.
@@ -387,7 +392,7 @@ module dsk_rowcache_slots
 
   // A checked row that was used by another window since it was queued has
   // moved up a class, and goes to the tail of that class's queue.
-  assign reclass   = c_check && (ss.claim == '0) && (ss.uses != c_class_r);
+  assign reclass = c_check && (ss.claim == '0) && (ss.uses != c_class_r);
   assign uses_next = (ss.uses == '1) ? ss.uses : ss.uses + 1'b1;
 
   always_comb begin
@@ -511,7 +516,7 @@ module dsk_rowcache_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reclass |-> (ss.uses > c_class_r));
   a_check_lowest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (pick_check && (vq_class != '0)) |-> (need_victim && !vq_valid[0]));
+    (pick_check && (vq_class != '0)) |-> (need_victim && !vq_held[0]));
   a_victim_avail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (c_assign && !hit) |-> (use_fresh || (vr_valid_r != '0)));

@@ -34,6 +34,8 @@ task automatic memory_profile(input int unsigned lmin, input int unsigned lmax,
 endtask
 
 int unsigned fail_before;
+int unsigned hot_lines;
+int unsigned hot_cycles;
 int unsigned init_cycles;
 
 initial begin
@@ -290,6 +292,38 @@ initial begin
            last_rsp[2] - first_rsp[2] + 1);
   end_group($sformatf("eight clusters on resident rows: 512 lines in %0d cycles",
                       last_rsp[2] - first_rsp[2] + 1), fail_before);
+
+  // -------------------------------------------------------------------------
+  // Eight clusters on hot keys of one key bank
+  // -------------------------------------------------------------------------
+  // Key ids 0, 16, 32 and 48 share key bank 0 and carry 29% of the reads of
+  // window 2, as the hottest keys of a Zipf tensor do. One translation per
+  // line would need 2.3 bank-0 translations per cycle and hold every
+  // cluster near 0.44 lines per cycle. Cluster 0 must see at least 0.85.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  epoch++;
+  set_job(128, 4, 64'hBC00_0000, 512);
+  clear_plan();
+  for (int w = 0; w < 3; w++) begin
+    win_keys[w] = 64;
+    for (int k = 0; k < 64; k++) begin
+      win_ckey[w][k]   = 64'(k * 7 + 13);
+      win_degree[w][k] = (w == 0) ? 1 : ((k % 16 == 0) ? 6 * N_CLUSTERS : N_CLUSTERS);
+    end
+    plan_window(w, 1);
+  end
+  hot_lines = plan[0][2].size();
+  run_job("hot key bank", 400000, 0);
+  check(fetches == 64, $sformatf("hot key bank: %0d fetches, 64 expected", fetches));
+  hot_cycles = int'(last_rsp[2] - first_rsp[2] + 1);
+  check(hot_cycles * 85 <= hot_lines * 100, $sformatf(
+        "hot key bank: %0d lines to cluster 0 in %0d cycles, below 0.85 per cycle", hot_lines,
+        hot_cycles));
+  end_group($sformatf("hot key bank: %0d lines to cluster 0 in %0d cycles", hot_lines, hot_cycles),
+            fail_before);
 
   // -------------------------------------------------------------------------
   // One cluster on resident rows : one response per cycle
