@@ -29,7 +29,7 @@ window.
    * - load
      - copy rows (one per cycle), keys and records (two per cycle),
        look up affinities, place affinity and seed rows
-     - max(R, ceil(W / 2), ceil(K / 2)) + 6
+     - max(R, ceil(W / 2), ceil(K / 2)) + 7
    * - seed
      - breadth-first growth of the regions (section 5)
      - one per chain entry walked, plus 4 per row turn and 3 per key
@@ -43,7 +43,7 @@ window.
        deadline, at PART_BUDGET and on YIELD
    * - output
      - row lists, leaving lists and the assignment table
-     - R + 4
+     - R + 6
 
 The unit is built from the modules in the table below. dsk_part_engine
 steps through the phases and, in each phase, routes the control module
@@ -295,8 +295,11 @@ Refinement stops at the first of:
   high.
 
 The last three are checked every cycle, and the vertex being evaluated is
-then left as it is. The reference model has no budget and stops only on
-the first condition.
+then left as it is. A move whose commit cycle meets a YIELD stop is still
+made, because ``i_compute_waiting`` arrives late in the cycle and is kept
+out of the placement writes. Such a move is the next move of the
+unbudgeted sequence, so the moves made remain a prefix of it. The
+reference model has no budget and stops only on the first condition.
 
 8 Lists and row room
 ====================
@@ -349,7 +352,7 @@ the cycle after the window was taken.
      - Bound
      - Assertion
    * - end of the load
-     - max(R, ceil(W / 2), ceil(K / 2)) + 8
+     - max(R, ceil(W / 2), ceil(K / 2)) + 9
      - a_load_bound
    * - last cycle of the seed
      - max(T, end of the load) + 2
@@ -358,7 +361,7 @@ the cycle after the window was taken.
      - none after T, apart from its first cycle
      - a_refine_deadline
    * - result offered on ``o_out``
-     - end of refinement + R + 8
+     - end of refinement + R + 10
      - a_list_bound
 
 The leftover pass lies between the seed and refinement and takes at most
@@ -385,25 +388,50 @@ seed.
      - 26
      - 56
      - 22
-     - 116
+     - 119
    * - 256
      - 85
-     - 103
+     - 95
      - 224
      - 94
-     - 453
+     - 450
    * - 1024
      - 256
-     - 393
+     - 409
      - 896
      - 382
-     - 1,526
+     - 1,534
    * - 2048
      - 256
-     - 794
+     - 807
      - 1,792
      - 766
-     - 2,388
+     - 2,383
+
+Three paths are cut by registers for the 3.0 ns clock, and a fourth is
+kept out of the placement writes. The table lists them with their cost
+in cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Change
+     - Cost
+   * - directory answer into the load placement and the cluster counters
+     - the answer, the cluster and the row's seed-position flags are
+       registered before the placement decision
+     - 1 cycle of load
+   * - elapsed-cycle compare into every stop
+     - the deadline flag is computed one cycle ahead from the next count
+     - none
+   * - placement read into the list counters and the list writes
+     - the read data is registered, then the list and assignment-table
+       write addresses
+     - 2 cycles of the output pass
+   * - ``i_compute_waiting`` into the placement writes
+     - a YIELD stop does not hold back the move of its cycle (section 7.3)
+     - none
 
 11 Storage
 ==========
@@ -512,21 +540,29 @@ The table gives the results.
    * - Target
      - Result
    * - ``make test-part`` (8 clusters, 2,048 nonzeros)
-     - 181,163 checks, no error, 93 windows equal to the reference (2 of
+     - 181,164 checks, no error, 93 windows equal to the reference (2 of
        them converged)
    * - ``make test-part-2cl`` (2 clusters, 512 nonzeros)
-     - 47,215 checks, no error, 103 windows equal to the reference (76 of
+     - 47,216 checks, no error, 103 windows equal to the reference (76 of
        them converged)
    * - ``make test-part-uc3`` (reset registers, k = 128)
      - objective met in 2 of 34 throughput-tensor windows, balance met in
        31 of 34 (known issue, section 13)
+   * - ``make synth-dsk_part`` (product, slow corner, 3.0 ns, before
+       placement)
+     - 112,149 cells, 84,698 um2, 256 macro tiles, worst setup slack
+       +42 ps, no failing endpoint
 
 The row-ownership proof of the formal proofs document (tasks part:owner
 and part:cover) runs on this RTL at a window of 16 nonzeros and two
-clusters. The first window there is offered at step 17 and a second
-window's carried row is read back at step 35. part:owner passes at depth
-20, so it sees the lists of the first window only, in its last two steps
-(section 5 of that document).
+clusters. With the register stages of section 10 the first window is
+offered at step 20 and its first row-list entry is read at step 21
+(part:cover). A part:owner run at depth 20 therefore sees no list read,
+and the proof needs a depth of at least 23 to check the lists of the
+first window in its last two steps. The owner task passes at depth 23
+(3 minutes with yices). The read-back of a second window's carried
+row (c_carry_checked) is reached at step 41, against 35 before the
+register stages.
 
 The reference of the testbench and the reference model were written
 from this document separately. They have not yet been compared with each
@@ -537,7 +573,37 @@ seed cut by the deadline.
 throughput tensors (20,000 nonzeros, C_LEVEL = 4) with part_windows.py,
 runs them at the reset register values, and compares each placement's
 objective with the reference model's unbudgeted partition of the same
-window, with the same carried rows.
+window, with the same carried rows. The reuse tensor closes only 10
+windows in 20,000 nonzeros, so 34 windows are compared. The table gives
+the result per tensor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tensor
+     - Windows
+     - Objective met
+     - Balance met
+     - Busiest cluster over mean, worst
+   * - flat
+     - 12
+     - 0
+     - 12
+     - 1.117
+   * - full
+     - 12
+     - 0
+     - 12
+     - 1.523
+   * - reuse
+     - 10
+     - 2
+     - 7
+     - 1.250
+
+In 11 windows of the full tensor the busiest cluster is above 1.15 of
+the mean, and each of them has a row above the mean, so the balance
+target does not apply there.
 
 13 Known limitations
 ====================
@@ -545,33 +611,44 @@ window, with the same carried rows.
 The architecture's seed budget of WINDOW_NNZ / 2 + 64 cycles is not met.
 One engine walks one chain entry per cycle, the load alone takes about
 W / 2 cycles through the two window ports, and a seed walks up to 2 x W
-entries. At k of 128 or less the deadline T = 7 x W / 8 leaves the seed
-about 3 x W / 8 cycles, so it is cut in every measured window and
-refinement gets no cycle. The leftover and list passes add up to 3 x R
-cycles after T, so a window with many rows misses the window-period
-condition.
+entries plus 4 cycles per row turn and 3 per key expansion. At k of 128
+or less the deadline T = 7 x W / 8 leaves the seed about 3 x W / 8
+cycles, so it is cut in every measured window and refinement gets no
+cycle. The leftover and list passes add up to 3 x R + 12 cycles after
+T, so a window with many rows misses the window-period condition. In
+the 256-row windows of the flat and full tensors the result is offered
+1,050 to 1,393 cycles after the window was taken, against deadlines of
+407 to 694.
 
 The use-case-3 targets are therefore missed at the reset register values
-(``make test-part-uc3``): F_hw reaches F_model - 0.1 x abs(F_model) in 2
-of 34 throughput-tensor windows, and the busiest cluster stays within
-1.15 of the mean in 31 of 34. Meeting them needs the chains copied into
-dsk_part while the window fills, so that no load phase remains, a seed
-grown by one walker per region on replicated chain arrays, and a
-refinement that gathers the histograms of several vertices at once.
+(``make test-part-uc3``, section 12): F_hw reaches F_model - 0.1 x
+abs(F_model) in 2 of 34 throughput-tensor windows, and the busiest
+cluster stays within 1.15 of the mean in 31 of 34. The testbench's own
+seed, run to the end without a deadline, reaches 0.78 to 0.98 of the
+refined reference objective in the k = 128 windows of the same run, so
+a seed that finishes would help but does not meet the target alone.
+Meeting it needs the chains copied into dsk_part while the window
+fills, so that no load phase remains, a seed grown by one walker per
+region on replicated or banked chain arrays, a refinement that scores
+several vertices at once, and leftover and list passes that fit inside
+the window-period condition. None of these is built.
 
 A copy made during fill from the record tap of dsk_window would remove
 the ceil(W / 2) term of the load, which would then take
-max(R, ceil(K / 2)) + 6 cycles (403 instead of 1,030 for the 2,048-nonzero
-window of section 10). It is not built. It needs the row id and the key
+max(R, ceil(K / 2)) + 7 cycles (411 instead of 1,031 for the
+2,048-nonzero window of section 10). It needs the row id and the key
 link and key tail of each record on the tap, beside the row link and row
 tail that are there now. dsk_window fills one buffer while dsk_part
 partitions the other, so the record array must hold both buffers. Each
 tap cycle writes the new record and the next field of its row tail and
-of its key tail, so the two next fields need arrays of their own, and
-the end flags must come from an epoch or from the degrees, because
-setting them at the new record would take a second write to each next
-array in the same cycle. The unit testbench must drive the tap, or the
-port-based load stays the only path it tests.
+of its key tail, so the two next fields need arrays of their own. The
+end flags cannot be set at the new record, because that would take a
+second write to each next array in the same cycle, so the walker must
+stop on a count loaded from the degree of the row or key (and keep the
+remaining count of a row chain that a key walk interrupts). The record
+read ports of dsk_part then go away, so the unit testbench and the
+abstract window of the dsk_part formal harness must both drive the tap
+instead.
 
 With C_LEVEL above 4 the row room cannot always hold, and the third
 leftover set places a row on a cluster that may wait for slots.

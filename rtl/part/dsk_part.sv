@@ -146,19 +146,29 @@ module dsk_part
     deadline_r <= (longer << 1) - fill - (fill >> NB);
   end
 
+  // The deadline compare is made one cycle ahead on the next count, so the
+  // flag leaves a flop. The constants settle by cycle 3, before the first
+  // row decision, and the flag is low until then.
+  logic [TIME_W-1:0] elapsed_nxt;
+  logic              deadline_hit_r;
+  logic              deadline_hit;
+
+  assign elapsed_nxt = (elapsed_r != '1) ? elapsed_r + 1'b1 : elapsed_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      elapsed_r <= '0;
+      elapsed_r      <= '0;
+      deadline_hit_r <= 1'b0;
     end else if (win_take) begin
-      elapsed_r <= '0;
-    end else if (elapsed_r != '1) begin
-      elapsed_r <= elapsed_r + 1'b1;
+      elapsed_r      <= '0;
+      deadline_hit_r <= 1'b0;
+    end else begin
+      elapsed_r      <= elapsed_nxt;
+      deadline_hit_r <= (elapsed_nxt >= 3) && (elapsed_nxt >= deadline_r);
     end
   end
 
-  // The constants settle by cycle 3, before the first row decision.
-  logic deadline_hit;
-  assign deadline_hit = (elapsed_r >= 3) && (elapsed_r >= deadline_r);
+  assign deadline_hit = deadline_hit_r;
 
   // ---------------------------------------------------------------------------
   // Load: window reads
@@ -263,19 +273,28 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Load: rows, with the carried cluster or the directory's affinity
   // ---------------------------------------------------------------------------
-  dsk_row_info_t                 row_info;
-  logic                          assign_re;
-  logic          [ CL_IDX_W-1:0] assign_rdata;
-  logic                          assign_we;
-  logic          [  WIN_IDX_W:0] assign_waddr;
-  logic          [ CL_IDX_W-1:0] assign_wdata;
-  logic                          row3_valid_r;
-  logic                          row4_valid_r;
-  dsk_row_info_t                 row3_info_r;
-  dsk_row_info_t                 row4_info_r;
-  logic          [WIN_IDX_W-1:0] row3_id_r;
-  logic          [WIN_IDX_W-1:0] row4_id_r;
-  logic          [ CL_IDX_W-1:0] row4_prev_cluster_r;
+  dsk_row_info_t                  row_info;
+  logic                           assign_re;
+  logic          [  CL_IDX_W-1:0] assign_rdata;
+  logic                           assign_we;
+  logic          [   WIN_IDX_W:0] assign_waddr;
+  logic          [  CL_IDX_W-1:0] assign_wdata;
+  logic                           row3_valid_r;
+  logic                           row4_valid_r;
+  dsk_row_info_t                  row3_info_r;
+  dsk_row_info_t                  row4_info_r;
+  logic          [ WIN_IDX_W-1:0] row3_id_r;
+  logic          [ WIN_IDX_W-1:0] row4_id_r;
+  logic          [  CL_IDX_W-1:0] row4_prev_cluster_r;
+  logic                           row5_valid_r;
+  dsk_row_info_t                  row5_info_r;
+  logic          [ WIN_IDX_W-1:0] row5_id_r;
+  logic                           row5_aff_valid_r;
+  logic          [  CL_IDX_W-1:0] row5_aff_r;
+  logic          [N_CLUSTERS-1:0] row5_aff_hot_r;
+  logic          [N_CLUSTERS-1:0] row5_seed_ok_r;
+  logic                           row4_aff_valid;
+  logic          [  CL_IDX_W-1:0] row4_aff;
 
   assign row_info      = i_row_rd_data[0];
   assign assign_re     = row_tag_valid_r[2] && row_info.carry;
@@ -299,9 +318,11 @@ module dsk_part
     if (!i_rst_n || i_flush) begin
       row3_valid_r <= 1'b0;
       row4_valid_r <= 1'b0;
+      row5_valid_r <= 1'b0;
     end else begin
       row3_valid_r <= row_tag_valid_r[2];
       row4_valid_r <= row3_valid_r;
+      row5_valid_r <= row4_valid_r;
     end
   end
 
@@ -313,19 +334,30 @@ module dsk_part
     row4_prev_cluster_r <= assign_rdata;
   end
 
-  logic                eng_row_valid;
-  logic                eng_row_aff_valid;
-  logic [CL_IDX_W-1:0] eng_row_aff;
-  logic                load_busy;
-  logic                load_done;
+  // The affinity, from the assignment table or the directory answer, is
+  // registered with its one-hot form before it steers any placement, so the
+  // lookup path ends at a flop instead of in the cluster counters.
+  assign row4_aff_valid = row4_info_r.carry || (row4_valid_r && i_res_rd_hit);
+  assign row4_aff = row4_info_r.carry ? row4_prev_cluster_r : i_res_rd_cluster[CL_IDX_W-1:0];
 
-  assign eng_row_valid = row4_valid_r;
-  assign eng_row_aff_valid = row4_info_r.carry || i_res_rd_hit;
-  assign eng_row_aff = row4_info_r.carry ? row4_prev_cluster_r : i_res_rd_cluster[CL_IDX_W-1:0];
+  always_ff @(posedge i_clk) begin
+    row5_info_r      <= row4_info_r;
+    row5_id_r        <= row4_id_r;
+    row5_aff_valid_r <= row4_aff_valid;
+    row5_aff_r       <= row4_aff;
+    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+      row5_aff_hot_r[g] <= row4_aff_valid && (row4_aff == CL_IDX_W'(g));
+      row5_seed_ok_r[g] <= seed_region_r[g] && (seed_pos_r[g] <= CNT_W'(row4_id_r));
+    end
+  end
+
+  logic load_busy;
+  logic load_done;
 
   assign load_busy = (row_issue_r != win_r.nrows) || (key_issue_r < win_r.nkeys)
                      || (rec_issue_r < win_r.nnz) || (|row_tag_valid_r) || (|key_tag_valid_r)
-                     || (|rec_tag_valid_r) || row3_valid_r || row4_valid_r;
+                     || (|rec_tag_valid_r) || row3_valid_r || row4_valid_r
+                     || row5_valid_r;
   assign load_done = loading_r && !load_busy;
 
   always_ff @(posedge i_clk) begin
@@ -390,8 +422,6 @@ module dsk_part
       .i_capload        (capload_r),
       .i_room           (room_r),
       .i_rows_cap       (rows_cap_r),
-      .i_seed_pos       (seed_pos_r),
-      .i_seed_region    (seed_region_r),
       .i_edge_weight    (edge_weight_r),
       .i_lambda_bal     (lambda_bal_r),
       .i_move_cost      (move_cost_r),
@@ -405,13 +435,15 @@ module dsk_part
       .i_key_we         (eng_key_we),
       .i_key_waddr      (eng_key_waddr),
       .i_key_wdata      (eng_key_wdata),
-      .i_row_valid      (eng_row_valid),
-      .i_row_id         (row4_id_r),
-      .i_row_head       (row4_info_r.head[WIN_IDX_W-1:0]),
-      .i_row_degree     (row4_info_r.degree),
-      .i_row_carried    (row4_info_r.carry),
-      .i_row_aff_valid  (eng_row_aff_valid),
-      .i_row_aff        (eng_row_aff),
+      .i_row_valid      (row5_valid_r),
+      .i_row_id         (row5_id_r),
+      .i_row_head       (row5_info_r.head[WIN_IDX_W-1:0]),
+      .i_row_degree     (row5_info_r.degree),
+      .i_row_carried    (row5_info_r.carry),
+      .i_row_aff_valid  (row5_aff_valid_r),
+      .i_row_aff        (row5_aff_r),
+      .i_row_aff_hot    (row5_aff_hot_r),
+      .i_row_seed_ok    (row5_seed_ok_r),
       .i_load_done      (load_done),
       .i_out_rd_en      (out_rd_en),
       .i_out_rd_row     (out_rd_row),
@@ -431,41 +463,72 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // List pass: row lists, leaving lists and the assignment table
   // ---------------------------------------------------------------------------
+  // Three stages: the placement read, the list counters on registered read
+  // data, and the array writes from registered addresses. The read data and
+  // the write addresses each fan out to every tile of an array, so neither
+  // shares a cycle with the counters.
   logic [     CNT_W-1:0]             list_row_r;
   logic                              list_data_valid_r;
   logic [ WIN_IDX_W-1:0]             list_data_row_r;
+  logic                              list_b_valid_r;
+  logic [ WIN_IDX_W-1:0]             list_b_row_r;
+  logic [  CL_IDX_W-1:0]             list_b_cluster_r;
+  logic [  CL_IDX_W-1:0]             list_b_aff_r;
+  logic                              list_b_kept_r;
+  logic                              list_b_leave_r;
+  logic                              list_c_valid_r;
+  logic                              list_c_leave_r;
+  logic [ WIN_IDX_W-1:0]             list_c_row_r;
+  logic [  CL_IDX_W-1:0]             list_c_cluster_r;
+  logic [LIST_IDX_W-1:0]             list_c_index_r;
+  logic [  CL_IDX_W-1:0]             list_c_aff_r;
+  logic [LIST_IDX_W-1:0]             list_c_leave_index_r;
   logic [N_CLUSTERS-1:0][ROOM_W-1:0] kept_next_r;
   logic [N_CLUSTERS-1:0][ROOM_W-1:0] other_next_r;
   logic [N_CLUSTERS-1:0][ROOM_W-1:0] leave_next_r;
-  logic                              list_kept;
-  logic                              list_leave;
   logic [    ROOM_W-1:0]             list_index;
   logic                              list_busy;
 
   assign out_rd_en  = (state_r == S_LIST) && (list_row_r != win_r.nrows);
   assign out_rd_row = WIN_IDX_W'(list_row_r);
-  assign list_busy  = out_rd_en || list_data_valid_r;
-
-  // Every row that may be resident on its cluster heads that cluster's
-  // list, so dsk_sched looks it up before it takes any victim there.
-  assign list_kept  = out_aff_valid && (out_aff == out_cluster);
-  assign list_leave = out_aff_valid && (out_aff != out_cluster);
-  assign list_index = list_kept ? kept_next_r[out_cluster] : other_next_r[out_cluster];
-
-  assign assign_we    = list_data_valid_r;
-  assign assign_waddr = {win_r.buf_sel, list_data_row_r};
-  assign assign_wdata = out_cluster;
+  assign list_busy  = out_rd_en || list_data_valid_r || list_b_valid_r || list_c_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       list_data_valid_r <= 1'b0;
+      list_b_valid_r    <= 1'b0;
+      list_c_valid_r    <= 1'b0;
     end else begin
       list_data_valid_r <= out_rd_en;
+      list_b_valid_r    <= list_data_valid_r;
+      list_c_valid_r    <= list_b_valid_r;
     end
   end
 
+  // Every row that may be resident on its cluster heads that cluster's
+  // list, so dsk_sched looks it up before it takes any victim there.
   always_ff @(posedge i_clk) begin
-    list_data_row_r <= WIN_IDX_W'(list_row_r);
+    list_data_row_r  <= WIN_IDX_W'(list_row_r);
+    list_b_row_r     <= list_data_row_r;
+    list_b_cluster_r <= out_cluster;
+    list_b_aff_r     <= out_aff;
+    list_b_kept_r    <= out_aff_valid && (out_aff == out_cluster);
+    list_b_leave_r   <= out_aff_valid && (out_aff != out_cluster);
+  end
+
+  assign list_index = list_b_kept_r ? kept_next_r[list_b_cluster_r]
+                                    : other_next_r[list_b_cluster_r];
+
+  always_ff @(posedge i_clk) begin
+    list_c_row_r         <= list_b_row_r;
+    list_c_cluster_r     <= list_b_cluster_r;
+    list_c_index_r       <= list_index[LIST_IDX_W-1:0];
+    list_c_aff_r         <= list_b_aff_r;
+    list_c_leave_index_r <= leave_next_r[list_b_aff_r][LIST_IDX_W-1:0];
+    list_c_leave_r       <= list_b_valid_r && list_b_leave_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == S_RUN) begin
       list_row_r   <= '0;
       kept_next_r  <= '0;
@@ -475,18 +538,22 @@ module dsk_part
       if (out_rd_en) begin
         list_row_r <= list_row_r + 1'b1;
       end
-      if (list_data_valid_r) begin
-        if (list_kept) begin
-          kept_next_r[out_cluster] <= kept_next_r[out_cluster] + 1'b1;
+      if (list_b_valid_r) begin
+        if (list_b_kept_r) begin
+          kept_next_r[list_b_cluster_r] <= kept_next_r[list_b_cluster_r] + 1'b1;
         end else begin
-          other_next_r[out_cluster] <= other_next_r[out_cluster] + 1'b1;
+          other_next_r[list_b_cluster_r] <= other_next_r[list_b_cluster_r] + 1'b1;
         end
-        if (list_leave) begin
-          leave_next_r[out_aff] <= leave_next_r[out_aff] + 1'b1;
+        if (list_b_leave_r) begin
+          leave_next_r[list_b_aff_r] <= leave_next_r[list_b_aff_r] + 1'b1;
         end
       end
     end
   end
+
+  assign assign_we    = list_c_valid_r;
+  assign assign_waddr = {win_r.buf_sel, list_c_row_r};
+  assign assign_wdata = list_c_cluster_r;
 
   // ---------------------------------------------------------------------------
   // Row and leaving lists, read back by dsk_sched
@@ -497,10 +564,10 @@ module dsk_part
   logic [1:0]                         list_we;
   logic [1:0][$clog2(LIST_WORDS)-1:0] list_waddr;
 
-  assign list_we[0]    = list_data_valid_r;
-  assign list_waddr[0] = {win_r.buf_sel, out_cluster, list_index[LIST_IDX_W-1:0]};
-  assign list_we[1]    = list_data_valid_r && list_leave;
-  assign list_waddr[1] = {win_r.buf_sel, out_aff, leave_next_r[out_aff][LIST_IDX_W-1:0]};
+  assign list_we[0]    = list_c_valid_r;
+  assign list_waddr[0] = {win_r.buf_sel, list_c_cluster_r, list_c_index_r};
+  assign list_we[1]    = list_c_leave_r;
+  assign list_waddr[1] = {win_r.buf_sel, list_c_aff_r, list_c_leave_index_r};
 
   for (genvar l = 0; l < 2; l++) begin : g_list
     dsk_ram_1r1w #(
@@ -515,7 +582,7 @@ module dsk_part
         .o_rdata(list_rdata[l]),
         .i_we(list_we[l]),
         .i_waddr(list_waddr[l]),
-        .i_wdata(ID_W'(list_data_row_r))
+        .i_wdata(ID_W'(list_c_row_r))
     );
   end
 
@@ -614,8 +681,8 @@ module dsk_part
     row_info.okey,
     row_info.head,
     row_info.degree,
-    row4_info_r.okey,
-    row4_info_r.prev_row,
+    row5_info_r.okey,
+    row5_info_r.prev_row,
     row3_info_r,
     i_rec_rd_data,
     i_key_rd_data
@@ -635,8 +702,8 @@ module dsk_part
   always_ff @(posedge i_clk) begin
     if (win_take) begin
       listed_r <= '0;
-    end else if (list_data_valid_r) begin
-      listed_r[list_data_row_r] <= 1'b1;
+    end else if (list_b_valid_r) begin
+      listed_r[list_b_row_r] <= 1'b1;
     end
   end
 
@@ -656,17 +723,17 @@ module dsk_part
   assert property (@(posedge i_clk) N_PORTS >= 2);
   a_list_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_data_valid_r |-> !listed_r[list_data_row_r]);
+    list_b_valid_r |-> !listed_r[list_b_row_r]);
   a_all_listed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (state_r == S_OFFER) |-> (listed_r == ((WINDOW_NNZ)'(1) << win_r.nrows) - 1'b1));
   a_list_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_data_valid_r |-> (32'(list_index) < LIST_DEPTH)
-                          && (32'(leave_next_r[out_aff]) < LIST_DEPTH));
+    list_b_valid_r |-> (32'(list_index) < LIST_DEPTH)
+                       && (32'(leave_next_r[list_b_aff_r]) < LIST_DEPTH));
   a_rows_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_data_valid_r |-> (list_index < rows_cap_r));
+    list_b_valid_r |-> (list_index < rows_cap_r));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
@@ -687,7 +754,7 @@ module dsk_part
                                          ? 32'(win_r.nrows) : ((32'(win_r.nkeys) + 1) >> 1))
                                       : ((((32'(win_r.nnz) + 1) >> 1) > ((32'(win_r.nkeys) + 1) >> 1))
                                          ? ((32'(win_r.nnz) + 1) >> 1) : ((32'(win_r.nkeys) + 1) >> 1)))
-                                     + 8));
+                                     + 9));
   a_seed_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
     seed_active |-> (32'(elapsed_r) <= ((32'(deadline_r) > 32'(load_end_r))
@@ -700,7 +767,7 @@ module dsk_part
   a_list_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
     ((state_r == S_LIST) && !list_busy)
-    |-> (32'(elapsed_r) <= 32'(refine_end_r) + 32'(win_r.nrows) + 8));
+    |-> (32'(elapsed_r) <= 32'(refine_end_r) + 32'(win_r.nrows) + 10));
 `endif
 
 endmodule

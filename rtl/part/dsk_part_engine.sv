@@ -27,8 +27,6 @@ module dsk_part_engine
     input logic [     CAP_W-1:0]             i_capload,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
     input logic [    ROOM_W-1:0]             i_rows_cap,
-    input logic [N_CLUSTERS-1:0][ CNT_W-1:0] i_seed_pos,
-    input logic [N_CLUSTERS-1:0]             i_seed_region,
     input logic [          16:0]             i_edge_weight,
     input logic [          15:0]             i_lambda_bal,
     input logic [          15:0]             i_move_cost,
@@ -38,20 +36,22 @@ module dsk_part_engine
     input logic                              i_deadline,
 
     // load: records and keys two per cycle, rows one per cycle
-    input logic [          1:0]                i_rec_we,
-    input logic [          1:0][WIN_IDX_W-1:0] i_rec_waddr,
-    input logic [          1:0][    REC_W-1:0] i_rec_wdata,
-    input logic [          1:0]                i_key_we,
-    input logic [          1:0][WIN_IDX_W-1:0] i_key_waddr,
-    input logic [          1:0][  KINFO_W-1:0] i_key_wdata,
-    input logic                                i_row_valid,
-    input logic [WIN_IDX_W-1:0]                i_row_id,
-    input logic [WIN_IDX_W-1:0]                i_row_head,
-    input logic [    CNT_W-1:0]                i_row_degree,
-    input logic                                i_row_carried,
-    input logic                                i_row_aff_valid,
-    input logic [ CL_IDX_W-1:0]                i_row_aff,
-    input logic                                i_load_done,
+    input logic [           1:0]                i_rec_we,
+    input logic [           1:0][WIN_IDX_W-1:0] i_rec_waddr,
+    input logic [           1:0][    REC_W-1:0] i_rec_wdata,
+    input logic [           1:0]                i_key_we,
+    input logic [           1:0][WIN_IDX_W-1:0] i_key_waddr,
+    input logic [           1:0][  KINFO_W-1:0] i_key_wdata,
+    input logic                                 i_row_valid,
+    input logic [ WIN_IDX_W-1:0]                i_row_id,
+    input logic [ WIN_IDX_W-1:0]                i_row_head,
+    input logic [     CNT_W-1:0]                i_row_degree,
+    input logic                                 i_row_carried,
+    input logic                                 i_row_aff_valid,
+    input logic [  CL_IDX_W-1:0]                i_row_aff,
+    input logic [N_CLUSTERS-1:0]                i_row_aff_hot,
+    input logic [N_CLUSTERS-1:0]                i_row_seed_ok,
+    input logic                                 i_load_done,
 
     // placement reads for the output pass, one-cycle latency
     input  logic                 i_out_rd_en,
@@ -109,6 +109,7 @@ module dsk_part_engine
   logic                                    place_aff_valid;
   logic   [   CL_IDX_W-1:0]                place_aff;
   logic                                    place_queue;
+  logic   [ LIST_IDX_W-1:0]                queue_index;
 
   // ---------------------------------------------------------------------------
   // Arrays and chain walker
@@ -183,7 +184,7 @@ module dsk_part_engine
       .i_place_valid   (place_valid),
       .i_place_to      (place_to),
       .i_queue_we      (place_we && place_valid && place_queue),
-      .i_queue_waddr   ({place_to, count_r[place_to][LIST_IDX_W-1:0]}),
+      .i_queue_waddr   ({place_to, queue_index}),
       .i_rinfo_re      (rinfo_re),
       .i_rinfo_raddr   (rinfo_raddr),
       .o_row_head      (row_head),
@@ -229,6 +230,7 @@ module dsk_part_engine
   // ---------------------------------------------------------------------------
   logic                   load_seed_valid;
   logic [   CL_IDX_W-1:0] load_seed;
+  logic [ N_CLUSTERS-1:0] load_seed_hot;
   logic                   seed_queue_re;
   logic [QUEUE_IDX_W-1:0] seed_queue_raddr;
   logic                   seed_rinfo_re;
@@ -258,14 +260,13 @@ module dsk_part_engine
       .o_done           (seed_done),
       .i_share          (i_share),
       .i_room           (i_room),
-      .i_seed_pos       (i_seed_pos),
-      .i_seed_region    (i_seed_region),
       .i_load           (load_r),
       .i_count          (count_r),
       .i_used           (used_r),
-      .i_load_row_id    (i_row_id),
+      .i_load_seed_ok   (i_row_seed_ok),
       .o_load_seed_valid(load_seed_valid),
       .o_load_seed      (load_seed),
+      .o_load_seed_hot  (load_seed_hot),
       .i_e1_valid       (e1_valid),
       .i_e1_row         (e1_row),
       .i_e1_end         (e1_end),
@@ -510,9 +511,19 @@ module dsk_part_engine
   // ---------------------------------------------------------------------------
   // Placement write
   // ---------------------------------------------------------------------------
-  logic load_aff_fit;
+  // The data of a placement is chosen by the phase alone and only the enable
+  // waits for the decision, because the row and cluster fan out to every
+  // counter and to the placement and queue arrays.
+  logic [N_CLUSTERS-1:0] cluster_fit;
+  logic                  load_aff_take;
 
-  assign load_aff_fit = i_row_carried || (used_r[i_row_aff] < i_room[i_row_aff]);
+  always_comb begin
+    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+      cluster_fit[g] = used_r[g] < i_room[g];
+    end
+  end
+
+  assign load_aff_take = i_row_aff_valid && (i_row_carried || (|(i_row_aff_hot & cluster_fit)));
 
   always_comb begin
     place_we         = 1'b0;
@@ -529,55 +540,47 @@ module dsk_part_engine
 
     unique case (phase_r)
       E_LOAD: begin
-        if (i_row_valid) begin
-          place_we        = 1'b1;
-          place_row       = i_row_id;
-          place_degree    = i_row_degree;
-          place_carried   = i_row_carried;
-          place_aff_valid = i_row_aff_valid;
-          place_aff       = i_row_aff;
-          place_queue     = 1'b1;
-          if (i_row_aff_valid && load_aff_fit) begin
-            place_to = i_row_aff;
-          end else if (load_seed_valid) begin
-            place_to = load_seed;
-          end else begin
-            place_valid = 1'b0;
-          end
+        place_we        = i_row_valid;
+        place_row       = i_row_id;
+        place_degree    = i_row_degree;
+        place_carried   = i_row_carried;
+        place_aff_valid = i_row_aff_valid;
+        place_aff       = i_row_aff;
+        place_queue     = 1'b1;
+        if (load_aff_take) begin
+          place_to = i_row_aff;
+        end else if (load_seed_valid) begin
+          place_to = load_seed;
+        end else begin
+          place_valid = 1'b0;
         end
       end
       E_SEED: begin
-        if (seed_place) begin
-          place_we     = 1'b1;
-          place_row    = e2_id;
-          place_to     = region;
-          place_degree = row_degree;
-          place_queue  = 1'b1;
-        end
+        place_we     = seed_place;
+        place_row    = e2_id;
+        place_to     = region;
+        place_degree = row_degree;
+        place_queue  = 1'b1;
       end
       E_LEFT: begin
-        if (left_place_we) begin
-          place_we        = 1'b1;
-          place_row       = left_place_row;
-          place_to        = left_place_to;
-          place_degree    = left_place_degree;
-          place_carried   = left_place_carried;
-          place_aff_valid = left_place_aff_valid;
-          place_aff       = left_place_aff;
-        end
+        place_we        = left_place_we;
+        place_row       = left_place_row;
+        place_to        = left_place_to;
+        place_degree    = left_place_degree;
+        place_carried   = left_place_carried;
+        place_aff_valid = left_place_aff_valid;
+        place_aff       = left_place_aff;
       end
       E_REFINE: begin
-        if (rf_place_we) begin
-          place_we         = 1'b1;
-          place_row        = rf_rd_index;
-          place_to         = rf_place_to;
-          place_from_valid = 1'b1;
-          place_from       = rf_place_from;
-          place_degree     = rf_place_degree;
-          place_carried    = rf_place_carried;
-          place_aff_valid  = rf_place_aff_valid;
-          place_aff        = rf_place_aff;
-        end
+        place_we         = rf_place_we;
+        place_row        = rf_rd_index;
+        place_to         = rf_place_to;
+        place_from_valid = 1'b1;
+        place_from       = rf_place_from;
+        place_degree     = rf_place_degree;
+        place_carried    = rf_place_carried;
+        place_aff_valid  = rf_place_aff_valid;
+        place_aff        = rf_place_aff;
       end
       default: begin
       end
@@ -630,30 +633,59 @@ module dsk_part_engine
   // ---------------------------------------------------------------------------
   // Cluster counters
   // ---------------------------------------------------------------------------
+  // The counters take one-hot clusters. A load row's cluster comes from the
+  // one-hot affinity and seed choice, so no encode and decode sits between
+  // the decision and the counter enables.
+  logic [N_CLUSTERS-1:0] to_hot;
+  logic [N_CLUSTERS-1:0] from_hot;
+  logic [N_CLUSTERS-1:0] aff_hot;
+  logic                  place_commit;
+
+  always_comb begin
+    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+      to_hot[g]   = place_to == CL_IDX_W'(g);
+      from_hot[g] = place_from_valid && (place_from == CL_IDX_W'(g));
+      aff_hot[g]  = place_aff_valid && (place_aff == CL_IDX_W'(g));
+    end
+    if (phase_r == E_LOAD) begin
+      to_hot  = load_aff_take ? i_row_aff_hot : load_seed_hot;
+      aff_hot = i_row_aff_hot;
+    end
+  end
+
+  assign place_commit = place_we && place_valid;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_start) begin
       load_r  <= '0;
       count_r <= '0;
       used_r  <= '0;
       kept_r  <= '0;
-    end else if (place_we && place_valid) begin
-      logic use_to;
-      logic use_from;
-      logic kept_to;
-      logic kept_from;
-      kept_to   = place_aff_valid && (place_aff == place_to);
-      kept_from = place_aff_valid && (place_aff == place_from);
-      use_to    = !(place_carried && kept_to);
-      use_from  = !(place_carried && kept_from);
-      load_r[place_to]  <= load_r[place_to] + place_degree;
-      count_r[place_to] <= count_r[place_to] + 1'b1;
-      used_r[place_to]  <= used_r[place_to] + ROOM_W'(use_to);
-      kept_r[place_to]  <= kept_r[place_to] + ROOM_W'(kept_to);
-      if (place_from_valid) begin
-        load_r[place_from]  <= load_r[place_from] - place_degree;
-        count_r[place_from] <= count_r[place_from] - 1'b1;
-        used_r[place_from]  <= used_r[place_from] - ROOM_W'(use_from);
-        kept_r[place_from]  <= kept_r[place_from] - ROOM_W'(kept_from);
+    end else if (place_commit) begin
+      for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+        logic uses_room;
+        uses_room = !(place_carried && aff_hot[g]);
+        if (to_hot[g]) begin
+          load_r[g]  <= load_r[g] + place_degree;
+          count_r[g] <= count_r[g] + 1'b1;
+          used_r[g]  <= used_r[g] + ROOM_W'(uses_room);
+          kept_r[g]  <= kept_r[g] + ROOM_W'(aff_hot[g]);
+        end else if (from_hot[g]) begin
+          load_r[g]  <= load_r[g] - place_degree;
+          count_r[g] <= count_r[g] - 1'b1;
+          used_r[g]  <= used_r[g] - ROOM_W'(uses_room);
+          kept_r[g]  <= kept_r[g] - ROOM_W'(aff_hot[g]);
+        end
+      end
+    end
+  end
+
+  // queue slot of the placed row
+  always_comb begin
+    queue_index = '0;
+    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
+      if (to_hot[g]) begin
+        queue_index = queue_index | count_r[g][LIST_IDX_W-1:0];
       end
     end
   end
@@ -676,6 +708,10 @@ module dsk_part_engine
   a_count_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (place_we && place_valid) |-> (count_r[place_to] < i_rows_cap));
+  a_to_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) place_commit |-> ($onehot(
+      to_hot
+  ) && to_hot[place_to]));
   a_seed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     seed_place |-> (phase_r == E_SEED) && (place_we));

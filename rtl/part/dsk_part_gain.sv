@@ -111,17 +111,19 @@ module dsk_part_gain
   always_ff @(posedge i_clk) begin
     s2_feasible_r  <= s1_feasible_r;
     s2_cost_sign_r <= s1_cost_sign_r;
+    // Products at their own operand widths, so neither multiplier is built
+    // at the full gain width.
     for (int j = 0; j < int'(N_CLUSTERS); j++) begin
-      eff_t edge_weight;
-      eff_t bal_scale;
-      eff_t hist_diff;
-      eff_t load_diff;
-      edge_weight = eff_t'({1'b0, i_edge_weight});
-      bal_scale   = eff_t'({1'b0, s1_bal_scale_r});
-      hist_diff   = eff_t'($signed(s1_hist_diff_r[j]));
-      load_diff   = eff_t'($signed(s1_load_diff_r[j]));
-      s2_edge_r[j] <= edge_weight * hist_diff;
-      s2_bal_r[j]  <= bal_scale * load_diff;
+      logic signed [17:0] edge_weight;
+      logic signed [29:0] bal_scale;
+      logic signed [31:0] edge_product;
+      logic signed [44:0] bal_product;
+      edge_weight  = $signed({1'b0, i_edge_weight});
+      bal_scale    = $signed({1'b0, s1_bal_scale_r});
+      edge_product = edge_weight * $signed(s1_hist_diff_r[j]);
+      bal_product  = bal_scale * $signed(s1_load_diff_r[j]);
+      s2_edge_r[j] <= eff_t'(edge_product);
+      s2_bal_r[j]  <= eff_t'(bal_product);
     end
   end
 

@@ -89,6 +89,7 @@ module dsk_part_refine
   logic                                rf_moved_r;
   logic    [          15:0]            rf_cycles_r;
   logic                                rf_stop;
+  logic                                rf_stop_timed;
   logic    [N_CLUSTERS-1:0][CNT_W-1:0] hist_r;
   logic    [  CL_IDX_W-1:0]            rf_source_r;
   logic                                rf_source_valid_r;
@@ -107,8 +108,11 @@ module dsk_part_refine
   logic                                rf_hist_add;
   logic    [  CL_IDX_W-1:0]            rf_hist_index;
 
-  assign rf_stop = i_active
-                   && (i_deadline || (rf_cycles_r >= i_budget) || (i_yield_en && i_compute_waiting));
+  // A YIELD stop ends the pass but does not hold back a move decided in the
+  // same cycle, which keeps the late compute_waiting input out of the
+  // placement writes.
+  assign rf_stop_timed = i_active && (i_deadline || (rf_cycles_r >= i_budget));
+  assign rf_stop = rf_stop_timed || (i_active && i_yield_en && i_compute_waiting);
   assign rf_last_vertex = rf_keys_r ? ((rf_index_r + 1'b1) == i_nkeys)
                                     : ((rf_index_r + 1'b1) == i_nrows);
 
@@ -158,21 +162,35 @@ module dsk_part_refine
   );
 
   // key target: largest count, lowest index on a tie
-  logic [CL_IDX_W-1:0] key_pick;
-  logic [   CNT_W-1:0] key_pick_count;
+  logic [N_CLUSTERS-1:0][CNT_W-1:0] hist_inverted;
+  logic [  CL_IDX_W-1:0]            key_pick;
+  logic [     CNT_W-1:0]            key_pick_count;
+  // Every cluster is a candidate, so the tree always finds one.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                             key_pick_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
+  // The least inverted count is the largest count, and the tree keeps the
+  // lower index on a tie.
   always_comb begin
-    key_pick       = '0;
-    key_pick_count = hist_r[0];
-    for (int j = 1; j < int'(N_CLUSTERS); j++) begin
-      if (hist_r[j] > key_pick_count) begin
-        key_pick       = CL_IDX_W'(j);
-        key_pick_count = hist_r[j];
-      end
+    for (int j = 0; j < int'(N_CLUSTERS); j++) begin
+      hist_inverted[j] = ~hist_r[j];
     end
   end
 
-  assign rf_commit_move = i_active && (refine_r == RF_COMMIT) && !rf_stop
+  dsk_part_argmin #(
+      .N     (N_CLUSTERS),
+      .LOAD_W(CNT_W)
+  ) u_key_argmax (
+      .i_load (hist_inverted),
+      .i_mask ('1),
+      .o_valid(key_pick_valid),
+      .o_index(key_pick)
+  );
+
+  assign key_pick_count = hist_r[key_pick];
+
+  assign rf_commit_move = i_active && (refine_r == RF_COMMIT) && !rf_stop_timed
                           && (rf_keys_r ? ((i_edge_weight != '0)
                                            && (!rf_source_valid_r
                                                || (key_best_count_r > hist_r[rf_source_r])))
@@ -240,6 +258,10 @@ module dsk_part_refine
       if (rf_cycles_r != '1) begin
         rf_cycles_r <= rf_cycles_r + 1'b1;
       end
+      if (rf_commit_move) begin
+        rf_moved_r <= 1'b1;
+        o_moves    <= o_moves + 1'b1;
+      end
       if (!rf_stop) begin
         unique case (refine_r)
           RF_ISSUE: refine_r <= RF_INFO;
@@ -278,10 +300,6 @@ module dsk_part_refine
           end
           RF_COMMIT: begin
             refine_r <= RF_ISSUE;
-            if (rf_commit_move) begin
-              rf_moved_r <= 1'b1;
-              o_moves    <= o_moves + 1'b1;
-            end
             if (rf_last_vertex) begin
               rf_index_r <= '0;
               if (rf_keys_r) begin

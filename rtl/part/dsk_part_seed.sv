@@ -29,16 +29,15 @@ module dsk_part_seed
     // window constants and cluster state
     input logic [     CNT_W-1:0]             i_share,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
-    input logic [N_CLUSTERS-1:0][ CNT_W-1:0] i_seed_pos,
-    input logic [N_CLUSTERS-1:0]             i_seed_region,
     input logic [N_CLUSTERS-1:0][ CNT_W-1:0] i_load,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_count,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
 
-    // seed row of a load row
-    input  logic [WIN_IDX_W-1:0] i_load_row_id,
-    output logic                 o_load_seed_valid,
-    output logic [ CL_IDX_W-1:0] o_load_seed,
+    // seed row of a load row, from the row's own seed positions
+    input  logic [N_CLUSTERS-1:0] i_load_seed_ok,
+    output logic                  o_load_seed_valid,
+    output logic [  CL_IDX_W-1:0] o_load_seed,
+    output logic [N_CLUSTERS-1:0] o_load_seed_hot,
 
     // walker and lookups
     input logic                 i_e1_valid,
@@ -100,8 +99,7 @@ module dsk_part_seed
   always_comb begin
     load_seed_mask = '0;
     for (int g = 0; g < int'(N_CLUSTERS); g++) begin
-      load_seed_mask[g] = i_seed_region[g] && (i_count[g] == '0)
-                          && (i_seed_pos[g] <= CNT_W'(i_load_row_id)) && (i_used[g] < i_room[g]);
+      load_seed_mask[g] = i_load_seed_ok[g] && (i_count[g] == '0) && (i_used[g] < i_room[g]);
     end
     o_load_seed_valid = |load_seed_mask;
     o_load_seed       = '0;
@@ -110,6 +108,7 @@ module dsk_part_seed
         o_load_seed = CL_IDX_W'(g);
       end
     end
+    o_load_seed_hot = load_seed_mask & ~(load_seed_mask - 1'b1);
   end
 
   // ---------------------------------------------------------------------------

@@ -778,7 +778,7 @@ module tb_dsk_part;
     load_bound = nrows;
     if ((nnz + 1) / 2 > load_bound) load_bound = (nnz + 1) / 2;
     if ((nkeys + 1) / 2 > load_bound) load_bound = (nkeys + 1) / 2;
-    load_bound += 8;
+    load_bound += 9;
     check(last_cycles <= ((last_deadline > load_bound) ? last_deadline : load_bound)
           + 3 * nrows + 32, "partition within the deadline and the fixed passes");
 
