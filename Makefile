@@ -44,6 +44,14 @@ TOP_TESTS  :=
 # as passes, and they do not fail the run.
 KNOWN_ISSUE_TESTS :=
 
+# Targets that start first in their pool of make test, longest first as
+# measured by make test on two cores. The rest follow in list order, and
+# the known-issue tests come last, so test-part-uc3 finds the objects of
+# test-part, which builds the same testbench, in the compiler cache.
+SLOW_TESTS := tb-build tb-build-small test-sched test-window test-pe-cluster \
+              test-part-2cl test-pe-lane test-rowcache test-sched-2cl \
+              tb-case-xfail_watchdog
+
 .PHONY: all lint test elab formal mutants synth pnr model clean
 
 all: lint test elab
@@ -89,7 +97,7 @@ elab:
 # test : unit and top-level tests, summary line at the end
 # -----------------------------------------------------------------------------
 test:
-	@BUILD="$(BUILD)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
+	@BUILD="$(BUILD)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" SLOW_TESTS="$(SLOW_TESTS)" \
 	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 clean:

@@ -10,8 +10,10 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 TABLE = "dv/mutants/mutants.tsv"
@@ -136,9 +138,61 @@ def draw(units, seed):
             handle.write("\t".join(row) + "\n")
 
 
-def run_one(row, timeout, build):
-    ident, unit, path, number, _, old, new, test = row
-    work = os.path.abspath(f"{build}/mutants/{ident}")
+# A line that a unit testbench prints only after one of its checks has
+# failed. Every such testbench ends in $fatal once a check has failed, so the
+# test is already lost and the simulation is stopped there. A mutant that
+# prints none of these runs its test to the end.
+FIRST_FAILURE = {
+    "test-acc": r"^ERROR \d+: |^FAIL ",
+    "test-axi": r"^ERROR \[\d+\] check failed: ",
+    "test-cmd": r"^ERROR \[\d+\] check failed: ",
+    "test-coord": r"^FAIL: |^FAIL ",
+    "test-part": r"^ERROR: ",
+    "test-pe-cluster": r"^ERROR cycle \d+: ",
+    "test-rowcache": r"^\[\d+\] FAIL ",
+    "test-sched": r"^ERROR \d+: ",
+    "test-wb": r"^ERROR \d+: |^FAIL ",
+    "test-window": r"^FAIL: |^FAIL ",
+}
+
+# Rough seconds of each test in a mutant copy on two cores, build included,
+# from the last timed mutant step. Only the order of the work depends on
+# them: the longest start first, so no core idles at the end.
+COST = {
+    "test-sched": 100, "test-window": 70, "test-part": 60,
+    "test-pe-cluster": 55, "test-cmd": 50, "test-rowcache": 45,
+    "test-acc": 25, "test-axi": 25, "test-wb": 25, "test-coord": 20,
+    "test-pe-lane": 20,
+}
+
+
+
+def check_patterns(build, tests):
+    """Keep the early stop only for a test whose unmutated log from make test
+    exists and contains no line its pattern matches, so a message of a
+    passing run can never count as a kill."""
+    for test in sorted(tests):
+        if test not in FIRST_FAILURE:
+            continue
+        log = os.path.join(build, "logs", f"{test}.log")
+        reason = None
+        if not os.path.exists(log):
+            reason = f"no log of the unmutated test at {log}"
+        else:
+            pattern = re.compile(FIRST_FAILURE[test])
+            with open(log, errors="replace") as handle:
+                if any(pattern.search(line) for line in handle):
+                    reason = "its pattern matches a line of the unmutated test's log"
+        if reason:
+            del FIRST_FAILURE[test]
+            print(f"{test}: mutants run to the end, {reason}", flush=True)
+
+
+BUILD_LINE = re.compile(r"^(\S*/)?verilator |^make .*hier_build")
+RUN_LINE = re.compile(r"\+verilator\+rand\+reset|^\S*python3? dv/")
+
+
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in ["rtl", "dv", "scripts", "Makefile"]:
@@ -146,50 +200,110 @@ def run_one(row, timeout, build):
             shutil.copytree(item, os.path.join(work, item))
         else:
             shutil.copy(item, work)
+
+
+def apply_fault(work, path, number, old, new):
+    """Replace the drawn line, found again by its text if it has moved."""
     target = os.path.join(work, path)
     with open(target) as handle:
         lines = handle.readlines()
-    # A drawn line that has moved is found again by its text, the nearest
-    # copy first.
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
         found = [i for i, text in enumerate(lines) if text.strip() == old]
         if not found:
-            return ident, "GONE", "drawn line no longer found"
+            return False
         index = min(found, key=lambda i: abs(i - index))
     line = lines[index]
     lines[index] = line.replace(line.strip(), new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
-    log = os.path.join(work, "mutant.log")
-    try:
-        with open(log, "w") as handle:
-            result = subprocess.run(["make", "--no-print-directory", test,
-                                     "BUILD=build", "JOBS=2"], cwd=work,
-                                    stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return ident, "TIMEOUT", "wall-clock time-out (no kill)"
+    return True
+
+
+def run_test(work, test, timeout):
+    """Run the unit test in the copy. Returns the exit code (None on the
+    wall-clock limit), the first failure line, and the build and run
+    seconds."""
+    pattern = re.compile(FIRST_FAILURE[test]) if test in FIRST_FAILURE else None
+    # stdbuf keeps the simulator's output line-buffered through the pipe,
+    # so a failure is seen when it is printed.
+    command = ["stdbuf", "-oL", "-eL", "make", "--no-print-directory", test,
+               "BUILD=build", "JOBS=2"]
+    seconds = {"build": 0.0, "run": 0.0}
+    phase = "build"
+    first_failure = None
+    start = time.monotonic()
+    mark = start
+    with open(os.path.join(work, "mutant.log"), "w") as log:
+        process = subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True,
+                                   errors="replace", start_new_session=True)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        for line in process.stdout:
+            log.write(line)
+            now = time.monotonic()
+            if RUN_LINE.search(line):
+                step = "run"
+            elif BUILD_LINE.search(line):
+                step = "build"
+            else:
+                step = phase
+            if step != phase:
+                seconds[phase] += now - mark
+                phase, mark = step, now
+            if phase == "run" and pattern and pattern.search(line):
+                first_failure = line.strip()
+                log.write("mutants.py: stopped at the first failed check\n")
+                os.killpg(process.pid, signal.SIGKILL)
+                break
+        process.stdout.close()
+        code = process.wait()
+        timer.cancel()
+    seconds[phase] += time.monotonic() - mark
+    if expired.is_set() and first_failure is None:
+        code = None
+    return code, first_failure, seconds
+
+
+def run_one(row, timeout, build):
+    ident, unit, path, number, _, old, new, test = row
+    work = os.path.abspath(f"{build}/mutants/{ident}")
+    copy_tree(work)
+    if not apply_fault(work, path, number, old, new):
+        return ident, "GONE", "drawn line no longer found"
+    code, first_failure, seconds = run_test(work, test, timeout)
+    times = f"build {seconds['build']:.0f} s, run {seconds['run']:.0f} s"
+    if code is None:
+        return ident, "TIMEOUT", f"wall-clock time-out, no kill ({times})"
     built = any(not name.endswith((".o", ".a", ".d", ".so", ".mk", ".h", ".cpp"))
                 and os.access(os.path.join(d, name), os.X_OK)
                 for d, _, names in os.walk(os.path.join(work, "build"))
                 for name in names)
     if not built:
-        return ident, "NOBUILD", "mutant does not build"
-    if result.returncode != 0:
-        return ident, "KILLED", test
-    return ident, "SURVIVED", test
+        return ident, "NOBUILD", f"mutant does not build ({times})"
+    if first_failure:
+        return ident, "KILLED", f"{test} at its first failure: {first_failure} ({times})"
+    if code != 0:
+        return ident, "KILLED", f"{test} ({times})"
+    return ident, "SURVIVED", f"{test} ({times})"
 
 
 def run_timed(row, timeout, build):
     start = time.monotonic()
     ident, status, note = run_one(row, timeout, build)
-    return ident, status, f"{note} ({time.monotonic() - start:.0f} s)"
+    return ident, status, f"{note}, {time.monotonic() - start:.0f} s in all"
 
 
 def run(units, timeout, jobs, build):
-    # Every copy shares one compiler cache, so the Verilator runtime is
-    # compiled once.
+    # Every copy shares the compiler cache of the main build, whose unit
+    # testbenches are built from the same relative paths.
     os.environ.setdefault("CCACHE_DIR", os.path.abspath(f"{build}/ccache"))
     rows = [r for r in read_table() if r[1] in units]
     if not rows:
@@ -202,24 +316,37 @@ def run(units, timeout, jobs, build):
                 if line.strip() and not line.startswith("#"):
                     ident, reason = line.rstrip("\n").split("\t", 1)
                     listed[ident] = reason
+    check_patterns(build, {r[7] for r in rows})
+    # Listed survivors run their test in full, so they go first, then the
+    # rest by the cost of their test.
+    order = sorted(rows, key=lambda r: (r[0] not in listed, -COST.get(r[7], 600)))
     killed = 0
     failed = 0
     known = 0
+    results = {}
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, status, note in pool.map(lambda r: run_timed(r, timeout, build), rows):
-            print(f"{ident} {status} {note}")
-            if status == "KILLED":
-                killed += 1
-                if ident in listed:
-                    print(f"{ident} is listed as a survivor but was killed: "
-                          "update the list")
-                    failed += 1
-            elif status == "SURVIVED" and ident in listed:
-                print(f"{ident} known survivor: {listed[ident]}")
-                known += 1
-            else:
+        futures = [pool.submit(run_timed, r, timeout, build) for r in order]
+        for future in concurrent.futures.as_completed(futures):
+            ident, status, note = future.result()
+            results[ident] = (status, note)
+            print(f"{ident} {status} {note}", flush=True)
+    print("---- in table order")
+    for row in rows:
+        ident = row[0]
+        status, note = results[ident]
+        print(f"{ident} {status} {note}")
+        if status == "KILLED":
+            killed += 1
+            if ident in listed:
+                print(f"{ident} is listed as a survivor but was killed: "
+                      "update the list")
                 failed += 1
+        elif status == "SURVIVED" and ident in listed:
+            print(f"{ident} known survivor: {listed[ident]}")
+            known += 1
+        else:
+            failed += 1
     print(f"mutant run time: {time.monotonic() - start:.0f} s with {jobs} at a time")
     print(f"known survivors (listed known issues): {known}")
     print(f"{killed} passed, {failed} failed")

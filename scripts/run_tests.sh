@@ -17,6 +17,10 @@ slots=$cores
 # The top-level builds compile over 100 MB of C++, so they get more jobs.
 big_jobs=$(( cores / 2 > 2 ? cores / 2 : 2 ))
 
+# Known issues run in the pool too, but report a KNOWN-ISSUE line, which is
+# never counted as a pass or a failure.
+known_list=" ${KNOWN_ISSUE_TESTS:-} "
+
 run_one() {
   local target=$1
   local start=$SECONDS
@@ -25,16 +29,42 @@ run_one() {
     tb-build | tb-build-small) jobs=$big_jobs ;;
   esac
   if make --no-print-directory JOBS="$jobs" "$target" > "$logs/$target.log" 2>&1; then
-    echo "PASS $target ($((SECONDS - start)) s)"
+    status=PASS
   else
-    echo "FAIL $target ($((SECONDS - start)) s, $logs/$target.log)"
+    status=FAIL
+  fi
+  local seconds=$((SECONDS - start))
+  if [[ "$known_list" == *" $target "* ]]; then
+    if [ "$status" = PASS ]; then
+      echo "KNOWN-ISSUE-NOW-PASSES $target ($seconds s)"
+    else
+      echo "KNOWN-ISSUE $target still fails ($seconds s, $logs/$target.log)"
+    fi
+  elif [ "$status" = PASS ]; then
+    echo "PASS $target ($seconds s)"
+  else
+    echo "FAIL $target ($seconds s, $logs/$target.log)"
   fi
 }
 export -f run_one
-export logs big_jobs
+export logs big_jobs known_list
+
+# Targets named in SLOW_TESTS start first in their pool, so the last
+# minutes of a pool are not spent waiting for one long target.
+slow_first() {
+  local target
+  local given=" $* "
+  for target in ${SLOW_TESTS:-}; do
+    [[ "$given" == *" $target "* ]] && echo "$target"
+  done
+  for target in "$@"; do
+    [[ " ${SLOW_TESTS:-} " == *" $target "* ]] || echo "$target"
+  done
+}
 
 run_pool() {
-  printf '%s\n' "$@" | xargs -r -P "$slots" -I{} bash -c 'run_one {}' | tee -a "$logs/summary.txt"
+  [ "$#" -eq 0 ] && return
+  slow_first "$@" | xargs -r -P "$slots" -I{} bash -c 'run_one {}' | tee -a "$logs/summary.txt"
 }
 
 unit=()
@@ -46,30 +76,45 @@ for target in "$@"; do
   esac
 done
 
+known=()
+known_unit=()
+known_top=()
+for target in ${KNOWN_ISSUE_TESTS:-}; do
+  known+=("$target")
+  case "$target" in
+    top-* | tb-case-* | tb-small-case-*) known_top+=("$target") ;;
+    *) known_unit+=("$target") ;;
+  esac
+done
+
 # The top-level testbenches are built once, alongside the unit tests, and
 # every top-level case then shares them.
 builds=()
-if [ "${#top[@]}" -ne 0 ]; then
-  if printf '%s\n' "${top[@]}" | grep -qv '^\(top-small-\|tb-small-case-\)'; then
+cases=("${top[@]}" "${known_top[@]}")
+if [ "${#cases[@]}" -ne 0 ]; then
+  if printf '%s\n' "${cases[@]}" | grep -qv '^\(top-small-\|tb-small-case-\)'; then
     builds+=(tb-build)
   fi
-  if printf '%s\n' "${top[@]}" | grep -q '^\(top-small-\|tb-small-case-\)'; then
+  if printf '%s\n' "${cases[@]}" | grep -q '^\(top-small-\|tb-small-case-\)'; then
     builds+=(tb-build-small)
   fi
 fi
-run_pool "${builds[@]}" "${unit[@]}"
+run_pool "${builds[@]}" "${unit[@]}" "${known_unit[@]}"
 
 # A case whose testbench did not build fails without a second attempt.
 ready=()
-for target in "${top[@]}"; do
+for target in "${top[@]}" "${known_top[@]}"; do
   case "$target" in
     top-small-* | tb-small-case-*) needs=tb-build-small ;;
     *) needs=tb-build ;;
   esac
-  if grep -q "^FAIL $needs " "$logs/summary.txt"; then
-    echo "FAIL $target (no testbench, see $logs/$needs.log)" | tee -a "$logs/summary.txt"
-  else
+  if ! grep -q "^FAIL $needs " "$logs/summary.txt"; then
     ready+=("$target")
+  elif [[ "$known_list" == *" $target "* ]]; then
+    echo "KNOWN-ISSUE $target still fails (no testbench, see $logs/$needs.log)" \
+      | tee -a "$logs/summary.txt"
+  else
+    echo "FAIL $target (no testbench, see $logs/$needs.log)" | tee -a "$logs/summary.txt"
   fi
 done
 run_pool "${ready[@]}"
@@ -77,21 +122,12 @@ run_pool "${ready[@]}"
 passed=$(grep '^PASS ' "$logs/summary.txt" | grep -cv '^PASS tb-build')
 failed=$(grep -c '^FAIL ' "$logs/summary.txt")
 lines=$(grep -c '^\(PASS\|FAIL\) ' "$logs/summary.txt")
+known_lines=$(grep -c '^KNOWN-ISSUE' "$logs/summary.txt")
 for target in $(grep '^FAIL ' "$logs/summary.txt" | cut -d' ' -f2); do
   echo "---- $target"
   tail -n 20 "$logs/$target.log" | sed 's/^/    /'
 done
-
-# Known issues run too; a pass is reported so the list can be updated.
-known=0
-for target in ${KNOWN_ISSUE_TESTS:-}; do
-  if make --no-print-directory JOBS=2 "$target" > "$logs/$target.log" 2>&1; then
-    echo "KNOWN-ISSUE-NOW-PASSES $target"
-  else
-    echo "KNOWN-ISSUE $target still fails ($logs/$target.log)"
-  fi
-  known=$((known + 1))
-done
-echo "known issues run: $known"
+echo "known issues run: $known_lines of ${#known[@]}"
 echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ] && [ "$lines" -eq "$(($# + ${#builds[@]}))" ]
+[ "$failed" -eq 0 ] && [ "$lines" -eq "$(($# + ${#builds[@]}))" ] \
+  && [ "$known_lines" -eq "${#known[@]}" ]

@@ -68,12 +68,43 @@ runtime comes from ccache, which is kept in the build folder. Each mutant
 is built and run in its own copy of the tree with only the unit testbench
 of its row, one mutant per core.
 
-The CI time on two cores has been measured up to `make mutants`. A run
-of `.ci/run` under `taskset -c 0,1` with an empty HOME, pinned to two
-cores while other jobs ran on the other six, took 234 s for lint and elab and 1,987 s for
-`make test` (118 targets and the two known-issue tests). Its mutant step
-was not timed. On eight cores the same steps took 211 s and 16 minutes,
-and the mutant step was not timed to its end.
+The CI time on two cores was measured by running `.ci/run` in a fresh
+clone under `taskset -c 0,1` with an empty HOME, while other jobs ran on
+the other six cores. The tools and Python packages were already
+installed, so these runs installed nothing. The table gives the time of
+each step in two runs of the current flow and in one run of the flow
+before `make mutants` stopped at a first failure. That earlier mutant
+step was timed alone, so its copies had no compiler cache from
+`make test`, and its whole run was not timed.
+
+| Step | Earlier flow | Current flow, run 1 | Current flow, run 2 |
+|---|---|---|---|
+| `make lint` and `make elab` | 112 s | 142 s | 866 s |
+| `make test` (118 targets and the two known-issue tests) | 864 s | 927 s | 915 s |
+| `make mutants` (30 mutants) | 1,515 s | 667 s | 675 s |
+| whole `.ci/run` | not timed | 1,738 s | 2,459 s |
+
+`make mutants` stops a mutant's simulation at the first failed check that
+its testbench prints, because each of these testbenches ends in `$fatal`
+once a check has failed. A mutant that prints no failure runs its test to
+the end, and a wall-clock time-out still counts as no kill. Before the
+first mutant starts, each pattern is checked against the log of the
+unmutated test from `make test`, and a test whose log is missing or
+matches runs its mutants to the end. The stop took
+the dsk_window mutants M11 and M12 from 693 s and 584 s to about 40 s
+each and M03 (dsk_cmd) from 228 s to 12 s. The longest mutant is now M31
+(dsk_sched, about 300 s), which hangs without a failed check until the
+cycle watchdog of its testbench ends the run. Copies share the compiler
+cache of `make test`, but a fault changes the headers that Verilator
+writes, so the mutant step took about as long with that cache as without
+it. The lint and elab step lasts as long as the Verilator lint of the
+product build, which took 112 s and 142 s in the runs above. In run 2 the
+machine was short of memory for about ten minutes because of other jobs,
+which stretched that step to 866 s. Run 2 is of the current tree. Run 1
+started elab before lint and ran the known-issue
+tests first in their pool, where test-part-uc3 built its testbench
+alongside test-part (152 s) instead of from its cache (18 s). The whole
+run took 29 minutes in run 1 and 41 minutes in run 2.
 
 The table lists the other targets, which CI does not run.
 
