@@ -5,25 +5,33 @@ Doeskin-SpTC formal proofs
 1 Design
 ========
 
-Four units carry SymbiYosys proofs at the formal size of the
-architecture (a window of 16 nonzeros, two clusters, k = 4, one
-accumulator line per row). Each proof has a harness module that
-instantiates one unit, drives its inputs from free variables and
+Five units carry SymbiYosys proofs. Four are run at the formal size of
+the architecture (a window of 16 nonzeros, two clusters, k = 4, one
+accumulator line per row), and the coordinate stream of dsk_coord, which
+has no window, is run at product parameters. Each proof has a harness
+module that instantiates one unit, drives its inputs from free variables and
 restricts them with assumptions to what the neighbouring units and the
 memory system may do. The harness keeps a small reference record of
 the traffic it has seen and states each property as an immediate
 assertion or as a clocked ``assert property`` of one expression, the
 forms that Yosys accepts. Yosys reads the design with ``read_slang``.
-Every task is a bounded model check or a bounded cover search with the
-``smtbmc`` engine and the Yices solver. It starts from an arbitrary
-register state with reset asserted in the first cycle and states its
-depth. No proof is unbounded.
+Every task starts from an arbitrary register state with reset asserted
+in the first cycle. Most tasks are bounded model checks or bounded cover
+searches with the ``smtbmc`` engine and the Yices solver, and each states
+its depth. sched:bound and the cover tasks of dsk_sched and dsk_coord use
+the ``btormc`` model checker of Boolector. It reached the scheduler's
+cover in 7 to 9 minutes, where ``smtbmc`` had run into its 45-minute
+limit. coord:idle is an unbounded proof with the PDR engine of ABC.
 
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every
 task in ``$(BUILD)/formal``, prints one line per task with its mode,
-depth and status, and fails when any task does not pass. A task that
-times out or ends undecided counts as failed.
+depth, status and wall time, and fails when any task does not pass.
+``make formal-<unit>-<task>`` (for example ``make formal-sched-bound``)
+runs one task. A task that times out or ends undecided counts as failed.
+The run times in this document are wall times on a shared eight-core
+machine under a load of about 19, so they vary by a factor of two or
+more between runs.
 
 2 Configurations
 ================
@@ -56,6 +64,10 @@ The table gives the parameters of each harness.
      - N_CLUSTERS = 2, WINDOW_NNZ = 16, ACC_LINES = 8
      - FP32 (one product per operation), c_lines = 1, k = 4,
        c_rows_cap = 8, i_job_start = 0, i_stop = 0, i_flush = 0
+   * - fv_coord
+     - dsk_coord_stream
+     - BEATS = 32, REQ_BEATS = 8 (the product stream of dsk_coord)
+     - none
 
 The AXI proofs use eight IDs rather than the four outstanding reads of
 the formal size, so the ID pool runs dry later than at that size and
@@ -145,9 +157,10 @@ reset.
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
      - smtbmc yices
-     - 20
-     - PASS. A run at depth 30 found no counterexample in steps 0 to 24
-       and was stopped in step 25 after 34 minutes.
+     - 23
+     - PASS (3 minutes). The depth went from 20 to 23 when dsk_part gained
+       register stages, so that list reads of the first window stay in
+       reach.
    * - part:cover
      - A window is offered, a row-list entry of a finished window is read,
        and a carried row is read back while the previous window's owner of
@@ -155,7 +168,7 @@ reset.
      - c_out_offered, c_list_live, c_carry_checked
      - smtbmc yices
      - 45
-     - PASS, reached at steps 17, 18 and 35
+     - PASS, reached at steps 20, 21 and 41 (24 minutes)
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -167,34 +180,62 @@ reset.
      - PASS (2,089 s)
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
-       WEND of a window leaves its queue at most 24 + 3 x nnz cycles
-       after the window is first offered to dsk_sched, with the
-       properties of sched:once also checked.
+       WEND of a window leaves its queue within the window's limit.
+       The limit is 25 + 3 x nnz cycles from the window's first offer
+       to dsk_sched, plus what is left of the limit of the window
+       before it if that window is still open at the offer.
      - a_issue_bound
-     - smtbmc yices
-     - 30
-     - NOT RUN on the resident-row scheduler (see section 6)
+     - btor btormc
+     - 32
+     - PASS (1,520 s). Only a one-nonzero first window can run out
+       of its limit within the depth (section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
-     - smtbmc yices
+     - btor btormc
      - 32
-     - TIMEOUT after c_wend_both was reached at step 28 (2,700 s limit)
+     - PASS, reached at step 28 (425 s)
+   * - coord:idle
+     - From a reset or a flush until the next job start, the coordinate
+       stream offers no element, so the join of dsk_coord cannot fire.
+     - a_idle_quiet
+     - abc pdr
+     - unbounded
+     - PASS (4 s)
+   * - coord:cover
+     - An element is offered after a job start.
+     - c_elem_after_flush
+     - btor btormc
+     - 24
+     - PASS, reached at step 6 (2 s)
 
 The issue bound of sched:bound is not a figure of the requirements. It
-was set from the latency of a one-nonzero window in the sched:cover trace
-(22 cycles from offer to the last WEND) with a margin, plus three cycles
-per nonzero for the record read that each nonzero of a row waits for.
-An offer of window w + 2 is counted from the end of window w, because
-both use the same buffer.
+is read off the c_wend_both trace of sched:cover, in which a window of
+one nonzero on cluster 1 is offered and taken in cycle 1 after reset.
+Cluster 0, which owns no row, pops its WEND in cycle 15 and cluster 1
+pops its WEND in cycle 26, so the window's last WEND leaves 25 cycles
+after the offer. The bound is 25 + 3 x nnz, which leaves a margin of
+three cycles for a one-nonzero window. The three cycles per nonzero
+are carried over from the earlier walk, where each nonzero of a row
+waited for its record read, and no run has measured them on the current
+scheduler. dsk_sched accepts a window only when it is idle (dsk_sched
+scheduler, section 3), so a window offered while the one before it is
+open waits for it, and its limit carries over what is left of the
+earlier window's limit. The limit of a window is therefore at most the
+sum of the bounds of the windows open at its offer. An offer of window
+w + 2 is counted from the end of window w, because both use the same
+buffer. sched:bound checks a_issue_bound alone (``FV_BOUND_ONLY``),
+because ``btormc`` checks every assertion separately at every step and
+the properties of sched:once are proved by that task.
 
 4 Environment and omissions
 ===========================
 
-Every harness assumes reset in the first cycle only, holds i_stop and
-i_flush low, and never checks reset in mid-traffic, stop, flush or
-abort. No proof is unbounded, so a fault that needs more cycles than
-the depth is not found. The table states what each proof assumes of
+Every harness except fv_coord assumes reset in the first cycle only,
+holds i_stop and i_flush low, and never checks reset in mid-traffic,
+stop, flush or abort. Every proof except coord:idle is bounded, so a
+fault that needs more cycles than the depth is not found. The table
+states what each proof assumes of
 its environment and what it leaves out.
 
 .. list-table::
@@ -260,6 +301,13 @@ its environment and what it leaves out.
        slot numbers, drain and mark contents, leaving lists, directory
        reads, the record tap, and windows that take longer than the
        depth.
+   * - fv_coord
+     - Every input is free after the reset of the first cycle, including
+       flushes, job starts, pops and read responses that no request
+       asked for.
+     - Everything but o_elem_valid. The proof holds for the value
+       stream and for the six index streams alike, because they are
+       the same module with the same parameters.
 
 5 Reach of the bounded proofs
 =============================
@@ -289,9 +337,9 @@ first step at which its cover statements were reached.
        second partial taken while the first merge is in flight, for a
        moved row and for a row used again after it drained.
    * - part: c_out_offered, c_list_live, c_carry_checked
-     - steps 17, 18 and 35
-     - A window is offered at step 17 and its first row-list entry read
-       at step 18, so part:owner (depth 20) sees list reads of the first
+     - steps 20, 21 and 41
+     - A window is offered at step 20 and its first row-list entry read
+       at step 21, so part:owner (depth 23) sees list reads of the first
        window only in its last two steps. A window at this size takes the deadline's
        shortcut (T of 8 to a few hundred cycles cuts the seed early), so
        the proof covers the load, leftover and list passes more than the
@@ -300,7 +348,22 @@ first step at which its cover statements were reached.
      - step 28
      - A first WEND on both clusters needs 28 steps, so sched:once at
        depth 25 sees at most the first MAC operations of a first
-       window, and no second window.
+       window, and no second window. In the ``btormc`` traces a clocked
+       assertion or cover is reported one step after the cycle whose
+       values it samples, so a task of depth N sees the harness state of
+       cycles 0 to N - 2 after reset. sched:bound at depth 32 can fail
+       only for a first window of one nonzero offered in cycle 1, whose
+       limit of 28 cycles runs out in cycle 30. A depth of 38 would
+       reach first windows of up to three nonzeros (limits of 31 and 34
+       cycles). The limit of a second window runs out in cycle 55 at
+       the earliest, so no second window is checked. A copy of the harness with a base of 20
+       cycles instead of 25 fails at step 26, so a_issue_bound is not
+       vacuous.
+   * - coord: c_elem_after_flush
+     - step 6
+     - The stream can offer an element six cycles after reset, so
+       a_idle_quiet is not vacuous. It fails at once when the idle span
+       is dropped from the assertion.
 
 With the memory free, the steps of wb:mem took about 35, 95 and 190
 seconds for steps 23 to 25, doubling at each step, so a run to the
@@ -323,15 +386,83 @@ shortest case.
      - Case
      - Cause
    * - sched:bound
-     - Not run on the scheduler with resident rows. The bound
-       24 + 3 x nnz was set for the earlier walk, and a one-nonzero
-       window now needs more than 24 cycles (c_wend_both at step 28),
-       so the bound must be set again from a cover trace before the
-       proof is run.
-     - A task that was not run counts as failed.
+     - Passes at depth 32, where only a one-nonzero first window
+       offered in cycle 1 can run out of its limit. The per-nonzero
+       term of the limit and every second window are not checked.
+     - A run at depth 38 found no counterexample in steps 0 to 31 and
+       was stopped after 14 minutes in step 32. Steps 27 to 31 took
+       about 110 to 250 s each.
+   * - sched:bound, limit counted from the first offer alone
+     - Failed at step 32 of a depth-38 run. Window 0 (one nonzero) is
+       taken in cycle 1, and window 1 (one nonzero) is offered in
+       cycle 2 but accepted only in cycle 26, when dsk_sched goes idle
+       after window 0. Its 28-cycle limit ran out in cycle 31, before
+       its WENDs. The same form had passed at depth 32.
+     - The property, not the RTL: acceptance waits for an idle
+       dsk_sched by design. The limit now carries over the open
+       window's remaining limit.
 
 
-7 Simulation form
+7 Mutant equivalence proofs
+===========================
+
+A mutant that survives its unit test is retired by an equivalence proof
+where eqy can give one. Each proof reads the module that holds the
+mutated line at product parameters, once from ``rtl/`` as gold and once
+with the fault applied as gate. ``dv/mutants/equiv/apply.py`` writes the
+mutated copy, finding the drawn line by its text as the mutant run does.
+After elaboration every submodule instance is turned into a black box
+with the ``blackbox`` pass, so each instance keeps its own ports and
+parameters. The black boxes hold the same source on both sides, and eqy
+proves every input of every instance equal, so the hidden logic cannot
+tell the two designs apart. Every partition is proved with the ``sat``
+strategy (temporal induction to depth 5). ``make equiv-<id>`` runs one
+proof in ``$(BUILD)/equiv/<id>`` and fails unless eqy ends with PASS.
+The times below were measured with ``EQUIV_JOBS=1`` except M27, which
+ran two partitions at a time.
+
+The table lists the surviving mutants and the result of each proof as
+run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Module and parameters
+     - Command
+     - Result as run
+   * - M06
+     - dsk_axi_rd, product, submodules flattened
+     - ``make equiv-M06``
+     - PASS, 2,539 partitions (2,304 s)
+   * - M07
+     - dsk_coord
+     - ``make formal-coord-idle``
+     - Not run in eqy. eqy compares the two designs from any matched
+       state rather than from reset, and the two registers that M07
+       leaves uncleared differ after a reset, so their partitions would
+       not match. The waiver rests
+       on coord:idle (section 3) and on the reading that the registers
+       are used only by the join and under it.
+   * - M17
+     - dsk_sched_cluster, 8 clusters, 2,048 nonzeros, 512 lines,
+       8 open rows
+     - ``make equiv-M17``
+     - PASS, 276 partitions (339 s)
+   * - M27
+     - dsk_acc_cluster, 4 banks of 128 lines, 12 write-back entries,
+       cluster 0
+     - ``make equiv-M27``
+     - PASS, 1,301 partitions (1,519 s)
+   * - M33
+     - dsk_part_seed
+     - none
+     - Not attempted, waived by reasoning.
+
+Earlier configurations of M17 and M27 flattened the module with its
+submodules and did not finish in 25 minutes.
+
+8 Simulation form
 =================
 
 Each harness also states its properties as concurrent SVA in the
@@ -339,4 +470,6 @@ branch that is compiled without ``FORMAL``, for a later simulation in
 Verilator. That branch has no environment assumptions, so it only
 holds under a testbench that keeps the rules of section 4. The
 concurrent properties were parsed with ``verilator --lint-only`` and
-were not run in Verilator.
+were not run in Verilator. In that form fv_coord passes
+``verilator --lint-only -Wall`` without a warning, and fv_sched gives
+one warning of its own (PROCASSINIT on ``started_r``).

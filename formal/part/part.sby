@@ -8,7 +8,7 @@ cover
 
 [options]
 owner: mode bmc
-owner: depth 20
+owner: depth 23
 cover: mode cover
 cover: depth 45
 timeout 2700

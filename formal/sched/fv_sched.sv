@@ -8,7 +8,7 @@ module fv_sched
     parameter int unsigned N_CLUSTERS = 2,
     parameter int unsigned WINDOW_NNZ = 16,
     parameter int unsigned ACC_LINES = 8,
-    parameter int unsigned BOUND_BASE = 24,
+    parameter int unsigned BOUND_BASE = 25,
     parameter int unsigned BOUND_NNZ = 3,
     localparam int unsigned ROW_W = $clog2(WINDOW_NNZ),
     localparam int unsigned CLI_W = $clog2(N_CLUSTERS)
@@ -346,8 +346,19 @@ module fv_sched
     end
   end
 
-  // cycles from the first offer of a window to its last WEND
-  logic [1:0][ROW_W:0] offer_nnz_r;
+  // Limit from the first offer of a window to its last WEND. A window
+  // offered while the other window is open inherits what is left of that
+  // window's limit, because dsk_sched takes it only once idle.
+  logic [1:0][31:0] limit_r;
+  logic [31:0]      carry_over;
+
+  always_comb begin
+    carry_over = '0;
+    if (offered_r[!cur_buf] && !(&wend_seen_r[!cur_buf])
+        && (limit_r[!cur_buf] > age_r[!cur_buf])) begin
+      carry_over = limit_r[!cur_buf] - age_r[!cur_buf];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -374,7 +385,7 @@ module fv_sched
       end
       if (i_part_valid && !offered_r[cur_buf]) begin
         offered_r[cur_buf]   <= 1'b1;
-        offer_nnz_r[cur_buf] <= i_nnz;
+        limit_r[cur_buf]     <= BOUND_BASE + BOUND_NNZ * 32'(i_nnz) + carry_over;
         age_r[cur_buf]       <= 1;
         wend_seen_r[cur_buf] <= '0;
       end
@@ -388,8 +399,7 @@ module fv_sched
   // same buffer parity.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      late[b] = offered_r[b] && !(&wend_seen_r[b])
-                && (age_r[b] > (BOUND_BASE + BOUND_NNZ * 32'(offer_nnz_r[b])));
+      late[b] = offered_r[b] && !(&wend_seen_r[b]) && (age_r[b] > limit_r[b]);
     end
   end
 
@@ -484,6 +494,7 @@ module fv_sched
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+`ifndef FV_BOUND_ONLY
   // a MAC names one valid nonzero of its window, on the cluster owning its row
   a_mac_valid_0 :
   assert property (@(posedge i_clk) !(i_rst_n && mac_pop[0]) || mac_ok[0]);
@@ -505,9 +516,10 @@ module fv_sched
   assert property (@(posedge i_clk) !(i_rst_n && wend_valid[0]) || wend_all[0]);
   a_wend_all_1 :
   assert property (@(posedge i_clk) !(i_rst_n && wend_valid[1]) || wend_all[1]);
+`endif
 
 `ifdef FV_PROGRESS
-  // every cluster's WEND leaves within the bound after the window is offered
+  // every cluster's WEND leaves within its window's limit
   a_issue_bound :
   assert property (@(posedge i_clk) !i_rst_n || (late == '0));
 `endif

@@ -1,22 +1,27 @@
 # =============================================================================
-# M17.eqy : schedule cluster walk against mutant M17
+# M17.eqy : schedule cluster against mutant M17
 # =============================================================================
-# Run from the repository root after scripts/mutants.py has applied M17 to
-# build/mutants/M17.
+# Run by make equiv-M17 from a folder that holds rtl/ and the mutated copy
+# in mutant/. Every submodule instance is the same source on both sides and
+# is kept as a black box after elaboration, so each keeps its own ports and
+# parameters. The proof covers the logic of dsk_sched_cluster alone at its
+# product parameters (eight clusters, 2,048 nonzeros, 512 lines, 8 open rows).
 
 [options]
 
 [gold]
-read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_ram_1r1w_macro.sv rtl/common/dsk_ram_1rw_macro.sv rtl/common/fakeregfile_128x64.sv rtl/common/fakeregfile_64x64.sv rtl/common/fakeregfile_32x46.sv rtl/common/fakeram7_256x256.sv rtl/common/fakeram7_128x64.sv rtl/common/dsk_skid.sv rtl/sched/dsk_sched_index.sv rtl/sched/dsk_sched_resident.sv rtl/sched/dsk_sched_cluster.sv --top dsk_sched_cluster
+read_slang -DSYNTHESIS --keep-hierarchy rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1r1w_macro.sv rtl/common/fakeregfile_128x64.sv rtl/common/fakeregfile_64x64.sv rtl/common/fakeregfile_32x46.sv rtl/sched/dsk_sched_index.sv rtl/sched/dsk_sched_resident.sv rtl/sched/dsk_sched_cluster.sv --top dsk_sched_cluster
+hierarchy -top dsk_sched_cluster
+blackbox *$*
+hierarchy -top dsk_sched_cluster
 prep -top dsk_sched_cluster
-memory_map
-opt_clean
 
 [gate]
-read_slang -DSYNTHESIS rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_freelist.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1rw.sv rtl/common/dsk_ram_1r1w_macro.sv rtl/common/dsk_ram_1rw_macro.sv rtl/common/fakeregfile_128x64.sv rtl/common/fakeregfile_64x64.sv rtl/common/fakeregfile_32x46.sv rtl/common/fakeram7_256x256.sv rtl/common/fakeram7_128x64.sv rtl/common/dsk_skid.sv rtl/sched/dsk_sched_index.sv rtl/sched/dsk_sched_resident.sv build/mutants/M17/rtl/sched/dsk_sched_cluster.sv -Wno-error=index-oob --top dsk_sched_cluster
+read_slang -DSYNTHESIS --keep-hierarchy rtl/pkg/dsk_pkg.sv rtl/common/dsk_arb_fixed.sv rtl/common/dsk_arb_rr.sv rtl/common/dsk_fifo.sv rtl/common/dsk_fifo_ram.sv rtl/common/dsk_ram_1r1w.sv rtl/common/dsk_ram_1r1w_macro.sv rtl/common/fakeregfile_128x64.sv rtl/common/fakeregfile_64x64.sv rtl/common/fakeregfile_32x46.sv rtl/sched/dsk_sched_index.sv rtl/sched/dsk_sched_resident.sv mutant/rtl/sched/dsk_sched_cluster.sv -Wno-error=index-oob --top dsk_sched_cluster
+hierarchy -top dsk_sched_cluster
+blackbox *$*
+hierarchy -top dsk_sched_cluster
 prep -top dsk_sched_cluster
-memory_map
-opt_clean
 
 [strategy sat]
 use sat
