@@ -214,7 +214,11 @@ one before it (latest window at most w - 2).
 The key index is d-left hashed with two sub-tables of 4-way sets, with
 N_CLUSTERS x ACC_LINES / 4 sets per sub-table, so it has twice as many
 entries as accumulator slots in total. An entry holds the output key, the
-cluster and the slot, and its valid bit is a flop. A key k of KEY_W bits
+cluster and the slot, and its valid bit is a flop. The valid bits take one
+insert and one delete per cycle. Both come from the install stage of the
+open pipeline, which serves one cluster per cycle, so the delete of the
+installing cluster (a leaving row or an indexed victim) is the only one in
+that cycle. A key k of KEY_W bits
 uses set h0(k) of sub-table 0 and h1(k) of sub-table 1, where fold(x) is
 the XOR of the SET_W-bit pieces of x (bit b of x goes to bit b mod SET_W)
 and
@@ -330,7 +334,67 @@ dsk_top connects the record tap of dsk_window and sets FILL_TAP = 1. With
 FILL_TAP = 0 the copy runs at one record per cycle and a full window takes
 at least 2,048 cycles, so the condition cannot be met without the tap.
 
-8 Verification
+8 Synthesis
+===========
+
+Most of the unit's logic is in three places: the valid bits of the key
+index (2 x 4 x N_CLUSTERS x ACC_LINES / 4 flops), the per-slot state of
+each cluster's resident rows (five flop arrays of ACC_LINES entries with
+several read and write ports each), and the link halves of the record copy
+(2 x N_CLUSTERS banks of 2 x WINDOW_NNZ / (2 x N_CLUSTERS) x 11 bits, each
+below the 4,096 bits at which a RAM wrapper tiles macros). The key index
+once had a delete port per cluster on its valid bits. Because deletes
+come only from the install stage, which serves one cluster per cycle,
+they share one port. The job constants that the clusters read (prod_log2,
+val_bytes_log2, c_lines, c_rows_cap) are registered in dsk_sched, because
+the slot decision that they feed ends at the index write data.
+
+``make synth-dsk_sched`` synthesizes the unit with FILL_TAP = 1, as dsk_top
+instantiates it. The unit is mapped module by module
+(SYNTH_HIERARCHICAL) with the flow's area script (ABC_AREA), because the
+flat unit and then the resident-row modules under the speed script did not
+map in the time available. The slack under the area script has not been
+compared with the speed script on this unit.
+
+The table gives the synthesis results at the slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Configuration
+     - Cells
+     - Area (um2)
+     - Macros
+     - Worst setup slack
+     - Make target
+   * - two clusters, 512 nonzeros
+     - 208,963
+     - 59,739
+     - 120
+     - +127 ps
+     - ``make synth-dsk_sched SYNTH_CONFIG=layout``
+   * - product
+     - not finished
+     - not finished
+     - not finished
+     - not timed
+     - ``make synth-dsk_sched``
+
+The worst path of the two-cluster run (35 levels) starts at the set
+address of an index lookup, reads the valid bits of the set, picks the
+free way, passes the slot decision of the installing cluster, and ends at
+the valid bit that the insert sets. Two unbuffered nets on it (fanout 34
+at the cluster select and fanout 10 into the index) take 1.4 ns of the
+2.85 ns. At product size the valid array is four times larger and the
+cluster select eight-way, so this path is the first to check there.
+
+Of the 208,963 cells of the two-cluster run, the four link banks of the
+record copy take 64,135 (about 5.7 cells per stored bit) and the two
+resident-row modules 78,002. The link banks grow with WINDOW_NNZ and the
+resident-row modules with N_CLUSTERS, so at product size (four times each)
+they are the share to move into macros.
+
+9 Verification
 ==============
 
 The testbench (dv/unit/sched) models the window buffer, the fill tap and
@@ -404,12 +468,14 @@ while owned, victims of window w - 2 or older only, at most two windows on
 the compute side, one index hit per lookup, and no index insert into a
 valid way.
 
-9 Known issues and limits
-=========================
+10 Known issues and limits
+==========================
 
 The list below gives what is open in this unit.
 
 * ``make test-sched-throughput`` misses its 448-cycle budget (section 7).
+* ``make synth-dsk_sched`` at product size has not finished, so 3.0 ns is
+  not verified there (section 8).
 * The victim order is the clock order, not the class-queue order that the
   reference model recommends (section 6).
 * A row placed on its resident cluster must sit in the list prefix counted

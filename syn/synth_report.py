@@ -18,8 +18,11 @@ MACRO = re.compile(r"^\s*(\d+)\s+\S+\s+(fakeram\w+|fakeregfile\w+)\s*$")
 
 def read_stat(path):
     text = path.read_text()
+    # A unit synthesized with its hierarchy kept is counted from the totals
+    # that follow the per-module sections.
+    text = text.split("=== design hierarchy ===")[-1]
     cells = re.search(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
-    area = re.search(r"Chip area for module '\\?\S+': ([0-9.]+)", text)
+    area = re.search(r"Chip area for (?:top )?module '\\?\S+': ([0-9.]+)", text)
     if not cells or not area:
         raise ValueError(f"{path}: no cell count or area")
     macros = sum(int(m.group(1)) for m in map(MACRO.match, text.splitlines()) if m)

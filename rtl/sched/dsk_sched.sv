@@ -188,6 +188,31 @@ module dsk_sched
   assign o_release_buf = buf_sel;
 
   // ---------------------------------------------------------------------------
+  // Job constants
+  // ---------------------------------------------------------------------------
+  // The slot cap decides the install slot and its index write, which missed
+  // 3.0 ns behind the port's input budget, so the job constants come from
+  // flops. They change only between jobs, long before the first window.
+  logic [      1:0] prod_log2_r;
+  logic [      1:0] val_bytes_log2_r;
+  logic [LPR_W-1:0] c_lines_r;
+  logic [ SLOT_W:0] c_rows_cap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prod_log2_r      <= '0;
+      val_bytes_log2_r <= '0;
+      c_lines_r        <= '0;
+      c_rows_cap_r     <= '0;
+    end else begin
+      prod_log2_r      <= i_cfg.prod_log2;
+      val_bytes_log2_r <= i_cfg.val_bytes_log2;
+      c_lines_r        <= i_cfg.c_lines;
+      c_rows_cap_r     <= i_cfg.c_rows_cap;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Key list
   // ---------------------------------------------------------------------------
   dsk_sched_keys #(
@@ -365,8 +390,8 @@ module dsk_sched
       .i_ins_okey   (os_last.okey),
       .i_ins_cluster(CL_W'(os_last.cluster)),
       .i_ins_slot   (ins_slot[os_last.cluster]),
-      .i_del_en     (del_en),
-      .i_del_loc    (del_loc),
+      .i_del_en     (|del_en),
+      .i_del_loc    (del_loc[os_last.cluster]),
       .i_dir_en     (i_res_rd_en),
       .i_dir_okey   (i_res_rd_okey),
       .o_dir_hit    (o_res_rd_hit),
@@ -397,10 +422,10 @@ module dsk_sched
         .i_job_start      (i_job_start),
         .i_stop           (i_stop),
         .i_flush          (i_flush),
-        .i_prod_log2      (i_cfg.prod_log2),
-        .i_val_bytes_log2 (i_cfg.val_bytes_log2),
-        .i_c_lines        (i_cfg.c_lines),
-        .i_cap            (i_cfg.c_rows_cap),
+        .i_prod_log2      (prod_log2_r),
+        .i_val_bytes_log2 (val_bytes_log2_r),
+        .i_c_lines        (c_lines_r),
+        .i_cap            (c_rows_cap_r),
         .i_start          (cl_start_r),
         .i_window         (part_r.win.window),
         .i_rows           (part_r.rows[c]),
@@ -488,6 +513,9 @@ module dsk_sched
     a_two_windows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) outstanding_r[c] <= 2'd2);
   end
+  a_cfg_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    part_take |-> (c_rows_cap_r == i_cfg.c_rows_cap) && (c_lines_r == i_cfg.c_lines));
   a_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     part_take |-> ((32'(i_part.win.nnz) <= WINDOW_NNZ) && (32'(i_part.win.nrows) <= WINDOW_NNZ)
@@ -500,6 +528,8 @@ module dsk_sched
   a_one_install :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
       ins_en
+  ) && $onehot0(
+      del_en
   ) && $onehot0(
       evict | move
   ));

@@ -33,9 +33,9 @@ module dsk_sched_index
     input logic [  CL_W-1:0] i_ins_cluster,
     input logic [SLOT_W-1:0] i_ins_slot,
 
-    // deletes by location, one per cluster
-    input logic [N_CLUSTERS-1:0]            i_del_en,
-    input logic [N_CLUSTERS-1:0][LOC_W-1:0] i_del_loc,
+    // delete by location, from the cluster at the install stage
+    input logic             i_del_en,
+    input logic [LOC_W-1:0] i_del_loc,
 
     // resident-row directory for the partitioner
     input  logic             i_dir_en,
@@ -93,10 +93,8 @@ module dsk_sched_index
     if (!i_rst_n || i_clear) begin
       valid_r <= '0;
     end else begin
-      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-        if (i_del_en[c]) begin
-          valid_r[i_del_loc[c][LOC_W-1]][i_del_loc[c][2+:SET_W]][i_del_loc[c][1:0]] <= 1'b0;
-        end
+      if (i_del_en) begin
+        valid_r[i_del_loc[LOC_W-1]][i_del_loc[2+:SET_W]][i_del_loc[1:0]] <= 1'b0;
       end
       if (i_ins_en) begin
         valid_r[ins_table][ins_set[0]][ins_way] <= 1'b1;

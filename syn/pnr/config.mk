@@ -35,13 +35,22 @@ endif
 PARAMS_dsk_cmd      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) RC_LINES 4096 ACC_LINES 512
 PARAMS_dsk_window   = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_part     = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
-PARAMS_dsk_sched    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) ACC_LINES 512
+PARAMS_dsk_sched    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) ACC_LINES 512 FILL_TAP 1
 PARAMS_dsk_rowcache = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_pe       = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_acc      = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_wb       = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_top      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
+
+# Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
+# so the unit is mapped module by module (modules under the platform's keep
+# size are still flattened). Each resident-row module then took about 13
+# minutes under the speed script, so the unit is mapped with the area script.
+HIER_dsk_sched = 1
+AREA_dsk_sched = 1
+export SYNTH_HIERARCHICAL ?= $(or $(HIER_$(DSK_UNIT)),0)
+export ABC_AREA           ?= $(or $(AREA_$(DSK_UNIT)),0)
 
 # -----------------------------------------------------------------------------
 # Macros
