@@ -21,6 +21,11 @@ whose bank is idle. Reads look up the buffer and forward its data. A
 drain engine reads finished rows through the same banks and the same
 forwarding path, using bank cycles that the lane leaves idle.
 
+The buffer data is a flop array of WBB_DEPTH x 512 bits per cluster,
+read through three selectors: the retiring entry, the lane read and the
+drain read. The retiring entry is selected once and offered to every
+bank, and a bank that does not retire takes the direct write data.
+
 In the random tests of section 7 ``o_hold`` was high in at most 0.4% of
 cluster-cycles, apart from the tests that place every row in one bank.
 

@@ -90,6 +90,8 @@ module dsk_acc_cluster
   logic           [     BANKS-1:0]              ret_bank_busy;
   logic                                         wr_direct;
   logic                                         wr_buffer;
+  logic           [   INDEX_W-1:0]              retire_index;
+  logic           [    LINE_W-1:0]              retire_data;
 
   logic                                         req_valid;
   logic                                         req_ready;
@@ -237,12 +239,18 @@ module dsk_acc_cluster
     end
   end
 
+  // One retiring entry is selected for all banks, and a bank that does not
+  // retire writes the direct data, so the write data needs no per-bank
+  // selection among the buffer entries.
+  assign retire_index = index_of(wbb_line_r[wbb_retire_idx]);
+  assign retire_data  = wbb_data_r[wbb_retire_idx];
+
   always_comb begin
-    bank_en    = '0;
-    bank_we    = '0;
-    bank_addr  = '0;
-    bank_wdata = '0;
+    bank_en   = '0;
+    bank_we   = '0;
+    bank_addr = '0;
     for (int b = 0; b < BANKS; b++) begin
+      bank_wdata[b] = ret_bank_busy[b] ? retire_data : i_wr.data;
       if (rd_bank_busy[b]) begin
         bank_en[b]   = 1'b1;
         bank_addr[b] = index_of(i_rd_line);
@@ -250,15 +258,13 @@ module dsk_acc_cluster
         bank_en[b]   = 1'b1;
         bank_addr[b] = index_of(dr_line);
       end else if (ret_bank_busy[b]) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = index_of(wbb_line_r[wbb_retire_idx]);
-        bank_wdata[b] = wbb_data_r[wbb_retire_idx];
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = retire_index;
       end else if (wr_direct && (wr_bank == BANK_W'(b))) begin
-        bank_en[b]    = 1'b1;
-        bank_we[b]    = 1'b1;
-        bank_addr[b]  = index_of(i_wr.line);
-        bank_wdata[b] = i_wr.data;
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = index_of(i_wr.line);
       end
     end
   end
