@@ -47,10 +47,16 @@ export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 # so the unit is mapped module by module (modules under the platform's keep
 # size are still flattened). Each resident-row module then took about 13
 # minutes under the speed script, so the unit is mapped with the area script.
+# dsk_acc is eight copies of one cluster, and ABC maps each cluster alone.
 HIER_dsk_sched = 1
 AREA_dsk_sched = 1
-export SYNTH_HIERARCHICAL ?= $(or $(HIER_$(DSK_UNIT)),0)
-export ABC_AREA           ?= $(or $(AREA_$(DSK_UNIT)),0)
+HIER_dsk_acc   = 1
+KEEP_dsk_acc   = 10000
+export SYNTH_HIERARCHICAL      ?= $(or $(HIER_$(DSK_UNIT)),0)
+export ABC_AREA                ?= $(or $(AREA_$(DSK_UNIT)),0)
+ifneq ($(KEEP_$(DSK_UNIT)),)
+export SYNTH_MINIMUM_KEEP_SIZE ?= $(KEEP_$(DSK_UNIT))
+endif
 
 # -----------------------------------------------------------------------------
 # Macros
