@@ -55,7 +55,8 @@ The table lists the parameters and the arrays that depend on them.
      - 1R1W, indexed by base line
    * - Key tables
      - 16 banks x 2 x WINDOW_NNZ / 16
-     - slot, degree and count arrays, 1R1W each
+     - per bank a slot array and a use array (degree and count in one
+       word), 1R1W each
    * - Victim queues
      - 4 classes x 4096 entries of 12 bits
      - RAM FIFO (``dsk_fifo_ram``) per class
@@ -118,9 +119,16 @@ change this argument.
 5 Slot assignment
 =================
 
-The slot manager is a three-stage pipeline that takes one operation per
+The slot manager is a four-stage pipeline that takes one operation per
 cycle: a key to assign, a row death, or a victim check. Deaths go first,
-then keys, then checks.
+then keys, then checks. The stages are the pick, the tag compare with
+the slot state read, a register stage for the slot state read data, and
+the decision. The slot state RAM (32 tiles in the product) is written in
+the cycle after the decision from a register, and the decision takes the
+slot state from the last three decisions ahead of the RAM data. The key
+table write and the tag write are registered in the same way, so a
+key's slot reaches its read ports one cycle after the decision, and a
+key whose tag write is still in its register counts as in the pipeline.
 
 Assignment reads the tag set of the key (an XOR fold of the 48-bit key),
 compares the four ways against the key and the job generation, and reads
@@ -134,8 +142,9 @@ Either way the key table entry of (wpar, key id) is written with the
 base line, a pending flag and the MSHR index.
 
 A key is admitted only when enough free slots and MSHRs exist for it and
-for the assignments still in the pipeline. A key equal to one still in
-the pipeline waits, so it sees that key's tag.
+for the assignments still in the pipeline. Up to four never-used slots
+are counted ahead, so keys of fresh slots are admitted one per cycle. A
+key equal to one still in the pipeline waits, so it sees that key's tag.
 
 5.1 Victim order
 ----------------
@@ -237,6 +246,14 @@ reaches the key's degree, at which point the count is written back to
 zero. Deaths pass through a small queue per bank to the slot manager. An
 event queue that is full holds only its own cluster's last-use reads.
 
+The degree and the count of a key share one RAM word, so that each
+bank's use array is large enough for a RAM macro. The key list load
+and the count write-back then share the write port. A load is written
+two cycles after the key is accepted, with a count of zero, and a bank
+takes no event in the cycle before a load writes it, so the two writes
+never meet. The delay is harmless because a key's first event follows
+its slot assignment by many more cycles.
+
 8 Row fetches
 =============
 
@@ -311,7 +328,10 @@ The figures below follow from the structure and are not measured.
      - four RAM FIFOs of 4096 entries, four times the single queue they
        replace, because each can hold every slot
    * - Timing
-     - the design has not been synthesized or timed
+     - every write to a tiled RAM of the slot manager and the key tables
+       comes from a register, because its pins load every tile. The
+       slack before placement is measured by ``make synth-dsk_rowcache``
+       and listed with the project's measured results
 
 12 Verification
 ===============
@@ -386,7 +406,7 @@ seed and with further seeds (``+verilator+seed+N``).
    * - Run
      - Result
    * - Default seed
-     - 299,762 checks, 0 failures, all thirteen groups pass
+     - 299,740 checks, 0 failures, all thirteen groups pass
    * - Eight clusters on resident rows
      - 512 lines to cluster 0 in 512 cycles (1.0 per cycle)
    * - Hot key bank

@@ -68,6 +68,44 @@ module dsk_rowcache_keys
   rc_death_t    [RC_KEY_BANKS-1:0]                 death_head;
   logic         [RC_KEY_BANKS-1:0]                 death_pop;
 
+  // ---------------------------------------------------------------------------
+  // Key list load, two cycles late
+  // ---------------------------------------------------------------------------
+  // Degree and count of a key share one RAM word, so the load and the count
+  // write-back contend for one write port. The load is delayed two cycles
+  // and a bank takes no event in the cycle before a load writes it.
+  logic                                            ld1_valid_r;
+  logic         [     RC_KB_W-1:0]                 ld1_bank_r;
+  logic         [     ENTRY_W-1:0]                 ld1_entry_r;
+  logic         [       CNT_W-1:0]                 ld1_degree_r;
+  logic                                            ld2_valid_r;
+  logic         [     RC_KB_W-1:0]                 ld2_bank_r;
+  logic         [     ENTRY_W-1:0]                 ld2_entry_r;
+  logic         [       CNT_W-1:0]                 ld2_degree_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ld1_valid_r <= 1'b0;
+      ld2_valid_r <= 1'b0;
+    end else begin
+      ld1_valid_r <= i_load_valid;
+      ld2_valid_r <= ld1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_load_valid) begin
+      ld1_bank_r   <= i_load_key_id[RC_KB_W-1:0];
+      ld1_entry_r  <= entry(i_load_wpar, i_load_key_id);
+      ld1_degree_r <= i_load_degree;
+    end
+    if (ld1_valid_r) begin
+      ld2_bank_r   <= ld1_bank_r;
+      ld2_entry_r  <= ld1_entry_r;
+      ld2_degree_r <= ld1_degree_r;
+    end
+  end
+
   for (genvar b = 0; b < RC_KEY_BANKS; b++) begin : g_bank
 
     // -------------------------------------------------------------------------
@@ -138,6 +176,9 @@ module dsk_rowcache_keys
     logic                       e1_valid_r;
     rc_death_t                  e1_death_r;
     logic      [   ENTRY_W-1:0] e1_entry_r;
+    logic                       load_next;
+    logic                       load_here;
+    logic      [   2*CNT_W-1:0] use_rdata;
     logic      [     CNT_W-1:0] degree;
     logic      [     CNT_W-1:0] count_ram;
     logic      [     CNT_W-1:0] count;
@@ -149,12 +190,16 @@ module dsk_rowcache_keys
     logic                       cnt_we;
     logic      [   ENTRY_W-1:0] cnt_waddr;
     logic      [     CNT_W-1:0] cnt_wdata;
+    logic      [   2*CNT_W-1:0] use_wdata;
     logic                       dfifo_ready;
     logic      [    DCNT_W-1:0] dfifo_count;
     rc_death_t                  death_in;
 
+    assign load_next = ld1_valid_r && (ld1_bank_r == RC_KB_W'(b));
+    assign load_here = ld2_valid_r && (ld2_bank_r == RC_KB_W'(b));
+
     for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_ereq
-      assign ereq_bank[c] = i_evt_valid[c] && eroom
+      assign ereq_bank[c] = i_evt_valid[c] && eroom && !load_next
                             && (i_evt[c].key_id[RC_KB_W-1:0] == RC_KB_W'(b));
     end
 
@@ -176,31 +221,22 @@ module dsk_rowcache_keys
     assign egrant[b] = epick;
     assign esel      = i_evt[eindex];
 
+    // degree in the upper half, count in the lower
     dsk_ram_1r1w #(
-        .WIDTH(CNT_W),
+        .WIDTH(2 * CNT_W),
         .DEPTH(DEPTH)
-    ) u_degree_ram (
+    ) u_use_ram (
         .i_clk  (i_clk),
         .i_re   (eany),
         .i_raddr(entry(esel.wpar, esel.key_id)),
-        .o_rdata(degree),
-        .i_we   (i_load_valid && (i_load_key_id[RC_KB_W-1:0] == RC_KB_W'(b))),
-        .i_waddr(entry(i_load_wpar, i_load_key_id)),
-        .i_wdata(i_load_degree)
-    );
-
-    dsk_ram_1r1w #(
-        .WIDTH(CNT_W),
-        .DEPTH(DEPTH)
-    ) u_count_ram (
-        .i_clk  (i_clk),
-        .i_re   (eany),
-        .i_raddr(entry(esel.wpar, esel.key_id)),
-        .o_rdata(count_ram),
+        .o_rdata(use_rdata),
         .i_we   (cnt_we),
         .i_waddr(cnt_waddr),
-        .i_wdata(cnt_wdata)
+        .i_wdata(use_wdata)
     );
+
+    assign degree    = use_rdata[CNT_W+:CNT_W];
+    assign count_ram = use_rdata[0+:CNT_W];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -223,9 +259,22 @@ module dsk_rowcache_keys
     assign count_new = count + 1'b1;
     assign dead      = (count_new == degree);
 
-    assign cnt_we    = i_sweep_valid || e1_valid_r;
-    assign cnt_waddr = i_sweep_valid ? i_sweep_index : e1_entry_r;
-    assign cnt_wdata = (i_sweep_valid || dead) ? '0 : count_new;
+    // a load starts the count at zero, a death returns it to zero
+    assign cnt_we    = i_sweep_valid || load_here || e1_valid_r;
+    assign cnt_wdata = (i_sweep_valid || load_here || dead) ? '0 : count_new;
+
+    always_comb begin
+      if (i_sweep_valid) begin
+        cnt_waddr = i_sweep_index;
+        use_wdata = '0;
+      end else if (load_here) begin
+        cnt_waddr = ld2_entry_r;
+        use_wdata = {ld2_degree_r, cnt_wdata};
+      end else begin
+        cnt_waddr = e1_entry_r;
+        use_wdata = {degree, cnt_wdata};
+      end
+    end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_flush) begin
@@ -267,6 +316,8 @@ module dsk_rowcache_keys
     assert property (@(posedge i_clk) disable iff (!i_rst_n) e1_valid_r |-> (count < degree));
     a_no_sweep_events :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_valid |-> !e1_valid_r);
+    a_load_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) load_here |-> !e1_valid_r);
 `endif
 
   end : g_bank

@@ -75,18 +75,34 @@ module dsk_rowcache_slots
   logic [  FILL_W-1:0]                fresh_end1;
   logic [  FILL_W-1:0]                fresh_end2;
   logic [  FILL_W-1:0]                fresh_end3;
-  logic [         1:0]                fresh_avail;
+  logic [  FILL_W-1:0]                fresh_end4;
+  logic [         2:0]                fresh_avail;
   logic [VR_DEPTH-1:0]                vr_valid_r;
   logic [VR_DEPTH-1:0][RC_LINE_W-1:0] vr_base_r;
   logic [         2:0]                vr_count;
-  logic [         2:0]                victims;
+  logic [         3:0]                victims;
+  logic [   LPR_W-1:0]                b_lines_r;
 
-  assign fresh_end1 = fresh_base_r + FILL_W'(i_b_lines);
-  assign fresh_end2 = fresh_end1 + FILL_W'(i_b_lines);
-  assign fresh_end3 = fresh_end2 + FILL_W'(i_b_lines);
-  assign fresh_avail = 2'(fresh_end1 <= FILL_W'(RC_LINES))
-                       + 2'(fresh_end2 <= FILL_W'(RC_LINES))
-                       + 2'(fresh_end3 <= FILL_W'(RC_LINES));
+  // The row length is constant within a job, so it is registered here to
+  // keep the job configuration port off the slot choice.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_lines_r <= '0;
+    end else begin
+      b_lines_r <= i_b_lines;
+    end
+  end
+
+  assign fresh_end1 = fresh_base_r + FILL_W'(b_lines_r);
+  assign fresh_end2 = fresh_end1 + FILL_W'(b_lines_r);
+  assign fresh_end3 = fresh_end2 + FILL_W'(b_lines_r);
+  assign fresh_end4 = fresh_end3 + FILL_W'(b_lines_r);
+
+  // four fresh slots ahead cover the assignments in flight
+  assign fresh_avail = 3'(fresh_end1 <= FILL_W'(RC_LINES))
+                       + 3'(fresh_end2 <= FILL_W'(RC_LINES))
+                       + 3'(fresh_end3 <= FILL_W'(RC_LINES))
+                       + 3'(fresh_end4 <= FILL_W'(RC_LINES));
 
   always_comb begin
     vr_count = '0;
@@ -95,7 +111,7 @@ module dsk_rowcache_slots
     end
   end
 
-  assign victims = 3'(fresh_avail) + vr_count;
+  assign victims = 4'(fresh_avail) + 4'(vr_count);
 
   // ---------------------------------------------------------------------------
   // Victim queues, one per class, each in death order
@@ -157,6 +173,17 @@ module dsk_rowcache_slots
   logic     [      KEY_W-1:0] b_ckey_r;
   logic     [  RC_LINE_W-1:0] b_slot_r;
   logic     [      SET_W-1:0] b_set_r;
+  logic                       r_valid_r;
+  slot_op_e                   r_kind_r;
+  logic     [ RC_CLASS_W-1:0] r_class_r;
+  logic                       r_wpar_r;
+  logic     [       ID_W-1:0] r_key_id_r;
+  logic     [      KEY_W-1:0] r_ckey_r;
+  logic     [  RC_LINE_W-1:0] r_slot_r;
+  logic     [      SET_W-1:0] r_set_r;
+  logic                       r_tag_hit_r;
+  logic     [   RC_WAY_W-1:0] r_tag_way_r;
+  logic     [RC_TAG_WAYS-1:0] r_way_free_r;
   logic                       c_valid_r;
   slot_op_e                   c_kind_r;
   logic     [ RC_CLASS_W-1:0] c_class_r;
@@ -172,6 +199,10 @@ module dsk_rowcache_slots
   logic     [            1:0] assigns_in_flight;
   logic     [            2:0] checks_in_flight;
   logic                       same_key_in_flight;
+  logic     [RC_TAG_WAYS-1:0] tagw_way_we_r;
+  logic     [      SET_W-1:0] tagw_addr_r;
+  rc_tag_t                    tagw_data_r;
+  logic                       tagw_assign_r;
   logic                       need_victim;
   logic                       admit;
   logic                       pick_release;
@@ -179,23 +210,27 @@ module dsk_rowcache_slots
   logic                       pick_check;
 
   assign assigns_in_flight = 2'(b_valid_r && (b_kind_r == SOP_ASSIGN))
+                             + 2'(r_valid_r && (r_kind_r == SOP_ASSIGN))
                              + 2'(c_valid_r && (c_kind_r == SOP_ASSIGN));
   assign checks_in_flight  = 3'(b_valid_r && (b_kind_r == SOP_CHECK))
+                             + 3'(r_valid_r && (r_kind_r == SOP_CHECK))
                              + 3'(c_valid_r && (c_kind_r == SOP_CHECK));
 
   // A key equal to one still in flight waits, so it sees that key's tag.
   assign same_key_in_flight =
       (b_valid_r && (b_kind_r == SOP_ASSIGN) && (b_ckey_r == i_asg.ckey))
-      || (c_valid_r && (c_kind_r == SOP_ASSIGN) && (c_ckey_r == i_asg.ckey));
+      || (r_valid_r && (r_kind_r == SOP_ASSIGN) && (r_ckey_r == i_asg.ckey))
+      || (c_valid_r && (c_kind_r == SOP_ASSIGN) && (c_ckey_r == i_asg.ckey))
+      || (tagw_assign_r && (tagw_data_r.ckey == i_asg.ckey));
 
-  assign admit = (victims > 3'(assigns_in_flight))
+  assign admit = (victims > 4'(assigns_in_flight))
                  && (i_mshr_free > MCNT_W'(assigns_in_flight))
                  && !same_key_in_flight && !i_sweep_valid;
 
   // Rows of the lowest class are checked ahead of need. Higher classes are
   // checked only for a waiting key, so that a row of a lower class that dies
   // in the meantime is taken first.
-  assign need_victim = i_asg_valid && (victims <= 3'(assigns_in_flight));
+  assign need_victim = i_asg_valid && (victims <= 4'(assigns_in_flight));
   assign pick_release = i_death_valid;
   assign pick_assign = !pick_release && i_asg_valid && admit;
   assign pick_check   = !pick_release && !pick_assign
@@ -254,12 +289,12 @@ module dsk_rowcache_slots
         .DEPTH(TAG_SETS)
     ) u_tag_ram (
         .i_clk  (i_clk),
-        .i_re   (pick_assign),
+        .i_re   (i_asg_valid),
         .i_raddr(set_of(i_asg.ckey)),
         .o_rdata(tag_rdata[w]),
-        .i_we   (tag_way_we[w]),
-        .i_waddr(tag_waddr),
-        .i_wdata(tag_wdata)
+        .i_we   (tagw_way_we_r[w]),
+        .i_waddr(tagw_addr_r),
+        .i_wdata(tagw_data_r)
     );
 
     assign tag_match[w] = tag_rdata[w].valid && (tag_rdata[w].gen == i_gen)
@@ -283,10 +318,16 @@ module dsk_rowcache_slots
   assign ss_raddr = (b_kind_r == SOP_ASSIGN) ? tag_base : b_slot_r;
 
   rc_slot_state_t                 ss_rdata;
+  rc_slot_state_t                 ss_rdata_r;
   logic                           ss_we;
   logic           [RC_LINE_W-1:0] ss_waddr;
   rc_slot_state_t                 ss_wdata;
+  logic                           fwd_valid_r;
+  logic           [RC_LINE_W-1:0] fwd_addr_r;
+  rc_slot_state_t                 fwd_data_r;
 
+  // The write is made a cycle after the decision, from the forwarding
+  // registers, because the RAM pins of every tile load the decision logic.
   dsk_ram_1r1w #(
       .WIDTH($bits(rc_slot_state_t)),
       .DEPTH(RC_LINES)
@@ -295,40 +336,61 @@ module dsk_rowcache_slots
       .i_re   (b_valid_r),
       .i_raddr(LADDR_W'(ss_raddr)),
       .o_rdata(ss_rdata),
-      .i_we   (ss_we),
-      .i_waddr(LADDR_W'(ss_waddr)),
-      .i_wdata(ss_wdata)
+      .i_we   (fwd_valid_r),
+      .i_waddr(LADDR_W'(fwd_addr_r)),
+      .i_wdata(fwd_data_r)
   );
 
+  // ---------------------------------------------------------------------------
+  // Stage R : slot state read data registered
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      r_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
     end else begin
-      c_valid_r <= b_valid_r;
+      r_valid_r <= b_valid_r;
+      c_valid_r <= r_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (b_valid_r) begin
-      c_kind_r     <= b_kind_r;
-      c_class_r    <= b_class_r;
-      c_wpar_r     <= b_wpar_r;
-      c_key_id_r   <= b_key_id_r;
-      c_ckey_r     <= b_ckey_r;
-      c_slot_r     <= ss_raddr;
-      c_set_r      <= b_set_r;
-      c_tag_hit_r  <= (b_kind_r == SOP_ASSIGN) && tag_hit;
-      c_tag_way_r  <= tag_way;
-      c_way_free_r <= way_free;
+      r_kind_r     <= b_kind_r;
+      r_class_r    <= b_class_r;
+      r_wpar_r     <= b_wpar_r;
+      r_key_id_r   <= b_key_id_r;
+      r_ckey_r     <= b_ckey_r;
+      r_slot_r     <= ss_raddr;
+      r_set_r      <= b_set_r;
+      r_tag_hit_r  <= (b_kind_r == SOP_ASSIGN) && tag_hit;
+      r_tag_way_r  <= tag_way;
+      r_way_free_r <= way_free;
+    end
+    if (r_valid_r) begin
+      c_kind_r     <= r_kind_r;
+      c_class_r    <= r_class_r;
+      c_wpar_r     <= r_wpar_r;
+      c_key_id_r   <= r_key_id_r;
+      c_ckey_r     <= r_ckey_r;
+      c_slot_r     <= r_slot_r;
+      c_set_r      <= r_set_r;
+      c_tag_hit_r  <= r_tag_hit_r;
+      c_tag_way_r  <= r_tag_way_r;
+      c_way_free_r <= r_way_free_r;
+      ss_rdata_r   <= ss_rdata;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage C : decide and write back
   // ---------------------------------------------------------------------------
-  logic                            fwd_valid_r;
-  logic           [ RC_LINE_W-1:0] fwd_addr_r;
-  rc_slot_state_t                  fwd_data_r;
+  logic                            fwd2_valid_r;
+  logic           [ RC_LINE_W-1:0] fwd2_addr_r;
+  rc_slot_state_t                  fwd2_data_r;
+  logic                            fwd3_valid_r;
+  logic           [ RC_LINE_W-1:0] fwd3_addr_r;
+  rc_slot_state_t                  fwd3_data_r;
   rc_slot_state_t                  ss;
   logic                            c_assign;
   logic                            c_release;
@@ -346,8 +408,19 @@ module dsk_rowcache_slots
   logic                            reclass;
   logic           [RC_CLASS_W-1:0] uses_next;
 
-  // The slot state read in the cycle of the previous write is stale.
-  assign ss        = (fwd_valid_r && (fwd_addr_r == c_slot_r)) ? fwd_data_r : ss_rdata;
+  // The slot state was read two cycles ago and the RAM is written a cycle
+  // late, so the last three decisions are forwarded, newest first.
+  always_comb begin
+    if (fwd_valid_r && (fwd_addr_r == c_slot_r)) begin
+      ss = fwd_data_r;
+    end else if (fwd2_valid_r && (fwd2_addr_r == c_slot_r)) begin
+      ss = fwd2_data_r;
+    end else if (fwd3_valid_r && (fwd3_addr_r == c_slot_r)) begin
+      ss = fwd3_data_r;
+    end else begin
+      ss = ss_rdata_r;
+    end
+  end
 
   assign c_assign  = c_valid_r && (c_kind_r == SOP_ASSIGN);
   assign c_release = c_valid_r && (c_kind_r == SOP_RELEASE);
@@ -433,17 +506,23 @@ module dsk_rowcache_slots
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      fwd_valid_r <= 1'b0;
+      fwd_valid_r  <= 1'b0;
+      fwd2_valid_r <= 1'b0;
+      fwd3_valid_r <= 1'b0;
     end else begin
-      fwd_valid_r <= ss_we;
+      fwd_valid_r  <= ss_we;
+      fwd2_valid_r <= fwd_valid_r;
+      fwd3_valid_r <= fwd2_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (ss_we) begin
-      fwd_addr_r <= ss_waddr;
-      fwd_data_r <= ss_wdata;
-    end
+    fwd_addr_r  <= ss_waddr;
+    fwd_data_r  <= ss_wdata;
+    fwd2_addr_r <= fwd_addr_r;
+    fwd2_data_r <= fwd_data_r;
+    fwd3_addr_r <= fwd2_addr_r;
+    fwd3_data_r <= fwd2_data_r;
   end
 
   // tag write on a miss, or invalidation during a sweep
@@ -459,6 +538,24 @@ module dsk_rowcache_slots
     tag_wdata.gen   = i_gen;
     tag_wdata.ckey  = c_ckey_r;
     tag_wdata.base  = victim;
+  end
+
+  // The tag write is made a cycle late from registers, because its address
+  // and data reach every tile of the four ways. A key written here still
+  // counts as in flight.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tagw_way_we_r <= '0;
+      tagw_assign_r <= 1'b0;
+    end else begin
+      tagw_way_we_r <= tag_way_we;
+      tagw_assign_r <= tag_we && !i_sweep_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tagw_addr_r <= tag_waddr;
+    tagw_data_r <= tag_wdata;
   end
 
   // free slot bookkeeping
@@ -495,12 +592,34 @@ module dsk_rowcache_slots
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign o_set_valid     = c_assign;
-  assign o_set_wpar      = c_wpar_r;
-  assign o_set_key_id    = c_key_id_r;
-  assign o_set_slot.base = hit ? c_slot_r : victim;
-  assign o_set_slot.pend = hit ? ss.pend : 1'b1;
-  assign o_set_slot.mshr = hit ? ss.mshr : i_mshr_id;
+  // The slot reference is registered before it fans out to the key banks.
+  logic                    set_valid_r;
+  logic                    set_wpar_r;
+  logic         [ID_W-1:0] set_key_id_r;
+  rc_slot_ref_t            set_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      set_valid_r <= 1'b0;
+    end else begin
+      set_valid_r <= c_assign;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_assign) begin
+      set_wpar_r      <= c_wpar_r;
+      set_key_id_r    <= c_key_id_r;
+      set_slot_r.base <= hit ? c_slot_r : victim;
+      set_slot_r.pend <= hit ? ss.pend : 1'b1;
+      set_slot_r.mshr <= hit ? ss.mshr : i_mshr_id;
+    end
+  end
+
+  assign o_set_valid     = set_valid_r;
+  assign o_set_wpar      = set_wpar_r;
+  assign o_set_key_id    = set_key_id_r;
+  assign o_set_slot      = set_slot_r;
   assign o_mshr_take     = c_assign && !hit;
   assign o_fetch_valid   = c_assign && !hit;
   assign o_fetch.mshr    = i_mshr_id;
@@ -526,7 +645,8 @@ module dsk_rowcache_slots
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_release |-> ss.claim[c_wpar_r]);
   a_no_sweep_assign :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_valid |-> !(b_valid_r && (b_kind_r == SOP_ASSIGN)) && !c_assign);
+    i_sweep_valid |-> !(b_valid_r && (b_kind_r == SOP_ASSIGN))
+      && !(r_valid_r && (r_kind_r == SOP_ASSIGN)) && !c_assign);
   a_vr_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_check |-> (vr_match == '0));
 `endif
