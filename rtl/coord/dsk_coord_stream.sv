@@ -370,9 +370,10 @@ module dsk_coord_stream
     enc_valid_r |-> (enc_bad_r != '0));
   a_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_slots_r <= (SLOT_IW + 1)'(SLOTS));
+  // A request may be withdrawn only by a halt, which can arrive in any cycle.
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_start)
-    (o_req_valid && !i_req_take && !i_halt) |=> o_req_valid);
+    (o_req_valid && !i_req_take) |=> (o_req_valid || i_halt));
   initial begin
     assert (BEATS == SLOTS * REQ_BEATS && REQ_BEATS == (1 << SUB_W))
     else $error("dsk_coord_stream sizes must be powers of two");
