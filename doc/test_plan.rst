@@ -960,11 +960,11 @@ measured and by which target of the Makefile.
    * - Partition
      - F_hw at least F_model - 0.1 x abs(F_model) per window
      - scorer of section 2.5 on the hardware's placement
-     - dsk_part testbench (not yet connected, section 8)
+     - ``make test-part-uc3``
    * - Balance
      - busiest cluster at most 1.15 x mean load
      - per window where no row exceeds the mean
-     - dsk_part testbench (not yet connected, section 8)
+     - ``make test-part-uc3``
    * - Error stop
      - issue stops within 2,000 cycles
      - ``expect_stop 2000`` at the AXI port and LANE_BUSY unchanged after

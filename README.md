@@ -146,25 +146,37 @@ cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.413 | 0.266 | 0.539 |
+| MAC busy (target at least 0.65) | 0.436 | 0.281 | 0.785 |
 | Model read-port ceiling on MAC busy | 0.478 | 0.337 | 1.0 |
-| Read port, beats per cycle | 0.968 | 0.881 | 0.185 |
-| B rows fetched over window keys (target at most 1.15) | 0.353 | 0.293 | 0.023 |
-| Idle, waiting for a window | 0.001 | 0.001 | 0.001 |
-| Idle, imbalance at a window's tail | 0.012 | 0.082 | 0.029 |
-| Idle, waiting for a B line | 0.346 | 0.139 | 0.430 |
-| Idle, accumulator hold or same-line distance | 0.181 | 0.414 | 0.000 |
-| Idle, drain or merge back-pressure | 0.047 | 0.098 | 0.002 |
-| C merges / evictions / moves | 34,799 / 34,328 / 0 | 59,939 / 59,427 / 0 | 256 / 0 / 0 |
+| Read port, beats per cycle | 0.977 | 0.887 | 0.269 |
+| B rows fetched over window keys (target at most 1.15) | 0.356 | 0.293 | 0.023 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.046 |
+| Idle, imbalance at a window's tail | 0.049 | 0.085 | 0.148 |
+| Idle, waiting for a B line | 0.101 | 0.074 | 0.016 |
+| Idle, accumulator hold or same-line distance | 0.324 | 0.434 | 0.000 |
+| Idle, drain or merge back-pressure | 0.087 | 0.125 | 0.006 |
+| C merges / evictions / moves | 32,130 / 31,661 / 0 | 55,997 / 55,485 / 0 | 256 / 0 / 0 |
+
+These figures were measured on the RTL in which each row-cache port
+first reused its last key-bank translation. The later timing changes of
+dsk_part, dsk_sched, dsk_rowcache and dsk_acc were not measured on these
+tensors. Before that change, one translation per B line held the
+reuse tensor at 0.539, because its hottest key bank carried about 24% of
+all line reads and could translate one per cycle for eight clusters.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
-unit alone at product size
+unit alone
 and times it with `syn/dsk.sdc` (3.0 ns, 0.9 ns port budgets) at the slow
 corner (SS, 0.63 V, 100 C). The slacks are before placement, without wire
-parasitics. RAM wrappers above 4,096 bits are tiled from the platform's
-fakeram (one port) and fakeregfile (one read, one write) macros, which
-count as macros and not as cells. The table lists the units timed so far.
+parasitics or buffering of high-fanout nets. RAM wrappers above 4,096
+bits are tiled from the platform's fakeram (one port) and fakeregfile
+(one read, one write) macros, which count as macros and not as cells.
+dsk_sched is mapped module by module with the flow's area script and
+dsk_acc cluster by cluster (`syn/pnr/config.mk`), because flat runs of
+both had not finished in 30 minutes. The table lists the units timed so
+far. The product dsk_rowcache and dsk_acc were timed before a commit that
+only moves four declarations of the row-cache slot manager.
 
 | Unit | Configuration | Cells | Area (um2) | Macros | Worst setup slack | Make target |
 |---|---|---:|---:|---:|---:|---|
@@ -172,34 +184,58 @@ count as macros and not as cells. The table lists the units timed so far.
 | dsk_axi | product | 93,576 | 16,512 | 10 | +1,350 ps | `make synth-dsk_axi` |
 | dsk_coord | product | 85,213 | 17,959 | 84 | +545 ps | `make synth-dsk_coord` |
 | dsk_window | product | 108,582 | 205,512 | 704 | +256 ps | `make synth-dsk_window` |
+| dsk_part | product | 112,149 | 84,698 | 256 | +42 ps | `make synth-dsk_part` |
+| dsk_sched | product | not finished | | | not timed | `make synth-dsk_sched` |
+| dsk_rowcache | product | 296,446 | 199,399 | 320 | +452 ps | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | product | 13,971 | 1,750 | 0 | +851 ps | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | product | 263,963 | 34,538 | 0 | +750 ps | `make synth-dsk_pe_cluster` |
+| dsk_acc | product | 685,164 | 172,397 | 256 | +660 ps | `make synth-dsk_acc` |
 | dsk_wb | product | 154,966 | 34,495 | 64 | +636 ps | `make synth-dsk_wb` |
-| dsk_part | product | 114,534 | 84,761 | 256 | -786 ps (1,015 failing endpoints) | `make synth-dsk_part` |
-| dsk_cmd | two clusters, 512 nonzeros | 34,806 | 4,770 | 0 | not timed | `make pnr-dsk_cmd` (synthesis step) |
-| dsk_coord | two clusters, 512 nonzeros | 85,213 | 17,959 | 84 | not timed | `make pnr-dsk_coord` (synthesis step) |
+
+The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
+unit by unit with `make synth-UNIT SYNTH_CONFIG=layout`. dsk_pe_lane and
+dsk_pe_cluster take no configuration parameter, so their netlists are
+those of the product rows above, and `make synth-layout` reports
+dsk_pe_cluster as missing because it was not run in this configuration.
+
+| Unit | Cells | Area (um2) | Macros | Worst setup slack |
+|---|---:|---:|---:|---:|
+| dsk_cmd | 41,683 | 5,771 | 0 | +904 ps |
+| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps |
+| dsk_coord | 97,641 | 19,618 | 84 | +641 ps |
+| dsk_window | 57,218 | 55,803 | 176 | +1,400 ps |
+| dsk_part | 39,959 | 19,423 | 52 | +961 ps |
+| dsk_sched | 208,963 | 59,739 | 120 | +127 ps |
+| dsk_rowcache | 359,645 | 196,670 | 256 | +435 ps |
+| dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps |
+| dsk_acc | 170,966 | 43,514 | 64 | +753 ps |
+| dsk_wb | 154,228 | 34,429 | 64 | +555 ps |
 
 ## Known issues
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on all three throughput tensors (0.413, 0.266 and 0.539, table above). On perf_zipf_full_200k and perf_zipf_flat_200k the read port is 97% and 88% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38). On perf_zipf_reuse_200k every B row is fetched once and the read port is 81% idle, yet clusters wait for a B line in 43% of cluster-cycles: the row-cache hit path or the dsk_pe line fetch limits it, not memory. A second attempt with 16 row-cache credits per cluster instead of 8 gave 0.548 and was not kept. The cause is not found.
-- The accumulator hold and same-line distance cost 18% and 41% of cluster-cycles on the full and flat tensors; the schedule walk does not always find enough open rows to cover the five-cycle same-line distance.
-- The measured C merges exceed the model's (34,799 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.436) and perf_zipf_flat_200k (0.281), and meets it on perf_zipf_reuse_200k (0.785). On the first two the read port is 98% and 89% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38).
+- The accumulator hold and same-line distance cost 32% and 43% of cluster-cycles on the full and flat tensors. The schedule walk does not always find enough open rows to cover the five-cycle same-line distance.
+- On perf_zipf_reuse_200k, 15% of cluster-cycles are lost to imbalance at a window's tail and 5% to waiting for a window.
+- The measured C merges exceed the model's (32,130 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
 - Scheduling a full window at k = 128 takes 531 cycles against a budget of 448 (`make test-sched-throughput`, run as a known issue): a walker's freed row context waits about 11 cycles for the next open row.
-- The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, first 12 windows of each throughput tensor): the objective reaches 90% of the model's in 2 of 34 windows and the balance limit holds in 31 of 34. One engine walks the chains one entry per cycle after a load of about W / 2 cycles, so the window's deadline cuts the seed and refinement gets no cycles, and the seed budget of WINDOW_NNZ / 2 + 64 cycles is not met (design review DR-09). A copy of the records during fill, one seed walker per region and a parallel refinement are needed (dsk_part notes, section 13).
+- The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros): the objective reaches 90% of the model's in 2 of 34 windows (0 flat, 0 full, 2 reuse) and the balance limit holds in 31 of 34 (12, 12 and 7). One engine walks the chains one entry per cycle after a load of about W / 2 cycles, so the window's deadline cuts the seed and refinement gets no cycles, and the seed budget of WINDOW_NNZ / 2 + 64 cycles is not met (design review DR-09). The testbench's reference seed, run to its end without a deadline, reaches only 0.78 to 0.98 of the refined objective, so finishing the seed alone would not meet the target. A copy of the records during fill from the window tap, one seed walker per region and a refinement that scores several vertices at once are needed and not built (dsk_part notes, section 13).
 - At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
-- The leftover and list passes of dsk_part add up to 3 x R cycles after the partition deadline, so a window of many rows can miss the window-period condition (design review DR-18).
+- The leftover and list passes of dsk_part add up to 3 x R + 12 cycles after the partition deadline, so a window of many rows misses the window-period condition (design review DR-18): 256-row throughput-tensor windows are offered 1,050 to 1,393 cycles after they are taken, against deadlines of 407 to 694.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
-- dsk_part misses 3.0 ns by 786 ps before placement (`make synth-dsk_part`, 1,015 failing endpoints): the directory lookup result enters the load placement decision and the cluster counters in one cycle, through 39 logic levels. It needs a register stage after the lookup and a split of the fit and seed choice. This is the first synthesis of the unit; no fix has been tried.
-- `make synth` has not timed dsk_sched, dsk_rowcache and dsk_acc. The flow's ABC mapping of dsk_sched (864,587 generic gates), dsk_rowcache (391,730) and dsk_acc (412,042) had not finished after 23 to 30 minutes. The 333 MHz target is therefore unverified for these units, including the flagged row-cache slot manager and the ready paths of dsk_sched. The other timed units meet 3.0 ns before placement, including stage E of the window table (+256 ps) and the dsk_pe cluster (+750 ps).
-- No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. dsk_cmd reached detailed routing with +867 ps setup and +39 ps hold at the WC corner after global route. The two-cluster cell count is measured for dsk_cmd (34,806) and dsk_coord (85,213) only, and `make synth-layout` has not been run.
+- `make synth-dsk_sched` at product size has not finished, so the 333 MHz target is unverified for the product dsk_sched. Mapped module by module, its resident-row modules took 5 to 13 minutes each in ABC, and two runs were stopped after 40 and 58 minutes. The two-cluster configuration meets 3.0 ns by 127 ps, and its worst path runs from an index lookup through the valid-bit read and the install decision to the valid bit that the insert sets. At product size the record-copy link banks (about 16,000 cells per 2,816-bit bank, below the macro threshold) and the per-slot flops of the resident rows are the bulk of the unit and need to move into RAM macros.
+- dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
+- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
+- In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
+- The row-cache timing changes cost cycles that were not measured at the top level: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later.
+- No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. In the latest run (two cores, other jobs on the machine) dsk_cmd had +915 ps setup slack at the WC corner after global route, and its detailed routing was killed when the machine ran out of memory at a 13 GB peak after 74 minutes, with about 3,000 violations left in the first pass. An earlier run of dsk_cmd also stopped in detailed routing. dsk_coord reached detailed routing next, and no other unit was started.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
-- The generated cases outside the CI subsets were not all rerun on this RTL: the 24 error-phase and residency cases and the three throughput tensors were, the other 143 of the 231 (`make top-all`) were not.
-- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors: M06 is proved equivalent by eqy (configurations in `dv/mutants/equiv`), and M07, M17, M27 and M33 are waived as equivalent by reasoning, two more than the two waivers the requirements allow. M17 and M27 were proved by eqy on the earlier scheduler and accumulator, and their reruns on the current RTL did not finish in 25 minutes; M33 has no eqy configuration yet. M32 survived the dsk_part test until the test was made to require windows compared exactly with its reference placement.
-- The formal proofs are bounded and not in CI. `make formal` passes axi:read, axi:write, axi:reset, axi:cover, wb:order (depth 33, two merges of one row reached), wb:mem (depth 26), wb:cover, part:owner (depth 20), part:cover and sched:once (depth 25). sched:cover hit its time limit after step 28, and sched:bound was not rerun on the new scheduler, because its bound must be reset from a cover trace first; both count as failed.
+- The 167 generated cases outside the CI subsets (`make top-all` without the three 200,000-nonzero tensors) all passed on the RTL with the row-cache translation reuse, before the timing changes of dsk_part, dsk_sched, dsk_rowcache and dsk_acc. They were not rerun after those changes.
+- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes). M07 and M33 are waived as equivalent by reasoning, the two waivers the requirements allow. The M07 waiver rests on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 has no eqy configuration. The M27 proof was rerun on the current dsk_acc_cluster and passes (351 s).
+- `make mutants` recognizes a killed mutant from the failure messages of the unit testbenches and stops it there. A pattern that matches a line of the unmutated test's log turns the early stop off for that test.
+- The formal proofs are not in CI, and all but coord:idle are bounded. `make formal` was not run as a whole on this RTL. sched:bound (depth 32), sched:cover (reached at step 28), coord:idle, coord:cover, part:owner (depth 23) and part:cover were run on it; axi:*, wb:order (depth 33), wb:mem (depth 26), wb:cover and sched:once (depth 25) keep their results on the earlier RTL of those units. sched:bound checks a limit of 25 + 3 x nnz cycles from a window's offer, read off the sched:cover trace, but within depth 32 only a one-nonzero first window can exceed it. The per-nonzero term and second windows are not checked, and a depth-38 run was stopped in step 32.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
-- The CI time target of under 60 minutes on two cores is not demonstrated. On two cores lint, elab and `make test` take 37 minutes, and the 30 mutants, each of which builds its unit testbench, are estimated at 40 to 50 minutes more, so the whole run is likely to exceed 60 minutes.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A MAC operation on a slot that has just been drained waits about c_lines + 6 cycles, with later operations queued behind it (reasoned, not measured), and a read whose value is forwarded still occupies its accumulator bank.
