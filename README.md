@@ -146,23 +146,22 @@ cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.436 | 0.281 | 0.785 |
+| MAC busy (target at least 0.65) | 0.437 | 0.281 | 0.785 |
 | Model read-port ceiling on MAC busy | 0.478 | 0.337 | 1.0 |
-| Read port, beats per cycle | 0.977 | 0.887 | 0.269 |
-| B rows fetched over window keys (target at most 1.15) | 0.356 | 0.293 | 0.023 |
+| Read port, beats per cycle | 0.978 | 0.888 | 0.269 |
+| B rows fetched over window keys (target at most 1.15) | 0.356 | 0.292 | 0.023 |
 | Idle, waiting for a window | 0.002 | 0.001 | 0.046 |
-| Idle, imbalance at a window's tail | 0.049 | 0.085 | 0.148 |
-| Idle, waiting for a B line | 0.101 | 0.074 | 0.016 |
+| Idle, imbalance at a window's tail | 0.049 | 0.084 | 0.147 |
+| Idle, waiting for a B line | 0.102 | 0.077 | 0.016 |
 | Idle, accumulator hold or same-line distance | 0.324 | 0.434 | 0.000 |
-| Idle, drain or merge back-pressure | 0.087 | 0.125 | 0.006 |
-| C merges / evictions / moves | 32,130 / 31,661 / 0 | 55,997 / 55,485 / 0 | 256 / 0 / 0 |
+| Idle, drain or merge back-pressure | 0.086 | 0.123 | 0.006 |
+| C merges / evictions / moves | 32,067 / 31,598 / 0 | 56,013 / 55,501 / 0 | 256 / 0 / 0 |
 
-These figures were measured on the RTL in which each row-cache port
-first reused its last key-bank translation. The later timing changes of
-dsk_part, dsk_sched, dsk_rowcache and dsk_acc were not measured on these
-tensors. Before that change, one translation per B line held the
-reuse tensor at 0.539, because its hottest key bank carried about 24% of
-all line reads and could translate one per cycle for eight clusters.
+Every element of the three tensors matches the reference model. Before
+each row-cache port reused its last key-bank translation, one
+translation per B line held the reuse tensor at 0.539, because its
+hottest key bank carried about 24% of all line reads and could translate
+one per cycle for eight clusters.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -215,10 +214,10 @@ dsk_pe_cluster as missing because it was not run in this configuration.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.436) and perf_zipf_flat_200k (0.281), and meets it on perf_zipf_reuse_200k (0.785). On the first two the read port is 98% and 89% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38).
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.437) and perf_zipf_flat_200k (0.281), and meets it on perf_zipf_reuse_200k (0.785). On the first two the read port is 98% and 89% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38).
 - The accumulator hold and same-line distance cost 32% and 43% of cluster-cycles on the full and flat tensors. The schedule walk does not always find enough open rows to cover the five-cycle same-line distance.
 - On perf_zipf_reuse_200k, 15% of cluster-cycles are lost to imbalance at a window's tail and 5% to waiting for a window.
-- The measured C merges exceed the model's (32,130 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
+- The measured C merges exceed the model's (32,067 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
 - Scheduling a full window at k = 128 takes 531 cycles against a budget of 448 (`make test-sched-throughput`, run as a known issue): a walker's freed row context waits about 11 cycles for the next open row.
 - The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros): the objective reaches 90% of the model's in 2 of 34 windows (0 flat, 0 full, 2 reuse) and the balance limit holds in 31 of 34 (12, 12 and 7). One engine walks the chains one entry per cycle after a load of about W / 2 cycles, so the window's deadline cuts the seed and refinement gets no cycles, and the seed budget of WINDOW_NNZ / 2 + 64 cycles is not met (design review DR-09). The testbench's reference seed, run to its end without a deadline, reaches only 0.78 to 0.98 of the refined objective, so finishing the seed alone would not meet the target. A copy of the records during fill from the window tap, one seed walker per region and a refinement that scores several vertices at once are needed and not built (dsk_part notes, section 13).
 - At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
@@ -228,7 +227,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
-- The row-cache timing changes cost cycles that were not measured at the top level: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later.
+- The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
 - No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. In the latest run (two cores, other jobs on the machine) dsk_cmd had +915 ps setup slack at the WC corner after global route, and its detailed routing was killed when the machine ran out of memory at a 13 GB peak after 74 minutes, with about 3,000 violations left in the first pass. An earlier run of dsk_cmd also stopped in detailed routing. dsk_coord reached detailed routing next, and no other unit was started.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
