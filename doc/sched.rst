@@ -374,10 +374,10 @@ The table gives the synthesis results at the slow corner before placement.
      - +127 ps
      - ``make synth-dsk_sched SYNTH_CONFIG=layout``
    * - product
-     - not finished
-     - not finished
-     - not finished
-     - not timed
+     - 833,908
+     - 237,694
+     - 480
+     - -5,349 ps (20,919 failing endpoints)
      - ``make synth-dsk_sched``
 
 The worst path of the two-cluster run (35 levels) starts at the set
@@ -386,7 +386,9 @@ free way, passes the slot decision of the installing cluster, and ends at
 the valid bit that the insert sets. Two unbuffered nets on it (fanout 34
 at the cluster select and fanout 10 into the index) take 1.4 ns of the
 2.85 ns. At product size the valid array is four times larger and the
-cluster select eight-way, so this path is the first to check there.
+cluster select eight-way, and the same path takes 8.3 ns through 38
+levels. It needs the lookup, the way choice and the valid-bit write in
+stages of their own.
 
 Of the 208,963 cells of the two-cluster run, the four link banks of the
 record copy take 64,135 (about 5.7 cells per stored bit) and the two

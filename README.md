@@ -184,7 +184,7 @@ only moves four declarations of the row-cache slot manager.
 | dsk_coord | product | 85,213 | 17,959 | 84 | +545 ps | `make synth-dsk_coord` |
 | dsk_window | product | 108,582 | 205,512 | 704 | +256 ps | `make synth-dsk_window` |
 | dsk_part | product | 112,149 | 84,698 | 256 | +42 ps | `make synth-dsk_part` |
-| dsk_sched | product | not finished | | | not timed | `make synth-dsk_sched` |
+| dsk_sched | product | 833,908 | 237,694 | 480 | -5,349 ps (20,919 failing endpoints) | `make synth-dsk_sched` |
 | dsk_rowcache | product | 296,446 | 199,399 | 320 | +452 ps | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | product | 13,971 | 1,750 | 0 | +851 ps | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | product | 263,963 | 34,538 | 0 | +750 ps | `make synth-dsk_pe_cluster` |
@@ -223,7 +223,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - The leftover and list passes of dsk_part add up to 3 x R + 12 cycles after the partition deadline, so a window of many rows misses the window-period condition (design review DR-18): 256-row throughput-tensor windows are offered 1,050 to 1,393 cycles after they are taken, against deadlines of 407 to 694.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
-- `make synth-dsk_sched` at product size has not finished, so the 333 MHz target is unverified for the product dsk_sched. Mapped module by module, its resident-row modules took 5 to 13 minutes each in ABC, and two runs were stopped after 40 and 58 minutes. The two-cluster configuration meets 3.0 ns by 127 ps, and its worst path runs from an index lookup through the valid-bit read and the install decision to the valid bit that the insert sets. At product size the record-copy link banks (about 16,000 cells per 2,816-bit bank, below the macro threshold) and the per-slot flops of the resident rows are the bulk of the unit and need to move into RAM macros.
+- dsk_sched misses 3.0 ns at product size by 5,349 ps before placement (`make synth-dsk_sched`, 20,919 failing endpoints), after two attempts: a flat run that did not finish in 30 minutes, and module-by-module runs with the index reduced to one delete port and the job constants registered. The worst path (38 levels, 8.3 ns) runs from the key index's registered lookup set through the read of the set's valid bits, the choice of a free way and the install decision of a resident-row module to the index valid bit that the insert sets. The product index holds 8,192 valid flops behind an eight-way cluster select, and the unit was mapped with the flow's area script, which is slower than its speed script. The two-cluster configuration meets 3.0 ns by 127 ps on the same path. The lookup, the way choice and the valid-bit write need their own pipeline stages, and the record-copy link banks (about 16,000 cells per 2,816-bit bank, below the macro threshold) and the per-slot flops of the resident rows need to move into RAM macros.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
