@@ -72,17 +72,19 @@ The CI time on two cores was measured by running `.ci/run` in a fresh
 clone under `taskset -c 0,1` with an empty HOME, while other jobs ran on
 the other six cores. The tools and Python packages were already
 installed, so these runs installed nothing. The table gives the time of
-each step in two runs of the current flow and in one run of the flow
+each step in three runs of the current flow, the last on the current RTL
+(all 118 targets passed, the two known-issue tests failed as listed, 25
+mutants killed and the 5 listed survivors reported), and in one run of the flow
 before `make mutants` stopped at a first failure. That earlier mutant
 step was timed alone, so its copies had no compiler cache from
 `make test`, and its whole run was not timed.
 
-| Step | Earlier flow | Current flow, run 1 | Current flow, run 2 |
-|---|---|---|---|
-| `make lint` and `make elab` | 112 s | 142 s | 866 s |
-| `make test` (118 targets and the two known-issue tests) | 864 s | 927 s | 915 s |
-| `make mutants` (30 mutants) | 1,515 s | 667 s | 675 s |
-| whole `.ci/run` | not timed | 1,738 s | 2,459 s |
+| Step | Earlier flow | Current flow, run 1 | Current flow, run 2 | Current RTL |
+|---|---|---|---|---|
+| `make lint` and `make elab` | 112 s | 142 s | 866 s | 148 s |
+| `make test` (118 targets and the two known-issue tests) | 864 s | 927 s | 915 s | 850 s |
+| `make mutants` (30 mutants) | 1,515 s | 667 s | 675 s | 659 s |
+| whole `.ci/run` | not timed | 1,738 s | 2,459 s | 1,659 s |
 
 `make mutants` stops a mutant's simulation at the first failed check that
 its testbench prints, because each of these testbenches ends in `$fatal`
