@@ -137,6 +137,7 @@ known issues.
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 31 of 34 windows | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, product build | all pass | 61 of 61 generated and 11 of 11 hand-written cases pass | `make test` |
 | Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 20 of 20 generated and 11 of 11 hand-written cases pass | `make test` |
+| Generated cases outside CI (every case of `make top-all` but the three 200,000-nonzero tensors), product build | all pass | 167 of 167 pass | `make top-NAME` for each |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -233,7 +234,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. In the latest run (two cores, other jobs on the machine) dsk_cmd had +915 ps setup slack at the WC corner after global route, and its detailed routing was killed when the machine ran out of memory at a 13 GB peak after 74 minutes, with about 3,000 violations left in the first pass. An earlier run of dsk_cmd also stopped in detailed routing. dsk_coord reached detailed routing next, and no other unit was started.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
-- The 167 generated cases outside the CI subsets (`make top-all` without the three 200,000-nonzero tensors) all passed on the RTL with the row-cache translation reuse, before the timing changes of dsk_part, dsk_sched, dsk_rowcache and dsk_acc. They were not rerun after those changes.
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes). M07 and M33 are waived as equivalent by reasoning, the two waivers the requirements allow. The M07 waiver rests on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 has no eqy configuration. The M27 proof was rerun on the current dsk_acc_cluster and passes (351 s).
 - `make mutants` recognizes a killed mutant from the failure messages of the unit testbenches and stops it there. A pattern that matches a line of the unmutated test's log turns the early stop off for that test.
 - The formal proofs are not in CI, and all but coord:idle are bounded. `make formal` was not run as a whole on this RTL. sched:bound (depth 32), sched:cover (reached at step 28), coord:idle, coord:cover, part:owner (depth 23) and part:cover were run on it; axi:*, wb:order (depth 33), wb:mem (depth 26), wb:cover and sched:once (depth 25) keep their results on the earlier RTL of those units. sched:bound checks a limit of 25 + 3 x nnz cycles from a window's offer, read off the sched:cover trace, but within depth 32 only a one-nonzero first window can exceed it. The per-nonzero term and second windows are not checked, and a depth-38 run was stopped in step 32.
