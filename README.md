@@ -231,7 +231,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
 - The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
-- No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. In the latest run (two cores, other jobs on the machine) dsk_cmd had +915 ps setup slack at the WC corner after global route, and its detailed routing was killed when the machine ran out of memory at a 13 GB peak after 74 minutes, with about 3,000 violations left in the first pass. An earlier run of dsk_cmd also stopped in detailed routing. dsk_coord reached detailed routing next, and no other unit was started.
+- No unit has finished `make pnr`, so routing, DRC and the slack at the WC and BC corners are not measured. In the latest run (two cores, other jobs on the machine) dsk_cmd had +915 ps setup slack at the WC corner after global route, and its detailed routing was killed when the machine ran out of memory at a 13 GB peak after 74 minutes, with about 3,000 violations left in the first pass. An earlier run of dsk_cmd also stopped in detailed routing. dsk_coord came next and was still in global routing, in its congestion iterations, when the run was last read, and no other unit was started.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Coverage is not measured (`make coverage` does not exist yet).
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes). M07 and M33 are waived as equivalent by reasoning, the two waivers the requirements allow. The M07 waiver rests on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 has no eqy configuration. The M27 proof was rerun on the current dsk_acc_cluster and passes (351 s).
