@@ -187,14 +187,14 @@ reset.
      - a_issue_bound
      - btor btormc
      - 32
-     - PASS (1,520 s). Only a one-nonzero first window can run out
+     - PASS (709 s). Only a one-nonzero first window can run out
        of its limit within the depth (section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - btor btormc
      - 32
-     - PASS, reached at step 28 (425 s)
+     - PASS, reached at step 28 (144 s)
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.

@@ -236,7 +236,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - Coverage is not measured (`make coverage` does not exist yet).
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end; M31 to M35 were drawn in their place by the same script and seed. Listed survivors in `dv/mutants/survivors.tsv` are reported by `make mutants` as known survivors. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes). M07 and M33 are waived as equivalent by reasoning, the two waivers the requirements allow. The M07 waiver rests on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 has no eqy configuration. The M27 proof was rerun on the current dsk_acc_cluster and passes (351 s).
 - `make mutants` recognizes a killed mutant from the failure messages of the unit testbenches and stops it there. A pattern that matches a line of the unmutated test's log turns the early stop off for that test.
-- The formal proofs are not in CI, and all but coord:idle are bounded. `make formal` was not run as a whole on this RTL. coord:idle, coord:cover, part:owner (depth 23) and part:cover were run on it, and sched:bound (depth 32) and sched:cover (reached at step 28) on the scheduler before its single index delete port and registered job constants; axi:*, wb:order (depth 33), wb:mem (depth 26), wb:cover and sched:once (depth 25) keep their results on the earlier RTL of those units. sched:bound checks a limit of 25 + 3 x nnz cycles from a window's offer, read off the sched:cover trace, but within depth 32 only a one-nonzero first window can exceed it. The per-nonzero term and second windows are not checked, and a depth-38 run was stopped in step 32.
+- The formal proofs are not in CI, and all but coord:idle are bounded. `make formal` was not run as a whole on this RTL. sched:bound (depth 32, 709 s), sched:cover (reached at step 28, 144 s), coord:idle, coord:cover, part:owner (depth 23) and part:cover were run on it; axi:*, wb:order (depth 33), wb:mem (depth 26), wb:cover and sched:once (depth 25) keep their results on the earlier RTL of those units. sched:bound checks a limit of 25 + 3 x nnz cycles from a window's offer, read off the sched:cover trace, but within depth 32 only a one-nonzero first window can exceed it. The per-nonzero term and second windows are not checked, and a depth-38 run was stopped in step 32.
 - CI runs lint, elab, test and mutants; coverage and formal are not part of it yet.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A MAC operation on a slot that has just been drained waits about c_lines + 6 cycles, with later operations queued behind it (reasoned, not measured), and a read whose value is forwarded still occupies its accumulator bank.
