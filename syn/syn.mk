@@ -7,9 +7,10 @@ FLOW_HOME ?= /opt/orfs/flow
 # -----------------------------------------------------------------------------
 # pnr : OpenROAD flow on each unit of the layout configuration
 # -----------------------------------------------------------------------------
-# Smallest first. The lane runs before the cluster front end that places it.
-PNR_UNITS ?= dsk_cmd dsk_coord dsk_part dsk_wb dsk_axi dsk_sched dsk_pe_lane \
-             dsk_pe_cluster dsk_acc dsk_window dsk_rowcache
+# Smallest first by the two-cluster cell counts. The lane runs before the
+# cluster front end that places it.
+PNR_UNITS ?= dsk_pe_lane dsk_part dsk_cmd dsk_window dsk_axi dsk_coord \
+             dsk_wb dsk_acc dsk_sched dsk_pe_cluster dsk_rowcache
 PNR_CORES ?= 2
 PNR_BUILD := $(abspath $(BUILD))/pnr
 
