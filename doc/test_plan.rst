@@ -396,6 +396,27 @@ following decisions.
     the status-write row of the interface specification's abort table.
     The 16-cycle window before AWVALID, where either outcome is allowed,
     is not exercised.
+17. Which rows the partitioner moves is fixed by its steps only while the
+    partition of a window runs to the end. The model therefore estimates
+    each window's partition cycles from the partitioner notes, sections 1
+    and 3: the load, one cycle per chain entry walked plus 4 per row turn
+    and 3 per key expansion in the seed, the leftover pass, and D(r) + 10
+    per row and deg(c) + 6 per key evaluated in refinement. A window is
+    exactly predicted when 5/4 of its cycles up to its last move fit under
+    its deadline T and 5/4 of its refinement cycles fit under PART_BUDGET,
+    every earlier window is exactly predicted and no row has been evicted
+    before it (victims are the scheduler's choice). In the first window
+    that is not exactly predicted, a row whose seed completes within the
+    margin and whose last move (or seed placement, if it never moves)
+    also does is off its affinity in every prefix of the moves at which
+    the hardware can stop, and counts as a settled move. In the cases of
+    section 5.6 the checker requires C_MOVE of at least 1 when the moves
+    of exactly predicted windows and the settled moves are not zero,
+    C_MOVE equal to the model's moves when every window is exactly
+    predicted, and C_MOVE at most the number of rows of each window that
+    an earlier window held, summed over windows. Otherwise C_MOVE is
+    reported beside the model's count, because the deadline or
+    PART_BUDGET leaves the placement to the hardware.
 
 5 Case matrix
 =============
@@ -755,21 +776,203 @@ order and the written data shows which windows a merge holds.
        resident-row index holds two windows of distinct rows and every
        later window evicts a whole window (DR-17)
 
-5.6 Two-cluster build
+5.6 Moved rows and partition registers
+--------------------------------------
+
+These cases make recurring rows change cluster often, so that the move
+path of the microarchitecture specification, section 5, runs under
+traffic: a carried or resident row is placed on a new cluster, its old
+partial drains under the older window number while the new slot opens,
+and merges of the row reach memory in window order. Every case traces
+the C writes of up to 24 rows (section 3), the rows the model moves
+first, and unless stated runs with random memory latency (a minimum of 1 to 59 cycles and a range
+of 20 to 239 more), 10 to 50 percent backpressure, and reordered read
+data in about three of four cases. The PART registers are written and
+read back before the ring starts.
+
+Every window holds one key group per cluster. The first window holds
+whole groups of equal load in group order, so the seed grows each group
+on its own cluster. In every later window a share of the recurring rows
+takes its nonzeros from another group, with 80 or 90 percent of each
+row's nonzeros on its group's keys, so moving those rows gains. In the
+cases that close on C-row capacity, three quarters of each window's
+rows recur in every window and the other quarter alternates between two
+sets, which the resident-row directory finds again two windows later.
+Each window holds exactly the C-row level, and the next one starts with
+a row of the other set. In the cases that close on B-row capacity,
+every window uses a fresh pool of exactly the B-row capacity in keys,
+with four recurring rows and one alternating row per cluster. In the
+evicting family half of each window's rows are new, so the job's rows
+exceed the accumulator rows and later windows evict. The mixed family
+alternates the two closes: its even windows hold the C-row level on a
+fixed set of key groups, and its odd windows hold the recurring rows and
+half of the next even window's set on a fresh pool of exactly the B-row
+capacity in keys. In the bounce and slowmem families half of the
+recurring rows flip between their group and a partner group in every
+window, so a row returns to the cluster it left one window before while
+its partial there may still wait to drain. The slowmem family adds a
+memory with 200 to 400 cycles of read latency, 50 percent backpressure
+and reordering, so drains queue behind merges.
+
+The table lists the families. Each runs under the seed names listed
+(``_seed1`` to ``_seed3`` appended to the family name), and the case
+seed is the CRC-32 of the whole name as everywhere else. LAMBDA_B,
+PART_CAP, PART_MOVE_COST and PART_BUDGET are given as written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Family
+     - Close
+     - Windows
+     - Registers
+     - Rows moved to another group
+     - Seeds
+   * - move_fp32_k511_ccap_lowbal
+     - C-row level
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 25%
+     - 3
+   * - move_fp32_k511_ccap_highbal
+     - C-row level
+     - 5
+     - 0x0010, 0x0200, 0, 0xFFFF
+     - 50%
+     - 2
+   * - move_fp32_k511_ccap_lowcap
+     - C-row level
+     - 5
+     - 0x0001, 0x0110, 0, 0xFFFF
+     - 50%
+     - 1
+   * - move_fp32_k511_bcap_lowbal
+     - B-row capacity
+     - 5
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 50%
+     - 2
+   * - move_fp32_k511_mixed_lowbal
+     - C-row level and B-row capacity in turn
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+   * - move_fp32_k511_ccap_bounce
+     - C-row level
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 50%, flipping between two groups
+     - 2
+   * - move_fp32_k511_ccap_slowmem
+     - C-row level, latency 200 to 400 cycles, 50% backpressure
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 50%, flipping between two groups
+     - 1
+   * - move_fp32_k511_ccap_budget0
+     - C-row level
+     - 5
+     - 0x0001, 0x0200, 0, 0
+     - 50%
+     - 1
+   * - move_fp32_k511_ccap_regwrites
+     - C-row level
+     - 6
+     - 0x0010, 0x0200, 0xFFFF, 0xFFFF, then written during the job
+     - 50%
+     - 2
+   * - move_fp32_k511_ccap_yield
+     - C-row level
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF, PART_CTRL.YIELD set
+     - 50%
+     - 1
+   * - move_fp32_k497_ccap_evict
+     - C-row level, rows evicted
+     - 6
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+   * - move_fp32_k511_ccap_resetregs
+     - C-row level
+     - 5
+     - reset values
+     - 50%
+     - 2
+   * - move_bf16_k383_bcap_lowbal
+     - B-row capacity
+     - 4
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 50%
+     - 2
+   * - move_fp16_k129_ccap_highbal
+     - C-row level
+     - 4
+     - 0x0010, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+   * - move_e4m3_k33_ccap_lowbal
+     - C-row level
+     - 4
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+   * - move_e5m2_k511_ccap_lowbal
+     - C-row level
+     - 4
+     - 0x0001, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+   * - move_int8_k255_ccap_highbal
+     - C-row level
+     - 4
+     - 0x0010, 0x0200, 0, 0xFFFF
+     - 30%
+     - 2
+
+The regwrites family starts at a PART_MOVE_COST that no gain exceeds
+and writes the PART registers while the job runs (interface
+specification, section 6): 2,000 cycles after RING_HEAD the low-balance
+set with PART_MOVE_COST 0, then every 4,000 cycles the high-balance set,
+the low-cap set, PART_BUDGET 0 and the low-balance set again, each read
+back. Which window each write reaches first is not visible at the port,
+so C_MOVE is only bounded there, and the model's figure refers to the
+registers written before the job. The yield case sets PART_CTRL.YIELD,
+which stops a refinement whenever the compute side waits, so its C_MOVE
+is also only bounded.
+
+C_MOVE is checked as decision 17 states. Every drain ends one partial,
+as a victim (C_EVICT), a move (C_MOVE) or at the end of the job, and a
+row has at most one partial left at the end, so these cases also require
+MERGES - C_EVICT - C_MOVE to lie between the job's distinct rows minus
+C_EVICT and the job's distinct rows. The low cap of
+move_fp32_k511_ccap_lowcap keeps every cluster below the load a move
+would need, and PART_BUDGET = 0 in move_fp32_k511_ccap_budget0 allows
+no refinement (the model then stops after the leftover pass), so the
+model moves no row in either and C_MOVE must read 0 where every window
+is exactly predicted.
+
+5.7 Two-cluster build
 ---------------------
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 20 cases) holds the CI sets of the
+subset (``--list --ci --small``, 23 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
-fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur
-and the three residency cases above. The matrix jobs fit one window in
+fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
+the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
+move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1. The matrix jobs fit one window in
 both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 60 of the 229 cases, with
-28,986 nonzeros in total and at most 5,270 in one case
-(index_err_phase_compute).
+The CI subset of the product build holds 64 of the 262 cases, with
+42,535 nonzeros in total and at most 5,270 in one case
+(index_err_phase_compute). Its moved-row cases are
+move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
+move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
+make target each when run alone. The moved-row cases of the two-cluster
+CI subset take 8, 9 and 8 seconds.
 
 6 Throughput tensors
 ====================
@@ -1034,6 +1237,17 @@ that reach them by construction.
    * - carried row moved to another cluster, no later slot demand on the
        old cluster
      - ``resident_moved_row`` (C_MOVE reported)
+   * - carried and resident rows moved in most windows, C_MOVE required
+       where the model predicts the placement (decision 17)
+     - ``move_*`` (section 5.6)
+   * - row moved back to the cluster it left one window before
+     - ``move_fp32_k511_ccap_bounce_*``, ``move_fp32_k511_ccap_slowmem_seed1``
+   * - moves in windows closing on C-row and B-row capacity in one job,
+       and moves with evictions
+     - ``move_fp32_k511_mixed_lowbal_*``, ``move_fp32_k497_ccap_evict_*``
+   * - PART_MOVE_COST 0 with low and high LAMBDA_B, a low PART_CAP, and
+       PART_BUDGET 0 and at its reset value
+     - ``move_*`` (section 5.6)
    * - k = 1 with two compute-side windows of distinct rows in every slot
      - ``resident_own_rows_k1``
    * - merges of one row reach memory in window order
@@ -1042,7 +1256,7 @@ that reach them by construction.
 9 Status and open items
 =======================
 
-The model self-test (``selftest.py``) runs 118 unit checks and then one
+The model self-test (``selftest.py``) runs 124 unit checks and then one
 check per case: format decoding of every 8-bit and 16-bit code and
 200,000 FP32 codes against an independent bit-field decoder, with round
 trips through ml-dtypes; keys of 300 random jobs against
@@ -1062,10 +1276,12 @@ beyond the bound, an INT32 element off by one, a guard word, a status
 word, a descriptor byte, a finite value where NaN or infinity is
 expected, a wrong counter, a missing log, a missing dump, a dot2
 lane that pads an odd row with 0 x infinity, RD_BEATS and IDLE_WINDOW
-read as zero, and a merge of an earlier window written after the whole
-sum). The per-case checks build
+read as zero, a merge of an earlier window written after the whole
+sum, C_MOVE read as zero where a move is required, above its bound and
+different from an exact prediction of no move, and MERGES one above the
+rows left at the end of a job). The per-case checks build
 each CI case (every case with ``--all-cases``) and require the checker
-to pass it on model-made dumps. The last run passed 178 checks by
+to pass it on model-made dumps. The last run passed 188 checks by
 default.
 
 The CI subset and the other cases of sections 5.4 and 5.5 and the
@@ -1081,7 +1297,7 @@ revision. The table gives the results.
    * - Cases
      - Build
      - Result
-   * - CI subset of section 5.6 (20 cases)
+   * - CI subset of section 5.7 (20 cases)
      - two-cluster
      - all pass
    * - CI subset (60 cases) and the rest of sections 5.4 and 5.5
@@ -1133,6 +1349,200 @@ top-perf_zipf_*_200k``, product build, reset registers).
      - 59,939, 59,427, 0
      - 256, 0, 0
 
+The moved-row cases of section 5.6 were run, all 31 in both builds, one
+case at a time (``make top-NAME`` and ``make top-small-NAME``), and all
+pass: C, the untouched memory, the counters, the merge order of the
+traced rows and the C_MOVE rule of decision 17. The table gives C_MOVE,
+the model's moves and the moves it predicts (exactly predicted windows
+plus settled moves, or "bound" where only the bound applies), and the
+wall time of the make target (generate, simulate, check) with up to two
+simulations sharing the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Two-cluster: C_MOVE, model, predicted
+     - Time (s)
+     - Product: C_MOVE, model, predicted
+     - Time (s)
+   * - move_fp32_k511_ccap_lowbal_seed1
+     - 52, 52, 52
+     - 12
+     - 210, 187, 21
+     - 40
+   * - move_fp32_k511_ccap_lowbal_seed2
+     - 51, 51, 51
+     - 11
+     - 187, 192, 23
+     - 32
+   * - move_fp32_k511_ccap_lowbal_seed3
+     - 32, 32, 32
+     - 12
+     - 184, 186, 30
+     - 39
+   * - move_fp32_k511_ccap_highbal_seed1
+     - 23, 23, 23
+     - 12
+     - 87, 149, 10
+     - 45
+   * - move_fp32_k511_ccap_highbal_seed2
+     - 26, 26, 26
+     - 11
+     - 101, 152, 9
+     - 47
+   * - move_fp32_k511_ccap_lowcap_seed1
+     - 0, 0, 0
+     - 12
+     - 0, 0, 0
+     - 49
+   * - move_fp32_k511_bcap_lowbal_seed1
+     - 15, 15, 15
+     - 16
+     - 102, 98, 16
+     - 51
+   * - move_fp32_k511_bcap_lowbal_seed2
+     - 11, 11, 11
+     - 17
+     - 84, 88, 14
+     - 34
+   * - move_fp32_k511_mixed_lowbal_seed1
+     - 28, 28, 23
+     - 22
+     - 167, 192, 19
+     - 59
+   * - move_fp32_k511_mixed_lowbal_seed2
+     - 39, 40, 14
+     - 15
+     - 177, 188, 21
+     - 73
+   * - move_fp32_k511_ccap_bounce_seed1
+     - 38, 38, 38
+     - 11
+     - 220, 220, 29
+     - 50
+   * - move_fp32_k511_ccap_bounce_seed2
+     - 32, 32, 32
+     - 16
+     - 199, 206, 25
+     - 51
+   * - move_fp32_k511_ccap_slowmem_seed1
+     - 45, 45, 45
+     - 13
+     - 195, 205, 32
+     - 49
+   * - move_fp32_k511_ccap_budget0_seed1
+     - 0, 0, 0
+     - 15
+     - 0, 0, 0
+     - 30
+   * - move_fp32_k511_ccap_regwrites_seed1
+     - 26, 0, bound
+     - 16
+     - 201, 0, bound
+     - 48
+   * - move_fp32_k511_ccap_regwrites_seed2
+     - 24, 0, bound
+     - 18
+     - 59, 0, bound
+     - 46
+   * - move_fp32_k511_ccap_yield_seed1
+     - 47, 47, bound
+     - 21
+     - 195, 213, bound
+     - 24
+   * - move_fp32_k497_ccap_evict_seed1
+     - 20, 20, 11
+     - 14
+     - 115, 101, 15
+     - 51
+   * - move_fp32_k497_ccap_evict_seed2
+     - 26, 26, 14
+     - 14
+     - 98, 90, 13
+     - 47
+   * - move_fp32_k511_ccap_resetregs_seed1
+     - 7, 12, 3
+     - 12
+     - 30, 145, 0
+     - 34
+   * - move_fp32_k511_ccap_resetregs_seed2
+     - 6, 18, 2
+     - 12
+     - 22, 142, 0
+     - 31
+   * - move_bf16_k383_bcap_lowbal_seed1
+     - 2, 2, 0
+     - 17
+     - 0, 50, 0
+     - 26
+   * - move_bf16_k383_bcap_lowbal_seed2
+     - 2, 2, 0
+     - 22
+     - 0, 36, 0
+     - 16
+   * - move_fp16_k129_ccap_highbal_seed1
+     - 7, 58, 1
+     - 11
+     - 0, 361, 0
+     - 12
+   * - move_fp16_k129_ccap_highbal_seed2
+     - 13, 68, 0
+     - 12
+     - 0, 370, 0
+     - 13
+   * - move_e4m3_k33_ccap_lowbal_seed1
+     - 0, 202, 0
+     - 11
+     - 0, 1184, 0
+     - 21
+   * - move_e4m3_k33_ccap_lowbal_seed2
+     - 0, 181, 0
+     - 9
+     - 0, 1441, 0
+     - 26
+   * - move_e5m2_k511_ccap_lowbal_seed1
+     - 25, 25, 25
+     - 13
+     - 55, 117, 0
+     - 13
+   * - move_e5m2_k511_ccap_lowbal_seed2
+     - 26, 26, 26
+     - 11
+     - 52, 117, 0
+     - 13
+   * - move_int8_k255_ccap_highbal_seed1
+     - 0, 33, 0
+     - 11
+     - 0, 195, 0
+     - 10
+   * - move_int8_k255_ccap_highbal_seed2
+     - 0, 17, 0
+     - 11
+     - 0, 217, 0
+     - 11
+
+Five further seed names (seed4 to seed8) of move_fp32_k511_ccap_lowbal,
+_ccap_bounce, _mixed_lowbal, _bcap_lowbal, move_fp32_k497_ccap_evict and
+move_e5m2_k511_ccap_lowbal in the two-cluster build, and three (seed4 to
+seed6) of the first three and the evicting family in the product build,
+were run once from the same generator and all passed. They are not in
+the case list.
+
+In the product build the deadline cuts the refinement of every window
+after the first in the FP32 families at k = 511 that move rows, so
+C_MOVE there is checked against the settled moves of the second window.
+Only move_fp32_k511_ccap_lowcap_seed1 and move_fp32_k511_ccap_budget0_seed1,
+where nothing moves, are exactly predicted in every window. In the other
+families no window is exactly predicted in the product build (PART_BUDGET
+at its reset value in move_fp32_k511_ccap_resetregs, a shorter deadline
+for dot2 and dot4 formats and smaller k elsewhere), and C_MOVE is
+reported. The families at k of 383 or less in the product build
+(BF16, FP16, E4M3, INT8) and at k = 255 or less in the two-cluster build
+(E4M3, INT8) read C_MOVE 0 where the model moves 17 to 1,441 rows: the
+seed is cut and refinement gets no cycles (partitioner notes, section
+13), so their move path is not exercised by these cases.
+
 The items below are not covered yet or are known issues.
 
 * The model's own partition misses the balance target on the flat tensor
@@ -1157,7 +1567,10 @@ The items below are not covered yet or are known issues.
   cycle.
 * Whether a row was moved between clusters, and which rows were evicted,
   is not visible at the port. resident_moved_row reports C_MOVE and
-  does not require it.
+  does not require it. The cases of section 5.6 check C_MOVE against
+  the model only as decision 17 allows, and the cycle estimate behind
+  that rule uses the approximate refinement costs of the partitioner
+  notes with a 5/4 margin, not a cycle-exact model.
 * Window counters are not compared when a window closes on a full hash
   set (decision 5).
 * Writes outside the dumped regions are not seen. B and the arrays are
@@ -1165,7 +1578,11 @@ The items below are not covered yet or are known issues.
   rows, arrays up to 256 KiB), and the checker prints a note when B is
   skipped.
 * Not exercised: CSR byte strobes, a CSR read and write in one cycle,
-  PART register writes during a job, PART_CTRL.YIELD, ENABLE cleared
-  during a job, RING_HEAD written during a job, an interrupt bit set in
-  the cycle of its clearing write, reset during the INIT sweep, and an
-  error during the status write of an aborted job.
+  ENABLE cleared during a job, RING_HEAD written during
+  a job, an interrupt bit set in the cycle of its clearing write, reset
+  during the INIT sweep, and an error during the status write of an
+  aborted job. PART register writes during a job and PART_CTRL.YIELD
+  are exercised by move_fp32_k511_ccap_regwrites_* and
+  move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
+  each write reaches first and the refinement cycles that YIELD removes
+  are not checked.

@@ -778,6 +778,40 @@ def test_checker():
             check("checker", status == 1 and any(what in m.what for m in misses),
                   "%s read as zero" % what)
 
+        # C_MOVE in the moved-row cases: required, bounded, exact where predicted
+        move_offset = 0x100 + 8 * 24
+        folder = cases.case_by_name("move_fp32_k511_ccap_lowbal_seed1").build().write(root)
+        expect = synthesize(folder)
+        moves = expect["counters"]["c_move"]
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 0 and moves["required"] == 1,
+              "move_fp32_k511_ccap_lowbal_seed1 passes clean and requires a move")
+        for value, what in ((0, "reads zero"), (moves["upper"] + 1, "above the rows")):
+            synthesize(folder)
+            edit_log(folder, lambda line: "CSR %03x %08x" % (move_offset, value)
+                     if line.split()[:2] == ["CSR", "%03x" % move_offset] else line)
+            status, misses, _ = run_checker(folder)
+            check("checker", status == 1 and any(what in m.what for m in misses),
+                  "C_MOVE of %d caught" % value)
+        synthesize(folder)
+        merges = expect["counters"]["distinct_rows"] + moves["required"] + 1
+        edit_log(folder, lambda line: "CSR 180 %08x" % merges
+                 if line.split()[:2] == ["CSR", "180"] else line)
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 1 and any("rows left at the end" in m.what for m in misses),
+              "MERGES one above the rows left at the end")
+        folder = cases.case_by_name("move_fp32_k511_ccap_lowcap_seed1").build().write(root)
+        expect = synthesize(folder)
+        moves = expect["counters"]["c_move"]
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 0 and moves["exact_job"] and moves["model_moves"] == 0,
+              "move_fp32_k511_ccap_lowcap_seed1 is exactly predicted with no move")
+        edit_log(folder, lambda line: "CSR %03x %08x" % (move_offset, 1)
+                 if line.split()[:2] == ["CSR", "%03x" % move_offset] else line)
+        status, misses, _ = run_checker(folder)
+        check("checker", status == 1 and any("differs from the model" in m.what for m in misses),
+              "C_MOVE of 1 where the model predicts none exactly")
+
         # Merge order: the whole sum and then the first window's prefix
         folder = cases.case_by_name("resident_evict_return_k512").build().write(root)
         expect = synthesize(folder)

@@ -121,6 +121,7 @@ class CaseBuild:
         self.csr_checks = []
         self.notes = []
         self.order_rows = []
+        self.move_check = None
 
     # -------------------------------------------------------------------------
     # Rings and jobs
@@ -398,6 +399,8 @@ class CaseBuild:
             # Descriptor (two lines) and every line of the index and value arrays
             "rd_beats_fixed": (2 + coord_lines) if job.nnz else 0,
         }
+        if self.move_check is not None:
+            record["c_move"] = self.move_check
         if self.measure is not None and job.nnz:
             estimate = tm.read_beats(job, self.cfg, windows=windows)
             record["model_traffic"] = {name: estimate[name] for name in (

@@ -9,6 +9,7 @@ import numpy as np
 
 from . import formats as fm
 from . import job as jb
+from . import moves
 from . import phases
 from . import resident
 from . import traffic as tm
@@ -919,6 +920,9 @@ def registry():
     for name, build, group, note in resident.resident_cases():
         add(name, build, name in resident.RESIDENT_CI, group, note,
             name in resident.RESIDENT_SMALL_CI)
+
+    for name, build, group, note in moves.move_cases():
+        add(name, build, name in moves.MOVE_CI, group, note, name in moves.MOVE_SMALL_CI)
 
     add("perf_zipf_full_600", case_perf("full", ZIPF_NNZ_CI, False), True, "perf",
         "throughput tensor, reduced")

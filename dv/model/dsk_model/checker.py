@@ -274,6 +274,7 @@ class Checker:
             self.fail("counter LANE_BUSY above ACTIVE x lanes",
                       expected="<= %d" % (values["ACTIVE"] * lanes), actual="%d" % values["LANE_BUSY"])
         self.check_traffic(values, record, config)
+        self.check_moves(values, record)
         self.measure(values, record, lanes, config)
 
     def check_traffic(self, values, record, config):
@@ -311,6 +312,40 @@ class Checker:
             self.fail("C_EVICT and C_MOVE read zero while the job's rows exceed the "
                       "accumulator rows", expected="> 0 with %d rows over %d slots"
                       % (record["distinct_rows"], record["c_rows_total"]), actual="0")
+
+    def check_moves(self, values, record):
+        """C_MOVE in cases built to move rows, beside the model's prediction."""
+        moves = record.get("c_move")
+        if not moves:
+            return
+        if values["C_MOVE"] < moves["required"]:
+            self.fail("counter C_MOVE reads zero where the model moves rows whose "
+                      "placement it predicts", expected=">= %d" % moves["required"],
+                      actual="%d" % values["C_MOVE"])
+        if moves.get("exact_job") and values["C_MOVE"] != moves["model_moves"]:
+            self.fail("counter C_MOVE differs from the model in a job whose every window "
+                      "is exactly predicted", expected="%d" % moves["model_moves"],
+                      actual="%d" % values["C_MOVE"])
+        # Every partial ends in one drain: a victim, a move or the end of the
+        # job, and each row has at most one partial left at the end
+        final = values["MERGES"] - values["C_EVICT"] - values["C_MOVE"]
+        rows = record["distinct_rows"]
+        if not rows - values["C_EVICT"] <= final <= rows:
+            self.fail("MERGES - C_EVICT - C_MOVE outside the rows left at the end of the job",
+                      expected="%d..%d" % (max(rows - values["C_EVICT"], 0), rows),
+                      actual="%d" % final)
+        if values["C_MOVE"] > moves["upper"]:
+            self.fail("counter C_MOVE above the rows that an earlier window held",
+                      expected="<= %d" % moves["upper"], actual="%d" % values["C_MOVE"])
+        self.figures.append(
+            "C_MOVE %d, model moves %d in %d windows, %d of them in the %d exactly predicted "
+            "windows and %d settled before the deadline in the next, model evictions %d, "
+            "C_EVICT %d"
+            % (values["C_MOVE"], moves["model_moves"], moves["windows"], moves["exact_moves"],
+               moves["exact_windows"], moves.get("settled_moves", 0), moves["model_evictions"],
+               values["C_EVICT"])
+            + (" (model without YIELD and at the registers written before the job)"
+               if moves.get("registers_change") else ""))
 
     def measure(self, values, record, lanes, config):
         measure = self.expect.get("measure")

@@ -52,6 +52,14 @@ def synthesize(folder):
             values["IDLE_WINDOW"] = max(span - busy, 1 if record["nnz"] else 0)
             if record["distinct_rows"] > record["c_rows_total"]:
                 values["C_EVICT"] = values["MERGES"] - record["distinct_rows"] + 1
+        if "c_move" in record:
+            moves = record["c_move"]
+            values["C_MOVE"] = moves["model_moves"] if moves["exact_job"] else moves["required"]
+            values["MERGES"] = record["distinct_rows"] + values["C_MOVE"] \
+                + values.get("C_EVICT", 0)
+            if "rd_beats_fixed" in record:
+                values["RD_BEATS"] = record["rd_beats_fixed"] + values["B_LINES"] \
+                    + values["MERGES"] * record["c_lines_per_row"]
         for index, name in enumerate(COUNTERS):
             value = values.get(name, 0)
             log.append("CSR %03x %08x" % (CSR_CNT_BASE + 8 * index, value & 0xFFFFFFFF))
