@@ -25,13 +25,20 @@ limit. coord:idle is an unbounded proof with the PDR engine of ABC.
 
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every
-task in ``$(BUILD)/formal``, prints one line per task with its mode,
-depth, status and wall time, and fails when any task does not pass.
-``make formal-<unit>-<task>`` (for example ``make formal-sched-bound``)
-runs one task. A task that times out or ends undecided counts as failed.
-The run times in this document are wall times on a shared eight-core
-machine under a load of about 19, so they vary by a factor of two or
-more between runs.
+task at its full depth in ``$(BUILD)/formal``, ``FORMAL_JOBS`` at a
+time (one by default). Each task prints one line with its mode, depth,
+status and wall time as it ends, and a summary lists every task in order.
+The target fails when any task does not pass or leaves no status that
+can be read. ``make formal-<unit>-<task>`` (for example
+``make formal-sched-bound``) runs one task. A task that times out or
+ends undecided counts as failed. ``make formal-ci`` runs the same tasks
+at the reduced depths of section 6 for CI.
+
+The results in section 3 are from one run of
+``make formal FORMAL_JOBS=2`` on four cores of a shared eight-core
+machine under a load of up to 18, so the wall times are long. wb:order
+at the same depth took 757 s there and 208 s in the CI run of section 6
+on two idle cores. The whole run took 72 minutes.
 
 2 Configurations
 ================
@@ -103,7 +110,7 @@ reset.
      - a_ar_hold, a_ar_page, a_ar_len, a_ar_size, a_ar_id_free
      - smtbmc yices
      - 16
-     - PASS
+     - PASS (358 s)
    * - axi:write
      - AWVALID and WVALID stay high with a stable payload until READY.
        Every write burst stays in one 4 KiB page with AWLEN 0 to 63,
@@ -113,14 +120,21 @@ reset.
        a_w_after_aw, a_w_last
      - smtbmc yices
      - 13
-     - PASS
+     - PASS (652 s)
    * - axi:reset
      - Every VALID and READY output of the AXI4 master is low while
        i_rst_n is low, from the first cycle of reset.
      - a_reset_quiet
      - smtbmc yices
      - 4
-     - PASS
+     - PASS (10 s)
+   * - axi:cover
+     - A multi-beat read is issued at a page base, and a read burst and
+       a multi-beat write burst end.
+     - c_ar_page_base, c_r_last, c_w_last
+     - smtbmc yices
+     - 16
+     - PASS, reached at steps 5, 6 and 7 (22 s)
    * - wb:order
      - Merges of one output row reach memory in the order of their
        partials' first windows, each with its own data. The C read and
@@ -131,7 +145,7 @@ reset.
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
      - 33
-     - PASS (15 minutes)
+     - PASS (757 s)
    * - wb:mem
      - The properties of wb:order with the memory free as in section 4:
        C reads answered in any order after any delay, and random
@@ -139,7 +153,7 @@ reset.
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
      - 26
-     - PASS (9 minutes)
+     - PASS (179 s)
    * - wb:cover
      - A row taken, a first C read, a first merge write, and a second
        merge write of one row: taken while the first merge was in
@@ -150,7 +164,7 @@ reset.
        c_second_overlap, c_second_moved, c_second_recur
      - smtbmc yices
      - 34
-     - PASS, all reached, the second writes at step 32 (2 minutes)
+     - PASS, all reached, the second writes at step 32 (55 s)
    * - part:owner
      - The cluster row counts add up to the window's row count, every
        list entry is a row of its window, and no row sits at two row-list
@@ -158,7 +172,7 @@ reset.
      - a_row_count, a_entry_row, a_one_owner
      - smtbmc yices
      - 23
-     - PASS (3 minutes). The depth went from 20 to 23 when dsk_part gained
+     - PASS (324 s). The depth went from 20 to 23 when dsk_part gained
        register stages, so that list reads of the first window stay in
        reach.
    * - part:cover
@@ -168,7 +182,7 @@ reset.
      - c_out_offered, c_list_live, c_carry_checked
      - smtbmc yices
      - 45
-     - PASS, reached at steps 20, 21 and 41 (24 minutes)
+     - PASS, reached at steps 20, 21 and 41 (1,403 s)
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -177,7 +191,7 @@ reset.
      - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
      - smtbmc yices
      - 25
-     - PASS (2,089 s)
+     - PASS (1,389 s)
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -187,21 +201,21 @@ reset.
      - a_issue_bound
      - btor btormc
      - 32
-     - PASS (709 s). Only a one-nonzero first window can run out
+     - PASS (1,750 s). Only a one-nonzero first window can run out
        of its limit within the depth (section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - btor btormc
      - 32
-     - PASS, reached at step 28 (144 s)
+     - PASS, reached at step 28 (390 s)
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.
      - a_idle_quiet
      - abc pdr
      - unbounded
-     - PASS (4 s)
+     - PASS (2 s)
    * - coord:cover
      - An element is offered after a job start.
      - c_elem_after_flush
@@ -365,15 +379,133 @@ first step at which its cover statements were reached.
        a_idle_quiet is not vacuous. It fails at once when the idle span
        is dropped from the assertion.
 
-With the memory free, the steps of wb:mem took about 35, 95 and 190
-seconds for steps 23 to 25, doubling at each step, so a run to the
+With the memory free, steps 23, 24 and 25 of wb:mem took about 13, 44
+and 84 s in the run of section 3, doubling at each step, so a run to the
 second merge of a row (step 32) was not attempted. That merge is checked
 only under the memory timing of wb:order. A copy of dsk_wb in which
 every row starts its merge at once, without its ticket, fails
-a_read_after_write at step 13 under the memory timing of wb:cover. sched:once passed steps 0 to 24 (depth 25) on the scheduler with
-resident rows. Steps 23 and 24 took about eight minutes each.
+a_read_after_write at step 13 under the memory timing of wb:cover.
 
-6 Findings
+sched:once passed steps 0 to 24 (depth 25) on the scheduler with
+resident rows, and steps 23 and 24 took about 6 and 8 minutes. A cover
+of the first MAC operation, added to a copy of the harness and searched
+by ``btormc`` in the environment of sched:cover, was first reached at
+bound 25, and a second MAC operation at bound 26. With the one-step
+offset of ``btormc`` the first MAC operation can leave its queue in
+cycle 24 at the earliest, so sched:once at depth 25 checks
+a_mac_valid, a_mac_once and a_mac_once_x on the first MAC operation
+of a first window at most, and no depth below 25 reaches a MAC
+operation in that environment.
+
+6 CI run
+========
+
+``make formal-ci`` runs every task of ``make formal`` in
+``$(BUILD)/formal-ci``, two at a time with the longest first, and fails
+when any task does not pass or leaves no status that can be read. For
+each task it copies the ``.sby`` file into the build folder with the
+CI depth in place of the full depth and a solver time-out of 600 s. The
+CI depths are set in ``formal/formal.mk`` and keep the run to about 8
+minutes on two cores. part:cover at depth 22 reaches two of its three
+covers, so sby reports it as failed. For that task alone the target
+reads the sby log and passes the task when c_out_offered and
+c_list_live are reported reached and no assertion failed.
+
+The run below took 456 s of wall time on two otherwise idle cores of
+the shared machine (``taskset -c 0,1 make formal-ci``), and the task
+times add up to 860 s. The table gives each task's CI depth beside its
+full depth, its result and time in that run, and what the CI depth can
+show. sched:once and sched:bound cannot show their properties at their
+CI depths, so issue-once and the issue bound are checked by
+``make formal`` only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Full depth
+     - CI depth
+     - CI result
+     - Reach at the CI depth
+   * - axi:read
+     - 16
+     - 14
+     - PASS (28 s)
+     - Whole read bursts, which end from step 6. Fewer IDs are in use
+       than at depth 16.
+   * - axi:write
+     - 13
+     - 12
+     - PASS (37 s)
+     - Whole write bursts, which end from step 7.
+   * - axi:reset
+     - 4
+     - 4
+     - PASS (4 s)
+     - As ``make formal``.
+   * - axi:cover
+     - 16
+     - 16
+     - PASS (15 s)
+     - As ``make formal``.
+   * - wb:order
+     - 33
+     - 33
+     - PASS (208 s)
+     - As ``make formal``, including second merges of a row.
+   * - wb:mem
+     - 26
+     - 24
+     - PASS (12 s)
+     - First merges and the C reads after them. As at depth 26, no
+       second merge of a row is reached.
+   * - wb:cover
+     - 34
+     - 34
+     - PASS (24 s)
+     - As ``make formal``.
+   * - part:owner
+     - 23
+     - 23
+     - PASS (106 s)
+     - As ``make formal``.
+   * - part:cover
+     - 45
+     - 22
+     - PASS, c_out_offered and c_list_live reached (102 s)
+     - c_carry_checked (step 41) is not searched.
+   * - sched:once
+     - 25
+     - 21
+     - PASS (107 s)
+     - Cannot show its property. No MAC operation leaves its queue
+       before cycle 24 (section 5), so a_mac_valid, a_mac_once and
+       a_mac_once_x cannot fail, and a_wend_all meets only clusters that
+       own no row of the window.
+   * - sched:bound
+     - 32
+     - 24
+     - PASS (77 s)
+     - Cannot show its property. The first limit runs out in cycle 30
+       (section 5), so a_issue_bound cannot fail below depth 32. The
+       task still fails CI when it no longer builds.
+   * - sched:cover
+     - 32
+     - 32
+     - PASS (138 s)
+     - As ``make formal``.
+   * - coord:idle
+     - unbounded
+     - unbounded
+     - PASS (1 s)
+     - As ``make formal``.
+   * - coord:cover
+     - 24
+     - 24
+     - PASS (1 s)
+     - As ``make formal``.
+
+7 Findings
 ==========
 
 The table lists the proofs that do not pass, each reduced to its
@@ -403,7 +535,7 @@ shortest case.
        window's remaining limit.
 
 
-7 Mutant equivalence proofs
+8 Mutant equivalence proofs
 ===========================
 
 A mutant that survives its unit test is retired by an equivalence proof
@@ -419,7 +551,8 @@ tell the two designs apart. Every partition is proved with the ``sat``
 strategy (temporal induction to depth 5). ``make equiv-<id>`` runs one
 proof in ``$(BUILD)/equiv/<id>`` and fails unless eqy ends with PASS.
 The times below were measured with ``EQUIV_JOBS=1`` except M27, which
-ran two partitions at a time.
+ran two partitions at a time. dsk_part_seed has no submodules, so the
+M33 proof reads it alone.
 
 The table lists the surviving mutants and the result of each proof as
 run.
@@ -455,21 +588,105 @@ run.
      - ``make equiv-M27``
      - PASS, 1,301 partitions (1,519 s)
    * - M33
-     - dsk_part_seed
-     - none
-     - Not attempted, waived by reasoning.
+     - dsk_part_seed, 8 clusters, 2,048 nonzeros, no submodules
+     - ``make equiv-M33``
+     - FAIL, 55 of 57 partitions proved (17 s). The partitions of
+       seed_r and region_r are not proved. In SD_PICK with i_active
+       high, a cluster with a turn and i_walk_busy or i_stop high, the
+       original stays in SD_PICK while the mutant moves to SD_QUEUE and
+       takes the region without a queue read. The induction gives no
+       trace from reset, so this proof does not show whether dsk_part
+       reaches that state. A cover of the state with the walker busy,
+       added to a copy of dsk_part_seed under the part:cover harness,
+       was not reached at depth 30. That harness holds i_stop low, and
+       depth 30 falls short of the list reads of a second window
+       (step 41). M33 stays a survivor until a test kills it
+       or a proof from reset shows it equivalent.
 
 Earlier configurations of M17 and M27 flattened the module with its
 submodules and did not finish in 25 minutes.
 
-8 Simulation form
+9 Simulation form
 =================
 
 Each harness also states its properties as concurrent SVA in the
-branch that is compiled without ``FORMAL``, for a later simulation in
-Verilator. That branch has no environment assumptions, so it only
-holds under a testbench that keeps the rules of section 4. The
-concurrent properties were parsed with ``verilator --lint-only`` and
-were not run in Verilator. In that form fv_coord passes
-``verilator --lint-only -Wall`` without a warning, and fv_sched gives
-one warning of its own (PROCASSINIT on ``started_r``).
+branch that is compiled without ``FORMAL``. That branch has no
+environment assumptions, so it only holds under a testbench that keeps
+the rules of section 4. No testbench instantiates a harness, so these
+forms are not run in Verilator. They were parsed with
+``verilator --lint-only``, where fv_coord passes ``-Wall`` without a
+warning and fv_sched gives one warning of its own (PROCASSINIT on
+``started_r``).
+
+What runs in Verilator are the concurrent assertions at the end of each
+RTL module, which every unit and top-level test compiles with
+``--assert``. The table pairs each proved assertion with the RTL
+assertion that states its rule, as read from the sources. "Same" means
+the RTL assertion states the rule on the unit's own signals, "part"
+means it states a part of the rule, and "none" means that no concurrent
+assertion in the RTL or the testbenches states it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Harness assertion
+     - RTL assertion
+     - Match
+   * - a_ar_hold
+     - dsk_axi_rd a_ar_hold
+     - same
+   * - a_aw_hold, a_w_hold
+     - dsk_axi_wr a_aw_hold, a_w_hold
+     - same
+   * - a_ar_page, a_aw_page
+     - dsk_axi a_page, a_page_w
+     - same
+   * - a_ar_len, a_aw_len
+     - dsk_axi a_page, a_page_w
+     - part. The page sums take the length modulo 128, so a length of
+       128 or more is not caught.
+   * - a_ar_size, a_aw_size
+     - none
+     - none. dsk_axi ties AxSIZE and AxBURST to constants.
+   * - a_ar_id_free
+     - none
+     - none. dsk_axi_rd a_rid_busy checks the ID of a read response,
+       not of an issued read.
+   * - a_w_after_aw
+     - none
+     - none
+   * - a_w_last
+     - dsk_axi_wr a_beats_match
+     - part. WLAST is checked against the final part of the buffered
+       data, not against AWLEN.
+   * - a_reset_quiet
+     - none
+     - none. The AXI checker of the top-level testbench tests it in a
+       clocked procedure, not as a concurrent assertion.
+   * - a_write_order, a_read_after_write
+     - dsk_wb_order a_start_serial, a_start_ticket
+     - part. A merge of an order bucket, which holds every merge of its
+       row, starts only after the write response or drop of the merge
+       before it. The harness checks the requests at the memory side.
+   * - a_window_order
+     - dsk_wb_order a_start_ticket
+     - part. Merges of a bucket start in ticket order, which is the
+       order in which their partials arrive. That partials arrive in
+       the order of their first windows is not asserted.
+   * - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
+     - none
+     - none
+   * - a_issue_bound
+     - none
+     - none
+   * - a_row_count, a_entry_row
+     - dsk_part a_all_listed
+     - part. At the offer, exactly the rows 0 to nrows - 1 have been
+       written to the row lists. The harness checks the list reads.
+   * - a_one_owner
+     - dsk_part a_list_once
+     - same rule on the list writes: no row is written to the row lists
+       twice in one window.
+   * - a_idle_quiet
+     - none
+     - none

@@ -2,53 +2,131 @@
 # formal.mk : SymbiYosys proofs and mutant equivalence proofs
 # =============================================================================
 
-FORMAL_BUILD  := $(BUILD)/formal
 FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
                  wb:order wb:mem wb:cover \
                  part:owner part:cover \
                  sched:once sched:bound sched:cover \
                  coord:idle coord:cover
+FORMAL_RUNS   := $(subst :,-,$(FORMAL_PROOFS))
+FORMAL_JOBS   ?= 1
 
 # -----------------------------------------------------------------------------
-# One proof: formal_one UNIT TASK
+# CI depths
 # -----------------------------------------------------------------------------
-# Prints one line with mode, depth, status and wall time. A failed, errored,
-# timed-out or undecided proof returns non-zero, and so does a proof whose
-# status cannot be read.
+# make formal-ci runs every proof at the depth below instead of the depth of
+# its .sby file, two at a time, with a shorter solver time-out. A proof left
+# out here keeps its full depth. A cover task whose CI depth is short of one
+# of its covers names the covers it must reach, and passes only when sby
+# reports each of them reached and no assertion failed.
+FORMAL_CI_JOBS    ?= 2
+FORMAL_CI_TIMEOUT ?= 600
+
+FORMAL_CI_DEPTH_axi-read    := 14
+FORMAL_CI_DEPTH_axi-write   := 12
+FORMAL_CI_DEPTH_wb-mem      := 24
+FORMAL_CI_DEPTH_part-cover  := 22
+FORMAL_CI_DEPTH_sched-once  := 21
+FORMAL_CI_DEPTH_sched-bound := 24
+
+FORMAL_CI_COVERS_part-cover := c_out_offered c_list_live
+
+# longest first, so that two jobs finish close together
+FORMAL_CI_RUNS := wb-order part-cover sched-once part-owner sched-cover \
+                  $(filter-out wb-order part-cover sched-once part-owner sched-cover,$(FORMAL_RUNS))
+
+ifeq ($(FORMAL_CI),1)
+  FORMAL_BUILD := $(BUILD)/formal-ci
+else
+  FORMAL_BUILD := $(BUILD)/formal
+endif
+
+# -----------------------------------------------------------------------------
+# One proof: formal_one UNIT TASK CI_DEPTH CI_COVERS
+# -----------------------------------------------------------------------------
+# Prints one line with mode, depth, status and wall time and keeps it in
+# <unit>_<task>.result. A failed, errored, timed-out or undecided proof
+# returns non-zero, and so does a proof whose status cannot be read. In a
+# CI run the .sby file is copied with the task's depth and every time-out
+# replaced.
 define formal_one
-  unit=$(1); task=$(2); \
+  unit=$(1); task=$(2); covers="$(4)"; \
   dir=$(FORMAL_BUILD)/$${unit}_$${task}; \
-  mkdir -p $(FORMAL_BUILD); rm -rf $$dir; \
+  mkdir -p $(FORMAL_BUILD); rm -rf $$dir $$dir.result; \
+  sby=formal/$$unit/$$unit.sby; \
+  if [ "$(FORMAL_CI)" = 1 ]; then \
+    sed -E -e 's/^(([a-z]+: )?timeout) [0-9]+$$/\1 $(FORMAL_CI_TIMEOUT)/' \
+      $(if $(3),-e "s/^$$task: depth [0-9]+$$/$$task: depth $(3)/") \
+      $$sby > $$dir.sby; \
+    sby=$$dir.sby; \
+  fi; \
   start=$$(date +%s); \
-  sby -f formal/$$unit/$$unit.sby $$task -d $$dir > $$dir.log 2>&1; \
+  sby -f $$sby $$task -d $$dir > $$dir.log 2>&1; \
   seconds=$$(( $$(date +%s) - start )); \
   result=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1); \
   [ -n "$$result" ] || result=ERROR; \
-  mode=$$(awk -v t="$$task:" '$$1 == t && $$2 == "mode" { print $$3 }' \
-          formal/$$unit/$$unit.sby); \
-  depth=$$(awk -v t="$$task:" '$$1 == t && $$2 == "depth" { print $$3 }' \
-           formal/$$unit/$$unit.sby); \
+  note=; \
+  if [ -n "$$covers" ] && { [ "$$result" = PASS ] || [ "$$result" = FAIL ]; }; then \
+    result=PASS; note=" reached:"; \
+    grep -Eq "Assert( .*)? failed" $$dir.log && result=FAIL; \
+    for cover in $$covers; do \
+      if grep -Eq "Reached cover statement in step [0-9]+ at .*: $$cover( |$$)" $$dir.log; then \
+        note="$$note $$cover"; else result=FAIL; fi; \
+    done; \
+  fi; \
+  mode=$$(awk -v t="$$task:" '$$1 == t && $$2 == "mode" { print $$3 }' $$sby); \
+  depth=$$(awk -v t="$$task:" '$$1 == t && $$2 == "depth" { print $$3 }' $$sby); \
   [ -n "$$depth" ] || depth=none; \
-  printf 'formal %-16s %-6s depth %-4s %-8s %6d s\n' "$$unit:$$task" "$$mode" "$$depth" "$$result" "$$seconds"; \
+  printf 'formal %-16s %-6s depth %-4s %-8s %6d s%s\n' \
+    "$$unit:$$task" "$$mode" "$$depth" "$$result" "$$seconds" "$$note" | tee $$dir.result; \
   [ "$$result" = PASS ]
 endef
 
-.PHONY: formal
+# -----------------------------------------------------------------------------
+# Summary: formal_summary NAME
+# -----------------------------------------------------------------------------
+# Lists every proof in order. A proof without a result line counts as failed.
+define formal_summary
+  failed=0; \
+  echo "$(1) summary:"; \
+  for run in $(FORMAL_RUNS); do \
+    file=$(FORMAL_BUILD)/$${run/-/_}.result; \
+    if [ -s $$file ]; then cat $$file; else echo "formal $${run/-/:} no result"; fi; \
+    [ -s $$file ] && [ "$$(awk '{ print $$6 }' $$file)" = PASS ] || failed=$$((failed + 1)); \
+  done; \
+  if [ $$failed -ne 0 ]; then \
+    echo "$(1): $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; \
+  fi; \
+  echo "$(1): all $(words $(FORMAL_PROOFS)) proofs passed"
+endef
+
+# -----------------------------------------------------------------------------
+# Targets
+# -----------------------------------------------------------------------------
+# make formal runs every proof at full depth, FORMAL_JOBS at a time.
+# make formal-ci runs them at the CI depths, two at a time.
+.PHONY: formal formal-ci
 formal:
-	@failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  ( $(call formal_one,$${proof%%:*},$${proof##*:}) ) || failed=$$((failed + 1)); \
-	done; \
-	if [ $$failed -ne 0 ]; then \
-	  echo "formal: $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; \
-	fi; \
-	echo "formal: all $(words $(FORMAL_PROOFS)) proofs passed"
+	@rm -f $(BUILD)/formal/*.result; \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) FORMAL_CI=0 \
+	  $(addprefix formal-,$(FORMAL_RUNS)) 2> /dev/null; \
+	$(MAKE) --no-print-directory FORMAL_CI=0 formal-summary NAME=formal
+
+formal-ci:
+	@rm -f $(BUILD)/formal-ci/*.result; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_CI_JOBS) FORMAL_CI=1 \
+	  $(addprefix formal-,$(FORMAL_CI_RUNS)) 2> /dev/null; \
+	echo "formal-ci: $$(( $$(date +%s) - start )) s wall"; \
+	$(MAKE) --no-print-directory FORMAL_CI=1 formal-summary NAME=formal-ci
+
+.PHONY: formal-summary
+formal-summary:
+	@$(call formal_summary,$(NAME))
 
 # make formal-sched-bound runs the proof sched:bound alone
-FORMAL_ONE := $(addprefix formal-,$(subst :,-,$(FORMAL_PROOFS)))
-.PHONY: $(FORMAL_ONE)
-$(FORMAL_ONE): formal-%:
-	@proof=$*; $(call formal_one,$${proof%%-*},$${proof#*-})
+.PHONY: $(addprefix formal-,$(FORMAL_RUNS))
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+	@proof=$*; $(call formal_one,$${proof%%-*},$${proof#*-},$(if $(filter 1,$(FORMAL_CI)),$(FORMAL_CI_DEPTH_$*)),$(if $(filter 1,$(FORMAL_CI)),$(FORMAL_CI_COVERS_$*)))
 
 # -----------------------------------------------------------------------------
 # Mutant equivalence: make equiv-M17
@@ -57,7 +135,7 @@ $(FORMAL_ONE): formal-%:
 # file in mutant/. eqy prints PASS only when every partition is proved, and
 # any other outcome fails the target.
 EQUIV_BUILD   := $(BUILD)/equiv
-EQUIV_MUTANTS := M06 M17 M27
+EQUIV_MUTANTS := M06 M17 M27 M33
 EQUIV_JOBS    ?= 2
 
 .PHONY: equiv $(addprefix equiv-,$(EQUIV_MUTANTS))
