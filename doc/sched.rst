@@ -133,10 +133,16 @@ at most two opens in flight. The table gives the stages.
    * - 2
      - row info read at the row id
    * - 4
-     - key index read at the output key
+     - key index arrays read at the output key
+   * - 5
+     - ways compared with the key and cluster, valid bits of both sets read
    * - 6
-     - install: the key index result (hit and slot for this cluster, or a
-       free place), the cluster's slot decision and the index write
+     - later index writes forwarded, hit and free way picked
+   * - 7
+     - install: the cluster's slot decision and the index update, which is
+       registered
+   * - 8
+     - index update written to the valid bits and both array copies
 
 A row that hits on its own cluster reuses its slot. A row that misses
 takes a never-used slot, then a returned slot, then the prefetched victim.
@@ -186,13 +192,22 @@ Doeskin-SpTC microarchitecture, section 6, and an unused product has its
 valid bit, key id and value field at zero. Groups never mix rows, so only
 the last group of a row can be partial.
 
+A context whose row has at most PREOPEN_LEFT (8) records still to come
+requests the cluster's next row ahead of the row end. The install places
+that row in the context's next-row register, and the context loads it in
+the cycle in which the last group of the current row is pushed, so a row
+end does not wait for the open pipeline when the next row has been
+installed by then. A free context takes a row that waits in another
+context's next-row register, so no installed row waits while a context is
+free. A free context is always preferred as the target of an open.
+
 Operations are pushed in strict rotation over the eight contexts. The
 rotation waits at a context that has no complete group, and waits at a
-free context while rows remain to be opened. It skips a free context only
-once every row of the window has been opened. Two operations of one row
-are therefore at least eight queue entries apart, so at least 8 cycles
-(L_ADD_MAX) apart at the cluster, unless fewer than eight rows of the
-cluster are still unfinished.
+free context while rows remain to be opened or a next-row register is
+full. It skips a free context only once every row of the window has been
+opened and started. Two operations of one row are therefore at least eight
+queue entries apart, so at least 8 cycles (L_ADD_MAX) apart at the
+cluster, unless fewer than eight rows of the cluster are still unfinished.
 
 6 Slots and resident rows
 =========================
@@ -218,10 +233,10 @@ cluster and the slot, and its valid bit is a flop. The valid bits take one
 insert and one delete per cycle. Both come from the install stage of the
 open pipeline, which serves one cluster per cycle, so the delete of the
 installing cluster (a leaving row or an indexed victim) is the only one in
-that cycle. A key k of KEY_W bits
-uses set h0(k) of sub-table 0 and h1(k) of sub-table 1, where fold(x) is
-the XOR of the SET_W-bit pieces of x (bit b of x goes to bit b mod SET_W)
-and
+that cycle. The update is registered and written in the next cycle. A key
+k of KEY_W bits uses set h0(k) of sub-table 0 and h1(k) of sub-table 1,
+where fold(x) is the XOR of the SET_W-bit pieces of x (bit b of x goes to
+bit b mod SET_W) and
 
 * h0(k) = fold(k),
 * h1(k) = fold(rotl(k, 13) XOR (k >> 7)) on 48 bits.
@@ -230,24 +245,33 @@ A new row goes to the sub-table whose set has fewer valid ways, sub-table 0
 on a tie, in the lowest free way. When both sets are full the row is opened
 unindexed: it owns its slot, cannot be found or evicted, and drains in the
 UNIDX phase of the cluster's next section. A full set therefore never
-stalls allocation or overwrites a live entry. A way written in the cycle
-of a lookup read or the one after is masked from that lookup, because the
-read returned the older entry.
+stalls allocation or overwrites a live entry.
 
-The victim order is a clock (second-chance) order per cluster. Every owned, indexed slot
-has one entry in the cluster's victim queue. A background step pops the
-head each cycle while no victim is held: a free or unindexed slot is
-dropped, a slot used in the current or previous window goes back to the
-tail, and a candidate is read from the resident record into the victim
-register. The victim register is checked again at use and returned to the
-queue when its row has been used since. The order approximates recency by
-latest window: rows that keep being used move behind rows that were not.
-No RAM is searched, and a victim costs at most one pass over the queue.
-The reference model measured a class-queue order (four FIFOs by the
-number of windows that used the row) as better than recency by latest
-window, with about 4% fewer merges and 20% fewer B fetches on the full
-Zipf tensor of the throughput target. That order is not built, and the clock order was
-not measured in the model.
+A lookup reads the arrays in cycle 4 and the valid bits in cycle 5, and
+the updates written after those reads are forwarded in cycle 6. An array
+write in cycles 4 to 6 replaces the compare of its way with a compare
+against the written entry, and a valid-bit update in cycles 5 and 6 sets
+or clears the bit. The lookup one stage ahead makes its install decision
+in the same cycle as this pick, so the free way that it was offered counts
+as taken, whether or not it inserts. Its delete is known only at the
+install, where a hit on the way that it deletes becomes a miss. Back-to-
+back lookups of one key therefore see each other's updates, and a row
+whose set is full only because of the reserved way opens unindexed.
+
+The victim order is a clock (second-chance) order per cluster. Every
+owned, indexed slot has one entry in the cluster's victim queue. A
+background step pops the head each cycle while no victim is held: a free
+or unindexed slot is dropped, a slot used in the current or previous
+window goes back to the tail, and a candidate is read from the resident
+record into the victim register. The victim register is checked again at
+use and returned to the queue when its row has been used since. The order
+approximates recency by latest window: rows that keep being used move
+behind rows that were not. No RAM is searched, and a victim costs at most
+one pass over the queue. The reference model measured a class-queue order
+(four FIFOs by the number of windows that used the row) as better than
+recency by latest window, with about 4% fewer merges and 20% fewer B
+fetches on the full Zipf tensor of the throughput target. That order is
+not built, and the clock order was not measured in the model.
 
 The tables of one cluster are listed below.
 
@@ -311,24 +335,26 @@ c_lines = 8, FP32, queues always ready).
      - Measured
    * - one window, acceptance to release
      - 448 cycles
-     - 531 cycles, clusters done after 401 to 531 cycles (0.48 to 0.64
+     - 464 cycles, clusters done after 395 to 531 cycles (0.48 to 0.65
        nonzeros per cycle per cluster)
    * - eight windows, 40% of rows carried, 20% recurring, 10% moved,
        worst window
      - 448 cycles
-     - 487 to 558 cycles per window (0.42 to 0.68 nonzeros per cycle per
-       cluster), 731 evictions
+     - 442 to 529 cycles per window (0.39 to 0.68 nonzeros per cycle per
+       cluster), 728 evictions
 
-Both miss the budget, and the test is listed as a known issue. The walk of
-one context runs at one nonzero every four cycles, and the rotation over
-eight contexts reaches one per cycle per cluster only while all eight hold
-rows. When a row ends, its context stays free until the next open installs
-a row there, and the rotation waits at it for the open pipeline's latency
-(about eleven cycles to the first group). Rows of eight nonzeros on
-average make that wait frequent. Opening rows ahead into a small ready
-queue, from which a freed context loads at once, removes the wait and
-leaves the shared open pipeline (one row per cycle, 256 rows per window)
-as the limit.
+Both miss the budget, and the test is listed as a known issue. Before the
+next-row registers of section 5 the same test gave 531 cycles for one
+window and 487 to 558 for the eight. The walk of one context runs at one
+nonzero every four cycles, and the rotation reaches one operation per
+cycle per cluster only while all eight contexts hold a complete group in
+turn. Each nonzero takes one record read, and a cluster issues one read
+per cycle, so a read lost to another cluster on the same bank can cost the
+cluster a cycle of its rotation. The open pipeline serves one row per
+cycle for all clusters, 256 rows in a full window, so the opens alone
+take 256 of the 448 cycles. How much each of these costs was not
+measured. A second record read per cluster and an open pipeline of two
+rows per cycle are the changes they point to, and neither was tried.
 
 dsk_top connects the record tap of dsk_window and sets FILL_TAP = 1. With
 FILL_TAP = 0 the copy runs at one record per cycle and a full window takes
@@ -341,13 +367,22 @@ Most of the unit's logic is in three places: the valid bits of the key
 index (2 x 4 x N_CLUSTERS x ACC_LINES / 4 flops), the per-slot state of
 each cluster's resident rows (five flop arrays of ACC_LINES entries with
 several read and write ports each), and the link halves of the record copy
-(2 x N_CLUSTERS banks of 2 x WINDOW_NNZ / (2 x N_CLUSTERS) x 11 bits, each
-below the 4,096 bits at which a RAM wrapper tiles macros). The key index
-once had a delete port per cluster on its valid bits. Because deletes
-come only from the install stage, which serves one cluster per cycle,
-they share one port. The job constants that the clusters read (prod_log2,
-val_bytes_log2, c_lines, c_rows_cap) are registered in dsk_sched, because
-the slot decision that they feed ends at the index write data.
+(2 x N_CLUSTERS banks of 2 x WINDOW_NNZ / (2 x N_CLUSTERS) x 11 bits). A
+link bank holds 2,816 bits, below the 4,096 bits at which the RAM wrappers
+tile macros, so it stays in flops. The per-slot state has up to five read
+addresses per cycle, so it does not fit a one-read RAM. The key index has
+one delete port on its valid bits, because deletes come only from the
+install stage, which serves one cluster per cycle. The job constants that
+the clusters read (prod_log2, val_bytes_log2, c_lines, c_rows_cap) are
+registered in dsk_sched.
+
+The key index lookup is split over three cycles (section 6). The valid
+bits of both sets are read into a register one cycle after the arrays,
+the hit and the free way are picked from registered values in the next
+cycle, and the index update from the install stage is registered before
+it is written. No path therefore runs from the valid-bit read through the
+slot decision to the valid-bit write, which was the critical path before
+the split (8.3 ns at product size through 38 levels).
 
 ``make synth-dsk_sched`` synthesizes the unit with FILL_TAP = 1, as dsk_top
 instantiates it. The unit is mapped module by module
@@ -368,33 +403,29 @@ The table gives the synthesis results at the slow corner before placement.
      - Worst setup slack
      - Make target
    * - two clusters, 512 nonzeros
-     - 208,963
-     - 59,739
+     - 211,646
+     - 60,257
      - 120
-     - +127 ps
+     - +528 ps (no failing endpoint)
      - ``make synth-dsk_sched SYNTH_CONFIG=layout``
    * - product
-     - 833,908
-     - 237,694
+     - 848,590
+     - 239,699
      - 480
-     - -5,349 ps (20,919 failing endpoints)
+     - +458 ps (no failing endpoint)
      - ``make synth-dsk_sched``
 
-The worst path of the two-cluster run (35 levels) starts at the set
-address of an index lookup, reads the valid bits of the set, picks the
-free way, passes the slot decision of the installing cluster, and ends at
-the valid bit that the insert sets. Two unbuffered nets on it (fanout 34
-at the cluster select and fanout 10 into the index) take 1.4 ns of the
-2.85 ns. At product size the valid array is four times larger and the
-cluster select eight-way, and the same path takes 8.3 ns through 38
-levels. It needs the lookup, the way choice and the valid-bit write in
-stages of their own.
-
-Of the 208,963 cells of the two-cluster run, the four link banks of the
-record copy take 64,135 (about 5.7 cells per stored bit) and the two
-resident-row modules 78,002. The link banks grow with WINDOW_NNZ and the
-resident-row modules with N_CLUSTERS, so at product size (four times each)
-they are the share to move into macros.
+In both runs the worst path starts at the input ``i_stop``, which gates
+the open requests of the clusters, and ends at the list read address
+``o_list_rd`` after the round-robin grant of the open pipeline, with
+900 ps of input and output delay (24 levels in the product run, 18 in the
+two-cluster run). The worst path between registers runs through the
+install decision of a resident-row module, the slot it names and the read
+of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
+with +475 ps through 34 levels in the product run and +761 ps through 40
+levels in the two-cluster run. The product run was made before the
+next-row threshold of section 5 was raised from three records to eight,
+which changes one compare constant, and it was not repeated after that.
 
 9 Verification
 ==============
@@ -467,8 +498,10 @@ to 512 rows with slow slot return, a window with one output row, a window
 with one key, all rows on one cluster, and a single-window job.
 Concurrent assertions in the RTL cover the invariants: no slot allocated
 while owned, victims of window w - 2 or older only, at most two windows on
-the compute side, one index hit per lookup, and no index insert into a
-valid way.
+the compute side, one index hit per lookup, no index insert into a valid
+way, no insert and delete of one cycle on the same way, no insert by the
+lookup ahead of the same key and cluster, and next-row registers in use
+only during the MAC phase.
 
 10 Known issues and limits
 ==========================
@@ -476,8 +509,8 @@ valid way.
 The list below gives what is open in this unit.
 
 * ``make test-sched-throughput`` misses its 448-cycle budget (section 7).
-* ``make synth-dsk_sched`` at product size has not finished, so 3.0 ns is
-  not verified there (section 8).
+* The synthesis slacks of section 8 are before placement, with
+  unbuffered high-fanout nets.
 * The victim order is the clock order, not the class-queue order that the
   reference model recommends (section 6).
 * A row placed on its resident cluster must sit in the list prefix counted

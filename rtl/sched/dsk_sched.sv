@@ -85,7 +85,7 @@ module dsk_sched
   localparam int unsigned IDX_SETS = (N_CLUSTERS * ACC_LINES) / 4;
   localparam int unsigned LOC_W = 1 + $clog2(IDX_SETS) + 2;
   localparam int unsigned LOOKUP_AT = LIST_RD_LAT + WIN_RD_LAT;
-  localparam int unsigned OPEN_LAT = LOOKUP_AT + 2;
+  localparam int unsigned OPEN_LAT = LOOKUP_AT + 3;
 
   typedef enum logic {
     T_IDLE,

@@ -98,6 +98,7 @@ module dsk_sched_cluster
   localparam int unsigned Q_CNT_W = $clog2(QDEPTH + 3);
   localparam int unsigned MAX_INFLIGHT = 2;
   localparam int unsigned RETRY_CNT_W = $clog2(ACC_LINES + 3);
+  localparam int unsigned PREOPEN_LEFT = 8;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -116,6 +117,12 @@ module dsk_sched_cluster
     C_OPENING,
     C_ACTIVE
   } ctx_state_e;
+
+  typedef enum logic [1:0] {
+    N_NONE,
+    N_OPENING,
+    N_READY
+  } next_state_e;
 
   phase_e              phase_r;
   logic   [ WIN_W-1:0] window_r;
@@ -206,42 +213,68 @@ module dsk_sched_cluster
   // ---------------------------------------------------------------------------
   // Open contexts
   // ---------------------------------------------------------------------------
-  ctx_state_e [  OPEN_ROWS-1:0]                         ctx_state_r;
-  logic       [  OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
-  logic       [  OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
-  logic       [  OPEN_ROWS-1:0][   CNT_W-1:0]           ctx_left_r;
-  logic       [  OPEN_ROWS-1:0]                         ctx_wait_r;
-  logic       [  OPEN_ROWS-1:0]                         ctx_end_r;
-  logic       [  OPEN_ROWS-1:0]                         grp_full_r;
-  logic       [  OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
-  logic       [  OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
-  logic       [  OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
-  logic       [  OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
+  ctx_state_e  [  OPEN_ROWS-1:0]                         ctx_state_r;
+  logic        [  OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
+  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
+  logic        [  OPEN_ROWS-1:0][   CNT_W-1:0]           ctx_left_r;
+  logic        [  OPEN_ROWS-1:0]                         ctx_wait_r;
+  logic        [  OPEN_ROWS-1:0]                         ctx_end_r;
+  logic        [  OPEN_ROWS-1:0]                         grp_full_r;
+  logic        [  OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
+  logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
+  logic        [  OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
+  logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
 
-  logic       [  OPEN_ROWS-1:0]                         ctx_free;
-  logic       [  OPEN_ROWS-1:0]                         free_grant;
-  logic                                                 any_free;
-  logic       [      CTX_W-1:0]                         first_free;
-  logic                                                 all_opened;
-  logic       [            2:0]                         grp_size;
+  // next row of a context, opened while its current row ends
+  next_state_e [  OPEN_ROWS-1:0]                         nxt_state_r;
+  logic        [  OPEN_ROWS-1:0][  SLOT_W-1:0]           nxt_slot_r;
+  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           nxt_head_r;
+  logic        [  OPEN_ROWS-1:0][   CNT_W-1:0]           nxt_degree_r;
+  logic        [  OPEN_ROWS-1:0]                         ctx_pre;
+  logic        [  OPEN_ROWS-1:0]                         pre_grant;
+  logic                                                  any_pre;
+  logic        [      CTX_W-1:0]                         first_pre;
+  logic        [      CTX_W-1:0]                         open_target;
+  logic                                                  inst_direct;
+  logic                                                  end_now;
+  logic                                                  end_now_any;
+  logic        [  OPEN_ROWS-1:0]                         nxt_ready;
+  logic        [  OPEN_ROWS-1:0]                         ready_grant;
+  logic                                                  any_ready;
+  logic        [      CTX_W-1:0]                         first_ready;
+  logic                                                  steal;
+  logic                                                  pre_take;
+
+  logic        [  OPEN_ROWS-1:0]                         ctx_free;
+  logic        [  OPEN_ROWS-1:0]                         free_grant;
+  logic                                                  any_free;
+  logic        [      CTX_W-1:0]                         first_free;
+  logic                                                  all_opened;
+  logic        [            2:0]                         grp_size;
 
   // Rejected opens wait here. They go before the next list entry once
   // victims may be taken, and only then, so they never hold up the lookups
   // that open the victim gate.
-  logic                                                 retry_valid;
-  logic       [     SLOT_W-1:0]                         retry_idx;
-  logic                                                 retry_pop;
-  logic                                                 retry_push_ready;
-  logic       [RETRY_CNT_W-1:0]                         retry_count;
-  logic                                                 retry_first;
+  logic                                                  retry_valid;
+  logic        [     SLOT_W-1:0]                         retry_idx;
+  logic                                                  retry_pop;
+  logic                                                  retry_push_ready;
+  logic        [RETRY_CNT_W-1:0]                         retry_count;
+  logic                                                  retry_first;
 
   assign grp_size   = 3'd1 << i_prod_log2;
   // The retry count covers an entry still on its way through the FIFO.
   assign all_opened = (open_idx_r == rows_r) && (retry_count == '0) && (inflight_r == '0);
 
+  // A context whose row has at most PREOPEN_LEFT records to come opens its
+  // next row ahead, so the rotation does not wait for the open pipeline when
+  // the row ends.
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
       ctx_free[k] = (ctx_state_r[k] == C_FREE);
+      ctx_pre[k] = (ctx_state_r[k] == C_ACTIVE) && (nxt_state_r[k] == N_NONE)
+                   && (ctx_left_r[k] <= CNT_W'(PREOPEN_LEFT));
+      nxt_ready[k] = (nxt_state_r[k] == N_READY);
     end
   end
 
@@ -253,6 +286,26 @@ module dsk_sched_cluster
       .o_index(first_free),
       .o_valid(any_free)
   );
+
+  dsk_arb_fixed #(
+      .N(OPEN_ROWS)
+  ) u_first_pre (
+      .i_req  (ctx_pre),
+      .o_grant(pre_grant),
+      .o_index(first_pre),
+      .o_valid(any_pre)
+  );
+
+  dsk_arb_fixed #(
+      .N(OPEN_ROWS)
+  ) u_first_ready (
+      .i_req  (nxt_ready),
+      .o_grant(ready_grant),
+      .o_index(first_ready),
+      .o_valid(any_ready)
+  );
+
+  assign open_target = any_free ? first_free : first_pre;
 
   dsk_fifo_ram #(
       .WIDTH(SLOT_W),
@@ -280,13 +333,14 @@ module dsk_sched_cluster
   assign leave_req = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
   assign victim_gate = (looked_r >= carried_r);
   assign retry_first = retry_valid && (victim_gate || (open_idx_r == rows_r));
-  assign row_req = (phase_r == P_MAC) && any_free && (retry_first || (open_idx_r != rows_r));
+  assign row_req = (phase_r == P_MAC) && (any_free || any_pre) && !steal
+                   && (retry_first || (open_idx_r != rows_r));
   assign o_open_req   = (leave_req || row_req) && can_open && (inflight_r < 2'(MAX_INFLIGHT))
                         && !i_stop;
   assign o_open_leave = leave_req;
   assign o_open_idx   = leave_req ? leave_idx_r[SLOT_W-1:0]
                       : retry_first ? retry_idx : open_idx_r[SLOT_W-1:0];
-  assign o_open_ctx = first_free;
+  assign o_open_ctx = open_target;
   assign o_open_retry = !leave_req && retry_first;
   assign row_grant = i_open_grant && !leave_req;
   assign retry_pop = row_grant && retry_first;
@@ -360,7 +414,7 @@ module dsk_sched_cluster
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
-      live[k] = !ctx_free[k] || !all_opened;
+      live[k] = !ctx_free[k] || !all_opened || any_ready;
     end
     for (int j = 0; j < int'(OPEN_ROWS); j++) begin
       live_rot[j] = live[CTX_W'(rot_r+CTX_W'(j))];
@@ -383,6 +437,11 @@ module dsk_sched_cluster
   assign mac_push   = (phase_r == P_MAC) && cand_ready && !drain_valid && push_ready && !i_stop;
   assign mac_done   = all_opened && !cand_any && !drain_valid;
 
+  // A free context takes a next row that waits behind another context's
+  // row, so a row never waits while a context is free.
+  assign steal      = any_free && any_ready && !(end_now_any && (cand == first_ready));
+  assign pre_take   = row_grant && !any_free;
+
   always_comb begin
     mac_op        = '0;
     mac_op.kind   = OP_MAC;
@@ -400,6 +459,7 @@ module dsk_sched_cluster
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ctx_state_r <= {OPEN_ROWS{C_FREE}};
+      nxt_state_r <= {OPEN_ROWS{N_NONE}};
       ctx_wait_r  <= '0;
       ctx_end_r   <= '0;
       grp_full_r  <= '0;
@@ -409,17 +469,12 @@ module dsk_sched_cluster
         rot_r <= '0;
       end
 
-      // reserve
-      if (row_grant) begin
+      // reserve a free context or the next row of an ending one
+      if (row_grant && any_free) begin
         ctx_state_r[first_free] <= C_OPENING;
       end
-
-      // install or give the context back
-      if (inst_row) begin
-        ctx_state_r[i_ev_ctx] <= inst_ok ? C_ACTIVE : C_FREE;
-        ctx_wait_r[i_ev_ctx]  <= 1'b0;
-        ctx_end_r[i_ev_ctx]   <= 1'b0;
-        grp_full_r[i_ev_ctx]  <= 1'b0;
+      if (pre_take) begin
+        nxt_state_r[first_pre] <= N_OPENING;
       end
 
       // record read issued
@@ -438,19 +493,59 @@ module dsk_sched_cluster
         end
       end
 
-      // emitted
+      // emitted, and at a row end the next row moves in
       if (mac_push) begin
         grp_full_r[cand] <= 1'b0;
         rot_r            <= cand + 1'b1;
         if (ctx_end_r[cand]) begin
-          ctx_state_r[cand] <= C_FREE;
+          nxt_state_r[cand] <= N_NONE;
+          unique case (nxt_state_r[cand])
+            N_READY: begin
+              ctx_end_r[cand]  <= 1'b0;
+              ctx_wait_r[cand] <= 1'b0;
+            end
+            N_OPENING: ctx_state_r[cand] <= C_OPENING;
+            default:   ctx_state_r[cand] <= (pre_take && (first_pre == cand)) ? C_OPENING : C_FREE;
+          endcase
         end
+      end
+
+      // install into the context, or into its next row while the row runs
+      if (inst_row) begin
+        if (inst_direct) begin
+          ctx_state_r[i_ev_ctx] <= inst_ok ? C_ACTIVE : C_FREE;
+          ctx_wait_r[i_ev_ctx]  <= 1'b0;
+          ctx_end_r[i_ev_ctx]   <= 1'b0;
+          grp_full_r[i_ev_ctx]  <= 1'b0;
+          nxt_state_r[i_ev_ctx] <= N_NONE;
+        end else begin
+          nxt_state_r[i_ev_ctx] <= inst_ok ? N_READY : N_NONE;
+        end
+      end
+
+      if (steal) begin
+        ctx_state_r[first_free]  <= C_ACTIVE;
+        ctx_wait_r[first_free]   <= 1'b0;
+        ctx_end_r[first_free]    <= 1'b0;
+        grp_full_r[first_free]   <= 1'b0;
+        nxt_state_r[first_ready] <= N_NONE;
       end
     end
   end
 
+  // An install into the context whose row ends in the same cycle loads the
+  // context itself.
+  assign end_now_any = mac_push && ctx_end_r[cand];
+  assign end_now     = end_now_any && (cand == i_ev_ctx);
+  assign inst_direct = (ctx_state_r[i_ev_ctx] == C_OPENING) || end_now;
+
   always_ff @(posedge i_clk) begin
-    if (inst_row) begin
+    if (inst_row && !inst_direct) begin
+      nxt_slot_r[i_ev_ctx]   <= inst_slot;
+      nxt_head_r[i_ev_ctx]   <= i_ev_head;
+      nxt_degree_r[i_ev_ctx] <= i_ev_degree;
+    end
+    if (inst_row && inst_direct) begin
       ctx_slot_r[i_ev_ctx]  <= inst_slot;
       ctx_next_r[i_ev_ctx]  <= i_ev_head;
       ctx_left_r[i_ev_ctx]  <= i_ev_degree;
@@ -477,6 +572,20 @@ module dsk_sched_cluster
       grp_valid_r[cand] <= '0;
       grp_value_r[cand] <= '0;
       grp_key_r[cand]   <= '0;
+      if (ctx_end_r[cand] && (nxt_state_r[cand] == N_READY)) begin
+        ctx_slot_r[cand] <= nxt_slot_r[cand];
+        ctx_next_r[cand] <= nxt_head_r[cand];
+        ctx_left_r[cand] <= nxt_degree_r[cand];
+      end
+    end
+    if (steal) begin
+      ctx_slot_r[first_free]  <= nxt_slot_r[first_ready];
+      ctx_next_r[first_free]  <= nxt_head_r[first_ready];
+      ctx_left_r[first_free]  <= nxt_degree_r[first_ready];
+      grp_cnt_r[first_free]   <= '0;
+      grp_valid_r[first_free] <= '0;
+      grp_value_r[first_free] <= '0;
+      grp_key_r[first_free]   <= '0;
     end
   end
 
@@ -635,7 +744,7 @@ module dsk_sched_cluster
   // One-hot grants and record fields that only the row cache follows
   /* verilator lint_off UNUSEDSIGNAL */
   logic cluster_unused;
-  assign cluster_unused = ^{free_grant, rot_grant, rec_pick};
+  assign cluster_unused = ^{free_grant, pre_grant, ready_grant, rot_grant, rec_pick};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -649,7 +758,10 @@ module dsk_sched_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rec_grant |-> o_rec_req);
   a_install_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    inst_row |-> (ctx_state_r[i_ev_ctx] == C_OPENING));
+    inst_row |-> ((ctx_state_r[i_ev_ctx] == C_OPENING) || (nxt_state_r[i_ev_ctx] == N_OPENING)));
+  a_next_on_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (nxt_state_r != {OPEN_ROWS{N_NONE}}) |-> (phase_r == P_MAC));
   a_rec_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     rec_valid |-> (ctx_wait_r[rec_ctx] && ctx_state_r[rec_ctx] == C_ACTIVE));

@@ -70,7 +70,7 @@ module dsk_sched_index
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Entries and valid bits
+  // Entries and write requests
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KEY_W-1:0]  okey;
@@ -78,26 +78,81 @@ module dsk_sched_index
     logic [SLOT_W-1:0] slot;
   } entry_t;
 
+  typedef struct packed {
+    logic             ins;
+    logic [LOC_W-1:0] ins_loc;
+    entry_t           entry;
+    logic             del;
+    logic [LOC_W-1:0] del_loc;
+  } write_t;
+
   localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned HIST = 3;
 
-  logic [1:0][ SETS-1:0][WAYS-1:0] valid_r;
-  logic [1:0][SET_W-1:0]           ins_set;
-  logic                            ins_table;
-  logic [1:0]                      ins_way;
+  // Updates from the install stage are registered and applied a cycle later.
+  // wr_r[0] is applied in the current cycle, wr_r[1] and wr_r[2] in the two
+  // before it, and the lookup stages forward them.
+  write_t [HIST-1:0] wr_r;
+  write_t            wr_nxt;
 
-  assign ins_table = i_ins_loc[LOC_W-1];
-  assign ins_set   = {2{i_ins_loc[2+:SET_W]}};
-  assign ins_way   = i_ins_loc[1:0];
+  assign wr_nxt = '{
+          ins: i_ins_en,
+          ins_loc: i_ins_loc,
+          entry: '{okey: i_ins_okey, cluster: i_ins_cluster, slot: i_ins_slot},
+          del: i_del_en,
+          del_loc: i_del_loc
+      };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      for (int h = 0; h < int'(HIST); h++) begin
+        wr_r[h].ins <= 1'b0;
+        wr_r[h].del <= 1'b0;
+      end
+    end else begin
+      wr_r[0].ins <= wr_nxt.ins;
+      wr_r[0].del <= wr_nxt.del;
+      for (int h = 1; h < int'(HIST); h++) begin
+        wr_r[h].ins <= wr_r[h-1].ins;
+        wr_r[h].del <= wr_r[h-1].del;
+      end
+    end
+    wr_r[0].ins_loc <= wr_nxt.ins_loc;
+    wr_r[0].entry   <= wr_nxt.entry;
+    wr_r[0].del_loc <= wr_nxt.del_loc;
+    for (int h = 1; h < int'(HIST); h++) begin
+      wr_r[h].ins_loc <= wr_r[h-1].ins_loc;
+      wr_r[h].entry   <= wr_r[h-1].entry;
+      wr_r[h].del_loc <= wr_r[h-1].del_loc;
+    end
+  end
+
+  typedef struct packed {
+    logic             table_sel;
+    logic [SET_W-1:0] set;
+    logic [1:0]       way;
+  } loc_t;
+
+  loc_t ins_at;
+  loc_t del_at;
+
+  assign ins_at = loc_t'(wr_r[0].ins_loc);
+  assign del_at = loc_t'(wr_r[0].del_loc);
+
+  // ---------------------------------------------------------------------------
+  // Valid bits
+  // ---------------------------------------------------------------------------
+  logic [1:0][SETS-1:0][WAYS-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       valid_r <= '0;
     end else begin
-      if (i_del_en) begin
-        valid_r[i_del_loc[LOC_W-1]][i_del_loc[2+:SET_W]][i_del_loc[1:0]] <= 1'b0;
+      if (wr_r[0].del) begin
+        valid_r[del_at.table_sel][del_at.set][del_at.way] <= 1'b0;
       end
-      if (i_ins_en) begin
-        valid_r[ins_table][ins_set[0]][ins_way] <= 1'b1;
+      if (wr_r[0].ins) begin
+        valid_r[ins_at.table_sel][ins_at.set][ins_at.way] <= 1'b1;
       end
     end
   end
@@ -109,19 +164,17 @@ module dsk_sched_index
   logic   [1:0][SET_W-1:0] dir_set;
   entry_t [1:0][ WAYS-1:0] lk_rdata;
   entry_t [1:0][ WAYS-1:0] dir_rdata;
-  entry_t                  ins_entry;
 
   assign lk_set[0]  = hash_0(i_lk_okey);
   assign lk_set[1]  = hash_1(i_lk_okey);
   assign dir_set[0] = hash_0(i_dir_okey);
   assign dir_set[1] = hash_1(i_dir_okey);
-  assign ins_entry  = '{okey: i_ins_okey, cluster: i_ins_cluster, slot: i_ins_slot};
 
   for (genvar t = 0; t < 2; t++) begin : g_table
     for (genvar v = 0; v < int'(WAYS); v++) begin : g_way
       logic way_we;
 
-      assign way_we = i_ins_en && (ins_table == 1'(t)) && (ins_way == 2'(v));
+      assign way_we = wr_r[0].ins && (ins_at.table_sel == 1'(t)) && (ins_at.way == 2'(v));
 
       dsk_ram_1r1w #(
           .WIDTH(ENTRY_W),
@@ -132,8 +185,8 @@ module dsk_sched_index
           .i_raddr(lk_set[t]),
           .o_rdata(lk_rdata[t][v]),
           .i_we   (way_we),
-          .i_waddr(ins_set[t]),
-          .i_wdata(ins_entry)
+          .i_waddr(ins_at.set),
+          .i_wdata(wr_r[0].entry)
       );
 
       dsk_ram_1r1w #(
@@ -145,30 +198,46 @@ module dsk_sched_index
           .i_raddr(dir_set[t]),
           .o_rdata(dir_rdata[t][v]),
           .i_we   (way_we),
-          .i_waddr(ins_set[t]),
-          .i_wdata(ins_entry)
+          .i_waddr(ins_at.set),
+          .i_wdata(wr_r[0].entry)
       );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Lookup: compare in the cycle after the read, qualify with valid bits
+  // Lookup stage 1: compare the read ways, read the valid bits of both sets
   // ---------------------------------------------------------------------------
+  logic                                    lk_v_r1;
   logic [      1:0][SET_W-1:0]             lk_set_r1;
-  logic [      1:0][SET_W-1:0]             lk_set_r2;
   logic [KEY_W-1:0]                        lk_okey_r1;
   logic [ CL_W-1:0]                        lk_cluster_r1;
+  logic                                    lk_v_r2;
+  logic [      1:0][SET_W-1:0]             lk_set_r2;
+  logic [KEY_W-1:0]                        lk_okey_r2;
+  logic [ CL_W-1:0]                        lk_cluster_r2;
   logic [      1:0][ WAYS-1:0]             lk_match_r2;
   logic [      1:0][ WAYS-1:0][SLOT_W-1:0] lk_slot_r2;
-  logic [      1:0][LOC_W-1:0]             ins_hist_r;
-  logic [      1:0]                        ins_hist_v_r;
+  logic [      1:0][ WAYS-1:0]             lk_live_r2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lk_v_r1 <= 1'b0;
+      lk_v_r2 <= 1'b0;
+    end else begin
+      lk_v_r1 <= i_lk_en;
+      lk_v_r2 <= lk_v_r1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     lk_set_r1     <= lk_set;
     lk_okey_r1    <= i_lk_okey;
     lk_cluster_r1 <= i_lk_cluster;
     lk_set_r2     <= lk_set_r1;
+    lk_okey_r2    <= lk_okey_r1;
+    lk_cluster_r2 <= lk_cluster_r1;
     for (int t = 0; t < 2; t++) begin
+      lk_live_r2[t] <= valid_r[t][lk_set_r1[t]];
       for (int v = 0; v < int'(WAYS); v++) begin
         lk_match_r2[t][v] <= (lk_rdata[t][v].okey == lk_okey_r1)
                              && (lk_rdata[t][v].cluster == lk_cluster_r1);
@@ -177,69 +246,134 @@ module dsk_sched_index
     end
   end
 
-  // A way written in the read cycle or the one after holds data newer than
-  // the read, so its stale compare is masked.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      ins_hist_v_r <= '0;
-    end else begin
-      ins_hist_v_r <= {ins_hist_v_r[0], i_ins_en};
-    end
-    ins_hist_r <= {ins_hist_r[0], i_ins_loc};
-  end
+  // ---------------------------------------------------------------------------
+  // Lookup stage 2: forward later writes, pick the hit and a free way
+  // ---------------------------------------------------------------------------
+  // The array read saw writes up to the cycle before it, and the valid bits
+  // those up to the cycle before theirs, so the writes since are forwarded
+  // here. The lookup one stage ahead decides its insert in this cycle, so its
+  // candidate way is treated as taken. Its delete is not known yet, and the
+  // next stage drops a hit on the way it deletes.
+  logic                                    lk_v_r3;
+  logic                                    lk_hit_r3;
+  logic [SLOT_W-1:0]                       lk_slot_r3;
+  logic [ LOC_W-1:0]                       lk_loc_r3;
+  logic                                    lk_room_r3;
+  logic [ LOC_W-1:0]                       lk_free_loc_r3;
+  logic [ KEY_W-1:0]                       lk_okey_r3;
+  logic [  CL_W-1:0]                       lk_cluster_r3;
 
-  logic [     1:0][WAYS-1:0] lk_live;
-  logic [     1:0][WAYS-1:0] lk_hits;
-  logic [     1:0][     2:0] set_fill;
-  logic                      ins_pick;
-  logic [     1:0]           free_way;
-  logic [WAYS-1:0]           pick_valid;
+  logic [       1:0][WAYS-1:0]             lk_live;
+  logic [       1:0][WAYS-1:0]             lk_taken;
+  logic [       1:0][WAYS-1:0]             lk_match;
+  logic [       1:0][WAYS-1:0][SLOT_W-1:0] lk_slot;
+  logic [       1:0][WAYS-1:0]             lk_hits;
+  logic [       1:0][     2:0]             set_fill;
+  logic                                    lk_hit;
+  logic [SLOT_W-1:0]                       lk_hit_slot;
+  logic [ LOC_W-1:0]                       lk_hit_loc;
+  logic                                    ins_pick;
+  logic [       1:0]                       free_way;
+  logic [  WAYS-1:0]                       pick_taken;
+
 
   always_comb begin
     for (int t = 0; t < 2; t++) begin
-      lk_live[t]  = valid_r[t][lk_set_r2[t]];
-      set_fill[t] = '0;
       for (int v = 0; v < int'(WAYS); v++) begin
-        set_fill[t]   = set_fill[t] + 3'(lk_live[t][v]);
-        lk_hits[t][v] = lk_live[t][v] && lk_match_r2[t][v];
-        for (int h = 0; h < 2; h++) begin
-          if (ins_hist_v_r[h] && (ins_hist_r[h] == {1'(t), lk_set_r2[t], 2'(v)})) begin
-            lk_hits[t][v] = 1'b0;
+        lk_live[t][v]  = lk_live_r2[t][v];
+        lk_match[t][v] = lk_match_r2[t][v];
+        lk_slot[t][v]  = lk_slot_r2[t][v];
+
+        // entries written after the array read, oldest first
+        for (int h = HIST - 1; h >= 0; h--) begin
+          if (wr_r[h].ins && (wr_r[h].ins_loc == {1'(t), lk_set_r2[t], 2'(v)})) begin
+            lk_match[t][v] = (wr_r[h].entry.okey == lk_okey_r2)
+                             && (wr_r[h].entry.cluster == lk_cluster_r2);
+            lk_slot[t][v] = wr_r[h].entry.slot;
           end
         end
+
+        // valid bits written after their read
+        for (int h = 1; h >= 0; h--) begin
+          if (wr_r[h].del && (wr_r[h].del_loc == {1'(t), lk_set_r2[t], 2'(v)})) begin
+            lk_live[t][v] = 1'b0;
+          end
+          if (wr_r[h].ins && (wr_r[h].ins_loc == {1'(t), lk_set_r2[t], 2'(v)})) begin
+            lk_live[t][v] = 1'b1;
+          end
+        end
+
+        lk_taken[t][v] = lk_live[t][v] ||
+            (lk_v_r3 && lk_room_r3 && (lk_free_loc_r3 == {1'(t), lk_set_r2[t], 2'(v)}));
+        lk_hits[t][v] = lk_live[t][v] && lk_match[t][v];
       end
     end
   end
 
   always_comb begin
-    o_lk_hit  = |lk_hits;
-    o_lk_slot = '0;
-    o_lk_loc  = '0;
+    lk_hit      = |lk_hits;
+    lk_hit_slot = '0;
+    lk_hit_loc  = '0;
     for (int t = 1; t >= 0; t--) begin
       for (int v = int'(WAYS) - 1; v >= 0; v--) begin
         if (lk_hits[t][v]) begin
-          o_lk_slot = lk_slot_r2[t][v];
-          o_lk_loc  = {1'(t), lk_set_r2[t], 2'(v)};
+          lk_hit_slot = lk_slot[t][v];
+          lk_hit_loc  = {1'(t), lk_set_r2[t], 2'(v)};
         end
       end
     end
   end
 
   // d-left placement: the emptier set, table 0 on a tie
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      set_fill[t] = '0;
+      for (int v = 0; v < int'(WAYS); v++) begin
+        set_fill[t] = set_fill[t] + 3'(lk_taken[t][v]);
+      end
+    end
+  end
+
   assign ins_pick   = (set_fill[1] < set_fill[0]);
-  assign pick_valid = lk_live[ins_pick];
-  assign o_lk_room  = !(&pick_valid);
+  assign pick_taken = lk_taken[ins_pick];
 
   always_comb begin
     free_way = '0;
     for (int v = int'(WAYS) - 1; v >= 0; v--) begin
-      if (!pick_valid[v]) begin
+      if (!pick_taken[v]) begin
         free_way = 2'(v);
       end
     end
   end
 
-  assign o_lk_free_loc = {ins_pick, lk_set_r2[ins_pick], free_way};
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      lk_v_r3 <= 1'b0;
+    end else begin
+      lk_v_r3 <= lk_v_r2;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    lk_hit_r3      <= lk_hit;
+    lk_slot_r3     <= lk_hit_slot;
+    lk_loc_r3      <= lk_hit_loc;
+    lk_room_r3     <= !(&pick_taken);
+    lk_free_loc_r3 <= {ins_pick, lk_set_r2[ins_pick], free_way};
+    lk_okey_r3     <= lk_okey_r2;
+    lk_cluster_r3  <= lk_cluster_r2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup stage 3: result to the install stage
+  // ---------------------------------------------------------------------------
+  // The lookup ahead may have deleted the hit way as a victim, and the row
+  // then opens as a miss.
+  assign o_lk_hit      = lk_hit_r3 && !(wr_r[0].del && (wr_r[0].del_loc == lk_loc_r3));
+  assign o_lk_slot     = lk_slot_r3;
+  assign o_lk_loc      = lk_loc_r3;
+  assign o_lk_room     = lk_room_r3;
+  assign o_lk_free_loc = lk_free_loc_r3;
 
   // ---------------------------------------------------------------------------
   // Directory: any cluster's entry for the key
@@ -280,9 +414,16 @@ module dsk_sched_index
 `ifndef SYNTHESIS
   a_ins_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    i_ins_en |-> !valid_r[ins_table][ins_set[0]][ins_way]);
+    wr_r[0].ins |-> !valid_r[ins_at.table_sel][ins_at.set][ins_at.way]);
+  a_ins_del_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (wr_r[0].ins && wr_r[0].del) |-> (wr_r[0].ins_loc != wr_r[0].del_loc));
   a_lk_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(lk_hits));
+  a_ahead_other_key :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (lk_v_r3 && wr_r[0].ins) |-> !((wr_r[0].entry.okey == lk_okey_r3)
+                                   && (wr_r[0].entry.cluster == lk_cluster_r3)));
 `endif
 
 endmodule

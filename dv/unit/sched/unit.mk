@@ -4,9 +4,10 @@
 
 UNIT_TESTS += test-sched test-sched-2cl
 
-# Known issue: a full window at k = 128 FP32 takes 487 to 558 cycles from
-# acceptance to release against a budget of 448, because a context freed at
-# the end of a row waits for the next open before the rotation moves on.
+# Known issue: a full window at k = 128 FP32 takes 442 to 529 cycles from
+# acceptance to release against a budget of 448. Each cluster reads one
+# record per cycle, reads lost on a shared bank stall its rotation, and one
+# open pipeline serves all clusters.
 KNOWN_ISSUE_TESTS += test-sched-throughput
 
 SCHED_BUILD := $(BUILD)/sched
