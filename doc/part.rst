@@ -6,17 +6,27 @@ dsk_part partitioner
 ========
 
 dsk_part places every output row of a closed window on one cluster with
-the partition objective of the architecture. It copies the window's rows,
-keys and chains into its own arrays, places carried and resident rows on
-the cluster where they sit, grows regions by breadth-first search from one
-seed row per empty region, places the rows that no region reached,
-refines the placement by single-vertex moves until the window's deadline,
-and writes one row list and one leaving list per cluster for dsk_sched.
+the partition objective of the architecture. It copies each record and
+its chain links from the record tap of dsk_window while the window
+fills, copies the window's rows and keys when the window is taken,
+places carried and resident rows on the cluster where they sit, grows
+regions by breadth-first search from one seed row per empty region,
+places the rows that no region reached, refines the placement by
+single-vertex moves until its stop, and writes one row list and one
+leaving list per cluster for dsk_sched.
 
-One engine walks every chain, one nonzero per cycle. The steps below
-run in the order given, and each is exact, so a model that runs the same
-steps in the same order gets the same placement, except where the
-deadline, PART_BUDGET or YIELD cut a step short. The phases and their
+One engine walks every chain, one nonzero per cycle. While a seed turn
+walks its chains, the row of the next turn is read ahead when the next
+turn belongs to another region, because a turn places rows only on its
+own region and cannot change whether another region has a turn. In
+refinement the walk of one vertex overlaps the gain and commit of the
+vertex before. A row walk reads only homes and a key walk reads only
+placements, so within a pass no walk depends on the move before it, and
+each gain starts after the previous commit. At a pass boundary the walk
+waits for the last commit of the pass. The steps below run in the order
+given, and each is exact, so a model that runs the same steps in the
+same order gets the same placement, except where the stop, PART_BUDGET
+or YIELD cut a step short. The phases and their
 lengths are listed below, with W nonzeros, R rows and K keys in the
 window.
 
@@ -27,20 +37,21 @@ window.
      - Work
      - Cycles
    * - load
-     - copy rows (one per cycle), keys and records (two per cycle),
-       look up affinities, place affinity and seed rows
-     - max(R, ceil(W / 2), ceil(K / 2)) + 7
+     - copy rows (one per cycle) and keys (two per cycle), look up
+       affinities, place affinity and seed rows
+     - max(R, ceil(K / 2)) + 7
    * - seed
      - breadth-first growth of the regions (section 5)
-     - one per chain entry walked, plus 4 per row turn and 3 per key
-       expansion, cut at the deadline
+     - one per chain entry walked, plus 1 per row turn (4 when no other
+       region has a turn) and 1 per key expansion, cut at the stop
    * - leftover
      - place every row still unplaced (section 6)
-     - R + 1 per unplaced row + 2
+     - U0 + 1 per row still unplaced + 4, with U0 the rows that the
+       load left unplaced
    * - refine
      - row and key moves (section 7)
-     - about D(r) + 10 per row and deg(c) + 6 per key evaluated, cut at the
-       deadline, at PART_BUDGET and on YIELD
+     - max(D(r) + 4, 7) per row and deg(c) + 4 per key evaluated, plus
+       about 8 per pass, cut at the stop, at PART_BUDGET and on YIELD
    * - output
      - row lists, leaving lists and the assignment table
      - R + 6
@@ -66,7 +77,7 @@ A control module drives requests only while its own phase is active.
    * - dsk_part_seed
      - load seed rows (section 4) and seed turns (section 5)
    * - dsk_part_left
-     - leftover pass (section 6)
+     - list of rows left unplaced by the load, leftover pass (section 6)
    * - dsk_part_refine
      - refinement passes, histograms and key targets (section 7)
    * - dsk_part_gain
@@ -75,6 +86,8 @@ A control module drives requests only while its own phase is active.
      - least-loaded cluster of a mask
    * - dsk_part_bank2
      - two-bank RAM with two writes per cycle
+   * - dsk_part_raddr
+     - walker read address of one record or next array
 
 2 Ports
 =======
@@ -91,9 +104,14 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - i_win_valid, o_win_ready, i_win
      - one closed window at a time, ready only while idle
    * - window reads
-     - o_row_rd_*, o_key_rd_*, o_rec_rd_*, and their data
-     - WIN_RD_LAT = 2; row info on port 0, keys and records on both
-       ports during the load only
+     - o_row_rd_*, o_key_rd_*, and their data
+     - WIN_RD_LAT = 2, row info on port 0 and keys on both ports, during
+       the load only
+   * - record tap
+     - i_tap_valid, i_tap_buf, i_tap_index, i_tap_row_id, i_tap_key_id,
+       i_tap_link, i_tap_tail, i_tap_key_link, i_tap_key_tail
+     - one record per cycle from dsk_window, written into the copy of
+       either buffer
    * - resident directory
      - o_res_rd_en, o_res_rd_okey, i_res_rd_hit, i_res_rd_cluster
      - one lookup per non-carried row, result RES_RD_LAT = 2 cycles later
@@ -114,6 +132,14 @@ chain walk in progress and the later passes run on until the flush that
 follows a stop. ``i_flush`` returns the unit to idle. ``i_job_start``
 forgets the row counts of the previous window, so the first window of a
 job has full row room.
+
+The record tap is taken in every cycle out of reset, also while a window
+is in progress, because dsk_window fills one buffer while dsk_part
+partitions the other. Every record of a window must arrive on the tap
+before the window is offered on ``i_win_valid``, and the tap never writes
+the buffer of the window in progress (assertion a_tap_buffer). A record
+whose row or key already had a record in the window sets the next field
+of that earlier record, so the copy holds both chains in index order.
 
 3 Quantities
 ============
@@ -202,16 +228,27 @@ walks the chain of r. For each nonzero of r, in chain order, with key c:
 * otherwise the nonzero is passed over. A key above HUB never gets a home
   in the seed, because it spans clusters anyway.
 
-The seed ends when no cluster has a turn or at the deadline T, counted
-from the cycle the window was taken. At the deadline the walk stops at
-once and the placements made so far stand.
+The seed ends when no cluster has a turn or at its stop, whichever comes
+first. The stop leaves room for the passes that follow, so that the
+result is offered by T (section 10). With U0 the number of rows that the
+load left unplaced and U the number of them still unplaced, the seed
+stops in the first cycle t, counted from the cycle the window was taken,
+in which
+
+   t + U0 + U >= T - R - 16
+
+U0 + U bounds the leftover pass and R + 16 covers the list pass and the
+fixed cycles between the phases. At the stop the walk ends at once and
+the placements made so far stand.
 
 6 Leftover rows
 ===============
 
-The leftover pass reads the rows in row-id order and places every row r
-that is still unplaced on the least-loaded cluster (lowest index on equal
-loads) of the first non-empty set of:
+The load writes every row that it leaves unplaced to a list, in row-id
+order. The leftover pass reads that list in order, passes over the rows
+that a seed turn has placed since, and places every row r that is still
+unplaced on the least-loaded cluster (lowest index on equal loads) of the
+first non-empty set of:
 
 1. the clusters j where r fits and L_j + D(r) <= CAPLOAD;
 2. the clusters j where r fits;
@@ -221,8 +258,8 @@ With C_LEVEL of 4 or less the second set is never empty. The window holds
 at most N x c_rows_level rows and the previous window at most as many,
 so the room left always covers the rows still to place. With C_LEVEL
 above 4 the room rule cannot always hold, and the third set keeps every
-row placed within the accumulator. The pass does not count against the
-deadline or the budget.
+row placed within the accumulator. The pass is never cut short, and its
+cycles are reserved by the stop of the seed (section 5).
 
 7 Refinement
 ============
@@ -288,14 +325,15 @@ counts.
 Refinement stops at the first of:
 
 * a whole pass without a move;
-* the deadline T, counted from the cycle the window was taken;
+* cycle T - R - 16, counted from the cycle the window was taken, which
+  leaves the list pass its cycles before T;
 * PART_BUDGET cycles after refinement started (a budget of 0 makes no
   evaluation);
 * a cycle in which PART_CTRL.YIELD is set and ``i_compute_waiting`` is
   high.
 
-The last three are checked every cycle, and the vertex being evaluated is
-then left as it is. A move whose commit cycle meets a YIELD stop is still
+The last three are checked every cycle, and the vertices being walked
+and decided are then left as they are. A move whose commit cycle meets a YIELD stop is still
 made, because ``i_compute_waiting`` arrives late in the cycle and is kept
 out of the placement writes. Such a move is the next move of the
 unbudgeted sequence, so the moves made remain a prefix of it. The
@@ -352,7 +390,7 @@ the cycle after the window was taken.
      - Bound
      - Assertion
    * - end of the load
-     - max(R, ceil(W / 2), ceil(K / 2)) + 9
+     - max(R, ceil(K / 2)) + 9
      - a_load_bound
    * - last cycle of the seed
      - max(T, end of the load) + 2
@@ -363,16 +401,23 @@ the cycle after the window was taken.
    * - result offered on ``o_out``
      - end of refinement + R + 10
      - a_list_bound
+   * - result offered on ``o_out``
+     - max(T, end of the load + 2 x U0 + R + 16) + 4
+     - a_offer_bound
 
-The leftover pass lies between the seed and refinement and takes at most
-2 x R + 2 cycles, so a window is offered at most max(T, end of the load)
-+ 3 x R + 32 cycles after it was taken, which the testbench checks for
-every window.
+The leftover pass takes at most U0 + U + 4 cycles, with U0 and U as in
+section 5 at the seed's stop, and the list pass R + 6. The stops of
+sections 5 and 7.3 reserve both, so a window whose load and leftover
+list leave room is offered within T + 4 cycles. The testbench checks the
+bound of a_offer_bound for every window, with U0 from its own load step
+and 2 cycles more for its count from the cycle the window was taken.
 
 The table gives the measured cycle counts of windows at k = 128 in FP32
 (``make test-part``, group "cycle counts by window size"), with R near
-W / 3 and at most 256 rows. In every one of them the deadline cut the
-seed.
+W / 3, at most 256 rows and 30% carried rows. Up to W = 512 the load,
+the leftover list and the list pass alone take longer than T, so the
+seed stops in its first cycle and the result is offered at the bound of
+a_offer_bound. The two larger windows are offered within T.
 
 .. list-table::
    :header-rows: 1
@@ -385,32 +430,44 @@ seed.
      - Window taken to result
    * - 64
      - 21
-     - 26
+     - 25
      - 56
-     - 22
-     - 119
+     - 1
+     - 85
+   * - 128
+     - 42
+     - 49
+     - 112
+     - 1
+     - 159
    * - 256
      - 85
-     - 95
+     - 96
      - 224
-     - 94
-     - 450
-   * - 1024
+     - 1
+     - 321
+   * - 512
+     - 170
+     - 187
+     - 448
+     - 1
+     - 625
+   * - 1,024
      - 256
-     - 409
+     - 395
      - 896
-     - 382
-     - 1,534
-   * - 2048
+     - 1
+     - 895
+   * - 2,048
      - 256
      - 807
      - 1,792
-     - 766
-     - 2,383
+     - 867
+     - 1,787
 
-Three paths are cut by registers for the 3.0 ns clock, and a fourth is
-kept out of the placement writes. The table lists them with their cost
-in cycles.
+Three paths are cut by registers for the 3.0 ns clock, a fourth is kept
+out of the placement writes, and a fifth is split by fanout. The table
+lists them with their cost in cycles.
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +480,7 @@ in cycles.
        registered before the placement decision
      - 1 cycle of load
    * - elapsed-cycle compare into every stop
-     - the deadline flag is computed one cycle ahead from the next count
+     - the stop flag is computed one cycle ahead from the next count
      - none
    * - placement read into the list counters and the list writes
      - the read data is registered, then the list and assignment-table
@@ -432,14 +489,24 @@ in cycles.
    * - ``i_compute_waiting`` into the placement writes
      - a YIELD stop does not hold back the move of its cycle (section 7.3)
      - none
+   * - walker read address into the record and next arrays (32 tiles
+       each)
+     - each array takes its own copy of the address select
+       (dsk_part_raddr, hierarchy kept), so no net drives the tiles of
+       more than one array
+     - none
 
 11 Storage
 ==========
 
 The arrays are listed below. All sit behind ``dsk_ram_1r1w``. The
 assignment table and the lists are placed in dsk_part, the other arrays
-in dsk_part_walk. The record, key and home arrays have two banks by the
-low bit of the index, so the load writes two entries per cycle.
+in dsk_part_walk. The key and home arrays have two banks by the low bit
+of the index, so the load writes two entries per cycle. The record and
+next arrays hold both buffers and take one tap record per cycle. The
+next field of a chain's last record is left over from an older window,
+so the walker ends a chain on the degree of its row or key rather than
+on a flag.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +515,11 @@ low bit of the index, so the load writes two entries per cycle.
      - Words x bits (product)
      - Use
    * - records
-     - WINDOW_NNZ x 46, 2 banks
-     - row id, key id, next of each chain, end flags
+     - 2 x WINDOW_NNZ x 22
+     - row id and key id of both buffers
+   * - row next, key next
+     - 2 x (2 x WINDOW_NNZ x 11)
+     - next record of the same row and of the same key
    * - row info
      - WINDOW_NNZ x 29
      - chain head, degree, carried, affinity
@@ -462,6 +532,9 @@ low bit of the index, so the load writes two entries per cycle.
    * - placement
      - WINDOW_NNZ x 4
      - p(r) with a valid bit
+   * - unplaced rows
+     - WINDOW_NNZ x 11
+     - rows that the load left unplaced, in row-id order (dsk_part_left)
    * - queues
      - N x 512 x 11
      - rows in placement order, per cluster
@@ -481,15 +554,20 @@ the same buffer.
 ===============
 
 The testbench (dv/unit/part) models the window buffer behind the read
-ports and the resident directory behind its port, reads every list back
-through the list port, and runs its own implementation of sections 4 to
-7. Every window is checked for: each row on exactly one row list, kept
+ports and the resident directory behind its port, writes every record of
+a window through the record tap before it offers the window, reads every
+list back through the list port, and runs its own implementation of
+sections 4 to 7. While a window is partitioned, the tap writes random
+records to the other buffer, which must leave the window's result
+unchanged. The tap and the handshake delays draw from seeds of their
+own, so the windows of a run do not depend on the design's cycle
+counts. Every window is checked for: each row on exactly one row list, kept
 carried rows at the head and in row order, carried counts and list
 lengths equal to ``o_out``, leaving lists equal to the rows placed away
 from their affinity, no cluster above its row room, and the cycle bound
-of section 10. When the deadline did not cut the seed, the placement and
+of section 10. When the stop did not cut the seed, the placement and
 the move count must equal the testbench's reference. A refinement cut by
-the deadline, the budget or YIELD has made a prefix of the unbudgeted
+the stop, the budget or YIELD has made a prefix of the unbudgeted
 move sequence, so the reference then stops after the same number of
 moves. The test groups are listed below.
 
@@ -526,7 +604,8 @@ moves. The test groups are listed below.
      - four heavy rows among 252 light rows at c_rows_cap = 64
    * - register effects
      - ALPHA, LAMBDA_CUT, LAMBDA_B, BUDGET, CAP, MOVE_COST and YIELD each
-       change the placement of the same window
+       change the placement of a window, which for the first five is
+       drawn again until the reference's placement changes too
    * - cycle counts
      - W from 64 to WINDOW_NNZ at k = 128
    * - reset and flush
@@ -540,34 +619,37 @@ The table gives the results.
    * - Target
      - Result
    * - ``make test-part`` (8 clusters, 2,048 nonzeros)
-     - 181,164 checks, no error, 93 windows equal to the reference (2 of
+     - 88,907 checks, no error, 91 windows equal to the reference (1 of
        them converged)
    * - ``make test-part-2cl`` (2 clusters, 512 nonzeros)
-     - 47,216 checks, no error, 103 windows equal to the reference (76 of
+     - 22,516 checks, no error, 103 windows equal to the reference (78 of
        them converged)
    * - ``make test-part-uc3`` (reset registers, k = 128)
-     - objective met in 2 of 34 throughput-tensor windows, balance met in
+     - objective met in 1 of 34 throughput-tensor windows, balance met in
        31 of 34 (known issue, section 13)
    * - ``make synth-dsk_part`` (product, slow corner, 3.0 ns, before
        placement)
-     - 112,149 cells, 84,698 um2, 256 macro tiles, worst setup slack
-       +42 ps, no failing endpoint
+     - 115,984 cells, 111,479 um2, 352 macro tiles, worst setup slack
+       +45 ps, no failing endpoint
 
 The row-ownership proof of the formal proofs document (tasks part:owner
 and part:cover) runs on this RTL at a window of 16 nonzeros and two
-clusters. With the register stages of section 10 the first window is
-offered at step 20 and its first row-list entry is read at step 21
-(part:cover). A part:owner run at depth 20 therefore sees no list read,
-and the proof needs a depth of at least 23 to check the lists of the
-first window in its last two steps. The owner task passes at depth 23
-(3 minutes with yices). The read-back of a second window's carried
-row (c_carry_checked) is reached at step 41, against 35 before the
-register stages.
+clusters. The harness fills a buffer through the record tap, one record
+per cycle, and offers the window from the cycle after its last record.
+The first window is offered at step 21 and its first row-list entry is
+read at step 22 (part:cover), so part:owner runs at a depth of 24 to
+check the lists of the first window in its last two steps. The owner
+task passes at depth 24 (225 s with yices). part:cover reaches
+c_out_offered and c_list_live at those steps, but the run was stopped at
+step 41 after 28 minutes without reaching c_carry_checked, so the
+read-back of a second window's carried row is not covered on this RTL.
+The cover run predates the split of the walker's address select into
+dsk_part_raddr, which changes no function.
 
 The reference of the testbench and the reference model were written
 from this document separately. They have not yet been compared with each
 other window by window, because every throughput-tensor window has its
-seed cut by the deadline.
+seed cut by its stop.
 
 ``make test-part-uc3`` writes the first 12 windows of each of the three
 throughput tensors (20,000 nonzeros, C_LEVEL = 4) with part_windows.py,
@@ -589,7 +671,7 @@ the result per tensor.
      - 12
      - 0
      - 12
-     - 1.117
+     - 1.134
    * - full
      - 12
      - 0
@@ -597,7 +679,7 @@ the result per tensor.
      - 1.523
    * - reuse
      - 10
-     - 2
+     - 1
      - 7
      - 1.250
 
@@ -609,46 +691,31 @@ target does not apply there.
 ====================
 
 The architecture's seed budget of WINDOW_NNZ / 2 + 64 cycles is not met.
-One engine walks one chain entry per cycle, the load alone takes about
-W / 2 cycles through the two window ports, and a seed walks up to 2 x W
-entries plus 4 cycles per row turn and 3 per key expansion. At k of 128
-or less the deadline T = 7 x W / 8 leaves the seed about 3 x W / 8
-cycles, so it is cut in every measured window and refinement gets no
-cycle. The leftover and list passes add up to 3 x R + 12 cycles after
-T, so a window with many rows misses the window-period condition. In
-the 256-row windows of the flat and full tensors the result is offered
-1,050 to 1,393 cycles after the window was taken, against deadlines of
-407 to 694.
+One engine walks one chain entry per cycle, and a seed walks up to
+2 x W entries. Rows are loaded, placed and listed one per cycle, so the
+load takes max(R, ceil(K / 2)) + 7 cycles and the list pass R + 6. Where
+R is near W / 2, as in the 256-row windows of the flat and full tensors
+(W of 465 to 793, T of 407 to 694), those two passes alone take longer
+than T. The stop of section 5 then ends the seed in its first cycle, the
+leftover pass places every row that the load did not, and the window is
+offered at the bound of a_offer_bound, 807 to 1,025 cycles after it was
+taken (``make test-part-uc3``). The windows of the reuse tensor, about
+230 rows in 2,048 nonzeros, are offered within T, 1,367 to 1,787 cycles
+after they were taken against deadlines of 1,372 to 1,792.
 
-The use-case-3 targets are therefore missed at the reset register values
-(``make test-part-uc3``, section 12): F_hw reaches F_model - 0.1 x
-abs(F_model) in 2 of 34 throughput-tensor windows, and the busiest
-cluster stays within 1.15 of the mean in 31 of 34. The testbench's own
-seed, run to the end without a deadline, reaches 0.78 to 0.98 of the
-refined reference objective in the k = 128 windows of the same run, so
-a seed that finishes would help but does not meet the target alone.
-Meeting it needs the chains copied into dsk_part while the window
-fills, so that no load phase remains, a seed grown by one walker per
-region on replicated or banked chain arrays, a refinement that scores
-several vertices at once, and leftover and list passes that fit inside
-the window-period condition. None of these is built.
-
-A copy made during fill from the record tap of dsk_window would remove
-the ceil(W / 2) term of the load, which would then take
-max(R, ceil(K / 2)) + 7 cycles (411 instead of 1,031 for the
-2,048-nonzero window of section 10). It needs the row id and the key
-link and key tail of each record on the tap, beside the row link and row
-tail that are there now. dsk_window fills one buffer while dsk_part
-partitions the other, so the record array must hold both buffers. Each
-tap cycle writes the new record and the next field of its row tail and
-of its key tail, so the two next fields need arrays of their own. The
-end flags cannot be set at the new record, because that would take a
-second write to each next array in the same cycle, so the walker must
-stop on a count loaded from the degree of the row or key (and keep the
-remaining count of a row chain that a key walk interrupts). The record
-read ports of dsk_part then go away, so the unit testbench and the
-abstract window of the dsk_part formal harness must both drive the tap
-instead.
+The use-case-3 targets are missed at the reset register values
+(section 12): F_hw reaches F_model - 0.1 x abs(F_model) in 1 of 34
+throughput-tensor windows, and the busiest cluster stays within 1.15 of
+the mean in 31 of 34. The stop that keeps the result within the window
+period leaves the seed few cycles or none, and refinement gets no cycle
+in any of these windows. The testbench's own seed, run to its end
+without a deadline, reaches 0.73 to 0.94 of the refined reference
+objective in the synthetic k = 128 windows of the same run, so a seed
+that finishes would not meet the target alone. Meeting it needs rows
+loaded and listed several per cycle, so that the passes around the seed
+shrink, a seed grown by one walker per region on replicated record
+copies, and a refinement that scores several vertices at once. None of
+these is built.
 
 With C_LEVEL above 4 the row room cannot always hold, and the third
 leftover set places a row on a cluster that may wait for slots.

@@ -224,10 +224,10 @@ where the link is not valid for the buffer's epoch.
 ============
 
 Every record written in stage F is also presented on the tap outputs in
-the same cycle, so that dsk_sched can build its own banked copy of the
-window during the fill. The tap has no ready and carries only committed
-records, once each and in index order within a buffer. The table lists
-the outputs.
+the same cycle, so that dsk_sched and dsk_part can build their own
+copies of the window during the fill. The tap has no ready and carries
+only committed records, once each and in index order within a buffer.
+The table lists the outputs.
 
 .. list-table::
    :header-rows: 1
@@ -248,6 +248,13 @@ the outputs.
      - the record's row already had a record in this window
    * - o_tap_tail
      - that earlier record, whose next nonzero of the same row is now
+       o_tap_index
+   * - o_tap_row_id
+     - row id of the record
+   * - o_tap_key_link
+     - the record's key already had a record in this window
+   * - o_tap_key_tail
+     - that earlier record, whose next nonzero of the same key is now
        o_tap_index
 
 10 Counters and storage

@@ -34,6 +34,7 @@ rtl/window/dsk_window.sv
 rtl/part/dsk_part_argmin.sv
 rtl/part/dsk_part_bank2.sv
 rtl/part/dsk_part_gain.sv
+rtl/part/dsk_part_raddr.sv
 rtl/part/dsk_part_walk.sv
 rtl/part/dsk_part_seed.sv
 rtl/part/dsk_part_left.sv

@@ -12,7 +12,8 @@ module fv_part
     input logic i_clk,
     input logic i_rst_n,
 
-    // free window stimulus
+    // free window stimulus, taken when a buffer starts to fill
+    input logic                                      i_fill,
     input logic                                      i_win_valid,
     input dsk_win_info_t                             i_win,
     input logic          [WINDOW_NNZ-1:0]            i_carry,
@@ -47,8 +48,17 @@ module fv_part
   dsk_row_info_t [N_PORTS-1:0] row_rd_data;
   logic          [N_PORTS-1:0] key_rd_en;
   dsk_win_rd_t   [N_PORTS-1:0] key_rd;
-  logic          [N_PORTS-1:0] rec_rd_en;
-  dsk_win_rd_t   [N_PORTS-1:0] rec_rd;
+  logic                        win_valid;
+  dsk_win_info_t               win;
+  logic                        tap_valid;
+  logic                        tap_buf;
+  logic          [   ID_W-1:0] tap_index;
+  logic          [   ID_W-1:0] tap_row_id;
+  logic          [   ID_W-1:0] tap_key_id;
+  logic                        tap_link;
+  logic          [   ID_W-1:0] tap_tail;
+  logic                        tap_key_link;
+  logic          [   ID_W-1:0] tap_key_tail;
   logic                        out_valid;
   dsk_part_out_t               out;
   logic          [   ID_W-1:0] list_rd_data;
@@ -56,7 +66,6 @@ module fv_part
   logic          [  LPR_W-1:0] c_lines_r;
   dsk_part_regs_t              regs_r;
   dsk_key_info_t [N_PORTS-1:0] key_rd_data;
-  dsk_rec_t      [N_PORTS-1:0] rec_rd_data;
   logic                        res_rd_en;
   logic          [  KEY_W-1:0] res_rd_okey;
 
@@ -79,18 +88,24 @@ module fv_part
       .i_regs           (regs_r),
       .i_stop           (1'b0),
       .i_flush          (1'b0),
-      .i_win_valid      (i_win_valid),
+      .i_win_valid      (win_valid),
       .o_win_ready      (win_ready),
-      .i_win            (i_win),
+      .i_win            (win),
       .o_row_rd_en      (row_rd_en),
       .o_row_rd         (row_rd),
       .i_row_rd_data    (row_rd_data),
       .o_key_rd_en      (key_rd_en),
       .o_key_rd         (key_rd),
       .i_key_rd_data    (key_rd_data),
-      .o_rec_rd_en      (rec_rd_en),
-      .o_rec_rd         (rec_rd),
-      .i_rec_rd_data    (rec_rd_data),
+      .i_tap_valid      (tap_valid),
+      .i_tap_buf        (tap_buf),
+      .i_tap_index      (tap_index),
+      .i_tap_row_id     (tap_row_id),
+      .i_tap_key_id     (tap_key_id),
+      .i_tap_link       (tap_link),
+      .i_tap_tail       (tap_tail),
+      .i_tap_key_link   (tap_key_link),
+      .i_tap_key_tail   (tap_key_tail),
       .o_res_rd_en      (res_rd_en),
       .o_res_rd_okey    (res_rd_okey),
       .i_res_rd_hit     (i_res_hit),
@@ -107,10 +122,20 @@ module fv_part
   // ---------------------------------------------------------------------------
   // Abstract window buffers
   // ---------------------------------------------------------------------------
-  // Contents are taken from the free inputs when a window enters dsk_part and
-  // then stay fixed while the window is in its buffer.
+  // Contents are taken from the free inputs when a buffer starts to fill and
+  // then stay fixed while the window is in its buffer. The fill writes one
+  // record per cycle through the tap, and the window is offered from the
+  // cycle after its last record. A buffer fills again once its result has
+  // been taken.
   logic                                               started_r = 1'b0;
   logic                                               win_take;
+  logic                                               fill_start;
+  logic                                               filling_r;
+  logic                                               fill_buf_r;
+  logic        [     CNT_W-1:0]                       fill_index_r;
+  logic        [      1:0]                            full_r;
+  logic        [      1:0]                            busy_r;
+  dsk_win_info_t [    1:0]                            info_r;
   logic        [      1:0][WINDOW_NNZ-1:0]            carry_r;
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] prev_row_r;
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] row_of_r;
@@ -122,11 +147,14 @@ module fv_part
   logic        [      2:1]                            rd_valid_r;
   dsk_win_rd_t [      2:1]                            rd_addr_r;
   dsk_win_rd_t [N_PORTS-1:0][2:1]                     key_addr_r;
-  dsk_win_rd_t [N_PORTS-1:0][2:1]                     rec_addr_r;
   logic                                               rd_buf;
   logic        [ROW_W-1:0]                            rd_row;
 
-  assign win_take = i_win_valid && win_ready;
+  assign fill_start = i_rst_n && i_fill && !filling_r && !full_r[fill_buf_r]
+                      && !busy_r[fill_buf_r];
+  assign win_valid  = i_win_valid && full_r[next_buf_r];
+  assign win        = info_r[next_buf_r];
+  assign win_take   = win_valid && win_ready;
   assign rd_buf   = rd_addr_r[2].buf_sel;
   assign rd_row   = rd_addr_r[2].addr[ROW_W-1:0];
 
@@ -155,27 +183,36 @@ module fv_part
     return h;
   endfunction
 
-  function automatic dsk_rec_t rec_of(input logic b, input logic [ROW_W-1:0] n);
-    dsk_rec_t rec;
-    rec         = '0;
-    rec.row_id  = ID_W'(row_of_r[b][n]);
-    rec.key_id  = ID_W'(key_of_r[b][n]);
-    rec.row_end = 1'b1;
-    rec.key_end = 1'b1;
-    for (int i = WINDOW_NNZ - 1; i >= 0; i--) begin
-      if ((i > 32'(n)) && (CNT_W'(i) < nnz_r[b])) begin
-        if (row_of_r[b][i] == row_of_r[b][n]) begin
-          rec.row_next = ID_W'(i);
-          rec.row_end  = 1'b0;
-        end
-        if (key_of_r[b][i] == key_of_r[b][n]) begin
-          rec.key_next = ID_W'(i);
-          rec.key_end  = 1'b0;
-        end
+  // index of the last earlier nonzero of the same row or key
+  function automatic logic [ID_W:0] tail_of(input logic b, input logic is_key,
+                                             input logic [ROW_W-1:0] n);
+    logic [ID_W:0] t;
+    t = '0;
+    for (int i = 0; i < WINDOW_NNZ; i++) begin
+      if ((i < 32'(n))
+          && ((is_key ? key_of_r[b][i] : row_of_r[b][i])
+              == (is_key ? key_of_r[b][n] : row_of_r[b][n]))) begin
+        t = {1'b1, ID_W'(i)};
       end
     end
-    return rec;
+    return t;
   endfunction
+
+  always_comb begin
+    logic [ID_W:0] row_tail;
+    logic [ID_W:0] key_tail;
+    row_tail     = tail_of(fill_buf_r, 1'b0, fill_index_r[ROW_W-1:0]);
+    key_tail     = tail_of(fill_buf_r, 1'b1, fill_index_r[ROW_W-1:0]);
+    tap_valid    = i_rst_n && filling_r;
+    tap_buf      = fill_buf_r;
+    tap_index    = ID_W'(fill_index_r);
+    tap_row_id   = ID_W'(row_of_r[fill_buf_r][fill_index_r[ROW_W-1:0]]);
+    tap_key_id   = ID_W'(key_of_r[fill_buf_r][fill_index_r[ROW_W-1:0]]);
+    tap_link     = row_tail[ID_W];
+    tap_tail     = row_tail[ID_W-1:0];
+    tap_key_link = key_tail[ID_W];
+    tap_key_tail = key_tail[ID_W-1:0];
+  end
 
   // reads return WIN_RD_LAT cycles after the read
   always_comb begin
@@ -191,7 +228,6 @@ module fv_part
                                        key_addr_r[p][2].addr[ROW_W-1:0]);
       key_rd_data[p].head   = head_of(key_addr_r[p][2].buf_sel, 1'b1,
                                       key_addr_r[p][2].addr[ROW_W-1:0]);
-      rec_rd_data[p]        = rec_of(rec_addr_r[p][2].buf_sel, rec_addr_r[p][2].addr[ROW_W-1:0]);
     end
   end
 
@@ -202,26 +238,46 @@ module fv_part
     for (int p = 0; p < N_PORTS; p++) begin
       key_addr_r[p][1] <= key_rd[p];
       key_addr_r[p][2] <= key_addr_r[p][1];
-      rec_addr_r[p][1] <= rec_rd[p];
-      rec_addr_r[p][2] <= rec_addr_r[p][1];
     end
-    if (win_take) begin
-      carry_r[i_win.buf_sel]    <= i_carry;
-      prev_row_r[i_win.buf_sel] <= i_prev_row;
-      row_of_r[i_win.buf_sel]   <= i_row_of;
-      key_of_r[i_win.buf_sel]   <= i_key_of;
-      nnz_r[i_win.buf_sel]      <= i_win.nnz;
-      nrows_r[i_win.buf_sel]    <= i_win.nrows;
+    if (fill_start) begin
+      carry_r[fill_buf_r]    <= i_carry;
+      prev_row_r[fill_buf_r] <= i_prev_row;
+      row_of_r[fill_buf_r]   <= i_row_of;
+      key_of_r[fill_buf_r]   <= i_key_of;
+      nnz_r[fill_buf_r]      <= i_win.nnz;
+      nrows_r[fill_buf_r]    <= i_win.nrows;
+      info_r[fill_buf_r]     <= i_win;
     end
     if (!i_rst_n) begin
-      rd_valid_r <= '0;
-      filled_r   <= '0;
-      next_buf_r <= 1'b0;
+      rd_valid_r   <= '0;
+      filled_r     <= '0;
+      next_buf_r   <= 1'b0;
+      filling_r    <= 1'b0;
+      fill_buf_r   <= 1'b0;
+      fill_index_r <= '0;
+      full_r       <= '0;
+      busy_r       <= '0;
     end else begin
       rd_valid_r <= {rd_valid_r[1], row_rd_en[0]};
+      if (fill_start) begin
+        filling_r            <= 1'b1;
+        fill_index_r         <= '0;
+        filled_r[fill_buf_r] <= 1'b1;
+      end else if (filling_r) begin
+        fill_index_r <= fill_index_r + 1'b1;
+        if ((fill_index_r + 1'b1) == nnz_r[fill_buf_r]) begin
+          filling_r          <= 1'b0;
+          full_r[fill_buf_r] <= 1'b1;
+          fill_buf_r         <= !fill_buf_r;
+        end
+      end
       if (win_take) begin
-        filled_r[i_win.buf_sel] <= 1'b1;
-        next_buf_r              <= !next_buf_r;
+        full_r[next_buf_r] <= 1'b0;
+        busy_r[next_buf_r] <= 1'b1;
+        next_buf_r         <= !next_buf_r;
+      end
+      if (out_valid && i_out_ready) begin
+        busy_r[out.win.buf_sel] <= 1'b0;
       end
     end
   end
@@ -238,8 +294,8 @@ module fv_part
   // ---------------------------------------------------------------------------
   // Window results and list reads
   // ---------------------------------------------------------------------------
-  // A buffer's lists are complete from its output until the next window
-  // enters the same buffer.
+  // A buffer's lists are complete from its output until the buffer starts
+  // to fill again.
   logic         [       1:0]                             done_r;
   logic         [       1:0][N_CLUSTERS-1:0][ROWS_W-1:0] rows_r;
   logic         [       2:1]                             lr_valid_r;
@@ -288,9 +344,9 @@ module fv_part
         kept_index_r[lr_buf]   <= lr_addr_r[2].index;
         kept_row_r[lr_buf]     <= list_rd_data;
       end
-      if (win_take) begin
-        done_r[i_win.buf_sel] <= 1'b0;
-        kept_r[i_win.buf_sel] <= 1'b0;
+      if (fill_start) begin
+        done_r[fill_buf_r] <= 1'b0;
+        kept_r[fill_buf_r] <= 1'b0;
       end
     end
   end
@@ -309,8 +365,8 @@ module fv_part
     // the window fits the clusters and alternates buffers
     assume ((i_cap != '0) && (i_cap <= (SLOT_W + 1)'(WINDOW_NNZ)));
     assume ((i_c_lines != '0) && (i_c_lines <= LPR_W'(32)));
-    if (i_win_valid) begin
-      assume (i_win.buf_sel == next_buf_r);
+    if (fill_start) begin
+      assume (i_win.buf_sel == fill_buf_r);
       assume ((i_win.nrows != '0) && (i_win.nrows <= CNT_W'(WINDOW_NNZ)));
       assume (32'(i_win.nrows) <= N_CLUSTERS * 32'(cap_r));
       assume ((i_win.nnz != '0) && (i_win.nnz <= CNT_W'(WINDOW_NNZ)));
@@ -340,8 +396,8 @@ module fv_part
       for (int r = 0; r < WINDOW_NNZ; r++) begin
         // a carried row names a distinct row of the window before
         if (i_carry[r] && (r < 32'(i_win.nrows))) begin
-          assume (filled_r[!i_win.buf_sel]);
-          assume (CNT_W'(i_prev_row[r]) < nrows_r[!i_win.buf_sel]);
+          assume (filled_r[!fill_buf_r]);
+          assume (CNT_W'(i_prev_row[r]) < nrows_r[!fill_buf_r]);
           for (int q = 0; q < r; q++) begin
             if (i_carry[q]) begin
               assume (i_prev_row[q] != i_prev_row[r]);

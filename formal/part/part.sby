@@ -8,7 +8,7 @@ cover
 
 [options]
 owner: mode bmc
-owner: depth 23
+owner: depth 24
 cover: mode cover
 cover: depth 45
 timeout 2700
@@ -17,7 +17,7 @@ timeout 2700
 smtbmc yices
 
 [script]
-read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 
 [files]
@@ -31,6 +31,7 @@ rtl/common/fakeregfile_32x46.sv
 rtl/part/dsk_part_argmin.sv
 rtl/part/dsk_part_bank2.sv
 rtl/part/dsk_part_gain.sv
+rtl/part/dsk_part_raddr.sv
 rtl/part/dsk_part_walk.sv
 rtl/part/dsk_part_seed.sv
 rtl/part/dsk_part_left.sv

@@ -1,6 +1,7 @@
 rtl/part/dsk_part_argmin.sv
 rtl/part/dsk_part_bank2.sv
 rtl/part/dsk_part_gain.sv
+rtl/part/dsk_part_raddr.sv
 rtl/part/dsk_part_walk.sv
 rtl/part/dsk_part_seed.sv
 rtl/part/dsk_part_left.sv

@@ -29,9 +29,17 @@ module dsk_part
     output logic          [N_PORTS-1:0] o_key_rd_en,
     output dsk_win_rd_t   [N_PORTS-1:0] o_key_rd,
     input  dsk_key_info_t [N_PORTS-1:0] i_key_rd_data,
-    output logic          [N_PORTS-1:0] o_rec_rd_en,
-    output dsk_win_rd_t   [N_PORTS-1:0] o_rec_rd,
-    input  dsk_rec_t      [N_PORTS-1:0] i_rec_rd_data,
+
+    // record tap of the window fill
+    input logic            i_tap_valid,
+    input logic            i_tap_buf,
+    input logic [ID_W-1:0] i_tap_index,
+    input logic [ID_W-1:0] i_tap_row_id,
+    input logic [ID_W-1:0] i_tap_key_id,
+    input logic            i_tap_link,
+    input logic [ID_W-1:0] i_tap_tail,
+    input logic            i_tap_key_link,
+    input logic [ID_W-1:0] i_tap_key_tail,
 
     // resident-row directory of dsk_sched
     output logic             o_res_rd_en,
@@ -64,8 +72,10 @@ module dsk_part
   localparam int unsigned ROOM_W = SLOT_W + 1;
   localparam int unsigned CAP_W = 20;
   localparam int unsigned TIME_W = 20;
-  localparam int unsigned REC_W = 4 * WIN_IDX_W + 2;
   localparam int unsigned KINFO_W = WIN_IDX_W + CNT_W;
+  // fixed cycles of the leftover, refinement exit and list passes
+  localparam int unsigned STOP_MARGIN = 16;
+  localparam int unsigned OFFER_SLACK = 4;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -146,12 +156,24 @@ module dsk_part
     deadline_r <= (longer << 1) - fill - (fill >> NB);
   end
 
-  // The deadline compare is made one cycle ahead on the next count, so the
-  // flag leaves a flop. The constants settle by cycle 3, before the first
-  // row decision, and the flag is low until then.
+  // Fourth cycle: the stop time, which leaves the list pass its R cycles
+  logic [TIME_W-1:0] stop_at_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W-1:0] list_reserve;
+    list_reserve = TIME_W'(win_r.nrows) + TIME_W'(STOP_MARGIN);
+    stop_at_r <= (deadline_r > list_reserve) ? deadline_r - list_reserve : '0;
+  end
+
+  // The stop compare is made one cycle ahead on the next count, so the flag
+  // leaves a flop. The rows still ahead of the leftover pass move the stop
+  // earlier. Their count is one cycle old, which can only stop early,
+  // because it never rises after the load. The constants settle by cycle
+  // 4, before the first row decision, and the flag is low until then.
   logic [TIME_W-1:0] elapsed_nxt;
   logic              deadline_hit_r;
   logic              deadline_hit;
+  logic [   CNT_W:0] pending;
 
   assign elapsed_nxt = (elapsed_r != '1) ? elapsed_r + 1'b1 : elapsed_r;
 
@@ -164,7 +186,7 @@ module dsk_part
       deadline_hit_r <= 1'b0;
     end else begin
       elapsed_r      <= elapsed_nxt;
-      deadline_hit_r <= (elapsed_nxt >= 3) && (elapsed_nxt >= deadline_r);
+      deadline_hit_r <= (elapsed_nxt >= 4) && ((elapsed_nxt + TIME_W'(pending)) >= stop_at_r);
     end
   end
 
@@ -176,26 +198,19 @@ module dsk_part
   logic             loading_r;
   logic [CNT_W-1:0] row_issue_r;
   logic [CNT_W-1:0] key_issue_r;
-  logic [CNT_W-1:0] rec_issue_r;
   logic             row_rd_fire;
   logic             key_rd_fire;
-  logic             rec_rd_fire;
   logic [      1:0] key_rd_lane;
-  logic [      1:0] rec_rd_lane;
 
   assign row_rd_fire = loading_r && (row_issue_r != win_r.nrows) && !i_stop;
   assign key_rd_fire = loading_r && (key_issue_r < win_r.nkeys) && !i_stop;
-  assign rec_rd_fire = loading_r && (rec_issue_r < win_r.nnz) && !i_stop;
   assign key_rd_lane = {key_rd_fire && ((key_issue_r + 1'b1) < win_r.nkeys), key_rd_fire};
-  assign rec_rd_lane = {rec_rd_fire && ((rec_issue_r + 1'b1) < win_r.nnz), rec_rd_fire};
 
   always_comb begin
     o_row_rd_en         = '0;
     o_row_rd            = '0;
     o_key_rd_en         = '0;
     o_key_rd            = '0;
-    o_rec_rd_en         = '0;
-    o_rec_rd            = '0;
     o_row_rd_en[0]      = row_rd_fire;
     o_row_rd[0].buf_sel = win_r.buf_sel;
     o_row_rd[0].addr    = ID_W'(row_issue_r);
@@ -203,9 +218,6 @@ module dsk_part
       o_key_rd_en[p]      = key_rd_lane[p];
       o_key_rd[p].buf_sel = win_r.buf_sel;
       o_key_rd[p].addr    = ID_W'(key_issue_r) + ID_W'(p);
-      o_rec_rd_en[p]      = rec_rd_lane[p];
-      o_rec_rd[p].buf_sel = win_r.buf_sel;
-      o_rec_rd[p].addr    = ID_W'(rec_issue_r) + ID_W'(p);
     end
   end
 
@@ -214,56 +226,36 @@ module dsk_part
   logic [2:1][CNT_W-1:0] row_tag_r;
   logic [2:1][      1:0] key_tag_valid_r;
   logic [2:1][CNT_W-1:0] key_tag_r;
-  logic [2:1][      1:0] rec_tag_valid_r;
-  logic [2:1][CNT_W-1:0] rec_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       row_tag_valid_r <= '0;
       key_tag_valid_r <= '0;
-      rec_tag_valid_r <= '0;
     end else begin
       row_tag_valid_r <= {row_tag_valid_r[1], row_rd_fire};
       key_tag_valid_r <= {key_tag_valid_r[1], key_rd_lane};
-      rec_tag_valid_r <= {rec_tag_valid_r[1], rec_rd_lane};
     end
   end
 
   always_ff @(posedge i_clk) begin
     row_tag_r <= {row_tag_r[1], row_issue_r};
     key_tag_r <= {key_tag_r[1], key_issue_r};
-    rec_tag_r <= {rec_tag_r[1], rec_issue_r};
   end
 
   // ---------------------------------------------------------------------------
-  // Load: records and keys into the engine
+  // Load: keys into the engine
   // ---------------------------------------------------------------------------
-  logic [1:0]                eng_rec_we;
-  logic [1:0][WIN_IDX_W-1:0] eng_rec_waddr;
-  logic [1:0][    REC_W-1:0] eng_rec_wdata;
   logic [1:0]                eng_key_we;
   logic [1:0][WIN_IDX_W-1:0] eng_key_waddr;
   logic [1:0][  KINFO_W-1:0] eng_key_wdata;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      // Values and keys themselves play no part in the partition.
+      // The key itself plays no part in the partition.
       /* verilator lint_off UNUSEDSIGNAL */
-      dsk_rec_t      rec;
       dsk_key_info_t key;
       /* verilator lint_on UNUSEDSIGNAL */
-      rec = i_rec_rd_data[p];
       key = i_key_rd_data[p];
-      eng_rec_we[p] = rec_tag_valid_r[2][p];
-      eng_rec_waddr[p] = WIN_IDX_W'(rec_tag_r[2]) + WIN_IDX_W'(p);
-      eng_rec_wdata[p] = {
-        rec.row_id[WIN_IDX_W-1:0],
-        rec.key_id[WIN_IDX_W-1:0],
-        rec.row_next[WIN_IDX_W-1:0],
-        rec.row_end,
-        rec.key_next[WIN_IDX_W-1:0],
-        rec.key_end
-      };
       eng_key_we[p] = key_tag_valid_r[2][p];
       eng_key_waddr[p] = WIN_IDX_W'(key_tag_r[2]) + WIN_IDX_W'(p);
       eng_key_wdata[p] = {key.head[WIN_IDX_W-1:0], key.degree};
@@ -355,8 +347,8 @@ module dsk_part
   logic load_done;
 
   assign load_busy = (row_issue_r != win_r.nrows) || (key_issue_r < win_r.nkeys)
-                     || (rec_issue_r < win_r.nnz) || (|row_tag_valid_r) || (|key_tag_valid_r)
-                     || (|rec_tag_valid_r) || row3_valid_r || row4_valid_r
+                     || (|row_tag_valid_r) || (|key_tag_valid_r)
+                     || row3_valid_r || row4_valid_r
                      || row5_valid_r;
   assign load_done = loading_r && !load_busy;
 
@@ -365,13 +357,11 @@ module dsk_part
       loading_r   <= 1'b0;
       row_issue_r <= '0;
       key_issue_r <= '0;
-      rec_issue_r <= '0;
     end else begin
       if (win_take) begin
         loading_r   <= 1'b1;
         row_issue_r <= '0;
         key_issue_r <= '0;
-        rec_issue_r <= '0;
       end else if (load_done) begin
         loading_r <= 1'b0;
       end
@@ -380,9 +370,6 @@ module dsk_part
       end
       if (key_rd_fire) begin
         key_issue_r <= key_issue_r + CNT_W'(2);
-      end
-      if (rec_rd_fire) begin
-        rec_issue_r <= rec_issue_r + CNT_W'(2);
       end
     end
   end
@@ -429,9 +416,16 @@ module dsk_part
       .i_yield_en       (yield_en_r),
       .i_compute_waiting(i_compute_waiting),
       .i_deadline       (deadline_hit),
-      .i_rec_we         (eng_rec_we),
-      .i_rec_waddr      (eng_rec_waddr),
-      .i_rec_wdata      (eng_rec_wdata),
+      .i_buf_sel        (win_r.buf_sel),
+      .i_tap_we         (i_tap_valid && i_rst_n),
+      .i_tap_buf        (i_tap_buf),
+      .i_tap_index      (WIN_IDX_W'(i_tap_index)),
+      .i_tap_row_id     (WIN_IDX_W'(i_tap_row_id)),
+      .i_tap_key_id     (WIN_IDX_W'(i_tap_key_id)),
+      .i_tap_link       (i_tap_link),
+      .i_tap_tail       (WIN_IDX_W'(i_tap_tail)),
+      .i_tap_key_link   (i_tap_key_link),
+      .i_tap_key_tail   (WIN_IDX_W'(i_tap_key_tail)),
       .i_key_we         (eng_key_we),
       .i_key_waddr      (eng_key_waddr),
       .i_key_wdata      (eng_key_wdata),
@@ -455,6 +449,7 @@ module dsk_part
       .o_kept           (engine_kept),
       .o_load           (engine_load),
       .o_used           (engine_used),
+      .o_pending        (pending),
       .o_seed_active    (seed_active),
       .o_refine_active  (refine_active),
       .o_moves          (moves)
@@ -684,8 +679,12 @@ module dsk_part
     row5_info_r.okey,
     row5_info_r.prev_row,
     row3_info_r,
-    i_rec_rd_data,
-    i_key_rd_data
+    i_key_rd_data,
+    i_tap_index,
+    i_tap_row_id,
+    i_tap_key_id,
+    i_tap_tail,
+    i_tap_key_tail
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -743,18 +742,21 @@ module dsk_part
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     win_take |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
                   && (32'(i_win.nnz) <= WINDOW_NNZ)));
+  a_tap_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && (state_r != S_IDLE)) |-> (i_tap_buf != win_r.buf_sel));
+  a_tap_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tap_valid |-> (32'(i_tap_index) < WINDOW_NNZ) && (32'(i_tap_row_id) < WINDOW_NNZ)
+                    && (32'(i_tap_key_id) < WINDOW_NNZ));
   a_list_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_list_rd_en |-> ((32'(i_list_rd.cluster) < N_CLUSTERS)
                       && (32'(i_list_rd.index) < LIST_DEPTH)));
   a_load_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    load_done |-> (32'(elapsed_r) <= ((32'(win_r.nrows) > ((32'(win_r.nnz) + 1) >> 1))
-                                      ? ((32'(win_r.nrows) > ((32'(win_r.nkeys) + 1) >> 1))
-                                         ? 32'(win_r.nrows) : ((32'(win_r.nkeys) + 1) >> 1))
-                                      : ((((32'(win_r.nnz) + 1) >> 1) > ((32'(win_r.nkeys) + 1) >> 1))
-                                         ? ((32'(win_r.nnz) + 1) >> 1) : ((32'(win_r.nkeys) + 1) >> 1)))
-                                     + 9));
+    load_done |-> (32'(elapsed_r) <= ((32'(win_r.nrows) > ((32'(win_r.nkeys) + 1) >> 1))
+                                      ? 32'(win_r.nrows) : ((32'(win_r.nkeys) + 1) >> 1)) + 9));
   a_seed_deadline :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
     seed_active |-> (32'(elapsed_r) <= ((32'(deadline_r) > 32'(load_end_r))
@@ -764,6 +766,24 @@ module dsk_part
     refine_active |-> (elapsed_r <= deadline_r) || $rose(
       refine_active
   ));
+  // A window is offered by T plus a constant, unless the load, the leftover
+  // list and the list pass alone run past T.
+  logic [TIME_W-1:0] pending_load_r;
+  logic [      31:0] offer_floor;
+
+  always_ff @(posedge i_clk) begin
+    if (load_done) begin
+      pending_load_r <= TIME_W'(pending);
+    end
+  end
+
+  assign offer_floor = 32'(load_end_r) + 32'(pending_load_r) + 32'(win_r.nrows) + STOP_MARGIN;
+
+  a_offer_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
+    ((state_r == S_LIST) && !list_busy)
+    |-> (32'(elapsed_r) <= ((32'(deadline_r) > offer_floor) ? 32'(deadline_r) : offer_floor)
+                           + OFFER_SLACK));
   a_list_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
     ((state_r == S_LIST) && !list_busy)

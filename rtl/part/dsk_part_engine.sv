@@ -11,7 +11,6 @@ module dsk_part_engine
     localparam int unsigned WIN_IDX_W  = $clog2(WINDOW_NNZ),
     localparam int unsigned ROOM_W     = SLOT_W + 1,
     localparam int unsigned CAP_W      = 20,
-    localparam int unsigned REC_W      = 4 * WIN_IDX_W + 2,
     localparam int unsigned KINFO_W    = WIN_IDX_W + CNT_W
 ) (
     input logic i_clk,
@@ -35,10 +34,19 @@ module dsk_part_engine
     input logic                              i_compute_waiting,
     input logic                              i_deadline,
 
-    // load: records and keys two per cycle, rows one per cycle
-    input logic [           1:0]                i_rec_we,
-    input logic [           1:0][WIN_IDX_W-1:0] i_rec_waddr,
-    input logic [           1:0][    REC_W-1:0] i_rec_wdata,
+    // record tap, either buffer
+    input logic                 i_buf_sel,
+    input logic                 i_tap_we,
+    input logic                 i_tap_buf,
+    input logic [WIN_IDX_W-1:0] i_tap_index,
+    input logic [WIN_IDX_W-1:0] i_tap_row_id,
+    input logic [WIN_IDX_W-1:0] i_tap_key_id,
+    input logic                 i_tap_link,
+    input logic [WIN_IDX_W-1:0] i_tap_tail,
+    input logic                 i_tap_key_link,
+    input logic [WIN_IDX_W-1:0] i_tap_key_tail,
+
+    // load: keys two per cycle, rows one per cycle
     input logic [           1:0]                i_key_we,
     input logic [           1:0][WIN_IDX_W-1:0] i_key_waddr,
     input logic [           1:0][  KINFO_W-1:0] i_key_wdata,
@@ -65,6 +73,7 @@ module dsk_part_engine
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_kept,
     output logic [N_CLUSTERS-1:0][ CNT_W-1:0] o_load,
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_used,
+    output logic [       CNT_W:0]             o_pending,
     output logic                              o_seed_active,
     output logic                              o_refine_active,
     output logic [          15:0]             o_moves
@@ -134,6 +143,7 @@ module dsk_part_engine
   logic                                    row_aff_valid;
   logic   [   CL_IDX_W-1:0]                row_aff;
   logic   [  WIN_IDX_W-1:0]                key_head;
+  logic   [      CNT_W-1:0]                key_degree;
   logic                                    home_valid;
   logic   [   CL_IDX_W-1:0]                home_cluster;
   logic                                    plc_valid;
@@ -141,6 +151,7 @@ module dsk_part_engine
   logic                                    walk_start;
   logic                                    walk_start_row;
   logic   [  WIN_IDX_W-1:0]                walk_start_ptr;
+  logic   [      CNT_W-1:0]                walk_start_count;
   logic                                    walk_kill;
   logic                                    walk_busy;
   logic                                    e1_valid;
@@ -151,6 +162,7 @@ module dsk_part_engine
   logic                                    e2_row;
   logic   [  WIN_IDX_W-1:0]                e2_id;
   logic   [  WIN_IDX_W-1:0]                e2_next;
+  logic   [      CNT_W-1:0]                e2_left;
   logic                                    e2_end;
   logic                                    e2_key_free;
   logic                                    e2_key_small;
@@ -160,69 +172,79 @@ module dsk_part_engine
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
   ) u_walk (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_flush         (i_flush),
-      .i_rec_we        (i_rec_we),
-      .i_rec_waddr     (i_rec_waddr),
-      .i_rec_wdata     (i_rec_wdata),
-      .i_key_we        (i_key_we),
-      .i_key_waddr     (i_key_waddr),
-      .i_key_wdata     (i_key_wdata),
-      .i_row_we        ((phase_r == E_LOAD) && i_row_valid),
-      .i_row_waddr     (i_row_id),
-      .i_row_head      (i_row_head),
-      .i_row_degree    (i_row_degree),
-      .i_row_carried   (i_row_carried),
-      .i_row_aff_valid (i_row_aff_valid),
-      .i_row_aff       (i_row_aff),
-      .i_home_we       (home_we),
-      .i_home_waddr    (home_waddr),
-      .i_home_wdata    (home_wdata),
-      .i_place_we      (place_we),
-      .i_place_row     (place_row),
-      .i_place_valid   (place_valid),
-      .i_place_to      (place_to),
-      .i_queue_we      (place_we && place_valid && place_queue),
-      .i_queue_waddr   ({place_to, queue_index}),
-      .i_rinfo_re      (rinfo_re),
-      .i_rinfo_raddr   (rinfo_raddr),
-      .o_row_head      (row_head),
-      .o_row_degree    (row_degree),
-      .o_row_carried   (row_carried),
-      .o_row_aff_valid (row_aff_valid),
-      .o_row_aff       (row_aff),
-      .i_kinfo_re      (kinfo_re),
-      .i_kinfo_raddr   (kinfo_raddr),
-      .o_key_head      (key_head),
-      .i_home_re       (home_re),
-      .i_home_raddr    (home_raddr),
-      .o_home_valid    (home_valid),
-      .o_home_cluster  (home_cluster),
-      .i_plc_re        (plc_re),
-      .i_plc_raddr     (plc_raddr),
-      .o_plc_valid     (plc_valid),
-      .o_plc_cluster   (plc_cluster),
-      .i_queue_re      (queue_re),
-      .i_queue_raddr   (queue_raddr),
-      .o_queue_rdata   (queue_rdata),
-      .i_walk_start    (walk_start),
-      .i_walk_start_row(walk_start_row),
-      .i_walk_start_ptr(walk_start_ptr),
-      .i_walk_kill     (walk_kill),
-      .o_e1_valid      (e1_valid),
-      .o_e1_row        (e1_row),
-      .o_e1_end        (e1_end),
-      .o_e1_id         (e1_id),
-      .o_e2_valid      (e2_valid),
-      .o_e2_row        (e2_row),
-      .o_e2_id         (e2_id),
-      .o_e2_next       (e2_next),
-      .o_e2_end        (e2_end),
-      .o_e2_key_free   (e2_key_free),
-      .o_e2_key_small  (e2_key_small),
-      .o_e2_row_placed (e2_row_placed),
-      .o_walk_busy     (walk_busy)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_buf_sel         (i_buf_sel),
+      .i_tap_we          (i_tap_we),
+      .i_tap_buf         (i_tap_buf),
+      .i_tap_index       (i_tap_index),
+      .i_tap_row_id      (i_tap_row_id),
+      .i_tap_key_id      (i_tap_key_id),
+      .i_tap_link        (i_tap_link),
+      .i_tap_tail        (i_tap_tail),
+      .i_tap_key_link    (i_tap_key_link),
+      .i_tap_key_tail    (i_tap_key_tail),
+      .i_key_we          (i_key_we),
+      .i_key_waddr       (i_key_waddr),
+      .i_key_wdata       (i_key_wdata),
+      .i_row_we          ((phase_r == E_LOAD) && i_row_valid),
+      .i_row_waddr       (i_row_id),
+      .i_row_head        (i_row_head),
+      .i_row_degree      (i_row_degree),
+      .i_row_carried     (i_row_carried),
+      .i_row_aff_valid   (i_row_aff_valid),
+      .i_row_aff         (i_row_aff),
+      .i_home_we         (home_we),
+      .i_home_waddr      (home_waddr),
+      .i_home_wdata      (home_wdata),
+      .i_place_we        (place_we),
+      .i_place_row       (place_row),
+      .i_place_valid     (place_valid),
+      .i_place_to        (place_to),
+      .i_queue_we        (place_we && place_valid && place_queue),
+      .i_queue_waddr     ({place_to, queue_index}),
+      .i_rinfo_re        (rinfo_re),
+      .i_rinfo_raddr     (rinfo_raddr),
+      .o_row_head        (row_head),
+      .o_row_degree      (row_degree),
+      .o_row_carried     (row_carried),
+      .o_row_aff_valid   (row_aff_valid),
+      .o_row_aff         (row_aff),
+      .i_kinfo_re        (kinfo_re),
+      .i_kinfo_raddr     (kinfo_raddr),
+      .o_key_head        (key_head),
+      .o_key_degree      (key_degree),
+      .i_home_re         (home_re),
+      .i_home_raddr      (home_raddr),
+      .o_home_valid      (home_valid),
+      .o_home_cluster    (home_cluster),
+      .i_plc_re          (plc_re),
+      .i_plc_raddr       (plc_raddr),
+      .o_plc_valid       (plc_valid),
+      .o_plc_cluster     (plc_cluster),
+      .i_queue_re        (queue_re),
+      .i_queue_raddr     (queue_raddr),
+      .o_queue_rdata     (queue_rdata),
+      .i_walk_start      (walk_start),
+      .i_walk_start_row  (walk_start_row),
+      .i_walk_start_ptr  (walk_start_ptr),
+      .i_walk_start_count(walk_start_count),
+      .i_walk_kill       (walk_kill),
+      .o_e1_valid        (e1_valid),
+      .o_e1_row          (e1_row),
+      .o_e1_end          (e1_end),
+      .o_e1_id           (e1_id),
+      .o_e2_valid        (e2_valid),
+      .o_e2_row          (e2_row),
+      .o_e2_id           (e2_id),
+      .o_e2_next         (e2_next),
+      .o_e2_left         (e2_left),
+      .o_e2_end          (e2_end),
+      .o_e2_key_free     (e2_key_free),
+      .o_e2_key_small    (e2_key_small),
+      .o_e2_row_placed   (e2_row_placed),
+      .o_walk_busy       (walk_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +260,7 @@ module dsk_part_engine
   logic                   seed_walk_start;
   logic                   seed_walk_start_row;
   logic [  WIN_IDX_W-1:0] seed_walk_start_ptr;
+  logic [      CNT_W-1:0] seed_walk_start_count;
   logic                   seed_walk_kill;
   logic                   seed_claim;
   logic                   seed_place;
@@ -249,50 +272,53 @@ module dsk_part_engine
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
   ) u_seed (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (i_flush),
-      .i_stop           (i_stop),
-      .i_start          (i_start),
-      .i_enter          (seed_enter),
-      .i_active         (phase_r == E_SEED),
-      .i_deadline       (i_deadline),
-      .o_done           (seed_done),
-      .i_share          (i_share),
-      .i_room           (i_room),
-      .i_load           (load_r),
-      .i_count          (count_r),
-      .i_used           (used_r),
-      .i_load_seed_ok   (i_row_seed_ok),
-      .o_load_seed_valid(load_seed_valid),
-      .o_load_seed      (load_seed),
-      .o_load_seed_hot  (load_seed_hot),
-      .i_e1_valid       (e1_valid),
-      .i_e1_row         (e1_row),
-      .i_e1_end         (e1_end),
-      .i_e2_valid       (e2_valid),
-      .i_e2_row         (e2_row),
-      .i_e2_next        (e2_next),
-      .i_e2_end         (e2_end),
-      .i_e2_key_free    (e2_key_free),
-      .i_e2_key_small   (e2_key_small),
-      .i_e2_row_placed  (e2_row_placed),
-      .i_walk_busy      (walk_busy),
-      .i_row_head       (row_head),
-      .i_row_degree     (row_degree),
-      .i_key_head       (key_head),
-      .i_queue_rdata    (queue_rdata),
-      .o_queue_re       (seed_queue_re),
-      .o_queue_raddr    (seed_queue_raddr),
-      .o_rinfo_re       (seed_rinfo_re),
-      .o_rinfo_raddr    (seed_rinfo_raddr),
-      .o_walk_start     (seed_walk_start),
-      .o_walk_start_row (seed_walk_start_row),
-      .o_walk_start_ptr (seed_walk_start_ptr),
-      .o_walk_kill      (seed_walk_kill),
-      .o_claim          (seed_claim),
-      .o_place          (seed_place),
-      .o_region         (region)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_stop            (i_stop),
+      .i_start           (i_start),
+      .i_enter           (seed_enter),
+      .i_active          (phase_r == E_SEED),
+      .i_deadline        (i_deadline),
+      .o_done            (seed_done),
+      .i_share           (i_share),
+      .i_room            (i_room),
+      .i_load            (load_r),
+      .i_count           (count_r),
+      .i_used            (used_r),
+      .i_load_seed_ok    (i_row_seed_ok),
+      .o_load_seed_valid (load_seed_valid),
+      .o_load_seed       (load_seed),
+      .o_load_seed_hot   (load_seed_hot),
+      .i_e1_valid        (e1_valid),
+      .i_e1_row          (e1_row),
+      .i_e1_end          (e1_end),
+      .i_e2_valid        (e2_valid),
+      .i_e2_row          (e2_row),
+      .i_e2_next         (e2_next),
+      .i_e2_left         (e2_left),
+      .i_e2_end          (e2_end),
+      .i_e2_key_free     (e2_key_free),
+      .i_e2_key_small    (e2_key_small),
+      .i_e2_row_placed   (e2_row_placed),
+      .i_walk_busy       (walk_busy),
+      .i_row_head        (row_head),
+      .i_row_degree      (row_degree),
+      .i_key_head        (key_head),
+      .i_key_degree      (key_degree),
+      .i_queue_rdata     (queue_rdata),
+      .o_queue_re        (seed_queue_re),
+      .o_queue_raddr     (seed_queue_raddr),
+      .o_rinfo_re        (seed_rinfo_re),
+      .o_rinfo_raddr     (seed_rinfo_raddr),
+      .o_walk_start      (seed_walk_start),
+      .o_walk_start_row  (seed_walk_start_row),
+      .o_walk_start_ptr  (seed_walk_start_ptr),
+      .o_walk_start_count(seed_walk_start_count),
+      .o_walk_kill       (seed_walk_kill),
+      .o_claim           (seed_claim),
+      .o_place           (seed_place),
+      .o_region          (region)
   );
 
   // ---------------------------------------------------------------------------
@@ -307,6 +333,13 @@ module dsk_part_engine
   logic                 left_place_carried;
   logic                 left_place_aff_valid;
   logic [ CL_IDX_W-1:0] left_place_aff;
+  logic                 load_unplaced;
+  // The list length is read only by an assertion.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [    CNT_W-1:0] left_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign load_unplaced = (phase_r == E_LOAD) && i_row_valid && !place_valid;
 
   dsk_part_left #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -315,10 +348,13 @@ module dsk_part_engine
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (i_flush),
+      .i_start          (i_start),
+      .i_list_we        (load_unplaced),
+      .i_list_row       (i_row_id),
+      .o_list_count     (left_count),
       .i_enter          (seed_done),
       .i_active         (phase_r == E_LEFT),
       .o_done           (left_done),
-      .i_nrows          (i_nrows),
       .i_capload        (i_capload),
       .i_room           (i_room),
       .i_rows_cap       (i_rows_cap),
@@ -347,9 +383,11 @@ module dsk_part_engine
   logic                 rf_row_rd_en;
   logic                 rf_key_rd_en;
   logic [WIN_IDX_W-1:0] rf_rd_index;
+  logic [WIN_IDX_W-1:0] rf_commit_index;
   logic                 rf_walk_start;
   logic                 rf_walk_start_row;
   logic [WIN_IDX_W-1:0] rf_walk_start_ptr;
+  logic [    CNT_W-1:0] rf_walk_start_count;
   logic                 rf_walk_kill;
   logic                 rf_place_we;
   logic [ CL_IDX_W-1:0] rf_place_to;
@@ -367,76 +405,82 @@ module dsk_part_engine
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
   ) u_refine (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_flush          (i_flush),
-      .i_clear          (start_take),
-      .i_enter          (left_done),
-      .i_active         (phase_r == E_REFINE),
-      .o_done           (refine_done),
-      .o_moves          (o_moves),
-      .i_nrows          (i_nrows),
-      .i_nkeys          (i_nkeys),
-      .i_capload        (i_capload),
-      .i_room           (i_room),
-      .i_edge_weight    (i_edge_weight),
-      .i_lambda_bal     (i_lambda_bal),
-      .i_move_cost      (i_move_cost),
-      .i_budget         (i_budget),
-      .i_yield_en       (i_yield_en),
-      .i_compute_waiting(i_compute_waiting),
-      .i_deadline       (i_deadline),
-      .i_load           (load_r),
-      .i_used           (used_r),
-      .i_e2_valid       (e2_valid),
-      .i_e2_row         (e2_row),
-      .i_e2_end         (e2_end),
-      .i_row_head       (row_head),
-      .i_row_degree     (row_degree),
-      .i_row_carried    (row_carried),
-      .i_row_aff_valid  (row_aff_valid),
-      .i_row_aff        (row_aff),
-      .i_key_head       (key_head),
-      .i_home_valid     (home_valid),
-      .i_home_cluster   (home_cluster),
-      .i_plc_valid      (plc_valid),
-      .i_plc_cluster    (plc_cluster),
-      .o_row_rd_en      (rf_row_rd_en),
-      .o_key_rd_en      (rf_key_rd_en),
-      .o_rd_index       (rf_rd_index),
-      .o_walk_start     (rf_walk_start),
-      .o_walk_start_row (rf_walk_start_row),
-      .o_walk_start_ptr (rf_walk_start_ptr),
-      .o_walk_kill      (rf_walk_kill),
-      .o_place_we       (rf_place_we),
-      .o_place_to       (rf_place_to),
-      .o_place_from     (rf_place_from),
-      .o_place_degree   (rf_place_degree),
-      .o_place_carried  (rf_place_carried),
-      .o_place_aff_valid(rf_place_aff_valid),
-      .o_place_aff      (rf_place_aff),
-      .o_home_set       (rf_home_set),
-      .o_home_cluster   (rf_home_cluster)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_clear           (start_take),
+      .i_enter           (left_done),
+      .i_active          (phase_r == E_REFINE),
+      .o_done            (refine_done),
+      .o_moves           (o_moves),
+      .i_nrows           (i_nrows),
+      .i_nkeys           (i_nkeys),
+      .i_capload         (i_capload),
+      .i_room            (i_room),
+      .i_edge_weight     (i_edge_weight),
+      .i_lambda_bal      (i_lambda_bal),
+      .i_move_cost       (i_move_cost),
+      .i_budget          (i_budget),
+      .i_yield_en        (i_yield_en),
+      .i_compute_waiting (i_compute_waiting),
+      .i_deadline        (i_deadline),
+      .i_load            (load_r),
+      .i_used            (used_r),
+      .i_e2_valid        (e2_valid),
+      .i_e2_row          (e2_row),
+      .i_e2_end          (e2_end),
+      .i_row_head        (row_head),
+      .i_row_degree      (row_degree),
+      .i_row_carried     (row_carried),
+      .i_row_aff_valid   (row_aff_valid),
+      .i_row_aff         (row_aff),
+      .i_key_head        (key_head),
+      .i_key_degree      (key_degree),
+      .i_home_valid      (home_valid),
+      .i_home_cluster    (home_cluster),
+      .i_plc_valid       (plc_valid),
+      .i_plc_cluster     (plc_cluster),
+      .o_row_rd_en       (rf_row_rd_en),
+      .o_key_rd_en       (rf_key_rd_en),
+      .o_rd_index        (rf_rd_index),
+      .o_commit_index    (rf_commit_index),
+      .o_walk_start      (rf_walk_start),
+      .o_walk_start_row  (rf_walk_start_row),
+      .o_walk_start_ptr  (rf_walk_start_ptr),
+      .o_walk_start_count(rf_walk_start_count),
+      .o_walk_kill       (rf_walk_kill),
+      .o_place_we        (rf_place_we),
+      .o_place_to        (rf_place_to),
+      .o_place_from      (rf_place_from),
+      .o_place_degree    (rf_place_degree),
+      .o_place_carried   (rf_place_carried),
+      .o_place_aff_valid (rf_place_aff_valid),
+      .o_place_aff       (rf_place_aff),
+      .o_home_set        (rf_home_set),
+      .o_home_cluster    (rf_home_cluster)
   );
 
   // ---------------------------------------------------------------------------
   // Walker starts and kills
   // ---------------------------------------------------------------------------
   always_comb begin
-    walk_start     = 1'b0;
-    walk_start_row = 1'b1;
-    walk_start_ptr = '0;
-    walk_kill      = 1'b0;
+    walk_start       = 1'b0;
+    walk_start_row   = 1'b1;
+    walk_start_ptr   = '0;
+    walk_start_count = '0;
+    walk_kill        = 1'b0;
     if (phase_r == E_SEED) begin
-      walk_start     = seed_walk_start;
-      walk_start_row = seed_walk_start_row;
-      walk_start_ptr = seed_walk_start_ptr;
-      walk_kill      = seed_walk_kill;
+      walk_start       = seed_walk_start;
+      walk_start_row   = seed_walk_start_row;
+      walk_start_ptr   = seed_walk_start_ptr;
+      walk_start_count = seed_walk_start_count;
+      walk_kill        = seed_walk_kill;
     end else if (phase_r == E_REFINE) begin
-      walk_start     = rf_walk_start;
-      walk_start_row = rf_walk_start_row;
-      walk_start_ptr = rf_walk_start_ptr;
-      walk_kill      = rf_walk_kill;
+      walk_start       = rf_walk_start;
+      walk_start_row   = rf_walk_start_row;
+      walk_start_ptr   = rf_walk_start_ptr;
+      walk_start_count = rf_walk_start_count;
+      walk_kill        = rf_walk_kill;
     end
   end
 
@@ -573,7 +617,7 @@ module dsk_part_engine
       end
       E_REFINE: begin
         place_we         = rf_place_we;
-        place_row        = rf_rd_index;
+        place_row        = rf_commit_index;
         place_to         = rf_place_to;
         place_from_valid = 1'b1;
         place_from       = rf_place_from;
@@ -595,7 +639,7 @@ module dsk_part_engine
   logic [ CL_IDX_W-1:0] home_set_cluster;
 
   assign home_set         = seed_claim || rf_home_set;
-  assign home_set_key     = seed_claim ? e2_id : rf_rd_index;
+  assign home_set_key     = seed_claim ? e2_id : rf_commit_index;
   assign home_set_cluster = seed_claim ? region : rf_home_cluster;
 
   always_comb begin
@@ -690,6 +734,25 @@ module dsk_part_engine
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Rows still ahead of the leftover pass
+  // ---------------------------------------------------------------------------
+  // Each load row left unplaced costs the leftover pass one list entry and,
+  // until a seed turn places it, one placement. The count bounds the
+  // leftover pass, so the stop of the seed leaves room for it.
+  logic [CNT_W:0] pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start || seed_done) begin
+      pending_r <= '0;
+    end else if (load_unplaced) begin
+      pending_r <= pending_r + (CNT_W + 1)'(2);
+    end else if (seed_place) begin
+      pending_r <= pending_r - 1'b1;
+    end
+  end
+
+  assign o_pending       = pending_r;
   assign o_done          = (phase_r == E_DONE);
   assign o_rows          = count_r;
   assign o_kept          = kept_r;
@@ -712,6 +775,9 @@ module dsk_part_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) place_commit |-> ($onehot(
       to_hot
   ) && to_hot[place_to]));
+  a_pending_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    seed_enter |-> (pending_r == {left_count, 1'b0}));
   a_seed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     seed_place |-> (phase_r == E_SEED) && (place_we));

@@ -16,13 +16,18 @@ module dsk_part_left
     input logic i_rst_n,
     input logic i_flush,
 
+    // rows left unplaced by the load, in row order
+    input  logic                 i_start,
+    input  logic                 i_list_we,
+    input  logic [WIN_IDX_W-1:0] i_list_row,
+    output logic [    CNT_W-1:0] o_list_count,
+
     // phase
     input  logic i_enter,
     input  logic i_active,
     output logic o_done,
 
     // window constants and cluster state
-    input logic [     CNT_W-1:0]             i_nrows,
     input logic [     CAP_W-1:0]             i_capload,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
     input logic [    ROOM_W-1:0]             i_rows_cap,
@@ -49,30 +54,47 @@ module dsk_part_left
     output logic [ CL_IDX_W-1:0] o_place_aff
 );
 
-  typedef enum logic [1:0] {
-    LO_ISSUE,
-    LO_DATA,
-    LO_COMMIT
-  } left_e;
+  // ---------------------------------------------------------------------------
+  // Unplaced-row list
+  // ---------------------------------------------------------------------------
+  logic [    CNT_W-1:0] list_count_r;
+  logic [    CNT_W-1:0] list_index_r;
+  logic                 list_re;
+  logic [WIN_IDX_W-1:0] list_rdata;
 
-  left_e                  left_r;
-  logic  [     CNT_W-1:0] left_row_r;
-  logic  [N_CLUSTERS-1:0] left_fit;
-  logic  [N_CLUSTERS-1:0] left_capped;
-  logic  [N_CLUSTERS-1:0] left_free;
-  logic  [N_CLUSTERS-1:0] left_mask;
-  logic                   left_pick_valid;
-  logic  [  CL_IDX_W-1:0] left_pick;
-  logic  [  CL_IDX_W-1:0] left_target_r;
-  logic  [     CNT_W-1:0] left_degree_r;
-  logic                   left_carried_r;
-  logic                   left_aff_valid_r;
-  logic  [  CL_IDX_W-1:0] left_aff_r;
-  logic                   left_last;
+  dsk_ram_1r1w #(
+      .WIDTH(WIN_IDX_W),
+      .DEPTH(WINDOW_NNZ)
+  ) u_list (
+      .i_clk  (i_clk),
+      .i_re   (list_re),
+      .i_raddr(WIN_IDX_W'(list_index_r)),
+      .o_rdata(list_rdata),
+      .i_we   (i_list_we),
+      .i_waddr(WIN_IDX_W'(list_count_r)),
+      .i_wdata(i_list_row)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      list_count_r <= '0;
+    end else if (i_list_we) begin
+      list_count_r <= list_count_r + 1'b1;
+    end
+  end
+
+  assign o_list_count = list_count_r;
 
   // ---------------------------------------------------------------------------
   // Target cluster
   // ---------------------------------------------------------------------------
+  logic [N_CLUSTERS-1:0] left_fit;
+  logic [N_CLUSTERS-1:0] left_capped;
+  logic [N_CLUSTERS-1:0] left_free;
+  logic [N_CLUSTERS-1:0] left_mask;
+  logic                  left_pick_valid;
+  logic [  CL_IDX_W-1:0] left_pick;
+
   always_comb begin
     for (int j = 0; j < int'(N_CLUSTERS); j++) begin
       logic use_room;
@@ -94,67 +116,89 @@ module dsk_part_left
       .o_index(left_pick)
   );
 
-  assign left_last = (left_row_r + 1'b1) == i_nrows;
-
   // ---------------------------------------------------------------------------
-  // Reads and placement
+  // Pipeline: list read, row read, decision, placement
   // ---------------------------------------------------------------------------
-  assign o_rd_en = i_active
-                   && ((left_r == LO_ISSUE) || ((left_r == LO_DATA) && i_plc_valid && !left_last)
-                       || ((left_r == LO_COMMIT) && !left_last));
-  assign o_rd_row = WIN_IDX_W'((left_r == LO_ISSUE) ? left_row_r : left_row_r + 1'b1);
+  // A row placed by the seed since the load passes in one cycle. An unplaced
+  // row holds the entry behind it for one cycle, so the next decision sees
+  // the counters after the placement.
+  logic                 list_valid_r;
+  logic                 hold_valid_r;
+  logic [WIN_IDX_W-1:0] hold_row_r;
+  logic                 row_valid;
+  logic [WIN_IDX_W-1:0] row_id;
+  logic                 data_valid_r;
+  logic [WIN_IDX_W-1:0] data_row_r;
+  logic                 decide;
+  logic                 advance;
+  logic                 commit_r;
+  logic [WIN_IDX_W-1:0] commit_row_r;
+  logic [ CL_IDX_W-1:0] target_r;
+  logic [    CNT_W-1:0] degree_r;
+  logic                 carried_r;
+  logic                 aff_valid_r;
+  logic [ CL_IDX_W-1:0] aff_r;
 
-  assign o_place_we = i_active && (left_r == LO_COMMIT);
-  assign o_place_row = WIN_IDX_W'(left_row_r);
-  assign o_place_to = left_target_r;
-  assign o_place_degree = left_degree_r;
-  assign o_place_carried = left_carried_r;
-  assign o_place_aff_valid = left_aff_valid_r;
-  assign o_place_aff = left_aff_r;
+  assign row_valid = list_valid_r || hold_valid_r;
+  assign row_id    = hold_valid_r ? hold_row_r : list_rdata;
+  assign decide    = i_active && data_valid_r && !i_plc_valid;
+  assign advance   = !decide;
+  assign list_re   = i_active && advance && (list_index_r < list_count_r);
+  assign o_rd_en   = i_active && advance && row_valid;
+  assign o_rd_row  = row_id;
 
-  assign o_done = i_active && (left_last && (((left_r == LO_DATA) && i_plc_valid)
-                                             || (left_r == LO_COMMIT)));
-
-  // ---------------------------------------------------------------------------
-  // Sequencing
-  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      left_r     <= LO_ISSUE;
-      left_row_r <= '0;
-    end else if (i_enter) begin
-      left_r     <= LO_ISSUE;
-      left_row_r <= '0;
-    end else if (i_active) begin
-      unique case (left_r)
-        LO_ISSUE: left_r <= LO_DATA;
-        LO_DATA: begin
-          if (!i_plc_valid) begin
-            left_r           <= LO_COMMIT;
-            left_target_r    <= left_pick;
-            left_degree_r    <= i_row_degree;
-            left_carried_r   <= i_row_carried;
-            left_aff_valid_r <= i_row_aff_valid;
-            left_aff_r       <= i_row_aff;
-          end else if (!left_last) begin
-            left_row_r <= left_row_r + 1'b1;
-          end
-        end
-        LO_COMMIT: begin
-          if (!left_last) begin
-            left_r     <= LO_DATA;
-            left_row_r <= left_row_r + 1'b1;
-          end
-        end
-        default:  left_r <= LO_ISSUE;
-      endcase
+    if (!i_rst_n || i_flush || i_enter) begin
+      list_index_r <= '0;
+      list_valid_r <= 1'b0;
+      hold_valid_r <= 1'b0;
+      data_valid_r <= 1'b0;
+      commit_r     <= 1'b0;
+    end else begin
+      if (list_re) begin
+        list_index_r <= list_index_r + 1'b1;
+      end
+      list_valid_r <= list_re;
+      hold_valid_r <= i_active && row_valid && !advance;
+      data_valid_r <= o_rd_en;
+      commit_r     <= decide;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (row_valid && !advance) begin
+      hold_row_r <= row_id;
+    end
+    data_row_r <= row_id;
+    if (decide) begin
+      commit_row_r <= data_row_r;
+      target_r     <= left_pick;
+      degree_r     <= i_row_degree;
+      carried_r    <= i_row_carried;
+      aff_valid_r  <= i_row_aff_valid;
+      aff_r        <= i_row_aff;
+    end
+  end
+
+  assign o_place_we = i_active && commit_r;
+  assign o_place_row = commit_row_r;
+  assign o_place_to = target_r;
+  assign o_place_degree = degree_r;
+  assign o_place_carried = carried_r;
+  assign o_place_aff_valid = aff_valid_r;
+  assign o_place_aff = aff_r;
+
+  assign o_done = i_active && (list_index_r == list_count_r) && !row_valid && !data_valid_r
+                  && !commit_r;
+
 `ifndef SYNTHESIS
   a_left_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) decide |-> left_pick_valid);
+  a_left_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) commit_r |-> !data_valid_r);
+  a_list_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_active && (left_r == LO_DATA) && !i_plc_valid) |-> left_pick_valid);
+    i_list_we |-> (32'(list_count_r) < WINDOW_NNZ) && !i_active);
 `endif
 
 endmodule

@@ -48,6 +48,7 @@ module dsk_part_refine
     input logic                 i_row_aff_valid,
     input logic [ CL_IDX_W-1:0] i_row_aff,
     input logic [WIN_IDX_W-1:0] i_key_head,
+    input logic [    CNT_W-1:0] i_key_degree,
     input logic                 i_home_valid,
     input logic [ CL_IDX_W-1:0] i_home_cluster,
     input logic                 i_plc_valid,
@@ -57,9 +58,11 @@ module dsk_part_refine
     output logic                 o_row_rd_en,
     output logic                 o_key_rd_en,
     output logic [WIN_IDX_W-1:0] o_rd_index,
+    output logic [WIN_IDX_W-1:0] o_commit_index,
     output logic                 o_walk_start,
     output logic                 o_walk_start_row,
     output logic [WIN_IDX_W-1:0] o_walk_start_ptr,
+    output logic [    CNT_W-1:0] o_walk_start_count,
     output logic                 o_walk_kill,
 
     // row and key moves
@@ -74,67 +77,124 @@ module dsk_part_refine
     output logic [CL_IDX_W-1:0] o_home_cluster
 );
 
+  // The walk of a vertex overlaps the gain and commit of the one before.
+  // Within a pass this is exact: a row walk reads only homes, which row
+  // moves leave alone, a key walk reads only placements, which key moves
+  // leave alone, and a gain starts no earlier than the cycle after the
+  // previous commit, so it sees the loads after that move. Across a pass
+  // boundary the next walk would read what the last move changes, so the
+  // walk waits there for the commit.
   typedef enum logic [2:0] {
-    RF_ISSUE,
-    RF_INFO,
-    RF_WALK,
-    RF_GAIN,
-    RF_DECIDE,
-    RF_COMMIT
-  } refine_e;
+    W_ISSUE,
+    W_INFO,
+    W_WALK,
+    W_READY,
+    W_HOLD
+  } walk_e;
 
-  refine_e                             refine_r;
-  logic                                rf_keys_r;
-  logic    [     CNT_W-1:0]            rf_index_r;
+  typedef enum logic [1:0] {
+    D_IDLE,
+    D_GAIN,
+    D_DECIDE,
+    D_COMMIT
+  } decide_e;
+
+  walk_e                               walk_r;
+  decide_e                             decide_r;
   logic                                rf_moved_r;
   logic    [          15:0]            rf_cycles_r;
   logic                                rf_stop;
   logic                                rf_stop_timed;
-  logic    [N_CLUSTERS-1:0][CNT_W-1:0] hist_r;
-  logic    [  CL_IDX_W-1:0]            rf_source_r;
-  logic                                rf_source_valid_r;
-  logic    [     CNT_W-1:0]            rf_degree_r;
-  logic                                rf_carried_r;
-  logic                                rf_aff_valid_r;
-  logic    [  CL_IDX_W-1:0]            rf_aff_r;
+  logic                                handoff;
+  logic                                decide_free;
+
+  // walk side
+  logic                                w_keys_r;
+  logic    [     CNT_W-1:0]            w_index_r;
+  logic                                w_last;
+  logic    [N_CLUSTERS-1:0][CNT_W-1:0] w_hist_r;
+  logic    [  CL_IDX_W-1:0]            w_source_r;
+  logic                                w_source_valid_r;
+  logic    [     CNT_W-1:0]            w_degree_r;
+  logic                                w_carried_r;
+  logic                                w_aff_valid_r;
+  logic    [  CL_IDX_W-1:0]            w_aff_r;
+  logic                                w_hist_add;
+  logic    [  CL_IDX_W-1:0]            w_hist_index;
+
+  // decision side
+  logic                                d_keys_r;
+  logic    [ WIN_IDX_W-1:0]            d_index_r;
+  logic                                d_last_r;
+  logic    [N_CLUSTERS-1:0][CNT_W-1:0] d_hist_r;
+  logic    [  CL_IDX_W-1:0]            d_source_r;
+  logic                                d_source_valid_r;
+  logic    [     CNT_W-1:0]            d_degree_r;
+  logic                                d_carried_r;
+  logic                                d_aff_valid_r;
+  logic    [  CL_IDX_W-1:0]            d_aff_r;
   logic                                gain_start;
   logic                                gain_valid;
   logic                                gain_move;
   logic    [  CL_IDX_W-1:0]            gain_target;
   logic    [  CL_IDX_W-1:0]            key_best_r;
   logic    [     CNT_W-1:0]            key_best_count_r;
-  logic                                rf_last_vertex;
   logic                                rf_commit_move;
-  logic                                rf_hist_add;
-  logic    [  CL_IDX_W-1:0]            rf_hist_index;
+  logic                                pass_end;
 
   // A YIELD stop ends the pass but does not hold back a move decided in the
   // same cycle, which keeps the late compute_waiting input out of the
   // placement writes.
   assign rf_stop_timed = i_active && (i_deadline || (rf_cycles_r >= i_budget));
   assign rf_stop = rf_stop_timed || (i_active && i_yield_en && i_compute_waiting);
-  assign rf_last_vertex = rf_keys_r ? ((rf_index_r + 1'b1) == i_nkeys)
-                                    : ((rf_index_r + 1'b1) == i_nrows);
+  assign w_last = w_keys_r ? ((w_index_r + 1'b1) == i_nkeys) : ((w_index_r + 1'b1) == i_nrows);
 
   // ---------------------------------------------------------------------------
-  // Histogram and gains
+  // Walk side: reads, walker and histogram
   // ---------------------------------------------------------------------------
   always_comb begin
-    rf_hist_add   = 1'b0;
-    rf_hist_index = '0;
-    if (i_active && (refine_r == RF_WALK) && i_e2_valid) begin
+    w_hist_add   = 1'b0;
+    w_hist_index = '0;
+    if (i_active && (walk_r == W_WALK) && i_e2_valid) begin
       if (i_e2_row) begin
-        rf_hist_add   = i_home_valid;
-        rf_hist_index = i_home_cluster;
+        w_hist_add   = i_home_valid;
+        w_hist_index = i_home_cluster;
       end else begin
-        rf_hist_add   = i_plc_valid;
-        rf_hist_index = i_plc_cluster;
+        w_hist_add   = i_plc_valid;
+        w_hist_index = i_plc_cluster;
       end
     end
   end
 
-  // The histogram takes the last entry in RF_WALK, so the gains start after it.
-  assign gain_start = i_active && (refine_r == RF_GAIN) && !rf_keys_r && !rf_stop;
+  assign o_row_rd_en = i_active && (walk_r == W_ISSUE) && !rf_stop && !w_keys_r;
+  assign o_key_rd_en = i_active && (walk_r == W_ISSUE) && !rf_stop && w_keys_r;
+  assign o_rd_index  = WIN_IDX_W'(w_index_r);
+
+  always_comb begin
+    o_walk_start       = 1'b0;
+    o_walk_start_row   = 1'b1;
+    o_walk_start_ptr   = '0;
+    o_walk_start_count = '0;
+    o_walk_kill        = 1'b0;
+    if (rf_stop) begin
+      o_walk_kill = 1'b1;
+    end else if (i_active && (walk_r == W_INFO)) begin
+      o_walk_start       = 1'b1;
+      o_walk_start_row   = !w_keys_r;
+      o_walk_start_ptr   = w_keys_r ? i_key_head : i_row_head;
+      o_walk_start_count = w_keys_r ? i_key_degree : i_row_degree;
+    end
+  end
+
+  // The decision side takes a finished walk when it is idle or in the commit
+  // cycle of the vertex before.
+  assign decide_free = (decide_r == D_IDLE) || (decide_r == D_COMMIT);
+  assign handoff     = i_active && !rf_stop && (walk_r == W_READY) && decide_free;
+
+  // ---------------------------------------------------------------------------
+  // Decision side: row gains and key targets
+  // ---------------------------------------------------------------------------
+  assign gain_start  = i_active && (decide_r == D_GAIN) && !d_keys_r && !rf_stop;
 
   dsk_part_gain #(
       .N_CLUSTERS(N_CLUSTERS)
@@ -143,12 +203,12 @@ module dsk_part_refine
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
       .i_valid      (gain_start),
-      .i_hist       (hist_r),
-      .i_source     (rf_source_r),
-      .i_degree     (rf_degree_r),
-      .i_aff_valid  (rf_aff_valid_r),
-      .i_aff        (rf_aff_r),
-      .i_carried    (rf_carried_r),
+      .i_hist       (d_hist_r),
+      .i_source     (d_source_r),
+      .i_degree     (d_degree_r),
+      .i_aff_valid  (d_aff_valid_r),
+      .i_aff        (d_aff_r),
+      .i_carried    (d_carried_r),
       .i_load       (i_load),
       .i_used       (i_used),
       .i_room       (i_room),
@@ -174,7 +234,7 @@ module dsk_part_refine
   // lower index on a tie.
   always_comb begin
     for (int j = 0; j < int'(N_CLUSTERS); j++) begin
-      hist_inverted[j] = ~hist_r[j];
+      hist_inverted[j] = ~d_hist_r[j];
     end
   end
 
@@ -188,70 +248,106 @@ module dsk_part_refine
       .o_index(key_pick)
   );
 
-  assign key_pick_count = hist_r[key_pick];
+  assign key_pick_count = d_hist_r[key_pick];
 
-  assign rf_commit_move = i_active && (refine_r == RF_COMMIT) && !rf_stop_timed
-                          && (rf_keys_r ? ((i_edge_weight != '0)
-                                           && (!rf_source_valid_r
-                                               || (key_best_count_r > hist_r[rf_source_r])))
-                                        : gain_move);
-
-  // ---------------------------------------------------------------------------
-  // Reads and walker
-  // ---------------------------------------------------------------------------
-  assign o_row_rd_en = i_active && (refine_r == RF_ISSUE) && !rf_stop && !rf_keys_r;
-  assign o_key_rd_en = i_active && (refine_r == RF_ISSUE) && !rf_stop && rf_keys_r;
-  assign o_rd_index = WIN_IDX_W'(rf_index_r);
-
-  always_comb begin
-    o_walk_start     = 1'b0;
-    o_walk_start_row = 1'b1;
-    o_walk_start_ptr = '0;
-    o_walk_kill      = 1'b0;
-    if (rf_stop) begin
-      o_walk_kill = 1'b1;
-    end else if (i_active && (refine_r == RF_INFO)) begin
-      o_walk_start     = 1'b1;
-      o_walk_start_row = !rf_keys_r;
-      o_walk_start_ptr = rf_keys_r ? i_key_head : i_row_head;
-    end
-  end
+  assign rf_commit_move = i_active && (decide_r == D_COMMIT) && !rf_stop_timed
+                          && (d_keys_r ? ((i_edge_weight != '0)
+                                          && (!d_source_valid_r
+                                              || (key_best_count_r > d_hist_r[d_source_r])))
+                                       : gain_move);
 
   // ---------------------------------------------------------------------------
   // Moves
   // ---------------------------------------------------------------------------
-  assign o_place_we = rf_commit_move && !rf_keys_r;
+  assign o_commit_index = d_index_r;
+  assign o_place_we = rf_commit_move && !d_keys_r;
   assign o_place_to = gain_target;
-  assign o_place_from = rf_source_r;
-  assign o_place_degree = rf_degree_r;
-  assign o_place_carried = rf_carried_r;
-  assign o_place_aff_valid = rf_aff_valid_r;
-  assign o_place_aff = rf_aff_r;
-  assign o_home_set = rf_commit_move && rf_keys_r;
+  assign o_place_from = d_source_r;
+  assign o_place_degree = d_degree_r;
+  assign o_place_carried = d_carried_r;
+  assign o_place_aff_valid = d_aff_valid_r;
+  assign o_place_aff = d_aff_r;
+  assign o_home_set = rf_commit_move && d_keys_r;
   assign o_home_cluster = key_best_r;
 
-  assign o_done = rf_stop || (i_active && (refine_r == RF_COMMIT) && rf_last_vertex && rf_keys_r
-                              && !rf_moved_r && !rf_commit_move);
+  assign pass_end = i_active && (decide_r == D_COMMIT) && d_last_r && d_keys_r;
+  assign o_done = rf_stop || (pass_end && !rf_moved_r && !rf_commit_move);
 
   // ---------------------------------------------------------------------------
-  // Sequencing
+  // Walk sequencing
   // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      refine_r          <= RF_ISSUE;
-      rf_keys_r         <= 1'b0;
-      rf_index_r        <= '0;
-      rf_moved_r        <= 1'b0;
-      rf_cycles_r       <= '0;
-      rf_source_valid_r <= 1'b0;
-      hist_r            <= '0;
-      o_moves           <= '0;
+      walk_r           <= W_ISSUE;
+      w_keys_r         <= 1'b0;
+      w_index_r        <= '0;
+      w_source_valid_r <= 1'b0;
+      w_hist_r         <= '0;
+    end else if (i_enter) begin
+      walk_r    <= W_ISSUE;
+      w_keys_r  <= 1'b0;
+      w_index_r <= '0;
+    end else if (i_active && !rf_stop) begin
+      unique case (walk_r)
+        W_ISSUE: walk_r <= W_INFO;
+        W_INFO: begin
+          walk_r   <= W_WALK;
+          w_hist_r <= '0;
+          if (w_keys_r) begin
+            w_source_valid_r <= i_home_valid;
+            w_source_r       <= i_home_cluster;
+          end else begin
+            w_source_valid_r <= 1'b1;
+            w_source_r       <= i_plc_cluster;
+            w_degree_r       <= i_row_degree;
+            w_carried_r      <= i_row_carried;
+            w_aff_valid_r    <= i_row_aff_valid;
+            w_aff_r          <= i_row_aff;
+          end
+        end
+        W_WALK: begin
+          if (w_hist_add) begin
+            w_hist_r[w_hist_index] <= w_hist_r[w_hist_index] + 1'b1;
+          end
+          if (i_e2_valid && i_e2_end) begin
+            walk_r <= W_READY;
+          end
+        end
+        W_READY: begin
+          if (handoff) begin
+            if (w_last) begin
+              walk_r    <= W_HOLD;
+              w_index_r <= '0;
+              w_keys_r  <= !w_keys_r;
+            end else begin
+              walk_r    <= W_ISSUE;
+              w_index_r <= w_index_r + 1'b1;
+            end
+          end
+        end
+        W_HOLD: begin
+          if (decide_r == D_IDLE) begin
+            walk_r <= W_ISSUE;
+          end
+        end
+        default: walk_r <= W_ISSUE;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision sequencing
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      decide_r   <= D_IDLE;
+      rf_moved_r <= 1'b0;
+      rf_cycles_r <= '0;
+      o_moves    <= '0;
     end else if (i_clear) begin
       o_moves <= '0;
     end else if (i_enter) begin
-      refine_r    <= RF_ISSUE;
-      rf_keys_r   <= 1'b0;
-      rf_index_r  <= '0;
+      decide_r    <= D_IDLE;
       rf_moved_r  <= 1'b0;
       rf_cycles_r <= '0;
     end else if (i_active) begin
@@ -262,66 +358,56 @@ module dsk_part_refine
         rf_moved_r <= 1'b1;
         o_moves    <= o_moves + 1'b1;
       end
+      if (pass_end && !o_done) begin
+        rf_moved_r <= 1'b0;
+      end
       if (!rf_stop) begin
-        unique case (refine_r)
-          RF_ISSUE: refine_r <= RF_INFO;
-          RF_INFO: begin
-            refine_r <= RF_WALK;
-            hist_r   <= '0;
-            if (rf_keys_r) begin
-              rf_source_valid_r <= i_home_valid;
-              rf_source_r       <= i_home_cluster;
-            end else begin
-              rf_source_valid_r <= 1'b1;
-              rf_source_r       <= i_plc_cluster;
-              rf_degree_r       <= i_row_degree;
-              rf_carried_r      <= i_row_carried;
-              rf_aff_valid_r    <= i_row_aff_valid;
-              rf_aff_r          <= i_row_aff;
-            end
+        unique case (decide_r)
+          D_IDLE: begin
           end
-          RF_WALK: begin
-            if (rf_hist_add) begin
-              hist_r[rf_hist_index] <= hist_r[rf_hist_index] + 1'b1;
-            end
-            if (i_e2_valid && i_e2_end) begin
-              refine_r <= RF_GAIN;
-            end
-          end
-          RF_GAIN:  refine_r <= RF_DECIDE;
-          RF_DECIDE: begin
-            if (rf_keys_r) begin
-              refine_r         <= RF_COMMIT;
+          D_GAIN:   decide_r <= D_DECIDE;
+          D_DECIDE: begin
+            if (d_keys_r) begin
+              decide_r         <= D_COMMIT;
               key_best_r       <= key_pick;
               key_best_count_r <= key_pick_count;
             end else if (gain_valid) begin
-              refine_r <= RF_COMMIT;
+              decide_r <= D_COMMIT;
             end
           end
-          RF_COMMIT: begin
-            refine_r <= RF_ISSUE;
-            if (rf_last_vertex) begin
-              rf_index_r <= '0;
-              if (rf_keys_r) begin
-                rf_keys_r  <= 1'b0;
-                rf_moved_r <= 1'b0;
-              end else begin
-                rf_keys_r <= 1'b1;
-              end
-            end else begin
-              rf_index_r <= rf_index_r + 1'b1;
-            end
-          end
-          default:  refine_r <= RF_ISSUE;
+          D_COMMIT: decide_r <= D_IDLE;
+          default:  decide_r <= D_IDLE;
         endcase
+        if (handoff) begin
+          decide_r <= D_GAIN;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (handoff) begin
+      d_keys_r         <= w_keys_r;
+      d_index_r        <= WIN_IDX_W'(w_index_r);
+      d_last_r         <= w_last;
+      d_hist_r         <= w_hist_r;
+      d_source_r       <= w_source_r;
+      d_source_valid_r <= w_source_valid_r;
+      d_degree_r       <= w_degree_r;
+      d_carried_r      <= w_carried_r;
+      d_aff_valid_r    <= w_aff_valid_r;
+      d_aff_r          <= w_aff_r;
     end
   end
 
 `ifndef SYNTHESIS
   a_move_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    o_place_we |-> (gain_target != rf_source_r));
+    o_place_we |-> (gain_target != d_source_r));
+  // no walk across a pass boundary while its last vertex is undecided
+  a_pass_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_active && (walk_r == W_ISSUE) && (decide_r != D_IDLE)) |-> (w_keys_r == d_keys_r));
 `endif
 
 endmodule

@@ -9,7 +9,6 @@ module dsk_part_walk
     parameter  int unsigned WINDOW_NNZ  = 2048,
     localparam int unsigned CL_IDX_W    = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1,
     localparam int unsigned WIN_IDX_W   = $clog2(WINDOW_NNZ),
-    localparam int unsigned REC_W       = 4 * WIN_IDX_W + 2,
     localparam int unsigned KINFO_W     = WIN_IDX_W + CNT_W,
     localparam int unsigned PLACE_W     = 1 + CL_IDX_W,
     localparam int unsigned LIST_DEPTH  = ((1 << SLOT_W) < WINDOW_NNZ) ? (1 << SLOT_W) : WINDOW_NNZ,
@@ -20,10 +19,19 @@ module dsk_part_walk
     input logic i_rst_n,
     input logic i_flush,
 
+    // record tap, either buffer
+    input logic                 i_buf_sel,
+    input logic                 i_tap_we,
+    input logic                 i_tap_buf,
+    input logic [WIN_IDX_W-1:0] i_tap_index,
+    input logic [WIN_IDX_W-1:0] i_tap_row_id,
+    input logic [WIN_IDX_W-1:0] i_tap_key_id,
+    input logic                 i_tap_link,
+    input logic [WIN_IDX_W-1:0] i_tap_tail,
+    input logic                 i_tap_key_link,
+    input logic [WIN_IDX_W-1:0] i_tap_key_tail,
+
     // load writes
-    input logic [          1:0]                i_rec_we,
-    input logic [          1:0][WIN_IDX_W-1:0] i_rec_waddr,
-    input logic [          1:0][    REC_W-1:0] i_rec_wdata,
     input logic [          1:0]                i_key_we,
     input logic [          1:0][WIN_IDX_W-1:0] i_key_waddr,
     input logic [          1:0][  KINFO_W-1:0] i_key_wdata,
@@ -57,6 +65,7 @@ module dsk_part_walk
     input  logic                   i_kinfo_re,
     input  logic [  WIN_IDX_W-1:0] i_kinfo_raddr,
     output logic [  WIN_IDX_W-1:0] o_key_head,
+    output logic [      CNT_W-1:0] o_key_degree,
     input  logic                   i_home_re,
     input  logic [  WIN_IDX_W-1:0] i_home_raddr,
     output logic                   o_home_valid,
@@ -73,6 +82,7 @@ module dsk_part_walk
     input  logic                 i_walk_start,
     input  logic                 i_walk_start_row,
     input  logic [WIN_IDX_W-1:0] i_walk_start_ptr,
+    input  logic [    CNT_W-1:0] i_walk_start_count,
     input  logic                 i_walk_kill,
     output logic                 o_e1_valid,
     output logic                 o_e1_row,
@@ -82,6 +92,7 @@ module dsk_part_walk
     output logic                 o_e2_row,
     output logic [WIN_IDX_W-1:0] o_e2_id,
     output logic [WIN_IDX_W-1:0] o_e2_next,
+    output logic [    CNT_W-1:0] o_e2_left,
     output logic                 o_e2_end,
     output logic                 o_e2_key_free,
     output logic                 o_e2_key_small,
@@ -95,10 +106,6 @@ module dsk_part_walk
   typedef struct packed {
     logic [WIN_IDX_W-1:0] row_id;
     logic [WIN_IDX_W-1:0] key_id;
-    logic [WIN_IDX_W-1:0] row_next;
-    logic                 row_end;
-    logic [WIN_IDX_W-1:0] key_next;
-    logic                 key_end;
   } rec_t;
 
   typedef struct packed {
@@ -122,27 +129,59 @@ module dsk_part_walk
   // ---------------------------------------------------------------------------
   // Arrays
   // ---------------------------------------------------------------------------
-  logic                   rec_re;
-  logic   [WIN_IDX_W-1:0] rec_raddr;
-  rec_t                   rec_rdata;
-  rinfo_t                 rinfo_rdata;
-  rinfo_t                 rinfo_wdata;
-  kinfo_t                 kinfo_rdata;
-  place_t                 home_rdata;
-  place_t                 plc_rdata;
+  // read address per array: records, row next, key next
+  logic   [          2:0]                array_re;
+  logic   [          2:0][WIN_IDX_W-1:0] array_raddr;
+  rec_t                                  rec_rdata;
+  logic   [WIN_IDX_W-1:0]                row_next_rdata;
+  logic   [WIN_IDX_W-1:0]                key_next_rdata;
+  rinfo_t                                rinfo_rdata;
+  rinfo_t                                rinfo_wdata;
+  kinfo_t                                kinfo_rdata;
+  place_t                                home_rdata;
+  place_t                                plc_rdata;
 
-  dsk_part_bank2 #(
-      .WIDTH(REC_W),
-      .DEPTH(WINDOW_NNZ)
+  // Records of both buffers. The tap writes the new record and the next
+  // field of its row tail and key tail in one cycle, so the two next fields
+  // sit in arrays of their own. A chain ends on its count, because the next
+  // field of a chain's last record is left from an older window.
+  dsk_ram_1r1w #(
+      .WIDTH($bits(rec_t)),
+      .DEPTH(2 * WINDOW_NNZ)
   ) u_rec (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_we   (i_rec_we),
-      .i_waddr(i_rec_waddr),
-      .i_wdata(i_rec_wdata),
-      .i_re   (rec_re),
-      .i_raddr(rec_raddr),
-      .o_rdata(rec_rdata)
+      .i_re   (array_re[0]),
+      .i_raddr({i_buf_sel, array_raddr[0]}),
+      .o_rdata(rec_rdata),
+      .i_we   (i_tap_we),
+      .i_waddr({i_tap_buf, i_tap_index}),
+      .i_wdata({i_tap_row_id, i_tap_key_id})
+  );
+
+  dsk_ram_1r1w #(
+      .WIDTH(WIN_IDX_W),
+      .DEPTH(2 * WINDOW_NNZ)
+  ) u_row_next (
+      .i_clk  (i_clk),
+      .i_re   (array_re[1]),
+      .i_raddr({i_buf_sel, array_raddr[1]}),
+      .o_rdata(row_next_rdata),
+      .i_we   (i_tap_we && i_tap_link),
+      .i_waddr({i_tap_buf, i_tap_tail}),
+      .i_wdata(i_tap_index)
+  );
+
+  dsk_ram_1r1w #(
+      .WIDTH(WIN_IDX_W),
+      .DEPTH(2 * WINDOW_NNZ)
+  ) u_key_next (
+      .i_clk  (i_clk),
+      .i_re   (array_re[2]),
+      .i_raddr({i_buf_sel, array_raddr[2]}),
+      .o_rdata(key_next_rdata),
+      .i_we   (i_tap_we && i_tap_key_link),
+      .i_waddr({i_tap_buf, i_tap_key_tail}),
+      .i_wdata(i_tap_index)
   );
 
   dsk_part_bank2 #(
@@ -227,6 +266,7 @@ module dsk_part_walk
   assign o_row_aff_valid = rinfo_rdata.aff_valid;
   assign o_row_aff       = rinfo_rdata.aff;
   assign o_key_head      = kinfo_rdata.head;
+  assign o_key_degree    = kinfo_rdata.degree;
   assign o_home_valid    = home_rdata.valid;
   assign o_home_cluster  = home_rdata.cluster;
   assign o_plc_valid     = plc_rdata.valid;
@@ -235,10 +275,13 @@ module dsk_part_walk
   // ---------------------------------------------------------------------------
   // Chain walker: one entry per cycle, lookups one cycle behind
   // ---------------------------------------------------------------------------
-  // A walk starts with i_walk_start and a head. e1 holds the record, e2 the
-  // lookups of the entry. i_walk_kill drops the entry in e1 and stops the walk.
+  // A walk starts with i_walk_start, a head and the chain's entry count. e1
+  // holds the record, e2 the lookups of the entry. i_walk_kill drops the
+  // entry in e1 and stops the walk.
   logic                 e1_valid_r;
   logic                 e1_row_r;
+  logic [    CNT_W-1:0] e1_left_r;
+  logic [    CNT_W-1:0] e2_left_r;
   logic                 e2_valid_r;
   logic                 e2_row_r;
   logic [WIN_IDX_W-1:0] e2_id_r;
@@ -249,21 +292,22 @@ module dsk_part_walk
   logic [WIN_IDX_W-1:0] e1_id;
   logic                 walk_continue;
 
-  assign e1_next       = e1_row_r ? rec_rdata.row_next : rec_rdata.key_next;
-  assign e1_end        = e1_row_r ? rec_rdata.row_end : rec_rdata.key_end;
+  assign e1_next       = e1_row_r ? row_next_rdata : key_next_rdata;
+  assign e1_end        = e1_left_r == CNT_W'(1);
   assign e1_id         = e1_row_r ? rec_rdata.key_id : rec_rdata.row_id;
   assign walk_continue = e1_valid_r && !e1_end && !i_walk_kill;
 
-  always_comb begin
-    rec_re    = 1'b0;
-    rec_raddr = '0;
-    if (i_walk_start) begin
-      rec_re    = 1'b1;
-      rec_raddr = i_walk_start_ptr;
-    end else if (walk_continue) begin
-      rec_re    = 1'b1;
-      rec_raddr = e1_next;
-    end
+  for (genvar a = 0; a < 3; a++) begin : g_raddr
+    dsk_part_raddr #(
+        .ADDR_W(WIN_IDX_W)
+    ) u_raddr (
+        .i_start     (i_walk_start),
+        .i_start_addr(i_walk_start_ptr),
+        .i_continue  (walk_continue),
+        .i_next_addr (e1_next),
+        .o_re        (array_re[a]),
+        .o_raddr     (array_raddr[a])
+    );
   end
 
   always_ff @(posedge i_clk) begin
@@ -278,8 +322,12 @@ module dsk_part_walk
 
   always_ff @(posedge i_clk) begin
     if (i_walk_start) begin
-      e1_row_r <= i_walk_start_row;
+      e1_row_r  <= i_walk_start_row;
+      e1_left_r <= i_walk_start_count;
+    end else if (walk_continue) begin
+      e1_left_r <= e1_left_r - 1'b1;
     end
+    e2_left_r <= e1_left_r;
     e2_row_r  <= e1_row_r;
     e2_id_r   <= e1_id;
     e2_next_r <= e1_next;
@@ -310,6 +358,7 @@ module dsk_part_walk
   assign o_e2_row        = e2_row_r;
   assign o_e2_id         = e2_id_r;
   assign o_e2_next       = e2_next_r;
+  assign o_e2_left       = e2_left_r;
   assign o_e2_end        = e2_end_r;
   assign o_e2_key_free   = !home_rdata.valid;
   assign o_e2_key_small  = 32'(kinfo_rdata.degree) <= HUB;
@@ -323,6 +372,15 @@ module dsk_part_walk
   a_walk_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_walk_start |-> (!walk_continue || i_walk_kill));
+  a_walk_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_walk_start |-> (i_walk_start_count != '0));
+  a_tap_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_we && i_tap_link) |-> (i_tap_tail < i_tap_index));
+  a_tap_key_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_we && i_tap_key_link) |-> (i_tap_key_tail < i_tap_index));
 `endif
 
 endmodule

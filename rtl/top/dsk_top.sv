@@ -135,9 +135,15 @@ module dsk_top
   logic [PART_PORTS-1:0]            part_key_rd_en;
   dsk_win_rd_t [PART_PORTS-1:0]     part_key_rd;
   dsk_key_info_t [PART_PORTS-1:0]   part_key_rd_data;
+  // dsk_part copies the records from the tap, so its record ports are idle.
   logic [PART_PORTS-1:0]            part_rec_rd_en;
   dsk_win_rd_t [PART_PORTS-1:0]     part_rec_rd;
+  /* verilator lint_off UNUSEDSIGNAL */
   dsk_rec_t [PART_PORTS-1:0]        part_rec_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign part_rec_rd_en = '0;
+  assign part_rec_rd    = '0;
 
   logic          sched_row_rd_en;
   dsk_win_rd_t   sched_row_rd;
@@ -155,6 +161,9 @@ module dsk_top
   logic [VAL_W-1:0] tap_value;
   logic             tap_link;
   logic [ ID_W-1:0] tap_tail;
+  logic [ ID_W-1:0] tap_row_id;
+  logic             tap_key_link;
+  logic [ ID_W-1:0] tap_key_tail;
 
   logic          part_valid;
   logic          part_ready;
@@ -440,6 +449,9 @@ module dsk_top
     .o_tap_value        (tap_value),
     .o_tap_link         (tap_link),
     .o_tap_tail         (tap_tail),
+    .o_tap_row_id       (tap_row_id),
+    .o_tap_key_link     (tap_key_link),
+    .o_tap_key_tail     (tap_key_tail),
     .o_perf_close       (perf_close),
     .o_perf_close_cause (perf_close_cause),
     .o_perf_win_keys    (perf_win_keys),
@@ -470,9 +482,15 @@ module dsk_top
     .o_key_rd_en      (part_key_rd_en),
     .o_key_rd         (part_key_rd),
     .i_key_rd_data    (part_key_rd_data),
-    .o_rec_rd_en      (part_rec_rd_en),
-    .o_rec_rd         (part_rec_rd),
-    .i_rec_rd_data    (part_rec_rd_data),
+    .i_tap_valid      (tap_valid),
+    .i_tap_buf        (tap_buf),
+    .i_tap_index      (tap_index),
+    .i_tap_row_id     (tap_row_id),
+    .i_tap_key_id     (tap_key_id),
+    .i_tap_link       (tap_link),
+    .i_tap_tail       (tap_tail),
+    .i_tap_key_link   (tap_key_link),
+    .i_tap_key_tail   (tap_key_tail),
     .o_res_rd_en      (res_rd_en),
     .o_res_rd_okey    (res_rd_okey),
     .i_res_rd_hit     (res_rd_hit),

@@ -68,6 +68,9 @@ module dsk_window
     output logic [VAL_W-1:0] o_tap_value,
     output logic             o_tap_link,
     output logic [ ID_W-1:0] o_tap_tail,
+    output logic [ ID_W-1:0] o_tap_row_id,
+    output logic             o_tap_key_link,
+    output logic [ ID_W-1:0] o_tap_key_tail,
 
     // counters
     output logic                   o_perf_close,
@@ -516,13 +519,16 @@ module dsk_window
   assign f_key_info.head     = f_key_r.head;
 
   // record tap
-  assign o_tap_valid  = i_rst_n && f_valid_r;
-  assign o_tap_buf    = f_buf_r;
-  assign o_tap_index  = f_index_r;
-  assign o_tap_key_id = f_key_r.id;
-  assign o_tap_value  = f_value_r;
-  assign o_tap_link   = f_row_hit_r;
-  assign o_tap_tail   = f_row_tail_r;
+  assign o_tap_valid    = i_rst_n && f_valid_r;
+  assign o_tap_buf      = f_buf_r;
+  assign o_tap_index    = f_index_r;
+  assign o_tap_key_id   = f_key_r.id;
+  assign o_tap_value    = f_value_r;
+  assign o_tap_link     = f_row_hit_r;
+  assign o_tap_tail     = f_row_tail_r;
+  assign o_tap_row_id   = f_row_r.id;
+  assign o_tap_key_link = f_key_hit_r;
+  assign o_tap_key_tail = f_key_tail_r;
 
   dsk_window_store #(
       .WINDOW_NNZ(WINDOW_NNZ),

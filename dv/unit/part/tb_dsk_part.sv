@@ -31,9 +31,15 @@ module tb_dsk_part;
   logic           [N_PORTS-1:0] key_rd_en;
   dsk_win_rd_t    [N_PORTS-1:0] key_rd;
   dsk_key_info_t  [N_PORTS-1:0] key_rd_data;
-  logic           [N_PORTS-1:0] rec_rd_en;
-  dsk_win_rd_t    [N_PORTS-1:0] rec_rd;
-  dsk_rec_t       [N_PORTS-1:0] rec_rd_data;
+  logic                         tap_valid;
+  logic                         tap_buf;
+  logic           [   ID_W-1:0] tap_index;
+  logic           [   ID_W-1:0] tap_row_id;
+  logic           [   ID_W-1:0] tap_key_id;
+  logic                         tap_link;
+  logic           [   ID_W-1:0] tap_tail;
+  logic                         tap_key_link;
+  logic           [   ID_W-1:0] tap_key_tail;
   logic                         res_rd_en;
   logic           [  KEY_W-1:0] res_rd_okey;
   logic                         res_rd_hit;
@@ -67,9 +73,15 @@ module tb_dsk_part;
       .o_key_rd_en      (key_rd_en),
       .o_key_rd         (key_rd),
       .i_key_rd_data    (key_rd_data),
-      .o_rec_rd_en      (rec_rd_en),
-      .o_rec_rd         (rec_rd),
-      .i_rec_rd_data    (rec_rd_data),
+      .i_tap_valid      (tap_valid),
+      .i_tap_buf        (tap_buf),
+      .i_tap_index      (tap_index),
+      .i_tap_row_id     (tap_row_id),
+      .i_tap_key_id     (tap_key_id),
+      .i_tap_link       (tap_link),
+      .i_tap_tail       (tap_tail),
+      .i_tap_key_link   (tap_key_link),
+      .i_tap_key_tail   (tap_key_tail),
       .o_res_rd_en      (res_rd_en),
       .o_res_rd_okey    (res_rd_okey),
       .i_res_rd_hit     (res_rd_hit),
@@ -94,13 +106,10 @@ module tb_dsk_part;
   // ---------------------------------------------------------------------------
   dsk_row_info_t row_mem [2][WINDOW_NNZ];
   dsk_key_info_t key_mem [2][WINDOW_NNZ];
-  dsk_rec_t      rec_mem [2][WINDOW_NNZ];
   int            buf_rows[2];
   int            buf_keys[2];
-  int            buf_nnz [2];
   dsk_row_info_t row_pipe[N_PORTS][WIN_RD_LAT];
   dsk_key_info_t key_pipe[N_PORTS][WIN_RD_LAT];
-  dsk_rec_t      rec_pipe[N_PORTS][WIN_RD_LAT];
   int            errors;
   int            checks;
   string         group;
@@ -118,11 +127,9 @@ module tb_dsk_part;
       for (int s = int'(WIN_RD_LAT) - 1; s > 0; s--) begin
         row_pipe[p][s] <= row_pipe[p][s-1];
         key_pipe[p][s] <= key_pipe[p][s-1];
-        rec_pipe[p][s] <= rec_pipe[p][s-1];
       end
       row_pipe[p][0] <= 'x;
       key_pipe[p][0] <= 'x;
-      rec_pipe[p][0] <= 'x;
       if (rst_n && row_rd_en[p]) begin
         check(int'(row_rd[p].addr) < buf_rows[row_rd[p].buf_sel], "row read inside the window");
         row_pipe[p][0] <= row_mem[row_rd[p].buf_sel][row_rd[p].addr];
@@ -131,10 +138,6 @@ module tb_dsk_part;
         check(int'(key_rd[p].addr) < buf_keys[key_rd[p].buf_sel], "key read inside the window");
         key_pipe[p][0] <= key_mem[key_rd[p].buf_sel][key_rd[p].addr];
       end
-      if (rst_n && rec_rd_en[p]) begin
-        check(int'(rec_rd[p].addr) < buf_nnz[rec_rd[p].buf_sel], "record read inside the window");
-        rec_pipe[p][0] <= rec_mem[rec_rd[p].buf_sel][rec_rd[p].addr];
-      end
     end
   end
 
@@ -142,7 +145,80 @@ module tb_dsk_part;
     for (int p = 0; p < int'(N_PORTS); p++) begin
       row_rd_data[p] = row_pipe[p][WIN_RD_LAT-1];
       key_rd_data[p] = key_pipe[p][WIN_RD_LAT-1];
-      rec_rd_data[p] = rec_pipe[p][WIN_RD_LAT-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record tap model
+  // ---------------------------------------------------------------------------
+  // A window's records enter through the tap in index order before the window
+  // is offered. While a window is partitioned, random records go to the other
+  // buffer, which must leave the window's own records untouched.
+  typedef struct {
+    int index;
+    int row_id;
+    int key_id;
+    bit link;
+    int tail;
+    bit key_link;
+    int key_tail;
+  } tap_rec_t;
+
+  tap_rec_t tap_fill_q[$];
+  int       tap_fill_buf;
+  // The tap draws from its own seed, so the windows of the test sequence do
+  // not depend on how many cycles the design takes.
+  int       tap_seed = 32'h7a9e_11c3;
+  bit       tap_noise;
+  int       tap_noise_buf;
+  int       tap_noise_count;
+
+  // draw from 0 to n - 1 on the tap's own seed
+  function automatic int tap_draw(input int n);
+    int v;
+    v = $random(tap_seed) & 32'h7fff_ffff;
+    return v % n;
+  endfunction
+
+  // Handshake delays draw from a seed of their own too, because their
+  // number follows the result lengths.
+  int handshake_seed = 32'h51d0_4be7;
+
+  function automatic int handshake_draw(input int n);
+    int v;
+    v = $random(handshake_seed) & 32'h7fff_ffff;
+    return v % n;
+  endfunction
+
+  always @(posedge clk) begin
+    tap_valid <= 1'b0;
+    tap_buf   <= 'x;
+    tap_index <= 'x;
+    if (rst_n && tap_fill_q.size() > 0 && tap_draw(8) != 0) begin
+      tap_rec_t t;
+      t = tap_fill_q.pop_front();
+      tap_valid    <= 1'b1;
+      tap_buf      <= tap_fill_buf[0];
+      tap_index    <= ID_W'(t.index);
+      tap_row_id   <= ID_W'(t.row_id);
+      tap_key_id   <= ID_W'(t.key_id);
+      tap_link     <= t.link;
+      tap_tail     <= ID_W'(t.tail);
+      tap_key_link <= t.key_link;
+      tap_key_tail <= ID_W'(t.key_tail);
+    end else if (rst_n && tap_noise && tap_draw(2) == 0) begin
+      int index;
+      index = tap_draw(WINDOW_NNZ);
+      tap_valid    <= 1'b1;
+      tap_buf      <= tap_noise_buf[0];
+      tap_index    <= ID_W'(index);
+      tap_row_id   <= ID_W'(tap_draw(WINDOW_NNZ));
+      tap_key_id   <= ID_W'(tap_draw(WINDOW_NNZ));
+      tap_link     <= (index > 0) && (tap_draw(2) != 0);
+      tap_tail     <= ID_W'((index > 0) ? tap_draw(index) : 0);
+      tap_key_link <= (index > 0) && (tap_draw(2) != 0);
+      tap_key_tail <= ID_W'((index > 0) ? tap_draw(index) : 0);
+      tap_noise_count++;
     end
   end
 
@@ -345,6 +421,7 @@ module tb_dsk_part;
   int ref_u[N_CLUSTERS];
   int ref_room[N_CLUSTERS];
   int ref_moves;
+  int ref_unplaced;
 
   function automatic int use_room(input int r, input int j);
     return (carried[r] && aff_valid[r] && aff[r] == j) ? 0 : 1;
@@ -393,6 +470,7 @@ module tb_dsk_part;
     mc        = longint'(regs.move_cost);
 
     // load: affinity rows, then seeds of empty regions
+    ref_unplaced = 0;
     for (int r = 0; r < nrows; r++) begin
       int to;
       to = -1;
@@ -408,6 +486,8 @@ module tb_dsk_part;
       if (to >= 0) begin
         ref_place(r, to);
         queue[to].push_back(r);
+      end else begin
+        ref_unplaced++;
       end
     end
 
@@ -562,29 +642,30 @@ module tb_dsk_part;
       key_mem[b][c].degree = CNT_W'(kdegree[c]);
       key_mem[b][c].head   = ID_W'(key_chain[c][0]);
     end
-    for (int i = 0; i < nnz; i++) begin
-      rec_mem[b][i]          = '0;
-      rec_mem[b][i].row_id   = ID_W'(row_of[i]);
-      rec_mem[b][i].key_id   = ID_W'(key_of[i]);
-      rec_mem[b][i].value    = $urandom;
-      rec_mem[b][i].row_end  = 1'b1;
-      rec_mem[b][i].key_end  = 1'b1;
-    end
-    for (int r = 0; r < nrows; r++) begin
-      for (int e = 0; e + 1 < row_chain[r].size(); e++) begin
-        rec_mem[b][row_chain[r][e]].row_next = ID_W'(row_chain[r][e+1]);
-        rec_mem[b][row_chain[r][e]].row_end  = 1'b0;
-      end
-    end
-    for (int c = 0; c < nkeys; c++) begin
-      for (int e = 0; e + 1 < key_chain[c].size(); e++) begin
-        rec_mem[b][key_chain[c][e]].key_next = ID_W'(key_chain[c][e+1]);
-        rec_mem[b][key_chain[c][e]].key_end  = 1'b0;
-      end
-    end
     buf_rows[b] = nrows;
     buf_keys[b] = nkeys;
-    buf_nnz[b]  = nnz;
+
+    // records through the tap, each linked to the last one of its row and key
+    begin
+      int row_tail[int];
+      int key_tail[int];
+      tap_fill_buf = b;
+      for (int i = 0; i < nnz; i++) begin
+        tap_rec_t t;
+        t.index    = i;
+        t.row_id   = row_of[i];
+        t.key_id   = key_of[i];
+        t.link     = row_tail.exists(row_of[i]);
+        t.tail     = t.link ? row_tail[row_of[i]] : 0;
+        t.key_link = key_tail.exists(key_of[i]);
+        t.key_tail = t.key_link ? key_tail[key_of[i]] : 0;
+        row_tail[row_of[i]] = i;
+        key_tail[key_of[i]] = i;
+        tap_fill_q.push_back(t);
+      end
+    end
+    while (tap_fill_q.size() > 0) @(posedge clk);
+    @(posedge clk);
   endtask
 
   // Capture list data LIST_RD_LAT cycles after each read
@@ -619,7 +700,7 @@ module tb_dsk_part;
           list_rd.leave   <= l[0];
           list_rd.cluster <= CL_W'(c);
           list_rd.index   <= SLOT_W'(i);
-          if ($urandom_range(3) == 0) begin
+          if (handshake_draw(4) == 0) begin
             @(posedge clk);
             list_rd_en <= 1'b0;
           end
@@ -676,6 +757,8 @@ module tb_dsk_part;
     do @(posedge clk); while (!win_ready);
     start_cycle = cycle_count;
     win_valid <= 1'b0;
+    tap_noise_buf = 1 - buf_sel;
+    tap_noise     = 1'b1;
 
     if (yield_after >= 0) begin
       while (!u_dut.refine_active) @(posedge clk);
@@ -688,8 +771,9 @@ module tb_dsk_part;
 
     while (!out_valid) @(posedge clk);
     last_cycles = cycle_count - start_cycle;
+    tap_noise = 1'b0;
     compute_waiting <= 1'b0;
-    repeat ($urandom_range(3)) @(posedge clk);
+    repeat (handshake_draw(4)) @(posedge clk);
     result = out;
     out_ready <= 1'b1;
     @(posedge clk);
@@ -773,14 +857,14 @@ module tb_dsk_part;
     f_hw_sum += last_f_hw;
     f_ref_sum += last_f_ref;
 
-    // cycle bound: load, deadline, leftover and list passes
+    // cycle bound: the result by T, unless the load, the leftover list and
+    // the list pass alone run past it
     last_deadline = deadline();
     load_bound = nrows;
-    if ((nnz + 1) / 2 > load_bound) load_bound = (nnz + 1) / 2;
     if ((nkeys + 1) / 2 > load_bound) load_bound = (nkeys + 1) / 2;
-    load_bound += 9;
-    check(last_cycles <= ((last_deadline > load_bound) ? last_deadline : load_bound)
-          + 3 * nrows + 32, "partition within the deadline and the fixed passes");
+    load_bound += 9 + 2 * ref_unplaced + nrows + 16;
+    check(last_cycles <= ((last_deadline > load_bound) ? last_deadline : load_bound) + 6,
+          "result offered within the window period");
 
     // keep this window as the previous one
     for (int r = 0; r < nrows; r++) begin

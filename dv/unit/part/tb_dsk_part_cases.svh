@@ -118,10 +118,38 @@
     window_no  = keep_window_no;
   endtask
 
-  // One register changed on the same window, against the unbudgeted settings
+  // True when the change moves the reference's placement of the window
+  task automatic reference_differs(input dsk_part_regs_t changed, output bit differs);
+    int base_p[WINDOW_NNZ];
+    regs = open_regs();
+    ref_partition(1'b1);
+    for (int r = 0; r < nrows; r++) base_p[r] = ref_p[r];
+    regs = changed;
+    ref_partition(1'b1);
+    differs = 1'b0;
+    for (int r = 0; r < nrows; r++) if (base_p[r] != ref_p[r]) differs = 1'b1;
+  endtask
+
+  // One register changed on a window, against the unbudgeted settings. A
+  // register that does not cut refinement gets a window on which the
+  // reference's placement changes, drawn again when the current one shows
+  // none, so the check does not depend on one draw.
   task automatic register_effect(input string name, input dsk_part_regs_t changed,
                                  input int yield_after = -1);
     int base_moves;
+    if (yield_after < 0 && changed.budget == open_regs().budget) begin
+      bit differs;
+      int draws;
+      draws = 0;
+      restore_state();
+      reference_differs(changed, differs);
+      while (!differs && draws < 16) begin
+        gen_window(N_CLUSTERS * 16, WINDOW_NNZ / 2, WINDOW_NNZ / 4, 1.3, 2.0, 60, 0);
+        reference_differs(changed, differs);
+        draws++;
+      end
+      check(differs, {name, " changes the reference placement of a window"});
+    end
     regs = open_regs();
     restore_state();
     run_window();
@@ -194,8 +222,9 @@
     for (int b = 0; b < 2; b++) begin
       buf_rows[b] = 0;
       buf_keys[b] = 0;
-      buf_nnz[b]  = 0;
     end
+    tap_noise       = 1'b0;
+    tap_noise_count = 0;
     repeat (5) @(posedge clk);
     check(!win_ready && !out_valid && !res_rd_en && row_rd_en == '0,
           "no transfer while in reset");
@@ -553,7 +582,7 @@
         quiet = 1'b1;
         repeat (20) begin
           @(posedge clk);
-          if (row_rd_en != '0 || key_rd_en != '0 || rec_rd_en != '0 || res_rd_en || win_ready) begin
+          if (row_rd_en != '0 || key_rd_en != '0 || res_rd_en || win_ready) begin
             quiet = 1'b0;
           end
         end
@@ -593,6 +622,8 @@
 
     $display("windows compared exactly with the reference: %0d, %0d of them converged",
              exact_windows, converged_windows);
+    $display("records written to the other buffer during partitions: %0d", tap_noise_count);
+    check(tap_noise_count > 0, "other-buffer records written during partitions");
     // A seed or refinement that stops early leaves every window cut, and a
     // cut window is only checked against the invariants.
     check(exact_windows > 0, "some windows are compared exactly with the reference");
