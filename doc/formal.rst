@@ -551,8 +551,7 @@ tell the two designs apart. Every partition is proved with the ``sat``
 strategy (temporal induction to depth 5). ``make equiv-<id>`` runs one
 proof in ``$(BUILD)/equiv/<id>`` and fails unless eqy ends with PASS.
 The times below were measured with ``EQUIV_JOBS=1`` except M27, which
-ran two partitions at a time. dsk_part_seed has no submodules, so the
-M33 proof reads it alone.
+ran two partitions at a time.
 
 The table lists the surviving mutants and the result of each proof as
 run.
@@ -587,24 +586,18 @@ run.
        cluster 0
      - ``make equiv-M27``
      - PASS, 1,301 partitions (1,519 s)
-   * - M33
-     - dsk_part_seed, 8 clusters, 2,048 nonzeros, no submodules
-     - ``make equiv-M33``
-     - FAIL, 55 of 57 partitions proved (17 s). The partitions of
-       seed_r and region_r are not proved. In SD_PICK with i_active
-       high, a cluster with a turn and i_walk_busy or i_stop high, the
-       original stays in SD_PICK while the mutant moves to SD_QUEUE and
-       takes the region without a queue read. The induction gives no
-       trace from reset, so this proof does not show whether dsk_part
-       reaches that state. A cover of the state with the walker busy,
-       added to a copy of dsk_part_seed under the part:cover harness,
-       was not reached at depth 30. That harness holds i_stop low, and
-       depth 30 falls short of the list reads of a second window
-       (step 41). M33 stays a survivor until a test kills it
-       or a proof from reset shows it equivalent.
 
 Earlier configurations of M17 and M27 flattened the module with its
 submodules and did not finish in 25 minutes.
+
+An eqy run on M33 (dsk_part_seed alone, product parameters) did not
+prove the partitions of seed_r and region_r. In SD_PICK with a turn
+pending and the walker busy or ``i_stop`` high, the original waits while
+the mutant moves to SD_QUEUE without a queue read. ``make test-part``
+now reaches that state, because its stop-and-flush group sweeps the stop
+cycle across the load, the seed and refinement, and the assertion
+a_pick_reads_queue of dsk_part_seed fails on the mutant, so M33 is
+killed and is no survivor.
 
 9 Simulation form
 =================

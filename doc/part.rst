@@ -609,7 +609,9 @@ moves. The test groups are listed below.
    * - cycle counts
      - W from 64 to WINDOW_NNZ at k = 128
    * - reset and flush
-     - reset and stop with flush in mid-window, then clean windows
+     - reset in mid-window, and stop with flush at a cycle swept across
+       the load, the seed and refinement of a full window, then clean
+       windows
 
 The table gives the results.
 

@@ -135,7 +135,7 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 # file in mutant/. eqy prints PASS only when every partition is proved, and
 # any other outcome fails the target.
 EQUIV_BUILD   := $(BUILD)/equiv
-EQUIV_MUTANTS := M06 M17 M27 M33
+EQUIV_MUTANTS := M06 M17 M27
 EQUIV_JOBS    ?= 2
 
 .PHONY: equiv $(addprefix equiv-,$(EQUIV_MUTANTS))

@@ -353,6 +353,10 @@ module dsk_part_seed
     turn_chain |-> (turn_any && (turn_pick == pf_cluster_r)));
   a_prefetch_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pf_queue_re |-> !pick_queue_re);
+  // a picked turn takes its row from its own queue read, never from stale data
+  a_pick_reads_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (seed_r == SD_QUEUE) |-> $past(pick_queue_re));
 `endif
 
 endmodule

@@ -562,38 +562,41 @@
     if (want_group(15)) begin
       begin_group("stop and flush mid-window");
       regs = reset_regs();
-      new_job(64, 8);
-      gen_window(N_CLUSTERS * 16, WINDOW_NNZ, WINDOW_NNZ / 4, 1.5, 2.0, 0, 0);
-      load_buffer(0);
-      @(posedge clk);
-      win_valid    <= 1'b1;
-      win          <= '0;
-      win.nrows    <= CNT_W'(nrows);
-      win.nkeys    <= CNT_W'(nkeys);
-      win.nnz      <= CNT_W'(nnz);
-      do @(posedge clk); while (!win_ready);
-      win_valid <= 1'b0;
-      repeat (nrows / 3) @(posedge clk);
-      stop <= 1'b1;
-      // lookups already issued finish within the read latency
-      repeat (WIN_RD_LAT + 1) @(posedge clk);
-      begin
-        bit quiet;
-        quiet = 1'b1;
-        repeat (20) begin
-          @(posedge clk);
-          if (row_rd_en != '0 || key_rd_en != '0 || res_rd_en || win_ready) begin
-            quiet = 1'b0;
+      // The stop cycle sweeps the load, the seed and refinement.
+      for (int stop_at = 16; stop_at < 3 * WINDOW_NNZ / 4; stop_at += 3 * WINDOW_NNZ / 64 + 5) begin
+        new_job(64, 8);
+        gen_window(N_CLUSTERS * 16, WINDOW_NNZ, WINDOW_NNZ / 4, 1.5, 2.0, 0, 0);
+        load_buffer(0);
+        @(posedge clk);
+        win_valid    <= 1'b1;
+        win          <= '0;
+        win.nrows    <= CNT_W'(nrows);
+        win.nkeys    <= CNT_W'(nkeys);
+        win.nnz      <= CNT_W'(nnz);
+        do @(posedge clk); while (!win_ready);
+        win_valid <= 1'b0;
+        repeat (stop_at) @(posedge clk);
+        stop <= 1'b1;
+        // lookups already issued finish within the read latency
+        repeat (WIN_RD_LAT + 1) @(posedge clk);
+        begin
+          bit quiet;
+          quiet = 1'b1;
+          repeat (20) begin
+            @(posedge clk);
+            if (row_rd_en != '0 || key_rd_en != '0 || res_rd_en || win_ready) begin
+              quiet = 1'b0;
+            end
           end
+          check(quiet, "no read and no window taken while stopped");
         end
-        check(quiet, "no read and no window taken while stopped");
+        flush <= 1'b1;
+        @(posedge clk);
+        flush <= 1'b0;
+        stop  <= 1'b0;
+        @(posedge clk);
+        check(!out_valid && win_ready, "idle after flush");
       end
-      flush <= 1'b1;
-      @(posedge clk);
-      flush <= 1'b0;
-      stop  <= 1'b0;
-      @(posedge clk);
-      check(!out_valid && win_ready, "idle after flush");
       new_job(64, 8);
       gen_window(N_CLUSTERS * 16, WINDOW_NNZ / 2, WINDOW_NNZ / 4, 1.5, 2.0, 0, 0);
       run_window();
