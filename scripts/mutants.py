@@ -169,12 +169,14 @@ COST = {
 
 def check_patterns(build, tests):
     """Keep the early stop only for a test whose unmutated log from make test
-    exists and contains no line its pattern matches, so a message of a
-    passing run can never count as a kill."""
+    or make coverage exists and contains no line its pattern matches, so a
+    message of a passing run can never count as a kill."""
     for test in sorted(tests):
         if test not in FIRST_FAILURE:
             continue
-        log = os.path.join(build, "logs", f"{test}.log")
+        logs = [os.path.join(build, "logs", f"{test}.log"),
+                os.path.join(build, "coverage", "logs", f"{test}.log")]
+        log = next((path for path in logs if os.path.exists(path)), logs[0])
         reason = None
         if not os.path.exists(log):
             reason = f"no log of the unmutated test at {log}"

@@ -252,6 +252,14 @@ module tb_top #(
       .i_rresp  (csr_rresp)
   );
 
+  tb_cover #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_cover (
+      .i_clk  (clk),
+      .i_rst_n(rst_n)
+  );
+
   // ---------------------------------------------------------------------------
   // Cycle count, activity and watchdog
   // ---------------------------------------------------------------------------

@@ -4,7 +4,8 @@
 
 TB_DIR        := dv/tb
 TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
-                 $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_top.sv
+                 $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_cover.sv \
+                 $(TB_DIR)/tb_top.sv
 TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_mem_selftest.sv
 TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
@@ -52,7 +53,15 @@ $(BUILD)/tb/selftest/Vtb_mem_selftest: $(TB_SELF_FILES)
 # A missing generator or a failing case list is a failed test, never an
 # empty list. The lists take a few seconds of Python, so only the goals
 # that run the whole suite build them.
-TOP_LIST_GOALS := all test
+TOP_LIST_GOALS := all test coverage coverage-report
+
+# Generated cases outside the CI subset that reach cover points of the
+# test plan, section 8
+TOP_COVER_CASES := bf16_order3_c0_k15_sweep fp16_order3_c0_k15_sweep fp16_order3_c0_k16_sweep \
+                   fp16_order3_c0_k17_sweep e4m3_order3_c0_k15_sweep e4m3_order3_c0_k17_sweep \
+                   e5m2_order3_c0_k15_sweep e5m2_order3_c0_k16_sweep int8_order3_c0_k15_sweep \
+                   decerr_rd_row ring_wrap_66 fp16_order3_c0_k16_maxidx reset_phase_partition \
+                   reset_phase_merge abort_status_write_failed
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
@@ -71,6 +80,7 @@ ifneq ($(wildcard $(TOP_GEN)),)
   else
     TOP_TESTS += $(addprefix top-small-,$(TOP_SMALL_CI_CASES))
   endif
+  TOP_TESTS += $(addprefix top-,$(TOP_COVER_CASES))
 else
   TOP_TESTS += top-model-missing
 endif

@@ -52,7 +52,8 @@ job at run time.
 
 The test command is `.ci/run`, which installs the tools and Python
 packages it needs, runs `make lint` and `make elab` side by side, then
-`make test` and `make mutants`. Each target can also be run alone.
+`make coverage`, which runs the `make test` suite, and `make mutants`.
+Each target can also be run alone.
 Verilator 5, slang, Yosys with `read_slang`, ccache, and Python 3 with
 NumPy and ml-dtypes are needed.
 
@@ -85,6 +86,34 @@ step was timed alone, so its copies had no compiler cache from
 | `make test` (118 targets and the two known-issue tests) | 864 s | 927 s | 915 s | 850 s |
 | `make mutants` (30 mutants) | 1,515 s | 667 s | 675 s | 659 s |
 | whole `.ci/run` | not timed | 1,738 s | 2,459 s | 1,659 s |
+
+`make coverage` runs the targets of `make test` once, on builds made
+with Verilator's `--coverage-line` and `--coverage-user` in
+`BUILD/coverage`, so CI does not run `make test` a second time. Each
+simulation writes a coverage file named after its target, and
+`dv/coverage/report.py` merges them with `verilator_coverage` and prints
+the line and branch figures of every RTL file and of the whole RTL, the
+exclusions of `dv/coverage/exclude.vlt`, and a line per cover point of
+the test plan, section 8. It fails on a failed test, below 90% of the
+RTL's line or branch points, on a cover point that no run reached and
+that `COV_KNOWN_MISSES` does not list, and on a missing or unparsed
+coverage file. `make coverage-report` judges the data of the last run
+again. The mutants are built in their own copies without coverage.
+`make test` also runs 15 generated cases outside the CI subset
+(`TOP_COVER_CASES` in `dv/tb/top.mk`) that reach cover points the subset
+misses.
+
+The cost of the instrumentation was measured on a machine shared with
+other jobs, not in a two-core `.ci/run`. Building and running test-axi
+took 37.4 s of CPU against 35.1 s without coverage, test-cmd 49.9 s
+against 34.9 s, and their simulations alone took the same time within
+noise. In a top-level build, gcc at -O1 had spent over 840 s of CPU on
+the single function that registers the coverage points when it was
+stopped unfinished, and split into functions of 2,000 statements
+(`--output-split-cfuncs 2000`, now part of the coverage flags) the same
+code of the two-cluster build took 131 s. `make coverage-report` takes
+about 25 s. The time that `make coverage` adds to `.ci/run` has not been
+measured.
 
 `make mutants` stops a mutant's simulation at the first failed check that
 its testbench prints, because each of these testbenches ends in `$fatal`
