@@ -1761,3 +1761,180 @@ The items below are not covered yet or are known issues.
   move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
   each write reaches first and the refinement cycles that YIELD removes
   are not checked.
+
+10 Gate-level checks
+====================
+
+Two checks run on the synthesized netlists of the two-cluster,
+512-nonzero configuration, as ``make synth-UNIT SYNTH_CONFIG=layout``
+writes them to the build folder. They are not part of CI. A unit whose
+netlist is missing, or a missing simulator, fails the check.
+
+10.1 Reset from X
+-----------------
+
+``make gls-reset`` simulates each unit netlist in Icarus Verilog with the
+platform's ASAP7 RVT cell models, which are UDP tables without delays, and
+with the fakeram and fakeregfile models of ``rtl/common``. The testbench
+of each unit is written by ``syn/gls/gls_reset_tb.py`` from the port list
+of the netlist. Nothing has an initial value, so every flop and RAM word
+starts at X. The clock runs at 333 MHz. Reset is held low for 16 rising
+edges, and the unit then runs 4,500 cycles, past the 4,200-cycle bound on
+STATUS.INIT, so the table sweeps after reset are inside the check. Every
+input stays at its idle value throughout: ready inputs and idle flags at
+1, every other input at 0.
+
+Outputs are classed by name. An output is a control output when a word of
+its name after ``o_`` (split at the underscores) is valid, ready, en,
+irq, idle, done, start, active, stop, flush, hold, waiting, busy or state,
+or ends in valid or ready (awready, rvalid). The performance outputs
+(``o_perf_*``) are control outputs too, because the counters add them
+every cycle without a qualifier. Every other output is a data output.
+
+A unit passes when no bit of a control output is X or Z at any falling
+edge from the last reset cycle to the end of the run. The log also gives,
+per control output, the bits that were X before the first edge, the reset
+edge after which it stayed known, and its final value, and per data
+output the number of cycles with an X bit. Data outputs do not fail the
+check, because a payload may stay X while its valid is low.
+
+dsk_pe_lane is not run on its own. It has no reset and no control output,
+and its 16 copies are inside the dsk_pe_cluster netlist.
+
+10.2 Top-level case on a netlist
+--------------------------------
+
+``make gls-top`` builds the two-cluster top-level testbench in Verilator
+with the dsk_cmd netlist in place of its RTL, runs one generated case
+(``GLS_TOP_CASE``, fp32_order2_c0_k1_cin unless set) and checks it with
+the model's checker. ``make gls-top-cases`` runs the hand-written cases
+of ``dv/tests/cases`` on the same build, with the pass rule of the RTL
+runs. Among them, csr_reset_values reads the CSR reset values and
+csr_first_cycle makes CSR accesses in the first cycle after each of
+several resets. dsk_cmd is used because it is small and every job
+passes through it (CSR accesses, descriptor fetch, status write and
+interrupt). The file list ``syn/gls/top_dsk_cmd.f`` is the top-level list
+without the dsk_cmd sources and with ``syn/gls/dsk_cmd_gate.sv``, which
+puts the RTL ports and parameters of dsk_cmd around the netlist (renamed
+dsk_cmd_netlist) and stops elaboration when the parameters differ from the
+synthesized ones.
+
+Verilator accepts the UDP tables of the cell models and ignores their
+specify blocks, which hold zero delays and timing checks. It has two
+states, so this check does not see X, and flops start at random values as
+in the RTL builds. The assertions inside dsk_cmd are not in the netlist.
+The AXI and AXI4-Lite checkers of the testbench still run.
+
+10.3 Results
+------------
+
+The table lists the reset check per unit (``make gls-reset-UNIT``).
+Every control output listed was known from the first reset edge to the
+end of the run. The X counts before the first edge show that the check
+sees X on these outputs, except in dsk_wb, dsk_acc and dsk_pe_cluster,
+whose control outputs are gated by the reset input.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs
+     - Control bits X before the first edge
+     - Control bits X after reset
+     - Data outputs with X after reset
+     - Simulation time
+   * - dsk_cmd
+     - o_csr_awready, o_csr_wready, o_csr_bvalid, o_csr_arready,
+       o_csr_rvalid, o_desc_req_valid, o_stat_req_valid, o_stat_dat_valid,
+       o_job_start, o_job_active, o_stop, o_flush, o_irq
+     - 10 of 13
+     - 0
+     - none of 9
+     - 211 s
+   * - dsk_part
+     - o_win_ready, o_row_rd_en, o_key_rd_en, o_rec_rd_en, o_res_rd_en,
+       o_out_valid
+     - 7 of 9
+     - 0
+     - o_row_rd, o_key_rd, o_rec_rd, o_out, o_list_rd_data (5 of 6)
+     - 105 s
+   * - dsk_window
+     - o_init_done, o_nz_ready, o_win_valid, o_tap_valid, o_perf_close,
+       o_perf_close_cause, o_perf_win_keys, o_perf_stall_coord
+     - 20 of 21
+     - 0
+     - o_win, the six read-data outputs, o_tap_key_id, o_tap_value,
+       o_tap_link, o_tap_tail (11 of 13)
+     - 196 s
+   * - dsk_axi
+     - o_idle, o_rd_req_ready, o_rd_rsp_valid, o_wr_req_ready,
+       o_wr_dat_ready, o_wr_rsp_valid, o_err_valid, o_mem_awvalid,
+       o_mem_wvalid, o_mem_bready, o_mem_arvalid, o_mem_rready
+     - 11 of 21
+     - 0
+     - o_rd_rsp, o_wr_rsp, o_err, o_mem_awaddr, o_mem_awlen, o_mem_wdata,
+       o_mem_wstrb, o_mem_wlast, o_mem_araddr, o_mem_arlen (10 of 16)
+     - 338 s
+   * - dsk_coord
+     - o_rd_req_valid, o_nz_valid, o_err_valid
+     - 3 of 3
+     - 0
+     - o_rd_req, o_nz (2 of 4)
+     - 224 s
+   * - dsk_wb
+     - o_drain_ready, o_rd_req_valid, o_wr_req_valid, o_wr_dat_valid,
+       o_job_done, o_perf_merge_write
+     - 0 of 6 (each is gated by the reset input)
+     - 0
+     - o_rd_req, o_wr_req, o_wr_dat (3 of 3)
+     - 360 s
+   * - dsk_acc
+     - o_hold, o_drain_ready, o_slot_free_valid, o_wb_valid,
+       o_perf_stall_drain
+     - 0 of 8 (each is gated by the reset input)
+     - 0
+     - o_rd_data, o_slot_free, o_wb (3 of 3)
+     - 377 s
+   * - dsk_pe_cluster
+     - o_op_ready, o_wend_valid, o_rc_req_valid, o_acc_rd_valid,
+       o_acc_wr_valid, o_drain_valid, o_perf_issue, o_perf_lane_busy,
+       o_perf_stall_row, o_cl_state
+     - 0 of 16 (each is gated by the reset input)
+     - 0
+     - o_acc_rd_line, o_acc_wr (2 of 4)
+     - 313 s
+
+dsk_sched and dsk_rowcache have not been synthesized in the layout
+configuration for these runs, so their reset check has not run, and
+``make gls-reset`` fails on their missing netlists.
+
+With ``GLS_RESET_CYCLES=0`` the check fails on dsk_part, whose six
+control outputs then stay X for the whole run, and the target exits with
+an error.
+
+The simulation times are wall-clock times on one core while a synthesis
+run shared the same four cores.
+
+The table lists the top-level runs with the dsk_cmd netlist. Building the
+testbench took 979 s with four compile jobs and at most 1.2 GB of memory.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cases
+     - Result
+     - Time per case
+   * - ``make gls-top``
+     - fp32_order2_c0_k1_cin
+     - passes, 39 C elements checked
+     - 14 s
+   * - ``make gls-top GLS_TOP_CASE=NAME`` for each case of
+       ``gen_cases.py --list --ci --small``
+     - 20
+     - 20 pass
+     - 16 s to 93 s
+   * - ``make gls-top-cases``
+     - 11 hand-written, 6 of them expected to fail
+     - 11 pass (the six end in their expected TB FAIL reason)
+     - 13 min for all 11

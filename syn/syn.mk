@@ -73,3 +73,100 @@ synth-%:
 	cd $(SYNTH_BUILD)/$* && DSK_TOP=$* DSK_SDC=$(abspath syn/dsk.sdc) \
 	  DSK_NETLIST=results/asap7/$*/base/1_2_yosys.v DSK_REPORT_DIR=. \
 	  DSK_LIBS="$(SYNTH_LIBS)" sta -no_splash -exit $(abspath syn/sta.tcl) > sta.log 2>&1
+
+# -----------------------------------------------------------------------------
+# gls-reset : reset exit of each layout-configuration netlist in Icarus
+# -----------------------------------------------------------------------------
+# Reads the netlists that make synth-UNIT SYNTH_CONFIG=layout leaves in the
+# build folder. dsk_pe_lane has no reset and no control output, and its logic
+# is checked as part of the dsk_pe_cluster netlist.
+GLS_UNITS ?= dsk_cmd dsk_part dsk_window dsk_axi dsk_coord dsk_wb dsk_acc \
+             dsk_pe_cluster dsk_sched dsk_rowcache
+GLS_SYNTH := $(abspath $(BUILD))/synth/layout
+GLS_BUILD := $(abspath $(BUILD))/gls
+IVERILOG  ?= iverilog
+VVP       ?= vvp
+
+# Reset as in the top-level testbench, then past the 4,200-cycle bound on
+# STATUS.INIT, so the table sweeps after reset are checked too.
+GLS_RESET_CYCLES ?= 16
+GLS_CHECK_CYCLES ?= 4500
+
+gls_netlist = $(GLS_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: gls-reset
+gls-reset:
+	@failed=""; \
+	for unit in $(GLS_UNITS); do \
+	  $(MAKE) --no-print-directory gls-reset-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "gls-reset FAIL:$$failed"; exit 1; fi; \
+	echo "gls-reset PASS: $(GLS_UNITS)"
+
+gls-reset-%:
+	@command -v $(IVERILOG) > /dev/null && command -v $(VVP) > /dev/null || \
+	  { echo "FAIL $*: $(IVERILOG) or $(VVP) not found"; exit 1; }
+	@[ -f $(call gls_netlist,$*) ] || \
+	  { echo "FAIL $*: no netlist, run make synth-$* SYNTH_CONFIG=layout"; exit 1; }
+	@mkdir -p $(GLS_BUILD)/$*
+	@$(PYTHON) syn/gls/gls_reset_tb.py --reset-cycles $(GLS_RESET_CYCLES) \
+	  --check-cycles $(GLS_CHECK_CYCLES) $* $(call gls_netlist,$*) $(GLS_BUILD)/$*/tb_gls_reset.sv
+	@FLOW_HOME=$(FLOW_HOME) $(IVERILOG) -g2012 -s tb_gls_reset -o $(GLS_BUILD)/$*/reset.vvp \
+	  -c syn/gls/cells.f -c syn/gls/macros.f $(GLS_BUILD)/$*/tb_gls_reset.sv \
+	  $(call gls_netlist,$*) > $(GLS_BUILD)/$*/compile.log 2>&1 || \
+	  { tail -n 5 $(GLS_BUILD)/$*/compile.log; echo "FAIL $*: Icarus compile"; exit 1; }
+	@start=$$(date +%s); \
+	$(VVP) -n $(GLS_BUILD)/$*/reset.vvp > $(GLS_BUILD)/$*/reset.log 2>&1; status=$$?; \
+	echo "GLS TIME $* $$(( $$(date +%s) - start )) s simulation"; \
+	grep -E '^GLS (UNIT|START|PASS|FAIL)' $(GLS_BUILD)/$*/reset.log; \
+	grep -E '^GLS CONTROL' $(GLS_BUILD)/$*/reset.log | grep -v 'x_cycles    0 ' || true; \
+	[ $$status -eq 0 ] && grep -qx 'GLS PASS' $(GLS_BUILD)/$*/reset.log
+
+# -----------------------------------------------------------------------------
+# gls-top : one two-cluster case with the dsk_cmd netlist in place of its RTL
+# -----------------------------------------------------------------------------
+# The netlist module is renamed to dsk_cmd_netlist, and syn/gls/dsk_cmd_gate.sv
+# puts the RTL ports and parameters around it. The rest of the top level is
+# RTL, built as the two-cluster testbench is.
+GLS_TOP_CASE ?= fp32_order2_c0_k1_cin
+GLS_TOP      := $(GLS_BUILD)/top_dsk_cmd
+GLS_TOP_F    := syn/gls/top_dsk_cmd.f
+
+.PHONY: gls-top gls-top-build gls-top-cases
+gls-top-build: $(GLS_TOP)/obj/Vtb_top
+
+$(GLS_TOP)/dsk_cmd_netlist.v: $(wildcard $(call gls_netlist,dsk_cmd))
+	@[ -f $(call gls_netlist,dsk_cmd) ] || \
+	  { echo "FAIL dsk_cmd: no netlist, run make synth-dsk_cmd SYNTH_CONFIG=layout"; exit 1; }
+	mkdir -p $(GLS_TOP)
+	sed 's/^module dsk_cmd(/module dsk_cmd_netlist(/' $(call gls_netlist,dsk_cmd) > $@
+	grep -q '^module dsk_cmd_netlist(' $@
+
+$(GLS_TOP)/obj/Vtb_top: $(GLS_TOP)/dsk_cmd_netlist.v $(GLS_TOP_F) syn/gls/dsk_cmd_gate.sv \
+                        syn/gls/cells.f syn/gls/cells.vlt $(TB_FILES) $(TB_DIR)/hier.vlt
+	FLOW_HOME=$(FLOW_HOME) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) \
+	  --timescale 1ns/1ps syn/gls/cells.vlt -f $(GLS_TOP_F) -f syn/gls/cells.f \
+	  $(GLS_TOP)/dsk_cmd_netlist.v $(TB_FILES) --top-module tb_top -Mdir $(GLS_TOP)/obj
+	$(call vsim_hier_make,$(GLS_TOP)/obj,Vtb_top)
+
+gls-top: gls-top-build
+	rm -rf $(GLS_TOP)/cases/$(GLS_TOP_CASE)
+	mkdir -p $(GLS_TOP)/cases
+	$(PYTHON) $(TOP_GEN) $(TOP_SMALL_GEN) --out $(GLS_TOP)/cases --case $(GLS_TOP_CASE)
+	$(GLS_TOP)/obj/Vtb_top +case=$(GLS_TOP)/cases/$(GLS_TOP_CASE) $(VSIM_RUN) \
+	  > $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log || \
+	  { tail -n 5 $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; exit 1; }
+	$(PYTHON) $(TOP_CHECK) $(GLS_TOP)/cases/$(GLS_TOP_CASE)
+
+# Hand-written cases of dv/tests/cases on the same build, with the pass rule
+# of the RTL runs
+gls-top-cases: gls-top-build
+	@failed=""; \
+	for name in $(TB_CASES); do \
+	  $(MAKE) --no-print-directory gls-top-case-$$name > /dev/null 2>&1 && echo "PASS $$name" || \
+	    { echo "FAIL $$name"; failed="$$failed $$name"; }; \
+	done; \
+	[ -z "$$failed" ]
+
+gls-top-case-%: gls-top-build
+	$(call tb_run_case,$(patsubst $(abspath $(BUILD))/%,%,$(GLS_TOP))/obj,gls_cmd_$*,$*)

@@ -147,6 +147,7 @@ The table lists the other targets, which CI does not run.
 | `make formal` | the bounded SymbiYosys proofs of `doc/formal.rst` (needs SymbiYosys and Yices) |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
+| `make gls-reset`, `make gls-top` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one), and one two-cluster case with the dsk_cmd netlist in Verilator (`GLS_TOP_CASE=NAME` for another case) |
 
 ## Measured results
 
