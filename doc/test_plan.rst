@@ -1813,8 +1813,8 @@ runs. Among them, csr_reset_values reads the CSR reset values and
 csr_first_cycle makes CSR accesses in the first cycle after each of
 several resets. dsk_cmd is used because it is small and every job
 passes through it (CSR accesses, descriptor fetch, status write and
-interrupt). The file list ``syn/gls/top_dsk_cmd.f`` is the top-level list
-without the dsk_cmd sources and with ``syn/gls/dsk_cmd_gate.sv``, which
+interrupt). The build reads the top-level file list without the dsk_cmd
+sources and adds ``syn/gls/dsk_cmd_gate.sv``, which
 puts the RTL ports and parameters of dsk_cmd around the netlist (renamed
 dsk_cmd_netlist) and stops elaboration when the parameters differ from the
 synthesized ones.

@@ -130,7 +130,7 @@ gls-reset-%:
 # RTL, built as the two-cluster testbench is.
 GLS_TOP_CASE ?= fp32_order2_c0_k1_cin
 GLS_TOP      := $(GLS_BUILD)/top_dsk_cmd
-GLS_TOP_F    := syn/gls/top_dsk_cmd.f
+GLS_TOP_RTL  := $(filter-out rtl/cmd/%,$(RTL_FILES)) syn/gls/dsk_cmd_gate.sv
 
 .PHONY: gls-top gls-top-build gls-top-cases
 gls-top-build: $(GLS_TOP)/obj/Vtb_top
@@ -142,10 +142,10 @@ $(GLS_TOP)/dsk_cmd_netlist.v: $(wildcard $(call gls_netlist,dsk_cmd))
 	sed 's/^module dsk_cmd(/module dsk_cmd_netlist(/' $(call gls_netlist,dsk_cmd) > $@
 	grep -q '^module dsk_cmd_netlist(' $@
 
-$(GLS_TOP)/obj/Vtb_top: $(GLS_TOP)/dsk_cmd_netlist.v $(GLS_TOP_F) syn/gls/dsk_cmd_gate.sv \
+$(GLS_TOP)/obj/Vtb_top: $(GLS_TOP)/dsk_cmd_netlist.v $(GLS_TOP_RTL) \
                         syn/gls/cells.f syn/gls/cells.vlt $(TB_FILES) $(TB_DIR)/hier.vlt
 	FLOW_HOME=$(FLOW_HOME) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) \
-	  --timescale 1ns/1ps syn/gls/cells.vlt -f $(GLS_TOP_F) -f syn/gls/cells.f \
+	  --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) -f syn/gls/cells.f \
 	  $(GLS_TOP)/dsk_cmd_netlist.v $(TB_FILES) --top-module tb_top -Mdir $(GLS_TOP)/obj
 	$(call vsim_hier_make,$(GLS_TOP)/obj,Vtb_top)
 
