@@ -353,10 +353,11 @@ module dsk_part_seed
     turn_chain |-> (turn_any && (turn_pick == pf_cluster_r)));
   a_prefetch_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pf_queue_re |-> !pick_queue_re);
-  // a picked turn takes its row from its own queue read, never from stale data
+  // a picked turn takes its row from its own queue read, never from stale
+  // data; a deadline stop can hold the sequence in SD_QUEUE afterwards
   a_pick_reads_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (seed_r == SD_QUEUE) |-> $past(pick_queue_re));
+    (seed_r == SD_QUEUE) && ($past(seed_r) == SD_PICK) |-> $past(pick_queue_re));
 `endif
 
 endmodule
