@@ -621,10 +621,10 @@ The table gives the results.
    * - Target
      - Result
    * - ``make test-part`` (8 clusters, 2,048 nonzeros)
-     - 88,907 checks, no error, 91 windows equal to the reference (1 of
+     - 97,721 checks, no error, 91 windows equal to the reference (1 of
        them converged)
    * - ``make test-part-2cl`` (2 clusters, 512 nonzeros)
-     - 22,516 checks, no error, 103 windows equal to the reference (78 of
+     - 24,355 checks, no error, 103 windows equal to the reference (78 of
        them converged)
    * - ``make test-part-uc3`` (reset registers, k = 128)
      - objective met in 1 of 34 throughput-tensor windows, balance met in
@@ -710,7 +710,11 @@ The use-case-3 targets are missed at the reset register values
 throughput-tensor windows, and the busiest cluster stays within 1.15 of
 the mean in 31 of 34. The stop that keeps the result within the window
 period leaves the seed few cycles or none, and refinement gets no cycle
-in any of these windows. The testbench's own seed, run to its end
+in any of these windows. With the record copy and the walker prefetch
+but without that stop, the best figures measured were 3 of 34 windows
+for the objective and 33 of 34 for the balance, with the flat and full
+windows offered 1,050 to 1,393 cycles and the reuse windows up to 2,448
+cycles after they were taken. The testbench's own seed, run to its end
 without a deadline, reaches 0.73 to 0.94 of the refined reference
 objective in the synthetic k = 128 windows of the same run, so a seed
 that finishes would not meet the target alone. Meeting it needs rows
