@@ -133,8 +133,9 @@ so.
      - dsk_part unit test group "cycle counts by window size" and the
        assertions on the load, seed and refinement bounds. The seed budget
        of WINDOW_NNZ / 2 + 64 cycles is not met, because one engine walks the
-       chains one entry per cycle after a load of about W / 2 cycles (known
-       issue).
+       chains one entry per cycle and rows are loaded and listed one per
+       cycle (known issue). The records are copied from the window's tap
+       during fill, so the load no longer reads them.
    * - DR-10
      - Eight merge-buffer rows, each held about 226 cycles, give 0.035 rows
        per cycle against about 0.09 needed, capping MAC busy near 25%.
@@ -277,6 +278,9 @@ so.
      - Seed and refinement stop at a deadline derived from the window's own
        size and compute time, and PART_BUDGET only caps the refinement.
      - dsk_part unit test cycle counts for W = 64 to 2,048 against the
-       deadline, and the deadline assertions. The leftover and list passes
-       after the deadline add up to 3 x R cycles, so windows of many rows
-       can still exceed the condition (known issue).
+       deadline, and the assertion a_offer_bound. Seed and refinement stop
+       early enough for the leftover and list passes, so a window is offered
+       by T + 4 cycles where those passes fit. Where loading and listing the
+       rows one per cycle alone exceed T, as in the 256-row windows of the
+       flat and full throughput tensors, the window is still late (known
+       issue).
