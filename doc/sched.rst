@@ -403,16 +403,16 @@ The table gives the synthesis results at the slow corner before placement.
      - Worst setup slack
      - Make target
    * - two clusters, 512 nonzeros
-     - 211,646
-     - 60,257
+     - 211,907
+     - 60,235
      - 120
-     - +528 ps (no failing endpoint)
+     - +553 ps (no failing endpoint)
      - ``make synth-dsk_sched SYNTH_CONFIG=layout``
    * - product
-     - 848,590
-     - 239,699
+     - 842,570
+     - 239,183
      - 480
-     - +458 ps (no failing endpoint)
+     - +425 ps (no failing endpoint)
      - ``make synth-dsk_sched``
 
 In both runs the worst path starts at the input ``i_stop``, which gates
@@ -423,9 +423,9 @@ two-cluster run). The worst path between registers runs through the
 install decision of a resident-row module, the slot it names and the read
 of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
 with +475 ps through 34 levels in the product run and +761 ps through 40
-levels in the two-cluster run. The product run was made before the
-next-row threshold of section 5 was raised from three records to eight,
-which changes one compare constant, and it was not repeated after that.
+levels in the two-cluster run, both measured on the RTL before the
+next-row threshold of section 5 was raised from three records to eight.
+The table gives the runs on the current RTL.
 
 9 Verification
 ==============
