@@ -122,10 +122,10 @@ known issues.
 | Partition result offered within the window deadline T (design review DR-18) | every window | the 10 reuse-tensor windows, not the 24 flat and full windows (807 to 1,025 cycles against T of 407 to 694) | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, product build | all pass | 61 of 61 generated and 11 of 11 hand-written cases pass | `make test` |
 | Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 20 of 20 generated and 11 of 11 hand-written cases pass | `make test` |
-NONCI_ROW
-| Moved-row cases of the test plan, section 5.6, both builds | all pass | 31 of 31 pass on each build, on the RTL before this revision of dsk_part and dsk_sched (C_MOVE equal to the model, 0 to 52, where every window is predicted in the two-cluster build, 84 to 220 in the product build) | `make top-NAME`, `make top-small-NAME` |
+| Generated cases outside the CI subset (every case of `make top-all` but the CI subset and the three 200,000-nonzero tensors), product build | all pass | 194 of 194 pass | `make top-NAME` for each |
+| Moved-row cases of the test plan, section 5.6 | all pass | 31 of 31 pass on the product build. On the two-cluster build the 3 CI cases pass, and all 31 passed on the RTL before this revision of dsk_part and dsk_sched, with C_MOVE equal to the model (0 to 52) where every window is predicted | `make top-NAME`, `make top-small-NAME` |
 COV_ROWS
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 8 units pass (dsk_cmd, dsk_window, dsk_axi, dsk_coord, dsk_wb, dsk_acc and dsk_pe_cluster on the RTL before this revision of dsk_part and dsk_sched, dsk_part on the current RTL), dsk_sched and dsk_rowcache not run | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 9 units pass: dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and dsk_window on its RTL before the three new record-tap outputs. dsk_rowcache was not synthesized for it | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 20 of 20 generated CI cases and 11 of 11 hand-written cases, on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
 | Layout of dsk_pe_lane, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 
@@ -230,7 +230,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
 - The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
 PNR_PLACEHOLDER
-- `make gls-reset` has not been run as one target on the current RTL. Its per-unit targets pass for dsk_cmd, dsk_window, dsk_axi, dsk_coord, dsk_wb, dsk_acc and dsk_pe_cluster on the RTL before this revision of dsk_part and dsk_sched, which changed neither of those units, and for dsk_part on the current RTL. dsk_sched (current RTL) has a netlist but its check was not run, and dsk_rowcache was not synthesized for it. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
+- `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. It passed 20 of 20 two-cluster CI cases and 11 of 11 hand-written cases on the RTL before this revision of dsk_part and dsk_sched and was not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 COV_PLACEHOLDER
