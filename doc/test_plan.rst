@@ -1852,12 +1852,21 @@ whose control outputs are gated by the reset input.
      - none of 9
      - 211 s
    * - dsk_part
-     - o_win_ready, o_row_rd_en, o_key_rd_en, o_rec_rd_en, o_res_rd_en,
-       o_out_valid
-     - 7 of 9
+     - o_win_ready, o_row_rd_en, o_key_rd_en, o_res_rd_en, o_out_valid
+     - 5 of 7
      - 0
-     - o_row_rd, o_key_rd, o_rec_rd, o_out, o_list_rd_data (5 of 6)
-     - 105 s
+     - o_row_rd, o_key_rd, o_out, o_list_rd_data (4 of 5)
+     - 25 s
+   * - dsk_sched
+     - o_part_ready, o_list_rd_en, o_compute_waiting, o_row_rd_en,
+       o_key_rd_en, o_rec_rd_en, o_release_valid, o_key_valid, o_op_valid,
+       o_perf_stall_queue, o_perf_stall_slot, o_perf_c_evict,
+       o_perf_c_move
+     - 12 of 14
+     - 0
+     - o_list_rd, o_row_rd, o_key_rd, o_rec_rd, o_release_buf, o_key, o_op
+       (7 of 9)
+     - 381 s
    * - dsk_window
      - o_init_done, o_nz_ready, o_win_valid, o_tap_valid, o_perf_close,
        o_perf_close_cause, o_perf_win_keys, o_perf_stall_coord
@@ -1904,9 +1913,12 @@ whose control outputs are gated by the reset input.
      - o_acc_rd_line, o_acc_wr (2 of 4)
      - 313 s
 
-dsk_sched and dsk_rowcache have not been synthesized in the layout
-configuration for these runs, so their reset check has not run, and
-``make gls-reset`` fails on their missing netlists.
+dsk_rowcache has not been synthesized in the layout configuration for
+these runs, so its reset check has not run, and ``make gls-reset`` fails
+on its missing netlist. The dsk_part and dsk_sched rows are of the
+current RTL. The other rows were run on the RTL before the record copy
+of dsk_part, which changed none of those units except dsk_window, whose
+row predates its three new record-tap outputs.
 
 With ``GLS_RESET_CYCLES=0`` the check fails on dsk_part, whose six
 control outputs then stay X for the whole run, and the target exits with
