@@ -120,11 +120,12 @@ known issues.
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 1 of 34 windows (best 3 of 34, before the stop rule of DR-18) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 31 of 34 windows (best 33 of 34, before the stop rule of DR-18) | `make test-part-uc3` (known issue) |
 | Partition result offered within the window deadline T (design review DR-18) | every window | the 10 reuse-tensor windows, not the 24 flat and full windows (807 to 1,025 cycles against T of 407 to 694) | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, product build | all pass | 61 of 61 generated and 11 of 11 hand-written cases pass | `make test` |
-| Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 20 of 20 generated and 11 of 11 hand-written cases pass | `make test` |
+| Top-level CI cases against the reference model, product build | all pass | 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 23 of 23 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
 | Generated cases outside the CI subset (every case of `make top-all` but the CI subset and the three 200,000-nonzero tensors), product build | all pass | 194 of 194 pass | `make top-NAME` for each |
 | Moved-row cases of the test plan, section 5.6 | all pass | 31 of 31 pass on the product build. On the two-cluster build the 3 CI cases pass, and all 31 passed on the RTL before this revision of dsk_part and dsk_sched, with C_MOVE equal to the model (0 to 52) where every window is predicted | `make top-NAME`, `make top-small-NAME` |
-COV_ROWS
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.0% of line points (953 of 963) and 99.4% of branch points (1,499 of 1,508), 3 exclusions | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | 70 of 73 | `make coverage` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 9 units pass: dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and dsk_window on its RTL before the three new record-tap outputs. dsk_rowcache was not synthesized for it | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 20 of 20 generated CI cases and 11 of 11 hand-written cases, on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
 | Layout of dsk_pe_lane, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
@@ -233,7 +234,7 @@ PNR_PLACEHOLDER
 - `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. It passed 20 of 20 two-cluster CI cases and 11 of 11 hand-written cases on the RTL before this revision of dsk_part and dsk_sched and was not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-COV_PLACEHOLDER
+- Three cover points of the test plan, cp_job_zero_nnz, cp_key_bit_47 and cp_reset_partition, are not reached by `make coverage`, although ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition run. They are listed in `COV_KNOWN_MISSES`, and why they miss was not examined. The unreached line and branch points (test plan, section 8) include the default arms of the dsk_part and dsk_sched state cases, which are not excluded, and the index-error capture branch err_hit of dsk_coord, which no test reaches.
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end, and M31 to M35 were drawn in their place by the same script and seed. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes), and M17 was rerun on the current dsk_sched_cluster. M07 is waived as equivalent by reasoning, resting on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 is killed by `make test-part`, whose stop-and-flush group now reaches the state in which eqy showed the mutant differs.
 - All formal proofs but coord:idle are bounded. `make formal` passed all 14 tasks on the RTL before this revision of dsk_part and dsk_sched. On the current RTL, sched:once (depth 25), sched:bound (depth 32) and sched:cover (reached at step 29) pass, and part:owner passes at depth 24, but part:cover did not reach c_carry_checked, the read-back of a second window's carried row, by step 41 and was stopped, so `make formal` would fail on it at its depth of 45. In `make formal-ci`, sched:once (depth 21) reaches no MAC operation and sched:bound (depth 24) ends before its first limit can run out, so issue-once and the issue bound are proved by `make formal` only. wb:mem reaches no second merge of a row. sched:bound checks a limit of 25 + 3 x nnz cycles from a window's offer, but within depth 32 only a one-nonzero first window can exceed it, so the per-nonzero term and second windows are not checked.
 - Of the proved properties, AXI ID reuse, write data after its address, AxSIZE, reset quiet, the scheduler's issue-once, WEND and issue-bound rules, and the coordinate stream's idle rule have no concurrent assertion that runs in Verilator. The harnesses' own concurrent forms are not run.
