@@ -82,6 +82,16 @@ module dsk_cmd
   localparam int unsigned SYNTH_RC_LINES = 4096;
   localparam int unsigned SYNTH_ACC_LINES = 512;
 
+  // The top-level cover points read these registers of the RTL by name. The
+  // netlist keeps no such names, so they read as no error here.
+  logic [3:0] err_cause_r;
+  logic [7:0] err_detail_r;
+  logic [1:0] err_resp_r;
+
+  assign err_cause_r  = CAUSE_NONE;
+  assign err_detail_r = '0;
+  assign err_resp_r   = '0;
+
   dsk_cmd_netlist u_netlist (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),

@@ -230,7 +230,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
 - The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
-PNR_PLACEHOLDER
+- `make pnr` has finished one unit, dsk_pe_lane (measured results above). In the same run, on the RTL before this revision of dsk_part, dsk_part stopped in global routing on congestion (186 overflowing edges, most on M4 and M6) at the flow's default core utilization of 45%, and a second attempt at a lower utilization was not run. dsk_cmd came next and had +915 ps setup and +46 ps hold slack at the WC corner after global route. Its detailed routing was still in its second pass, with about 7,500 violations, 70 minutes in, when these figures were taken, and its result is not known. The other eight units were not started, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane only.
 - `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. It passed 20 of 20 two-cluster CI cases and 11 of 11 hand-written cases on the RTL before this revision of dsk_part and dsk_sched and was not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
