@@ -127,7 +127,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.0% of line points (953 of 963) and 99.4% of branch points (1,499 of 1,508), 3 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 70 of 73 | `make coverage` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 9 units pass: dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and dsk_window on its RTL before the three new record-tap outputs. dsk_rowcache was not synthesized for it | `make gls-reset-UNIT` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 20 of 20 generated CI cases and 11 of 11 hand-written cases, on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
+| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | fp32_order2_c0_k1_cin passes on the current RTL. 20 of 20 generated CI cases and 11 of 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
 | Layout of dsk_pe_lane, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -232,7 +232,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
 - `make pnr` has finished one unit, dsk_pe_lane (measured results above). In the same run, on the RTL before this revision of dsk_part, dsk_part stopped in global routing on congestion (186 overflowing edges, most on M4 and M6) at the flow's default core utilization of 45%, and a second attempt at a lower utilization was not run. dsk_cmd came next and had +915 ps setup and +46 ps hold slack at the WC corner after global route. Its detailed routing was still in its second pass, with about 7,500 violations, 70 minutes in, when these figures were taken, and its result is not known. The other eight units were not started, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane only.
 - `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
-- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. It passed 20 of 20 two-cluster CI cases and 11 of 11 hand-written cases on the RTL before this revision of dsk_part and dsk_sched and was not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
+- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. On the current RTL only fp32_order2_c0_k1_cin was run (it passes). The 20 two-cluster CI cases and the 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Three cover points of the test plan, cp_job_zero_nnz, cp_key_bit_47 and cp_reset_partition, are not reached by `make coverage`, although ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition run. They are listed in `COV_KNOWN_MISSES`, and why they miss was not examined. The unreached line and branch points (test plan, section 8) include the default arms of the dsk_part and dsk_sched state cases, which are not excluded, and the index-error capture branch err_hit of dsk_coord, which no test reaches.
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end, and M31 to M35 were drawn in their place by the same script and seed. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes), and M17 was rerun on the current dsk_sched_cluster. M07 is waived as equivalent by reasoning, resting on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 is killed by `make test-part`, whose stop-and-flush group now reaches the state in which eqy showed the mutant differs.
