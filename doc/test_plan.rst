@@ -1950,3 +1950,7 @@ testbench took 979 s with four compile jobs and at most 1.2 GB of memory.
      - 11 hand-written, 6 of them expected to fail
      - 11 pass (the six end in their expected TB FAIL reason)
      - 13 min for all 11
+
+These runs were made on the RTL before the record copy of dsk_part and
+the three-stage key index of dsk_sched. On the current RTL only
+``make gls-top`` was rerun, and fp32_order2_c0_k1_cin passes.
