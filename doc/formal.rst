@@ -406,8 +406,9 @@ when any task does not pass or leaves no status that can be read. For
 each task it copies the ``.sby`` file into the build folder with the
 CI depth in place of the full depth and a solver time-out of 600 s. The
 CI depths are set in ``formal/formal.mk`` and keep the run to about 8
-minutes on two cores. part:cover at depth 22 reaches two of its three
-covers, so sby reports it as failed. For that task alone the target
+minutes on two cores. part:cover at depth 24 reaches two of its three
+covers (c_out_offered at step 21 and c_list_live at step 22 on the
+current RTL), so sby reports it as failed. For that task alone the target
 reads the sby log and passes the task when c_out_offered and
 c_list_live are reported reached and no assertion failed.
 

@@ -24,7 +24,7 @@ FORMAL_CI_TIMEOUT ?= 600
 FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
 FORMAL_CI_DEPTH_wb-mem      := 24
-FORMAL_CI_DEPTH_part-cover  := 22
+FORMAL_CI_DEPTH_part-cover  := 24
 FORMAL_CI_DEPTH_sched-once  := 21
 FORMAL_CI_DEPTH_sched-bound := 24
 
