@@ -91,7 +91,10 @@ property reads.
 
 The table lists every task with its property, depth and the result as
 run. A depth of N checks the assertions in the first N cycles from
-reset.
+reset. ``make formal`` passed all 14 tasks on the RTL before the record
+copy of dsk_part and the three-stage key index of dsk_sched. On the
+current RTL the dsk_sched and dsk_part tasks were rerun one by one, and
+their rows give those runs.
 
 .. list-table::
    :header-rows: 1
@@ -171,10 +174,11 @@ reset.
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
      - smtbmc yices
-     - 23
-     - PASS (324 s). The depth went from 20 to 23 when dsk_part gained
-       register stages, so that list reads of the first window stay in
-       reach.
+     - 24
+     - PASS (225 s). The depth went from 20 to 23 when dsk_part gained
+       register stages, and to 24 when the harness began to fill its
+       buffer through the record tap, so that list reads of the first
+       window stay in reach.
    * - part:cover
      - A window is offered, a row-list entry of a finished window is read,
        and a carried row is read back while the previous window's owner of
@@ -182,7 +186,12 @@ reset.
      - c_out_offered, c_list_live, c_carry_checked
      - smtbmc yices
      - 45
-     - PASS, reached at steps 20, 21 and 41 (1,403 s)
+     - Not passed on the current RTL. c_out_offered and c_list_live are
+       reached at steps 21 and 22, and a run stopped at step 41 after 28
+       minutes had not reached c_carry_checked, so at depth 45 the task
+       is expected to fail unless the cover lies in steps 42 to 44. On
+       the earlier RTL it passed, reached at steps 20, 21 and 41
+       (1,403 s).
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -191,7 +200,7 @@ reset.
      - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
      - smtbmc yices
      - 25
-     - PASS (1,389 s)
+     - PASS (669 s)
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -201,14 +210,14 @@ reset.
      - a_issue_bound
      - btor btormc
      - 32
-     - PASS (1,750 s). Only a one-nonzero first window can run out
+     - PASS (1,082 s). Only a one-nonzero first window can run out
        of its limit within the depth (section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - btor btormc
      - 32
-     - PASS, reached at step 28 (390 s)
+     - PASS, reached at step 29 (720 s)
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.
@@ -412,11 +421,11 @@ current RTL), so sby reports it as failed. For that task alone the target
 reads the sby log and passes the task when c_out_offered and
 c_list_live are reported reached and no assertion failed.
 
-The run below took 456 s of wall time on two otherwise idle cores of
-the shared machine (``taskset -c 0,1 make formal-ci``), and the task
-times add up to 860 s. The table gives each task's CI depth beside its
-full depth, its result and time in that run, and what the CI depth can
-show. sched:once and sched:bound cannot show their properties at their
+The run below, on the current RTL, took 530 s of wall time on two cores
+of the shared machine (``taskset -c 0,1 make formal-ci``) while other
+jobs ran on the other cores, and the task times add up to 1,013 s. The
+table gives each task's CI depth beside its full depth, its result and
+time in that run, and what the CI depth can show. sched:once and sched:bound cannot show their properties at their
 CI depths, so issue-once and the issue bound are checked by
 ``make formal`` only.
 
@@ -431,54 +440,55 @@ CI depths, so issue-once and the issue bound are checked by
    * - axi:read
      - 16
      - 14
-     - PASS (28 s)
+     - PASS (40 s)
      - Whole read bursts, which end from step 6. Fewer IDs are in use
        than at depth 16.
    * - axi:write
      - 13
      - 12
-     - PASS (37 s)
+     - PASS (55 s)
      - Whole write bursts, which end from step 7.
    * - axi:reset
      - 4
      - 4
-     - PASS (4 s)
+     - PASS (5 s)
      - As ``make formal``.
    * - axi:cover
      - 16
      - 16
-     - PASS (15 s)
+     - PASS (18 s)
      - As ``make formal``.
    * - wb:order
      - 33
      - 33
-     - PASS (208 s)
+     - PASS (187 s)
      - As ``make formal``, including second merges of a row.
    * - wb:mem
      - 26
      - 24
-     - PASS (12 s)
+     - PASS (20 s)
      - First merges and the C reads after them. As at depth 26, no
        second merge of a row is reached.
    * - wb:cover
      - 34
      - 34
-     - PASS (24 s)
+     - PASS (26 s)
      - As ``make formal``.
    * - part:owner
-     - 23
-     - 23
-     - PASS (106 s)
+     - 24
+     - 24
+     - PASS (120 s)
      - As ``make formal``.
    * - part:cover
      - 45
-     - 22
-     - PASS, c_out_offered and c_list_live reached (102 s)
-     - c_carry_checked (step 41) is not searched.
+     - 24
+     - PASS, c_out_offered and c_list_live reached (134 s)
+     - c_carry_checked is not searched. On the current RTL it was not
+       reached by step 41 in a run that was stopped there.
    * - sched:once
      - 25
      - 21
-     - PASS (107 s)
+     - PASS (113 s)
      - Cannot show its property. No MAC operation leaves its queue
        before cycle 24 (section 5), so a_mac_valid, a_mac_once and
        a_mac_once_x cannot fail, and a_wend_all meets only clusters that
@@ -486,14 +496,14 @@ CI depths, so issue-once and the issue bound are checked by
    * - sched:bound
      - 32
      - 24
-     - PASS (77 s)
+     - PASS (83 s)
      - Cannot show its property. The first limit runs out in cycle 30
        (section 5), so a_issue_bound cannot fail below depth 32. The
        task still fails CI when it no longer builds.
    * - sched:cover
      - 32
      - 32
-     - PASS (138 s)
+     - PASS (200 s)
      - As ``make formal``.
    * - coord:idle
      - unbounded
