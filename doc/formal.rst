@@ -235,10 +235,13 @@ their rows give those runs.
 The issue bound of sched:bound is not a figure of the requirements. It
 is read off the c_wend_both trace of sched:cover, in which a window of
 one nonzero on cluster 1 is offered and taken in cycle 1 after reset.
-Cluster 0, which owns no row, pops its WEND in cycle 15 and cluster 1
-pops its WEND in cycle 26, so the window's last WEND leaves 25 cycles
-after the offer. The bound is 25 + 3 x nnz, which leaves a margin of
-three cycles for a one-nonzero window. The three cycles per nonzero
+On the RTL before the three-stage key index, cluster 0, which owns no
+row, popped its WEND in cycle 15 and cluster 1 popped its WEND in cycle
+26, so the window's last WEND left 25 cycles after the offer. The bound
+is 25 + 3 x nnz, which left a margin of three cycles for a one-nonzero
+window. The key index adds one cycle to the open pipeline, and
+c_wend_both is now reached one step later (step 29), so the margin is
+two cycles. The three cycles per nonzero
 are carried over from the earlier walk, where each nonzero of a row
 waited for its record read, and no run has measured them on the current
 scheduler. dsk_sched accepts a window only when it is idle (dsk_sched
@@ -368,8 +371,8 @@ first step at which its cover statements were reached.
        the proof covers the load, leftover and list passes more than the
        seed and refinement.
    * - sched: c_wend_both
-     - step 28
-     - A first WEND on both clusters needs 28 steps, so sched:once at
+     - step 29 (28 before the three-stage key index)
+     - A first WEND on both clusters needs 29 steps, so sched:once at
        depth 25 sees at most the first MAC operations of a first
        window, and no second window. In the ``btormc`` traces a clocked
        assertion or cover is reported one step after the cycle whose
