@@ -88,7 +88,24 @@ in the log of the unmutated test. A wall-clock time-out is no kill.
 `make formal-ci` runs every proof of `make formal` at the CI depths of the
 formal proofs document, section 6, two at a time.
 
-CI_TIME_PLACEHOLDER
+The CI time on two cores was measured by running `.ci/run` in a fresh
+clone of the current tree under `taskset -c 0,1` with an empty HOME,
+while other jobs ran on the other six cores. The tools and Python
+packages were already installed, so the run installed nothing. The table
+gives the time of each step. In that run `make formal-ci` failed on
+part:cover, whose CI depth of 22 was one step short of the list read of
+the current dsk_part. The depth is now 24, and `make formal-ci` alone,
+rerun on the same two cores, passed all 14 proofs. The whole run with
+the rerun formal step comes to about 47 minutes.
+
+| Step | Time | Result |
+|---|---:|---|
+| `make lint` and `make elab` | 142 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 1,474 s | 139 targets pass, the two known-issue tests fail as listed, coverage report passes |
+| `make mutants` (30 mutants) | 698 s | 26 killed, the 4 listed survivors reported |
+| `make formal-ci` (14 proofs) | 426 s | part:cover failed at depth 22 |
+| `make formal-ci`, rerun at the current depths | 530 s | all 14 proofs pass |
+| whole `.ci/run`, with the rerun formal step | 2,844 s | |
 
 The table lists the other targets, which CI does not run.
 
