@@ -105,7 +105,7 @@ the rerun formal step comes to about 47 minutes.
 | `make mutants` (30 mutants) | 698 s | 26 killed, the 4 listed survivors reported |
 | `make formal-ci` (14 proofs) | 426 s | part:cover failed at depth 22 |
 | `make formal-ci`, rerun at the current depths | 530 s | all 14 proofs pass |
-| whole `.ci/run`, with the rerun formal step | 2,844 s | |
+| sum of the steps, with the rerun formal step | 2,844 s | |
 
 The table lists the other targets, which CI does not run.
 
