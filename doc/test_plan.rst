@@ -1351,13 +1351,10 @@ while the order in memory is checked by the checker of section 3.
 8.3 Results
 -----------
 
-The figures below come from one set of coverage data: the unit tests and
-known-issue tests of ``make test``, then the top-level cases of both
-builds, each run on the coverage builds of ``make coverage``, and judged
-by ``make coverage-report``. The unit tests ran on builds made before the
-point registration was split and before the last change of ``tb_cover``,
-neither of which changes a line or branch point of the RTL. ``make
-coverage`` was not run from start to end in one go on the final tree.
+The figures below come from the ``make coverage`` step of a two-core
+``.ci/run`` of the current tree (README, section on running), which ran
+the whole ``make test`` suite on the coverage builds and judged the data
+with ``make coverage-report`` (127 coverage files).
 The table gives the line and branch points per unit, summed over the
 unit's files from the per-file figures of the report.
 
@@ -1380,11 +1377,11 @@ unit's files from the per-file figures of the report.
      - 61 of 61 (100%)
      - 114 of 114 (100%)
    * - dsk_part
-     - 155 of 160 (96.9%)
-     - 195 of 198 (98.5%)
+     - 175 of 180 (97.2%)
+     - 226 of 228 (99.1%)
    * - dsk_sched
-     - 102 of 104 (98.1%)
-     - 170 of 170 (100%)
+     - 115 of 117 (98.3%)
+     - 196 of 196 (100%)
    * - dsk_rowcache
      - 101 of 101 (100%)
      - 168 of 170 (98.8%)
@@ -1401,8 +1398,8 @@ unit's files from the per-file figures of the report.
      - 32 of 32 (100%)
      - 67 of 68 (98.5%)
    * - whole RTL (target 90%)
-     - 920 of 930 (98.9%)
-     - 1,442 of 1,452 (99.3%)
+     - 953 of 963 (99.0%)
+     - 1,499 of 1,508 (99.4%)
 
 The points not reached are listed below. None was examined further.
 
