@@ -146,6 +146,7 @@ known issues.
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 9 units pass: dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and dsk_window on its RTL before the three new record-tap outputs. dsk_rowcache was not synthesized for it | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | fp32_order2_c0_k1_cin passes on the current RTL. 20 of 20 generated CI cases and 11 of 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
 | Layout of dsk_pe_lane, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
+| Layout of dsk_cmd, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -247,7 +248,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
 - The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
-- `make pnr` has finished one unit, dsk_pe_lane (measured results above). In the same run, on the RTL before this revision of dsk_part, dsk_part stopped in global routing on congestion (186 overflowing edges, most on M4 and M6) at the flow's default core utilization of 45%, and a second attempt at a lower utilization was not run. dsk_cmd came next and had +915 ps setup and +46 ps hold slack at the WC corner after global route. Its detailed routing was still in its second pass, with about 7,500 violations, 70 minutes in, when these figures were taken, and its result is not known. The other eight units were not started, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane only.
+- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd (measured results above). In the same run, on the RTL before this revision of dsk_part, dsk_part stopped in global routing on congestion (186 overflowing edges, most on M4 and M6) at the flow's default core utilization of 45%, and a second attempt at a lower utilization was not run. dsk_window was started after dsk_cmd and had not finished when these figures were taken, and the other seven units were not started, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
 - `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. On the current RTL only fp32_order2_c0_k1_cin was run (it passes). The 20 two-cluster CI cases and the 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
