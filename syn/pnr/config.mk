@@ -41,6 +41,12 @@ PARAMS_dsk_pe       = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_acc      = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_wb       = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_top      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+
+# Submodules laid out alone take the parameters of their instance in the
+# configuration (dsk_window_table as the output-key table, the larger one)
+PARAMS_dsk_window_table = SETS $(shell expr $(WINDOW) / 4) EPOCH_W 12 PREV_LOOKUP 1
+PARAMS_dsk_axi_rd       = N_IDS 64 ROW_MIN_IDS 32
+PARAMS_dsk_acc_cluster  = CLUSTER 0 BANKS 4 BANK_LINES 128
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 
 # Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
@@ -95,6 +101,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(DSK_LANE_WC_LIB),$(ADD
 # Floorplan
 # -----------------------------------------------------------------------------
 UTIL_dsk_window   = 30
+UTIL_dsk_window_table = 30
+UTIL_dsk_acc_cluster  = 30
 UTIL_dsk_rowcache = 30
 UTIL_dsk_acc      = 30
 UTIL_dsk_pe_cluster = 30
