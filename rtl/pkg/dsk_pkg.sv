@@ -312,6 +312,25 @@ package dsk_pkg;
     logic [ID_W-1:0] addr;
   } dsk_win_rd_t;
 
+  // Record tap of dsk_window, one record per cycle as it is inserted. The
+  // row fields (okey, carry, prev_row) are those of the record's row and
+  // are meaningful on every record, so a reader can take them from the
+  // record that opens the row (row_link clear).
+  typedef struct packed {
+    logic             buf_sel;
+    logic [ID_W-1:0]  index;
+    logic [ID_W-1:0]  row_id;
+    logic [ID_W-1:0]  key_id;
+    logic [VAL_W-1:0] value;
+    logic             row_link;
+    logic [ID_W-1:0]  row_tail;
+    logic             key_link;
+    logic [ID_W-1:0]  key_tail;
+    logic [KEY_W-1:0] okey;
+    logic             carry;
+    logic [ID_W-1:0]  prev_row;
+  } dsk_tap_t;
+
   // ---------------------------------------------------------------------------
   // dsk_part to dsk_sched
   // ---------------------------------------------------------------------------
