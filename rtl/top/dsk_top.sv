@@ -155,15 +155,10 @@ module dsk_top
   dsk_win_rd_t   sched_rec_rd;
   dsk_rec_t      sched_rec_rd_data;
   logic             tap_valid;
-  logic             tap_buf;
-  logic [ ID_W-1:0] tap_index;
-  logic [ ID_W-1:0] tap_key_id;
-  logic [VAL_W-1:0] tap_value;
-  logic             tap_link;
-  logic [ ID_W-1:0] tap_tail;
-  logic [ ID_W-1:0] tap_row_id;
-  logic             tap_key_link;
-  logic [ ID_W-1:0] tap_key_tail;
+  // The row fields of the tap are not read until dsk_part takes rows from it
+  /* verilator lint_off UNUSEDSIGNAL */
+  dsk_tap_t         tap;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic          part_valid;
   logic          part_ready;
@@ -443,15 +438,7 @@ module dsk_top
     .i_sched_rec_rd     (sched_rec_rd),
     .o_sched_rec_rd_data(sched_rec_rd_data),
     .o_tap_valid        (tap_valid),
-    .o_tap_buf          (tap_buf),
-    .o_tap_index        (tap_index),
-    .o_tap_key_id       (tap_key_id),
-    .o_tap_value        (tap_value),
-    .o_tap_link         (tap_link),
-    .o_tap_tail         (tap_tail),
-    .o_tap_row_id       (tap_row_id),
-    .o_tap_key_link     (tap_key_link),
-    .o_tap_key_tail     (tap_key_tail),
+    .o_tap              (tap),
     .o_perf_close       (perf_close),
     .o_perf_close_cause (perf_close_cause),
     .o_perf_win_keys    (perf_win_keys),
@@ -483,14 +470,14 @@ module dsk_top
     .o_key_rd         (part_key_rd),
     .i_key_rd_data    (part_key_rd_data),
     .i_tap_valid      (tap_valid),
-    .i_tap_buf        (tap_buf),
-    .i_tap_index      (tap_index),
-    .i_tap_row_id     (tap_row_id),
-    .i_tap_key_id     (tap_key_id),
-    .i_tap_link       (tap_link),
-    .i_tap_tail       (tap_tail),
-    .i_tap_key_link   (tap_key_link),
-    .i_tap_key_tail   (tap_key_tail),
+    .i_tap_buf        (tap.buf_sel),
+    .i_tap_index      (tap.index),
+    .i_tap_row_id     (tap.row_id),
+    .i_tap_key_id     (tap.key_id),
+    .i_tap_link       (tap.row_link),
+    .i_tap_tail       (tap.row_tail),
+    .i_tap_key_link   (tap.key_link),
+    .i_tap_key_tail   (tap.key_tail),
     .o_res_rd_en      (res_rd_en),
     .o_res_rd_okey    (res_rd_okey),
     .i_res_rd_hit     (res_rd_hit),
@@ -542,12 +529,12 @@ module dsk_top
     .o_release_valid   (release_valid),
     .o_release_buf     (release_buf),
     .i_tap_valid       (tap_valid),
-    .i_tap_buf         (tap_buf),
-    .i_tap_index       (tap_index),
-    .i_tap_key_id      (tap_key_id),
-    .i_tap_value       (tap_value),
-    .i_tap_link        (tap_link),
-    .i_tap_tail        (tap_tail),
+    .i_tap_buf         (tap.buf_sel),
+    .i_tap_index       (tap.index),
+    .i_tap_key_id      (tap.key_id),
+    .i_tap_value       (tap.value),
+    .i_tap_link        (tap.row_link),
+    .i_tap_tail        (tap.row_tail),
     .o_key_valid       (win_key_valid),
     .i_key_ready       (win_key_ready),
     .o_key             (win_key),

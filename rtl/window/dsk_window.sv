@@ -62,15 +62,7 @@ module dsk_window
 
     // record writes of the fill, for the schedule's own copies
     output logic             o_tap_valid,
-    output logic             o_tap_buf,
-    output logic [ ID_W-1:0] o_tap_index,
-    output logic [ ID_W-1:0] o_tap_key_id,
-    output logic [VAL_W-1:0] o_tap_value,
-    output logic             o_tap_link,
-    output logic [ ID_W-1:0] o_tap_tail,
-    output logic [ ID_W-1:0] o_tap_row_id,
-    output logic             o_tap_key_link,
-    output logic [ ID_W-1:0] o_tap_key_tail,
+    output dsk_tap_t         o_tap,
 
     // counters
     output logic                   o_perf_close,
@@ -519,16 +511,19 @@ module dsk_window
   assign f_key_info.head     = f_key_r.head;
 
   // record tap
-  assign o_tap_valid    = i_rst_n && f_valid_r;
-  assign o_tap_buf      = f_buf_r;
-  assign o_tap_index    = f_index_r;
-  assign o_tap_key_id   = f_key_r.id;
-  assign o_tap_value    = f_value_r;
-  assign o_tap_link     = f_row_hit_r;
-  assign o_tap_tail     = f_row_tail_r;
-  assign o_tap_row_id   = f_row_r.id;
-  assign o_tap_key_link = f_key_hit_r;
-  assign o_tap_key_tail = f_key_tail_r;
+  assign o_tap_valid     = i_rst_n && f_valid_r;
+  assign o_tap.buf_sel  = f_buf_r;
+  assign o_tap.index    = f_index_r;
+  assign o_tap.row_id   = f_row_r.id;
+  assign o_tap.key_id   = f_key_r.id;
+  assign o_tap.value    = f_value_r;
+  assign o_tap.row_link = f_row_hit_r;
+  assign o_tap.row_tail = f_row_tail_r;
+  assign o_tap.key_link = f_key_hit_r;
+  assign o_tap.key_tail = f_key_tail_r;
+  assign o_tap.okey     = f_row_r.key;
+  assign o_tap.carry    = f_row_r.carry;
+  assign o_tap.prev_row = f_row_r.prev_row;
 
   dsk_window_store #(
       .WINDOW_NNZ(WINDOW_NNZ),

@@ -58,12 +58,7 @@ module tb_window #(
   dsk_win_rd_t                 sched_rec_rd;
   dsk_rec_t                    sched_rec_data;
   logic                        tap_valid;
-  logic                        tap_buf;
-  logic [ID_W-1:0]             tap_index;
-  logic [ID_W-1:0]             tap_key_id;
-  logic [VAL_W-1:0]            tap_value;
-  logic                        tap_link;
-  logic [ID_W-1:0]             tap_tail;
+  dsk_tap_t                    tap;
   logic                        perf_close;
   dsk_close_e                  perf_cause;
   logic [CNT_W-1:0]            perf_keys;
@@ -113,12 +108,7 @@ module tb_window #(
     .i_sched_rec_rd     (sched_rec_rd),
     .o_sched_rec_rd_data(sched_rec_data),
     .o_tap_valid        (tap_valid),
-    .o_tap_buf          (tap_buf),
-    .o_tap_index        (tap_index),
-    .o_tap_key_id       (tap_key_id),
-    .o_tap_value        (tap_value),
-    .o_tap_link         (tap_link),
-    .o_tap_tail         (tap_tail),
+    .o_tap              (tap),
     .o_perf_close       (perf_close),
     .o_perf_close_cause (perf_cause),
     .o_perf_win_keys    (perf_keys),
@@ -331,7 +321,7 @@ module tb_window #(
       tap_q[0].delete();
       tap_q[1].delete();
     end else if (tap_valid) begin
-      tap_q[tap_buf].push_back('{tap_index, tap_key_id, tap_value, tap_link, tap_tail});
+      tap_q[tap.buf_sel].push_back('{tap.index, tap.key_id, tap.value, tap.row_link, tap.row_tail});
     end
   end
 
