@@ -21,14 +21,20 @@ set_propagated_clock [all_clocks]
 set block [ord::get_db_block]
 set cells 0
 set macros 0
+set placed_area 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight]}]
   if {[$master isBlock]} {
     incr macros
+    set placed_area [expr {$placed_area + $area}]
   } elseif {![regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
     incr cells
+    set placed_area [expr {$placed_area + $area}]
   }
 }
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy]}]
 
 set unrouted 0
 foreach net [$block getNets] {
@@ -44,6 +50,7 @@ foreach net [$block getNets] {
 puts "cells $cells"
 puts "macros $macros"
 puts "unrouted_nets $unrouted"
+puts "utilization [format %.1f [expr {100.0 * $placed_area / $core_area}]]"
 
 # -----------------------------------------------------------------------------
 # Slack at each corner
