@@ -135,15 +135,6 @@ module dsk_top
   logic [PART_PORTS-1:0]            part_key_rd_en;
   dsk_win_rd_t [PART_PORTS-1:0]     part_key_rd;
   dsk_key_info_t [PART_PORTS-1:0]   part_key_rd_data;
-  // dsk_part copies the records from the tap, so its record ports are idle.
-  logic [PART_PORTS-1:0]            part_rec_rd_en;
-  dsk_win_rd_t [PART_PORTS-1:0]     part_rec_rd;
-  /* verilator lint_off UNUSEDSIGNAL */
-  dsk_rec_t [PART_PORTS-1:0]        part_rec_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign part_rec_rd_en = '0;
-  assign part_rec_rd    = '0;
 
   logic          sched_row_rd_en;
   dsk_win_rd_t   sched_row_rd;
@@ -151,9 +142,15 @@ module dsk_top
   logic          sched_key_rd_en;
   dsk_win_rd_t   sched_key_rd;
   dsk_key_info_t sched_key_rd_data;
+  // dsk_window has no record port. dsk_sched takes its records from the
+  // tap (FILL_TAP), so its record read is left open.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          sched_rec_rd_en;
   dsk_win_rd_t   sched_rec_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
   dsk_rec_t      sched_rec_rd_data;
+
+  assign sched_rec_rd_data = '0;
   logic             tap_valid;
   // The row fields of the tap are not read until dsk_part takes rows from it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -425,18 +422,12 @@ module dsk_top
     .i_part_key_rd_en   (part_key_rd_en),
     .i_part_key_rd      (part_key_rd),
     .o_part_key_rd_data (part_key_rd_data),
-    .i_part_rec_rd_en   (part_rec_rd_en),
-    .i_part_rec_rd      (part_rec_rd),
-    .o_part_rec_rd_data (part_rec_rd_data),
     .i_sched_row_rd_en  (sched_row_rd_en),
     .i_sched_row_rd     (sched_row_rd),
     .o_sched_row_rd_data(sched_row_rd_data),
     .i_sched_key_rd_en  (sched_key_rd_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_rd_data),
-    .i_sched_rec_rd_en  (sched_rec_rd_en),
-    .i_sched_rec_rd     (sched_rec_rd),
-    .o_sched_rec_rd_data(sched_rec_rd_data),
     .o_tap_valid        (tap_valid),
     .o_tap              (tap),
     .o_perf_close       (perf_close),

@@ -45,9 +45,6 @@ module dsk_window
     input  logic          [N_PORTS-1:0] i_part_key_rd_en,
     input  dsk_win_rd_t   [N_PORTS-1:0] i_part_key_rd,
     output dsk_key_info_t [N_PORTS-1:0] o_part_key_rd_data,
-    input  logic          [N_PORTS-1:0] i_part_rec_rd_en,
-    input  dsk_win_rd_t   [N_PORTS-1:0] i_part_rec_rd,
-    output dsk_rec_t      [N_PORTS-1:0] o_part_rec_rd_data,
 
     // schedule read ports
     input  logic          i_sched_row_rd_en,
@@ -56,13 +53,10 @@ module dsk_window
     input  logic          i_sched_key_rd_en,
     input  dsk_win_rd_t   i_sched_key_rd,
     output dsk_key_info_t o_sched_key_rd_data,
-    input  logic          i_sched_rec_rd_en,
-    input  dsk_win_rd_t   i_sched_rec_rd,
-    output dsk_rec_t      o_sched_rec_rd_data,
 
-    // record writes of the fill, for the schedule's own copies
-    output logic             o_tap_valid,
-    output dsk_tap_t         o_tap,
+    // records of the fill, one per cycle
+    output logic     o_tap_valid,
+    output dsk_tap_t o_tap,
 
     // counters
     output logic                   o_perf_close,
@@ -76,7 +70,6 @@ module dsk_window
   // ---------------------------------------------------------------------------
   localparam int unsigned SETS = WINDOW_NNZ / WAYS;
   localparam int unsigned SET_W = (SETS > 1) ? $clog2(SETS) : 1;
-  localparam int unsigned AW = $clog2(WINDOW_NNZ);
   localparam int unsigned RB_DEPTH = 8;
   localparam int unsigned RB_W = $clog2(RB_DEPTH);
   localparam int unsigned CAP_W = RC_LINE_W + 2;
@@ -95,11 +88,10 @@ module dsk_window
   logic       [      1:0]              succ_closed_r;
   logic       [      1:0]              was_last_r;
   logic       [      1:0][EPOCH_W-1:0] epoch_r;
-  logic       [      1:0][     AW-1:0] scrub_ptr_r;
+  logic       [      1:0][  SET_W-1:0] scrub_ptr_r;
   logic       [      1:0]              swept_r;
   logic                                init_done_r;
   logic       [      1:0]              scrub_en;
-  logic       [      1:0][   ID_W-1:0] scrub_addr;
   logic       [      1:0][  SET_W-1:0] scrub_set;
 
   // ---------------------------------------------------------------------------
@@ -122,7 +114,7 @@ module dsk_window
 
   // A level of zero would close every window before its first nonzero, so
   // it acts as one.
-  logic [SLOT_W:0] c_level;
+  logic       [ SLOT_W:0]              c_level;
 
   assign c_level = (i_cfg.c_rows_level == '0) ? (SLOT_W + 1)'(1) : i_cfg.c_rows_level;
 
@@ -399,9 +391,8 @@ module dsk_window
 
   // init sweep and background scrub of free buffers
   for (genvar b = 0; b < 2; b++) begin : g_scrub
-    assign scrub_en[b]   = (buf_state_r[b] == BUF_FREE);
-    assign scrub_addr[b] = ID_W'(scrub_ptr_r[b]);
-    assign scrub_set[b]  = SET_W'(scrub_ptr_r[b]);
+    assign scrub_en[b]  = (buf_state_r[b] == BUF_FREE);
+    assign scrub_set[b] = scrub_ptr_r[b];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -409,7 +400,7 @@ module dsk_window
         swept_r[b]     <= 1'b0;
       end else if (scrub_en[b]) begin
         scrub_ptr_r[b] <= scrub_ptr_r[b] + 1'b1;
-        if (scrub_ptr_r[b] == AW'(WINDOW_NNZ - 1)) begin
+        if (scrub_ptr_r[b] == SET_W'(SETS - 1)) begin
           swept_r[b] <= 1'b1;
         end
       end
@@ -463,7 +454,7 @@ module dsk_window
   );
 
   // ---------------------------------------------------------------------------
-  // Stage F: record, info and chain writes
+  // Stage F: id table writes and record tap
   // ---------------------------------------------------------------------------
   logic                      f_valid_r;
   logic                      f_buf_r;
@@ -511,60 +502,44 @@ module dsk_window
   assign f_key_info.head     = f_key_r.head;
 
   // record tap
-  assign o_tap_valid     = i_rst_n && f_valid_r;
-  assign o_tap.buf_sel  = f_buf_r;
-  assign o_tap.index    = f_index_r;
-  assign o_tap.row_id   = f_row_r.id;
-  assign o_tap.key_id   = f_key_r.id;
-  assign o_tap.value    = f_value_r;
-  assign o_tap.row_link = f_row_hit_r;
-  assign o_tap.row_tail = f_row_tail_r;
-  assign o_tap.key_link = f_key_hit_r;
-  assign o_tap.key_tail = f_key_tail_r;
-  assign o_tap.okey     = f_row_r.key;
-  assign o_tap.carry    = f_row_r.carry;
-  assign o_tap.prev_row = f_row_r.prev_row;
+  assign o_tap_valid         = i_rst_n && f_valid_r;
+  assign o_tap.buf_sel       = f_buf_r;
+  assign o_tap.index         = f_index_r;
+  assign o_tap.row_id        = f_row_r.id;
+  assign o_tap.key_id        = f_key_r.id;
+  assign o_tap.value         = f_value_r;
+  assign o_tap.row_link      = f_row_hit_r;
+  assign o_tap.row_tail      = f_row_tail_r;
+  assign o_tap.key_link      = f_key_hit_r;
+  assign o_tap.key_tail      = f_key_tail_r;
+  assign o_tap.okey          = f_row_r.key;
+  assign o_tap.carry         = f_row_r.carry;
+  assign o_tap.prev_row      = f_row_r.prev_row;
 
   dsk_window_store #(
       .WINDOW_NNZ(WINDOW_NNZ),
-      .N_PORTS   (N_PORTS),
-      .EPOCH_W   (EPOCH_W)
+      .N_PORTS   (N_PORTS)
   ) u_store (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_epoch            (epoch_r),
       .i_wr_valid         (f_valid_r),
       .i_wr_buf           (f_buf_r),
-      .i_wr_index         (f_index_r),
       .i_wr_row_id        (f_row_r.id),
       .i_wr_key_id        (f_key_r.id),
-      .i_wr_value         (f_value_r),
       .i_wr_row           (f_row_info),
       .i_wr_key           (f_key_info),
-      .i_wr_row_link      (f_row_hit_r),
-      .i_wr_row_tail      (f_row_tail_r),
-      .i_wr_key_link      (f_key_hit_r),
-      .i_wr_key_tail      (f_key_tail_r),
-      .i_scrub_en         (scrub_en),
-      .i_scrub_addr       (scrub_addr),
       .i_part_row_rd_en   (i_part_row_rd_en),
       .i_part_row_rd      (i_part_row_rd),
       .o_part_row_rd_data (o_part_row_rd_data),
       .i_part_key_rd_en   (i_part_key_rd_en),
       .i_part_key_rd      (i_part_key_rd),
       .o_part_key_rd_data (o_part_key_rd_data),
-      .i_part_rec_rd_en   (i_part_rec_rd_en),
-      .i_part_rec_rd      (i_part_rec_rd),
-      .o_part_rec_rd_data (o_part_rec_rd_data),
       .i_sched_row_rd_en  (i_sched_row_rd_en),
       .i_sched_row_rd     (i_sched_row_rd),
       .o_sched_row_rd_data(o_sched_row_rd_data),
       .i_sched_key_rd_en  (i_sched_key_rd_en),
       .i_sched_key_rd     (i_sched_key_rd),
-      .o_sched_key_rd_data(o_sched_key_rd_data),
-      .i_sched_rec_rd_en  (i_sched_rec_rd_en),
-      .i_sched_rec_rd     (i_sched_rec_rd),
-      .o_sched_rec_rd_data(o_sched_rec_rd_data)
+      .o_sched_key_rd_data(o_sched_key_rd_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -618,9 +593,9 @@ module dsk_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     open_r |-> ((b_cap_r != '0) && (c_cap_r != '0)));
   initial begin
-    assert ((1 << EPOCH_W) >= WINDOW_NNZ)
+    assert ((1 << EPOCH_W) >= SETS)
     else $error("dsk_window epoch must outlast one scrub sweep");
-    assert (WINDOW_NNZ == (1 << AW) && WINDOW_NNZ >= 16)
+    assert (WINDOW_NNZ == (1 << $clog2(WINDOW_NNZ)) && WINDOW_NNZ >= 16)
     else $error("dsk_window window size must be a power of two, at least 16");
   end
 `endif

@@ -45,18 +45,12 @@ module tb_window #(
   logic [N_PORTS-1:0]          part_key_en;
   dsk_win_rd_t [N_PORTS-1:0]   part_key_rd;
   dsk_key_info_t [N_PORTS-1:0] part_key_data;
-  logic [N_PORTS-1:0]          part_rec_en;
-  dsk_win_rd_t [N_PORTS-1:0]   part_rec_rd;
-  dsk_rec_t [N_PORTS-1:0]      part_rec_data;
   logic                        sched_row_en;
   dsk_win_rd_t                 sched_row_rd;
   dsk_row_info_t               sched_row_data;
   logic                        sched_key_en;
   dsk_win_rd_t                 sched_key_rd;
   dsk_key_info_t               sched_key_data;
-  logic                        sched_rec_en;
-  dsk_win_rd_t                 sched_rec_rd;
-  dsk_rec_t                    sched_rec_data;
   logic                        tap_valid;
   dsk_tap_t                    tap;
   logic                        perf_close;
@@ -95,18 +89,12 @@ module tb_window #(
     .i_part_key_rd_en   (part_key_en),
     .i_part_key_rd      (part_key_rd),
     .o_part_key_rd_data (part_key_data),
-    .i_part_rec_rd_en   (part_rec_en),
-    .i_part_rec_rd      (part_rec_rd),
-    .o_part_rec_rd_data (part_rec_data),
     .i_sched_row_rd_en  (sched_row_en),
     .i_sched_row_rd     (sched_row_rd),
     .o_sched_row_rd_data(sched_row_data),
     .i_sched_key_rd_en  (sched_key_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_data),
-    .i_sched_rec_rd_en  (sched_rec_en),
-    .i_sched_rec_rd     (sched_rec_rd),
-    .o_sched_rec_rd_data(sched_rec_data),
     .o_tap_valid        (tap_valid),
     .o_tap              (tap),
     .o_perf_close       (perf_close),
@@ -182,8 +170,8 @@ module tb_window #(
     int unsigned     rec_row[$];
     int unsigned     rec_key[$];
     logic [31:0]     rec_val[$];
-    int              rec_rnext[$];
-    int              rec_knext[$];
+    int              rec_rprev[$];
+    int              rec_kprev[$];
     int unsigned     row_of[longint unsigned];
     int unsigned     key_of[longint unsigned];
     int unsigned     row_tail[$];
@@ -255,6 +243,8 @@ module tb_window #(
         continue;
       end
       n = cur.rec_row.size();
+      cur.rec_kprev.push_back(ck_new ? -1 : int'(cur.key_tail[cur.key_of[ck]]));
+      cur.rec_rprev.push_back(ok_new ? -1 : int'(cur.row_tail[cur.row_of[ok]]));
       if (ck_new) begin
         cur.key_of[ck] = cur.key_ckey.size();
         cur.key_ckey.push_back(ck);
@@ -263,7 +253,6 @@ module tb_window #(
         cur.key_tail.push_back(n);
         set_insert(cur.c_occ, ck);
       end else begin
-        cur.rec_knext[cur.key_tail[cur.key_of[ck]]] = n;
         cur.key_tail[cur.key_of[ck]] = n;
       end
       if (ok_new) begin
@@ -281,7 +270,6 @@ module tb_window #(
         end
         set_insert(cur.o_occ, ok);
       end else begin
-        cur.rec_rnext[cur.row_tail[cur.row_of[ok]]] = n;
         cur.row_tail[cur.row_of[ok]] = n;
       end
       cur.key_deg[cur.key_of[ck]]++;
@@ -289,8 +277,6 @@ module tb_window #(
       cur.rec_row.push_back(cur.row_of[ok]);
       cur.rec_key.push_back(cur.key_of[ck]);
       cur.rec_val.push_back(stream[i].value);
-      cur.rec_rnext.push_back(-1);
-      cur.rec_knext.push_back(-1);
       i++;
       if (cur.rec_row.size() == WINDOW_NNZ || stream[i-1].last) begin
         cur.cause = (cur.rec_row.size() == WINDOW_NNZ) ? CLOSE_NNZ : CLOSE_END;
@@ -306,41 +292,49 @@ module tb_window #(
   // ---------------------------------------------------------------------------
   // Record tap, kept per buffer until the window is taken
   // ---------------------------------------------------------------------------
-  typedef struct {
-    int unsigned index;
-    int unsigned key_id;
-    logic [31:0] value;
-    bit          link;
-    int unsigned tail;
-  } tap_t;
-
-  tap_t tap_q[2][$];
+  dsk_tap_t tap_q[2][$];
+  dsk_tap_t win_taps[$];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       tap_q[0].delete();
       tap_q[1].delete();
     end else if (tap_valid) begin
-      tap_q[tap.buf_sel].push_back('{tap.index, tap.key_id, tap.value, tap.row_link, tap.row_tail});
+      tap_q[tap.buf_sel].push_back(tap);
     end
   end
 
-  // every committed record once, in index order, with its row link
+  // Every committed record once, in index order, with the previous record
+  // of its row and of its key and the fields of its row. The taps of the
+  // window are left in win_taps.
   task automatic check_taps(input win_model m);
-    int unsigned last_of_row[int unsigned];
-    tap_t        t;
+    dsk_tap_t t;
+    win_taps.delete();
     check(tap_q[m.buf_sel].size() == m.rec_row.size(),
           $sformatf("window %0d: %0d taps for %0d records", m.window, tap_q[m.buf_sel].size(),
                     m.rec_row.size()));
     for (int n = 0; n < m.rec_row.size() && tap_q[m.buf_sel].size() > 0; n++) begin
-      bit seen;
+      int unsigned r;
       t = tap_q[m.buf_sel].pop_front();
-      seen = last_of_row.exists(m.rec_row[n]);
-      check(t.index == n && t.key_id == m.rec_key[n] && t.value == m.rec_val[n]
-            && t.link == seen && (!seen || t.tail == last_of_row[m.rec_row[n]]),
-            $sformatf("window %0d tap %0d: index %0d key %0d link %0d tail %0d", m.window, n,
-                      t.index, t.key_id, t.link, t.tail));
-      last_of_row[m.rec_row[n]] = n;
+      r = m.rec_row[n];
+      win_taps.push_back(t);
+      check(t.buf_sel == 1'(m.buf_sel) && t.index == ID_W'(n)
+            && t.row_id == ID_W'(r) && t.key_id == ID_W'(m.rec_key[n]) && t.value == m.rec_val[n],
+            $sformatf("window %0d tap %0d: buf %0d index %0d row %0d key %0d value %h, expected %0d %0d %h",
+                      m.window, n, t.buf_sel, t.index, t.row_id, t.key_id, t.value,
+                      r, m.rec_key[n], m.rec_val[n]));
+      check(t.row_link == (m.rec_rprev[n] >= 0)
+            && (!t.row_link || t.row_tail == ID_W'(m.rec_rprev[n]))
+            && t.key_link == (m.rec_kprev[n] >= 0)
+            && (!t.key_link || t.key_tail == ID_W'(m.rec_kprev[n])),
+            $sformatf("window %0d tap %0d: row link %0d tail %0d key link %0d tail %0d, expected %0d %0d",
+                      m.window, n, t.row_link, t.row_tail, t.key_link, t.key_tail,
+                      m.rec_rprev[n], m.rec_kprev[n]));
+      check(t.okey == KEY_W'(m.row_okey[r]) && t.carry == m.row_carry[r]
+            && (!t.carry || t.prev_row == ID_W'(m.row_prev[r])),
+            $sformatf("window %0d tap %0d: okey %h carry %0d prev %0d, expected %h %0d %0d",
+                      m.window, n, t.okey, t.carry, t.prev_row,
+                      m.row_okey[r], m.row_carry[r], m.row_prev[r]));
     end
     tap_q[m.buf_sel].delete();
   endtask
@@ -382,7 +376,7 @@ module tb_window #(
     logic [15:0] addr;
   } rd_tag_t;
 
-  localparam int unsigned N_TAGS = 3 * (N_PORTS + 1);
+  localparam int unsigned N_TAGS = 2 * (N_PORTS + 1);
 
   rd_tag_t [N_TAGS-1:0] tag_now;
   rd_tag_t [N_TAGS-1:0] tag_d1;
@@ -391,17 +385,14 @@ module tb_window #(
   win_model             chk_sched;
   longint unsigned      got_row_okey[int unsigned];
   longint unsigned      got_key_ckey[int unsigned];
-  dsk_rec_t             got_rec[int unsigned];
 
   always_comb begin
     for (int p = 0; p < N_PORTS; p++) begin
-      tag_now[3*p]   = '{part_row_en[p], 2'd0, 1'b0, 8'(p), 16'(part_row_rd[p].addr)};
-      tag_now[3*p+1] = '{part_key_en[p], 2'd1, 1'b0, 8'(p), 16'(part_key_rd[p].addr)};
-      tag_now[3*p+2] = '{part_rec_en[p], 2'd2, 1'b0, 8'(p), 16'(part_rec_rd[p].addr)};
+      tag_now[2*p]   = '{part_row_en[p], 2'd0, 1'b0, 8'(p), 16'(part_row_rd[p].addr)};
+      tag_now[2*p+1] = '{part_key_en[p], 2'd1, 1'b0, 8'(p), 16'(part_key_rd[p].addr)};
     end
-    tag_now[3*N_PORTS]   = '{sched_row_en, 2'd0, 1'b1, 8'd0, 16'(sched_row_rd.addr)};
-    tag_now[3*N_PORTS+1] = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
-    tag_now[3*N_PORTS+2] = '{sched_rec_en, 2'd2, 1'b1, 8'd0, 16'(sched_rec_rd.addr)};
+    tag_now[2*N_PORTS]   = '{sched_row_en, 2'd0, 1'b1, 8'd0, 16'(sched_row_rd.addr)};
+    tag_now[2*N_PORTS+1] = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
   end
 
   always @(posedge clk) begin
@@ -423,7 +414,7 @@ module tb_window #(
                             chk.window, a, r.okey, r.degree, r.head, r.carry, r.prev_row,
                             chk.row_okey[a], chk.row_deg[a], chk.row_head[a], chk.row_carry[a], chk.row_prev[a]));
           end
-          2'd1: begin
+          default: begin
             dsk_key_info_t k;
             k = tag_d2[t].sched ? sched_key_data : part_key_data[tag_d2[t].port];
             if (!tag_d2[t].sched) got_key_ckey[a] = k.ckey;
@@ -432,22 +423,6 @@ module tb_window #(
                   $sformatf("w%0d key %0d: ckey %h deg %0d head %0d, expected %h %0d %0d",
                             chk.window, a, k.ckey, k.degree, k.head,
                             chk.key_ckey[a], chk.key_deg[a], chk.key_head[a]));
-          end
-          default: begin
-            dsk_rec_t r;
-            bit       ok;
-            r  = tag_d2[t].sched ? sched_rec_data : part_rec_data[tag_d2[t].port];
-            if (!tag_d2[t].sched) got_rec[a] = r;
-            ok = (r.row_id == ID_W'(chk.rec_row[a])) && (r.key_id == ID_W'(chk.rec_key[a]))
-                 && (r.value == chk.rec_val[a])
-                 && (r.row_end == (chk.rec_rnext[a] < 0))
-                 && (r.key_end == (chk.rec_knext[a] < 0))
-                 && (r.row_end || r.row_next == ID_W'(chk.rec_rnext[a]))
-                 && (r.key_end || r.key_next == ID_W'(chk.rec_knext[a]));
-            check(ok, $sformatf("w%0d rec %0d: row %0d key %0d val %h rn %0d/%0d kn %0d/%0d, expected %0d %0d %h rn %0d kn %0d",
-                                chk.window, a, r.row_id, r.key_id, r.value, r.row_next, r.row_end,
-                                r.key_next, r.key_end, chk.rec_row[a], chk.rec_key[a], chk.rec_val[a],
-                                chk.rec_rnext[a], chk.rec_knext[a]));
           end
         endcase
       end
@@ -480,8 +455,7 @@ module tb_window #(
   int unsigned overlap_cycles;
 
   always @(posedge clk) begin
-    if (rst_n && (part_row_en != '0 || part_key_en != '0 || part_rec_en != '0)
-        && (sched_row_en || sched_key_en || sched_rec_en)) begin
+    if (rst_n && (part_row_en != '0 || part_key_en != '0) && (sched_row_en || sched_key_en)) begin
       overlap_cycles++;
     end
   end
@@ -497,13 +471,11 @@ module tb_window #(
   task automatic idle_part();
     part_row_en <= '0;
     part_key_en <= '0;
-    part_rec_en <= '0;
   endtask
 
   task automatic idle_sched();
     sched_row_en <= 1'b0;
     sched_key_en <= 1'b0;
-    sched_rec_en <= 1'b0;
   endtask
 
   task automatic read_back(input dsk_win_info_t w, input bit use_sched);
@@ -512,9 +484,8 @@ module tb_window #(
     if (!use_sched) begin
       got_row_okey.delete();
       got_key_ckey.delete();
-      got_rec.delete();
     end
-    total  = (w.nnz > w.nrows) ? w.nnz : w.nrows;
+    total  = (w.nkeys > w.nrows) ? w.nkeys : w.nrows;
     cycles = use_sched ? total : (total + N_PORTS - 1) / N_PORTS;
     for (int c = 0; c < cycles; c++) begin
       @(posedge clk);
@@ -523,8 +494,6 @@ module tb_window #(
         sched_row_rd <= '{w.buf_sel, ID_W'(c)};
         sched_key_en <= (c < w.nkeys);
         sched_key_rd <= '{w.buf_sel, ID_W'(c)};
-        sched_rec_en <= (c < w.nnz);
-        sched_rec_rd <= '{w.buf_sel, ID_W'(c)};
       end else begin
         for (int p = 0; p < N_PORTS; p++) begin
           int unsigned a;
@@ -533,8 +502,6 @@ module tb_window #(
           part_row_rd[p] <= '{w.buf_sel, ID_W'(a)};
           part_key_en[p] <= (a < w.nkeys);
           part_key_rd[p] <= '{w.buf_sel, ID_W'(a)};
-          part_rec_en[p] <= (a < w.nnz);
-          part_rec_rd[p] <= '{w.buf_sel, ID_W'(a)};
         end
       end
     end
@@ -584,11 +551,12 @@ module tb_window #(
       if (readback) begin
         chk_part = m;
         read_back(w, 1'b0);
-        for (int n = 0; n < w.nnz; n++) begin
+        // nonzeros rebuilt from the taps and the id tables read back
+        foreach (win_taps[n]) begin
           dsk_nz_t s;
-          s.ckey  = got_rec.exists(n) ? KEY_W'(got_key_ckey[got_rec[n].key_id]) : '1;
-          s.okey  = got_rec.exists(n) ? KEY_W'(got_row_okey[got_rec[n].row_id]) : '1;
-          s.value = got_rec.exists(n) ? got_rec[n].value : '1;
+          s.ckey  = got_key_ckey.exists(win_taps[n].key_id) ? KEY_W'(got_key_ckey[win_taps[n].key_id]) : '1;
+          s.okey  = got_row_okey.exists(win_taps[n].row_id) ? KEY_W'(got_row_okey[win_taps[n].row_id]) : '1;
+          s.value = win_taps[n].value;
           s.seq   = 0;
           s.last  = 1'b0;
           seen_q.push_back(s);
@@ -809,10 +777,8 @@ module tb_window #(
     failures    = 0;
     part_row_rd = '0;
     part_key_rd = '0;
-    part_rec_rd = '0;
     sched_row_rd = '0;
     sched_key_rd = '0;
-    sched_rec_rd = '0;
     idle_part();
     idle_sched();
 
