@@ -53,7 +53,7 @@ module dsk_rowcache
   localparam int unsigned RC_LINES = BANKS * BANK_LINES;
   localparam int unsigned TAG_SETS = RC_LINES / RC_TAG_WAYS;
   localparam int unsigned SET_W = $clog2(TAG_SETS);
-  localparam int unsigned KEY_DEPTH = 2 * WINDOW_NNZ / RC_KEY_BANKS;
+  localparam int unsigned KEY_DEPTH = 2 * WINDOW_NNZ / rc_key_banks(N_CLUSTERS);
   localparam int unsigned KENTRY_W = $clog2(KEY_DEPTH);
   localparam int unsigned SWEEP_LEN = (TAG_SETS > KEY_DEPTH) ? TAG_SETS : KEY_DEPTH;
   localparam int unsigned SWEEP_W = $clog2(SWEEP_LEN + 1);

@@ -9,7 +9,9 @@ module dsk_rowcache_keys
     parameter  int unsigned N_CLUSTERS  = 8,
     parameter  int unsigned WINDOW_NNZ  = 2048,
     parameter  int unsigned DEATH_DEPTH = 4,
-    localparam int unsigned PER_WINDOW  = WINDOW_NNZ / RC_KEY_BANKS,
+    localparam int unsigned KEY_BANKS   = rc_key_banks(N_CLUSTERS),
+    localparam int unsigned KB_W        = $clog2(KEY_BANKS),
+    localparam int unsigned PER_WINDOW  = WINDOW_NNZ / KEY_BANKS,
     localparam int unsigned DEPTH       = 2 * PER_WINDOW,
     localparam int unsigned ENTRY_W     = $clog2(DEPTH)
 ) (
@@ -55,18 +57,18 @@ module dsk_rowcache_keys
   localparam int unsigned DCNT_W = $clog2(DEATH_DEPTH + 1);
 
   function automatic logic [ENTRY_W-1:0] entry(input logic wpar, input logic [ID_W-1:0] key_id);
-    return ENTRY_W'(wpar) * ENTRY_W'(PER_WINDOW) + ENTRY_W'(key_id >> RC_KB_W);
+    return ENTRY_W'(wpar) * ENTRY_W'(PER_WINDOW) + ENTRY_W'(key_id >> KB_W);
   endfunction
 
-  logic         [RC_KEY_BANKS-1:0][N_CLUSTERS-1:0] xgrant;
-  logic         [RC_KEY_BANKS-1:0][N_CLUSTERS-1:0] egrant;
-  logic         [RC_KEY_BANKS-1:0]                 k1_valid_r;
-  logic         [RC_KEY_BANKS-1:0][  CL_IDX_W-1:0] k1_cluster_r;
-  dsk_rc_req_t  [RC_KEY_BANKS-1:0]                 k1_req_r;
-  rc_slot_ref_t [RC_KEY_BANKS-1:0]                 k1_slot;
-  logic         [RC_KEY_BANKS-1:0]                 death_valid;
-  rc_death_t    [RC_KEY_BANKS-1:0]                 death_head;
-  logic         [RC_KEY_BANKS-1:0]                 death_pop;
+  logic         [KEY_BANKS-1:0][N_CLUSTERS-1:0] xgrant;
+  logic         [KEY_BANKS-1:0][N_CLUSTERS-1:0] egrant;
+  logic         [KEY_BANKS-1:0]                 k1_valid_r;
+  logic         [KEY_BANKS-1:0][  CL_IDX_W-1:0] k1_cluster_r;
+  dsk_rc_req_t  [KEY_BANKS-1:0]                 k1_req_r;
+  rc_slot_ref_t [KEY_BANKS-1:0]                 k1_slot;
+  logic         [KEY_BANKS-1:0]                 death_valid;
+  rc_death_t    [KEY_BANKS-1:0]                 death_head;
+  logic         [KEY_BANKS-1:0]                 death_pop;
 
   // ---------------------------------------------------------------------------
   // Key list load, two cycles late
@@ -74,14 +76,14 @@ module dsk_rowcache_keys
   // Degree and count of a key share one RAM word, so the load and the count
   // write-back contend for one write port. The load is delayed two cycles
   // and a bank takes no event in the cycle before a load writes it.
-  logic                                            ld1_valid_r;
-  logic         [     RC_KB_W-1:0]                 ld1_bank_r;
-  logic         [     ENTRY_W-1:0]                 ld1_entry_r;
-  logic         [       CNT_W-1:0]                 ld1_degree_r;
-  logic                                            ld2_valid_r;
-  logic         [     RC_KB_W-1:0]                 ld2_bank_r;
-  logic         [     ENTRY_W-1:0]                 ld2_entry_r;
-  logic         [       CNT_W-1:0]                 ld2_degree_r;
+  logic                                         ld1_valid_r;
+  logic         [     KB_W-1:0]                 ld1_bank_r;
+  logic         [  ENTRY_W-1:0]                 ld1_entry_r;
+  logic         [    CNT_W-1:0]                 ld1_degree_r;
+  logic                                         ld2_valid_r;
+  logic         [     KB_W-1:0]                 ld2_bank_r;
+  logic         [  ENTRY_W-1:0]                 ld2_entry_r;
+  logic         [    CNT_W-1:0]                 ld2_degree_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -95,7 +97,7 @@ module dsk_rowcache_keys
 
   always_ff @(posedge i_clk) begin
     if (i_load_valid) begin
-      ld1_bank_r   <= i_load_key_id[RC_KB_W-1:0];
+      ld1_bank_r   <= i_load_key_id[KB_W-1:0];
       ld1_entry_r  <= entry(i_load_wpar, i_load_key_id);
       ld1_degree_r <= i_load_degree;
     end
@@ -106,7 +108,7 @@ module dsk_rowcache_keys
     end
   end
 
-  for (genvar b = 0; b < RC_KEY_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < KEY_BANKS; b++) begin : g_bank
 
     // -------------------------------------------------------------------------
     // Slot references
@@ -118,7 +120,7 @@ module dsk_rowcache_keys
     dsk_rc_req_t                  xsel;
 
     for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_xreq
-      assign xreq_bank[c] = i_xreq_valid[c] && (i_xreq[c].key_id[RC_KB_W-1:0] == RC_KB_W'(b));
+      assign xreq_bank[c] = i_xreq_valid[c] && (i_xreq[c].key_id[KB_W-1:0] == KB_W'(b));
     end
 
     dsk_arb_rr #(
@@ -144,7 +146,7 @@ module dsk_rowcache_keys
         .i_re   (xany),
         .i_raddr(entry(xsel.wpar, xsel.key_id)),
         .o_rdata(k1_slot[b]),
-        .i_we   (i_set_valid && (i_set_key_id[RC_KB_W-1:0] == RC_KB_W'(b))),
+        .i_we   (i_set_valid && (i_set_key_id[KB_W-1:0] == KB_W'(b))),
         .i_waddr(entry(i_set_wpar, i_set_key_id)),
         .i_wdata(i_set_slot)
     );
@@ -195,12 +197,12 @@ module dsk_rowcache_keys
     logic      [    DCNT_W-1:0] dfifo_count;
     rc_death_t                  death_in;
 
-    assign load_next = ld1_valid_r && (ld1_bank_r == RC_KB_W'(b));
-    assign load_here = ld2_valid_r && (ld2_bank_r == RC_KB_W'(b));
+    assign load_next = ld1_valid_r && (ld1_bank_r == KB_W'(b));
+    assign load_here = ld2_valid_r && (ld2_bank_r == KB_W'(b));
 
     for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_ereq
       assign ereq_bank[c] = i_evt_valid[c] && eroom && !load_next
-                            && (i_evt[c].key_id[RC_KB_W-1:0] == RC_KB_W'(b));
+                            && (i_evt[c].key_id[KB_W-1:0] == KB_W'(b));
     end
 
     // leave room for the event in the second stage
@@ -332,7 +334,7 @@ module dsk_rowcache_keys
     for (int c = 0; c < N_CLUSTERS; c++) begin
       o_xlat[c] = '0;
     end
-    for (int b = 0; b < RC_KEY_BANKS; b++) begin
+    for (int b = 0; b < KEY_BANKS; b++) begin
       o_xreq_grant = o_xreq_grant | xgrant[b];
       o_evt_grant  = o_evt_grant | egrant[b];
       if (k1_valid_r[b]) begin
@@ -349,12 +351,12 @@ module dsk_rowcache_keys
   // ---------------------------------------------------------------------------
   // Deaths towards the slot manager
   // ---------------------------------------------------------------------------
-  logic [RC_KEY_BANKS-1:0] dpick;
-  logic [     RC_KB_W-1:0] dindex;
-  logic                    dany;
+  logic [KEY_BANKS-1:0] dpick;
+  logic [     KB_W-1:0] dindex;
+  logic                 dany;
 
   dsk_arb_rr #(
-      .N(RC_KEY_BANKS)
+      .N(KEY_BANKS)
   ) u_darb (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -371,12 +373,14 @@ module dsk_rowcache_keys
 
 `ifndef SYNTHESIS
   initial begin
-    assert (PER_WINDOW * RC_KEY_BANKS == WINDOW_NNZ)
+    assert (KEY_BANKS == (1 << KB_W))
+    else $error("dsk_rowcache_keys: the key banks must be a power of two");
+    assert (PER_WINDOW * KEY_BANKS == WINDOW_NNZ)
     else $error("dsk_rowcache_keys: WINDOW_NNZ must be a multiple of the key banks");
   end
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_check
-    logic [RC_KEY_BANKS-1:0] xgrant_cluster;
-    for (genvar b = 0; b < RC_KEY_BANKS; b++) begin : g_bank_bit
+    logic [KEY_BANKS-1:0] xgrant_cluster;
+    for (genvar b = 0; b < KEY_BANKS; b++) begin : g_bank_bit
       assign xgrant_cluster[b] = xgrant[b][c];
     end
     a_xgrant_once :

@@ -10,8 +10,6 @@ package dsk_rowcache_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned RC_MSHR_W = 5;
-  localparam int unsigned RC_KEY_BANKS = 16;
-  localparam int unsigned RC_KB_W = 4;
   localparam int unsigned RC_TAG_WAYS = 4;
   localparam int unsigned RC_WAY_W = 2;
   localparam int unsigned RC_MAX_BEATS = 32;
@@ -19,6 +17,11 @@ package dsk_rowcache_pkg;
   // Victim classes: windows that used a row since its slot was opened
   localparam int unsigned RC_CLASSES = 4;
   localparam int unsigned RC_CLASS_W = 2;
+
+  // Two key banks per cluster
+  function automatic int unsigned rc_key_banks(input int unsigned n_clusters);
+    return 2 * n_clusters;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Key table entry written at slot assignment
