@@ -40,7 +40,7 @@ The table lists the parameters and the arrays that depend on them.
      - one read port each
    * - WINDOW_NNZ
      - 2048
-     - must be a multiple of the 16 key banks
+     - must be a multiple of the key banks
    * - BANKS x BANK_LINES
      - 16 x 256
      - data banks, 512-bit 1RW each
@@ -55,8 +55,8 @@ The table lists the parameters and the arrays that depend on them.
      - 1R1W, indexed by base line
    * - Key tables
      - 16 banks x 2 x WINDOW_NNZ / 16
-     - per bank a slot array and a use array (degree and count in one
-       word), 1R1W each
+     - 2 x N_CLUSTERS banks, per bank a slot array and a use array
+       (degree and count in one word), 1R1W each (section 7.1)
    * - Victim queues
      - 4 classes x 4096 entries of 12 bits
      - RAM FIFO (``dsk_fifo_ram``) per class
@@ -211,7 +211,8 @@ RTL on the throughput tensors has not been measured.
 
 A request waits in its cluster's queue until its key has a slot in its
 window's table. It is then translated in the key bank of its key id
-(key id mod 16), one cluster per bank and cycle, round robin. A request
+(key id mod 2 x N_CLUSTERS, 16 in the product), one cluster per bank
+and cycle, round robin. A request
 for the same window and key as the port's last key-bank grant takes
 that grant's slot instead and uses no key bank. The lines of one
 nonzero therefore need two translations at most, not ``b_lines``. This
@@ -254,6 +255,40 @@ takes no event in the cycle before a load writes it, so the two writes
 never meet. The delay is harmless because a key's first event follows
 its slot assignment by many more cycles.
 
+7.1 Key table storage
+---------------------
+
+There are two key banks per cluster, so a request is no more likely to
+meet another in its bank in the layout configuration than in the
+product. Each bank holds the entries
+of key ids b, b + 2 x N_CLUSTERS and so on for both parities, that is
+WINDOW_NNZ / N_CLUSTERS entries, in a slot array (``rc_slot_ref_t``, 18
+bits) and a use array (degree and count, 24 bits). The table gives the
+arrays of both configurations. Every one of them is above the 4,096-bit
+threshold of ``dsk_ram_1r1w`` and is tiled from fakeregfile macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Product (8 clusters, 2,048 nonzeros)
+     - Layout (2 clusters, 512 nonzeros)
+   * - Slot array
+     - 16 banks x 256 x 18 (73,728 bits)
+     - 4 banks x 256 x 18 (18,432 bits)
+   * - Use array
+     - 16 banks x 256 x 24 (98,304 bits)
+     - 4 banks x 256 x 24 (24,576 bits)
+
+With 16 banks in the layout configuration each array was 64 entries
+(1,152 and 1,536 bits), below the threshold, so the 43,008 bits were
+flops. The two arrays of a bank cannot share a word, because each has
+its own read address (translation and use event) and its own write
+(slot assignment and count write-back).
+
+The key tables keep no array in flops above a few hundred bits. The
+death queue of each bank holds 4 x 13 bits.
+
 8 Row fetches
 =============
 
@@ -278,7 +313,8 @@ is therefore never reused while a tag written with it can remain.
 A sweep invalidates all tag ways and clears all use counts, one set and
 one count entry per bank per cycle, and runs after reset, after every
 flush and on a reused generation. The sweep after reset takes
-max(sets, 2 x WINDOW_NNZ / 16) cycles (1,024 in the product) and then
+max(sets, WINDOW_NNZ / N_CLUSTERS) cycles (1,024 in both
+configurations) and then
 raises ``o_init_done``. No key is accepted during a sweep.
 
 A job start is held until both window tables of the previous job are

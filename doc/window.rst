@@ -9,18 +9,20 @@ dsk_window collects consecutive nonzeros into windows and stores each
 window in one of two buffers. For every nonzero it finds the key id of
 its contraction key and the row id of its output key in two hash
 tables, assigns new ids in order of first appearance, and links the
-nonzero into the chain of its row and the chain of its key. Windows are
+nonzero to the previous record of its row and of its key. Windows are
 numbered from 0 at each job start, and window w always uses buffer
 w mod 2, so ``buf_sel`` equals the window's wpar.
 
-A buffer holds the nonzero records, the row and key chains, the row
-info and key info arrays and its own pair of key tables. While one
-buffer fills, dsk_part and dsk_sched read the other through
-fixed-latency ports. The fill takes one nonzero per cycle. Each window
-close costs about six cycles, because the nonzeros already in the
-lookup pipeline are replayed into the next window. The fill test
-measured 0.998 nonzeros per cycle over four windows of 2,048 nonzeros
-(section 11).
+A buffer holds its own pair of key tables and the row info and key info
+arrays (the id tables). Records are not stored. Each record leaves on
+the record tap in the cycle in which it is committed (section 10), and
+dsk_part and dsk_sched build their own copies of the window from the
+tap, each laid out for the way that unit reads it. While one buffer
+fills, the id tables of the other are read through fixed-latency ports.
+The fill takes one nonzero per cycle. Each window close costs about six
+cycles, because the nonzeros already in the lookup pipeline are replayed
+into the next window. The fill test measured 0.998 nonzeros per cycle
+over four windows of 2,048 nonzeros (section 12).
 
 2 Parameters
 ============
@@ -41,12 +43,66 @@ The table lists the parameters.
      - nonzeros per window, a power of two, at least 16
    * - N_PORTS
      - 2
-     - part read ports per array, each served by its own copy
+     - part read ports per id table, each served by its own copy
    * - EPOCH_W
      - 12
-     - epoch width, 2^EPOCH_W must be at least WINDOW_NNZ
+     - epoch width, 2^EPOCH_W must be at least WINDOW_NNZ / 4
 
-3 Fill pipeline
+3 Ports
+=======
+
+The ports are listed below. No port accepts a transfer while ``i_rst_n``
+is low, and every valid output is low then.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - i_cfg, i_job_start
+     - in
+     - job configuration (b_rows_cap and c_rows_level are used) and
+       start pulse
+   * - i_job_gen
+     - in
+     - job generation, not used (section 8)
+   * - i_stop, i_flush
+     - in
+     - stop issuing nonzeros, and clear every job-scoped state
+   * - o_init_done
+     - out
+     - the scrub sweep after reset is complete
+   * - i_nz_valid, o_nz_ready, i_nz
+     - in, out, in
+     - nonzero stream from dsk_coord (``dsk_nz_t``)
+   * - o_win_valid, i_win_ready, o_win
+     - out, in, out
+     - closed window toward dsk_part (``dsk_win_info_t``)
+   * - i_release_valid, i_release_buf
+     - in
+     - buffer released after scheduling
+   * - i_part_row_rd_en, i_part_row_rd, o_part_row_rd_data
+     - in, in, out
+     - N_PORTS row info read ports (``dsk_row_info_t``)
+   * - i_part_key_rd_en, i_part_key_rd, o_part_key_rd_data
+     - in, in, out
+     - N_PORTS key info read ports (``dsk_key_info_t``)
+   * - i_sched_row_rd_en, i_sched_row_rd, o_sched_row_rd_data
+     - in, in, out
+     - row info read port of dsk_sched
+   * - i_sched_key_rd_en, i_sched_key_rd, o_sched_key_rd_data
+     - in, in, out
+     - key info read port of dsk_sched
+   * - o_tap_valid, o_tap
+     - out
+     - record tap (``dsk_tap_t``), one record per cycle, no ready
+   * - o_perf_close, o_perf_close_cause, o_perf_win_keys,
+       o_perf_stall_coord
+     - out
+     - counter events (section 11)
+
+4 Fill pipeline
 ===============
 
 Arriving nonzeros enter an 8-entry replay buffer. An entry leaves the
@@ -73,7 +129,7 @@ gives the stages.
    * - E
      - hit or insertion, close decision, set written back
    * - F
-     - record, row info, key info and chain links written
+     - row info and key info written, record presented on the tap
 
 The RAM returns the old contents when it is written in the cycle of the
 read, so stage C replaces a set read in cycle t by the write of cycle t
@@ -82,7 +138,7 @@ t + 2, by the nonzero directly ahead, is taken into the set copy as it
 moves from D to E, and that nonzero's key is compared in D, so a key
 repeated at any distance gets the id it was given first.
 
-4 Key tables
+5 Key tables
 ============
 
 Each buffer has a contraction-key table and an output-key table. A table
@@ -111,7 +167,7 @@ has fewer live ways, sub-table 0 on a tie, in the lowest free way. A
 set is full when all four ways are live, and a new key whose two sets
 are both full cannot be placed.
 
-5 Window close
+6 Window close
 ==============
 
 A window closes for one of the causes below. The first three are
@@ -153,7 +209,7 @@ two-entry queue toward dsk_part as ``dsk_win_info_t``, with
 nonzero counts, row and key counts include the closing nonzero when
 it was taken.
 
-6 Buffers and carry-over
+7 Buffers and carry-over
 ========================
 
 Each buffer is in one of the states of the table.
@@ -165,7 +221,7 @@ Each buffer is in one of the states of the table.
      - Meaning
      - Leaves when
    * - FREE
-     - contents dead, scrubbed one address per cycle
+     - contents dead, key tables scrubbed one set per cycle
      - the next window of this parity opens
    * - FILL
      - the current window
@@ -182,82 +238,87 @@ table of window w - 1, which is still HELD in the other buffer whatever
 dsk_part and dsk_sched have done with it. A hit sets ``carry`` and
 ``prev_row``. The lookup is off for the first window of a job.
 
-7 Invalidation
+8 Invalidation
 ==============
 
 The RAMs start with unknown contents, and nothing in the fill path
-clears them. Every RAM that carries a tag (the four sub-tables and the
-chain links of each buffer) is invalidated by an epoch instead. Each
-buffer has an EPOCH_W-bit epoch that advances when a window opens in
-it, and a slot or link is valid only when its epoch equals the
-buffer's. The epoch changes at every window, including the first of a
-job, so it also separates jobs, and the job generation is not needed.
-The epochs are reset by ``i_rst_n`` and kept across ``i_flush``.
+clears them. The four sub-tables of each buffer carry a tag and are
+invalidated by an epoch instead. Each buffer has an EPOCH_W-bit epoch
+that advances when a window opens in it, and a slot is valid only when
+its epoch equals the buffer's. The epoch changes at every window,
+including the first of a job, so it also separates jobs, and the job
+generation is not needed. The epochs are reset by ``i_rst_n`` and kept
+across ``i_flush``.
 
-A scrubber per buffer writes zero to one address per cycle while the
-buffer is FREE: link entry p and set p mod (WINDOW_NNZ / 4) of each
-sub-table, where p counts modulo WINDOW_NNZ. After reset both buffers
-are FREE, so the first WINDOW_NNZ cycles sweep every address, and
-``o_init_done`` rises WINDOW_NNZ + 2 cycles after reset ends (2,050 at
-the product size, against a limit of 4,200). No nonzero is accepted
-before.
+The id tables carry no tag. Row info entry r is written by every record
+of row r, and a window's readers address only the rows and keys that its
+``dsk_win_info_t`` counts, so a stale entry is never read.
 
-The rule is 2^EPOCH_W >= WINDOW_NNZ. An entry written in fill f of a
+A scrubber per buffer writes zero to one set of each sub-table per cycle
+while the buffer is FREE, set p mod (WINDOW_NNZ / 4) in cycle p. After
+reset both buffers are FREE, so the first WINDOW_NNZ / 4 cycles sweep
+every set, and ``o_init_done`` rises WINDOW_NNZ / 4 + 2 cycles after
+reset ends (514 at the product size, against a limit of 4,200). No
+nonzero is accepted before.
+
+The rule is 2^EPOCH_W >= WINDOW_NNZ / 4. A slot written in fill f of a
 buffer can match again only in fill f + 2^EPOCH_W. Between the two
 there are 2^EPOCH_W FREE periods of at least one cycle, so the scrubber
-writes at least WINDOW_NNZ consecutive addresses and the entry is
-cleared before its epoch value comes back.
+writes at least WINDOW_NNZ / 4 consecutive sets and the slot is cleared
+before its epoch value comes back.
 
-8 Read ports
+9 Read ports
 ============
 
-Every array of a buffer is kept in N_PORTS copies, all written by the
+Each id table of a buffer is kept in N_PORTS copies, all written by the
 fill. Part port p reads copy p and the sched port reads copy 0. The
 part ports and the sched port never address the same buffer in one
 cycle, and no port reads the buffer being filled, so reads and fill
-writes never share a RAM port. Each port takes a request every cycle
-and returns the data WIN_RD_LAT = 2 cycles after the enable. A record
-read also reads both link copies at the same address, and a chain ends
-where the link is not valid for the buffer's epoch.
+writes never share a RAM port. Both rules are asserted. Each port takes
+a request every cycle and returns the data WIN_RD_LAT = 2 cycles after
+the enable.
 
-9 Record tap
-============
+10 Record tap
+=============
 
-Every record written in stage F is also presented on the tap outputs in
-the same cycle, so that dsk_sched and dsk_part can build their own
-copies of the window during the fill. The tap has no ready and carries
-only committed records, once each and in index order within a buffer.
-The table lists the outputs.
+Every record committed in stage F is presented on the tap in the same
+cycle. The tap has no ready and carries only committed records, once
+each and in index order within a buffer. ``o_tap_valid`` is low in
+reset and after a flush. The table lists the fields of ``dsk_tap_t``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Output
+   * - Field
      - Meaning
-   * - o_tap_valid
-     - a record is written, low in reset and after a flush
-   * - o_tap_buf
+   * - buf_sel
      - buffer of the record
-   * - o_tap_index
+   * - index
      - nonzero index within the window
-   * - o_tap_key_id
-     - key id of the record
-   * - o_tap_value
+   * - row_id, key_id
+     - row id and key id of the record
+   * - value
      - raw value
-   * - o_tap_link
+   * - row_link
      - the record's row already had a record in this window
-   * - o_tap_tail
-     - that earlier record, whose next nonzero of the same row is now
-       o_tap_index
-   * - o_tap_row_id
-     - row id of the record
-   * - o_tap_key_link
+   * - row_tail
+     - that earlier record, whose next record of the same row is now
+       ``index``
+   * - key_link
      - the record's key already had a record in this window
-   * - o_tap_key_tail
-     - that earlier record, whose next nonzero of the same key is now
-       o_tap_index
+   * - key_tail
+     - that earlier record, whose next record of the same key is now
+       ``index``
+   * - okey
+     - output key of the record's row
+   * - carry, prev_row
+     - the row carries over, and its row id in the previous window
+       (valid when carry is set)
 
-10 Counters and storage
+The row fields are given on every record, so a reader can take them
+from the record that opens the row (``row_link`` clear).
+
+11 Counters and storage
 =======================
 
 The counter outputs are registered. ``o_perf_close`` pulses once per
@@ -266,49 +327,68 @@ keys. ``o_perf_stall_coord`` is high in each cycle in which a window is
 open, no stop is pending, and the replay buffer holds no nonzero to
 issue.
 
-The arrays sit behind ``dsk_ram_1r1w``. The table gives their sizes at
-WINDOW_NNZ = 2048, N_PORTS = 2 and EPOCH_W = 12.
+Every array sits behind ``dsk_ram_1r1w`` and is above the wrapper's
+4,096-bit threshold in both configurations, so all of them are RAM
+macros. The table gives the arrays with N_PORTS = 2 and EPOCH_W = 12, in
+the product (WINDOW_NNZ = 2048) and in the layout configuration
+(WINDOW_NNZ = 512).
 
 .. list-table::
    :header-rows: 1
 
    * - Array
      - Instances
-     - Depth x width
+     - Depth x width, product
+     - Bits, product
+     - Bits, layout
    * - key-table sub-table
      - 2 buffers x 2 tables x 2
      - 512 x 472
+     - 1,933,312
+     - 483,328
    * - row info
      - 2 buffers x N_PORTS
      - 2048 x 83
+     - 679,936
+     - 169,984
    * - key info
      - 2 buffers x N_PORTS
      - 2048 x 71
-   * - record (row id, key id, value)
-     - 2 buffers x N_PORTS
-     - 2048 x 54
-   * - row link, key link
-     - 2 buffers x N_PORTS each
-     - 2048 x 24
+     - 581,632
+     - 145,408
+   * - total
+     -
+     -
+     - 3,194,880
+     - 798,720
 
-11 Verification
+The replay buffer is kept in flops. It holds 8 nonzeros of 161 bits,
+of which the 129 bits other than the sequence number are read, because
+it is read at two addresses in one cycle (issue and commit) and the
+commit read is combinational.
+
+12 Verification
 ===============
 
 The testbench (dv/unit/window) drives nonzeros with random gaps and
-takes each window with random ready. A partition-side process reads
-every row, key and record back through the part ports and hands the
-window to a schedule-side process, which reads it again through the
-sched port while the next window is read through the part ports, and
-releases the buffer after a random delay. Expected windows come from a model in the testbench
-written from this document and the microarchitecture specification,
-including the hash functions of section 4. For every job the nonzeros
-rebuilt from the read-back (key of the record's key id, output key of
-its row id, value) must equal the input stream, so no nonzero is lost
-or duplicated across a window boundary. The record tap of every window
-is compared with the model when the window is taken. ``make test-window`` runs a
-small build (WINDOW_NNZ = 32, N_CLUSTERS = 2, EPOCH_W = 5) and a
-product build (WINDOW_NNZ = 2048, N_CLUSTERS = 8, EPOCH_W = 12). The
-table gives the results of that run.
+takes each window with random ready. Expected windows come from a model
+in the testbench written from this document and the microarchitecture
+specification, including the hash functions of section 5. When a window
+is taken, every tap record of its buffer is compared with the model:
+buffer, index, row id, key id and value, the previous record of its row
+and of its key (``row_link``, ``row_tail``, ``key_link``,
+``key_tail``), and the row's okey, carry and prev_row. A partition-side
+process then reads every row and key back through the part ports and
+hands the window to a schedule-side process, which reads it again
+through the sched port while the next window is read through the part
+ports, and releases the buffer after a random delay. For every job the
+nonzeros rebuilt from the taps and the read-back (key of the record's
+key id, output key of its row id, value) must equal the input stream,
+so no nonzero is lost or duplicated across a window boundary.
+
+``make test-window`` runs a small build (WINDOW_NNZ = 32,
+N_CLUSTERS = 2, EPOCH_W = 5) and a product build (WINDOW_NNZ = 2048,
+N_CLUSTERS = 8, EPOCH_W = 12). The table gives the results of that run.
 
 .. list-table::
    :header-rows: 1
@@ -318,7 +398,7 @@ table gives the results of that run.
      - Result
    * - both
      - init sweep within 4,200 cycles, no nonzero accepted before
-     - pass
+     - pass, 10 cycles (small) and 514 cycles (product)
    * - small
      - nonzero limit, job ending mid-window, job of one nonzero
      - pass
@@ -335,7 +415,7 @@ table gives the results of that run.
        C_LEVEL 5 of 21 rows
      - pass
    * - both
-     - record tap of every window against the model
+     - every tap record of every window against the model
      - pass
    * - small
      - hash-set overflow by colliding contraction keys and by colliding
@@ -379,29 +459,54 @@ table gives the results of that run.
      - part and sched ports reading the two buffers in the same cycles
      - pass
 
-The run totals 120,817 checks in the small build and 249,805 in the
-product build, with no failure. Six single-line faults were applied to
-copies of the RTL and run against the small build: no stage C
-forwarding, no D-to-E set update, no same-key compare in D, the
-scrubber stopped after the init sweep, carry forced to zero, and ties
-of the insertion rule sent to sub-table 1. Each one failed the run,
-the first and third through the design's one-hit assertion.
+The run totals 120,833 checks in the small build and 264,559 in the
+product build, with no failure.
 
-12 Limitations
+Five single-line faults were applied to copies of the RTL and run
+against the small build: ``key_tail`` of the tap taken from the row's
+tail, ``key_link`` from the row hit, ``okey`` from the key's entry,
+``carry`` of the tap forced to zero, and the scrubber stopped after the
+init sweep. Each one failed the run. Six earlier faults (no stage C
+forwarding, no D-to-E set update, no same-key compare in D, carry forced
+to zero in the table, ties of the insertion rule sent to sub-table 1,
+and the scrubber fault) failed the run on the RTL that still had the
+record arrays, and were not run again.
+
+13 Limitations
 ==============
 
 The following points are known.
 
-* Timing at 3.0 ns has not been signed off. Stage E holds the way
-  selection, the entry update, the set write and the close decision in
-  one cycle. ``make synth-dsk_window`` (product size, ASAP7 RVT slow
-  corner, unplaced, no wires) gave a worst slack of +257 ps, and all 40
-  worst paths run from the schedule's record read address into the
-  record store macros, so stage E is not among them. That run was made
-  before the record tap was added. The layout flow has not been run.
+* Timing at 3.0 ns has not been signed off, and the layout flow has not
+  been run on this RTL. Stage E holds the way selection, the entry
+  update, the set write and the close decision in one cycle. The table
+  gives the synthesis results (ASAP7 RVT slow corner, unplaced, no
+  wires). In the product the worst paths end at the write address of
+  the output-key sub-tables (stage E, 25 logic levels). In the layout
+  configuration they run from ``i_flush`` to the write enables of the
+  contraction-key sub-tables.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Make target
+       - Cells
+       - Area (um2)
+       - Macros
+       - Worst setup slack
+     * - ``make synth-dsk_window``
+       - 93,960
+       - 151,340
+       - 512
+       - +686 ps
+     * - ``make synth-dsk_window SYNTH_CONFIG=layout``
+       - 52,938
+       - 42,180
+       - 128
+       - +1,239 ps
 * The window number is WIN_W = 16 bits and wraps in jobs of more than
   65,536 windows. Carry-over does not depend on it, but no test reaches
   the wrap.
 * The contraction-key table stores carry and prev_row bits that it never
   uses, about 2.5% of its width.
-* ``i_job_gen`` is not used (section 7).
+* ``i_job_gen`` is not used (section 8).
