@@ -1,5 +1,5 @@
 // =============================================================================
-// dsk_window.sv : two reorder windows with key tables and chains
+// dsk_window.sv : two reorder windows with key tables and a record tap
 // =============================================================================
 
 module dsk_window
