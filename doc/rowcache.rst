@@ -289,6 +289,14 @@ its own read address (translation and use event) and its own write
 The key tables keep no array in flops above a few hundred bits. The
 death queue of each bank holds 4 x 13 bits.
 
+In the netlist of ``make synth-dsk_rowcache SYNTH_CONFIG=layout`` one
+array of the unit remains in flops above 1,024 bits. It is the fetch
+queue of ``dsk_rowcache_fetch``, MSHRS x 53 bits (1,696 bits in both
+configurations), a ``dsk_fifo`` below the 4,096-bit threshold that the
+RAM wrappers apply to every array of the design. The MSHR beat masks
+(32 x 32 bits) are exactly 1,024 bits, and every other register group
+is 576 bits or less.
+
 8 Row fetches
 =============
 
