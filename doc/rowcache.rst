@@ -293,9 +293,9 @@ In the netlist of ``make synth-dsk_rowcache SYNTH_CONFIG=layout`` one
 array of the unit remains in flops above 1,024 bits. It is the fetch
 queue of ``dsk_rowcache_fetch``, MSHRS x 53 bits (1,696 bits in both
 configurations), a ``dsk_fifo`` below the 4,096-bit threshold that the
-RAM wrappers apply to every array of the design. The MSHR beat masks
-(32 x 32 bits) are exactly 1,024 bits, and every other register group
-is 576 bits or less.
+RAM wrappers apply to every array of the design. Every other register
+group holds 1,024 bits or less, the largest being the MSHR beat masks
+(32 x 32 bits) and the response registers (N_CLUSTERS x 512 bits).
 
 8 Row fetches
 =============
