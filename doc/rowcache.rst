@@ -295,7 +295,7 @@ queue of ``dsk_rowcache_fetch``, MSHRS x 53 bits (1,696 bits in both
 configurations), a ``dsk_fifo`` below the 4,096-bit threshold that the
 RAM wrappers apply to every array of the design. Every other register
 group holds 1,024 bits or less, the largest being the MSHR beat masks
-(32 x 32 bits) and the response registers (N_CLUSTERS x 512 bits).
+(32 x 32 bits) and the response registers (2 x 512 bits).
 
 8 Row fetches
 =============
