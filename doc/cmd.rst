@@ -246,12 +246,12 @@ Only the clusters below N_CLUSTERS are counted from ``cl_state``.
        like ACTIVE
    * - IDLE_TAIL
      - the clusters in EMPTY in other cycles, loaded like ACTIVE
-   * - IDLE_BLINE, IDLE_HOLD, IDLE_DRAIN
-     - the clusters in WAITB, HOLD and DRAIN, loaded like ACTIVE
+   * - IDLE_BLINE, IDLE_HOLD, IDLE_DRAIN, IDLE_SLOT
+     - the clusters in WAITB, HOLD, DRAIN and SLOT, loaded like ACTIVE
    * - C_EVICT, C_MOVE
      - ``c_evict``, ``c_move``
 
-The five counters loaded like ACTIVE run ahead in their own registers
+The six counters loaded like ACTIVE run ahead in their own registers
 from the first ``issue`` and are copied out in each cycle with
 ``merge_write``, that cycle included, so they cover exactly the cycles
 of ACTIVE.

@@ -353,8 +353,8 @@ table lists the counters.
      - cluster-cycles in which the operation at the head waits for a B line
    * - 21
      - IDLE_HOLD
-     - cluster-cycles in which the operation at the head waits on the
-       accumulator (hold or same-line distance)
+     - cluster-cycles in which the MAC operation at the head waits on the
+       accumulator (hold or same-line distance) or on stop
    * - 22
      - IDLE_DRAIN
      - cluster-cycles in which a DRAIN or MARK at the head waits on the
@@ -365,13 +365,20 @@ table lists the counters.
    * - 24
      - C_MOVE
      - partial rows drained because their row moved to another cluster
+   * - 25
+     - IDLE_SLOT
+     - cluster-cycles in which the MAC operation at the head waits for
+       the read-out of a DRAIN of its own slot, with the operations
+       behind it
 
 MAC busy is LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS). Counters 18 to 22
-count only cycles from the first MAC issue to the last C write response,
-and each cluster is counted in exactly one of BUSY (a MAC operation
-computing), IDLE_WINDOW, IDLE_TAIL, IDLE_BLINE, IDLE_HOLD and IDLE_DRAIN
-in every such cycle, so their sum with the busy cluster-cycles is
-ACTIVE x N_CLUSTERS. Read-port utilization is RD_BEATS / ACTIVE.
+and 25 count only cycles from the first MAC issue to the last C write
+response, and each cluster is counted in exactly one of BUSY (a MAC
+operation computing), IDLE_WINDOW, IDLE_TAIL, IDLE_BLINE, IDLE_HOLD,
+IDLE_DRAIN and IDLE_SLOT in every such cycle, so their sum with the busy
+cluster-cycles is ACTIVE x N_CLUSTERS. IDLE_SLOT takes precedence over
+IDLE_HOLD when both causes hold. Read-port utilization is RD_BEATS /
+ACTIVE.
 
 4 Descriptor
 ============

@@ -115,7 +115,8 @@ enum dsk_counter {
   DSK_CNT_IDLE_DRAIN  = 22,
   DSK_CNT_C_EVICT     = 23,
   DSK_CNT_C_MOVE      = 24,
-  DSK_N_COUNTERS      = 25
+  DSK_CNT_IDLE_SLOT   = 25,
+  DSK_N_COUNTERS      = 26
 };
 
 /* -----------------------------------------------------------------------------

@@ -28,8 +28,14 @@ module dsk_cmd_count
   // Cluster-cycle counters of the ACTIVE span run ahead in their own
   // registers and are copied out at each merge write, because the span only
   // ends at the last merge write of the job.
-  localparam int unsigned N_SPAN = 5;
+  localparam int unsigned N_SPAN = 6;
   localparam int unsigned CL_CNT_W = $clog2(MAX_CLUSTERS + 1);
+
+  // IDLE_SLOT was added after C_EVICT and C_MOVE, so it sits apart from the
+  // other span counters.
+  function automatic int span_index(input int span);
+    return (span < (N_SPAN - 1)) ? int'(CNT_IDLE_WINDOW) + span : int'(CNT_IDLE_SLOT);
+  endfunction
 
   logic [  N_SPAN-1:0][CNT_BITS-1:0] span_r;
   logic [  N_SPAN-1:0][CL_CNT_W-1:0] span_incr;
@@ -37,6 +43,7 @@ module dsk_cmd_count
   logic [CL_CNT_W-1:0]               n_waitb;
   logic [CL_CNT_W-1:0]               n_hold;
   logic [CL_CNT_W-1:0]               n_drain;
+  logic [CL_CNT_W-1:0]               n_slot;
   logic                              all_empty;
 
   // ---------------------------------------------------------------------------
@@ -47,21 +54,24 @@ module dsk_cmd_count
     n_waitb = '0;
     n_hold  = '0;
     n_drain = '0;
+    n_slot  = '0;
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       n_empty = n_empty + CL_CNT_W'(i_perf.cl_state[c] == CL_EMPTY);
       n_waitb = n_waitb + CL_CNT_W'(i_perf.cl_state[c] == CL_WAITB);
       n_hold  = n_hold + CL_CNT_W'(i_perf.cl_state[c] == CL_HOLD);
       n_drain = n_drain + CL_CNT_W'(i_perf.cl_state[c] == CL_DRAIN);
+      n_slot  = n_slot + CL_CNT_W'(i_perf.cl_state[c] == CL_SLOT);
     end
     all_empty = (n_empty == CL_CNT_W'(N_CLUSTERS));
   end
 
-  // same order as CNT_IDLE_WINDOW to CNT_IDLE_DRAIN
+  // CNT_IDLE_WINDOW to CNT_IDLE_DRAIN, then CNT_IDLE_SLOT
   assign span_incr[0] = all_empty ? n_empty : '0;
   assign span_incr[1] = all_empty ? '0 : n_empty;
   assign span_incr[2] = n_waitb;
   assign span_incr[3] = n_hold;
   assign span_incr[4] = n_drain;
+  assign span_incr[5] = n_slot;
 
   // ---------------------------------------------------------------------------
   // Increments per counter
@@ -90,7 +100,7 @@ module dsk_cmd_count
   end
 
   function automatic logic span_counter(input int index);
-    return (index == int'(CNT_ACTIVE))
+    return (index == int'(CNT_ACTIVE)) || (index == int'(CNT_IDLE_SLOT))
            || ((index >= int'(CNT_IDLE_WINDOW)) && (index <= int'(CNT_IDLE_DRAIN)));
   endfunction
 
@@ -129,7 +139,7 @@ module dsk_cmd_count
         end
         if (started_r && i_perf.merge_write) begin
           for (int s = 0; s < N_SPAN; s++) begin
-            count_r[int'(CNT_IDLE_WINDOW)+s] <= span_r[s] + CNT_BITS'(span_incr[s]);
+            count_r[span_index(s)] <= span_r[s] + CNT_BITS'(span_incr[s]);
           end
         end
       end
@@ -158,14 +168,14 @@ module dsk_cmd_count
   initial begin
     assert ((N_CLUSTERS >= 1) && (N_CLUSTERS <= MAX_CLUSTERS))
     else $error("dsk_cmd_count: N_CLUSTERS must be 1 to MAX_CLUSTERS");
-    assert ((int'(CNT_IDLE_DRAIN) - int'(CNT_IDLE_WINDOW)) == (N_SPAN - 1))
-    else $error("dsk_cmd_count: span counters must be consecutive");
+    assert ((int'(CNT_IDLE_DRAIN) - int'(CNT_IDLE_WINDOW)) == (N_SPAN - 2))
+    else $error("dsk_cmd_count: span counters up to IDLE_DRAIN must be consecutive");
   end
   a_capture_low :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_capture |-> !i_high);
   a_span_share :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (32'(n_empty) + 32'(n_waitb) + 32'(n_hold) + 32'(n_drain)) <= N_CLUSTERS);
+    (32'(n_empty) + 32'(n_waitb) + 32'(n_hold) + 32'(n_drain) + 32'(n_slot)) <= N_CLUSTERS);
 `endif
 
 endmodule

@@ -128,7 +128,8 @@ package dsk_pkg;
     CL_EMPTY = 3'd1,
     CL_WAITB = 3'd2,
     CL_HOLD  = 3'd3,
-    CL_DRAIN = 3'd4
+    CL_DRAIN = 3'd4,
+    CL_SLOT  = 3'd5
   } dsk_cl_state_e;
 
   // ---------------------------------------------------------------------------
@@ -206,9 +207,10 @@ package dsk_pkg;
     CNT_IDLE_HOLD    = 5'd21,
     CNT_IDLE_DRAIN   = 5'd22,
     CNT_C_EVICT      = 5'd23,
-    CNT_C_MOVE       = 5'd24
+    CNT_C_MOVE       = 5'd24,
+    CNT_IDLE_SLOT    = 5'd25
   } dsk_cnt_e;
-  localparam int unsigned N_COUNTERS = 25;
+  localparam int unsigned N_COUNTERS = 26;
 
   // ---------------------------------------------------------------------------
   // Job configuration, decoded once per job by dsk_cmd

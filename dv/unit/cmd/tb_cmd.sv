@@ -548,7 +548,7 @@ module tb_cmd;
   longint unsigned cnt_elapsed = 0;
   bit              req_done_seen = 0;
   bit              dat_done_seen = 0;
-  longint unsigned span_run                  [5];
+  longint unsigned span_run                  [6];
   longint unsigned busy_run = 0;
   longint unsigned exp_busy = 0;
   int              all_empty_cycles = 0;
@@ -594,7 +594,7 @@ module tb_cmd;
         exp_cnt[CNT_C_MOVE] += perf.c_move;
         if (cnt_started || perf.issue) begin
           automatic int empty = 0;
-          automatic int other[5] = '{0, 0, 0, 0, 0};
+          automatic int other[6] = '{0, 0, 0, 0, 0, 0};
           if (!cnt_started) begin
             foreach (span_run[i]) span_run[i] = 0;
             busy_run = 0;
@@ -605,6 +605,7 @@ module tb_cmd;
               CL_WAITB: other[2]++;
               CL_HOLD:  other[3]++;
               CL_DRAIN: other[4]++;
+              CL_SLOT:  other[5]++;
               default:  busy_run++;
             endcase
           end
@@ -614,13 +615,14 @@ module tb_cmd;
           end else begin
             span_run[1] += empty;
           end
-          for (int i = 2; i < 5; i++) span_run[i] += other[i];
+          for (int i = 2; i < 6; i++) span_run[i] += other[i];
         end
         if (cnt_started) begin
           cnt_elapsed++;
           if (perf.merge_write) begin
             exp_cnt[CNT_ACTIVE] = cnt_elapsed;
             for (int i = 0; i < 5; i++) exp_cnt[int'(CNT_IDLE_WINDOW)+i] = span_run[i];
+            exp_cnt[CNT_IDLE_SLOT] = span_run[5];
             exp_busy = busy_run;
           end
         end else if (perf.issue) begin
@@ -656,7 +658,7 @@ module tb_cmd;
         if ($urandom_range(3) == 0) begin
           for (int c = 0; c < MAX_CLUSTERS; c++) p.cl_state[c] = CL_EMPTY;
         end else begin
-          for (int c = 0; c < MAX_CLUSTERS; c++) p.cl_state[c] = dsk_cl_state_e'($urandom_range(0, 4));
+          for (int c = 0; c < MAX_CLUSTERS; c++) p.cl_state[c] = dsk_cl_state_e'($urandom_range(0, 5));
         end
         perf <= p;
       end else begin
@@ -812,7 +814,7 @@ module tb_cmd;
       12'h02C,
       12'h060,
       12'h0FC,
-      12'h1C8,
+      12'h1D0,
       12'h001,
       12'h102,
       12'hFFC
@@ -1044,6 +1046,7 @@ module tb_cmd;
       for (int i = int'(CNT_IDLE_WINDOW); i <= int'(CNT_IDLE_DRAIN); i++) begin
         idle_sum += dut.u_count.count_r[i];
       end
+      idle_sum += dut.u_count.count_r[CNT_IDLE_SLOT];
       check(dut.u_count.count_r[CNT_ACTIVE] > 0 && all_empty_cycles > 0
             && dut.u_count.count_r[CNT_IDLE_WINDOW] > 0 && dut.u_count.count_r[CNT_IDLE_TAIL] > 0,
             "ACTIVE span and both kinds of empty cluster seen");
