@@ -95,6 +95,10 @@ specification, section 7. The table summarizes them.
    * - o_slot_free_valid, o_slot_free
      - out
      - per cluster, one-cycle pulse with the base line of a drained slot
+   * - o_drain_busy, o_drain_slot, o_drain_done
+     - out
+     - per cluster, registered, a DRAIN is being read, its slot and the
+       number of its lines read so far
    * - o_wb_valid, i_wb_ready, o_wb
      - out/in
      - drained lines and marks to dsk_wb
@@ -150,7 +154,12 @@ dropped so that it cannot shadow the zero flag, and the line enters
 the output buffer with the output key, the window and its index. The
 final line carries ``last``. ``o_slot_free_valid`` pulses two cycles
 after the final read, and the slot return goes to dsk_sched and to the
-cluster in dsk_pe, which holds a MAC operation on that slot until then.
+cluster in dsk_pe. The engine also gives the slot of the DRAIN it is
+reading and the number of its lines read so far (``o_drain_busy``,
+``o_drain_slot``, ``o_drain_done``), and the cluster in dsk_pe reads a
+line of that slot for the next row only below that number. A lane read
+or write of a line of the current DRAIN that the engine has not yet read
+is an assertion failure (``a_no_lane_ahead_of_drain``).
 A DRAIN can arrive at any time in a window, while lane traffic to other
 slots continues. A MARK takes no bank and enters the output buffer
 behind the lines of every earlier DRAIN of the cluster.

@@ -63,6 +63,10 @@ specification. The table summarizes how dsk_pe drives them.
      - in
      - slot return of dsk_acc, one pulse per DRAIN after its last line
        was read
+   * - i_drain_busy, i_drain_slot, i_drain_done
+     - in
+     - the DRAIN that dsk_acc is reading, its slot and its lines read so
+       far
    * - o_perf_issue, o_perf_lane_busy, o_perf_stall_row
      - out
      - counter events, registered twice (section 8)
@@ -268,9 +272,16 @@ waits.
 A DRAIN that leaves also enters a 4-entry list of drains awaiting
 read-out, which dsk_acc empties in order with its slot return
 (i_slot_free_valid, two cycles after the last line of the drain was
-read). A MAC operation at the head whose slot is in that list waits, so
-an operation that reuses a drained slot at once adds into zeros. A DRAIN
-waits while the list is full.
+read). A DRAIN waits while the list is full or already holds its slot.
+A MAC operation on a slot in that list is issued at once, and each of its
+beats waits in r5 until dsk_acc has read that line for the drain, so an
+operation that reuses a drained slot adds into zeros line by line.
+dsk_acc gives the progress of the DRAIN it is reading
+(i_drain_busy, i_drain_slot and i_drain_done, the lines read so far). A
+line of a listed slot may be read once it lies below i_drain_done of
+that slot, or once the slot returns. The check is made one cycle early
+into a flop, like the same-line check of section 6, from the progress of
+that cycle, so a beat is at most held one cycle longer than needed.
 
 WEND pulses o_wend_valid when it reaches the issue stage, which is
 after every earlier MAC operation has received its B lines. Under i_stop no operation is
@@ -321,7 +332,10 @@ the states and the conditions at the head of the operation buffer.
      - the MAC operation waits at a line boundary for its B lines
    * - CL_HOLD
      - the MAC operation waits on i_acc_hold, on the same-line distance,
-       on the read-out of a DRAIN of its slot, or on stop
+       or on stop
+   * - CL_SLOT
+     - a beat waits in r5 for the read-out of a DRAIN of its slot, whatever
+       the head holds
    * - CL_DRAIN
      - a DRAIN or MARK is at the head, waiting or leaving
    * - CL_EMPTY
@@ -438,12 +452,15 @@ line. Going below 5 would mean forwarding the rounded result of r12
 combinationally into r8, a path of a 31-bit increment followed by the
 exponent compare and the INT32 add, which does not fit the clock.
 
-A MAC operation that reuses a drained slot waits for the slot return,
-which comes two cycles after dsk_acc has read the last line of the
-drain, and the operations behind it wait in order. Reasoned from the
-pipeline and not measured, the cost is about c_lines + 6 cycles per
-reuse when dsk_acc takes the drain at once, more under merge
-backpressure, and it is counted as CL_HOLD.
+A MAC operation that reuses a drained slot waits in r5 only while its
+line has not yet been read out for the drain, and the operations behind
+it wait in order for that time. dsk_acc reads a drain one line per cycle
+while the bank is free and its output buffer has room, so the beat
+usually finds its line read. Under merge backpressure the drain stops
+and the beat waits with it. The wait is counted as CL_SLOT.
+``make top-perf_zipf_full_200k`` measured the wait for the slot return
+of the earlier design at 34% of cluster-cycles, and the per-line wait at
+the figure given with the project's measured results.
 
 The row-cache responses of requests still outstanding at a flush are
 assumed to be dropped by dsk_rowcache.

@@ -31,6 +31,9 @@ module dsk_acc
     input  dsk_drain_req_t [N_CLUSTERS-1:0]             i_drain,
     output logic           [N_CLUSTERS-1:0]             o_slot_free_valid,
     output logic           [N_CLUSTERS-1:0][SLOT_W-1:0] o_slot_free,
+    output logic           [N_CLUSTERS-1:0]             o_drain_busy,
+    output logic           [N_CLUSTERS-1:0][SLOT_W-1:0] o_drain_slot,
+    output logic           [N_CLUSTERS-1:0][ LPR_W-1:0] o_drain_done,
 
     // drained rows to the merge unit
     output logic       o_wb_valid,
@@ -96,6 +99,9 @@ module dsk_acc
         .i_drain          (i_drain[c]),
         .o_slot_free_valid(o_slot_free_valid[c]),
         .o_slot_free      (o_slot_free[c]),
+        .o_drain_busy     (o_drain_busy[c]),
+        .o_drain_slot     (o_drain_slot[c]),
+        .o_drain_done     (o_drain_done[c]),
         .o_out_valid      (head_valid[c]),
         .i_out_ready      (head_pop[c]),
         .o_out            (head[c])

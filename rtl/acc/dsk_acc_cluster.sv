@@ -31,6 +31,11 @@ module dsk_acc_cluster
     output logic                        o_slot_free_valid,
     output logic           [SLOT_W-1:0] o_slot_free,
 
+    // progress of the DRAIN being read out
+    output logic              o_drain_busy,
+    output logic [SLOT_W-1:0] o_drain_slot,
+    output logic [ LPR_W-1:0] o_drain_done,
+
     // drained lines and marks
     output logic       o_out_valid,
     input  logic       i_out_ready,
@@ -469,6 +474,11 @@ module dsk_acc_cluster
     end
   end
 
+  // Lines of the current DRAIN below o_drain_done have been read out, so the
+  // lane may read them for the slot's next row.
+  assign o_drain_busy      = i_rst_n && req_valid && !req.mark;
+  assign o_drain_slot      = req.slot;
+  assign o_drain_done      = idx_r;
   assign o_drain_ready     = i_rst_n && req_ready;
   assign o_slot_free_valid = i_rst_n && slot_free_valid_r;
   assign o_slot_free       = slot_free_r;
@@ -514,6 +524,12 @@ module dsk_acc_cluster
   a_no_write_to_draining :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (dr_issue && i_wr_valid) |-> (i_wr.line != dr_line));
+  a_no_lane_ahead_of_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_drain_busy && (i_rd_valid || i_wr_valid)) |->
+      !(i_rd_valid && (i_rd_line >= dr_line) && (32'(i_rd_line) < 32'(req.slot) + 32'(i_c_lines)))
+      && !(i_wr_valid && (i_wr.line >= dr_line)
+           && (32'(i_wr.line) < 32'(req.slot) + 32'(i_c_lines))));
   a_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_drain_valid && !o_drain_ready) |=> i_drain_valid);

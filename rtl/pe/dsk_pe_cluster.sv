@@ -40,6 +40,9 @@ module dsk_pe_cluster
     output dsk_drain_req_t              o_drain,
     input  logic                        i_slot_free_valid,
     input  logic           [SLOT_W-1:0] i_slot_free,
+    input  logic                        i_drain_busy,
+    input  logic           [SLOT_W-1:0] i_drain_slot,
+    input  logic           [ LPR_W-1:0] i_drain_done,
 
     output logic                o_perf_issue,
     output logic          [4:0] o_perf_lane_busy,
@@ -357,6 +360,11 @@ module dsk_pe_cluster
   logic                                         front_advance;
   logic                                         conflict_r;
   logic                                         conflict_nxt;
+  logic                                         owed_r;
+  logic                                         slot_stall;
+  logic                                         owed_nxt;
+  logic           [     SLOT_W-1:0]             owed_line;
+  logic           [     SLOT_W-1:0]             owed_slot;
   logic           [   FWD_TAPS-1:0]             fwd_nxt;
   logic           [   FWD_TAPS-1:0]             r6_fwd_r;
   logic           [   FWD_TAPS-1:0]             r7_fwd_r;
@@ -383,6 +391,7 @@ module dsk_pe_cluster
   logic           [ PEND_PTR_W-1:0]             pend_rd_ptr_r;
   logic                                         pend_push;
   logic                                         slot_wait;
+  logic                                         slot_clear;
 
   logic                                         drain_valid_r;
   dsk_drain_req_t                               drain_r;
@@ -394,8 +403,7 @@ module dsk_pe_cluster
   logic           [      VAL_W-1:0]             r0_value;
   logic           [   MAX_PROD-1:0][LINE_W-1:0] cur_line_r;
 
-  // A MAC operation on a slot whose DRAIN has not yet been read out by
-  // dsk_acc waits, so a reused slot starts from zero.
+  // A DRAIN of the head's slot still awaits read-out
   always_comb begin
     slot_wait = 1'b0;
     for (int i = 0; i < PEND_DEPTH; i++) begin
@@ -420,11 +428,12 @@ module dsk_pe_cluster
   assign compute     = (beat_r < BEAT_W'(c_lines_r));
   assign group_start = compute && ((beat_r[1:0] & phase_mask_r) == 2'b00);
   assign lines_ready = (head.n_valid == '0) || group_valid;
-  assign mac_go      = head_mac && !i_stop && !slot_wait && front_advance;
+  assign mac_go      = head_mac && !i_stop && front_advance;
   assign mac_step    = mac_go && (!group_start || lines_ready);
   assign op_done     = mac_step && (beat_r == head.length - 1'b1);
   assign stall_row   = mac_go && group_start && !lines_ready;
-  assign drain_clear = (head.kind == OP_MARK) || (!slot_in_flight && !pend_valid_r[pend_wr_ptr_r]);
+  assign slot_clear  = !slot_in_flight && !slot_wait && !pend_valid_r[pend_wr_ptr_r];
+  assign drain_clear = (head.kind == OP_MARK) || slot_clear;
   assign drain_take  = head_drain && !i_stop && drain_clear && (!drain_valid_r || i_drain_ready);
   assign wend_take   = opq_valid && (head.kind == OP_WEND) && !i_stop;
   assign opq_pop     = op_done || drain_take || wend_take;
@@ -505,6 +514,30 @@ module dsk_pe_cluster
   // stalls because the accumulator data arrives at a fixed time. The
   // same-line check for the beat that sits in r5 next cycle is made one
   // cycle early, so the stall is a hold input and one flop.
+  // A beat on a slot whose DRAIN is still being read out waits in r5 until
+  // dsk_acc has read its line, so a reused slot starts from zero line by
+  // line and the operations behind it are held only as long as the drain
+  // runs ahead. The check uses the drain progress of the previous cycle,
+  // which can only hold a beat one cycle longer than needed.
+  assign owed_line = front_advance ? ctl_line_r[READ_STAGE-1] : ctl_line_r[READ_STAGE];
+  assign owed_slot = front_advance ? ctl_slot_r[READ_STAGE-1] : ctl_slot_r[READ_STAGE];
+
+  always_comb begin
+    owed_nxt = 1'b0;
+    for (int i = 0; i < PEND_DEPTH; i++) begin
+      if (pend_valid_r[i] && (pend_slot_r[i] == owed_slot)) begin
+        owed_nxt = 1'b1;
+      end
+    end
+    if (i_drain_busy && (i_drain_slot == owed_slot)
+        && ((owed_line - owed_slot) < SLOT_W'(i_drain_done))) begin
+      owed_nxt = 1'b0;
+    end
+    if (i_slot_free_valid && (i_slot_free == owed_slot)) begin
+      owed_nxt = 1'b0;
+    end
+  end
+
   always_comb begin
     conflict_nxt = 1'b0;
     for (int d = 1; d < SAME_LINE_DIST; d++) begin
@@ -528,7 +561,7 @@ module dsk_pe_cluster
     end
   end
 
-  assign front_advance = !(ctl_valid_r[READ_STAGE] && (i_acc_hold || conflict_r));
+  assign front_advance = !(ctl_valid_r[READ_STAGE] && (i_acc_hold || conflict_r || owed_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -536,10 +569,12 @@ module dsk_pe_cluster
       ctl_line_r  <= '0;
       ctl_slot_r  <= '0;
       conflict_r  <= 1'b0;
+      owed_r      <= 1'b0;
       r6_fwd_r    <= '0;
       r7_fwd_r    <= '0;
     end else begin
       conflict_r <= conflict_nxt;
+      owed_r     <= owed_nxt;
       if (front_advance) begin
         ctl_valid_r[0] <= mac_step && compute;
         ctl_line_r[0]  <= head.slot + SLOT_W'(beat_r);
@@ -647,6 +682,10 @@ module dsk_pe_cluster
   dsk_cl_state_e cl_state;
   dsk_cl_state_e cl_state_r;
 
+  // A beat held in r5 for a drain counts as SLOT also when the head has
+  // moved on, because nothing behind it can run.
+  assign slot_stall = ctl_valid_r[READ_STAGE] && owed_r;
+
   always_comb begin
     cl_state = CL_EMPTY;
     if (head_mac) begin
@@ -654,9 +693,13 @@ module dsk_pe_cluster
         cl_state = CL_BUSY;
       end else if (stall_row) begin
         cl_state = CL_WAITB;
+      end else if (slot_stall && !i_stop) begin
+        cl_state = CL_SLOT;
       end else begin
         cl_state = CL_HOLD;
       end
+    end else if (slot_stall) begin
+      cl_state = CL_SLOT;
     end else if (head_drain) begin
       cl_state = CL_DRAIN;
     end
@@ -748,8 +791,8 @@ module dsk_pe_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_slot_free_valid |-> pend_valid_r[pend_rd_ptr_r] &&
                           (i_slot_free == pend_slot_r[pend_rd_ptr_r]));
-  a_no_mac_on_draining :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) mac_step |-> !slot_wait);
+  a_one_drain_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pend_push |-> !slot_wait);
   a_fwd_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(r7_fwd_r));
 

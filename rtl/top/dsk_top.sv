@@ -187,6 +187,9 @@ module dsk_top
   logic [N_CLUSTERS-1:0]              wend_valid;
   logic [N_CLUSTERS-1:0]              slot_free_valid;
   logic [N_CLUSTERS-1:0][SLOT_W-1:0]  slot_free;
+  logic [N_CLUSTERS-1:0]              drain_busy;
+  logic [N_CLUSTERS-1:0][SLOT_W-1:0]  drain_slot;
+  logic [N_CLUSTERS-1:0][ LPR_W-1:0]  drain_done;
 
   logic [N_CLUSTERS-1:0]              rc_req_valid;
   logic [N_CLUSTERS-1:0]              rc_req_ready;
@@ -616,6 +619,9 @@ module dsk_top
     .o_drain         (drain_req),
     .i_slot_free_valid(slot_free_valid),
     .i_slot_free     (slot_free),
+    .i_drain_busy    (drain_busy),
+    .i_drain_slot    (drain_slot),
+    .i_drain_done    (drain_done),
     .o_perf_issue    (perf_issue),
     .o_perf_lane_busy(perf_lane_busy),
     .o_perf_stall_row(perf_stall_row),
@@ -645,6 +651,9 @@ module dsk_top
     .i_drain           (drain_req),
     .o_slot_free_valid (slot_free_valid),
     .o_slot_free       (slot_free),
+    .o_drain_busy      (drain_busy),
+    .o_drain_slot      (drain_slot),
+    .o_drain_done      (drain_done),
     .o_wb_valid        (drain_valid),
     .i_wb_ready        (drain_ready),
     .o_wb              (drain),

@@ -112,7 +112,7 @@ module tb_pe_cluster;
   longint           last_rd       [N_CL] [ACC_LINES];
   bit               draining      [N_CL] [ACC_LINES];
   free_rec_t        free_q        [N_CL] [        $];
-  int               state_count   [N_CL] [5];
+  int               state_count   [N_CL] [6];
   int               distance_seen [8];
   bit               offer_block;
   bit               rsp_block;
@@ -437,7 +437,9 @@ module tb_pe_cluster;
     expect_state("accumulator hold", 0, CL_HOLD);
     hold_force = 1'b0;
     free_block = 1'b1;
-    expect_state("operation on a slot still draining", 0, CL_HOLD);
+    // The operation first runs up to the read stage, where it waits
+    repeat (15) @(posedge clk);
+    expect_state("operation on a slot still draining", 0, CL_SLOT);
     drain_block = 1'b1;
     free_block  = 1'b0;
     expect_state("drain refused", 0, CL_DRAIN);
@@ -625,7 +627,7 @@ module tb_pe_cluster;
           last_rd[c][l]  = -100;
           draining[c][l] = 1'b0;
         end
-        for (int st = 0; st < 5; st++) begin
+        for (int st = 0; st < 6; st++) begin
           state_count[c][st] = 0;
         end
         free_q[c].delete();
