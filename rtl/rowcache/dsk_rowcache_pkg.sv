@@ -74,6 +74,8 @@ package dsk_rowcache_pkg;
     logic [RC_MSHR_W-1:0] mshr;
     logic                 queued;
     logic [RC_CLASS_W-1:0] uses;
+    logic                 has_tag;
+    logic [RC_WAY_W-1:0]  way;
   } rc_slot_state_t;
 
   // ---------------------------------------------------------------------------

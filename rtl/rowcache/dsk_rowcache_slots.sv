@@ -79,6 +79,9 @@ module dsk_rowcache_slots
   logic [         2:0]                fresh_avail;
   logic [VR_DEPTH-1:0]                vr_valid_r;
   logic [VR_DEPTH-1:0][RC_LINE_W-1:0] vr_base_r;
+  logic [VR_DEPTH-1:0]                vr_tagged_r;
+  logic [VR_DEPTH-1:0][    SET_W-1:0] vr_set_r;
+  logic [VR_DEPTH-1:0][ RC_WAY_W-1:0] vr_way_r;
   logic [         2:0]                vr_count;
   logic [         3:0]                victims;
   logic [   LPR_W-1:0]                b_lines_r;
@@ -165,49 +168,51 @@ module dsk_rowcache_slots
   // ---------------------------------------------------------------------------
   // Stage A : pick one operation
   // ---------------------------------------------------------------------------
-  logic                       b_valid_r;
-  slot_op_e                   b_kind_r;
-  logic     [ RC_CLASS_W-1:0] b_class_r;
-  logic                       b_wpar_r;
-  logic     [       ID_W-1:0] b_key_id_r;
-  logic     [      KEY_W-1:0] b_ckey_r;
-  logic     [  RC_LINE_W-1:0] b_slot_r;
-  logic     [      SET_W-1:0] b_set_r;
-  logic                       r_valid_r;
-  slot_op_e                   r_kind_r;
-  logic     [ RC_CLASS_W-1:0] r_class_r;
-  logic                       r_wpar_r;
-  logic     [       ID_W-1:0] r_key_id_r;
-  logic     [      KEY_W-1:0] r_ckey_r;
-  logic     [  RC_LINE_W-1:0] r_slot_r;
-  logic     [      SET_W-1:0] r_set_r;
-  logic                       r_tag_hit_r;
-  logic     [   RC_WAY_W-1:0] r_tag_way_r;
-  logic     [RC_TAG_WAYS-1:0] r_way_free_r;
-  logic                       c_valid_r;
-  slot_op_e                   c_kind_r;
-  logic     [ RC_CLASS_W-1:0] c_class_r;
-  logic                       c_wpar_r;
-  logic     [       ID_W-1:0] c_key_id_r;
-  logic     [      KEY_W-1:0] c_ckey_r;
-  logic     [  RC_LINE_W-1:0] c_slot_r;
-  logic     [      SET_W-1:0] c_set_r;
-  logic                       c_tag_hit_r;
-  logic     [   RC_WAY_W-1:0] c_tag_way_r;
-  logic     [RC_TAG_WAYS-1:0] c_way_free_r;
+  logic                                  b_valid_r;
+  slot_op_e                              b_kind_r;
+  logic     [ RC_CLASS_W-1:0]            b_class_r;
+  logic                                  b_wpar_r;
+  logic     [       ID_W-1:0]            b_key_id_r;
+  logic     [      KEY_W-1:0]            b_ckey_r;
+  logic     [  RC_LINE_W-1:0]            b_slot_r;
+  logic     [      SET_W-1:0]            b_set_r;
+  logic                                  r_valid_r;
+  slot_op_e                              r_kind_r;
+  logic     [ RC_CLASS_W-1:0]            r_class_r;
+  logic                                  r_wpar_r;
+  logic     [       ID_W-1:0]            r_key_id_r;
+  logic     [      KEY_W-1:0]            r_ckey_r;
+  logic     [  RC_LINE_W-1:0]            r_slot_r;
+  logic     [      SET_W-1:0]            r_set_r;
+  logic                                  r_tag_hit_r;
+  logic     [   RC_WAY_W-1:0]            r_tag_way_r;
+  logic     [RC_TAG_WAYS-1:0]            r_way_free_r;
+  logic                                  c_valid_r;
+  slot_op_e                              c_kind_r;
+  logic     [ RC_CLASS_W-1:0]            c_class_r;
+  logic                                  c_wpar_r;
+  logic     [       ID_W-1:0]            c_key_id_r;
+  logic     [      KEY_W-1:0]            c_ckey_r;
+  logic     [  RC_LINE_W-1:0]            c_slot_r;
+  logic     [      SET_W-1:0]            c_set_r;
+  logic                                  c_tag_hit_r;
+  logic     [   RC_WAY_W-1:0]            c_tag_way_r;
+  logic     [RC_TAG_WAYS-1:0]            c_way_free_r;
 
-  logic     [            1:0] assigns_in_flight;
-  logic     [            2:0] checks_in_flight;
-  logic                       same_key_in_flight;
-  logic     [RC_TAG_WAYS-1:0] tagw_way_we_r;
-  logic     [      SET_W-1:0] tagw_addr_r;
-  rc_tag_t                    tagw_data_r;
-  logic                       tagw_assign_r;
-  logic                       need_victim;
-  logic                       admit;
-  logic                       pick_release;
-  logic                       pick_assign;
-  logic                       pick_check;
+  logic     [            1:0]            assigns_in_flight;
+  logic     [            2:0]            checks_in_flight;
+  logic                                  same_set_in_flight;
+  logic     [      SET_W-1:0]            asg_set;
+  logic     [RC_TAG_WAYS-1:0]            tagw_way_we_r;
+  logic     [RC_TAG_WAYS-1:0][SET_W-1:0] tagw_addr_r;
+  rc_tag_t  [RC_TAG_WAYS-1:0]            tagw_data_r;
+  logic                                  tagw_assign_r;
+  logic     [      SET_W-1:0]            tagw_set_r;
+  logic                                  need_victim;
+  logic                                  admit;
+  logic                                  pick_release;
+  logic                                  pick_assign;
+  logic                                  pick_check;
 
   assign assigns_in_flight = 2'(b_valid_r && (b_kind_r == SOP_ASSIGN))
                              + 2'(r_valid_r && (r_kind_r == SOP_ASSIGN))
@@ -216,16 +221,18 @@ module dsk_rowcache_slots
                              + 3'(r_valid_r && (r_kind_r == SOP_CHECK))
                              + 3'(c_valid_r && (c_kind_r == SOP_CHECK));
 
-  // A key equal to one still in flight waits, so it sees that key's tag.
-  assign same_key_in_flight =
-      (b_valid_r && (b_kind_r == SOP_ASSIGN) && (b_ckey_r == i_asg.ckey))
-      || (r_valid_r && (r_kind_r == SOP_ASSIGN) && (r_ckey_r == i_asg.ckey))
-      || (c_valid_r && (c_kind_r == SOP_ASSIGN) && (c_ckey_r == i_asg.ckey))
-      || (tagw_assign_r && (tagw_data_r.ckey == i_asg.ckey));
+  // A key of a set that an assignment in flight may still write waits, so it
+  // sees that tag and never takes the same free way.
+  assign asg_set = set_of(i_asg.ckey);
+  assign same_set_in_flight =
+      (b_valid_r && (b_kind_r == SOP_ASSIGN) && (b_set_r == asg_set))
+      || (r_valid_r && (r_kind_r == SOP_ASSIGN) && (r_set_r == asg_set))
+      || (c_valid_r && (c_kind_r == SOP_ASSIGN) && (c_set_r == asg_set))
+      || (tagw_assign_r && (tagw_set_r == asg_set));
 
   assign admit = (victims > 4'(assigns_in_flight))
                  && (i_mshr_free > MCNT_W'(assigns_in_flight))
-                 && !same_key_in_flight && !i_sweep_valid;
+                 && !same_set_in_flight && !i_sweep_valid;
 
   // Rows of the lowest class are checked ahead of need. Higher classes are
   // checked only for a waiting key, so that a row of a lower class that dies
@@ -260,7 +267,7 @@ module dsk_rowcache_slots
       b_wpar_r   <= i_asg.wpar;
       b_key_id_r <= i_asg.key_id;
       b_ckey_r   <= i_asg.ckey;
-      b_set_r    <= set_of(i_asg.ckey);
+      b_set_r    <= asg_set;
     end else if (pick_check) begin
       b_kind_r  <= SOP_CHECK;
       b_class_r <= vq_class;
@@ -271,17 +278,17 @@ module dsk_rowcache_slots
   // ---------------------------------------------------------------------------
   // Stage B : tag compare, slot state read
   // ---------------------------------------------------------------------------
-  rc_tag_t [RC_TAG_WAYS-1:0] tag_rdata;
-  logic                      tag_we;
-  logic    [RC_TAG_WAYS-1:0] tag_way_we;
-  logic    [      SET_W-1:0] tag_waddr;
-  rc_tag_t                   tag_wdata;
-  logic    [RC_TAG_WAYS-1:0] tag_match;
-  logic    [RC_TAG_WAYS-1:0] way_free;
-  logic                      tag_hit;
-  logic    [   RC_WAY_W-1:0] tag_way;
-  logic    [  RC_LINE_W-1:0] tag_base;
-  logic    [  RC_LINE_W-1:0] ss_raddr;
+  rc_tag_t [RC_TAG_WAYS-1:0]            tag_rdata;
+  logic                                 tag_we;
+  logic    [RC_TAG_WAYS-1:0]            tag_way_we;
+  logic    [RC_TAG_WAYS-1:0][SET_W-1:0] tag_waddr;
+  rc_tag_t [RC_TAG_WAYS-1:0]            tag_wdata;
+  logic    [RC_TAG_WAYS-1:0]            tag_match;
+  logic    [RC_TAG_WAYS-1:0]            way_free;
+  logic                                 tag_hit;
+  logic    [   RC_WAY_W-1:0]            tag_way;
+  logic    [  RC_LINE_W-1:0]            tag_base;
+  logic    [  RC_LINE_W-1:0]            ss_raddr;
 
   for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way
     dsk_ram_1r1w #(
@@ -290,11 +297,11 @@ module dsk_rowcache_slots
     ) u_tag_ram (
         .i_clk  (i_clk),
         .i_re   (i_asg_valid),
-        .i_raddr(set_of(i_asg.ckey)),
+        .i_raddr(asg_set),
         .o_rdata(tag_rdata[w]),
         .i_we   (tagw_way_we_r[w]),
-        .i_waddr(tagw_addr_r),
-        .i_wdata(tagw_data_r)
+        .i_waddr(tagw_addr_r[w]),
+        .i_wdata(tagw_data_r[w])
     );
 
     assign tag_match[w] = tag_rdata[w].valid && (tag_rdata[w].gen == i_gen)
@@ -401,10 +408,14 @@ module dsk_rowcache_slots
   logic           [  VR_DEPTH-1:0] vr_first;
   logic           [  VR_DEPTH-1:0] vr_free_first;
   logic           [  VR_DEPTH-1:0] vr_match;
+  logic                            vr_first_tagged;
+  logic           [     SET_W-1:0] vr_first_set;
+  logic           [  RC_WAY_W-1:0] vr_first_way;
   logic           [ RC_LINE_W-1:0] victim;
   logic           [           1:0] claim_left;
-  logic           [  RC_WAY_W-1:0] repl_r;
   logic           [  RC_WAY_W-1:0] repl_way;
+  logic                            repl_found;
+  logic                            evict;
   logic                            reclass;
   logic           [RC_CLASS_W-1:0] uses_next;
 
@@ -429,13 +440,19 @@ module dsk_rowcache_slots
   assign use_fresh = (fresh_avail != '0);
 
   always_comb begin
-    vr_first      = '0;
-    vr_free_first = '0;
-    vr_first_base = '0;
+    vr_first        = '0;
+    vr_free_first   = '0;
+    vr_first_base   = '0;
+    vr_first_tagged = 1'b0;
+    vr_first_set    = '0;
+    vr_first_way    = '0;
     for (int i = VR_DEPTH - 1; i >= 0; i--) begin
       if (vr_valid_r[i]) begin
-        vr_first      = VR_DEPTH'(1) << i;
-        vr_first_base = vr_base_r[i];
+        vr_first        = VR_DEPTH'(1) << i;
+        vr_first_base   = vr_base_r[i];
+        vr_first_tagged = vr_tagged_r[i];
+        vr_first_set    = vr_set_r[i];
+        vr_first_way    = vr_way_r[i];
       end
       if (!vr_valid_r[i]) begin
         vr_free_first = VR_DEPTH'(1) << i;
@@ -448,16 +465,29 @@ module dsk_rowcache_slots
 
   assign victim = use_fresh ? RC_LINE_W'(fresh_base_r) : vr_first_base;
 
-  // replacement way: the stale way of this key, an unused way, or round robin
+  // Replacement way: the stale way of this key, else an unused way, one
+  // other than the way that the victim's tag gives up in another set where
+  // possible. A key whose set is full takes its slot without a tag, so that
+  // it never replaces the tag of a row that is still held. Such a row serves
+  // its own window only and leaves through the victim queues.
+  logic invalidate;
+  logic inv_other_set;
+
+  assign invalidate    = c_assign && !hit && !use_fresh && vr_first_tagged;
+  assign inv_other_set = invalidate && (vr_first_set != c_set_r);
+
   always_comb begin
-    repl_way = repl_r;
+    repl_way   = '0;
+    repl_found = 1'b0;
     for (int w = RC_TAG_WAYS - 1; w >= 0; w--) begin
-      if (c_way_free_r[w]) begin
-        repl_way = RC_WAY_W'(w);
+      if (c_way_free_r[w] && !(repl_found && inv_other_set && (w == int'(vr_first_way)))) begin
+        repl_way   = RC_WAY_W'(w);
+        repl_found = 1'b1;
       end
     end
     if (c_tag_hit_r) begin
-      repl_way = c_tag_way_r;
+      repl_way   = c_tag_way_r;
+      repl_found = 1'b1;
     end
   end
 
@@ -466,6 +496,7 @@ module dsk_rowcache_slots
   // A checked row that was used by another window since it was queued has
   // moved up a class, and goes to the tail of that class's queue.
   assign reclass = c_check && (ss.claim == '0) && (ss.uses != c_class_r);
+  assign evict = c_check && (ss.claim == '0) && !reclass;
   assign uses_next = (ss.uses == '1) ? ss.uses : ss.uses + 1'b1;
 
   always_comb begin
@@ -481,13 +512,15 @@ module dsk_rowcache_slots
           ss_wdata.claim[c_wpar_r] = 1'b1;
           ss_wdata.uses            = uses_next;
         end else begin
-          ss_waddr        = victim;
-          ss_wdata.ckey   = c_ckey_r;
-          ss_wdata.claim  = 2'b01 << c_wpar_r;
-          ss_wdata.pend   = 1'b1;
-          ss_wdata.mshr   = i_mshr_id;
-          ss_wdata.queued = 1'b0;
-          ss_wdata.uses   = '0;
+          ss_waddr         = victim;
+          ss_wdata.ckey    = c_ckey_r;
+          ss_wdata.claim   = 2'b01 << c_wpar_r;
+          ss_wdata.pend    = 1'b1;
+          ss_wdata.mshr    = i_mshr_id;
+          ss_wdata.queued  = 1'b0;
+          ss_wdata.uses    = '0;
+          ss_wdata.has_tag = repl_found;
+          ss_wdata.way     = repl_way;
         end
       end
       SOP_RELEASE: begin
@@ -525,19 +558,32 @@ module dsk_rowcache_slots
     fwd3_data_r <= fwd2_data_r;
   end
 
-  // tag write on a miss, or invalidation during a sweep
-  assign tag_we    = c_assign && !hit;
-  assign tag_waddr = i_sweep_valid ? i_sweep_set : c_set_r;
-  for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way_we
-    assign tag_way_we[w] = i_sweep_valid || (tag_we && (repl_way == RC_WAY_W'(w)));
-  end
+  // Tag writes: the key's tag on a miss, and the tag of the row that the
+  // victim slot held, which is cleared so that the set keeps a free way and
+  // no stale tag is left. The two go to different ways. Where both would
+  // use one way of two sets, the victim's tag stays as a stale tag, which
+  // the next miss of its key takes over. A sweep overrides both.
+  logic inv_write;
 
-  always_comb begin
-    tag_wdata       = '0;
-    tag_wdata.valid = !i_sweep_valid;
-    tag_wdata.gen   = i_gen;
-    tag_wdata.ckey  = c_ckey_r;
-    tag_wdata.base  = victim;
+  assign tag_we    = c_assign && !hit && repl_found;
+  assign inv_write = invalidate && !(tag_we && inv_other_set && (repl_way == vr_first_way));
+
+  for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way_we
+    logic new_tag;
+    logic old_tag;
+
+    assign new_tag = tag_we && (repl_way == RC_WAY_W'(w));
+    assign old_tag = inv_write && (vr_first_way == RC_WAY_W'(w)) && !new_tag;
+    assign tag_way_we[w] = i_sweep_valid || new_tag || old_tag;
+    assign tag_waddr[w] = i_sweep_valid ? i_sweep_set : (new_tag ? c_set_r : vr_first_set);
+
+    always_comb begin
+      tag_wdata[w]       = '0;
+      tag_wdata[w].valid = !i_sweep_valid && new_tag;
+      tag_wdata[w].gen   = i_gen;
+      tag_wdata[w].ckey  = c_ckey_r;
+      tag_wdata[w].base  = victim;
+    end
   end
 
   // The tag write is made a cycle late from registers, because its address
@@ -556,6 +602,7 @@ module dsk_rowcache_slots
   always_ff @(posedge i_clk) begin
     tagw_addr_r <= tag_waddr;
     tagw_data_r <= tag_wdata;
+    tagw_set_r  <= c_set_r;
   end
 
   // free slot bookkeeping
@@ -563,19 +610,15 @@ module dsk_rowcache_slots
     if (!i_rst_n || i_clear) begin
       fresh_base_r <= '0;
       vr_valid_r   <= '0;
-      repl_r       <= '0;
     end else begin
       if (c_assign && !hit && use_fresh) begin
         fresh_base_r <= fresh_end1;
-      end
-      if (tag_we && !c_tag_hit_r && (c_way_free_r == '0)) begin
-        repl_r <= repl_r + 1'b1;
       end
       if (c_assign && hit) begin
         vr_valid_r <= vr_valid_r & ~vr_match;
       end else if (c_assign && !use_fresh) begin
         vr_valid_r <= vr_valid_r & ~vr_first;
-      end else if (c_check && (ss.claim == '0) && !reclass) begin
+      end else if (evict) begin
         vr_valid_r <= vr_valid_r | vr_free_first;
       end
     end
@@ -583,8 +626,11 @@ module dsk_rowcache_slots
 
   always_ff @(posedge i_clk) begin
     for (int i = 0; i < VR_DEPTH; i++) begin
-      if (c_check && !reclass && vr_free_first[i]) begin
-        vr_base_r[i] <= c_slot_r;
+      if (evict && vr_free_first[i]) begin
+        vr_base_r[i]   <= c_slot_r;
+        vr_tagged_r[i] <= ss.has_tag;
+        vr_set_r[i]    <= set_of(ss.ckey);
+        vr_way_r[i]    <= ss.way;
       end
     end
   end
@@ -649,6 +695,9 @@ module dsk_rowcache_slots
       && !(r_valid_r && (r_kind_r == SOP_ASSIGN)) && !c_assign);
   a_vr_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_check |-> (vr_match == '0));
+  a_tag_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tag_we && inv_write) |-> ((repl_way != vr_first_way) || (vr_first_set == c_set_r)));
 `endif
 
 endmodule

@@ -161,6 +161,41 @@ initial begin
   end_group("victim order: rows of two windows kept over rows of one", fail_before);
 
   // -------------------------------------------------------------------------
+  // Tag set overflow: a held row keeps its tag
+  // -------------------------------------------------------------------------
+  // Keys j | j << 10 all fold to tag set 0. Rows 1 to 4 are used in windows
+  // 0 to 3, which fills the set. Windows 4 and 5 look up rows 5 and 6 of the
+  // same set first and then rows 1 to 4 again. Rows 5 and 6 find no free
+  // way, so they are fetched without a tag, once per window, and rows 1 to
+  // 4 hit: 4 + 2 + 2 = 8 fetches. Replacing a way instead would take the
+  // tag of a held row, fetch it a second time and leave its first slot
+  // unreachable in a high class.
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  lockstep  = 1'b1;
+  stall_pct = 0;
+  set_job(128, 4, 64'h5800_0000, 2048);
+  clear_plan();
+  for (int w = 0; w < 6; w++) begin
+    win_keys[w] = (w < 4) ? 4 : 6;
+    for (int k = 0; k < win_keys[w]; k++) begin
+      automatic int unsigned j = (w < 4) ? k + 1 : ((k < 2) ? k + 5 : k - 1);
+      win_ckey[w][k]   = 64'(j) | (64'(j) << 10);
+      win_degree[w][k] = 1;
+    end
+  end
+  for (int w = 0; w < 6; w++) plan_window(w, 1);
+  run_job("tag set", 400000, 0);
+  check(fetches == 8, $sformatf("tag set: %0d fetches, 8 expected", fetches));
+  for (int j = 1; j <= 4; j++) begin
+    check(fetch_count[64'(j) | (64'(j) << 10)] == 1, $sformatf(
+          "tag set: held row %0d fetched %0d times", j, fetch_count[64'(j) | (64'(j) << 10)]));
+  end
+  lockstep = 1'b0;
+  end_group("tag set overflow: a held row keeps its tag", fail_before);
+
+  // -------------------------------------------------------------------------
   // Same cycle last uses from every cluster
   // -------------------------------------------------------------------------
   begin_group();
