@@ -543,6 +543,15 @@ def test_traffic():
               "%s merges and evictions by hand" % policy.label)
     check("traffic", remaining == {"class": ["a", "e", "f"], "lru": ["d", "e", "f"]},
           "class queues keep the row used in three windows, LRU the latest")
+    for policy, kept in ((tr.Policy("ring", classes=4), ["a", "e", "f"]),
+                         (tr.Policy("clock"), ["d", "e", "f"])):
+        residency = tr.RowResidency(cfg, 16, policy)
+        for window in windows:
+            residency.schedule(window, [0] * window.rows)
+        left = sorted(residency.where)
+        counts = residency.finish()
+        check("traffic", left == kept and counts["merges"] == 6 and counts["evictions"] == 3,
+              "%s order by hand: keeps %s" % (policy.label, left))
 
     keys = plain_windows([[], [], [], [], []],
                          [["a", "b", "c"], ["a"], ["a", "d"], ["e"], ["f"]])
@@ -550,6 +559,12 @@ def test_traffic():
     check("traffic", fetches == {"fetches": 6, "forced": 0}, "row fetches by hand")
     fetches = tr.b_fetches(keys, cfg, 16, 4, tr.Policy("next"))
     check("traffic", fetches["fetches"] == 6, "row fetches, drop after the next window")
+    # In key order the miss of d takes a as victim before a is looked up
+    late = plain_windows([[], [], [], []], [["a"], ["b"], ["c"], ["d", "a"]])
+    order = tr.b_fetches(late, cfg, 16, 4, tr.Policy("class", classes=4))["fetches"]
+    first = tr.b_fetches(late, cfg, 16, 4, tr.Policy("class", classes=4), claims="first")
+    check("traffic", order == 5 and first["fetches"] == 4,
+          "claims in key order %d fetches, hits first %d" % (order, first["fetches"]))
 
     # Drain after the next window gives the window model's merge count
     rng = np.random.default_rng(3)

@@ -27,6 +27,12 @@ class Policy:
       lru     oldest latest window first, then oldest last touch
       decay   lowest decayed use count first (factor per window)
       class   per-class FIFO queues, class = saturated window count at entry
+      clock   second chance: rows in opening order, a protected row goes to
+              the tail, the first other row is the victim
+      ring    class queues with second chance: a row is queued once, in
+              class 0 when it opens; the lowest class is passed first, a
+              protected row goes to the tail of its class and a row whose
+              class has risen to the tail of that class
       belady  longest next use first (bound, not buildable)
     """
     kind: str = "lru"
@@ -42,7 +48,8 @@ class Policy:
         return self.kind
 
 
-C_POLICY = Policy("class", classes=4)
+# dsk_sched's order is "ring", dsk_rowcache's "class" with claims in key order
+C_POLICY = Policy("ring", classes=4)
 B_POLICY = Policy("class", classes=4)
 
 
@@ -57,6 +64,8 @@ class Resident:
         self.score = {}
         self.count = {}
         self.queues = [deque() for _ in range(max(policy.classes, 1))]
+        self.ring = deque()
+        self.opened = {}
         self.sequence = 0
 
     def __contains__(self, key):
@@ -70,6 +79,10 @@ class Resident:
         if previous is None:
             self.score[key] = 1.0
             self.count[key] = 1
+            self.ring.append((key, self.sequence))
+            self.opened[key] = self.sequence
+            if self.policy.kind == "ring":
+                self.queues[0].append((key, self.sequence))
         elif previous != window:
             decay = self.policy.factor ** (window - previous)
             self.score[key] = self.score[key] * decay + 1.0
@@ -92,6 +105,7 @@ class Resident:
         del self.touch[key]
         del self.score[key]
         del self.count[key]
+        self.opened.pop(key, None)
 
     def victim(self, window, protected, next_use=None):
         """Row to evict, or None when every row is protected."""
@@ -103,6 +117,30 @@ class Resident:
                     queue.popleft()
                 if queue and queue[0][0] not in protected:
                     return queue.popleft()[0]
+            kind = "lru"
+        if kind == "ring":
+            top = self.policy.classes - 1
+            for number, queue in enumerate(self.queues):
+                for _ in range(len(queue)):
+                    key, opened = queue.popleft()
+                    if self.opened.get(key) != opened:
+                        continue
+                    rank = min(self.count[key] - 1, top)
+                    if key in protected or rank != number:
+                        self.queues[rank].append((key, opened))
+                        continue
+                    return key
+            kind = "lru"
+        if kind == "clock":
+            # Every resident row is passed at most once
+            for _ in range(len(self.ring)):
+                key, opened = self.ring.popleft()
+                if self.opened.get(key) != opened:
+                    continue
+                if key in protected:
+                    self.ring.append((key, opened))
+                    continue
+                return key
             kind = "lru"
         candidates = [key for key in self.latest if key not in protected]
         if not candidates:
@@ -286,8 +324,14 @@ def c_merges(windows, placements, cfg, k, policy=C_POLICY):
 # -----------------------------------------------------------------------------
 # B fetches under row-cache retention
 # -----------------------------------------------------------------------------
-def b_fetches(windows, cfg, k, nbytes, policy=B_POLICY):
-    """Row fetches, and evictions forced onto rows of the older window."""
+def b_fetches(windows, cfg, k, nbytes, policy=B_POLICY, claims="order"):
+    """Row fetches, and evictions forced onto rows of the older window.
+
+    claims "order" assigns a window's keys in key-id order as dsk_rowcache
+    does, so a row that a later key of the same window would hit can be
+    taken as a victim first. "first" claims every hit of the window before
+    its first allocation.
+    """
     capacity = cfg.b_rows_cap(k, nbytes)
     store = Resident(capacity, policy)
     uses = next_uses(windows, "key_keys") if policy.kind == "belady" else None
@@ -296,17 +340,23 @@ def b_fetches(windows, cfg, k, nbytes, policy=B_POLICY):
     for window in windows:
         number = window.number
         current = set(window.key_keys)
-        protected = older | current
         if policy.kind == "next":
             for ckey in [key for key in store.latest if store.latest[key] < number - 1]:
                 store.remove(ckey)
-        # Hits are claimed at fill time, ahead of every allocation
-        for ckey in window.key_keys:
-            if ckey in store:
-                store.use(ckey, number)
+        if claims == "first":
+            for ckey in window.key_keys:
+                if ckey in store:
+                    store.use(ckey, number)
+            protected = older | current
+        else:
+            protected = set(older)
 
         for ckey in window.key_keys:
+            protected.add(ckey)
             if store.latest.get(ckey) == number:
+                continue
+            if ckey in store:
+                store.use(ckey, number)
                 continue
             fetches += 1
             if len(store) >= capacity:
