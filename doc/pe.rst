@@ -454,13 +454,18 @@ exponent compare and the INT32 add, which does not fit the clock.
 
 A MAC operation that reuses a drained slot waits in r5 only while its
 line has not yet been read out for the drain, and the operations behind
-it wait in order for that time. dsk_acc reads a drain one line per cycle
-while the bank is free and its output buffer has room, so the beat
-usually finds its line read. Under merge backpressure the drain stops
-and the beat waits with it. The wait is counted as CL_SLOT.
-``make top-perf_zipf_full_200k`` measured the wait for the slot return
-of the earlier design at 34% of cluster-cycles, and the per-line wait at
-the figure given with the project's measured results.
+it wait in order for that time. The wait is counted as CL_SLOT. dsk_acc
+reads a drain one line per cycle only while the bank is free and its
+output buffer of OUT_DEPTH (4) lines has room. On the full and flat
+throughput tensors that buffer is usually full, because dsk_wb takes one
+line per cycle for all clusters and its merge reads share the read
+port, which is 97% and 89% busy there. The drain then reads a line only
+as the arbiter takes one, and the beat waits for it. Waiting for the slot
+return cost 34% and 44% of cluster-cycles on those tensors, and the
+per-line wait costs 32% and 42% (``make top-perf_zipf_full_200k``,
+``make top-perf_zipf_flat_200k``). A drain buffer of a whole row per cluster, or drains sent ahead
+of the row that reuses the slot, would shorten the wait further, but
+either only moves the stall while the read port is the limit.
 
 The row-cache responses of requests still outstanding at a flush are
 assumed to be dropped by dsk_rowcache.

@@ -137,14 +137,26 @@ slot state holds the same key, because a tag is never removed when its
 slot is reused. On a hit the window's claim bit is set. On a miss the
 key takes a slot that was never used in this job, or else a checked
 victim, takes a free MSHR and starts a fetch, and the tag is written
-into the stale way of the same key, an unused way, or a round-robin way.
-Either way the key table entry of (wpar, key id) is written with the
+into the stale way of the same key or else an unused way. A key whose set
+has neither takes its slot without a tag. It serves its own window, cannot
+be found by a later one, and leaves through the victim queues like any
+other row. A valid tag is therefore never replaced while its row may still
+be held. The slot state records whether the row has a tag and in which
+way. When a miss takes a checked victim, the victim's tag is cleared in
+the same cycle as the new tag is written, so a set keeps free ways for
+the rows that are actually held. The new tag avoids the way of the
+cleared tag where another way is free. Where both writes would need the
+same way of two different sets, the old tag is left in place as a stale
+tag, which the next miss of its key takes over. Either way the key table
+entry of (wpar, key id) is written with the
 base line, a pending flag and the MSHR index.
 
 A key is admitted only when enough free slots and MSHRs exist for it and
 for the assignments still in the pipeline. Up to four never-used slots
 are counted ahead, so keys of fresh slots are admitted one per cycle. A
-key equal to one still in the pipeline waits, so it sees that key's tag.
+key whose tag set is that of an assignment still in the pipeline or in
+the tag write register waits, so it sees that tag and two keys of one set
+never take the same free way.
 
 5.1 Victim order
 ----------------
@@ -172,7 +184,8 @@ still hit while it sits in a queue.
 The policy was chosen from the reference model's traffic simulation
 (``read_beats`` of the model's traffic module, product size, k = 128
 FP32, C_LEVEL 4), which gave the B-row fetches below on the two
-throughput tensors. These figures are the model's, not a measurement of
+throughput tensors when every hit of a window is claimed before its
+first allocation. These figures are the model's, not a measurement of
 the RTL, and no make target produces them.
 
 .. list-table::
@@ -200,11 +213,49 @@ the RTL, and no make target produces them.
      - 12,947
      - 12,534
 
-In the model a row is appended to its new class when it dies again. The
-RTL moves it when it reaches the head of its old queue, and the ready
-list may hold up to four class-0 victims chosen before a key needs them.
-Both can change the order from the model's, and the fetch count of the
-RTL on the throughput tensors has not been measured.
+The unit assigns a window's keys in key-id order, so a row that a later
+key of the same window would hit can be taken as a victim by an earlier
+miss. The model's reset policy does the same (``b_fetches`` with claims
+in key order), which costs 13,139 and 12,684 fetches on the two tensors,
+1.6% and 1.2% more than claiming the hits first. Claiming first would
+need a second pass over each key list and is not built.
+
+The table compares the fetches of the RTL with the model's
+(``make top-perf_zipf_full_200k`` and the flat and reuse cases, product
+build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Full Zipf tensor
+     - Flat Zipf tensor
+     - Reuse tensor
+   * - Tag way replaced round robin (before this revision)
+     - 16,091
+     - 15,113
+     - 512
+   * - No held row's tag replaced (built)
+     - 13,027
+     - 12,660
+     - 512
+   * - Model, claims in key order
+     - 13,139
+     - 12,684
+     - 512
+
+Before this revision a fifth key of a tag set replaced a way round
+robin. When that way belonged to a row still held, the row could not be
+found again and was fetched into a second slot, 286 times on the full
+tensor. Its first slot kept the row's class, and a slot of class 1 to 3
+is checked only when class 0 is empty, which on these tensors it almost
+never was. About 150 of the 512 slots were last used before the final
+fifth of the job, most of them holding rows that no key could reach.
+
+The built unit fetches 0.9% and 0.2% fewer rows than the model. The
+remaining difference comes from the order of deaths within a class,
+which the model takes as the order of the key lists, and from the four
+class-0 victims that the ready list chooses before a key needs them.
 
 6 Cluster reads
 ===============
@@ -322,7 +373,7 @@ The figures below follow from the structure and are not measured.
    * - Younger window
      - assigns only after the oldest window has a slot for each row
    * - Tag table
-     - a fifth key of one set in a job replaces a way, and that row can
+     - a fifth held row of one set in a job gets no tag, and that row can
        then no longer hit in later windows
    * - Victim queues
      - four RAM FIFOs of 4096 entries, four times the single queue they
@@ -371,6 +422,10 @@ checked. The table lists the test groups.
        rows used in one. A later window that opens 56 new rows and then
        uses the eight again must leave the job at 240 fetches, where
        victims taken in death order alone give 248
+   * - Tag set overflow
+     - six keys of one tag set at k = 128 FP32. Four are used in windows
+       0 to 3, then windows 4 and 5 look up the other two first and the
+       four again. The job must fetch 8 rows and each of the four once
    * - Back-to-back jobs
      - jobs with different k, format and B base share keys, and the last
        one reuses the first job's generation with new B data

@@ -1034,13 +1034,20 @@ C_LEVEL, and every window is placed by the model partition of section
 after their window. Rows of the two compute-side windows are never
 victims, and a row resident from an older window is the partition's
 affinity for that row (the resident-row directory after the previous
-window was scheduled). B rows stay in the 4,096-line row cache, and the
-keys of the two compute-side windows are never victims. Hits of a window
-are claimed before its first allocation. Both stores take victims from
-per-class FIFO queues, where a row's class is the number of windows
-that used it since its slot opened (saturating at 4). A row enters the
-queue of its class when it stops being protected, and the victim is
-the head of the lowest non-empty class.
+window was scheduled). B rows stay in the 4,096-line row cache. The keys
+of a window are assigned in key-id order, as dsk_rowcache assigns them,
+so a hit is claimed only when its key is reached, and the keys of the
+older compute-side window and the keys of the current window reached so
+far are never victims. A row's class is the number of windows that used
+it since its slot opened, saturating at 4. The row cache takes victims
+from per-class FIFO queues: a row enters the queue of its class when it
+stops being protected, and the victim is the head of the lowest
+non-empty class. The accumulator slots take victims in the order of
+dsk_sched (``Policy("ring")`` of the traffic model): every resident row
+sits once in the queue of its class, entered at class 0 when its slot
+opens, and the search passes the classes from the lowest, sending a row
+used in the current or previous window, or one whose class has risen,
+to the tail of its class and taking the first other row.
 
 The read beats of a job are its coordinate beats (ceil(W x 20 / 64) for
 an order-4 FP32 job), b_lines per B row fetched and c_lines per C row
@@ -1091,28 +1098,28 @@ product configuration at the reset register values (``selftest.py
      - 51,616
      - 22,174
    * - B rows fetched (over the sum of window keys)
-     - 12,933 (0.29)
-     - 12,534 (0.24)
+     - 13,139 (0.29)
+     - 12,684 (0.25)
      - 512 (0.02)
    * - C rows merged (of them, moved rows)
-     - 31,558 (310)
-     - 53,813 (431)
+     - 31,480 (335)
+     - 53,817 (402)
      - 1,790 (1,534)
    * - Read beats
-     - 418,428
-     - 593,276
+     - 419,452
+     - 594,508
      - 80,916
    * - MAC-busy ceiling
-     - 0.478
-     - 0.337
+     - 0.477
+     - 0.336
      - 1.0 (compute over reads 2.47)
    * - Model F after refinement (min, mean, max)
-     - -253.8, -149.5, -48.9
-     - -80.1, -11.2, 115.9
+     - -243.7, -150.3, -34.5
+     - -91.4, -14.4, 115.9
      - -979.0, -878.3, -513.1
    * - Refinement moves per window (mean, max)
-     - 103.2, 259
-     - 95.5, 172
+     - 102.3, 259
+     - 98.4, 172
      - 145.9, 325
    * - Windows where the balance target applies
      - 0
@@ -1120,11 +1127,11 @@ product configuration at the reset register values (``selftest.py
      - 98
    * - Of them, busiest over mean above 1.15
      - none
-     - 76
+     - 92
      - 0
    * - Busiest over mean load (min, mean, max)
-     - 1.09, 1.35, 1.72
-     - 1.02, 1.15, 1.37
+     - 1.09, 1.35, 1.71
+     - 1.06, 1.16, 1.43
      - 1.02, 1.06, 1.13
 
 The full and flat tensors cannot reach 0.65 MAC busy at one read beat
@@ -1483,8 +1490,9 @@ revision. The table gives the results.
        bad index arrived (limit 2,000).
    * - perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k
      - product
-     - C and counters pass. MAC busy misses 0.65 on all three (table
-       below). B reads meet 1.15 on all three. Known issue.
+     - C and counters pass. MAC busy misses 0.65 on the full and flat
+       tensors and meets it on the reuse tensor (table below). B reads
+       meet 1.15 on all three. Known issue.
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
@@ -1497,29 +1505,49 @@ top-perf_zipf_*_200k``, product build, reset registers).
      - flat
      - reuse
    * - MAC busy (target 0.65)
-     - 0.413
-     - 0.266
-     - 0.539
-   * - Model ceiling
-     - 0.478
-     - 0.337
+     - 0.460
+     - 0.289
+     - 0.834
+   * - Model ceiling, C victims in dsk_sched's ring order (clock order)
+     - 0.477 (0.469)
+     - 0.336 (0.325)
      - 1.0
    * - B_ROWS over window keys (target 1.15)
-     - 0.353
-     - 0.293
+     - 0.289
+     - 0.245
      - 0.023
+   * - B_ROWS, model B fetches
+     - 13,027, 13,139
+     - 12,660, 12,684
+     - 512, 512
    * - Read port, beats per cycle
-     - 0.968
-     - 0.881
-     - 0.185
-   * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN
-     - 0.001, 0.012, 0.346, 0.181, 0.047
-     - 0.001, 0.082, 0.139, 0.414, 0.098
-     - 0.001, 0.029, 0.430, 0.000, 0.002
+     - 0.975
+     - 0.886
+     - 0.286
+   * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN, SLOT
+     - 0.002, 0.047, 0.078, 0.010, 0.088, 0.316
+     - 0.001, 0.090, 0.068, 0.008, 0.127, 0.416
+     - 0.002, 0.143, 0.016, 0.000, 0.006, 0.000
    * - MERGES, C_EVICT, C_MOVE
-     - 34,799, 34,328, 0
-     - 59,939, 59,427, 0
+     - 32,189, 31,739, 0
+     - 56,170, 55,658, 0
      - 256, 0, 0
+   * - Model merges, evictions, moves in the ring order
+     - 31,480, 30,676, 335
+     - 53,817, 52,903, 402
+     - 1,790, 0, 1,534
+   * - Model merges, evictions, moves in the clock order
+     - 32,355, 31,561, 332
+     - 56,348, 55,476, 360
+     - 1,790, 0, 1,534
+
+The RTL of this table evicts C rows in the clock order of the dsk_sched
+notes, section 6, so its merges are compared with the clock row of the
+model: 0.5% and 0.3% below it on the full and flat tensors. The ring
+order, which the model takes as its reset policy, is not in this RTL.
+On the reuse tensor no row is evicted, and the model's 1,534 further
+merges are moved rows, which the hardware does not move because dsk_part
+gets no refinement cycles there (known issues).
 
 The moved-row cases of section 5.6 were run, all 31 in both builds, one
 case at a time (``make top-NAME`` and ``make top-small-NAME``), and all
