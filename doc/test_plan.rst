@@ -192,7 +192,7 @@ checks below. A missing dump file, a line absent from a dump, a missing
      - exactly NNZ x k for FP32, between the model's operation count x k
        and NNZ x k for dot2 and dot4, at most ACTIVE x 16 x N_CLUSTERS,
        and at most 16 x the busy cluster-cycles (ACTIVE x N_CLUSTERS
-       minus the five idle counters)
+       minus the six idle counters)
    * - RD_BEATS
      - at least the descriptor's two lines, every line of the index and
        value arrays, B_LINES and c_lines per merge
