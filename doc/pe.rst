@@ -463,9 +463,11 @@ port, which is 97% and 89% busy there. The drain then reads a line only
 as the arbiter takes one, and the beat waits for it. Waiting for the slot
 return cost 34% and 44% of cluster-cycles on those tensors, and the
 per-line wait costs 32% and 42% (``make top-perf_zipf_full_200k``,
-``make top-perf_zipf_flat_200k``). A drain buffer of a whole row per cluster, or drains sent ahead
-of the row that reuses the slot, would shorten the wait further, but
-either only moves the stall while the read port is the limit.
+``make top-perf_zipf_flat_200k``). The wait is the read-port limit
+showing at the drain: a copy of the RTL with a 16-line output buffer per
+cluster gave the same figures on the full tensor (MAC busy 0.459, the
+wait 32%, ``make top-perf_zipf_full_200k``), and MAC busy there is 96%
+of the model's read-port ceiling.
 
 The row-cache responses of requests still outstanding at a flush are
 assumed to be dropped by dsk_rowcache.
