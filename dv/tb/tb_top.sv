@@ -261,6 +261,61 @@ module tb_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Bound checkers of the proved properties
+  // ---------------------------------------------------------------------------
+  bind dsk_top tb_axi_sva u_axi_sva (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_awvalid(o_mem_awvalid),
+      .i_awready(i_mem_awready),
+      .i_awid   (o_mem_awid),
+      .i_awsize (o_mem_awsize),
+      .i_awburst(o_mem_awburst),
+      .i_wvalid (o_mem_wvalid),
+      .i_wready (i_mem_wready),
+      .i_wlast  (o_mem_wlast),
+      .i_bready (o_mem_bready),
+      .i_arvalid(o_mem_arvalid),
+      .i_arready(i_mem_arready),
+      .i_arid   (o_mem_arid),
+      .i_arlen  (o_mem_arlen),
+      .i_arsize (o_mem_arsize),
+      .i_arburst(o_mem_arburst),
+      .i_rvalid (i_mem_rvalid),
+      .i_rready (o_mem_rready),
+      .i_rid    (i_mem_rid)
+  );
+
+  bind dsk_sched tb_sched_check #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_sched_check (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_job_start  (i_job_start),
+      .i_stop       (i_stop),
+      .i_flush      (i_flush),
+      .i_part_valid (i_part_valid),
+      .i_part_ready (o_part_ready),
+      .i_part       (i_part),
+      .i_op_valid   (o_op_valid),
+      .i_op_ready   (i_op_ready),
+      .i_op         (o_op),
+      .i_key_valid  (o_key_valid),
+      .i_key_ready  (i_key_ready),
+      .i_wend_valid (i_wend_valid),
+      .i_stall_queue(o_perf_stall_queue),
+      .i_stall_slot (o_perf_stall_slot)
+  );
+
+  bind dsk_coord tb_coord_check u_coord_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_start(i_job_start),
+      .i_flush    (i_flush),
+      .i_nz_valid (o_nz_valid)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cycle count, activity and watchdog
   // ---------------------------------------------------------------------------
   longint unsigned cycle = 0;
