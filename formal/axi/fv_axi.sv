@@ -409,6 +409,29 @@ module fv_axi
     !(i_rst_n && wvalid) || (wlast == (w_beat_r == aw_len_r[aw_head_r])));
 `endif
 
+`ifdef FV_REACH_READ
+  // triggers of the read properties: a held request, a read issued while
+  // another ID is owed beats, and a finished multi-beat burst
+  c_ar_held :
+  cover property (@(posedge i_clk) i_rst_n && ar_wait_r && arvalid && (arlen != 8'd0));
+  c_ar_while_owed :
+  cover property (@(posedge i_clk) i_rst_n && ar_fire && (r_owed_r != '0));
+  c_r_last_owed :
+  cover property (@(posedge i_clk) i_rst_n && r_fire && i_mem_rlast && ar_wait_r);
+`elsif FV_REACH_WRITE
+  // triggers of the write properties: held address and data, a data beat
+  // behind an address, and the last beat of a multi-beat burst
+  c_aw_held :
+  cover property (@(posedge i_clk) i_rst_n && aw_wait_r && awvalid);
+  c_w_held :
+  cover property (@(posedge i_clk) i_rst_n && w_wait_r && wvalid);
+  c_w_multi_last :
+  cover property (@(posedge i_clk) i_rst_n && w_fire && wlast && (aw_len_r[aw_head_r] != 8'd0));
+`elsif FV_REACH_RESET
+  // a second reset cycle, the first that a_reset_quiet checks
+  c_reset_held :
+  cover property (@(posedge i_clk) !i_rst_n && rst_seen_r);
+`else
   // reachability of a multi-beat read at a page base and of finished bursts
   c_ar_page_base :
   cover property (@(posedge i_clk)
@@ -417,6 +440,7 @@ module fv_axi
   cover property (@(posedge i_clk) i_rst_n && r_fire && i_mem_rlast);
   c_w_last :
   cover property (@(posedge i_clk) i_rst_n && w_fire && wlast && (awlen != 8'd0));
+`endif
 `else
   // ---------------------------------------------------------------------------
   // Concurrent form for simulation

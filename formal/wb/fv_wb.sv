@@ -367,6 +367,18 @@ module fv_wb
   assert property (@(posedge i_clk)
     !(i_rst_n && wd_fire) || (pending_r[wd_key][wd_window] && (wd_window == oldest[wd_key])));
 
+`ifdef FV_MEM_REACH
+  // Points where the properties can fail under free memory timing: a later
+  // partial of a row held behind its open merge, a write with a later
+  // partial of its row pending, and the C read of a second merge of a row
+  c_held_behind_merge :
+  cover property (@(posedge i_clk)
+    i_rst_n && overlap_r[0] && (merge_open_r[0] != '0) && ($countones(pending_r[0]) > 1));
+  c_write_with_later :
+  cover property (@(posedge i_clk) i_rst_n && wd_fire && ($countones(pending_r[wd_key]) > 1));
+  c_second_read :
+  cover property (@(posedge i_clk) i_rst_n && rd_fire && (writes_r[rd_key] != '0));
+`else
   // two merges of one row in memory, the second taken while the first was
   // in flight, for a moved row and for a row evicted and used again
   c_row_taken :
@@ -386,6 +398,7 @@ module fv_wb
   c_second_recur :
   cover property (@(posedge i_clk)
     i_rst_n && wd_fire && (writes_r[wd_key] != '0) && recur_r[wd_key]);
+`endif
 `else
   // ---------------------------------------------------------------------------
   // Concurrent form for simulation

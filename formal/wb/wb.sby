@@ -5,6 +5,7 @@
 [tasks]
 order
 mem
+mem_reach
 cover
 
 [options]
@@ -12,6 +13,8 @@ order: mode bmc
 order: depth 33
 mem: mode bmc
 mem: depth 26
+mem_reach: mode cover
+mem_reach: depth 26
 cover: mode cover
 cover: depth 34
 timeout 2700
@@ -22,6 +25,7 @@ smtbmc yices
 [script]
 order: read_slang -D FORMAL -D FV_WRITE_LATE dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
 mem: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
+mem_reach: read_slang -D FORMAL -D FV_MEM_REACH dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
 cover: read_slang -D FORMAL -D FV_DIRECTED dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
 prep -top fv_wb
 # Map to single-bit cells so that the data lanes that no property reads
