@@ -427,23 +427,40 @@ module fv_part
   assert property (@(posedge i_clk) !lr_live || (CNT_W'(list_rd_data) < nrows_r[lr_buf]));
 
   // no row sits at two list positions, so with the count each row has one owner
+`ifndef FV_COUNT_ONLY
   a_one_owner :
   assert property (@(posedge i_clk)
     !(lr_live && kept_r[lr_buf]
       && ((kept_cluster_r[lr_buf] != lr_cluster)
           || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
     || (kept_row_r[lr_buf] != list_rd_data));
+`endif
 
+  // ---------------------------------------------------------------------------
+  // Covers
+  // ---------------------------------------------------------------------------
+`ifdef FV_REACH
+  // Triggers of the properties: an offer, a list read, and a second list
+  // position of a buffer read while another one is kept. part:count leaves
+  // out a_one_owner and its trigger, which lie past its depth.
   c_out_offered :
   cover property (@(posedge i_clk) i_rst_n && out_valid);
-
   c_list_live :
   cover property (@(posedge i_clk) lr_live);
+`ifndef FV_COUNT_ONLY
+  c_list_pair :
+  cover property (@(posedge i_clk)
+    lr_live && kept_r[lr_buf]
+    && ((kept_cluster_r[lr_buf] != lr_cluster) || (kept_index_r[lr_buf] != lr_addr_r[2].index)));
+`endif
+`endif
 
+`ifdef FV_CARRY
   c_carry_checked :
   cover property (@(posedge i_clk)
     lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
     && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])));
+`endif
 `else
   // ---------------------------------------------------------------------------
   // Concurrent form for simulation

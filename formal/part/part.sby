@@ -1,23 +1,41 @@
 # =============================================================================
-# part.sby : dsk_part row ownership proof
+# part.sby : dsk_part row ownership proof and covers
 # =============================================================================
 
 [tasks]
+count
+count_reach
 owner
-cover
+reach
+carry
 
 [options]
+count: mode bmc
+count: depth 24
+count_reach: mode cover
+count_reach: depth 24
 owner: mode bmc
-owner: depth 24
-cover: mode cover
-cover: depth 45
-timeout 2700
+owner: depth 27
+reach: mode cover
+reach: depth 27
+carry: mode cover
+carry: depth 45
+~carry: timeout 2700
+carry: timeout 7200
 
 [engines]
-smtbmc yices
+count: smtbmc yices
+count_reach: smtbmc yices
+owner: smtbmc yices
+reach: smtbmc yices
+carry: btor btormc
 
 [script]
-read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+owner: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
+carry: read_slang -D FORMAL -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_argmin.sv dsk_part_bank2.sv dsk_part_gain.sv dsk_part_raddr.sv dsk_part_walk.sv dsk_part_seed.sv dsk_part_left.sv dsk_part_refine.sv dsk_part_engine.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 
 [files]
