@@ -494,7 +494,17 @@ module fv_sched
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-`ifndef FV_BOUND_ONLY
+`ifdef FV_ONCE_ONE
+  // The rules below as one assertion, because btormc checks every
+  // assertion on its own at every step.
+  a_issue_once :
+  assert property (@(posedge i_clk)
+    !i_rst_n || (((mac_pop & ~(mac_ok & mac_fresh)) == '0)
+                 && !(mac_pop[0] && mac_pop[1] && (mac_par[0] == mac_par[1])
+                      && (mac_rec[0] == mac_rec[1]))
+                 && ((wend_valid & ~wend_all) == '0)));
+`elsif FV_BOUND_ONLY
+`else
   // a MAC names one valid nonzero of its window, on the cluster owning its row
   a_mac_valid_0 :
   assert property (@(posedge i_clk) !(i_rst_n && mac_pop[0]) || mac_ok[0]);
@@ -524,9 +534,59 @@ module fv_sched
   assert property (@(posedge i_clk) !i_rst_n || (late == '0));
 `endif
 
+`ifdef FV_REACH
+  // ---------------------------------------------------------------------------
+  // Triggers of the issue properties
+  // ---------------------------------------------------------------------------
+  // A MAC on each cluster, two in one cycle, a MAC of a window with a
+  // nonzero already issued, and a WEND of a cluster that owns a nonzero
+  logic [N_CLUSTERS-1:0] owns;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      owns[c] = 1'b0;
+      for (int n = 0; n < WINDOW_NNZ; n++) begin
+        if ((n < 32'(nnz_r[op[c].wpar]))
+            && (row_cl_r[op[c].wpar][rec_row_r[op[c].wpar][n]] == CLI_W'(c))) begin
+          owns[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_mac_0 :
+  cover property (@(posedge i_clk) i_rst_n && mac_pop[0]);
+  c_mac_1 :
+  cover property (@(posedge i_clk) i_rst_n && mac_pop[1]);
+  c_mac_both :
+  cover property (@(posedge i_clk) i_rst_n && mac_pop[0] && mac_pop[1]);
+  c_mac_again :
+  cover property (@(posedge i_clk)
+    i_rst_n && ((mac_pop[0] && (issued_r[mac_par[0]] != '0))
+                || (mac_pop[1] && (issued_r[mac_par[1]] != '0))));
+  c_wend_owner_0 :
+  cover property (@(posedge i_clk) i_rst_n && wend_valid[0] && owns[0]);
+  c_wend_owner_1 :
+  cover property (@(posedge i_clk) i_rst_n && wend_valid[1] && owns[1]);
+`elsif FV_BOUND_REACH
+  // a window's limit runs out within the depth, whether or not it has ended
+  logic [31:0] span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_r <= '0;
+    end else if (offered_r[0] || (span_r != '0)) begin
+      span_r <= span_r + 1;
+    end
+  end
+
+  c_limit_out :
+  cover property (@(posedge i_clk) i_rst_n && (span_r == limit_r[0]));
+`else
   // reachability of the end of a first window on both clusters
   c_wend_both :
   cover property (@(posedge i_clk) i_rst_n && offered_r[0] && (&wend_seen_r[0]));
+`endif
 `else
   // ---------------------------------------------------------------------------
   // Concurrent form for simulation

@@ -6,27 +6,39 @@
 once
 bound
 cover
+reach
+bound_reach
 
 [options]
 once: mode bmc
-once: depth 25
+once: depth 30
 bound: mode bmc
 bound: depth 32
 cover: mode cover
 cover: depth 32
-once: timeout 2700
+reach: mode cover
+reach: depth 30
+bound_reach: mode cover
+bound_reach: depth 32
+once: timeout 4800
 bound: timeout 4800
 cover: timeout 1500
+reach: timeout 4800
+bound_reach: timeout 1500
 
 [engines]
-once: smtbmc yices
+once: btor btormc
 bound: btor btormc
 cover: btor btormc
+reach: btor btormc
+bound_reach: btor btormc
 
 [script]
-once: read_slang -D FORMAL dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+once: read_slang -D FORMAL -D FV_ONCE_ONE dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 bound: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 
 [files]
