@@ -3,36 +3,52 @@
 # =============================================================================
 
 FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
-                 wb:order wb:mem wb:cover \
-                 part:owner part:cover \
+                 wb:order wb:mem \
+                 part:count part:owner part:carry \
                  sched:once sched:bound sched:cover \
                  coord:idle coord:cover
 FORMAL_RUNS   := $(subst :,-,$(FORMAL_PROOFS))
 FORMAL_JOBS   ?= 1
 
 # -----------------------------------------------------------------------------
+# Reach tasks
+# -----------------------------------------------------------------------------
+# A bounded proof names a cover task of the same .sby file that covers the
+# trigger of each of its assertions. The cover task runs after the proof at
+# the proof's depth, and the proof passes only when sby passes both, so a
+# depth that no longer reaches a trigger fails. A proof that fails skips
+# its reach task.
+FORMAL_REACH_axi-read    := read_reach
+FORMAL_REACH_axi-write   := write_reach
+FORMAL_REACH_axi-reset   := reset_reach
+FORMAL_REACH_wb-order    := cover
+FORMAL_REACH_wb-mem      := mem_reach
+FORMAL_REACH_part-count  := count_reach
+FORMAL_REACH_part-owner  := reach
+FORMAL_REACH_sched-once  := reach
+FORMAL_REACH_sched-bound := bound_reach
+
+# -----------------------------------------------------------------------------
 # CI depths
 # -----------------------------------------------------------------------------
-# make formal-ci runs every proof at the depth below instead of the depth of
-# its .sby file, two at a time, with a shorter solver time-out. A proof left
-# out here keeps its full depth. A cover task whose CI depth is short of one
-# of its covers names the covers it must reach, and passes only when sby
-# reports each of them reached and no assertion failed.
+# make formal-ci runs every proof in FORMAL_CI_RUNS at the depth below instead
+# of the depth of its .sby file, two at a time, with a shorter solver
+# time-out. A proof left out here keeps its full depth. The proofs in
+# FORMAL_CI_SKIP take too long for CI at a depth that reaches their
+# triggers and run in make formal only.
 FORMAL_CI_JOBS    ?= 2
 FORMAL_CI_TIMEOUT ?= 600
 
 FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
 FORMAL_CI_DEPTH_wb-mem      := 24
-FORMAL_CI_DEPTH_part-cover  := 24
-FORMAL_CI_DEPTH_sched-once  := 21
-FORMAL_CI_DEPTH_sched-bound := 24
 
-FORMAL_CI_COVERS_part-cover := c_out_offered c_list_live
+FORMAL_CI_SKIP := part:owner part:carry sched:once sched:bound
 
 # longest first, so that two jobs finish close together
-FORMAL_CI_RUNS := wb-order part-cover sched-once part-owner sched-cover \
-                  $(filter-out wb-order part-cover sched-once part-owner sched-cover,$(FORMAL_RUNS))
+FORMAL_CI_LONG := wb-order part-count sched-cover
+FORMAL_CI_RUNS := $(FORMAL_CI_LONG) \
+                  $(filter-out $(FORMAL_CI_LONG) $(subst :,-,$(FORMAL_CI_SKIP)),$(FORMAL_RUNS))
 
 ifeq ($(FORMAL_CI),1)
   FORMAL_BUILD := $(BUILD)/formal-ci
@@ -41,62 +57,64 @@ else
 endif
 
 # -----------------------------------------------------------------------------
-# One proof: formal_one UNIT TASK CI_DEPTH CI_COVERS
+# One proof: formal_one UNIT TASK CI_DEPTH REACH
 # -----------------------------------------------------------------------------
 # Prints one line with mode, depth, status and wall time and keeps it in
 # <unit>_<task>.result. A failed, errored, timed-out or undecided proof
-# returns non-zero, and so does a proof whose status cannot be read. In a
-# CI run the .sby file is copied with the task's depth and every time-out
-# replaced.
+# returns non-zero, and so does a proof whose status cannot be read or whose
+# reach task does not pass. In a CI run the .sby file is copied with the
+# task's depth and every time-out replaced.
 define formal_one
-  unit=$(1); task=$(2); covers="$(4)"; \
+  unit=$(1); task=$(2); reach=$(4); \
   dir=$(FORMAL_BUILD)/$${unit}_$${task}; \
-  mkdir -p $(FORMAL_BUILD); rm -rf $$dir $$dir.result; \
+  mkdir -p $(FORMAL_BUILD); rm -rf $$dir $$dir.result $$dir.reach $$dir.reach.sby; \
   sby=formal/$$unit/$$unit.sby; \
   if [ "$(FORMAL_CI)" = 1 ]; then \
-    sed -E -e 's/^(([a-z]+: )?timeout) [0-9]+$$/\1 $(FORMAL_CI_TIMEOUT)/' \
+    sed -E -e 's/^(([~a-z_]+: )?timeout) [0-9]+$$/\1 $(FORMAL_CI_TIMEOUT)/' \
       $(if $(3),-e "s/^$$task: depth [0-9]+$$/$$task: depth $(3)/") \
       $$sby > $$dir.sby; \
     sby=$$dir.sby; \
   fi; \
-  start=$$(date +%s); \
-  sby -f $$sby $$task -d $$dir > $$dir.log 2>&1; \
-  seconds=$$(( $$(date +%s) - start )); \
-  result=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1); \
-  [ -n "$$result" ] || result=ERROR; \
-  note=; \
-  if [ -n "$$covers" ] && { [ "$$result" = PASS ] || [ "$$result" = FAIL ]; }; then \
-    result=PASS; note=" reached:"; \
-    grep -Eq "Assert( .*)? failed" $$dir.log && result=FAIL; \
-    for cover in $$covers; do \
-      if grep -Eq "Reached cover statement in step [0-9]+ at .*: $$cover( |$$)" $$dir.log; then \
-        note="$$note $$cover"; else result=FAIL; fi; \
-    done; \
-  fi; \
   mode=$$(awk -v t="$$task:" '$$1 == t && $$2 == "mode" { print $$3 }' $$sby); \
   depth=$$(awk -v t="$$task:" '$$1 == t && $$2 == "depth" { print $$3 }' $$sby); \
   [ -n "$$depth" ] || depth=none; \
-  printf 'formal %-16s %-6s depth %-4s %-8s %6d s%s\n' \
+  start=$$(date +%s); \
+  sby -f $$sby $$task -d $$dir > $$dir.log 2>&1; \
+  result=$$(head -n 1 $$dir/status 2>/dev/null | cut -d ' ' -f 1); \
+  [ -n "$$result" ] || result=ERROR; \
+  note=; \
+  if [ -n "$$reach" ] && [ "$$result" = PASS ]; then \
+    sed -E -e "s/^$$reach: depth [0-9]+$$/$$reach: depth $$depth/" $$sby > $$dir.reach.sby; \
+    sby -f $$dir.reach.sby $$reach -d $$dir.reach > $$dir.reach.log 2>&1; \
+    reached=$$(head -n 1 $$dir.reach/status 2>/dev/null | cut -d ' ' -f 1); \
+    [ -n "$$reached" ] || reached=ERROR; \
+    note=" reach $$reach $$reached"; \
+    [ "$$reached" = PASS ] || result=UNREACHED; \
+  elif [ -n "$$reach" ]; then \
+    note=" reach $$reach not run"; \
+  fi; \
+  seconds=$$(( $$(date +%s) - start )); \
+  printf 'formal %-16s %-6s depth %-4s %-9s %6d s%s\n' \
     "$$unit:$$task" "$$mode" "$$depth" "$$result" "$$seconds" "$$note" | tee $$dir.result; \
   [ "$$result" = PASS ]
 endef
 
 # -----------------------------------------------------------------------------
-# Summary: formal_summary NAME
+# Summary: formal_summary NAME RUNS
 # -----------------------------------------------------------------------------
 # Lists every proof in order. A proof without a result line counts as failed.
 define formal_summary
   failed=0; \
   echo "$(1) summary:"; \
-  for run in $(FORMAL_RUNS); do \
+  for run in $(2); do \
     file=$(FORMAL_BUILD)/$${run/-/_}.result; \
     if [ -s $$file ]; then cat $$file; else echo "formal $${run/-/:} no result"; fi; \
     [ -s $$file ] && [ "$$(awk '{ print $$6 }' $$file)" = PASS ] || failed=$$((failed + 1)); \
   done; \
   if [ $$failed -ne 0 ]; then \
-    echo "$(1): $$failed of $(words $(FORMAL_PROOFS)) proofs did not pass"; exit 1; \
+    echo "$(1): $$failed of $(words $(2)) proofs did not pass"; exit 1; \
   fi; \
-  echo "$(1): all $(words $(FORMAL_PROOFS)) proofs passed"
+  echo "$(1): all $(words $(2)) proofs passed"
 endef
 
 # -----------------------------------------------------------------------------
@@ -109,7 +127,7 @@ formal:
 	@rm -f $(BUILD)/formal/*.result; \
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) FORMAL_CI=0 \
 	  $(addprefix formal-,$(FORMAL_RUNS)) 2> /dev/null; \
-	$(MAKE) --no-print-directory FORMAL_CI=0 formal-summary NAME=formal
+	$(MAKE) --no-print-directory FORMAL_CI=0 formal-summary NAME=formal RUNS="$(FORMAL_RUNS)"
 
 formal-ci:
 	@rm -f $(BUILD)/formal-ci/*.result; \
@@ -117,16 +135,17 @@ formal-ci:
 	$(MAKE) --no-print-directory -k -j$(FORMAL_CI_JOBS) FORMAL_CI=1 \
 	  $(addprefix formal-,$(FORMAL_CI_RUNS)) 2> /dev/null; \
 	echo "formal-ci: $$(( $$(date +%s) - start )) s wall"; \
-	$(MAKE) --no-print-directory FORMAL_CI=1 formal-summary NAME=formal-ci
+	echo "formal-ci: not run, $(FORMAL_CI_SKIP) (make formal only)"; \
+	$(MAKE) --no-print-directory FORMAL_CI=1 formal-summary NAME=formal-ci RUNS="$(FORMAL_CI_RUNS)"
 
 .PHONY: formal-summary
 formal-summary:
-	@$(call formal_summary,$(NAME))
+	@$(call formal_summary,$(NAME),$(RUNS))
 
 # make formal-sched-bound runs the proof sched:bound alone
 .PHONY: $(addprefix formal-,$(FORMAL_RUNS))
 $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
-	@proof=$*; $(call formal_one,$${proof%%-*},$${proof#*-},$(if $(filter 1,$(FORMAL_CI)),$(FORMAL_CI_DEPTH_$*)),$(if $(filter 1,$(FORMAL_CI)),$(FORMAL_CI_COVERS_$*)))
+	@proof=$*; $(call formal_one,$${proof%%-*},$${proof#*-},$(if $(filter 1,$(FORMAL_CI)),$(FORMAL_CI_DEPTH_$*)),$(FORMAL_REACH_$*))
 
 # -----------------------------------------------------------------------------
 # Mutant equivalence: make equiv-M17
