@@ -569,19 +569,27 @@ module fv_sched
   c_wend_owner_1 :
   cover property (@(posedge i_clk) i_rst_n && wend_valid[1] && owns[1]);
 `elsif FV_BOUND_REACH
-  // a window's limit runs out within the depth, whether or not it has ended
+  // The first window's limit runs out within the depth, whether or not the
+  // window has ended. The count starts at its offer, as age_r does.
+  logic        counting_r;
   logic [31:0] span_r;
+  logic [31:0] span_limit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      span_r <= '0;
-    end else if (offered_r[0] || (span_r != '0)) begin
+      counting_r <= 1'b0;
+      span_r     <= '0;
+    end else if (counting_r) begin
       span_r <= span_r + 1;
+    end else if (i_part_valid && !offered_r[cur_buf]) begin
+      counting_r   <= 1'b1;
+      span_r       <= 1;
+      span_limit_r <= BOUND_BASE + BOUND_NNZ * 32'(i_nnz) + carry_over;
     end
   end
 
   c_limit_out :
-  cover property (@(posedge i_clk) i_rst_n && (span_r == limit_r[0]));
+  cover property (@(posedge i_clk) i_rst_n && counting_r && (span_r == span_limit_r + 1));
 `else
   // reachability of the end of a first window on both clusters
   c_wend_both :
