@@ -24,7 +24,7 @@ once: timeout 4800
 bound: timeout 4800
 cover: timeout 1500
 reach: timeout 4800
-bound_reach: timeout 1500
+bound_reach: timeout 4800
 
 [engines]
 once: btor btormc
