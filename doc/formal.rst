@@ -18,10 +18,23 @@ forms that Yosys accepts. Yosys reads the design with ``read_slang``.
 Every task starts from an arbitrary register state with reset asserted
 in the first cycle. Most tasks are bounded model checks or bounded cover
 searches with the ``smtbmc`` engine and the Yices solver, and each states
-its depth. sched:bound and the cover tasks of dsk_sched and dsk_coord use
-the ``btormc`` model checker of Boolector. It reached the scheduler's
-cover in 7 to 9 minutes, where ``smtbmc`` had run into its 45-minute
-limit. coord:idle is an unbounded proof with the PDR engine of ABC.
+its depth. The
+dsk_sched tasks, the cover tasks of dsk_coord and part:carry use the
+``btormc`` model checker of Boolector. It reached the scheduler's cover
+in 7 to 9 minutes, where ``smtbmc`` had run into its 45-minute limit.
+``btormc`` checks every assertion on its own at every step, so
+sched:once states its rules as one assertion (``FV_ONCE_ONE``).
+coord:idle is an unbounded proof with the PDR engine of ABC.
+
+A bounded proof can pass only because its depth ends before anything
+that an assertion checks has happened. Every bounded proof therefore
+names a reach task in ``formal/formal.mk``, a cover task of the same
+``.sby`` file whose covers are the triggers of the proof's assertions
+(for example a MAC operation leaving its queue for the issue-once rules).
+The reach task runs after the proof at the proof's own depth, and sby
+passes a cover task only when every cover is reached. The proof passes
+only when both pass, and its result line names the reach task and its
+status. No result is read from a log.
 
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every
@@ -30,15 +43,15 @@ time (one by default). Each task prints one line with its mode, depth,
 status and wall time as it ends, and a summary lists every task in order.
 The target fails when any task does not pass or leaves no status that
 can be read. ``make formal-<unit>-<task>`` (for example
-``make formal-sched-bound``) runs one task. A task that times out or
-ends undecided counts as failed. ``make formal-ci`` runs the same tasks
-at the reduced depths of section 6 for CI.
+``make formal-sched-bound``) runs one task with its reach task. A task
+that times out or ends undecided counts as failed. ``make formal-ci``
+runs the tasks of section 6 at their CI depths for CI.
 
-The results in section 3 are from one run of
-``make formal FORMAL_JOBS=2`` on four cores of a shared eight-core
+The results in section 3 that no later run replaced are from one run
+of ``make formal FORMAL_JOBS=2`` on four cores of a shared eight-core
 machine under a load of up to 18, so the wall times are long. wb:order
-at the same depth took 757 s there and 208 s in the CI run of section 6
-on two idle cores. The whole run took 72 minutes.
+at the same depth took 757 s there and 208 s in an earlier CI run on
+two idle cores. The whole run took 72 minutes.
 
 2 Configurations
 ================
@@ -91,10 +104,11 @@ property reads.
 
 The table lists every task with its property, depth and the result as
 run. A depth of N checks the assertions in the first N cycles from
-reset. ``make formal`` passed all 14 tasks on the RTL before the record
-copy of dsk_part and the three-stage key index of dsk_sched. On the
-current RTL the dsk_sched and dsk_part tasks were rerun one by one, and
-their rows give those runs.
+reset. ``make formal`` passed all 14 tasks of that time on the RTL
+before the record copy of dsk_part and the three-stage key index of
+dsk_sched. On the current RTL the tasks were rerun one by one, and each
+row gives the run of the task as it now stands, or says that it was not
+rerun.
 
 .. list-table::
    :header-rows: 1
@@ -162,45 +176,55 @@ their rows give those runs.
        merge write of one row: taken while the first merge was in
        flight, for a row moved to the other cluster in the next window
        and for a row drained after its last window and used again in
-       the next one. C reads and writes are answered at once.
+       the next one. C reads and writes are answered at once. This is
+       the reach task of wb:order and runs at its depth.
      - c_row_taken, c_first_read, c_first_write, c_second_write,
        c_second_overlap, c_second_moved, c_second_recur
      - smtbmc yices
-     - 34
-     - PASS, all reached, the second writes at step 32 (55 s)
+     - 33
+     - PASS, all reached, the second writes at step 32 (55 s at
+       depth 34)
+   * - part:count
+     - The cluster row counts add up to the window's row count, and
+       every list entry is a row of its window.
+     - a_row_count, a_entry_row
+     - smtbmc yices
+     - 24
+     - PASS at the CI depth (1,948 s with its reach task, under a
+       machine load of about 25). The same assertions passed at depth
+       24 in 225 s as part of the earlier part:owner.
    * - part:owner
-     - The cluster row counts add up to the window's row count, every
-       list entry is a row of its window, and no row sits at two row-list
+     - The properties of part:count, and no row sits at two row-list
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
      - smtbmc yices
-     - 24
-     - PASS (225 s). The depth went from 20 to 23 when dsk_part gained
-       register stages, and to 24 when the harness began to fill its
-       buffer through the record tap, so that list reads of the first
-       window stay in reach.
-   * - part:cover
-     - A window is offered, a row-list entry of a finished window is read,
-       and a carried row is read back while the previous window's owner of
+     - 27
+     - PASS (2,559 s). This run and the run of its reach covers were made
+       from copies of the harness before its covers were regrouped,
+       with the same assertions and covers.
+   * - part:carry
+     - A carried row is read back while the previous window's owner of
        its row is known.
-     - c_out_offered, c_list_live, c_carry_checked
-     - smtbmc yices
+     - c_carry_checked
+     - btor btormc
      - 45
-     - Not passed on the current RTL. c_out_offered and c_list_live are
-       reached at steps 21 and 22, and a run stopped at step 41 after 28
-       minutes had not reached c_carry_checked, so at depth 45 the task
-       is expected to fail unless the cover lies in steps 42 to 44. On
-       the earlier RTL it passed, reached at steps 20, 21 and 41
-       (1,403 s).
+     - PASS, reached at ``btormc`` bound 41, that is cycle 40
+       (``make formal-part-carry``, 4,521 s under a machine load of
+       about 25). An earlier run with a time-out of 2,700 s stopped at
+       bound 40, and the task's time-out is now 7,200 s.
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
        issued twice. When a cluster's WEND leaves its queue, every
        nonzero of that cluster's rows in the window has issued.
-     - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
-     - smtbmc yices
-     - 25
-     - PASS (669 s)
+     - a_issue_once, the conjunction of a_mac_valid_0/1,
+       a_mac_once_0/1, a_mac_once_x and a_wend_all_0/1
+     - btor btormc
+     - 30
+     - Not completed. A run under a machine load of about 25 found no
+       counterexample through bound 25 (cycles 0 to 24) and was
+       stopped after 75 minutes in bound 26. So no run has yet checked
+       a MAC operation of the current RTL (section 7).
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -210,8 +234,10 @@ their rows give those runs.
      - a_issue_bound
      - btor btormc
      - 32
-     - PASS (1,082 s). Only a one-nonzero first window can run out
-       of its limit within the depth (section 5).
+     - PASS (1,082 s) before the reach task was added, and not rerun.
+       The reach task reaches the end of the first limit at bound 31.
+       The depth checks the limit of a first window of one nonzero
+       only (section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
@@ -339,98 +365,151 @@ its environment and what it leaves out.
 =============================
 
 A bounded proof says nothing about behaviour that first appears after
-its depth. Each unit therefore has a cover task, and the table gives the
-first step at which its cover statements were reached.
+its depth. The table gives, for each bounded proof, its reach task, the
+covers of that task and the first step at which each was reached. A step
+of N is the cycle N after reset in ``smtbmc`` traces. In ``btormc``
+traces a clocked assertion or cover is reported one step after the cycle
+whose values it samples, so a task of depth N sees the harness state of
+cycles 0 to N - 2 there.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cover
+   * - Proof
+     - Reach task and covers
      - First reached
-     - Consequence for the proofs
-   * - axi: c_ar_page_base, c_r_last, c_w_last
-     - steps 5, 6 and 7
-     - The read proof (depth 16) and the write proof (depth 13) see
-       whole multi-beat bursts on both channels.
-   * - wb: c_row_taken, c_first_read, c_first_write
-     - steps 2, 10 and 19
-     - wb:mem (depth 26) sees first merges written and the C reads that
-       follow them, but no second merge of a row.
-   * - wb: c_second_write, c_second_overlap, c_second_moved,
-       c_second_recur
-     - step 32
-     - wb:order (depth 33) checks two merges of one row, including a
-       second partial taken while the first merge is in flight, for a
-       moved row and for a row used again after it drained.
-   * - part: c_out_offered, c_list_live, c_carry_checked
-     - steps 20, 21 and 41
-     - A window is offered at step 20 and its first row-list entry read
-       at step 21, so part:owner (depth 23) sees list reads of the first
-       window only in its last two steps. A window at this size takes the deadline's
-       shortcut (T of 8 to a few hundred cycles cuts the seed early), so
-       the proof covers the load, leftover and list passes more than the
-       seed and refinement.
-   * - sched: c_wend_both
-     - step 29 (28 before the three-stage key index)
-     - A first WEND on both clusters needs 29 steps, so sched:once at
-       depth 25 sees at most the first MAC operations of a first
-       window, and no second window. In the ``btormc`` traces a clocked
-       assertion or cover is reported one step after the cycle whose
-       values it samples, so a task of depth N sees the harness state of
-       cycles 0 to N - 2 after reset. sched:bound at depth 32 can fail
-       only for a first window of one nonzero offered in cycle 1, whose
-       limit of 28 cycles runs out in cycle 30. A depth of 38 would
-       reach first windows of up to three nonzeros (limits of 31 and 34
-       cycles). The limit of a second window runs out in cycle 55 at
-       the earliest, so no second window is checked. A copy of the harness with a base of 20
-       cycles instead of 25 fails at step 26, so a_issue_bound is not
-       vacuous.
-   * - coord: c_elem_after_flush
-     - step 6
-     - The stream can offer an element six cycles after reset, so
-       a_idle_quiet is not vacuous. It fails at once when the idle span
-       is dropped from the assertion.
+   * - axi:read
+     - read_reach: a held ARVALID of a multi-beat read (c_ar_held), a
+       read issued while another ID owes beats (c_ar_while_owed), and a
+       last read beat while a request is held (c_r_last_owed)
+     - steps 6, 6 and 7
+   * - axi:write
+     - write_reach: held AWVALID and WVALID (c_aw_held, c_w_held), the
+       last beat of a multi-beat burst (c_w_multi_last)
+     - steps 6, 8 and 9
+   * - axi:reset
+     - reset_reach: reset held for a second cycle (c_reset_held)
+     - step 2
+   * - wb:order
+     - cover, the covers of wb:cover, under the memory timing of
+       wb:cover
+     - steps 2, 10 and 19, the second writes at step 32
+   * - wb:mem
+     - mem_reach: a later partial of a row held while its earlier merge
+       is open (c_held_behind_merge), a merge write while a later
+       partial of its row is pending (c_write_with_later), and the C
+       read of a second merge of a row (c_second_read), with the memory
+       free
+     - steps 11, 19 and 23
+   * - part:count
+     - count_reach: a window offered (c_out_offered), a row-list entry
+       of a finished window read (c_list_live)
+     - steps 21 and 22
+   * - part:owner
+     - reach: the covers of count_reach, and a second list position of a
+       window read while another one is kept (c_list_pair)
+     - steps 21 and 22 (from count_reach), c_list_pair at step 26
+   * - sched:once
+     - reach: a MAC operation leaving each cluster's queue (c_mac_0,
+       c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
+       window with a nonzero already issued (c_mac_again), and a WEND
+       of a cluster that owns a nonzero of its window (c_wend_owner_0,
+       c_wend_owner_1)
+     - Not completed. The first MAC operation is reached at ``btormc``
+       bound 26 (a cover run of an earlier harness copy). The reach
+       task reached no cover through bound 25 and hit its time-out of
+       4,800 s on the loaded machine.
+   * - sched:bound
+     - bound_reach: the cycle in which the limit of window 0 runs out,
+       whether or not the window has ended (c_limit_out)
+     - ``btormc`` bound 31, that is cycle 30. The run hit its time-out
+       of 1,500 s while it wrote the trace, and the time-out is now
+       4,800 s.
 
+The AXI proofs see whole multi-beat bursts on both channels from step 9.
+The wb properties can fail only once a later merge of a row is waiting
+for an earlier one. Under free memory timing that state is reached at
+step 11, and the C read of a second merge at step 23, so wb:mem at its
+CI depth of 24 checks both. The write of a second merge (step 32 under
+the timing of wb:cover) lies beyond wb:mem at any depth that was run.
 With the memory free, steps 23, 24 and 25 of wb:mem took about 13, 44
-and 84 s in the run of section 3, doubling at each step, so a run to the
-second merge of a row (step 32) was not attempted. That merge is checked
+and 84 s in the run of section 3, doubling at each step, so a run to
+step 32 was not attempted, and the write of a second merge is checked
 only under the memory timing of wb:order. A copy of dsk_wb in which
 every row starts its merge at once, without its ticket, fails
 a_read_after_write at step 13 under the memory timing of wb:cover.
 
-sched:once passed steps 0 to 24 (depth 25) on the scheduler with
-resident rows, and steps 23 and 24 took about 6 and 8 minutes. A cover
-of the first MAC operation, added to a copy of the harness and searched
-by ``btormc`` in the environment of sched:cover, was first reached at
-bound 25, and a second MAC operation at bound 26. With the one-step
-offset of ``btormc`` the first MAC operation can leave its queue in
-cycle 24 at the earliest, so sched:once at depth 25 checks
-a_mac_valid, a_mac_once and a_mac_once_x on the first MAC operation
-of a first window at most, and no depth below 25 reaches a MAC
-operation in that environment.
+A window of dsk_part at this size takes the deadline's shortcut (T of 8
+to a few hundred cycles cuts the seed early), so the part proofs cover
+the load, leftover and list passes more than the seed and refinement.
+The first window is offered at step 21 and a second list position is
+read at step 26, because two rows take longer to place than one. So
+a_one_owner needs part:owner at depth 27, and part:count at depth 24
+checks the other two assertions on the first window's lists.
+
+The first MAC operation of dsk_sched leaves its queue at ``btormc``
+bound 26, that is in cycle 25 after reset. A window offered in cycle 1
+is taken in cycle 1, its first key leaves in cycle 6, the clusters start
+in cycle 7, the first list read is in cycle 11 and its row read in cycle
+13, and the first MAC operation follows the key index, the resident
+directory and the record read. No harness input shortens this path: the
+offer is in the first cycle after reset, and the read latencies are
+those of the window buffer. sched:once at its earlier depth of 25 had
+therefore checked no MAC operation at all on the current RTL, and its
+depth is now 30.
+
+sched:bound at depth 32 can fail only for a first window of one
+nonzero offered in cycle 1, whose limit of 28 cycles runs out in cycle
+30. The bound that it checks is therefore 28 cycles from the offer to
+the last WEND for that window, and nothing of the per-nonzero term or of
+second windows. A depth of 38 would reach first windows of up to three
+nonzeros (limits of 31 and 34 cycles), and the limit of a second window
+runs out in cycle 55 at the earliest. A copy of the harness with a base
+of 20 cycles instead of 25 fails at step 26, so a_issue_bound is not
+vacuous. The simulation form of section 9 checks the whole limit, with
+its per-nonzero term, on every window of every top-level case.
+
+coord:idle is unbounded. coord:cover reaches c_elem_after_flush at step
+6, so the stream can offer an element six cycles after reset, and
+a_idle_quiet fails at once when the idle span is dropped from the
+assertion.
 
 6 CI run
 ========
 
-``make formal-ci`` runs every task of ``make formal`` in
-``$(BUILD)/formal-ci``, two at a time with the longest first, and fails
-when any task does not pass or leaves no status that can be read. For
-each task it copies the ``.sby`` file into the build folder with the
-CI depth in place of the full depth and a solver time-out of 600 s. The
-CI depths are set in ``formal/formal.mk`` and keep the run to about 8
-minutes on two cores. part:cover at depth 24 reaches two of its three
-covers (c_out_offered at step 21 and c_list_live at step 22 on the
-current RTL), so sby reports it as failed. For that task alone the target
-reads the sby log and passes the task when c_out_offered and
-c_list_live are reported reached and no assertion failed.
+``make formal-ci`` runs the tasks of the table below in
+``$(BUILD)/formal-ci``, two at a time with the longest first, each
+followed by its reach task at the same depth. It fails when a task or
+its reach task does not pass or leaves no status that can be read. For
+each task it copies the ``.sby`` file into the build folder with the CI
+depth in place of the full depth and a solver time-out of 600 s. The CI
+depths are set in ``formal/formal.mk``.
 
-The run below, on the current RTL, took 530 s of wall time on two cores
-of the shared machine (``taskset -c 0,1 make formal-ci``) while other
-jobs ran on the other cores, and the task times add up to 1,013 s. The
-table gives each task's CI depth beside its full depth, its result and
-time in that run, and what the CI depth can show. sched:once and sched:bound cannot show their properties at their
-CI depths, so issue-once and the issue bound are checked by
-``make formal`` only.
+Four tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
+``make formal`` only, because no depth that reaches their triggers fits
+the time of a CI run:
+
+- part:owner. a_one_owner is first triggered at step 26 (section 5),
+  and at depth 27 the proof ran for 43 minutes under the load of the runs below. part:count checks the
+  other two assertions in CI.
+- part:carry, whose cover is reached in cycle 40 after a search of
+  75 minutes.
+- sched:once. The first MAC operation leaves its queue in cycle 25 and
+  the WEND of an owning cluster later, so the proof needs depth 30.
+- sched:bound. The first limit runs out in cycle 30, which needs depth
+  32, where the proof took 1,082 s.
+
+So issue-once and the issue bound are proved by ``make formal`` only,
+and in CI they are checked by the simulation forms of section 9, which
+run in every top-level case.
+
+The table gives each task's CI depth beside its full depth, and the
+result and time of its CI-style single run
+(``make formal-<unit>-<task> FORMAL_CI=1``, reach task included). The
+runs were made one at a time on the current RTL while the shared
+eight-core machine ran at a load of 20 to 27, so the times are several
+times those of an idle machine. The tasks marked "not rerun" are
+unchanged and give the earlier CI run of 530 s on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -443,87 +522,62 @@ CI depths, so issue-once and the issue bound are checked by
    * - axi:read
      - 16
      - 14
-     - PASS (40 s)
-     - Whole read bursts, which end from step 6. Fewer IDs are in use
-       than at depth 16.
+     - PASS (455 s)
+     - read_reach as in section 5
    * - axi:write
      - 13
      - 12
-     - PASS (55 s)
-     - Whole write bursts, which end from step 7.
+     - PASS (672 s)
+     - write_reach as in section 5
    * - axi:reset
      - 4
      - 4
-     - PASS (5 s)
-     - As ``make formal``.
+     - PASS (101 s)
+     - reset_reach as in section 5
    * - axi:cover
      - 16
      - 16
-     - PASS (18 s)
+     - not rerun, PASS (18 s)
      - As ``make formal``.
    * - wb:order
      - 33
      - 33
-     - PASS (187 s)
-     - As ``make formal``, including second merges of a row.
+     - TIMEOUT at the CI time-out of 600 s. Rerun with a time-out of
+       3,000 s: PASS (1,232 s, of which the reach task 35 s)
+     - wb:cover as its reach task, the second writes at step 32
    * - wb:mem
      - 26
      - 24
-     - PASS (20 s)
-     - First merges and the C reads after them. As at depth 26, no
-       second merge of a row is reached.
-   * - wb:cover
-     - 34
-     - 34
-     - PASS (26 s)
-     - As ``make formal``.
-   * - part:owner
+     - PASS (223 s)
+     - mem_reach, all three covers by step 23
+   * - part:count
      - 24
      - 24
-     - PASS (120 s)
-     - As ``make formal``.
-   * - part:cover
-     - 45
-     - 24
-     - PASS, c_out_offered and c_list_live reached (134 s)
-     - c_carry_checked is not searched. On the current RTL it was not
-       reached by step 41 in a run that was stopped there.
-   * - sched:once
-     - 25
-     - 21
-     - PASS (113 s)
-     - Cannot show its property. No MAC operation leaves its queue
-       before cycle 24 (section 5), so a_mac_valid, a_mac_once and
-       a_mac_once_x cannot fail, and a_wend_all meets only clusters that
-       own no row of the window.
-   * - sched:bound
-     - 32
-     - 24
-     - PASS (83 s)
-     - Cannot show its property. The first limit runs out in cycle 30
-       (section 5), so a_issue_bound cannot fail below depth 32. The
-       task still fails CI when it no longer builds.
+     - TIMEOUT at the CI time-out of 600 s. Rerun with a time-out of
+       3,000 s: PASS (1,948 s, of which the reach task 890 s)
+     - count_reach as in section 5
    * - sched:cover
      - 32
      - 32
-     - PASS (200 s)
-     - As ``make formal``.
+     - not rerun, PASS (200 s)
+     - As ``make formal``. The harness text changed only in branches
+       that this task does not compile.
    * - coord:idle
      - unbounded
      - unbounded
-     - PASS (1 s)
+     - not rerun, PASS (1 s)
      - As ``make formal``.
    * - coord:cover
      - 24
      - 24
-     - PASS (1 s)
+     - not rerun, PASS (1 s)
      - As ``make formal``.
 
 7 Findings
 ==========
 
-The table lists the proofs that do not pass, each reduced to its
-shortest case.
+The table lists the proofs that do not pass or that passed without
+checking anything, each reduced to its shortest case.
 
 .. list-table::
    :header-rows: 1
@@ -547,6 +601,19 @@ shortest case.
      - The property, not the RTL: acceptance waits for an idle
        dsk_sched by design. The limit now carries over the open
        window's remaining limit.
+   * - sched:once at depth 25
+     - Passed on the current RTL, but its first MAC operation leaves
+       its queue in cycle 25, so the depth of 25 (cycles 0 to 24)
+       checked no MAC operation and no WEND of a cluster that owns a
+       nonzero.
+     - The three-stage key index added a cycle to the path that the
+       depth had been set for. The reach task now fails such a depth.
+   * - part:owner at depth 24, part:cover
+     - a_one_owner was never triggered, because a second list position
+       of a window is first read at step 26. part:cover passed in CI
+       on a reading of its log.
+     - part:count at depth 24 and part:owner at depth 27 with reach
+       tasks, section 3.
 
 
 8 Mutant equivalence proofs
@@ -625,13 +692,301 @@ forms are not run in Verilator. They were parsed with
 warning and fv_sched gives one warning of its own (PROCASSINIT on
 ``started_r``).
 
-What runs in Verilator are the concurrent assertions at the end of each
-RTL module, which every unit and top-level test compiles with
-``--assert``. The table pairs each proved assertion with the RTL
-assertion that states its rule, as read from the sources. "Same" means
-the RTL assertion states the rule on the unit's own signals, "part"
-means it states a part of the rule, and "none" means that no concurrent
-assertion in the RTL or the testbenches states it.
+9.1 Checkers of the top-level testbench
+---------------------------------------
+
+The proved rules that no RTL assertion states are checked in every
+top-level case by three checkers under ``dv/tb``, which ``tb_top`` binds
+to dsk_top, dsk_sched and dsk_coord. Each checker reads the ports of its
+unit only and keeps its own record of the traffic. A failing assertion
+calls the testbench's failure routine with the assertion's name, so the
+case ends in ``TB FAIL`` with that name as its reason. The properties
+use implication and ``disable iff`` only, without ``or``, ``within`` or
+``[->N]``, which Verilator accepts but does not check.
+
+The table lists the checkers and the ports that each relies on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Ports read
+   * - tb_axi_sva
+     - dsk_top
+     - The AW, W, AR and R handshakes, AWID, AWSIZE, AWBURST, WLAST,
+       BREADY, ARID, ARLEN, ARSIZE, ARBURST, RID, ``i_rst_n``
+   * - tb_sched_check
+     - dsk_sched
+     - ``i_job_start``, ``i_stop``, ``i_flush``, the window hand-over
+       (``i_part_valid``, ``o_part_ready``, ``i_part.win.window``,
+       ``i_part.win.nnz``), the operation queues (``o_op_valid``,
+       ``i_op_ready``, ``o_op.kind``, ``wpar``, ``window``, ``valid``),
+       ``o_key_valid``, ``i_key_ready``, ``i_wend_valid``,
+       ``o_perf_stall_queue``, ``o_perf_stall_slot``
+   * - tb_coord_check
+     - dsk_coord
+     - ``i_job_start``, ``i_flush``, ``o_nz_valid``, ``i_rst_n``
+
+The table lists each property with the proved assertion whose rule it
+states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Rule
+     - Proved by
+   * - sva_reset_quiet
+     - From the second cycle of reset, ARVALID, AWVALID, WVALID, RREADY
+       and BREADY are low.
+     - a_reset_quiet
+   * - sva_ar_id_free
+     - ARVALID never names an ID that still owes read beats.
+     - a_ar_id_free
+   * - sva_ar_size, sva_aw_size
+     - Every AR and AW request has AxSIZE 6 and INCR bursts.
+     - a_ar_size, a_aw_size
+   * - sva_w_after_aw
+     - WVALID is high only while an accepted write address is ahead of
+       the burst's last beat.
+     - a_w_after_aw
+   * - sva_mac_window
+     - A MAC operation leaving a queue belongs to a window that
+       dsk_sched has taken and whose WENDs have not all left.
+     - a_mac_valid_0/1
+   * - sva_issue_once
+     - The products of a window's MAC operations (one per set bit of
+       ``valid``) never exceed the window's nonzero count.
+     - a_mac_once_0/1, a_mac_once_x
+   * - sva_mac_after_wend
+     - No MAC operation of a window leaves a cluster's queue after that
+       cluster's WEND of the window.
+     - a_wend_all_0/1
+   * - sva_wend_all
+     - When the last WEND of a window leaves, exactly the window's
+       nonzero count of products has left.
+     - a_wend_all_0/1, with sva_issue_once
+   * - sva_issue_bound
+     - The last WEND of a window leaves within 25 + 3 x nnz counted
+       cycles of the window's first offer, plus what is left of the
+       limit of the other window if it is still open, as in
+       sched:bound.
+     - a_issue_bound
+   * - sva_idle_quiet
+     - From a reset or a flush until the next job start, ``o_nz_valid``
+       is low.
+     - a_idle_quiet
+
+The simulation forms of the issue rules are weaker than the proofs in
+one respect. The ports carry no nonzero index, and a window can hold two
+nonzeros with the same keys and value, so issue-once is checked as a
+count. A nonzero issued twice while another is never issued is caught
+only by the proof. The WEND rule is checked per window, with every
+cluster's WEND, and per cluster as the absence of MAC operations after
+its WEND.
+
+The issue bound holds in the proof with every consumer always ready, and
+at the top level the row cache, the clusters and the accumulators hold
+dsk_sched back. The checker therefore counts a window's age only in
+cycles in which no queue output and no window key waits for its
+consumer, neither stall report is high, and no WEND that has left its
+queue is still to come back on ``i_wend_valid``. The check stops at
+``i_stop`` until the next flush or job start, because a stopped window
+never ends. At the end of a case the checker prints the windows and
+products it has seen and the least slack of any window against its
+limit (``SCHED CHECK``).
+
+9.2 Faults that fire the checkers
+---------------------------------
+
+Each property was shown to fail on one deliberate fault. The fault was
+applied as a one-line change to a copy of the tree in the build folder,
+the two-cluster top-level testbench was built from the copy, and one
+top-level case was run (``make top-small-<case>``). The table gives the
+fault, the case and the assertion that ended the run. The unmodified
+tree passes the same cases (section 9.3).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault (file, new line)
+     - Case
+     - Assertion fired, ``TB FAIL`` reason
+   * - ``rtl/axi/dsk_axi.sv``, ``assign o_mem_arsize = 3'd5;`` in place
+       of ``SIZE_64B``
+     - fp32_order2_c0_k1_cin
+     - sva_ar_size, ``AXI sva_ar_size: ARSIZE 5 ARBURST 1``
+   * - ``rtl/axi/dsk_axi_rd.sv``, ``assign o_rready = 1'b1;`` in place
+       of ``i_rst_n``
+     - fp32_order2_c0_k1_cin
+     - sva_reset_quiet, ``AXI sva_reset_quiet: master VALID or READY
+       high in reset``
+   * - ``rtl/axi/dsk_axi_rd.sv``, every read issued with ID 0
+       (``ar_push.id = '0;`` in place of ``new_id``), in the
+       three-fault copy below
+     - fp32_order2_c0_k1_cin
+     - sva_ar_id_free, ``AXI sva_ar_id_free: read ID 0 reused while
+       outstanding``
+   * - ``rtl/axi/dsk_axi_wr.sv``, the first beat of a burst no longer
+       waits for its address credit (``&& 1'b1;`` in place of
+       ``&& (mid_r || (aw_credit_r != '0));``)
+     - fp32_order3_c1_k128_backlog
+     - sva_w_after_aw, ``AXI sva_w_after_aw: WVALID with no write
+       address ahead``
+   * - ``rtl/sched/dsk_sched_cluster.sv``, a context stays full after
+       its group is pushed (``grp_full_r[cand] <= 1'b1;``)
+     - fp32_order2_c0_k1_cin
+     - sva_issue_bound, ``sched sva_issue_bound: window parity 0 open
+       746 cycles, limit 745``. The context never asks for its next
+       record, so its row never ends.
+   * - ``rtl/sched/dsk_sched_cluster.sv``, a pushed group keeps its valid
+       bits (``grp_valid_r[cand] <= grp_valid_r[cand];`` in place of
+       ``'0``), in the three-fault copy
+     - int8_order5_c14_k16_zero
+     - sva_issue_once, ``sched sva_issue_once: window 0 issued 242 of
+       240 products``
+   * - ``rtl/sched/dsk_sched_cluster.sv``, the last group of a row leaves
+       as a WEND (``mac_op.kind = ctx_end_r[cand] ? OP_WEND : OP_MAC;``),
+       in the three-fault copy
+     - fp32_order2_c0_k1_cin
+     - sva_mac_after_wend, ``sched sva_mac_after_wend: cluster 0 MAC of
+       window 0 after WEND``
+   * - ``rtl/coord/dsk_coord.sv``, the join stage always valid
+       (``valid_r[0] <= 1'b1;`` in place of ``join_fire``)
+     - fp32_order2_c0_k1_cin
+     - sva_idle_quiet, ``coord sva_idle_quiet: nonzero offered before
+       the job start``
+
+Three first attempts did not reach the checker and are kept here
+because they show where the RTL's own assertions already stand:
+
+- ``.i_take (1'b0)`` on the read ID pool of dsk_axi_rd. The pool never
+  marked an ID busy, and a_rid_busy of dsk_axi_rd fired at the first
+  read response, before any ID was offered again.
+- ``mac_done`` without ``!cand_any`` in dsk_sched_cluster, so that WEND
+  could leave with groups still to issue. a_next_on_active of
+  dsk_sched_cluster fired first.
+- The address-credit fault above on fp32_order2_c0_k1_cin, which
+  passed, because no write address there was held long enough for a
+  beat to overtake it. fp32_order3_c1_k128_backlog, with 30%
+  backpressure, fired.
+
+The fault meant for issue-once, a context that stays full after its
+group is pushed, hung the row instead, so it is listed as the issue
+bound's fault. The ID, issue-once and WEND faults were built into one
+copy to save two builds. Each fault line there is guarded by its own
+plusarg (for example ``$test$plusargs("fault_once") ? grp_valid_r[cand]
+: '0``), each case was run with one plusarg, and the same copy passed
+fp32_order2_c0_k1_cin with none. sva_aw_size, sva_mac_window and
+sva_wend_all were not shown firing on a fault of their own.
+
+9.3 Unmodified tree
+-------------------
+
+The copy of the unmodified tree that the faults were applied to was
+built the same way, and these cases passed on it with every checker in
+place. The ``SCHED CHECK`` line gives the windows that ended, the
+products issued and the least slack of any window against its limit, in
+counted cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Windows
+     - Products
+     - Least slack
+   * - fp32_order2_c0_k1_cin
+     - 1
+     - 240
+     - 537
+   * - fp32_order3_c1_k128_backlog
+     - 11
+     - 700
+     - 130
+   * - int8_order5_c14_k16_zero
+     - 1
+     - 240
+     - 671
+   * - bf16_order3_c02_k512_zero
+     - 3
+     - 125
+     - 168
+   * - fp16_order4_c01_k128_cin
+     - 1
+     - 240
+     - 695
+   * - e4m3_order4_c013_k20_zero
+     - 1
+     - 240
+     - 359
+   * - e5m2_order5_c4_k17_cin
+     - 1
+     - 240
+     - 363
+   * - fp32_order6_c135_k17_cin
+     - 1
+     - 240
+     - 686
+   * - fp32_order3_c1_k512_recur
+     - 4
+     - 512
+     - 375
+   * - resident_evict_return_k512
+     - 6
+     - 192
+     - 87
+   * - resident_moved_row
+     - 4
+     - 537
+     - 378
+   * - move_fp32_k511_ccap_lowbal_seed1
+     - 6
+     - 1,152
+     - 567
+   * - reset_phase_partition
+     - 1
+     - 150
+     - 420
+   * - reset_phase_merge
+     - 3
+     - 416
+     - 367
+   * - abort_traffic_full
+     - 4
+     - 356
+     - 162
+   * - index_err_mode2
+     - 1
+     - 120
+     - 232
+   * - slverr_rd_coord
+     - 1
+     - 120
+     - 205
+
+The hand-written cases script_smoke and csr_first_cycle also passed
+(``make tb-small-case-<case>``). Before the report line was added, the
+main tree passed fp32_order2_c0_k1_cin, int8_order5_c14_k16_zero,
+fp16_order4_c01_k128_cin, resident_moved_row, fp32_order3_c0_k512_ccap,
+reset_phase_partition, abort_status_write_failed and
+e4m3_order4_c013_k20_zero with the same assertions. The rest of the
+top-level suite and the product build (eight clusters, 2,048 nonzeros)
+were not run with the checkers. The least slack of 87 counted cycles
+(resident_evict_return_k512) is the closest any window came to its
+limit, so the limit of 25 + 3 x nnz, whose per-nonzero term no proof
+checks, held with room in every window of these cases.
+
+9.4 Proved rules and RTL assertions
+-----------------------------------
+
+The concurrent assertions at the end of each RTL module also run in
+Verilator, in every unit and top-level test compiled with ``--assert``.
+The table pairs each proved assertion with the RTL assertion or checker
+that states its rule, as read from the sources. "Same" means the
+assertion states the rule on the unit's own signals, and "part" means it
+states a part of the rule.
 
 .. list-table::
    :header-rows: 1
@@ -653,23 +1008,21 @@ assertion in the RTL or the testbenches states it.
      - part. The page sums take the length modulo 128, so a length of
        128 or more is not caught.
    * - a_ar_size, a_aw_size
-     - none
-     - none. dsk_axi ties AxSIZE and AxBURST to constants.
+     - tb_axi_sva sva_ar_size, sva_aw_size
+     - same
    * - a_ar_id_free
-     - none
-     - none. dsk_axi_rd a_rid_busy checks the ID of a read response,
-       not of an issued read.
+     - tb_axi_sva sva_ar_id_free
+     - same
    * - a_w_after_aw
-     - none
-     - none
+     - tb_axi_sva sva_w_after_aw
+     - same
    * - a_w_last
      - dsk_axi_wr a_beats_match
      - part. WLAST is checked against the final part of the buffered
        data, not against AWLEN.
    * - a_reset_quiet
-     - none
-     - none. The AXI checker of the top-level testbench tests it in a
-       clocked procedure, not as a concurrent assertion.
+     - tb_axi_sva sva_reset_quiet
+     - same
    * - a_write_order, a_read_after_write
      - dsk_wb_order a_start_serial, a_start_ticket
      - part. A merge of an order bucket, which holds every merge of its
@@ -681,11 +1034,14 @@ assertion in the RTL or the testbenches states it.
        order in which their partials arrive. That partials arrive in
        the order of their first windows is not asserted.
    * - a_mac_valid_0/1, a_mac_once_0/1, a_mac_once_x, a_wend_all_0/1
-     - none
-     - none
+     - tb_sched_check sva_mac_window, sva_issue_once,
+       sva_mac_after_wend, sva_wend_all
+     - part. Issue-once is a count (section 9.1), and a MAC's row and
+       cluster are not checked.
    * - a_issue_bound
-     - none
-     - none
+     - tb_sched_check sva_issue_bound
+     - same rule, with the cycles in which a consumer holds dsk_sched
+       left out
    * - a_row_count, a_entry_row
      - dsk_part a_all_listed
      - part. At the offer, exactly the rows 0 to nrows - 1 have been
@@ -695,5 +1051,6 @@ assertion in the RTL or the testbenches states it.
      - same rule on the list writes: no row is written to the row lists
        twice in one window.
    * - a_idle_quiet
-     - none
-     - none
+     - tb_coord_check sva_idle_quiet
+     - same rule on the output of dsk_coord rather than on each
+       coordinate stream

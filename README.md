@@ -255,7 +255,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Three cover points of the test plan, cp_job_zero_nnz, cp_key_bit_47 and cp_reset_partition, are not reached by `make coverage`, although ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition run. They are listed in `COV_KNOWN_MISSES`, and why they miss was not examined. The unreached line and branch points (test plan, section 8) include the default arms of the dsk_part and dsk_sched state cases, which are not excluded, and the index-error capture branch err_hit of dsk_coord, which no test reaches.
 - Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end, and M31 to M35 were drawn in their place by the same script and seed. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes), and M17 was rerun on the current dsk_sched_cluster. M07 is waived as equivalent by reasoning, resting on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 is killed by `make test-part`, whose stop-and-flush group now reaches the state in which eqy showed the mutant differs.
-- All formal proofs but coord:idle are bounded, and each bounded proof now runs a reach task that fails it when its depth misses the triggers of its assertions (formal proofs document, sections 1 and 5). That check showed that sched:once at its former depth of 25 saw no MAC operation of the current RTL, and that part:owner at depth 24 never triggered a_one_owner. sched:once now runs at depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes on the loaded machine). part:owner passes at depth 27 (2,559 s), and part:count checks the other two ownership assertions at depth 24. part:carry (c_carry_checked, depth 45) has not finished on the current RTL: it timed out once at bound 40, and a second run was still searching when these notes were written. sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window, not the per-nonzero term or second windows.
+- All formal proofs but coord:idle are bounded, and each bounded proof now runs a reach task that fails it when its depth misses the triggers of its assertions (formal proofs document, sections 1 and 5). That check showed that sched:once at its former depth of 25 saw no MAC operation of the current RTL, and that part:owner at depth 24 never triggered a_one_owner. sched:once now runs at depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes on the loaded machine). part:owner passes at depth 27 (2,559 s), and part:count checks the other two ownership assertions at depth 24. part:carry reaches c_carry_checked, the read-back of a second window's carried row, in cycle 40 (4,521 s). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window, not the per-nonzero term or second windows.
 - `make formal-ci` leaves out part:owner, part:carry, sched:once and sched:bound, because their triggers lie past any depth that fits a CI run, so a_one_owner, issue-once and the issue bound are proved by `make formal` only. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32). On the machine at a load of about 25, part:count and wb:order ran past the CI time-out of 600 s and passed with a longer one (formal proofs document, section 6).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched, using `o_perf_stall_queue` and `o_perf_stall_slot`. The checkers ran on the two-cluster build in the cases listed in the formal proofs document, section 9.3. The rest of the top-level suite and the eight-cluster build were not run with them.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
