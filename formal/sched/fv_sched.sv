@@ -89,9 +89,9 @@ module fv_sched
   dsk_row_info_t                              row_rd_data;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
-  logic                                       rec_rd_en;
-  dsk_win_rd_t                                rec_rd;
-  dsk_rec_t                                   rec_rd_data;
+  logic                                       dut_part_valid;
+  logic                                       tap_valid;
+  dsk_tap_t                                   tap;
   logic                                       release_valid;
   logic                                       release_buf;
   logic                                       key_valid;
@@ -129,7 +129,7 @@ module fv_sched
       .i_job_start       (1'b0),
       .i_stop            (1'b0),
       .i_flush           (1'b0),
-      .i_part_valid      (i_part_valid),
+      .i_part_valid      (dut_part_valid),
       .o_part_ready      (part_ready),
       .i_part            (part),
       .o_list_rd_en      (list_rd_en),
@@ -146,18 +146,10 @@ module fv_sched
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (i_key_rd_data),
-      .o_rec_rd_en       (rec_rd_en),
-      .o_rec_rd          (rec_rd),
-      .i_rec_rd_data     (rec_rd_data),
       .o_release_valid   (release_valid),
       .o_release_buf     (release_buf),
-      .i_tap_valid       (1'b0),
-      .i_tap_buf         (1'b0),
-      .i_tap_index       ('0),
-      .i_tap_key_id      ('0),
-      .i_tap_value       ('0),
-      .i_tap_link        (1'b0),
-      .i_tap_tail        ('0),
+      .i_tap_valid       (tap_valid),
+      .i_tap             (tap),
       .o_key_valid       (key_valid),
       .i_key_ready       (i_key_ready),
       .o_key             (key),
@@ -191,7 +183,7 @@ module fv_sched
   rows_of_t     [      1:0]                 prev_row_r;
   logic                                     cur_buf;
 
-  assign part_take = i_part_valid && part_ready;
+  assign part_take = dut_part_valid && part_ready;
   assign cur_buf   = win_count_r[0];
 
   always_comb begin
@@ -233,28 +225,53 @@ module fv_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Record tap: an offered window's records, one per cycle, before hand-over
+  // ---------------------------------------------------------------------------
+  logic [ROW_W:0] fill_r;
+
+  assign dut_part_valid = i_part_valid && (fill_r == i_nnz);
+  assign tap_valid      = i_part_valid && (fill_r != i_nnz);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || part_take) begin
+      fill_r <= '0;
+    end else if (tap_valid) begin
+      fill_r <= fill_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    tap         = '0;
+    tap.buf_sel = cur_buf;
+    tap.index   = ID_W'(fill_r);
+    tap.row_id  = ID_W'(i_rec_row[fill_r[ROW_W-1:0]]);
+    tap.value   = VAL_W'(fill_r);
+    tap.okey    = KEY_W'(i_rec_row[fill_r[ROW_W-1:0]]);
+    for (int m = 0; m < WINDOW_NNZ; m++) begin
+      if ((m < 32'(fill_r)) && (i_rec_row[m] == i_rec_row[fill_r[ROW_W-1:0]])) begin
+        tap.row_link = 1'b1;
+        tap.row_tail = ID_W'(m);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Window buffer and list reads, two cycles of latency
   // ---------------------------------------------------------------------------
   dsk_list_rd_t [      2:1] lq_r;
   dsk_win_rd_t  [      2:1] rq_r;
-  dsk_win_rd_t  [      2:1] cq_r;
   logic                     lb;
   logic                     rb;
-  logic                     cb;
   logic         [ROW_W-1:0] rrow;
-  logic         [ROW_W-1:0] crec;
 
   always_ff @(posedge i_clk) begin
     lq_r <= {lq_r[1], list_rd};
     rq_r <= {rq_r[1], row_rd};
-    cq_r <= {cq_r[1], rec_rd};
   end
 
   assign lb   = lq_r[2].buf_sel;
   assign rb   = rq_r[2].buf_sel;
-  assign cb   = cq_r[2].buf_sel;
   assign rrow = rq_r[2].addr[ROW_W-1:0];
-  assign crec = cq_r[2].addr[ROW_W-1:0];
 
   always_comb begin
     list_rd_data = '0;
@@ -277,20 +294,6 @@ module fv_sched
       if ((n < 32'(nnz_r[rb])) && (rec_row_r[rb][n] == rrow)) begin
         row_rd_data.head   = ID_W'(n);
         row_rd_data.degree = row_rd_data.degree + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    rec_rd_data         = '0;
-    rec_rd_data.row_id  = ID_W'(rec_row_r[cb][crec]);
-    rec_rd_data.value   = VAL_W'(crec);
-    rec_rd_data.key_end = 1'b1;
-    rec_rd_data.row_end = 1'b1;
-    for (int m = WINDOW_NNZ - 1; m >= 0; m--) begin
-      if ((m > 32'(crec)) && (m < 32'(nnz_r[cb])) && (rec_row_r[cb][m] == rec_row_r[cb][crec])) begin
-        rec_rd_data.row_next = ID_W'(m);
-        rec_rd_data.row_end  = 1'b0;
       end
     end
   end
@@ -346,9 +349,10 @@ module fv_sched
     end
   end
 
-  // Limit from the first offer of a window to its last WEND. A window
-  // offered while the other window is open inherits what is left of that
-  // window's limit, because dsk_sched takes it only once idle.
+  // Limit from the first offer of a window to dsk_sched, after its records
+  // have passed the tap, to its last WEND. A window offered while the other
+  // window is open inherits what is left of that window's limit, because
+  // dsk_sched takes it only once idle.
   logic [1:0][31:0] limit_r;
   logic [31:0]      carry_over;
 
@@ -383,7 +387,7 @@ module fv_sched
           offered_r[b] <= 1'b0;
         end
       end
-      if (i_part_valid && !offered_r[cur_buf]) begin
+      if (dut_part_valid && !offered_r[cur_buf]) begin
         offered_r[cur_buf]   <= 1'b1;
         limit_r[cur_buf]     <= BOUND_BASE + BOUND_NNZ * 32'(i_nnz) + carry_over;
         age_r[cur_buf]       <= 1;
@@ -417,7 +421,7 @@ module fv_sched
   rows_of_t                      prev_row_prev_r;
 
   always_ff @(posedge i_clk) begin
-    pv_wait_r       <= i_rst_n && i_part_valid && !part_ready;
+    pv_wait_r       <= i_rst_n && i_part_valid && !part_take;
     nnz_prev_r      <= i_nnz;
     nrows_prev_r    <= i_nrows;
     last_prev_r     <= i_last;

@@ -7,8 +7,7 @@ module dsk_sched
 #(
     parameter int unsigned N_CLUSTERS = 8,
     parameter int unsigned WINDOW_NNZ = 2048,
-    parameter int unsigned ACC_LINES  = 512,
-    parameter bit          FILL_TAP   = 1'b0
+    parameter int unsigned ACC_LINES  = 512
 ) (
     input logic         i_clk,
     input logic         i_rst_n,
@@ -39,20 +38,12 @@ module dsk_sched
     output logic          o_key_rd_en,
     output dsk_win_rd_t   o_key_rd,
     input  dsk_key_info_t i_key_rd_data,
-    output logic          o_rec_rd_en,
-    output dsk_win_rd_t   o_rec_rd,
-    input  dsk_rec_t      i_rec_rd_data,
     output logic          o_release_valid,
     output logic          o_release_buf,
 
-    // record writes of the window fill, used when FILL_TAP is set
-    input logic             i_tap_valid,
-    input logic             i_tap_buf,
-    input logic [ ID_W-1:0] i_tap_index,
-    input logic [ ID_W-1:0] i_tap_key_id,
-    input logic [VAL_W-1:0] i_tap_value,
-    input logic             i_tap_link,
-    input logic [ ID_W-1:0] i_tap_tail,
+    // record tap of the window fill
+    input logic     i_tap_valid,
+    input dsk_tap_t i_tap,
 
     // window keys to the row cache
     output logic         o_key_valid,
@@ -79,9 +70,10 @@ module dsk_sched
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int unsigned OPEN_ROWS = 8;
+  localparam int unsigned READ_PORTS = 2;
+  localparam int unsigned READERS = N_CLUSTERS * READ_PORTS;
   localparam int unsigned CTX_W = $clog2(OPEN_ROWS);
   localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
-  localparam int unsigned NZ_W = $clog2(WINDOW_NNZ);
   localparam int unsigned IDX_SETS = (N_CLUSTERS * ACC_LINES) / 4;
   localparam int unsigned LOC_W = 1 + $clog2(IDX_SETS) + 2;
   localparam int unsigned LOOKUP_AT = LIST_RD_LAT + WIN_RD_LAT;
@@ -108,7 +100,6 @@ module dsk_sched
   logic                                part_take;
   logic          [N_CLUSTERS-1:0]      cl_done;
   logic                                keys_busy;
-  logic                                copy_busy;
   logic                                buf_sel;
 
   assign buf_sel = part_r.win.buf_sel;
@@ -152,8 +143,7 @@ module dsk_sched
           end
         end
         T_BUSY: begin
-          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy && !copy_busy)
-          begin
+          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy) begin
             state_r   <= T_IDLE;
             release_r <= 1'b1;
           end
@@ -236,46 +226,36 @@ module dsk_sched
   );
 
   // ---------------------------------------------------------------------------
-  // Record mirror, one read per cluster per cycle
+  // Record copy, READ_PORTS reads per cluster per cycle
   // ---------------------------------------------------------------------------
-  logic [N_CLUSTERS-1:0]            rec_req;
-  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_addr;
-  logic [N_CLUSTERS-1:0]            rec_grant;
-  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_key_id;
-  logic [N_CLUSTERS-1:0][VAL_W-1:0] rec_value;
-  logic [N_CLUSTERS-1:0][ ID_W-1:0] rec_next;
-  logic [        NZ_W:0]            copied;
+  logic [READERS-1:0]            rec_req;
+  logic [READERS-1:0][ ID_W-1:0] rec_addr;
+  logic [READERS-1:0]            rec_grant;
+  logic [READERS-1:0][ ID_W-1:0] rec_key_id;
+  logic [READERS-1:0][VAL_W-1:0] rec_value;
+  logic [READERS-1:0][ ID_W-1:0] rec_prev;
+  logic [   ID_W-1:0]            row_tail;
 
   dsk_sched_mirror #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ),
-      .FILL_TAP  (FILL_TAP)
+      .READ_PORTS(READ_PORTS)
   ) u_mirror (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_stop       (i_stop),
-      .i_start      (start_r),
-      .i_buf_sel    (buf_sel),
-      .i_nnz        (part_r.win.nnz),
-      .o_copied     (copied),
-      .o_copy_busy  (copy_busy),
-      .o_rec_rd_en  (o_rec_rd_en),
-      .o_rec_rd     (o_rec_rd),
-      .i_rec_rd_data(i_rec_rd_data),
       .i_tap_valid  (i_tap_valid),
-      .i_tap_buf    (i_tap_buf),
-      .i_tap_index  (i_tap_index),
-      .i_tap_key_id (i_tap_key_id),
-      .i_tap_value  (i_tap_value),
-      .i_tap_link   (i_tap_link),
-      .i_tap_tail   (i_tap_tail),
+      .i_tap        (i_tap),
+      .i_buf_sel    (buf_sel),
+      .i_tail_rd_en (o_row_rd_en),
+      .i_tail_rd_row(i_list_rd_data),
+      .o_tail       (row_tail),
       .i_rd_req     (rec_req),
       .i_rd_addr    (rec_addr),
       .o_rd_grant   (rec_grant),
       .o_rd_key_id  (rec_key_id),
       .o_rd_value   (rec_value),
-      .o_rd_next    (rec_next)
+      .o_rd_prev    (rec_prev)
   );
 
   // ---------------------------------------------------------------------------
@@ -309,7 +289,7 @@ module dsk_sched
     logic                retry;
     logic [CTX_W-1:0]    ctx;
     logic [KEY_W-1:0]    okey;
-    logic [ID_W-1:0]     head;
+    logic [ID_W-1:0]     tail;
     logic [CNT_W-1:0]    degree;
   } open_stage_t;
 
@@ -343,13 +323,13 @@ module dsk_sched
     os_r[1].retry   <= open_retry[open_cl];
     os_r[1].ctx     <= open_ctx[open_cl];
     os_r[1].okey    <= '0;
-    os_r[1].head    <= '0;
+    os_r[1].tail    <= '0;
     os_r[1].degree  <= '0;
     for (int s = 2; s <= int'(OPEN_LAT); s++) begin
       os_r[s] <= os_r[s-1];
     end
     os_r[LOOKUP_AT+1].okey   <= i_row_rd_data.okey;
-    os_r[LOOKUP_AT+1].head   <= i_row_rd_data.head;
+    os_r[LOOKUP_AT+1].tail   <= row_tail;
     os_r[LOOKUP_AT+1].degree <= i_row_rd_data.degree;
   end
 
@@ -415,7 +395,8 @@ module dsk_sched
         .WINDOW_NNZ(WINDOW_NNZ),
         .ACC_LINES (ACC_LINES),
         .OPEN_ROWS (OPEN_ROWS),
-        .LOC_W     (LOC_W)
+        .LOC_W     (LOC_W),
+        .READ_PORTS(READ_PORTS)
     ) u_cluster (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -446,7 +427,7 @@ module dsk_sched
         .i_ev_retry       (os_last.retry),
         .i_ev_ctx         (os_last.ctx),
         .i_ev_okey        (os_last.okey),
-        .i_ev_head        (os_last.head),
+        .i_ev_tail        (os_last.tail),
         .i_ev_degree      (os_last.degree),
         .i_ev_hit         (lk_hit),
         .i_ev_hit_slot    (lk_slot),
@@ -458,13 +439,12 @@ module dsk_sched
         .o_ins_slot       (ins_slot[c]),
         .o_del_en         (del_en[c]),
         .o_del_loc        (del_loc[c]),
-        .o_rec_req        (rec_req[c]),
-        .o_rec_addr       (rec_addr[c]),
-        .i_rec_grant      (rec_grant[c]),
-        .i_copied         (copied),
-        .i_rec_key_id     (rec_key_id[c]),
-        .i_rec_value      (rec_value[c]),
-        .i_rec_next       (rec_next[c]),
+        .o_rec_req        (rec_req[c*READ_PORTS+:READ_PORTS]),
+        .o_rec_addr       (rec_addr[c*READ_PORTS+:READ_PORTS]),
+        .i_rec_grant      (rec_grant[c*READ_PORTS+:READ_PORTS]),
+        .i_rec_key_id     (rec_key_id[c*READ_PORTS+:READ_PORTS]),
+        .i_rec_value      (rec_value[c*READ_PORTS+:READ_PORTS]),
+        .i_rec_prev       (rec_prev[c*READ_PORTS+:READ_PORTS]),
         .i_slot_free_valid(i_slot_free_valid[c]),
         .i_slot_free      (i_slot_free[c]),
         .o_op_valid       (o_op_valid[c]),
@@ -537,7 +517,7 @@ module dsk_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) release_r |=> !release_r);
   a_no_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (state_r == T_IDLE && !release_r) |-> !(o_rec_rd_en || o_list_rd_en));
+    (state_r == T_IDLE && !release_r) |-> !((rec_req != '0) || o_list_rd_en));
 `endif
 
 endmodule

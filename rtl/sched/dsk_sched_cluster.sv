@@ -10,9 +10,9 @@ module dsk_sched_cluster
     parameter  int unsigned ACC_LINES  = 512,
     parameter  int unsigned OPEN_ROWS  = 8,
     parameter  int unsigned LOC_W      = 13,
+    parameter  int unsigned READ_PORTS = 2,
     localparam int unsigned CTX_W      = $clog2(OPEN_ROWS),
-    localparam int unsigned ROWS_W     = SLOT_W + 1,
-    localparam int unsigned NZ_W       = $clog2(WINDOW_NNZ)
+    localparam int unsigned ROWS_W     = SLOT_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -51,7 +51,7 @@ module dsk_sched_cluster
     input logic              i_ev_retry,
     input logic [ CTX_W-1:0] i_ev_ctx,
     input logic [ KEY_W-1:0] i_ev_okey,
-    input logic [  ID_W-1:0] i_ev_head,
+    input logic [  ID_W-1:0] i_ev_tail,
     input logic [ CNT_W-1:0] i_ev_degree,
     input logic              i_ev_hit,
     input logic [SLOT_W-1:0] i_ev_hit_slot,
@@ -66,14 +66,13 @@ module dsk_sched_cluster
     output logic              o_del_en,
     output logic [ LOC_W-1:0] o_del_loc,
 
-    // record reads from the mirror
-    output logic             o_rec_req,
-    output logic [ ID_W-1:0] o_rec_addr,
-    input  logic             i_rec_grant,
-    input  logic [   NZ_W:0] i_copied,
-    input  logic [ ID_W-1:0] i_rec_key_id,
-    input  logic [VAL_W-1:0] i_rec_value,
-    input  logic [ ID_W-1:0] i_rec_next,
+    // record reads from the record copy, one per port
+    output logic [READ_PORTS-1:0]            o_rec_req,
+    output logic [READ_PORTS-1:0][ ID_W-1:0] o_rec_addr,
+    input  logic [READ_PORTS-1:0]            i_rec_grant,
+    input  logic [READ_PORTS-1:0][ ID_W-1:0] i_rec_key_id,
+    input  logic [READ_PORTS-1:0][VAL_W-1:0] i_rec_value,
+    input  logic [READ_PORTS-1:0][ ID_W-1:0] i_rec_prev,
 
     // freed slots
     input logic              i_slot_free_valid,
@@ -228,7 +227,7 @@ module dsk_sched_cluster
   // next row of a context, opened while its current row ends
   next_state_e [  OPEN_ROWS-1:0]                         nxt_state_r;
   logic        [  OPEN_ROWS-1:0][  SLOT_W-1:0]           nxt_slot_r;
-  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           nxt_head_r;
+  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           nxt_tail_r;
   logic        [  OPEN_ROWS-1:0][   CNT_W-1:0]           nxt_degree_r;
   logic        [  OPEN_ROWS-1:0]                         ctx_pre;
   logic        [  OPEN_ROWS-1:0]                         pre_grant;
@@ -346,53 +345,66 @@ module dsk_sched_cluster
   assign retry_pop = row_grant && retry_first;
 
   // ---------------------------------------------------------------------------
-  // Record reads
+  // Record reads, one port per group of contexts
   // ---------------------------------------------------------------------------
-  logic [ OPEN_ROWS-1:0]            rec_elig;
-  logic [ OPEN_ROWS-1:0]            rec_pick;
-  logic [     CTX_W-1:0]            rec_pick_idx;
-  logic                             rec_any;
-  logic [WIN_RD_LAT-1:0]            rt_valid_r;
-  logic [WIN_RD_LAT-1:0][CTX_W-1:0] rt_ctx_r;
-  logic                             rec_valid;
-  logic [     CTX_W-1:0]            rec_ctx;
-  logic                             rec_last;
+  // Each port serves OPEN_ROWS / READ_PORTS contexts. A read lost to another
+  // cluster on a bank costs that port a cycle, and the other port carries on.
+  localparam int unsigned PORT_CTX = OPEN_ROWS / READ_PORTS;
+  localparam int unsigned PORT_CTX_W = (PORT_CTX > 1) ? $clog2(PORT_CTX) : 1;
+
+  logic [ OPEN_ROWS-1:0]                            rec_elig;
+  logic [READ_PORTS-1:0][  PORT_CTX-1:0]            rec_pick;
+  logic [READ_PORTS-1:0][PORT_CTX_W-1:0]            rec_pick_ofs;
+  logic [READ_PORTS-1:0][     CTX_W-1:0]            rec_pick_idx;
+  logic [READ_PORTS-1:0]                            rec_any;
+  logic [READ_PORTS-1:0][WIN_RD_LAT-1:0]            rt_valid_r;
+  logic [READ_PORTS-1:0][WIN_RD_LAT-1:0][CTX_W-1:0] rt_ctx_r;
+  logic [READ_PORTS-1:0]                            rec_valid;
+  logic [READ_PORTS-1:0][     CTX_W-1:0]            rec_ctx;
+  logic [READ_PORTS-1:0]                            rec_last;
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
       rec_elig[k] = (ctx_state_r[k] == C_ACTIVE) && !ctx_wait_r[k] && !ctx_end_r[k]
-                    && !grp_full_r[k] && ((NZ_W + 1)'(ctx_next_r[k]) < i_copied);
+                    && !grp_full_r[k];
     end
   end
 
-  dsk_arb_rr #(
-      .N(OPEN_ROWS)
-  ) u_rec_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rec_elig),
-      .i_advance(i_rec_grant),
-      .o_grant  (rec_pick),
-      .o_index  (rec_pick_idx),
-      .o_valid  (rec_any)
-  );
+  for (genvar p = 0; p < int'(READ_PORTS); p++) begin : g_port
+    dsk_arb_rr #(
+        .N(PORT_CTX)
+    ) u_rec_arb (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (rec_elig[p*PORT_CTX+:PORT_CTX]),
+        .i_advance(i_rec_grant[p]),
+        .o_grant  (rec_pick[p]),
+        .o_index  (rec_pick_ofs[p]),
+        .o_valid  (rec_any[p])
+    );
 
-  assign o_rec_req  = rec_any && !i_stop;
-  assign o_rec_addr = ctx_next_r[rec_pick_idx];
-  assign rec_valid  = rt_valid_r[WIN_RD_LAT-1];
-  assign rec_ctx    = rt_ctx_r[WIN_RD_LAT-1];
-  assign rec_last   = (ctx_left_r[rec_ctx] == CNT_W'(1));
+    assign rec_pick_idx[p] = CTX_W'(p * PORT_CTX) + CTX_W'(rec_pick_ofs[p]);
+    assign o_rec_req[p]    = rec_any[p] && !i_stop;
+    assign o_rec_addr[p]   = ctx_next_r[rec_pick_idx[p]];
+    assign rec_valid[p]    = rt_valid_r[p][WIN_RD_LAT-1];
+    assign rec_ctx[p]      = rt_ctx_r[p][WIN_RD_LAT-1];
+    assign rec_last[p]     = (ctx_left_r[rec_ctx[p]] == CNT_W'(1));
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       rt_valid_r <= '0;
     end else begin
-      rt_valid_r <= {rt_valid_r[WIN_RD_LAT-2:0], i_rec_grant};
+      for (int p = 0; p < int'(READ_PORTS); p++) begin
+        rt_valid_r[p] <= {rt_valid_r[p][WIN_RD_LAT-2:0], i_rec_grant[p]};
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rt_ctx_r <= {rt_ctx_r[WIN_RD_LAT-2:0], rec_pick_idx};
+    for (int p = 0; p < int'(READ_PORTS); p++) begin
+      rt_ctx_r[p] <= {rt_ctx_r[p][WIN_RD_LAT-2:0], rec_pick_idx[p]};
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -477,19 +489,21 @@ module dsk_sched_cluster
         nxt_state_r[first_pre] <= N_OPENING;
       end
 
-      // record read issued
-      if (i_rec_grant) begin
-        ctx_wait_r[rec_pick_idx] <= 1'b1;
-      end
-
-      // record returned
-      if (rec_valid) begin
-        ctx_wait_r[rec_ctx] <= 1'b0;
-        if (rec_last) begin
-          ctx_end_r[rec_ctx] <= 1'b1;
+      for (int p = 0; p < int'(READ_PORTS); p++) begin
+        // record read issued
+        if (i_rec_grant[p]) begin
+          ctx_wait_r[rec_pick_idx[p]] <= 1'b1;
         end
-        if (rec_last || (grp_cnt_r[rec_ctx] + 1'b1) == grp_size) begin
-          grp_full_r[rec_ctx] <= 1'b1;
+
+        // record returned
+        if (rec_valid[p]) begin
+          ctx_wait_r[rec_ctx[p]] <= 1'b0;
+          if (rec_last[p]) begin
+            ctx_end_r[rec_ctx[p]] <= 1'b1;
+          end
+          if (rec_last[p] || (grp_cnt_r[rec_ctx[p]] + 1'b1) == grp_size) begin
+            grp_full_r[rec_ctx[p]] <= 1'b1;
+          end
         end
       end
 
@@ -542,30 +556,32 @@ module dsk_sched_cluster
   always_ff @(posedge i_clk) begin
     if (inst_row && !inst_direct) begin
       nxt_slot_r[i_ev_ctx]   <= inst_slot;
-      nxt_head_r[i_ev_ctx]   <= i_ev_head;
+      nxt_tail_r[i_ev_ctx]   <= i_ev_tail;
       nxt_degree_r[i_ev_ctx] <= i_ev_degree;
     end
     if (inst_row && inst_direct) begin
       ctx_slot_r[i_ev_ctx]  <= inst_slot;
-      ctx_next_r[i_ev_ctx]  <= i_ev_head;
+      ctx_next_r[i_ev_ctx]  <= i_ev_tail;
       ctx_left_r[i_ev_ctx]  <= i_ev_degree;
       grp_cnt_r[i_ev_ctx]   <= '0;
       grp_valid_r[i_ev_ctx] <= '0;
       grp_value_r[i_ev_ctx] <= '0;
       grp_key_r[i_ev_ctx]   <= '0;
     end
-    if (rec_valid) begin
-      ctx_left_r[rec_ctx]                           <= ctx_left_r[rec_ctx] - 1'b1;
-      grp_cnt_r[rec_ctx]                            <= grp_cnt_r[rec_ctx] + 1'b1;
-      grp_valid_r[rec_ctx][grp_cnt_r[rec_ctx][1:0]] <= 1'b1;
-      grp_key_r[rec_ctx][grp_cnt_r[rec_ctx][1:0]]   <= i_rec_key_id;
-      // packed by element size, so FP8 dot2 uses bytes 0 and 1
-      unique case (i_val_bytes_log2)
-        2'd1: grp_value_r[rec_ctx][16*grp_cnt_r[rec_ctx][0]+:16] <= i_rec_value[15:0];
-        2'd0: grp_value_r[rec_ctx][8*grp_cnt_r[rec_ctx][1:0]+:8] <= i_rec_value[7:0];
-        default: grp_value_r[rec_ctx] <= i_rec_value;
-      endcase
-      ctx_next_r[rec_ctx] <= i_rec_next;
+    for (int p = 0; p < int'(READ_PORTS); p++) begin
+      if (rec_valid[p]) begin
+        ctx_left_r[rec_ctx[p]] <= ctx_left_r[rec_ctx[p]] - 1'b1;
+        grp_cnt_r[rec_ctx[p]] <= grp_cnt_r[rec_ctx[p]] + 1'b1;
+        grp_valid_r[rec_ctx[p]][grp_cnt_r[rec_ctx[p]][1:0]] <= 1'b1;
+        grp_key_r[rec_ctx[p]][grp_cnt_r[rec_ctx[p]][1:0]] <= i_rec_key_id[p];
+        // packed by element size, so FP8 dot2 uses bytes 0 and 1
+        unique case (i_val_bytes_log2)
+          2'd1: grp_value_r[rec_ctx[p]][16*grp_cnt_r[rec_ctx[p]][0]+:16] <= i_rec_value[p][15:0];
+          2'd0: grp_value_r[rec_ctx[p]][8*grp_cnt_r[rec_ctx[p]][1:0]+:8] <= i_rec_value[p][7:0];
+          default: grp_value_r[rec_ctx[p]] <= i_rec_value[p];
+        endcase
+        ctx_next_r[rec_ctx[p]] <= i_rec_prev[p];
+      end
     end
     if (mac_push) begin
       grp_cnt_r[cand]   <= '0;
@@ -574,13 +590,13 @@ module dsk_sched_cluster
       grp_key_r[cand]   <= '0;
       if (ctx_end_r[cand] && (nxt_state_r[cand] == N_READY)) begin
         ctx_slot_r[cand] <= nxt_slot_r[cand];
-        ctx_next_r[cand] <= nxt_head_r[cand];
+        ctx_next_r[cand] <= nxt_tail_r[cand];
         ctx_left_r[cand] <= nxt_degree_r[cand];
       end
     end
     if (steal) begin
       ctx_slot_r[first_free]  <= nxt_slot_r[first_ready];
-      ctx_next_r[first_free]  <= nxt_head_r[first_ready];
+      ctx_next_r[first_free]  <= nxt_tail_r[first_ready];
       ctx_left_r[first_free]  <= nxt_degree_r[first_ready];
       grp_cnt_r[first_free]   <= '0;
       grp_valid_r[first_free] <= '0;
@@ -755,19 +771,21 @@ module dsk_sched_cluster
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_open_grant |-> o_open_req);
   a_rec_grant_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_rec_grant |-> o_rec_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (i_rec_grant & ~o_rec_req) == '0);
   a_install_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     inst_row |-> ((ctx_state_r[i_ev_ctx] == C_OPENING) || (nxt_state_r[i_ev_ctx] == N_OPENING)));
   a_next_on_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (nxt_state_r != {OPEN_ROWS{N_NONE}}) |-> (phase_r == P_MAC));
-  a_rec_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    rec_valid |-> (ctx_wait_r[rec_ctx] && ctx_state_r[rec_ctx] == C_ACTIVE));
-  a_group_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    rec_valid |-> (grp_cnt_r[rec_ctx] < grp_size) && (ctx_left_r[rec_ctx] != '0));
+  for (genvar p = 0; p < int'(READ_PORTS); p++) begin : g_port_check
+    a_rec_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rec_valid[p] |-> (ctx_wait_r[rec_ctx[p]] && ctx_state_r[rec_ctx[p]] == C_ACTIVE));
+    a_group_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rec_valid[p] |-> (grp_cnt_r[rec_ctx[p]] < grp_size) && (ctx_left_r[rec_ctx[p]] != '0));
+  end
   a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (inflight_r <= 2'(MAX_INFLIGHT)) && (!i_ev_valid || (inflight_r != '0)));

@@ -1,5 +1,5 @@
 // =============================================================================
-// dsk_sched_mirror.sv : banked copy of the window records
+// dsk_sched_mirror.sv : banked record copy built from the tap
 // =============================================================================
 
 module dsk_sched_mirror
@@ -7,7 +7,8 @@ module dsk_sched_mirror
 #(
     parameter  int unsigned N_CLUSTERS = 8,
     parameter  int unsigned WINDOW_NNZ = 2048,
-    parameter  bit          FILL_TAP   = 1'b0,
+    parameter  int unsigned READ_PORTS = 2,
+    localparam int unsigned READERS    = N_CLUSTERS * READ_PORTS,
     localparam int unsigned BANKS      = 2 * N_CLUSTERS,
     localparam int unsigned BANK_W     = $clog2(BANKS),
     localparam int unsigned NZ_W       = $clog2(WINDOW_NNZ)
@@ -15,145 +16,81 @@ module dsk_sched_mirror
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
-    input logic i_stop,
 
-    // window being scheduled
-    input  logic             i_start,
-    input  logic             i_buf_sel,
-    input  logic [CNT_W-1:0] i_nnz,
-    output logic [   NZ_W:0] o_copied,
-    output logic             o_copy_busy,
+    // record tap of the window fill
+    input logic     i_tap_valid,
+    input dsk_tap_t i_tap,
 
-    // copy through the window record port
-    output logic        o_rec_rd_en,
-    output dsk_win_rd_t o_rec_rd,
-    input  dsk_rec_t    i_rec_rd_data,
+    // buffer of the window being scheduled
+    input logic i_buf_sel,
 
-    // record writes taken from the window fill
-    input logic             i_tap_valid,
-    input logic             i_tap_buf,
-    input logic [ ID_W-1:0] i_tap_index,
-    input logic [ ID_W-1:0] i_tap_key_id,
-    input logic [VAL_W-1:0] i_tap_value,
-    input logic             i_tap_link,
-    input logic [ ID_W-1:0] i_tap_tail,
+    // last record of a row, WIN_RD_LAT cycles after the read
+    input  logic            i_tail_rd_en,
+    input  logic [ID_W-1:0] i_tail_rd_row,
+    output logic [ID_W-1:0] o_tail,
 
     // walker reads, data WIN_RD_LAT cycles after the grant
-    input  logic [N_CLUSTERS-1:0]            i_rd_req,
-    input  logic [N_CLUSTERS-1:0][ ID_W-1:0] i_rd_addr,
-    output logic [N_CLUSTERS-1:0]            o_rd_grant,
-    output logic [N_CLUSTERS-1:0][ ID_W-1:0] o_rd_key_id,
-    output logic [N_CLUSTERS-1:0][VAL_W-1:0] o_rd_value,
-    output logic [N_CLUSTERS-1:0][ ID_W-1:0] o_rd_next
+    input  logic [READERS-1:0]            i_rd_req,
+    input  logic [READERS-1:0][ ID_W-1:0] i_rd_addr,
+    output logic [READERS-1:0]            o_rd_grant,
+    output logic [READERS-1:0][ ID_W-1:0] o_rd_key_id,
+    output logic [READERS-1:0][VAL_W-1:0] o_rd_value,
+    output logic [READERS-1:0][ ID_W-1:0] o_rd_prev
 );
 
   localparam int unsigned BANK_DEPTH = 2 * WINDOW_NNZ / BANKS;
   localparam int unsigned ROW_A_W = $clog2(BANK_DEPTH);
-  localparam int unsigned BODY_W = ID_W + VAL_W;
+  localparam int unsigned READER_W = (READERS > 1) ? $clog2(READERS) : 1;
+
+  typedef struct packed {
+    logic [ID_W-1:0]  key_id;
+    logic [VAL_W-1:0] value;
+    logic [ID_W-1:0]  prev;
+  } record_t;
 
   // ---------------------------------------------------------------------------
-  // Copy engine, one record per cycle in index order
+  // Row tails: the latest record of each row, one write per tap record
   // ---------------------------------------------------------------------------
-  logic [        NZ_W:0]           copy_ptr_r;
-  logic [        NZ_W:0]           copied_r;
-  logic [        NZ_W:0]           nnz_r;
-  logic [WIN_RD_LAT-1:0]           copy_v_r;
-  logic [WIN_RD_LAT-1:0][NZ_W-1:0] copy_idx_r;
-  logic                            copy_issue;
-  logic                            wr_copy;
-  logic [      NZ_W-1:0]           wr_copy_idx;
+  logic [ID_W-1:0] tail_rdata;
 
-  assign copy_issue       = !FILL_TAP && (copy_ptr_r != nnz_r) && !i_stop;
-  assign wr_copy          = copy_v_r[WIN_RD_LAT-1];
-  assign wr_copy_idx      = copy_idx_r[WIN_RD_LAT-1];
-
-  assign o_rec_rd_en      = copy_issue;
-  assign o_rec_rd.buf_sel = i_buf_sel;
-  assign o_rec_rd.addr    = ID_W'(copy_ptr_r);
+  dsk_ram_1r1w #(
+      .WIDTH(ID_W),
+      .DEPTH(2 * WINDOW_NNZ)
+  ) u_tail (
+      .i_clk  (i_clk),
+      .i_re   (i_tail_rd_en),
+      .i_raddr({i_buf_sel, i_tail_rd_row[NZ_W-1:0]}),
+      .o_rdata(tail_rdata),
+      .i_we   (i_tap_valid),
+      .i_waddr({i_tap.buf_sel, i_tap.row_id[NZ_W-1:0]}),
+      .i_wdata(i_tap.index)
+  );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      copy_ptr_r <= '0;
-      copied_r   <= '0;
-      nnz_r      <= '0;
-      copy_v_r   <= '0;
-    end else begin
-      copy_v_r <= {copy_v_r[WIN_RD_LAT-2:0], copy_issue};
-      if (i_start) begin
-        copy_ptr_r <= '0;
-        copied_r   <= '0;
-        nnz_r      <= (NZ_W + 1)'(i_nnz);
-      end else begin
-        if (copy_issue) begin
-          copy_ptr_r <= copy_ptr_r + 1'b1;
-        end
-        if (wr_copy) begin
-          copied_r <= copied_r + 1'b1;
-        end
-      end
-    end
+    o_tail <= tail_rdata;
   end
 
-  always_ff @(posedge i_clk) begin
-    copy_idx_r <= {copy_idx_r[WIN_RD_LAT-2:0], NZ_W'(copy_ptr_r)};
-  end
-
-  // Records filled through the tap are complete before the window arrives.
-  assign o_copied    = FILL_TAP ? nnz_r : copied_r;
-  assign o_copy_busy = !FILL_TAP && (copied_r != nnz_r);
-
   // ---------------------------------------------------------------------------
-  // Write side
+  // Banks: record i sits in bank i mod BANKS with the previous record of its
+  // row, so every record is written once, in its arrival cycle
   // ---------------------------------------------------------------------------
-  logic              body_we;
-  logic [  NZ_W-1:0] body_idx;
-  logic              body_buf;
-  logic [BODY_W-1:0] body_wdata;
-  logic              link_we;
-  logic [  NZ_W-1:0] link_idx;
-  logic              link_buf;
-  logic [  ID_W-1:0] link_wdata;
+  record_t                            tap_record;
+  logic    [READERS-1:0][ BANK_W-1:0] req_bank;
+  logic    [  BANKS-1:0][READERS-1:0] bank_req;
+  logic    [  BANKS-1:0][READERS-1:0] bank_grant;
+  logic    [  BANKS-1:0]              bank_re;
+  logic    [  BANKS-1:0][ROW_A_W-1:0] bank_raddr;
+  record_t [  BANKS-1:0]              bank_rdata;
+
+  assign tap_record = '{key_id: i_tap.key_id, value: i_tap.value, prev: i_tap.row_tail};
 
   always_comb begin
-    if (FILL_TAP) begin
-      body_we    = i_tap_valid;
-      body_idx   = NZ_W'(i_tap_index);
-      body_buf   = i_tap_buf;
-      body_wdata = {i_tap_key_id, i_tap_value};
-      link_we    = i_tap_valid && i_tap_link;
-      link_idx   = NZ_W'(i_tap_tail);
-      link_buf   = i_tap_buf;
-      link_wdata = i_tap_index;
-    end else begin
-      body_we    = wr_copy;
-      body_idx   = wr_copy_idx;
-      body_buf   = i_buf_sel;
-      body_wdata = {i_rec_rd_data.key_id, i_rec_rd_data.value};
-      link_we    = wr_copy;
-      link_idx   = wr_copy_idx;
-      link_buf   = i_buf_sel;
-      link_wdata = i_rec_rd_data.row_next;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Banks: nonzero i sits in bank i mod BANKS
-  // ---------------------------------------------------------------------------
-  logic [N_CLUSTERS-1:0][    BANK_W-1:0] req_bank;
-  logic [     BANKS-1:0][N_CLUSTERS-1:0] bank_req;
-  logic [     BANKS-1:0][N_CLUSTERS-1:0] bank_grant;
-  logic [     BANKS-1:0]                 bank_re;
-  logic [     BANKS-1:0][   ROW_A_W-1:0] bank_raddr;
-  logic [     BANKS-1:0][    BODY_W-1:0] bank_body;
-  logic [     BANKS-1:0][      ID_W-1:0] bank_link;
-
-  always_comb begin
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      req_bank[c] = i_rd_addr[c][BANK_W-1:0];
+    for (int r = 0; r < int'(READERS); r++) begin
+      req_bank[r] = i_rd_addr[r][BANK_W-1:0];
     end
     for (int b = 0; b < int'(BANKS); b++) begin
-      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-        bank_req[b][c] = i_rd_req[c] && (req_bank[c] == BANK_W'(b));
+      for (int r = 0; r < int'(READERS); r++) begin
+        bank_req[b][r] = i_rd_req[r] && (req_bank[r] == BANK_W'(b));
       end
     end
     o_rd_grant = '0;
@@ -163,13 +100,12 @@ module dsk_sched_mirror
   end
 
   for (genvar b = 0; b < int'(BANKS); b++) begin : g_bank
-    logic [$clog2(N_CLUSTERS > 1 ? N_CLUSTERS : 2)-1:0] grant_idx;
-    logic                                               grant_any;
-    logic                                               bw;
-    logic                                               lw;
+    logic [READER_W-1:0] grant_idx;
+    logic                grant_any;
+    logic                bank_we;
 
     dsk_arb_rr #(
-        .N(N_CLUSTERS)
+        .N(READERS)
     ) u_arb (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
@@ -182,64 +118,55 @@ module dsk_sched_mirror
 
     assign bank_re[b]    = grant_any;
     assign bank_raddr[b] = {i_buf_sel, i_rd_addr[grant_idx][NZ_W-1:BANK_W]};
-    assign bw            = body_we && (body_idx[BANK_W-1:0] == BANK_W'(b));
-    assign lw            = link_we && (link_idx[BANK_W-1:0] == BANK_W'(b));
+    assign bank_we       = i_tap_valid && (i_tap.index[BANK_W-1:0] == BANK_W'(b));
 
     dsk_ram_1r1w #(
-        .WIDTH(BODY_W),
+        .WIDTH($bits(record_t)),
         .DEPTH(BANK_DEPTH)
-    ) u_body (
+    ) u_records (
         .i_clk  (i_clk),
         .i_re   (bank_re[b]),
         .i_raddr(bank_raddr[b]),
-        .o_rdata(bank_body[b]),
-        .i_we   (bw),
-        .i_waddr({body_buf, body_idx[NZ_W-1:BANK_W]}),
-        .i_wdata(body_wdata)
-    );
-
-    dsk_ram_1r1w #(
-        .WIDTH(ID_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_link (
-        .i_clk  (i_clk),
-        .i_re   (bank_re[b]),
-        .i_raddr(bank_raddr[b]),
-        .o_rdata(bank_link[b]),
-        .i_we   (lw),
-        .i_waddr({link_buf, link_idx[NZ_W-1:BANK_W]}),
-        .i_wdata(link_wdata)
+        .o_rdata(bank_rdata[b]),
+        .i_we   (bank_we),
+        .i_waddr({i_tap.buf_sel, i_tap.index[NZ_W-1:BANK_W]}),
+        .i_wdata(tap_record)
     );
   end
 
   // ---------------------------------------------------------------------------
   // Return path
   // ---------------------------------------------------------------------------
-  logic [N_CLUSTERS-1:0][BANK_W-1:0] ret_bank_r;
+  logic [READERS-1:0][BANK_W-1:0] ret_bank_r;
 
   always_ff @(posedge i_clk) begin
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      ret_bank_r[c] <= req_bank[c];
-      {o_rd_key_id[c], o_rd_value[c]} <= bank_body[ret_bank_r[c]];
-      o_rd_next[c] <= bank_link[ret_bank_r[c]];
+    for (int r = 0; r < int'(READERS); r++) begin
+      ret_bank_r[r]  <= req_bank[r];
+      o_rd_key_id[r] <= bank_rdata[ret_bank_r[r]].key_id;
+      o_rd_value[r]  <= bank_rdata[ret_bank_r[r]].value;
+      o_rd_prev[r]   <= bank_rdata[ret_bank_r[r]].prev;
     end
   end
 
-  // Port fields used only by the copy path
+  // Tap fields that other units follow
   /* verilator lint_off UNUSEDSIGNAL */
-  logic mirror_unused;
-  assign mirror_unused = ^{i_rec_rd_data, i_tap_tail, i_tap_index};
+  logic tap_unused;
+  assign tap_unused = ^{i_tap.row_id, i_tap.index, i_tap.row_link, i_tap.key_link, i_tap.key_tail,
+                        i_tap.okey, i_tap.carry, i_tap.prev_row, i_tail_rd_row, i_rd_addr};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (o_rd_grant & ~i_rd_req) == '0);
-  a_read_copied :
+  a_tap_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_rd_grant != '0) |-> !o_copy_busy || (copied_r != '0));
-  a_window_size :
+    i_tap_valid |-> (32'(i_tap.index) < WINDOW_NNZ) && (32'(i_tap.row_id) < WINDOW_NNZ));
+  a_tap_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_start |-> (32'(i_nnz) <= WINDOW_NNZ));
+    (i_tap_valid && i_tap.row_link) |-> (i_tap.row_tail < i_tap.index));
+  a_tap_other_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && (i_rd_req != '0)) |-> (i_tap.buf_sel != i_buf_sel));
 `endif
 
 endmodule

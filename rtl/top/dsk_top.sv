@@ -151,9 +151,15 @@ module dsk_top
   logic          sched_key_rd_en;
   dsk_win_rd_t   sched_key_rd;
   dsk_key_info_t sched_key_rd_data;
+  // dsk_sched keeps its own record copy, built from the tap
   logic          sched_rec_rd_en;
   dsk_win_rd_t   sched_rec_rd;
+  /* verilator lint_off UNUSEDSIGNAL */
   dsk_rec_t      sched_rec_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sched_rec_rd_en = 1'b0;
+  assign sched_rec_rd    = '0;
   logic             tap_valid;
   // The row fields of the tap are not read until dsk_part takes rows from it
   /* verilator lint_off UNUSEDSIGNAL */
@@ -497,8 +503,7 @@ module dsk_top
   dsk_sched #(
     .N_CLUSTERS(N_CLUSTERS),
     .WINDOW_NNZ(WINDOW_NNZ),
-    .ACC_LINES (ACC_LINES),
-    .FILL_TAP  (1'b1)
+    .ACC_LINES (ACC_LINES)
   ) u_sched (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
@@ -523,18 +528,10 @@ module dsk_top
     .o_key_rd_en       (sched_key_rd_en),
     .o_key_rd          (sched_key_rd),
     .i_key_rd_data     (sched_key_rd_data),
-    .o_rec_rd_en       (sched_rec_rd_en),
-    .o_rec_rd          (sched_rec_rd),
-    .i_rec_rd_data     (sched_rec_rd_data),
     .o_release_valid   (release_valid),
     .o_release_buf     (release_buf),
     .i_tap_valid       (tap_valid),
-    .i_tap_buf         (tap.buf_sel),
-    .i_tap_index       (tap.index),
-    .i_tap_key_id      (tap.key_id),
-    .i_tap_value       (tap.value),
-    .i_tap_link        (tap.row_link),
-    .i_tap_tail        (tap.row_tail),
+    .i_tap             (tap),
     .o_key_valid       (win_key_valid),
     .i_key_ready       (win_key_ready),
     .o_key             (win_key),

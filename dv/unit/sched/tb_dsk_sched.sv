@@ -8,7 +8,6 @@ module tb_dsk_sched;
   parameter int unsigned N_CLUSTERS = 8;
   parameter int unsigned WINDOW_NNZ = 2048;
   parameter int unsigned ACC_LINES = 512;
-  parameter bit FILL_TAP = 1'b0;
 
   localparam int unsigned OPEN_ROWS = 8;
   localparam int unsigned IDX_SETS = N_CLUSTERS * ACC_LINES / 4;
@@ -80,9 +79,6 @@ module tb_dsk_sched;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
   dsk_key_info_t                              key_rd_data;
-  logic                                       rec_rd_en;
-  dsk_win_rd_t                                rec_rd;
-  dsk_rec_t                                   rec_rd_data;
   logic                                       release_valid;
   logic                                       release_buf;
   logic                                       key_valid;
@@ -103,18 +99,12 @@ module tb_dsk_sched;
   logic                                       res_rd_hit;
   logic          [      CL_W-1:0]             res_rd_cluster;
   logic                                       tap_valid;
-  logic                                       tap_buf;
-  logic          [      ID_W-1:0]             tap_index;
-  logic          [      ID_W-1:0]             tap_key_id;
-  logic          [     VAL_W-1:0]             tap_value;
-  logic                                       tap_link;
-  logic          [      ID_W-1:0]             tap_tail;
+  dsk_tap_t                                   tap;
 
   dsk_sched #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ),
-      .ACC_LINES (ACC_LINES),
-      .FILL_TAP  (FILL_TAP)
+      .ACC_LINES (ACC_LINES)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -139,18 +129,10 @@ module tb_dsk_sched;
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (key_rd_data),
-      .o_rec_rd_en       (rec_rd_en),
-      .o_rec_rd          (rec_rd),
-      .i_rec_rd_data     (rec_rd_data),
       .o_release_valid   (release_valid),
       .o_release_buf     (release_buf),
       .i_tap_valid       (tap_valid),
-      .i_tap_buf         (tap_buf),
-      .i_tap_index       (tap_index),
-      .i_tap_key_id      (tap_key_id),
-      .i_tap_value       (tap_value),
-      .i_tap_link        (tap_link),
-      .i_tap_tail        (tap_tail),
+      .i_tap             (tap),
       .o_key_valid       (key_valid),
       .i_key_ready       (key_ready),
       .o_key             (key),
@@ -217,7 +199,6 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   dsk_row_info_t            row_pipe       [ WIN_RD_LAT];
   dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
-  dsk_rec_t                 rec_pipe       [ WIN_RD_LAT];
   logic          [ID_W-1:0] list_pipe      [LIST_RD_LAT];
 
   function automatic bit buf_ok(input int b, input string port);
@@ -231,12 +212,10 @@ module tb_dsk_sched;
   always @(posedge clk) begin
     dsk_row_info_t            ri;
     dsk_key_info_t            ki;
-    dsk_rec_t                 rc;
     logic          [ID_W-1:0] li;
     win_model                 m;
     ri = 'x;
     ki = 'x;
-    rc = 'x;
     li = 'x;
     if (rst_n && row_rd_en && buf_ok(row_rd.buf_sel, "row")) begin
       m = buf_win[row_rd.buf_sel];
@@ -260,20 +239,6 @@ module tb_dsk_sched;
         check(1'b0, "key list", "key read past the window");
       end
     end
-    if (rst_n && rec_rd_en && buf_ok(rec_rd.buf_sel, "record")) begin
-      m = buf_win[rec_rd.buf_sel];
-      if (int'(rec_rd.addr) < m.nnz) begin
-        rc.row_id   = ID_W'(m.nz_row[rec_rd.addr]);
-        rc.key_id   = ID_W'(m.nz_key[rec_rd.addr]);
-        rc.value    = m.nz_value[rec_rd.addr];
-        rc.row_next = ID_W'(m.nz_row_next[rec_rd.addr]);
-        rc.row_end  = m.nz_row_end[rec_rd.addr];
-        rc.key_next = ID_W'(m.nz_key_next[rec_rd.addr]);
-        rc.key_end  = m.nz_key_end[rec_rd.addr];
-      end else begin
-        check(1'b0, "buffer release", "record read past the window");
-      end
-    end
     if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
       m = buf_win[list_rd.buf_sel];
       if (list_rd.leave) begin
@@ -291,18 +256,15 @@ module tb_dsk_sched;
     for (int s = WIN_RD_LAT - 1; s > 0; s--) begin
       row_pipe[s] <= row_pipe[s-1];
       key_pipe[s] <= key_pipe[s-1];
-      rec_pipe[s] <= rec_pipe[s-1];
     end
     for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[s] <= list_pipe[s-1];
     row_pipe[0]  <= ri;
     key_pipe[0]  <= ki;
-    rec_pipe[0]  <= rc;
     list_pipe[0] <= li;
   end
 
   assign row_rd_data  = row_pipe[WIN_RD_LAT-1];
   assign key_rd_data  = key_pipe[WIN_RD_LAT-1];
-  assign rec_rd_data  = rec_pipe[WIN_RD_LAT-1];
   assign list_rd_data = list_pipe[LIST_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
@@ -618,26 +580,43 @@ module tb_dsk_sched;
     res_rd_en <= 1'b0;
   endtask
 
-  // Record writes of the window fill, as dsk_window makes them
+  // Record tap of the window fill, as dsk_window drives it. Unused fields
+  // and the tail of a row's first record carry random values.
   task automatic fill_tap(input win_model m);
     int last_in_row[];
+    int last_in_key[];
     last_in_row = new[m.nrows];
+    last_in_key = new[m.nkeys];
     foreach (last_in_row[r]) last_in_row[r] = -1;
+    foreach (last_in_key[k]) last_in_key[k] = -1;
     for (int i = 0; i < m.nnz; i++) begin
-      int r;
-      r = m.nz_row[i];
-      @(posedge clk);
-      tap_valid  <= 1'b1;
-      tap_buf    <= m.window[0];
-      tap_index  <= ID_W'(i);
-      tap_key_id <= ID_W'(m.nz_key[i]);
-      tap_value  <= m.nz_value[i];
-      tap_link   <= (last_in_row[r] >= 0);
-      tap_tail   <= ID_W'((last_in_row[r] >= 0) ? last_in_row[r] : 0);
+      int       r;
+      int       k;
+      dsk_tap_t t;
+      r          = m.nz_row[i];
+      k          = m.nz_key[i];
+      t          = dsk_tap_t'($bits(dsk_tap_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()}));
+      t.buf_sel  = m.window[0];
+      t.index    = ID_W'(i);
+      t.row_id   = ID_W'(r);
+      t.key_id   = ID_W'(k);
+      t.value    = m.nz_value[i];
+      t.row_link = (last_in_row[r] >= 0);
+      if (last_in_row[r] >= 0) t.row_tail = ID_W'(last_in_row[r]);
+      t.key_link = (last_in_key[k] >= 0);
+      if (last_in_key[k] >= 0) t.key_tail = ID_W'(last_in_key[k]);
+      t.okey     = KEY_W'(m.row_okey[r]);
+      t.carry    = m.row_carry[r];
+      t.prev_row = ID_W'(m.row_prev[r]);
       last_in_row[r] = i;
+      last_in_key[k] = i;
+      @(posedge clk);
+      tap_valid <= 1'b1;
+      tap       <= t;
     end
     @(posedge clk);
     tap_valid <= 1'b0;
+    tap       <= dsk_tap_t'($bits(dsk_tap_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()}));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1072,7 +1051,7 @@ module tb_dsk_sched;
     wins[m.window] = m;
     resolve_home(m);
     place_window(m, move_pct, place);
-    if (FILL_TAP) fill_tap(m);
+    fill_tap(m);
     buf_win[b]  = m;
     buf_live[b] = 1'b1;
     @(posedge clk);
@@ -1410,7 +1389,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (50) begin
       @(posedge clk);
-      if (part_ready || rec_rd_en || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
+      if (part_ready || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
     end
     check(quiet, "stop and flush", "no window taken and no buffer read while stopped");
     flush <= 1'b1;
@@ -1450,8 +1429,8 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (3) begin
       @(posedge clk);
-      if (part_ready || (|op_valid) || key_valid || release_valid || rec_rd_en || list_rd_en
-          || row_rd_en || key_rd_en || res_rd_hit) begin
+      if (part_ready || (|op_valid) || key_valid || release_valid || list_rd_en || row_rd_en
+          || key_rd_en || res_rd_hit) begin
         quiet = 1'b0;
       end
     end
@@ -1568,12 +1547,7 @@ module tb_dsk_sched;
     res_rd_en          = 1'b0;
     res_rd_okey        = '0;
     tap_valid          = 1'b0;
-    tap_buf            = 1'b0;
-    tap_index          = '0;
-    tap_key_id         = '0;
-    tap_value          = '0;
-    tap_link           = 1'b0;
-    tap_tail           = '0;
+    tap                = '0;
     ready_pct          = 60;
     key_ready_pct      = 70;
     free_delay_max     = 20;

@@ -32,11 +32,6 @@ $(SCHED_BUILD)/cl2/tb_dsk_sched: $(SCHED_SRCS)
 test-sched-2cl: $(SCHED_BUILD)/cl2/tb_dsk_sched
 	$(SCHED_BUILD)/cl2/tb_dsk_sched $(VSIM_RUN)
 
-# Schedule time of full windows at k = 128 FP32, records taken from the fill
-$(SCHED_BUILD)/tap/tb_dsk_sched: $(SCHED_SRCS)
-	mkdir -p $(SCHED_BUILD)/tap
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dsk_sched -Mdir $(SCHED_BUILD)/tap \
-	  -GFILL_TAP=1 -o tb_dsk_sched $(SCHED_SRCS)
-
-test-sched-throughput: $(SCHED_BUILD)/tap/tb_dsk_sched
-	$(SCHED_BUILD)/tap/tb_dsk_sched $(VSIM_RUN) +throughput
+# Schedule time of full windows at k = 128 FP32
+test-sched-throughput: $(SCHED_BUILD)/cl8/tb_dsk_sched
+	$(SCHED_BUILD)/cl8/tb_dsk_sched $(VSIM_RUN) +throughput
