@@ -99,6 +99,8 @@ module dsk_sched
   logic                                window_ok;
   logic                                part_take;
   logic          [N_CLUSTERS-1:0]      cl_done;
+  logic          [N_CLUSTERS-1:0]      cl_wended;
+  logic                                released_r;
   logic                                keys_busy;
   logic                                buf_sel;
 
@@ -125,6 +127,7 @@ module dsk_sched
       key_wait_r    <= 1'b0;
       cl_start_r    <= 1'b0;
       release_r     <= 1'b0;
+      released_r    <= 1'b0;
       job_live_r    <= 1'b0;
       outstanding_r <= '0;
     end else begin
@@ -139,13 +142,18 @@ module dsk_sched
       unique case (state_r)
         T_IDLE: begin
           if (part_take) begin
-            state_r <= T_BUSY;
+            state_r    <= T_BUSY;
+            released_r <= 1'b0;
           end
         end
         T_BUSY: begin
-          if (!start_r && !key_wait_r && !cl_start_r && (&cl_done) && !keys_busy) begin
-            state_r   <= T_IDLE;
-            release_r <= 1'b1;
+          if (!released_r && !start_r && !key_wait_r && !cl_start_r && (&cl_wended)
+              && !keys_busy) begin
+            released_r <= 1'b1;
+            release_r  <= 1'b1;
+          end
+          if (released_r && (&cl_done)) begin
+            state_r <= T_IDLE;
           end
         end
         default: state_r <= T_IDLE;
@@ -413,6 +421,7 @@ module dsk_sched
         .i_carried        (part_r.carried[c]),
         .i_leaving        (part_r.leaving[c]),
         .i_last           (part_r.win.last),
+        .o_wended         (cl_wended[c]),
         .o_done           (cl_done[c]),
         .o_open_req       (open_req[c]),
         .o_open_leave     (open_leave[c]),
@@ -517,7 +526,7 @@ module dsk_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) release_r |=> !release_r);
   a_no_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (state_r == T_IDLE && !release_r) |-> !((rec_req != '0) || o_list_rd_en));
+    (released_r || (state_r == T_IDLE && !release_r)) |-> !((rec_req != '0) || o_list_rd_en));
 `endif
 
 endmodule

@@ -33,6 +33,7 @@ module dsk_sched_cluster
     input  logic [ROWS_W-1:0] i_carried,
     input  logic [ROWS_W-1:0] i_leaving,
     input  logic              i_last,
+    output logic              o_wended,
     output logic              o_done,
 
     // row open requests
@@ -137,8 +138,9 @@ module dsk_sched_cluster
   logic                win_start_r;
   logic                cur_par;
 
-  assign cur_par = window_r[0];
-  assign o_done  = (phase_r == P_DONE);
+  assign cur_par  = window_r[0];
+  assign o_done   = (phase_r == P_DONE);
+  assign o_wended = (phase_r inside {P_FLUSH, P_MARK_LAST, P_DONE});
 
   logic                  push_valid;
   dsk_op_t               push_op;
@@ -219,10 +221,17 @@ module dsk_sched_cluster
   logic        [  OPEN_ROWS-1:0]                         ctx_wait_r;
   logic        [  OPEN_ROWS-1:0]                         ctx_end_r;
   logic        [  OPEN_ROWS-1:0]                         grp_full_r;
+  logic        [  OPEN_ROWS-1:0]                         grp_end;
   logic        [  OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
   logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
   logic        [  OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
   logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
+
+  // one record read ahead while the group waits for its turn
+  logic        [  OPEN_ROWS-1:0]                         ahd_valid_r;
+  logic        [  OPEN_ROWS-1:0]                         ahd_last_r;
+  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           ahd_key_r;
+  logic        [  OPEN_ROWS-1:0][   VAL_W-1:0]           ahd_value_r;
 
   // next row of a context, opened while its current row ends
   next_state_e [  OPEN_ROWS-1:0]                         nxt_state_r;
@@ -362,11 +371,24 @@ module dsk_sched_cluster
   logic [READ_PORTS-1:0]                            rec_valid;
   logic [READ_PORTS-1:0][     CTX_W-1:0]            rec_ctx;
   logic [READ_PORTS-1:0]                            rec_last;
+  logic [READ_PORTS-1:0]                            rec_push;
+  logic [READ_PORTS-1:0]                            rec_ahead;
+  logic [READ_PORTS-1:0][           2:0]            rec_slot;
+
+  // a value in the first product of a group, packed by element size
+  function automatic logic [VAL_W-1:0] first_value(input logic [VAL_W-1:0] value);
+    unique case (i_val_bytes_log2)
+      2'd1:    first_value = {16'd0, value[15:0]};
+      2'd0:    first_value = {24'd0, value[7:0]};
+      default: first_value = value;
+    endcase
+  endfunction
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
       rec_elig[k] = (ctx_state_r[k] == C_ACTIVE) && !ctx_wait_r[k] && !ctx_end_r[k]
-                    && !grp_full_r[k];
+                    && !ahd_valid_r[k];
+      grp_end[k] = ctx_end_r[k] && !ahd_valid_r[k];
     end
   end
 
@@ -389,6 +411,12 @@ module dsk_sched_cluster
     assign rec_valid[p]    = rt_valid_r[p][WIN_RD_LAT-1];
     assign rec_ctx[p]      = rt_ctx_r[p][WIN_RD_LAT-1];
     assign rec_last[p]     = (ctx_left_r[rec_ctx[p]] == CNT_W'(1));
+
+    // A record that meets its group's push starts the next group, and one
+    // that finds the group full waits ahead of it.
+    assign rec_push[p]     = mac_push && (cand == rec_ctx[p]);
+    assign rec_ahead[p]    = grp_full_r[rec_ctx[p]] && !rec_push[p];
+    assign rec_slot[p]     = rec_push[p] ? 3'd0 : grp_cnt_r[rec_ctx[p]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -475,6 +503,7 @@ module dsk_sched_cluster
       ctx_wait_r  <= '0;
       ctx_end_r   <= '0;
       grp_full_r  <= '0;
+      ahd_valid_r <= '0;
       rot_r       <= '0;
     end else begin
       if (i_start) begin
@@ -489,29 +518,12 @@ module dsk_sched_cluster
         nxt_state_r[first_pre] <= N_OPENING;
       end
 
-      for (int p = 0; p < int'(READ_PORTS); p++) begin
-        // record read issued
-        if (i_rec_grant[p]) begin
-          ctx_wait_r[rec_pick_idx[p]] <= 1'b1;
-        end
-
-        // record returned
-        if (rec_valid[p]) begin
-          ctx_wait_r[rec_ctx[p]] <= 1'b0;
-          if (rec_last[p]) begin
-            ctx_end_r[rec_ctx[p]] <= 1'b1;
-          end
-          if (rec_last[p] || (grp_cnt_r[rec_ctx[p]] + 1'b1) == grp_size) begin
-            grp_full_r[rec_ctx[p]] <= 1'b1;
-          end
-        end
-      end
-
       // emitted, and at a row end the next row moves in
       if (mac_push) begin
-        grp_full_r[cand] <= 1'b0;
-        rot_r            <= cand + 1'b1;
-        if (ctx_end_r[cand]) begin
+        grp_full_r[cand]  <= ahd_valid_r[cand] && (ahd_last_r[cand] || (grp_size == 3'd1));
+        ahd_valid_r[cand] <= 1'b0;
+        rot_r             <= cand + 1'b1;
+        if (grp_end[cand]) begin
           nxt_state_r[cand] <= N_NONE;
           unique case (nxt_state_r[cand])
             N_READY: begin
@@ -524,6 +536,27 @@ module dsk_sched_cluster
         end
       end
 
+      for (int p = 0; p < int'(READ_PORTS); p++) begin
+        // record read issued
+        if (i_rec_grant[p]) begin
+          ctx_wait_r[rec_pick_idx[p]] <= 1'b1;
+        end
+
+        // record returned, into the group or read ahead behind a full one
+        if (rec_valid[p]) begin
+          ctx_wait_r[rec_ctx[p]] <= 1'b0;
+          if (rec_last[p]) begin
+            ctx_end_r[rec_ctx[p]] <= 1'b1;
+          end
+          if (rec_ahead[p]) begin
+            ahd_valid_r[rec_ctx[p]] <= 1'b1;
+            ahd_last_r[rec_ctx[p]]  <= rec_last[p];
+          end else if (rec_last[p] || (rec_slot[p] + 1'b1) == grp_size) begin
+            grp_full_r[rec_ctx[p]] <= 1'b1;
+          end
+        end
+      end
+
       // install into the context, or into its next row while the row runs
       if (inst_row) begin
         if (inst_direct) begin
@@ -531,6 +564,7 @@ module dsk_sched_cluster
           ctx_wait_r[i_ev_ctx]  <= 1'b0;
           ctx_end_r[i_ev_ctx]   <= 1'b0;
           grp_full_r[i_ev_ctx]  <= 1'b0;
+          ahd_valid_r[i_ev_ctx] <= 1'b0;
           nxt_state_r[i_ev_ctx] <= N_NONE;
         end else begin
           nxt_state_r[i_ev_ctx] <= inst_ok ? N_READY : N_NONE;
@@ -542,6 +576,7 @@ module dsk_sched_cluster
         ctx_wait_r[first_free]   <= 1'b0;
         ctx_end_r[first_free]    <= 1'b0;
         grp_full_r[first_free]   <= 1'b0;
+        ahd_valid_r[first_free]  <= 1'b0;
         nxt_state_r[first_ready] <= N_NONE;
       end
     end
@@ -549,7 +584,7 @@ module dsk_sched_cluster
 
   // An install into the context whose row ends in the same cycle loads the
   // context itself.
-  assign end_now_any = mac_push && ctx_end_r[cand];
+  assign end_now_any = mac_push && grp_end[cand];
   assign end_now     = end_now_any && (cand == i_ev_ctx);
   assign inst_direct = (ctx_state_r[i_ev_ctx] == C_OPENING) || end_now;
 
@@ -568,30 +603,37 @@ module dsk_sched_cluster
       grp_value_r[i_ev_ctx] <= '0;
       grp_key_r[i_ev_ctx]   <= '0;
     end
-    for (int p = 0; p < int'(READ_PORTS); p++) begin
-      if (rec_valid[p]) begin
-        ctx_left_r[rec_ctx[p]] <= ctx_left_r[rec_ctx[p]] - 1'b1;
-        grp_cnt_r[rec_ctx[p]] <= grp_cnt_r[rec_ctx[p]] + 1'b1;
-        grp_valid_r[rec_ctx[p]][grp_cnt_r[rec_ctx[p]][1:0]] <= 1'b1;
-        grp_key_r[rec_ctx[p]][grp_cnt_r[rec_ctx[p]][1:0]] <= i_rec_key_id[p];
-        // packed by element size, so FP8 dot2 uses bytes 0 and 1
-        unique case (i_val_bytes_log2)
-          2'd1: grp_value_r[rec_ctx[p]][16*grp_cnt_r[rec_ctx[p]][0]+:16] <= i_rec_value[p][15:0];
-          2'd0: grp_value_r[rec_ctx[p]][8*grp_cnt_r[rec_ctx[p]][1:0]+:8] <= i_rec_value[p][7:0];
-          default: grp_value_r[rec_ctx[p]] <= i_rec_value[p];
-        endcase
-        ctx_next_r[rec_ctx[p]] <= i_rec_prev[p];
-      end
-    end
+    // A pushed group restarts with the record read ahead, if there is one.
     if (mac_push) begin
-      grp_cnt_r[cand]   <= '0;
-      grp_valid_r[cand] <= '0;
-      grp_value_r[cand] <= '0;
-      grp_key_r[cand]   <= '0;
-      if (ctx_end_r[cand] && (nxt_state_r[cand] == N_READY)) begin
+      grp_cnt_r[cand] <= 3'(ahd_valid_r[cand]);
+      grp_valid_r[cand] <= MAX_PROD'(ahd_valid_r[cand]);
+      grp_value_r[cand] <= ahd_valid_r[cand] ? first_value(ahd_value_r[cand]) : '0;
+      grp_key_r[cand] <= '0;
+      grp_key_r[cand][0] <= ahd_valid_r[cand] ? ahd_key_r[cand] : '0;
+      if (grp_end[cand] && (nxt_state_r[cand] == N_READY)) begin
         ctx_slot_r[cand] <= nxt_slot_r[cand];
         ctx_next_r[cand] <= nxt_tail_r[cand];
         ctx_left_r[cand] <= nxt_degree_r[cand];
+      end
+    end
+    for (int p = 0; p < int'(READ_PORTS); p++) begin
+      if (rec_valid[p]) begin
+        ctx_left_r[rec_ctx[p]] <= ctx_left_r[rec_ctx[p]] - 1'b1;
+        ctx_next_r[rec_ctx[p]] <= i_rec_prev[p];
+        if (rec_ahead[p]) begin
+          ahd_key_r[rec_ctx[p]]   <= i_rec_key_id[p];
+          ahd_value_r[rec_ctx[p]] <= i_rec_value[p];
+        end else begin
+          grp_cnt_r[rec_ctx[p]] <= rec_slot[p] + 1'b1;
+          grp_valid_r[rec_ctx[p]][rec_slot[p][1:0]] <= 1'b1;
+          grp_key_r[rec_ctx[p]][rec_slot[p][1:0]] <= i_rec_key_id[p];
+          // packed by element size, so FP8 dot2 uses bytes 0 and 1
+          unique case (i_val_bytes_log2)
+            2'd1: grp_value_r[rec_ctx[p]][16*rec_slot[p][0]+:16] <= i_rec_value[p][15:0];
+            2'd0: grp_value_r[rec_ctx[p]][8*rec_slot[p][1:0]+:8] <= i_rec_value[p][7:0];
+            default: grp_value_r[rec_ctx[p]] <= i_rec_value[p];
+          endcase
+        end
       end
     end
     if (steal) begin
@@ -784,7 +826,11 @@ module dsk_sched_cluster
       rec_valid[p] |-> (ctx_wait_r[rec_ctx[p]] && ctx_state_r[rec_ctx[p]] == C_ACTIVE));
     a_group_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      rec_valid[p] |-> (grp_cnt_r[rec_ctx[p]] < grp_size) && (ctx_left_r[rec_ctx[p]] != '0));
+      rec_valid[p] |-> ((rec_slot[p] < grp_size) || rec_ahead[p]) && !ahd_valid_r[rec_ctx[p]]
+                       && (ctx_left_r[rec_ctx[p]] != '0));
+    a_ahead_behind_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      rec_valid[p] && rec_ahead[p] |-> grp_full_r[rec_ctx[p]] && !ctx_end_r[rec_ctx[p]]);
   end
   a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
