@@ -272,7 +272,8 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   typedef enum int {
     PLACE_RANDOM,
-    PLACE_ONE
+    PLACE_ONE,
+    PLACE_BALANCED
   } place_e;
 
   function automatic int serial_limit();
@@ -518,9 +519,15 @@ module tb_dsk_sched;
     win_model prev;
     int       count [N_CLUSTERS];
     int       others[N_CLUSTERS] [$];
+    int       load  [N_CLUSTERS];
+    int       order [$];
     prev = wins.exists(m.window - 1) ? wins[m.window-1] : null;
+    // balanced placement takes the heaviest rows first
+    for (int r = 0; r < m.nrows; r++) order.push_back(r);
+    if (place == PLACE_BALANCED) order.rsort(r) with (m.row_degree[r]);
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       count[c]     = 0;
+      load[c]      = 0;
       m.carried[c] = 0;
       m.list[c].delete();
       m.leave[c].delete();
@@ -528,22 +535,30 @@ module tb_dsk_sched;
     end
     // carried rows, then rows resident by the directory, then the rest
     for (int pass = 0; pass < 3; pass++) begin
-      for (int r = 0; r < m.nrows; r++) begin
+      foreach (order[i]) begin
         int home;
         int c;
         int cls;
+        int r;
+        r   = order[i];
         cls = m.row_carry[r] ? 0 : (m.row_home[r] >= 0) ? 1 : 2;
         if (cls != pass) continue;
         home = m.row_carry[r] ? prev.row_cluster[m.row_prev[r]] : m.row_home[r];
         if (home >= 0) begin
           c = home;
           if ($urandom_range(99) < move_pct) c = $urandom_range(N_CLUSTERS - 1);
+        end else if (place == PLACE_BALANCED) begin
+          c = -1;
+          for (int q = 0; q < int'(N_CLUSTERS); q++) begin
+            if (count[q] < row_limit() && (c < 0 || load[q] < load[c])) c = q;
+          end
         end else begin
           c = (place == PLACE_ONE) ? 0 : $urandom_range(N_CLUSTERS - 1);
         end
         while (count[c] >= row_limit()) c = (c + 1) % N_CLUSTERS;
         m.row_cluster[r] = c;
         count[c]++;
+        load[c] += m.row_degree[r];
         if (home >= 0 && c == home) begin
           m.list[c].push_back(r);
           m.carried[c]++;
@@ -1330,6 +1345,10 @@ module tb_dsk_sched;
         place: PLACE_RANDOM
     };
     run_job("one output row", 0, 8, shape);
+    for (int w = 0; w < shape.windows; w++) begin
+      $display("one output row: window %0d, %0d nonzeros on one row scheduled in %0d cycles", w,
+               wins[w].nnz, sched_cycles[w]);
+    end
     shape = '{
         windows: 3,
         nnz: 256,
@@ -1524,6 +1543,57 @@ module tb_dsk_sched;
     run_job("tap bf16", 1, 2, shape);
   endtask
 
+  // Schedule time of windows of many rows, balanced over the clusters (design
+  // review DR-19): at most max(W, R) / N_CLUSTERS + ROWS_CONST cycles from
+  // acceptance to release
+  localparam int unsigned ROWS_CONST = 48;
+
+  task automatic rows_case(input string name, input int log2, input int lines, input int nnz,
+                           input int nrows, input int nkeys);
+    int       t;
+    int       bound;
+    int       busiest;
+    win_model m;
+    ready_pct      = 100;
+    key_ready_pct  = 100;
+    free_delay_max = 4;
+    shape = '{
+        windows: 1,
+        nnz: nnz,
+        nrows: nrows,
+        nkeys: nkeys,
+        carry_pct: 0,
+        recur_pct: 0,
+        move_pct: 0,
+        place: PLACE_BALANCED
+    };
+    run_job(name, log2, lines, shape);
+    m       = wins[0];
+    t       = sched_cycles[0];
+    bound   = ((m.nnz > m.nrows) ? m.nnz : m.nrows) / int'(N_CLUSTERS) + int'(ROWS_CONST);
+    busiest = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      int work;
+      int ops;
+      ops = 0;
+      foreach (m.list[c][i]) begin
+        ops += (m.row_degree[m.list[c][i]] + (1 << log2) - 1) >> log2;
+      end
+      work = (ops > m.list[c].size()) ? ops : m.list[c].size();
+      if (work > busiest) busiest = work;
+    end
+    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows)",
+             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest);
+    check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
+  endtask
+
+  task automatic run_rows();
+    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
+    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
+    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300);
+    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1561,6 +1631,8 @@ module tb_dsk_sched;
 
     if ($test$plusargs("throughput")) begin
       run_throughput();
+    end else if ($test$plusargs("rows")) begin
+      run_rows();
     end else begin
       run_functional();
     end

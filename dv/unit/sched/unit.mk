@@ -4,17 +4,19 @@
 
 UNIT_TESTS += test-sched test-sched-2cl
 
-# Known issue: a full window at k = 128 FP32 takes 442 to 529 cycles from
-# acceptance to release against a budget of 448. Each cluster reads one
-# record per cycle, reads lost on a shared bank stall its rotation, and one
-# open pipeline serves all clusters.
-KNOWN_ISSUE_TESTS += test-sched-throughput
+UNIT_TESTS += test-sched-throughput
+
+# Known issue: rows open at one per cycle for all clusters, because the row
+# list of dsk_part and the row information of dsk_window each serve one read
+# per cycle, so a window of many short rows takes about R cycles instead of
+# max(W, R) / N_CLUSTERS.
+KNOWN_ISSUE_TESTS += test-sched-rows
 
 SCHED_BUILD := $(BUILD)/sched
 SCHED_SRCS  := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \
                $(shell cat rtl/sched/dsk_sched.f) dv/unit/sched/tb_dsk_sched.sv
 
-.PHONY: test-sched test-sched-2cl test-sched-throughput
+.PHONY: test-sched test-sched-2cl test-sched-throughput test-sched-rows
 $(SCHED_BUILD)/cl8/tb_dsk_sched: $(SCHED_SRCS)
 	mkdir -p $(SCHED_BUILD)/cl8
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dsk_sched -Mdir $(SCHED_BUILD)/cl8 \
@@ -35,3 +37,7 @@ test-sched-2cl: $(SCHED_BUILD)/cl2/tb_dsk_sched
 # Schedule time of full windows at k = 128 FP32
 test-sched-throughput: $(SCHED_BUILD)/cl8/tb_dsk_sched
 	$(SCHED_BUILD)/cl8/tb_dsk_sched $(VSIM_RUN) +throughput
+
+# Schedule time of windows of many rows (design review DR-19)
+test-sched-rows: $(SCHED_BUILD)/cl8/tb_dsk_sched
+	$(SCHED_BUILD)/cl8/tb_dsk_sched $(VSIM_RUN) +rows
