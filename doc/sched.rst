@@ -8,9 +8,10 @@ dsk_sched scheduler
 dsk_sched turns a partitioned window into operations in the queue of each
 cluster. Each cluster has its own walker, which follows the row chains of
 its rows at up to one nonzero per cycle, groups the nonzeros of one output
-row into MAC operations and interleaves up to eight open rows. The walkers
-read a banked copy of the window records held inside dsk_sched, so they run
-in parallel. dsk_sched also owns accumulator slot allocation and the
+row into MAC operations and interleaves up to eight open rows. dsk_sched
+builds its own copy of the window records from the record tap of
+dsk_window while the window fills, and the walkers read that copy, so they
+run in parallel and nothing is read from dsk_window's record arrays. dsk_sched also owns accumulator slot allocation and the
 resident rows: a finished row keeps its slot after its window and drains
 only when the slot is needed, when the row moves to another cluster, or at
 the end of the job. A key index, shared by the clusters, maps an output key
@@ -18,8 +19,10 @@ to the cluster and slot where the row is resident, and answers the
 partitioner's directory reads.
 
 Windows are scheduled one at a time, in order. The buffer of a window is
-released when every cluster has written its last operation of the window,
-every key of the window has been sent and the record copy is complete.
+released when every cluster has written WEND of the window and every key
+of the window has been sent. After the final window of a job the clusters
+drain their resident rows after the release, and the next window is
+accepted only once every cluster has written its final MARK.
 
 2 Ports
 =======
@@ -43,12 +46,12 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - i_res_rd_en, i_res_rd_okey, o_res_rd_hit, o_res_rd_cluster
      - one read per cycle, result RES_RD_LAT = 2 cycles later
    * - window buffer reads
-     - o_row_rd_*, o_key_rd_*, o_rec_rd_*
+     - o_row_rd_*, o_key_rd_*
      - one read per port per cycle, WIN_RD_LAT = 2
    * - record tap
-     - i_tap_valid, i_tap_buf, i_tap_index, i_tap_key_id, i_tap_value,
-       i_tap_link, i_tap_tail
-     - record writes of the window fill, used when FILL_TAP = 1
+     - i_tap_valid, i_tap (``dsk_tap_t``)
+     - one record per cycle as dsk_window inserts it, into the buffer that
+       is not being scheduled
    * - release
      - o_release_valid, o_release_buf
      - one-cycle pulse per window
@@ -84,9 +87,10 @@ A window is accepted when dsk_sched is idle and every cluster has taken
 WEND of the window two before it, so at most two windows are on the
 compute side. A per-cluster count of accepted windows minus WENDs taken
 enforces the limit. On acceptance the key list starts (``wpar`` is bit 0
-of the window number, ``last`` on the final key), the record copy starts,
-and every cluster starts its section once the row cache has taken the
-first key.
+of the window number, ``last`` on the final key), and every cluster starts
+its section once the row cache has taken the first key. The record copy of
+the window is complete at acceptance, because the tap wrote it during the
+fill.
 
 The operations of one cluster follow the sequence given in Doeskin-SpTC
 microarchitecture, section 6. The phases below produce it.
@@ -131,9 +135,9 @@ at most two opens in flight. The table gives the stages.
    * - 0
      - grant, list read at {buffer, leave, cluster, index}
    * - 2
-     - row info read at the row id
+     - row info read and row tail read at the row id
    * - 4
-     - key index arrays read at the output key
+     - key index arrays read at the output key, row info and tail taken
    * - 5
      - ways compared with the key and cluster, valid bits of both sets read
    * - 6
@@ -163,28 +167,67 @@ FIFO, so a victim drain never waits at install.
 5 Walk, grouping and spacing
 ============================
 
-The record copy holds, per buffer and nonzero index, the key id, the value
-and the next nonzero of the same row. It is banked 2 x N_CLUSTERS ways by
-nonzero index, one 1R1W bank pair per bank, and each bank grants one
-cluster per cycle in round-robin order. A cluster whose read loses the
-bank retries the next cycle, and only that cluster loses the cycle. The
-data returns WIN_RD_LAT = 2 cycles after the grant.
+5.1 Record copy
+---------------
 
-The copy is written in one of two ways, set by the parameter FILL_TAP.
-With FILL_TAP = 1 the record writes of the window fill are taken from
-dsk_window as they happen, so the copy is complete when the window
-arrives. With FILL_TAP = 0 the copy is read through the record port at
-one record per cycle in index order once the window is accepted, and a
-walker reads a record only after it has been copied. A walker ends a row
-after the row's degree (from row info) of records, so the copy needs no
-end flags.
+The record copy is written from the tap, one record per cycle, and holds
+two buffers. Record i of a buffer sits in bank i mod (2 x N_CLUSTERS),
+which is its arrival index, because the cluster of a record is not known
+when the tap writes it. Each word holds the record's key id, its value
+and the previous record of its row (``row_tail`` of the tap), so every
+record is written once, in its arrival cycle, with no second write when a
+later record of the row arrives. A separate table holds, per buffer and
+row id, the latest record of the row, written on every tap record and read
+once per row open. A walker starts at the row's latest record and follows
+the previous-record links for the row's degree (from row info). The
+nonzeros of a row are therefore issued in reverse arrival order, which
+changes only the order of the row's additions.
+
+The table lists the record store at product size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Words x bits (product)
+     - Bits (product)
+     - Bits (2 clusters, 512 nonzeros)
+     - Wrapper
+   * - record banks
+     - 16 banks x 256 x (11 + 32 + 11)
+     - 221,184
+     - 55,296
+     - ``dsk_ram_1r1w``, one per bank
+   * - row tails
+     - 2 x 2,048 x 11
+     - 45,056
+     - 11,264
+     - ``dsk_ram_1r1w``
+   * - total
+     -
+     - 266,240
+     - 66,560
+     -
+
+Every cluster has two record read ports, one for contexts 0 to 3 and one
+for contexts 4 to 7. Each bank grants one of the 2 x N_CLUSTERS ports per
+cycle in round-robin order, and the data returns WIN_RD_LAT = 2 cycles
+after the grant. A port whose read loses the bank retries in the next
+cycle, and only that port loses the cycle, so the other port of the
+cluster and the other clusters carry on.
+
+5.2 Contexts and groups
+-----------------------
 
 Each cluster has eight contexts, one per open row. A context fetches the
 nonzeros of its row along the row chain, one record at a time, until it
 holds a group of 1, 2 or 4 nonzeros (prod_log2 = 0, 1, 2) or reaches the
-end of the row. A cluster issues one record read per cycle, chosen in
-round-robin order over its contexts, and a context issues its next read
-three cycles after the previous one.
+end of the row. Each read port picks one of its four contexts per cycle in
+round-robin order, and a context has at most one read outstanding. A
+context whose group is full reads one more record ahead, which starts its
+next group when the full one is pushed, so a row with its turn every few
+operations is not held up by the read latency. A context issues its next
+read three cycles after the previous one.
 
 A MAC operation carries one group: the slot, the key id and value of each
 product, and a valid bit per product. Values are packed as given in
@@ -295,9 +338,10 @@ The tables of one cluster are listed below.
      - slot
      - latest window with operations
    * - record copy, shared
-     - 16 banks x 256 x (43 + 11)
-     - {buffer, index / 16}
-     - key id, value; next nonzero of the row
+     - 16 banks x 256 x 54, and 4,096 x 11 row tails
+     - {buffer, index / 16}, and {buffer, row}
+     - key id, value, previous record of the row, and latest record of
+       each row (section 5.1)
    * - free, victim and unindexed slots
      - 3 x ACC_LINES x 9
      - FIFO
@@ -324,8 +368,8 @@ acceptance to release. Each cluster walks at up to one nonzero per cycle,
 latency and at most one row per cycle across the clusters.
 
 The table gives the rates measured by ``make test-sched-throughput`` (8
-clusters, FILL_TAP = 1, 2,048-nonzero windows of 256 rows over 300 keys at
-c_lines = 8, FP32, queues always ready).
+clusters, 2,048-nonzero windows of 256 rows over 300 keys at c_lines = 8,
+FP32, rows placed at random with skewed degrees, queues always ready).
 
 .. list-table::
    :header-rows: 1
@@ -335,46 +379,88 @@ c_lines = 8, FP32, queues always ready).
      - Measured
    * - one window, acceptance to release
      - 448 cycles
-     - 464 cycles, clusters done after 395 to 531 cycles (0.48 to 0.65
-       nonzeros per cycle per cluster)
+     - 385 cycles
    * - eight windows, 40% of rows carried, 20% recurring, 10% moved,
        worst window
      - 448 cycles
-     - 442 to 529 cycles per window (0.39 to 0.68 nonzeros per cycle per
-       cluster), 728 evictions
+     - 394 to 446 cycles per window
 
-Both miss the budget, and the test is listed as a known issue. Before the
-next-row registers of section 5 the same test gave 531 cycles for one
-window and 487 to 558 for the eight. The walk of one context runs at one
-nonzero every four cycles, and the rotation reaches one operation per
-cycle per cluster only while all eight contexts hold a complete group in
-turn. Each nonzero takes one record read, and a cluster issues one read
-per cycle, so a read lost to another cluster on the same bank can cost the
-cluster a cycle of its rotation. The open pipeline serves one row per
-cycle for all clusters, 256 rows in a full window, so the opens alone
-take 256 of the 448 cycles. How much each of these costs was not
-measured. A second record read per cluster and an open pipeline of two
-rows per cycle are the changes they point to, and neither was tried.
+Both meet the budget, the worst window by 2 cycles. In the same test the
+busiest cluster holds up to 1.27 times the mean load, because the rows are
+placed at random. Before the two read ports and the read-ahead of section
+5, and with one record read per cluster per cycle, the figures were 464
+cycles and 442 to 529 cycles.
 
-dsk_top connects the record tap of dsk_window and sets FILL_TAP = 1. With
-FILL_TAP = 0 the copy runs at one record per cycle and a full window takes
-at least 2,048 cycles, so the condition cannot be met without the tap.
+Rows open at one per cycle for all clusters. A window of R rows therefore
+takes at least R cycles, where design review DR-19 asks for about
+max(W, R) / N_CLUSTERS cycles. ``make test-sched-rows`` measures windows
+placed in balance over the clusters against max(W, R) / N_CLUSTERS + 48
+cycles, and it fails, as the table shows. The test is listed as a known
+issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Target (cycles)
+     - Measured (cycles)
+   * - k = 1 FP32, 2,048 one-nonzero rows
+     - 304
+     - 2,072
+   * - k = 16 BF16, 2,048 one-nonzero rows
+     - 304
+     - 2,072
+   * - k = 128 FP32, 256 rows of 2,048 nonzeros
+     - 304
+     - 342
+   * - k = 128 FP32, 256 rows of 384 nonzeros
+     - 96
+     - 285
+
+At k = 1 and k = 16 both windows run at c_lines = 1, which is all that
+dsk_sched sees of k. Opening N_CLUSTERS rows per cycle needs N_CLUSTERS
+list reads and N_CLUSTERS row-info reads per cycle, and the list port of
+dsk_part and the row-info port of dsk_window serve one read per cycle. The
+resident-row key index banked by key hash with a queue per bank, which
+DR-19 calls for, is not built, because it cannot raise the open rate
+while those two ports serve one row per cycle.
+
+A window of one row with WINDOW_NNZ nonzeros (design review DR-22) is
+walked by one context at one record every three cycles. In ``make
+test-sched`` three such windows issue every nonzero exactly once, and
+each takes about 6,150 cycles from acceptance to release.
 
 8 Synthesis
 ===========
 
-Most of the unit's logic is in three places: the valid bits of the key
-index (2 x 4 x N_CLUSTERS x ACC_LINES / 4 flops), the per-slot state of
-each cluster's resident rows (five flop arrays of ACC_LINES entries with
-several read and write ports each), and the link halves of the record copy
-(2 x N_CLUSTERS banks of 2 x WINDOW_NNZ / (2 x N_CLUSTERS) x 11 bits). A
-link bank holds 2,816 bits, below the 4,096 bits at which the RAM wrappers
-tile macros, so it stays in flops. The per-slot state has up to five read
-addresses per cycle, so it does not fit a one-read RAM. The key index has
-one delete port on its valid bits, because deletes come only from the
-install stage, which serves one cluster per cycle. The job constants that
-the clusters read (prod_log2, val_bytes_log2, c_lines, c_rows_cap) are
-registered in dsk_sched.
+Every array of the record copy is a RAM macro behind ``dsk_ram_1r1w``,
+because each record is written once with its previous-record link
+(section 5.1). The link halves of the earlier copy, which took a second
+write at the previous record of the row, were 2,816-bit flop banks. The
+job constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
+c_rows_cap) are registered in dsk_sched.
+
+The table lists every array still in flops above 1,024 bits at product
+size, and the per-slot state of the resident rows, whose five arrays are
+each at most 1,024 bits but together hold 3,584 bits per cluster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits (product)
+     - Reason
+   * - valid bits of the key index (``dsk_sched_index``)
+     - 2 x 1,024 x 4 = 8,192
+     - Read at two set addresses by the lookup and two by the directory
+       in every cycle, and written by one insert and one delete at two
+       different sets in the same cycle, which no 1R1W RAM takes.
+   * - per-slot state of each cluster (``dsk_sched_resident``: owned,
+       used in each window parity, unindexed, queued, returns to ignore)
+     - 8 x 3,584 = 28,672
+     - Read at up to five slot addresses per cycle (install slot, victim,
+       clock-queue head, drain engine, returned slot), and the use bits of
+       one parity are cleared at once at every window start.
 
 The key index lookup is split over three cycles (section 6). The valid
 bits of both sets are read into a register one cycle after the arrays,
@@ -384,8 +470,8 @@ it is written. No path therefore runs from the valid-bit read through the
 slot decision to the valid-bit write, which was the critical path before
 the split (8.3 ns at product size through 38 levels).
 
-``make synth-dsk_sched`` synthesizes the unit with FILL_TAP = 1, as dsk_top
-instantiates it. The unit is mapped module by module
+``make synth-dsk_sched`` synthesizes the unit as dsk_top instantiates it.
+The unit is mapped module by module
 (SYNTH_HIERARCHICAL) with the flow's area script (ABC_AREA), because the
 flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
@@ -430,8 +516,10 @@ The table gives the runs on the current RTL.
 9 Verification
 ==============
 
-The testbench (dv/unit/sched) models the window buffer, the fill tap and
-dsk_part at the inputs and the clusters at the queues. The partition model
+The testbench (dv/unit/sched) models the window buffer, the record tap and
+dsk_part at the inputs and the clusters at the queues. The tap carries
+every record of a window in arrival order before the window is offered,
+with random values in the fields that dsk_sched does not read. The partition model
 reads the scheduler's directory once the buffer is free, places carried
 rows and directory hits on their cluster (a set share of them on another
 cluster, through a leaving list) and lists them first. Cluster models pop
@@ -441,8 +529,9 @@ number in its low value bits, so every product identifies one nonzero.
 The expected residency is a model of owned slots built from the queues,
 never from the design's state. ``make test-sched`` runs 8 clusters and a
 2,048-nonzero window, ``make test-sched-2cl`` 2 clusters and a
-512-nonzero window, and ``make test-sched-throughput`` the measurements of
-section 7 and two jobs through the tap.
+512-nonzero window, ``make test-sched-throughput`` the budget measurements
+of section 7 and two further jobs, and ``make test-sched-rows`` the windows
+of many rows of section 7.
 
 The check groups are listed below.
 
@@ -488,6 +577,8 @@ The check groups are listed below.
    * - reset, stop and flush
      - no ready, read or directory hit during reset or stop, clean jobs
        afterwards
+   * - throughput, rows
+     - the schedule times of section 7 against their targets
 
 The jobs cover FP32, BF16 and INT8 grouping, rows found resident windows
 later, accumulators of 16 rows where every window evicts (a row evicted
@@ -508,7 +599,14 @@ only during the MAC phase.
 
 The list below gives what is open in this unit.
 
-* ``make test-sched-throughput`` misses its 448-cycle budget (section 7).
+* Rows open at one per cycle for all clusters, so windows of many short
+  rows miss max(W, R) / N_CLUSTERS + 48 cycles (``make test-sched-rows``,
+  known issue, section 7). The key index is not banked by key hash, and
+  dsk_sched still reads one list entry and one row-info word per row.
+* ``make test-sched-throughput`` meets its 448-cycle budget with 2 cycles
+  to spare in its worst window (section 7).
+* A window of one row is walked at one record every three cycles (section
+  7).
 * The synthesis slacks of section 8 are before placement, with
   unbuffered high-fanout nets.
 * The victim order is the clock order, not the class-queue order that the

@@ -411,12 +411,6 @@ module dsk_sched_cluster
     assign rec_valid[p]    = rt_valid_r[p][WIN_RD_LAT-1];
     assign rec_ctx[p]      = rt_ctx_r[p][WIN_RD_LAT-1];
     assign rec_last[p]     = (ctx_left_r[rec_ctx[p]] == CNT_W'(1));
-
-    // A record that meets its group's push starts the next group, and one
-    // that finds the group full waits ahead of it.
-    assign rec_push[p]     = mac_push && (cand == rec_ctx[p]);
-    assign rec_ahead[p]    = grp_full_r[rec_ctx[p]] && !rec_push[p];
-    assign rec_slot[p]     = rec_push[p] ? 3'd0 : grp_cnt_r[rec_ctx[p]];
   end
 
   always_ff @(posedge i_clk) begin
@@ -477,10 +471,18 @@ module dsk_sched_cluster
   assign mac_push   = (phase_r == P_MAC) && cand_ready && !drain_valid && push_ready && !i_stop;
   assign mac_done   = all_opened && !cand_any && !drain_valid;
 
+  // A record that meets its group's push starts the next group, and one
+  // that finds the group full waits ahead of it.
+  for (genvar p = 0; p < int'(READ_PORTS); p++) begin : g_return
+    assign rec_push[p]  = mac_push && (cand == rec_ctx[p]);
+    assign rec_ahead[p] = grp_full_r[rec_ctx[p]] && !rec_push[p];
+    assign rec_slot[p]  = rec_push[p] ? 3'd0 : grp_cnt_r[rec_ctx[p]];
+  end
+
   // A free context takes a next row that waits behind another context's
   // row, so a row never waits while a context is free.
-  assign steal      = any_free && any_ready && !(end_now_any && (cand == first_ready));
-  assign pre_take   = row_grant && !any_free;
+  assign steal    = any_free && any_ready && !(end_now_any && (cand == first_ready));
+  assign pre_take = row_grant && !any_free;
 
   always_comb begin
     mac_op        = '0;
