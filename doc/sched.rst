@@ -263,8 +263,8 @@ later return of that slot is dropped through a per-slot count of returns
 to ignore.
 
 The per-slot state of a cluster is held in flops: owned, used in a window
-of each parity, unindexed, queued for the victim search, and the count of
-returns to ignore. The use bit of parity p is cleared when the cluster
+of each parity, unindexed, queued for the victim search, the count of
+returns to ignore, and the use class. The use bit of parity p is cleared when the cluster
 starts a window of parity p, so a row is a victim candidate exactly when
 it is owned, indexed and was used in neither the current window nor the
 one before it (latest window at most w - 2).
@@ -301,20 +301,33 @@ install, where a hit on the way that it deletes becomes a miss. Back-to-
 back lookups of one key therefore see each other's updates, and a row
 whose set is full only because of the reserved way opens unindexed.
 
-The victim order is a clock (second-chance) order per cluster. Every
-owned, indexed slot has one entry in the cluster's victim queue. A
-background step pops the head each cycle while no victim is held: a free
-or unindexed slot is dropped, a slot used in the current or previous
-window goes back to the tail, and a candidate is read from the resident
-record into the victim register. The victim register is checked again at
-use and returned to the queue when its row has been used since. The order
-approximates recency by latest window: rows that keep being used move
-behind rows that were not. No RAM is searched, and a victim costs at most
-one pass over the queue. The reference model measured a class-queue order
-(four FIFOs by the number of windows that used the row) as better than
-recency by latest window, with about 4% fewer merges and 20% fewer B
-fetches on the full Zipf tensor of the throughput target. That order is
-not built, and the clock order was not measured in the model.
+The victim order is a use-class order per cluster, the order that the
+reference model measures as its ``ring`` policy. Every slot has a 2-bit use
+class. It is 0 when a row opens the slot and rises by one, up to 3, at each
+later window in which the resident row is used. Every owned, indexed slot
+sits in exactly one of four slot FIFOs, the one of its class at the time
+it entered, and a row that opens enters class 0. A background search pops
+one slot per cycle while no victim is held, in one pass per class, lowest
+class first. The pass of class c lasts as many pops as class c held when
+the pass started. A popped slot that is free or unindexed is dropped. A
+slot used in the current or the previous window, or whose class has risen
+above c, goes to the tail of the FIFO of its class. Any other slot is read
+from the resident record into the victim register. After a victim is taken
+the search starts again at the lowest class. The victim register is
+checked again at use, and a row that has been used since goes to the tail
+of the FIFO of its class. No RAM is searched.
+
+A class whose whole pass found no victim is skipped until the next window
+starts or a slot other than a new row joins it, because until then none
+of its slots can become a victim. Without that rule the search popped
+through the rows of the current and the previous window after every
+victim, and the eight-window job of ``make test-sched-throughput`` took up
+to 853 cycles per window. The search also starts again at class 0 when a
+window starts, because the rows of window w - 2 become victims then. The
+rule changes no victim choice except where a row's class rose while its
+slot sat in a skipped FIFO: that slot moves up only at the next pass of
+the skipped class. A slot that is drained and opened again before its old
+FIFO entry is popped keeps that entry, in the FIFO of its old class.
 
 The tables of one cluster are listed below.
 
@@ -342,8 +355,8 @@ The tables of one cluster are listed below.
      - {buffer, index / 16}, and {buffer, row}
      - key id, value, previous record of the row, and latest record of
        each row (section 5.1)
-   * - free, victim and unindexed slots
-     - 3 x ACC_LINES x 9
+   * - free and unindexed slots, four use classes
+     - 6 x ACC_LINES x 9
      - FIFO
      - slots
    * - operation queue
@@ -428,7 +441,7 @@ while those two ports serve one row per cycle.
 A window of one row with WINDOW_NNZ nonzeros (design review DR-22) is
 walked by one context at one record every three cycles. In ``make
 test-sched`` three such windows issue every nonzero exactly once, and
-each takes about 6,150 cycles from acceptance to release.
+each takes 6,167 cycles from acceptance to release.
 
 8 Synthesis
 ===========
@@ -441,8 +454,8 @@ job constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
 c_rows_cap) are registered in dsk_sched.
 
 The table lists every array still in flops above 1,024 bits at product
-size, and the per-slot state of the resident rows, whose five arrays are
-each at most 1,024 bits but together hold 3,584 bits per cluster.
+size, and the per-slot state of the resident rows, whose six arrays are
+each at most 1,024 bits but together hold 4,608 bits per cluster.
 
 .. list-table::
    :header-rows: 1
@@ -456,10 +469,11 @@ each at most 1,024 bits but together hold 3,584 bits per cluster.
        in every cycle, and written by one insert and one delete at two
        different sets in the same cycle, which no 1R1W RAM takes.
    * - per-slot state of each cluster (``dsk_sched_resident``: owned,
-       used in each window parity, unindexed, queued, returns to ignore)
-     - 8 x 3,584 = 28,672
+       used in each window parity, unindexed, queued, returns to ignore,
+       use class)
+     - 8 x 4,608 = 36,864
      - Read at up to five slot addresses per cycle (install slot, victim,
-       clock-queue head, drain engine, returned slot), and the use bits of
+       class-queue head, drain engine, returned slot), and the use bits of
        one parity are cleared at once at every window start.
 
 The key index lookup is split over three cycles (section 6). The valid
@@ -609,8 +623,10 @@ The list below gives what is open in this unit.
   7).
 * The synthesis slacks of section 8 are before placement, with
   unbuffered high-fanout nets.
-* The victim order is the clock order, not the class-queue order that the
-  reference model recommends (section 6).
+* The unit testbench checks that every victim is legal (latest window at
+  most w - 2, slot reused at once), not that it is the one the use-class
+  order of section 6 names. The order is compared with the reference model
+  only through the merge and fetch counts of the top-level runs.
 * A row placed on its resident cluster must sit in the list prefix counted
   by ``carried``. If the partitioner lists such a row after the prefix, an
   eviction can take it before its own open, and its new partial then

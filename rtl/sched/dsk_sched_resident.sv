@@ -92,9 +92,14 @@ module dsk_sched_resident
   logic [ACC_LINES-1:0]                unidx_r;
   logic [ACC_LINES-1:0]                queued_r;
   logic [ACC_LINES-1:0][          1:0] ignore_r;
+  logic [ACC_LINES-1:0][          1:0] uses_r;
   logic                                cur_par;
 
   assign cur_par = i_window[0];
+
+  function automatic logic [1:0] uses_up(input logic [1:0] uses);
+    return (uses == 2'd3) ? 2'd3 : uses + 2'd1;
+  endfunction
 
   function automatic logic evictable(input logic [SLOT_W-1:0] s);
     return valid_r[s] && !seen_r[0][s] && !seen_r[1][s] && !unidx_r[s];
@@ -339,67 +344,110 @@ module dsk_sched_resident
   assign unidx_pop = eng_issue && (eng_src == SRC_UNIDX);
 
   // ---------------------------------------------------------------------------
-  // Victim prefetch in clock order
+  // Victim prefetch in use-class order
   // ---------------------------------------------------------------------------
-  logic                  clock_valid;
-  logic [    SLOT_W-1:0] clock_slot;
-  logic                  clock_pop;
-  logic                  clock_push;
-  logic [    SLOT_W-1:0] clock_push_slot;
-  logic                  clock_push_ready;
-  logic [SLOT_CNT_W-1:0] clock_count;
-  logic                  victim_stale;
-  logic                  stale_push;
-  logic                  stale_done;
-  logic                  scan_act;
-  logic                  scan_drop;
-  logic                  scan_keep;
-  logic                  scan_pick;
-  logic                  pick_s1_r;
-  logic [    SLOT_W-1:0] pick_slot_r;
+  // Every owned, indexed slot waits in the queue of its use class. The search
+  // makes one pass per class, lowest first, of as many pops as the class held
+  // when its pass started, and starts again at the lowest class after each
+  // victim. A class whose whole pass found no victim is skipped until the
+  // next window starts or a slot other than a new row joins it, because
+  // until then it cannot offer a victim.
+  localparam int unsigned CLASSES = 4;
+
+  logic [   CLASSES-1:0]                 class_valid;
+  logic [   CLASSES-1:0][    SLOT_W-1:0] class_slot;
+  logic [   CLASSES-1:0]                 class_pop;
+  logic [   CLASSES-1:0]                 class_push;
+  logic [   CLASSES-1:0]                 class_push_ready;
+  logic [   CLASSES-1:0][SLOT_CNT_W-1:0] class_count;
+  logic [           1:0]                 pass_class_r;
+  logic [SLOT_CNT_W-1:0]                 pass_left_r;
+  logic                                  pass_load_r;
+  logic                                  pass_hit_r;
+  logic [   CLASSES-1:0]                 spent_r;
+  logic [           1:0]                 first_live;
+  logic                                  clock_valid;
+  logic [    SLOT_W-1:0]                 clock_slot;
+  logic                                  clock_push;
+  logic [    SLOT_W-1:0]                 clock_push_slot;
+  logic [           1:0]                 clock_push_class;
+  logic                                  clock_push_ready;
+  logic                                  move_up;
+  logic                                  victim_stale;
+  logic                                  stale_push;
+  logic                                  stale_done;
+  logic                                  scan_act;
+  logic                                  scan_drop;
+  logic                                  scan_keep;
+  logic                                  scan_pick;
+  logic                                  pick_s1_r;
+  logic [    SLOT_W-1:0]                 pick_slot_r;
 
   assign victim_stale = victim_v_r && !victim_ok;
   assign stale_push   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
                         && !queued_r[victim_slot_r]
                         && !(clock_push_inst && (touch_slot == victim_slot_r));
   assign stale_done = victim_stale && (!stale_push || !clock_push_inst);
-  assign scan_act = clock_valid && !victim_v_r && !pick_s1_r && !clock_push_inst && !eng_issue;
-  assign scan_drop = scan_act && (!valid_r[clock_slot] || unidx_r[clock_slot]);
-  assign scan_pick = scan_act && evictable(clock_slot);
-  assign scan_keep = scan_act && !scan_drop && !scan_pick;
-  assign clock_pop = scan_act;
+  assign clock_valid = class_valid[pass_class_r] && !pass_load_r && (pass_left_r != '0);
+  assign clock_slot = class_slot[pass_class_r];
+  assign move_up = (uses_r[clock_slot] > pass_class_r);
 
   always_comb begin
-    clock_push      = 1'b0;
-    clock_push_slot = touch_slot;
+    first_live = '0;
+    for (int q = int'(CLASSES) - 1; q >= 0; q--) begin
+      if (!spent_r[q]) begin
+        first_live = 2'(q);
+      end
+    end
+  end
+  assign scan_act  = clock_valid && !victim_v_r && !pick_s1_r && !clock_push_inst && !eng_issue;
+  assign scan_drop = scan_act && (!valid_r[clock_slot] || unidx_r[clock_slot]);
+  assign scan_pick = scan_act && evictable(clock_slot) && !move_up;
+  assign scan_keep = scan_act && !scan_drop && !scan_pick;
+
+  // A row that opens goes to class 0, and a resident row that is used
+  // again goes to its raised class.
+  always_comb begin
+    clock_push       = 1'b0;
+    clock_push_slot  = touch_slot;
+    clock_push_class = reuse ? uses_up(uses_r[touch_slot]) : 2'd0;
     if (clock_push_inst) begin
       clock_push = 1'b1;
     end else if (scan_keep) begin
-      clock_push      = 1'b1;
-      clock_push_slot = clock_slot;
+      clock_push       = 1'b1;
+      clock_push_slot  = clock_slot;
+      clock_push_class = uses_r[clock_slot];
     end else if (stale_push) begin
-      clock_push      = 1'b1;
-      clock_push_slot = victim_slot_r;
+      clock_push       = 1'b1;
+      clock_push_slot  = victim_slot_r;
+      clock_push_class = uses_r[victim_slot_r];
     end
   end
 
-  dsk_fifo_ram #(
-      .WIDTH(SLOT_W),
-      .DEPTH(ACC_LINES)
-  ) u_clock (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_clear),
-      .i_push_valid(clock_push),
-      .o_push_ready(clock_push_ready),
-      .i_push_data (clock_push_slot),
-      .o_pop_valid (clock_valid),
-      .i_pop_ready (clock_pop),
-      .o_pop_data  (clock_slot),
-      .o_count     (clock_count)
-  );
+  for (genvar q = 0; q < int'(CLASSES); q++) begin : g_class
+    assign class_push[q] = clock_push && (clock_push_class == 2'(q));
+    assign class_pop[q]  = scan_act && (pass_class_r == 2'(q));
 
-  assign rd_en   = eng_issue || scan_pick;
+    dsk_fifo_ram #(
+        .WIDTH(SLOT_W),
+        .DEPTH(ACC_LINES)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_flush     (i_clear),
+        .i_push_valid(class_push[q]),
+        .o_push_ready(class_push_ready[q]),
+        .i_push_data (clock_push_slot),
+        .o_pop_valid (class_valid[q]),
+        .i_pop_ready (class_pop[q]),
+        .o_pop_data  (class_slot[q]),
+        .o_count     (class_count[q])
+    );
+  end
+
+  assign clock_push_ready = class_push_ready[clock_push_class];
+
+  assign rd_en = eng_issue || scan_pick;
   assign rd_slot = eng_issue ? eng_slot : clock_slot;
 
   // ---------------------------------------------------------------------------
@@ -468,6 +516,12 @@ module dsk_sched_resident
       seen_r       <= '0;
       unidx_r      <= '0;
       queued_r     <= '0;
+      uses_r       <= '0;
+      pass_class_r <= '0;
+      pass_left_r  <= '0;
+      pass_load_r  <= 1'b1;
+      pass_hit_r   <= 1'b0;
+      spent_r      <= '0;
       ignore_r     <= '0;
       fresh_cnt_r  <= '0;
       fresh_base_r <= '0;
@@ -518,7 +572,49 @@ module dsk_sched_resident
         scan_r <= '0;
       end
 
-      // clock queue membership
+      // use class: 0 when a row opens, raised once per later window in
+      // which the row is used
+      if (alloc) begin
+        uses_r[touch_slot] <= 2'd0;
+      end else if (reuse) begin
+        uses_r[touch_slot] <= uses_up(uses_r[touch_slot]);
+      end
+
+      // search passes over the class queues
+      if (take_victim) begin
+        pass_class_r <= first_live;
+        pass_load_r  <= 1'b1;
+      end else if (pass_load_r) begin
+        pass_left_r <= spent_r[pass_class_r] ? '0 : class_count[pass_class_r];
+        pass_hit_r  <= 1'b0;
+        pass_load_r <= 1'b0;
+      end else if (pass_left_r == '0) begin
+        if (!pass_hit_r) begin
+          spent_r[pass_class_r] <= 1'b1;
+        end
+        pass_class_r <= pass_class_r + 2'd1;
+        pass_load_r  <= 1'b1;
+      end else if (scan_act) begin
+        pass_left_r <= pass_left_r - 1'b1;
+      end
+      if (scan_pick) begin
+        pass_hit_r <= 1'b1;
+      end
+      // A row that moves up to a class may be a victim there.
+      for (int q = 0; q < int'(CLASSES); q++) begin
+        if (class_push[q] && !(clock_push_inst && alloc)) begin
+          spent_r[q] <= 1'b0;
+        end
+      end
+      // Rows of window w - 2 become victims when window w starts, also in the
+      // pass under way, so the search starts again.
+      if (i_win_start) begin
+        spent_r      <= '0;
+        pass_class_r <= '0;
+        pass_load_r  <= 1'b1;
+      end
+
+      // class queue membership
       if (scan_drop || scan_pick) begin
         queued_r[clock_slot] <= 1'b0;
       end
@@ -552,7 +648,7 @@ module dsk_sched_resident
   // FIFO levels kept for the assertions
   /* verilator lint_off UNUSEDSIGNAL */
   logic resident_unused;
-  assign resident_unused = ^{free_count, unidx_count, clock_count};
+  assign resident_unused = ^{free_count, unidx_count};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
