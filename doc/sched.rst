@@ -396,9 +396,9 @@ FP32, rows placed at random with skewed degrees, queues always ready).
    * - eight windows, 40% of rows carried, 20% recurring, 10% moved,
        worst window
      - 448 cycles
-     - 394 to 446 cycles per window
+     - 394 to 448 cycles per window
 
-Both meet the budget, the worst window by 2 cycles. In the same test the
+Both meet the budget, the worst window with no cycle to spare. In the same test the
 busiest cluster holds up to 1.27 times the mean load, because the rows are
 placed at random. Before the two read ports and the read-ahead of section
 5, and with one record read per cluster per cycle, the figures were 464
@@ -593,6 +593,9 @@ The check groups are listed below.
        afterwards
    * - throughput, rows
      - the schedule times of section 7 against their targets
+
+The proof harness (formal/sched) also writes every record of an offered
+window through the tap before it hands the window over.
 
 The jobs cover FP32, BF16 and INT8 grouping, rows found resident windows
 later, accumulators of 16 rows where every window evicts (a row evicted
