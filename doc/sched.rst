@@ -491,7 +491,11 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-The table gives the synthesis results at the slow corner before placement.
+No synthesis of the current RTL has completed. The table gives the
+results at the slow corner before placement of the earlier RTL, which
+copied the records through dsk_window's record port or the tap (FILL_TAP),
+kept the link banks in flops, read one record per cluster per cycle and
+took victims in clock order.
 
 .. list-table::
    :header-rows: 1
@@ -525,7 +529,6 @@ of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
 with +475 ps through 34 levels in the product run and +761 ps through 40
 levels in the two-cluster run, both measured on the RTL before the
 next-row threshold of section 5 was raised from three records to eight.
-The table gives the runs on the current RTL.
 
 9 Verification
 ==============
@@ -624,8 +627,10 @@ The list below gives what is open in this unit.
   to spare in its worst window (section 7).
 * A window of one row is walked at one record every three cycles (section
   7).
-* The synthesis slacks of section 8 are before placement, with
-  unbuffered high-fanout nets.
+* The synthesis figures of section 8 are of the earlier RTL, and the
+  cell count of the current RTL against the target of half of 842,570
+  cells is not known. Its slacks are before placement, with unbuffered
+  high-fanout nets.
 * The unit testbench checks that every victim is legal (latest window at
   most w - 2, slot reused at once), not that it is the one the use-class
   order of section 6 names. The order is compared with the reference model
