@@ -491,11 +491,13 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-No synthesis of the current RTL has completed. The table gives the
-results at the slow corner before placement of the earlier RTL, which
-copied the records through dsk_window's record port or the tap (FILL_TAP),
-kept the link banks in flops, read one record per cluster per cycle and
-took victims in clock order.
+The table gives the results at the slow corner before placement. The
+product row of the tap-built record copy is of the RTL before the
+use-class victim order of section 6, which adds three slot FIFOs (RAM
+macros) and 1,024 flops of use classes per cluster and has not been
+synthesized. The other rows are of the earlier RTL, which copied the
+records through dsk_window's record port or the tap (FILL_TAP), kept the
+link banks in flops and read one record per cluster per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -506,17 +508,23 @@ took victims in clock order.
      - Macros
      - Worst setup slack
      - Make target
-   * - two clusters, 512 nonzeros
+   * - two clusters, 512 nonzeros, earlier RTL
      - 211,907
      - 60,235
      - 120
      - +553 ps (no failing endpoint)
      - ``make synth-dsk_sched SYNTH_CONFIG=layout``
-   * - product
+   * - product, earlier RTL
      - 842,570
      - 239,183
      - 480
      - +425 ps (no failing endpoint)
+     - ``make synth-dsk_sched``
+   * - product, record copy from the tap, clock victim order
+     - 625,375
+     - 216,757
+     - 512
+     - +384 ps (no failing endpoint)
      - ``make synth-dsk_sched``
 
 In both runs the worst path starts at the input ``i_stop``, which gates
@@ -627,10 +635,11 @@ The list below gives what is open in this unit.
   to spare in its worst window (section 7).
 * A window of one row is walked at one record every three cycles (section
   7).
-* The synthesis figures of section 8 are of the earlier RTL, and the
-  cell count of the current RTL against the target of half of 842,570
-  cells is not known. Its slacks are before placement, with unbuffered
-  high-fanout nets.
+* dsk_sched misses its area target. The product run of section 8 gives
+  625,375 cells against at most 421,285 (half of 842,570), and the
+  current RTL, with the use-class victim order, was not synthesized. The
+  per-slot state and the key-index valid bits are still flops (section 8).
+  The slacks are before placement, with unbuffered high-fanout nets.
 * The unit testbench checks that every victim is legal (latest window at
   most w - 2, slot reused at once), not that it is the one the use-class
   order of section 6 names. The order is compared with the reference model
