@@ -346,13 +346,12 @@ its environment and what it leaves out.
        two consecutive windows fit), and a carried row names a distinct
        row of the window before on the same cluster. Window, list and
        record reads return two cycles after the read, and the records
-       are copied through the record port (FILL_TAP = 0). WEND and slot
+       of each window arrive on the tap before the window is offered. WEND and slot
        frees follow the queue pops in the same cycle. No window is
        offered after a last one.
      - Dot2 and dot4 grouping, key ids and the row-cache key stream,
        slot numbers, drain and mark contents, leaving lists, directory
-       reads, the record tap, and windows that take longer than the
-       depth.
+       reads, and windows that take longer than the depth.
    * - fv_coord
      - Every input is free after the reset of the first cycle, including
        flushes, job starts, pops and read responses that no request

@@ -300,16 +300,6 @@ package dsk_pkg;
   } dsk_key_info_t;
 
   typedef struct packed {
-    logic [ID_W-1:0]  row_id;
-    logic [ID_W-1:0]  key_id;
-    logic [VAL_W-1:0] value;
-    logic [ID_W-1:0]  row_next;
-    logic             row_end;
-    logic [ID_W-1:0]  key_next;
-    logic             key_end;
-  } dsk_rec_t;
-
-  typedef struct packed {
     logic            buf_sel;
     logic [ID_W-1:0] addr;
   } dsk_win_rd_t;

@@ -8,7 +8,6 @@ module tb_dsk_sched;
   parameter int unsigned N_CLUSTERS = 8;
   parameter int unsigned WINDOW_NNZ = 2048;
   parameter int unsigned ACC_LINES = 512;
-  parameter bit FILL_TAP = 1'b0;
 
   localparam int unsigned OPEN_ROWS = 8;
   localparam int unsigned IDX_SETS = N_CLUSTERS * ACC_LINES / 4;
@@ -80,9 +79,6 @@ module tb_dsk_sched;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
   dsk_key_info_t                              key_rd_data;
-  logic                                       rec_rd_en;
-  dsk_win_rd_t                                rec_rd;
-  dsk_rec_t                                   rec_rd_data;
   logic                                       release_valid;
   logic                                       release_buf;
   logic                                       key_valid;
@@ -103,18 +99,12 @@ module tb_dsk_sched;
   logic                                       res_rd_hit;
   logic          [      CL_W-1:0]             res_rd_cluster;
   logic                                       tap_valid;
-  logic                                       tap_buf;
-  logic          [      ID_W-1:0]             tap_index;
-  logic          [      ID_W-1:0]             tap_key_id;
-  logic          [     VAL_W-1:0]             tap_value;
-  logic                                       tap_link;
-  logic          [      ID_W-1:0]             tap_tail;
+  dsk_tap_t                                   tap;
 
   dsk_sched #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ),
-      .ACC_LINES (ACC_LINES),
-      .FILL_TAP  (FILL_TAP)
+      .ACC_LINES (ACC_LINES)
   ) u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -139,18 +129,10 @@ module tb_dsk_sched;
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (key_rd_data),
-      .o_rec_rd_en       (rec_rd_en),
-      .o_rec_rd          (rec_rd),
-      .i_rec_rd_data     (rec_rd_data),
       .o_release_valid   (release_valid),
       .o_release_buf     (release_buf),
       .i_tap_valid       (tap_valid),
-      .i_tap_buf         (tap_buf),
-      .i_tap_index       (tap_index),
-      .i_tap_key_id      (tap_key_id),
-      .i_tap_value       (tap_value),
-      .i_tap_link        (tap_link),
-      .i_tap_tail        (tap_tail),
+      .i_tap             (tap),
       .o_key_valid       (key_valid),
       .i_key_ready       (key_ready),
       .o_key             (key),
@@ -217,7 +199,6 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   dsk_row_info_t            row_pipe       [ WIN_RD_LAT];
   dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
-  dsk_rec_t                 rec_pipe       [ WIN_RD_LAT];
   logic          [ID_W-1:0] list_pipe      [LIST_RD_LAT];
 
   function automatic bit buf_ok(input int b, input string port);
@@ -231,12 +212,10 @@ module tb_dsk_sched;
   always @(posedge clk) begin
     dsk_row_info_t            ri;
     dsk_key_info_t            ki;
-    dsk_rec_t                 rc;
     logic          [ID_W-1:0] li;
     win_model                 m;
     ri = 'x;
     ki = 'x;
-    rc = 'x;
     li = 'x;
     if (rst_n && row_rd_en && buf_ok(row_rd.buf_sel, "row")) begin
       m = buf_win[row_rd.buf_sel];
@@ -260,20 +239,6 @@ module tb_dsk_sched;
         check(1'b0, "key list", "key read past the window");
       end
     end
-    if (rst_n && rec_rd_en && buf_ok(rec_rd.buf_sel, "record")) begin
-      m = buf_win[rec_rd.buf_sel];
-      if (int'(rec_rd.addr) < m.nnz) begin
-        rc.row_id   = ID_W'(m.nz_row[rec_rd.addr]);
-        rc.key_id   = ID_W'(m.nz_key[rec_rd.addr]);
-        rc.value    = m.nz_value[rec_rd.addr];
-        rc.row_next = ID_W'(m.nz_row_next[rec_rd.addr]);
-        rc.row_end  = m.nz_row_end[rec_rd.addr];
-        rc.key_next = ID_W'(m.nz_key_next[rec_rd.addr]);
-        rc.key_end  = m.nz_key_end[rec_rd.addr];
-      end else begin
-        check(1'b0, "buffer release", "record read past the window");
-      end
-    end
     if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
       m = buf_win[list_rd.buf_sel];
       if (list_rd.leave) begin
@@ -291,18 +256,15 @@ module tb_dsk_sched;
     for (int s = WIN_RD_LAT - 1; s > 0; s--) begin
       row_pipe[s] <= row_pipe[s-1];
       key_pipe[s] <= key_pipe[s-1];
-      rec_pipe[s] <= rec_pipe[s-1];
     end
     for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[s] <= list_pipe[s-1];
     row_pipe[0]  <= ri;
     key_pipe[0]  <= ki;
-    rec_pipe[0]  <= rc;
     list_pipe[0] <= li;
   end
 
   assign row_rd_data  = row_pipe[WIN_RD_LAT-1];
   assign key_rd_data  = key_pipe[WIN_RD_LAT-1];
-  assign rec_rd_data  = rec_pipe[WIN_RD_LAT-1];
   assign list_rd_data = list_pipe[LIST_RD_LAT-1];
 
   // ---------------------------------------------------------------------------
@@ -310,7 +272,8 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   typedef enum int {
     PLACE_RANDOM,
-    PLACE_ONE
+    PLACE_ONE,
+    PLACE_BALANCED
   } place_e;
 
   function automatic int serial_limit();
@@ -556,9 +519,15 @@ module tb_dsk_sched;
     win_model prev;
     int       count [N_CLUSTERS];
     int       others[N_CLUSTERS] [$];
+    int       load  [N_CLUSTERS];
+    int       order [$];
     prev = wins.exists(m.window - 1) ? wins[m.window-1] : null;
+    // balanced placement takes the heaviest rows first
+    for (int r = 0; r < m.nrows; r++) order.push_back(r);
+    if (place == PLACE_BALANCED) order.rsort(r) with (m.row_degree[r]);
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       count[c]     = 0;
+      load[c]      = 0;
       m.carried[c] = 0;
       m.list[c].delete();
       m.leave[c].delete();
@@ -566,22 +535,30 @@ module tb_dsk_sched;
     end
     // carried rows, then rows resident by the directory, then the rest
     for (int pass = 0; pass < 3; pass++) begin
-      for (int r = 0; r < m.nrows; r++) begin
+      foreach (order[i]) begin
         int home;
         int c;
         int cls;
+        int r;
+        r   = order[i];
         cls = m.row_carry[r] ? 0 : (m.row_home[r] >= 0) ? 1 : 2;
         if (cls != pass) continue;
         home = m.row_carry[r] ? prev.row_cluster[m.row_prev[r]] : m.row_home[r];
         if (home >= 0) begin
           c = home;
           if ($urandom_range(99) < move_pct) c = $urandom_range(N_CLUSTERS - 1);
+        end else if (place == PLACE_BALANCED) begin
+          c = -1;
+          for (int q = 0; q < int'(N_CLUSTERS); q++) begin
+            if (count[q] < row_limit() && (c < 0 || load[q] < load[c])) c = q;
+          end
         end else begin
           c = (place == PLACE_ONE) ? 0 : $urandom_range(N_CLUSTERS - 1);
         end
         while (count[c] >= row_limit()) c = (c + 1) % N_CLUSTERS;
         m.row_cluster[r] = c;
         count[c]++;
+        load[c] += m.row_degree[r];
         if (home >= 0 && c == home) begin
           m.list[c].push_back(r);
           m.carried[c]++;
@@ -618,26 +595,43 @@ module tb_dsk_sched;
     res_rd_en <= 1'b0;
   endtask
 
-  // Record writes of the window fill, as dsk_window makes them
+  // Record tap of the window fill, as dsk_window drives it. Unused fields
+  // and the tail of a row's first record carry random values.
   task automatic fill_tap(input win_model m);
     int last_in_row[];
+    int last_in_key[];
     last_in_row = new[m.nrows];
+    last_in_key = new[m.nkeys];
     foreach (last_in_row[r]) last_in_row[r] = -1;
+    foreach (last_in_key[k]) last_in_key[k] = -1;
     for (int i = 0; i < m.nnz; i++) begin
-      int r;
-      r = m.nz_row[i];
-      @(posedge clk);
-      tap_valid  <= 1'b1;
-      tap_buf    <= m.window[0];
-      tap_index  <= ID_W'(i);
-      tap_key_id <= ID_W'(m.nz_key[i]);
-      tap_value  <= m.nz_value[i];
-      tap_link   <= (last_in_row[r] >= 0);
-      tap_tail   <= ID_W'((last_in_row[r] >= 0) ? last_in_row[r] : 0);
+      int       r;
+      int       k;
+      dsk_tap_t t;
+      r          = m.nz_row[i];
+      k          = m.nz_key[i];
+      t          = dsk_tap_t'($bits(dsk_tap_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()}));
+      t.buf_sel  = m.window[0];
+      t.index    = ID_W'(i);
+      t.row_id   = ID_W'(r);
+      t.key_id   = ID_W'(k);
+      t.value    = m.nz_value[i];
+      t.row_link = (last_in_row[r] >= 0);
+      if (last_in_row[r] >= 0) t.row_tail = ID_W'(last_in_row[r]);
+      t.key_link = (last_in_key[k] >= 0);
+      if (last_in_key[k] >= 0) t.key_tail = ID_W'(last_in_key[k]);
+      t.okey     = KEY_W'(m.row_okey[r]);
+      t.carry    = m.row_carry[r];
+      t.prev_row = ID_W'(m.row_prev[r]);
       last_in_row[r] = i;
+      last_in_key[k] = i;
+      @(posedge clk);
+      tap_valid <= 1'b1;
+      tap       <= t;
     end
     @(posedge clk);
     tap_valid <= 1'b0;
+    tap       <= dsk_tap_t'($bits(dsk_tap_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom()}));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1072,7 +1066,7 @@ module tb_dsk_sched;
     wins[m.window] = m;
     resolve_home(m);
     place_window(m, move_pct, place);
-    if (FILL_TAP) fill_tap(m);
+    fill_tap(m);
     buf_win[b]  = m;
     buf_live[b] = 1'b1;
     @(posedge clk);
@@ -1351,6 +1345,10 @@ module tb_dsk_sched;
         place: PLACE_RANDOM
     };
     run_job("one output row", 0, 8, shape);
+    for (int w = 0; w < shape.windows; w++) begin
+      $display("one output row: window %0d, %0d nonzeros on one row scheduled in %0d cycles", w,
+               wins[w].nnz, sched_cycles[w]);
+    end
     shape = '{
         windows: 3,
         nnz: 256,
@@ -1410,7 +1408,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (50) begin
       @(posedge clk);
-      if (part_ready || rec_rd_en || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
+      if (part_ready || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
     end
     check(quiet, "stop and flush", "no window taken and no buffer read while stopped");
     flush <= 1'b1;
@@ -1450,8 +1448,8 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (3) begin
       @(posedge clk);
-      if (part_ready || (|op_valid) || key_valid || release_valid || rec_rd_en || list_rd_en
-          || row_rd_en || key_rd_en || res_rd_hit) begin
+      if (part_ready || (|op_valid) || key_valid || release_valid || list_rd_en || row_rd_en
+          || key_rd_en || res_rd_hit) begin
         quiet = 1'b0;
       end
     end
@@ -1545,6 +1543,57 @@ module tb_dsk_sched;
     run_job("tap bf16", 1, 2, shape);
   endtask
 
+  // Schedule time of windows of many rows, balanced over the clusters (design
+  // review DR-19): at most max(W, R) / N_CLUSTERS + ROWS_CONST cycles from
+  // acceptance to release
+  localparam int unsigned ROWS_CONST = 48;
+
+  task automatic rows_case(input string name, input int log2, input int lines, input int nnz,
+                           input int nrows, input int nkeys);
+    int       t;
+    int       bound;
+    int       busiest;
+    win_model m;
+    ready_pct      = 100;
+    key_ready_pct  = 100;
+    free_delay_max = 4;
+    shape = '{
+        windows: 1,
+        nnz: nnz,
+        nrows: nrows,
+        nkeys: nkeys,
+        carry_pct: 0,
+        recur_pct: 0,
+        move_pct: 0,
+        place: PLACE_BALANCED
+    };
+    run_job(name, log2, lines, shape);
+    m       = wins[0];
+    t       = sched_cycles[0];
+    bound   = ((m.nnz > m.nrows) ? m.nnz : m.nrows) / int'(N_CLUSTERS) + int'(ROWS_CONST);
+    busiest = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      int work;
+      int ops;
+      ops = 0;
+      foreach (m.list[c][i]) begin
+        ops += (m.row_degree[m.list[c][i]] + (1 << log2) - 1) >> log2;
+      end
+      work = (ops > m.list[c].size()) ? ops : m.list[c].size();
+      if (work > busiest) busiest = work;
+    end
+    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows)",
+             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest);
+    check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
+  endtask
+
+  task automatic run_rows();
+    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
+    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
+    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300);
+    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1568,12 +1617,7 @@ module tb_dsk_sched;
     res_rd_en          = 1'b0;
     res_rd_okey        = '0;
     tap_valid          = 1'b0;
-    tap_buf            = 1'b0;
-    tap_index          = '0;
-    tap_key_id         = '0;
-    tap_value          = '0;
-    tap_link           = 1'b0;
-    tap_tail           = '0;
+    tap                = '0;
     ready_pct          = 60;
     key_ready_pct      = 70;
     free_delay_max     = 20;
@@ -1587,6 +1631,8 @@ module tb_dsk_sched;
 
     if ($test$plusargs("throughput")) begin
       run_throughput();
+    end else if ($test$plusargs("rows")) begin
+      run_rows();
     end else begin
       run_functional();
     end
