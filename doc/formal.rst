@@ -344,8 +344,8 @@ its environment and what it leaves out.
        recur across windows and stay resident. Every row has at least
        one nonzero, a cluster holds at most four rows (ACC_LINES / 2, so
        two consecutive windows fit), and a carried row names a distinct
-       row of the window before on the same cluster. Window, list and
-       record reads return two cycles after the read, and the records
+       row of the window before on the same cluster. Window and list
+       reads return two cycles after the read, and the records
        of each window arrive on the tap before the window is offered. WEND and slot
        frees follow the queue pops in the same cycle. No window is
        offered after a last one.
