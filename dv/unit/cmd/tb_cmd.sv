@@ -1343,6 +1343,20 @@ module tb_cmd;
     desc_err_addr.delete(addr);
     clear_irq_resume();
 
+    // descriptor fetch error with no report from the master by the flush
+    d = good_desc();
+    push_job(d, addr);
+    desc_err_addr[addr] = 1;
+    s0 = starts;
+    wait_end(5000, ended);
+    check(ended, "failed fetch without a report ends the job");
+    check(starts == s0, "failed fetch without a report starts no job");
+    expect_error("descriptor read error without a report", CAUSE_RDERR, 0, addr, 0, 0);
+    rd(CSR_ERR_CAUSE, v);
+    check(v[17:16] == 2'b10, "fetch without a report records SLVERR");
+    desc_err_addr.delete(addr);
+    clear_irq_resume();
+
     // status write failure
     d = good_desc();
     d.nnz = 0;
