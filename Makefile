@@ -116,7 +116,7 @@ elab:
 # test : unit and top-level tests, summary line at the end
 # -----------------------------------------------------------------------------
 test:
-	@BUILD="$(BUILD)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" SLOW_TESTS="$(SLOW_TESTS)" \
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" SLOW_TESTS="$(SLOW_TESTS)" \
 	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 # -----------------------------------------------------------------------------
@@ -143,7 +143,7 @@ COV_NO_DATA = model-selftest $(foreach test,$(TOP_TESTS),$(if $(findstring xfail
 coverage:
 	rm -rf $(COV_DATA)
 	mkdir -p $(COV_DATA)
-	@BUILD="$(BUILD)" COVERAGE=1 KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" COVERAGE=1 KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
 	  SLOW_TESTS="$(SLOW_TESTS)" scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS); \
 	  tests=$$?; \
 	  $(MAKE) --no-print-directory coverage-report; report=$$?; \

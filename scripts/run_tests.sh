@@ -6,12 +6,13 @@ set -u
 build=${BUILD:-build}
 logs=$build/logs
 mkdir -p "$logs"
-cores=$(nproc)
+cores=${JOBS:-$(nproc)}
 : > "$logs/summary.txt"
 
-# One slot per core. Verilator converts and each simulation runs on one
-# thread, so two targets per core pair keep both busy where one target with
-# two compile jobs would leave a core idle most of the time.
+# One slot per core, or per job when make passes JOBS. Verilator converts
+# and each simulation runs on one thread, so two targets per core pair keep
+# both busy where one target with two compile jobs would leave a core idle
+# most of the time.
 slots=$cores
 
 # The top-level builds compile over 100 MB of C++, so they get more jobs.

@@ -144,6 +144,7 @@ $(GLS_TOP)/dsk_cmd_netlist.v: $(wildcard $(call gls_netlist,dsk_cmd))
 
 $(GLS_TOP)/obj/Vtb_top: $(GLS_TOP)/dsk_cmd_netlist.v $(GLS_TOP_RTL) \
                         syn/gls/cells.f syn/gls/cells.vlt $(TB_FILES) $(TB_DIR)/hier.vlt
+	mkdir -p $(GLS_TOP)/obj
 	FLOW_HOME=$(FLOW_HOME) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) \
 	  --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) -f syn/gls/cells.f \
 	  $(GLS_TOP)/dsk_cmd_netlist.v $(TB_FILES) --top-module tb_top -Mdir $(GLS_TOP)/obj

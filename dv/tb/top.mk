@@ -26,11 +26,13 @@ tb-build: $(BUILD)/tb/Vtb_top
 tb-build-small: $(BUILD)/tb_small/Vtb_top
 
 $(BUILD)/tb/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F) $(TB_DIR)/hier.vlt
+	mkdir -p $(BUILD)/tb
 	$(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) -f $(RTL_F) $(TB_FILES) \
 	  --top-module tb_top -Mdir $(BUILD)/tb
 	$(call vsim_hier_make,$(BUILD)/tb,Vtb_top)
 
 $(BUILD)/tb_small/Vtb_top: $(RTL_FILES) $(TB_FILES) $(RTL_F) $(TB_DIR)/hier.vlt
+	mkdir -p $(BUILD)/tb_small
 	$(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) -f $(RTL_F) $(TB_FILES) \
 	  --top-module tb_top -Mdir $(BUILD)/tb_small
 	$(call vsim_hier_make,$(BUILD)/tb_small,Vtb_top)
@@ -44,6 +46,7 @@ tb-selftest: $(BUILD)/tb/selftest/Vtb_mem_selftest
 	$(BUILD)/tb/selftest/Vtb_mem_selftest +dir=$(BUILD)/tb/selftest $(VSIM_RUN)
 
 $(BUILD)/tb/selftest/Vtb_mem_selftest: $(TB_SELF_FILES)
+	mkdir -p $(BUILD)/tb/selftest
 	$(VERILATOR) $(VSIM_FLAGS) $(TB_SELF_FILES) --top-module tb_mem_selftest \
 	  -Mdir $(BUILD)/tb/selftest
 
@@ -160,11 +163,11 @@ TOP_ALL_CASES = $(shell $(PYTHON) $(TOP_GEN) --list)
 
 .PHONY: top-all
 top-all: tb-build
-	@BUILD="$(BUILD)" scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))
 
 # Throughput targets of use case 2 on the 200,000-nonzero tensors
 PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
 
 .PHONY: perf
 perf: tb-build
-	@BUILD="$(BUILD)" scripts/run_tests.sh $(addprefix top-,$(PERF_CASES))
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $(addprefix top-,$(PERF_CASES))
