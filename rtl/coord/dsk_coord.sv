@@ -263,22 +263,13 @@ module dsk_coord
   // ---------------------------------------------------------------------------
   // Error report, first out-of-range index only
   // ---------------------------------------------------------------------------
-  // An index is normally caught on arrival. The check at key forming
-  // remains, so that no nonzero with a bad index that passed the join before
-  // the arrival report leaves the unit.
-  logic [      2:0] err_mode;
+  // Every index is reported on arrival. A nonzero joins no earlier than
+  // three cycles after its beat arrives, the cycle of the arrival report,
+  // and is checked again two cycles after the join, when err_r is already
+  // set. The second check only drops the nonzero (a_range_on_arrival).
   logic             arrive_hit;
   logic [      2:0] arrive_mode;
   logic [NNZ_W-1:0] arrive_nnz;
-
-  always_comb begin
-    err_mode = '0;
-    for (int m = MAX_ORDER - 1; m >= 0; m--) begin
-      if (out_of_range_r[m]) begin
-        err_mode = 3'(m);
-      end
-    end
-  end
 
   always_comb begin
     arrive_hit  = 1'b0;
@@ -300,12 +291,8 @@ module dsk_coord
       o_err_mode  <= '0;
       o_err_nnz   <= '0;
     end else begin
-      o_err_valid <= (err_hit || arrive_hit) && !err_r;
-      if (err_hit && !err_r) begin
-        err_r      <= 1'b1;
-        o_err_mode <= err_mode;
-        o_err_nnz  <= seq_pipe_r[1];
-      end else if (arrive_hit && !err_r) begin
+      o_err_valid <= arrive_hit && !err_r;
+      if (arrive_hit && !err_r) begin
         err_r      <= 1'b1;
         o_err_mode <= arrive_mode;
         o_err_nnz  <= arrive_nnz;
@@ -393,6 +380,9 @@ module dsk_coord
     i_rd_rsp_valid |-> (32'(i_rd_rsp.beat) < REQ_BEATS));
   a_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |=> !o_err_valid);
+  a_range_on_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_job_start)
+    err_hit |-> err_r);
   a_no_req_after_err :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (err_r && !o_rd_req_valid) |=> !o_rd_req_valid);
