@@ -34,11 +34,16 @@ module dsk_fifo #(
   assign push         = i_push_valid && o_push_ready;
   assign pop          = o_pop_valid && i_pop_ready;
 
+  // One return per function, because Verilator's line coverage does not
+  // count a block that ends in an early return.
   function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
+    logic [PTR_W-1:0] next;
     if (ptr == PTR_W'(DEPTH - 1)) begin
-      return '0;
+      next = '0;
+    end else begin
+      next = ptr + 1'b1;
     end
-    return ptr + 1'b1;
+    return next;
   endfunction
 
   // pointers and count

@@ -147,18 +147,22 @@ module dsk_rowcache_port
   // ---------------------------------------------------------------------------
   // A row is ready once its fetch is complete or this beat has been written.
   // An MSHR that is free or holds another slot means the fetch is complete.
+  // The function has one return, because Verilator's line coverage does not
+  // count a block that ends in an early return.
   function automatic logic row_ready(input rc_slot_ref_t slot, input logic [LINE_IDX_W-1:0] beat);
     logic [  MSHR_IDX_W-1:0] index;
     logic [RC_MAX_BEATS-1:0] beats;
+    logic                    ready;
     index = MSHR_IDX_W'(slot.mshr);
     beats = i_mshr_beats[index];
     if (!slot.pend) begin
-      return 1'b1;
+      ready = 1'b1;
+    end else if (!i_mshr_active[index] || (i_mshr_base[index] != slot.base)) begin
+      ready = 1'b1;
+    end else begin
+      ready = beats[beat];
     end
-    if (!i_mshr_active[index] || (i_mshr_base[index] != slot.base)) begin
-      return 1'b1;
-    end
-    return beats[beat];
+    return ready;
   endfunction
 
   // A reused translation enters the queue in the cycle that a key-bank
