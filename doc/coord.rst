@@ -134,16 +134,25 @@ mask the padding past the last nonzero, pick the lowest failing element).
 It does not wait for the beat to be consumed, because the read-ahead can
 hold a beat for thousands of cycles while both windows are busy, and the
 error must stop issue within 2,000 cycles of the data reaching the port.
-The second check runs in stage 1 of the key pipeline, so that no nonzero
-with a bad index leaves the unit when it passed the join before the
-arrival report.
+The second check runs in stage 1 of the key pipeline and drops a nonzero
+with a bad index that passed the join in the cycle of its arrival
+report, so that it never leaves the unit.
 
-The first check to fire pulses ``o_err_valid`` for one cycle with
+Only the arrival check reports. A beat written in cycle t can be read
+into the output queue of its stream at t + 1 and joined at t + 3, which
+is the cycle of its arrival report, so ``err_r`` is set at t + 4 and the
+nonzero reaches stage 1 at t + 5 at the earliest. The second check
+therefore never finds an index that the arrival check has not reported,
+and the assertion ``a_range_on_arrival`` checks this in every simulation.
+The margin is one cycle. In a copy of the RTL with the arrival report
+delayed by 64 cycles, ``make test-coord`` stops on ``a_range_on_arrival``
+in its out-of-range group. A shorter delay was not tried.
+
+The arrival check pulses ``o_err_valid`` for one cycle with
 ``o_err_mode`` set to the failing mode and ``o_err_nnz`` set to the
-zero-based nonzero number. Later failures are not reported. On arrival
-the lowest failing element of a beat is reported, and where several
-beats hold bad indices the first to arrive wins. In stage 1 the lowest
-failing mode is reported. After the report the join stops, no stream
+zero-based nonzero number. Later failures are not reported. The lowest
+failing element of a beat is reported, and where several beats hold bad
+indices the first to arrive wins. After the report the join stops, no stream
 asks for another request, and nothing from the failing nonzero on is
 delivered. Nonzeros ahead of it may or may not be delivered. A request
 already held in the output register keeps its valid until it is taken,
