@@ -270,7 +270,7 @@ outstanding transfers and an optional busy period. The descriptor checks
 and derived fields are computed by a model in the testbench written from
 the interface specification, with 256-bit arithmetic. The table lists
 the check groups. The last run of ``make test-cmd`` passed all of them
-(148,266 checks).
+(148,714 checks).
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +313,9 @@ the check groups. The last run of ``make test-cmd`` passed all of them
      - INDEX with mode and nonzero number, a later AXI error under stop
        not recorded
    * - AXI error paths
-     - merge read, merge write and descriptor read errors, status write
+     - merge read, merge write and descriptor read errors, a descriptor
+       beat with ``err`` and no master report by the flush (RDERR of the
+       descriptor stream, SLVERR, descriptor address), status write
        failure, a good job afterwards
    * - abort at each point
      - descriptor request held, beats outstanding, checks, status
