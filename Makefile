@@ -128,11 +128,8 @@ COV_MIN_LINE   ?= 90
 COV_MIN_BRANCH ?= 90
 
 # Cover points that no run of make coverage reaches, reported and not
-# failed. ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition
-# run here, but no job start with NNZ = 0, no key with bit 47 set and no
-# reset between the first window hand-over and the first operation was
-# seen, and why was not examined.
-COV_KNOWN_MISSES := cp_job_zero_nnz cp_key_bit_47 cp_reset_partition
+# failed
+COV_KNOWN_MISSES :=
 
 # Targets that leave no coverage data: the model self-test runs no
 # simulation, and the xfail cases end in $fatal, after which Verilator

@@ -147,6 +147,8 @@ module tb_cover #(
   bit                              abort_in_status = 1'b0;
   bit                              abort_in_status_cause = 1'b0;
   bit                              k1_two_windows = 1'b0;
+  bit                              started_since_status = 1'b0;
+  bit                              zero_nnz_done = 1'b0;
   bit                              k1_window_valid [N_CLUSTERS];
   logic         [     WIN_W-1:0]   k1_window [N_CLUSTERS];
 
@@ -222,6 +224,13 @@ module tb_cover #(
       abort_in_status_cause = err_cause != CAUSE_NONE && err_cause != CAUSE_ABORT;
     end
     if (status_rsp) status_open = 1'b0;
+
+    // A job with NNZ = 0 passes its checks and writes its status with no
+    // job start, so it is seen as a clean status write with no start since
+    // the last one.
+    zero_nnz_done = i_rst_n && status_req_fire && !started_since_status && err_cause == CAUSE_NONE;
+    if (i_rst_n && status_req_fire) started_since_status = 1'b0;
+    if (i_rst_n && job_start) started_since_status = 1'b1;
     if (i_rst_n && csr_aw_fire && csr_awaddr == CSR_RING_HEAD) jobs_since_head = 0;
 
     if (!i_rst_n) begin
@@ -231,6 +240,7 @@ module tb_cover #(
       prev_failed     = 1'b0;
       ended_once      = 1'b0;
       jobs_since_head = 0;
+      started_since_status = 1'b0;
     end
     err_cause_q = i_rst_n ? err_cause : CAUSE_NONE;
     active_q    = i_rst_n && job_active;
@@ -396,7 +406,7 @@ module tb_cover #(
       (err_cause == CAUSE_RDERR || err_cause == CAUSE_WRERR) && err_resp == 2'b11);
 
   // Ring
-  cp_job_zero_nnz : cover property (@(posedge i_clk) disable iff (!i_rst_n) job_start && cfg.nnz == '0);
+  cp_job_zero_nnz : cover property (@(posedge i_clk) zero_nnz_done);
   cp_job_back_to_back : cover property (@(posedge i_clk) back_to_back);
   cp_ring_wrap : cover property (@(posedge i_clk) ring_wrap);
   cp_ring_above_4g : cover property (@(posedge i_clk) disable iff (!i_rst_n)
