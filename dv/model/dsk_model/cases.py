@@ -843,8 +843,8 @@ def registry():
         case_big_extents("fp32", 5, 0b10101, 16, [4096, 3000017, 4095, 2000003, 4097]),
         False, "corner", "extent products above 2^32")
     add("fp16_order3_c0_k16_maxidx",
-        case_big_extents("fp16", 3, 0b001, 16, [0xFFFFFFFF, 0xFFFF0001, 3]), False,
-        "corner", "32-bit extents and indices")
+        case_big_extents("fp16", 3, 0b001, 16, [0xFFFFFFFF, 0xFFFF0001, 0xFFFF]), False,
+        "corner", "32-bit extents and indices, output key at bit 47")
     add("bf16_order3_c0_k20_onekey", case_one_key("bf16", 20), True, "corner",
         "every nonzero on one contraction key")
     add("fp32_order4_c12_k128_onerow", case_one_row("fp32", 128), True, "corner",

@@ -36,6 +36,11 @@ PHASE_KEYS = 24
 # late windows are still unread when compute and the first merges start.
 LONG_WINDOWS = 10
 
+# Reset in partition: values past the first nonzero of window 1 whose read
+# request waits for window 0 to close, and the lines of one value burst
+RESET_AHEAD_VALUES = 512
+BURST_LINES = 8
+
 
 # -----------------------------------------------------------------------------
 # Phase job
@@ -279,6 +284,22 @@ def case_phase_desc(b):
     next_job(b, good)
 
 
+def reset_point_partition(b, pj):
+    """Script line that waits until window 0 is handed over and not yet issued.
+
+    The value beat of the first nonzero of window 1 is read ahead and can
+    arrive while window 0 still fills, so the reset waits instead for the
+    read request of a value burst RESET_AHEAD_VALUES further on. The stream
+    holds four bursts of 128 values, so that request needs the join past the
+    first nonzero of window 1, which closes window 0 and hands it over. At
+    k = 128 the partition of window 0 then takes far longer than the join
+    needs to reach the request.
+    """
+    limit = max_cycles([pj.job], b.cfg)
+    first = pj.value_line(pj.starts[1] + RESET_AHEAD_VALUES)
+    b.line("wait_rd %016x %016x 1 %d" % (first, first + BURST_LINES * LINE_BYTES, limit))
+
+
 def case_phase_reset(phase):
     def build(b):
         from .cases import plain_job, wait_init
@@ -294,7 +315,10 @@ def case_phase_reset(phase):
         b.start_ring()
         wait_init(b)
         b.csr_wr(CSR_RING_HEAD, 1)
-        phase_point(b, pj, phase)
+        if phase == "partition":
+            reset_point_partition(b, pj)
+        else:
+            phase_point(b, pj, phase)
         b.line("reset 16")
         # First cycle after reset
         b.csr_rd(CSR_ID, 0x44534B54)
