@@ -372,8 +372,14 @@ following decisions.
 14. The phases of a job are reached from the port as follows. Fill is
     the first R beat of the mode-0 index array. Partition is 8 cycles
     after the R beat of the value line holding the first nonzero of
-    window 1, which closes window 0. Compute is 16 cycles after the
-    first R beat of B. Merges in flight is the first AW request in C.
+    window 1, which closes window 0, except for the reset, which waits
+    for the AR request of the first value burst that starts within
+    eight lines after the value line 512 nonzeros past the first of
+    window 1. The value stream holds four bursts of 128 values, so that
+    request needs the join past the first nonzero of window 1, while
+    the beat of that nonzero itself can arrive before window 0 closes.
+    Compute is 16 cycles after the first R beat of B. Merges in flight
+    is the first AW request in C.
     The last merge is the AW request that brings the C write beats to
     c_lines x (rows - 1), in a job where every row merges exactly once.
     An out-of-range index cannot be placed in time: the script waits for
@@ -551,7 +557,8 @@ reordering on or off) unless stated.
      - P_c and P_f above 2^32, indices at the top of every extent
    * - fp16_order3_c0_k16_maxidx
      - no
-     - extents 2^32 - 1 and 2^32 - 2^16 + 1, 48-bit keys
+     - extents 2^32 - 1, 2^32 - 2^16 + 1 and 2^16 - 1, so the output key
+       of the top indices, P_f - 1, has bit 47 set
    * - bf16_order3_c0_k20_onekey
      - yes
      - every nonzero on one contraction key
@@ -1234,6 +1241,22 @@ The table lists the exclusions.
      - ``default`` arm of the ``state_r`` case
      - every state has its own arm and reset sets ``D_IDLE``, so only an
        illegal code would take it
+   * - ``rtl/cmd/dsk_cmd.sv``
+     - ``default`` arm of the ``state_r`` case of the job sequence
+     - every state of ``job_state_e`` has its own arm and reset sets
+       ``J_IDLE``, so only an illegal code would take it
+
+No other unit outside dsk_part and dsk_sched has a state case with a
+``default`` arm that only an illegal code reaches. The other ``default``
+arms (format, request kind, decoder multiplier operands) are taken by
+legal codes. In a simulation the ``default`` arm of a state case is
+counted when the register starts at a random illegal code before reset,
+so a count there does not show a legal path.
+
+Verilator 5.052 does not count a line point for a block that ends in an
+early ``return`` inside a function, and it counts the final ``return``
+on every call. The RTL functions are therefore written with one
+``return``.
 
 8.2 Cover points
 ----------------
@@ -1292,7 +1315,7 @@ them.
      - ``reset_traffic``, ``csr_reset_values``
    * - 48-bit keys and extent products above 2^32
      - ``cp_key_above_32``, ``cp_key_bit_47``
-     - ``*_bigext``, ``*_maxidx``
+     - ``*_bigext`` and ``*_maxidx``, ``fp16_order3_c0_k16_maxidx`` for bit 47
    * - each error cause and abort at fill, partition, compute, merges in
        flight and the last merge, at full backpressure
      - ``cp_stop_fill``, ``cp_stop_partition``, ``cp_stop_compute``,
@@ -1336,7 +1359,11 @@ them.
      - traced cases of section 5.5
 
 Some properties are weaker than their cover point, because the port and
-the nets between units do not show the whole situation. The phase
+the nets between units do not show the whole situation. A job with
+NNZ = 0 passes its checks and writes its status with no job start
+(interface specification, section 4.2), so ``cp_job_zero_nnz`` sees it
+as a status write with no cause and no job start since the previous
+status write. The phase
 properties take the phase from the first window hand-over, the first
 operation and the first merge write of the job. They do not separate the
 last merge from the merges in flight and do not look at the memory
@@ -1401,29 +1428,82 @@ unit's files from the per-file figures of the report.
      - 953 of 963 (99.0%)
      - 1,499 of 1,508 (99.4%)
 
-The points not reached are listed below. None was examined further.
+The points that this run did not reach are listed below with what
+has been done about each since. The table above was not remeasured,
+because ``make coverage`` has not been rerun on the changed tree.
 
 * The ``default`` arms of the state cases of ``dsk_part``,
   ``dsk_part_seed``, ``dsk_part_left``, ``dsk_part_refine``,
   ``dsk_part_engine``, ``dsk_sched`` and ``dsk_sched_cluster``, which only
   an illegal state code reaches. They are not excluded.
-* The ``err_hit`` branch of the index-error capture of ``dsk_coord``, which
-  no test reached although index errors are injected and reported.
-* The ``take_fetch_fallback`` cause of ``dsk_cmd``.
+* The ``err_hit`` branch of the index-error capture of ``dsk_coord``. It
+  cannot be reached, because a nonzero reaches the key-forming check no
+  earlier than one cycle after the arrival check has reported its index
+  (dsk_coord notes, section 5). The branch was removed, the key-forming
+  check still drops the nonzero, and ``a_range_on_arrival`` asserts
+  that ``err_hit`` comes only after the report. ``make test-coord``
+  passes with it.
+* The ``take_fetch_fallback`` cause of ``dsk_cmd``, which the testbench
+  of dsk_cmd now reaches with a descriptor beat that carries ``err``
+  while the master sends no report. On a coverage build
+  (``make test-cmd COVERAGE=1``) the branch is taken once and every line
+  and branch point of ``rtl/cmd/dsk_cmd.sv`` is reached.
 * The disabled branch of the three ``i_en`` stages of ``dsk_wb_fadd``.
 * Two early returns of a function of ``dsk_rowcache_port`` and the
-  pointer wrap return of ``dsk_fifo``.
+  pointer wrap return of ``dsk_fifo``. These blocks ran, but Verilator
+  does not count a block that ends in an early ``return`` (section 8.1).
+  Both functions now have one ``return``, and on coverage builds
+  ``make test-rowcache`` reaches each of the three arms of ``row_ready``
+  and ``make test-coord`` the pointer wrap of ``dsk_fifo``.
 
-Of the 73 cover properties, 70 were reached. ``cp_job_zero_nnz``,
-``cp_key_bit_47`` and ``cp_reset_partition`` were not, although
-``ring_zero_nnz``, ``fp16_order3_c0_k16_maxidx`` and
-``reset_phase_partition`` ran, and they are listed in
-``COV_KNOWN_MISSES``. Fifteen generated cases outside the CI subset
+Of the 73 cover properties, 70 were reached in that run. The other three
+missed for the reasons below, and each has been fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Why it missed
+     - Fix
+   * - ``cp_job_zero_nnz``
+     - the property waited for ``job_start`` with NNZ = 0, which never
+       comes, because a job with NNZ = 0 writes its status without a
+       job start
+     - the property looks for a clean status write with no job start
+       since the previous one
+   * - ``cp_key_bit_47``
+     - fp16_order3_c0_k16_maxidx had free extents 2^32 - 2^16 + 1 and 3,
+       so its largest output key was below 2^34, and the ``*_bigext``
+       cases stay below 2^43
+     - the free extents are now 2^32 - 2^16 + 1 and 2^16 - 1, so P_f is
+       2^48 - 2^33 + 2^17 - 1 and the key of the top indices has bit 47
+       set
+   * - ``cp_reset_partition``
+     - reset_phase_partition reset the block 8 cycles after the value
+       beat of the first nonzero of window 1, which is read ahead and
+       arrives while window 0 still fills, so the reset fell in fill
+     - the reset now follows the read request of the value burst 512
+       nonzeros further on, which the stream can issue only after the
+       first nonzero of window 1 has joined and closed window 0
+       (section 4, decision 14)
+
+The three cases were run on the product coverage build
+(``make top-ring_zero_nnz COVERAGE=1``,
+``make top-fp16_order3_c0_k16_maxidx COVERAGE=1`` and
+``make top-reset_phase_partition COVERAGE=1``), and each passes.
+``dv/coverage/report.py``, given their three coverage files, reports
+``cp_job_zero_nnz`` hit once, ``cp_key_bit_47`` 75 times and
+``cp_reset_partition`` once, and ``COV_KNOWN_MISSES`` is empty. On the
+same build the two cases as they were before the fix reach
+``cp_reset_fill`` instead of ``cp_reset_partition``, and
+``cp_key_above_32`` but not ``cp_key_bit_47``.
+
+Fifteen generated cases outside the CI subset
 (``TOP_COVER_CASES`` of ``dv/tb/top.mk``: the k = 15, 16 and 17 sweeps
 that the subset lacks, ``decerr_rd_row``, ``ring_wrap_66``,
 ``fp16_order3_c0_k16_maxidx``, ``reset_phase_partition``,
 ``reset_phase_merge`` and ``abort_status_write_failed``) were added to
-``make test`` for the cover points, and all pass.
+``make test`` for the cover points.
 
 9 Status and open items
 =======================
