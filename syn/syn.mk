@@ -94,11 +94,18 @@ GLS_CHECK_CYCLES ?= 4500
 
 gls_netlist = $(GLS_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
+# Units run JOBS at a time, one Icarus process each. Each unit's output is
+# kept in its own file and printed in list order at the end.
 .PHONY: gls-reset
 gls-reset:
-	@failed=""; \
+	@mkdir -p $(GLS_BUILD); \
+	for unit in $(GLS_UNITS); do rm -f $(GLS_BUILD)/$$unit.out $(GLS_BUILD)/$$unit.rc; done; \
+	printf '%s\n' $(GLS_UNITS) | xargs -P $(JOBS) -I UNIT sh -c \
+	  '$(MAKE) --no-print-directory gls-reset-UNIT > $(GLS_BUILD)/UNIT.out 2>&1; echo $$? > $(GLS_BUILD)/UNIT.rc'; \
+	failed=""; \
 	for unit in $(GLS_UNITS); do \
-	  $(MAKE) --no-print-directory gls-reset-$$unit || failed="$$failed $$unit"; \
+	  cat $(GLS_BUILD)/$$unit.out; \
+	  [ "$$(cat $(GLS_BUILD)/$$unit.rc 2> /dev/null)" = 0 ] || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "gls-reset FAIL:$$failed"; exit 1; fi; \
 	echo "gls-reset PASS: $(GLS_UNITS)"
