@@ -1859,7 +1859,9 @@ starts at X. The clock runs at 333 MHz. Reset is held low for 16 rising
 edges, and the unit then runs 4,500 cycles, past the 4,200-cycle bound on
 STATUS.INIT, so the table sweeps after reset are inside the check. Every
 input stays at its idle value throughout: ready inputs and idle flags at
-1, every other input at 0.
+1, every other input at 0. ``make gls-reset`` runs JOBS units at a time,
+each in its own Icarus process, and prints the output of each unit in
+list order when all have ended.
 
 Outputs are classed by name. An output is a control output when a word of
 its name after ``o_`` (split at the underscores) is valid, ready, en,
@@ -1989,23 +1991,95 @@ whose control outputs are gated by the reset input.
      - 0
      - o_acc_rd_line, o_acc_wr (2 of 4)
      - 313 s
+   * - dsk_rowcache
+     - o_init_done, o_key_ready, o_req_ready, o_rsp_valid,
+       o_rd_req_valid, o_perf_row_fetch, o_perf_line_fetch
+     - 11 of 14
+     - 0
+     - o_rsp_data, o_rd_req (2 of 2)
+     - 791 s (under the load given below)
 
-dsk_rowcache has not been synthesized in the layout configuration for
-these runs, so its reset check has not run, and ``make gls-reset`` fails
-on its missing netlist. The dsk_part and dsk_sched rows are of the
-current RTL. The other rows were run on the RTL before the record copy
-of dsk_part, which changed none of those units except dsk_window, whose
-row predates its three new record-tap outputs.
+The first table gives the output lists. Its rows other than
+dsk_rowcache come from earlier runs, the dsk_part and dsk_sched rows on
+the RTL of the previous revision and the others on older RTL. The check
+was rerun per unit on the current RTL in a fresh clone of the tree, with the netlists of
+``make synth-UNIT SYNTH_CONFIG=layout``, while other jobs kept the
+machine's eight cores at a load average of about 25, so the times are
+several times those above. The table lists these runs. The netlists of
+dsk_part, dsk_window and dsk_axi were synthesized from the same RTL in
+another build folder and copied in (dsk_part before the ``dsk_fifo``
+pointer function was rewritten with one ``return``, which does not
+change its logic). The others were synthesized in the clone.
+
+The table lists the reset checks on the current RTL (``make gls-reset-UNIT``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+     - Control bits X before the first edge
+     - Simulation time
+   * - dsk_cmd
+     - PASS
+     - 10
+     - 391 s
+   * - dsk_part
+     - PASS
+     - 5
+     - 364 s
+   * - dsk_axi
+     - PASS
+     - 11
+     - 1,623 s
+   * - dsk_window
+     - PASS
+     - 20
+     - 227 s
+   * - dsk_rowcache
+     - PASS
+     - 11
+     - 791 s
+   * - dsk_coord
+     - PASS
+     - 3
+     - 122 s
+   * - dsk_acc
+     - not run
+     - none
+     - none
+   * - dsk_sched
+     - not run
+     - none
+     - none
+   * - dsk_wb
+     - not run
+     - none
+     - none
+   * - dsk_pe_cluster
+     - not run
+     - none
+     - none
+
+dsk_rowcache, the unit whose netlist was missing before, passes. Its
+layout-configuration synthesis took 1,488 s and was run with no other
+synthesis of this tree beside it. dsk_acc, dsk_sched, dsk_wb and
+dsk_pe_cluster were not rerun on the current RTL, because their
+netlists were not finished in the time available, so
+``make gls-reset`` as one target has not been run on this tree. Their
+rows in the first table are of the earlier RTL named above.
 
 With ``GLS_RESET_CYCLES=0`` the check fails on dsk_part, whose six
 control outputs then stay X for the whole run, and the target exits with
 an error.
 
-The simulation times are wall-clock times on one core while a synthesis
-run shared the same four cores.
+The simulation times of the first table are wall-clock times on one
+core while a synthesis run shared the same four cores.
 
-The table lists the top-level runs with the dsk_cmd netlist. Building the
-testbench took 979 s with four compile jobs and at most 1.2 GB of memory.
+The table lists the top-level runs with the dsk_cmd netlist on the
+current RTL, made in the same fresh clone. Building the testbench took
+3,322 s with two compile jobs under that load (979 s with four compile
+jobs on a quieter machine before).
 
 .. list-table::
    :header-rows: 1
@@ -2017,17 +2091,13 @@ testbench took 979 s with four compile jobs and at most 1.2 GB of memory.
    * - ``make gls-top``
      - fp32_order2_c0_k1_cin
      - passes, 39 C elements checked
-     - 14 s
+     - 18 s
    * - ``make gls-top GLS_TOP_CASE=NAME`` for each case of
        ``gen_cases.py --list --ci --small``
-     - 20
-     - 20 pass
-     - 16 s to 93 s
+     - 23 of the 23 listed
+     - 23 pass
+     - 11 s to 249 s
    * - ``make gls-top-cases``
      - 11 hand-written, 6 of them expected to fail
-     - 11 pass (the six end in their expected TB FAIL reason)
-     - 13 min for all 11
-
-These runs were made on the RTL before the record copy of dsk_part and
-the three-stage key index of dsk_sched. On the current RTL only
-``make gls-top`` was rerun, and fp32_order2_c0_k1_cin passes.
+     - 11 pass (the six xfail cases end in their expected TB FAIL reason)
+     - 903 s for all 11
