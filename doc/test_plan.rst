@@ -2045,9 +2045,9 @@ The table lists the reset checks on the current RTL (``make gls-reset-UNIT``).
      - 3
      - 122 s
    * - dsk_acc
-     - not run
-     - none
-     - none
+     - PASS
+     - 0
+     - 249 s
    * - dsk_sched
      - not run
      - none
@@ -2063,8 +2063,8 @@ The table lists the reset checks on the current RTL (``make gls-reset-UNIT``).
 
 dsk_rowcache, the unit whose netlist was missing before, passes. Its
 layout-configuration synthesis took 1,488 s and was run with no other
-synthesis of this tree beside it. dsk_acc, dsk_sched, dsk_wb and
-dsk_pe_cluster were not rerun on the current RTL, because their
+synthesis of this tree beside it. dsk_sched, dsk_wb and dsk_pe_cluster
+were not rerun on the current RTL, because their
 netlists were not finished in the time available, so
 ``make gls-reset`` as one target has not been run on this tree. Their
 rows in the first table are of the earlier RTL named above.
