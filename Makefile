@@ -116,7 +116,7 @@ elab:
 # test : unit and top-level tests, summary line at the end
 # -----------------------------------------------------------------------------
 test:
-	@BUILD="$(BUILD)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" SLOW_TESTS="$(SLOW_TESTS)" \
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" SLOW_TESTS="$(SLOW_TESTS)" \
 	  scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS)
 
 # -----------------------------------------------------------------------------
@@ -128,11 +128,8 @@ COV_MIN_LINE   ?= 90
 COV_MIN_BRANCH ?= 90
 
 # Cover points that no run of make coverage reaches, reported and not
-# failed. ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition
-# run here, but no job start with NNZ = 0, no key with bit 47 set and no
-# reset between the first window hand-over and the first operation was
-# seen, and why was not examined.
-COV_KNOWN_MISSES := cp_job_zero_nnz cp_key_bit_47 cp_reset_partition
+# failed
+COV_KNOWN_MISSES :=
 
 # Targets that leave no coverage data: the model self-test runs no
 # simulation, and the xfail cases end in $fatal, after which Verilator
@@ -143,7 +140,7 @@ COV_NO_DATA = model-selftest $(foreach test,$(TOP_TESTS),$(if $(findstring xfail
 coverage:
 	rm -rf $(COV_DATA)
 	mkdir -p $(COV_DATA)
-	@BUILD="$(BUILD)" COVERAGE=1 KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" COVERAGE=1 KNOWN_ISSUE_TESTS="$(KNOWN_ISSUE_TESTS)" \
 	  SLOW_TESTS="$(SLOW_TESTS)" scripts/run_tests.sh $(UNIT_TESTS) $(TOP_TESTS); \
 	  tests=$$?; \
 	  $(MAKE) --no-print-directory coverage-report; report=$$?; \
