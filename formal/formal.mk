@@ -35,9 +35,11 @@ FORMAL_REACH_sched-bound := bound_reach
 # of the depth of its .sby file, two at a time, with a shorter solver
 # time-out. A proof left out here keeps its full depth. The proofs in
 # FORMAL_CI_SKIP take too long for CI at a depth that reaches their
-# triggers and run in make formal only.
+# triggers and run in make formal only. The time-out leaves room for
+# part:count and wb:order on a loaded two-core machine, where they ran past
+# 600 s.
 FORMAL_CI_JOBS    ?= 2
-FORMAL_CI_TIMEOUT ?= 600
+FORMAL_CI_TIMEOUT ?= 1500
 
 FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
