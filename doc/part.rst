@@ -5,61 +5,56 @@ dsk_part partitioner
 1 Design
 ========
 
-dsk_part places every output row of a closed window on one cluster with
-the partition objective of the architecture. It copies each record and
-its chain links from the record tap of dsk_window while the window
-fills, copies the window's rows and keys when the window is taken,
-places carried and resident rows on the cluster where they sit, grows
-regions by breadth-first search from one seed row per empty region,
-places the rows that no region reached, refines the placement by
-single-vertex moves until its stop, and writes one row list and one
-leaving list per cluster for dsk_sched.
+dsk_part places every output row of a closed window on one of the
+N = N_CLUSTERS clusters with the partition objective of the architecture.
+It works in N parallel lanes. While a window fills, the unit keeps its own
+copy of the window from the record tap of dsk_window. When the window is
+taken, the copy is turned into row runs (the keys of each row,
+contiguous) and key runs (the rows of each key, contiguous), and every
+pass over edges then reads N consecutive run entries per cycle. Every
+pass over rows or keys handles N consecutive rows or keys per cycle.
 
-One engine walks every chain, one nonzero per cycle. While a seed turn
-walks its chains, the row of the next turn is read ahead when the next
-turn belongs to another region, because a turn places rows only on its
-own region and cannot change whether another region has a turn. In
-refinement the walk of one vertex overlaps the gain and commit of the
-vertex before. A row walk reads only homes and a key walk reads only
-placements, so within a pass no walk depends on the move before it, and
-each gain starts after the previous commit. At a pass boundary the walk
-waits for the last commit of the pass. The steps below run in the order
-given, and each is exact, so a model that runs the same steps in the
-same order gets the same placement, except where the stop, PART_BUDGET
-or YIELD cut a step short. The phases and their
-lengths are listed below, with W nonzeros, R rows and K keys in the
-window.
+The phases of a window run in the order below. W is the window's nonzero
+count, R its rows, K its keys, and G = ceil(W / N) the number of edge
+groups.
 
 .. list-table::
    :header-rows: 1
 
    * - Phase
      - Work
-     - Cycles
-   * - load
-     - copy rows (one per cycle) and keys (two per cycle), look up
-       affinities, place affinity and seed rows
-     - max(R, ceil(K / 2)) + 7
+     - Cycles (no stop)
+   * - build
+     - prefix sums of row and key degrees, carried-row lookups, row load
+       (section 5), top rows
+     - ceil(R / N) plus one per carried row, and ceil(K / N), run in
+       parallel, plus 4
+   * - scatter
+     - records into row runs and key runs (section 3.3)
+     - G plus bank conflicts
    * - seed
-     - breadth-first growth of the regions (section 5)
-     - one per chain entry walked, plus 1 per row turn (4 when no other
-       region has a turn) and 1 per key expansion, cut at the stop
+     - seed rows (section 6.1), then levels of one key pass and one row
+       pass in seed mode (section 6.2)
+     - N + 2 for the seed rows, PASS per pass
    * - leftover
-     - place every row still unplaced (section 6)
-     - U0 + 1 per row still unplaced + 4, with U0 the rows that the
-       load left unplaced
+     - every row still unplaced (section 7)
+     - 3 per group of N rows holding an unplaced row, 1 per other group
    * - refine
-     - row and key moves (section 7)
-     - max(D(r) + 4, 7) per row and deg(c) + 4 per key evaluated, plus
-       about 8 per pass, cut at the stop, at PART_BUDGET and on YIELD
+     - rounds of one key pass and one row pass (section 8)
+     - PASS per pass
    * - output
-     - row lists, leaving lists and the assignment table
-     - R + 6
+     - row lists, leaving lists, assignment table (section 10)
+     - two sweeps of ceil(R / N) groups, each group taking as many cycles
+       as the largest number of its rows that go to one list, plus 4
 
-The unit is built from the modules in the table below. dsk_part_engine
-steps through the phases and, in each phase, routes the control module
-of that phase to the arrays, the chain walker and the placement write.
-A control module drives requests only while its own phase is active.
+A pass over edges takes PASS = G + 10 cycles. Placements do not depend
+on bank conflicts or on any other cycle count. They depend only on the
+window, the registers, the room of section 4 and the number of seed
+levels and refinement passes run, which the status output reports
+(section 11). A model that follows sections 5 to 8 and runs the same
+number of levels and passes reproduces the placement bit for bit.
+
+The unit is built from the modules in the table below.
 
 .. list-table::
    :header-rows: 1
@@ -67,89 +62,138 @@ A control module drives requests only while its own phase is active.
    * - Module
      - Contents
    * - dsk_part
-     - window intake, load reads through the window ports, directory
-       lookups, output pass, lists and assignment table
-   * - dsk_part_engine
-     - phase sequence, selection of reads, walker starts and writes,
-       cluster counters
-   * - dsk_part_walk
-     - record, row, key, home, placement and queue arrays, chain walker
-   * - dsk_part_seed
-     - load seed rows (section 4) and seed turns (section 5)
-   * - dsk_part_left
-     - list of rows left unplaced by the load, leftover pass (section 6)
-   * - dsk_part_refine
-     - refinement passes, histograms and key targets (section 7)
-   * - dsk_part_gain
-     - row move gains and best target
-   * - dsk_part_argmin
-     - least-loaded cluster of a mask
-   * - dsk_part_bank2
-     - two-bank RAM with two writes per cycle
-   * - dsk_part_raddr
-     - walker read address of one record or next array
+     - window intake, phase control, stop rules, backlog counters,
+       status
+   * - dsk_part_fill
+     - tap intake, record words, row and key words of both buffers
+   * - dsk_part_build
+     - prefix sums, carried-row lookups, row load, top rows, scatter,
+       start tables and run arrays
+   * - dsk_part_pass
+     - edge passes: run reads, label lookups, segmented histograms, gain
+       pipeline, batch commit, replicated placement and home tables
+   * - dsk_part_hist
+     - segmented histogram of one group of N run entries
+   * - dsk_part_commit
+     - batch rule, loads and room, word assembly
+   * - dsk_part_out
+     - leftover pass, output sweeps, lists and assignment table
+   * - dsk_part_pkg
+     - status type and shared widths
 
 2 Ports
 =======
 
-The table lists the port groups. Types are those of ``dsk_pkg``.
+The table lists the ports. Types are those of ``dsk_pkg`` and
+``dsk_part_pkg``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Ports
+   * - Port
+     - Dir
      - Use
-   * - window in
-     - i_win_valid, o_win_ready, i_win
+   * - i_cfg, i_regs
+     - in
+     - job configuration and PART registers, sampled when a window is
+       taken
+   * - i_job_start
+     - in
+     - forgets the row counts of the previous window and clears the
+       backlog counters
+   * - i_stop, i_flush
+     - in
+     - i_stop holds o_win_ready low and suppresses directory lookups,
+       i_flush returns the unit to idle and clears the copy's state
+   * - i_tap_valid, i_tap (dsk_tap_t)
+     - in
+     - one record per cycle, taken in every cycle out of reset
+   * - o_res_rd_en, o_res_rd_okey, i_res_rd_hit, i_res_rd_cluster
+     - out/in
+     - resident-row directory, one lookup per row-opening record that is
+       not carried, answer RES_RD_LAT = 2 cycles later
+   * - i_win_valid, o_win_ready, i_win
+     - in/out
      - one closed window at a time, ready only while idle
-   * - window reads
-     - o_row_rd_*, o_key_rd_*, and their data
-     - WIN_RD_LAT = 2, row info on port 0 and keys on both ports, during
-       the load only
-   * - record tap
-     - i_tap_valid, i_tap_buf, i_tap_index, i_tap_row_id, i_tap_key_id,
-       i_tap_link, i_tap_tail, i_tap_key_link, i_tap_key_tail
-     - one record per cycle from dsk_window, written into the copy of
-       either buffer
-   * - resident directory
-     - o_res_rd_en, o_res_rd_okey, i_res_rd_hit, i_res_rd_cluster
-     - one lookup per non-carried row, result RES_RD_LAT = 2 cycles later
-   * - window out
-     - o_out_valid, i_out_ready, o_out
-     - registered, holds until taken
-   * - lists
-     - i_list_rd_en, i_list_rd, o_list_rd_data
-     - any cycle, LIST_RD_LAT = 2, ``leave`` selects the leaving list
-   * - control
-     - i_cfg, i_regs, i_job_start, i_stop, i_flush, i_compute_waiting
-     - cfg and regs are sampled when a window is taken
+   * - o_out_valid, i_out_ready, o_out
+     - out/in
+     - partitioned window, registered, held until taken
+   * - o_stat
+     - out
+     - status of the window on o_out (section 11), valid with o_out_valid
+   * - i_list_rd_en, i_list_rd, o_list_rd_data
+     - in/out
+     - row and leaving lists, LIST_RD_LAT = 2
+   * - i_issue_count[N]
+     - in
+     - per cluster, the valid products of the operation that dsk_sched
+       hands to that cluster's dsk_pe in this cycle (0 to 4)
+   * - i_compute_waiting
+     - in
+     - the compute side waits for a window (YIELD)
 
-``o_win_ready`` is low in reset, while ``i_stop`` or ``i_flush`` is high,
-and while a window is in progress. ``i_stop`` stops new window reads,
-directory lookups and seed turns. Reads already issued return, and a
-chain walk in progress and the later passes run on until the flush that
-follows a stop. ``i_flush`` returns the unit to idle. ``i_job_start``
-forgets the row counts of the previous window, so the first window of a
-job has full row room.
+Every record of a window arrives on the tap before the window is offered
+on ``i_win_valid``. A record that opens its row (row_link clear) carries
+the row's okey, carry flag and previous-window row. The tap never writes
+the buffer of the window in progress. Records arrive in index order 0,
+1, 2 and so on within a buffer.
 
-The record tap is taken in every cycle out of reset, also while a window
-is in progress, because dsk_window fills one buffer while dsk_part
-partitions the other. Every record of a window must arrive on the tap
-before the window is offered on ``i_win_valid``, and the tap never writes
-the buffer of the window in progress (assertion a_tap_buffer). A record
-whose row or key already had a record in the window sets the next field
-of that earlier record, so the copy holds both chains in index order.
-
-3 Quantities
+3 Graph copy
 ============
 
-Every quantity of the algorithm is an integer. The weights are the PART
-registers as written (unsigned 8.8), so every gain below is an exact
-integer in units of 2^-8 of the objective. No term saturates and none is
-rounded, because each width holds its extreme value. N is N_CLUSTERS, a
-power of two, and NB = log2(N). The table gives the per-window constants,
-computed when the window is taken.
+3.1 Fill
+--------
+
+For each buffer the unit keeps three arrays of words, each word holding
+N consecutive entries. A record with row r and key c is handled in three
+stages after the tap: the directory answer is awaited, the row word and
+key word of r and c are read, and all three words are written. The write
+of one record is forwarded to the read of the next, so a row or key that
+recurs on consecutive records counts right.
+
+* The record word of index i holds, for each record, r, c, rrank(i)
+  (the number of earlier records of r in the window) and krank(i) (the
+  same for c).
+* The row word of r holds its degree D(r), its carry flag, its previous
+  row prev(r) and its directory answer (hit and cluster). The row fields
+  are written by the record that opens r, the degree by every record.
+* The key word of c holds its degree deg(c).
+
+3.2 Build
+---------
+
+When the window is taken, the row words and key words are read N per
+cycle. The prefix sums give rstart(r), the number of records of rows
+below r, and kstart(c), the same for keys. They are written into start
+tables banked by r mod N and c mod N. The carried rows of each row word
+are looked up one per cycle in the assignment table of the previous
+window (section 10), with prev(r) as the address. The row load of
+section 5 runs in the same pass.
+
+3.3 Scatter
+-----------
+
+The record words are read one per cycle. Record i with row r and key c
+is written to row-run position rstart(r) + rrank(i) as (r, c) and to
+key-run position kstart(c) + krank(i) as (c, r). The start tables are
+banked by vertex mod N and the runs by position mod N. In each cycle
+every bank serves the lowest-numbered lane that still waits for it, and
+a lane waiting for the same start entry as the served lane is served
+with it. The next record word is read when every lane of the current one
+has written both runs. Conflicts cost cycles and change nothing else.
+
+A row run thus holds the keys of each row in arrival order, rows in
+ascending id, and a key run holds the rows of each key in arrival order,
+keys in ascending id. Edge group g is positions gN to gN + N - 1 of a run.
+
+4 Quantities
+============
+
+Every quantity is an integer. The weights are the PART registers as
+written (unsigned 8.8), so every gain is an exact integer in units of
+2^-8 of the objective. No term saturates and none is rounded, because
+each width holds its extreme value. NB = log2(N). The table gives the
+per-window constants.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +204,9 @@ computed when the window is taken.
    * - EW
      - ALPHA + LAMBDA_CUT
      - 17 bits
+   * - LB, MC
+     - LAMBDA_BAL, PART_MOVE_COST
+     - 16 bits
    * - SHARE
      - (W + N - 1) >> NB, the work share of a seed region
      - 12 bits
@@ -167,135 +214,161 @@ computed when the window is taken.
      - (PART_CAP x W) >> (8 + NB), the balance cap in nonzeros
      - 20 bits
    * - HUB
-     - WINDOW_NNZ >> NB, the largest key degree that is expanded
+     - WINDOW_NNZ >> NB, the largest key degree that a seed level
+       expands
      - 12 bits
    * - S
-     - min(R, N), the number of seed regions
+     - min(R, N), the number of seed rows
      - 4 bits
-   * - ROOM_i
-     - c_rows_cap - P_i, where P_i is the number of rows of the previous
-       window placed on cluster i (0 for the first window of a job)
+   * - ROOM_j
+     - c_rows_cap - P_j, where P_j is the number of rows of the previous
+       window of the job on cluster j (0 for the first window of a job)
      - 10 bits
-   * - T
-     - 2 x max(W, E) - W - (W >> NB), where
-       E = (c_lines x W) >> (NB + prod_log2)
-     - 16 bits
 
-The state of a placement is p(r), the cluster of row r or none, h(c), the
-home of key c or none, and per cluster the load L_i (nonzeros of its
-rows), the row count n_i and the room used U_i. A row r has degree D(r)
-and a key c degree deg(c). The affinity a(r) of a carried row is the
-cluster of its previous-window row, and that of a non-carried row whose
-directory lookup hits is the returned cluster. Other rows have none.
+The state of a placement is p(r), the cluster of row r or none, h(c),
+the home of key c or none, and per cluster the load L_j (nonzeros of its
+rows), the row count n_j and the room used U_j. The affinity a(r) of a
+carried row is the cluster that the previous window's partition gave
+prev(r). That of a row that is not carried and whose directory lookup
+hit is the returned cluster. Other rows have none. A row has an
+affinity when a(r) is defined.
 
-Placing row r on cluster j uses one unit of room unless r is carried and
-j = a(r), because a carried row kept on its cluster is already one of
-the P_j rows. The placement fits when U_j + use(r, j) <= ROOM_j.
+Placing row r on cluster j uses use(r, j) units of room: 0 when r is
+carried and j = a(r), because a carried row kept on its cluster is
+already one of the P_j rows, and 1 otherwise. A row fits on j when
+U_j + use(r, j) <= ROOM_j.
 
-4 Load and seed rows
-====================
-
-The load reads the window's rows in row-id order, one per cycle. For
-each row r, in that order:
-
-1. A carried row is placed on a(r). It always fits, as it uses no room.
-2. A non-carried row with an affinity is placed on a(r) if it fits.
-3. Otherwise the row is the seed of the lowest region g < S for which
-   n_g = 0, (g x R) >> NB <= r and the row fits on g, if there is one,
-   and is placed on g.
-4. Otherwise the row stays unplaced.
-
-A placement by steps 1 to 3 adds D(r) to L_j, one to n_j and use(r, j)
-to U_j, and appends r to the queue of cluster j. A region with an
-affinity row before its seed position takes no seed row, and the seed of
-region g is the first row at or after (g x R) >> NB that steps 1 and 2
-did not place and that no lower region took. Carried rows are placed whatever the load,
-so a cluster can start above SHARE.
-
-5 BFS seed
+5 Row load
 ==========
 
-The regions grow in turns, one row expansion per turn, taken round-robin
-over the clusters in index order from cluster 0. Cluster g has a turn
-while its queue holds a row it has not expanded, L_g < SHARE and
-U_g < ROOM_g. A turn of cluster g takes the next row r of its queue and
-walks the chain of r. For each nonzero of r, in chain order, with key c:
+The load takes the rows in groups of N consecutive ids. A carried row is
+placed on a(r): L gains D(r), n gains one, U is unchanged. It always
+fits. Every other row stays unplaced, with its affinity recorded.
 
-* if h(c) is none and deg(c) <= HUB, then h(c) = g and the chain of c is
-  walked. Each nonzero of c, in chain order, with row r', places r' on g
-  when p(r') is none, L_g + D(r') <= SHARE and r' fits on g. The row is
-  appended to the queue of g.
-* otherwise the nonzero is passed over. A key above HUB never gets a home
-  in the seed, because it spans clusters anyway.
+The load also keeps the S heaviest rows of the window, carried rows
+included, ordered by D(r) descending and, on equal degrees, by row id
+ascending.
 
-The seed ends when no cluster has a turn or at its stop, whichever comes
-first. The stop leaves room for the passes that follow, so that the
-result is offered by T (section 10). With U0 the number of rows that the
-load left unplaced and U the number of them still unplaced, the seed
-stops in the first cycle t, counted from the cycle the window was taken,
-in which
+6 Seed
+======
 
-   t + U0 + U >= T - R - 16
+6.1 Seed rows
+-------------
 
-U0 + U bounds the leftover pass and R + 16 covers the list pass and the
-fixed cycles between the phases. At the stop the walk ends at once and
-the placements made so far stand.
+The seed rows are taken in the order of section 5. A carried seed row
+marks its cluster a(r) as seeded. Any other seed row is placed on the
+cluster with the least room left (ROOM_j - U_j, lowest index on equal
+values) among the clusters that are not seeded and where the row fits,
+and marks that cluster seeded. When there is no such cluster the row
+stays unplaced. So the heaviest rows take the clusters that are shortest
+of room, and the clusters with room take the many light rows in the BFS.
 
-6 Leftover rows
-===============
+6.2 Seed levels
+---------------
 
-The load writes every row that it leaves unplaced to a list, in row-id
-order. The leftover pass reads that list in order, passes over the rows
-that a seed turn has placed since, and places every row r that is still
-unplaced on the least-loaded cluster (lowest index on equal loads) of the
-first non-empty set of:
+The regions then grow by levels, every region at once. A level is a key
+pass and a row pass in seed mode (section 8 gives the passes):
 
-1. the clusters j where r fits and L_j + D(r) <= CAPLOAD;
-2. the clusters j where r fits;
-3. the clusters j with n_j < c_rows_cap.
+* Key pass in seed mode. A key c without a home and with
+  deg(c) <= HUB, for which G_j > 0 for some j, gets the home j with the
+  largest G_j (lowest index on equal counts), where G_j is the number of
+  records of c whose row is on j. Other keys keep their home or stay
+  without one. A key above HUB is never expanded, because it spans
+  clusters anyway.
+* Row pass in seed mode. An unplaced row r is a candidate for the
+  cluster j with the largest H_j > 0 (lowest index on equal counts)
+  among the clusters where r fits and L'_j + D(r) <= SHARE, where H_j is
+  the number of records of r whose key has home j and L' are the lagged
+  loads of section 8.3. The batch rule of section 8.3 with SHARE as the
+  limit decides which candidates are placed. Placed rows are not
+  candidates.
 
-With C_LEVEL of 4 or less the second set is never empty. The window holds
-at most N x c_rows_level rows and the previous window at most as many,
-so the room left always covers the rows still to place. With C_LEVEL
-above 4 the room rule cannot always hold, and the third set keeps every
-row placed within the accumulator. The pass is never cut short, and its
-cycles are reserved by the stop of the seed (section 5).
+The first level always runs. Later levels run until a row pass places
+no row, every row is placed, or a stop of section 9 holds at the level's
+start.
 
-7 Refinement
-============
+7 Leftover
+==========
 
-7.1 Moves
----------
+The leftover pass takes the rows in groups of N consecutive ids and
+places every row still unplaced. In each cycle the unplaced rows of the
+current group, in row order, are matched with the eligible clusters in
+ascending order of L_j (lowest index on equal loads): the k-th row goes
+to the k-th cluster. The eligible clusters are those with U_j < ROOM_j,
+or, when no cluster has U_j < ROOM_j, those with n_j < c_rows_cap.
+Rows left over when the eligible clusters run out wait for the next
+cycle, with the loads updated. The leftover rows are not carried, so
+each uses one unit of room.
 
-Refinement runs passes. A pass evaluates every row in row-id order and
-then every key in key-id order. A move is made at once, and later
-evaluations see it.
+With C_LEVEL of 4 or less the room rule always holds, because the window
+holds at most N x c_rows_level rows and the previous window at most as
+many. With C_LEVEL above 4 the second set keeps every row within the
+accumulator, and the cluster may wait for slots.
 
-For row r on cluster i, the engine walks the chain of r and counts H_j,
-the number of its nonzeros whose key has home j (keys without a home
-count nowhere). For every cluster j != i where r fits and
-L_j + D(r) <= CAPLOAD:
+8 Passes over edges
+===================
 
-* gain_j = EW x (H_j - H_i) - 2 x LAMBDA_B x D(r) x (L_j - L_i + D(r))
-* eff_j = gain_j - PART_MOVE_COST x ([j != a(r)] - [i != a(r)]) for a
-  row with an affinity, and eff_j = gain_j otherwise.
+8.1 Structure
+-------------
 
-The row moves to the j with the largest eff_j (lowest index on equal
-values) when that eff_j is above 0. The move subtracts D(r), one and
-use(r, i) from cluster i and adds them to cluster j.
+A key pass reads the key runs and a row pass the row runs, one group of
+N entries per cycle, groups 0 to G - 1 in order, without stalls. Lane l
+looks up the label of its entry's other vertex (p(r) in a key pass, h(c)
+in a row pass) and the state of its own vertex. Each lane reads its own
+replica of the placement table and of the home table.
 
-For key c with home i (or none), the engine walks the chain of c and
-counts G_j, the number of its nonzeros whose row is on j. With j the
-cluster of the largest G_j (lowest index on equal counts), the key moves
-to j when EW x (G_j - G_i) > 0, where G_i is 0 for a key without a home.
-Key moves change no load.
+A segmented histogram counts, for each vertex, the labels of its
+entries: H_j (row pass) or G_j (key pass) for every cluster j, and the
+vertex degree. A vertex whose entries end in group g belongs to batch g.
+The vertices of a batch are consecutive ids, at most N of them, and a
+group can hold none. Each vertex is in exactly one batch of a pass.
 
-The gain of a row move is the exact change of the objective for the
-current homes, and a key move raises the internal count, so every
-accepted move raises F minus PART_MOVE_COST for each row away from its
-affinity, and refinement ends.
+8.2 Key pass in refinement
+--------------------------
 
-7.2 Widths
+Key c with home i (or none) moves to the cluster j with the largest G_j
+(lowest index on equal counts) when EW x (G_j - G_i) > 0, where G_i is 0
+for a key without a home. Key moves change no load, so all keys of a
+pass are decided independently.
+
+8.3 Row pass in refinement and the batch rule
+---------------------------------------------
+
+For row r on cluster i with degree D, and every cluster j != i where r
+fits and L'_j + D <= CAPLOAD:
+
+* gain_j = EW x (H_j - H_i) - 2 x LB x D x (L'_j - L'_i + D)
+* eff_j = gain_j - MC x ([j != a(r)] - [i != a(r)]) for a row with an
+  affinity, and eff_j = gain_j otherwise.
+
+The row is a candidate for the j with the largest eff_j (lowest index on
+equal values) when that eff_j is above 0. Keys without a home count in
+no H_j.
+
+The lagged state L', U' used for the gains and for the candidate filter
+of batch g is the state after the commits of batches 0 to g - 6 of the
+same pass, or the state at the start of the pass for g < 6. It is lagged
+because the gain pipeline is five cycles deep.
+
+The batch rule decides the candidates of batch g against the exact
+state after batch g - 1. Candidate k of the batch (in row order) with
+target j is accepted when both hold:
+
+* L_j + the sum of D over the candidates of the batch up to and
+  including k with target j <= LIMIT
+* U_j + the sum of use(r, j) over the same candidates <= ROOM_j
+
+LIMIT is CAPLOAD in refinement and SHARE in a seed level. A rejected
+candidate still counts in the sums of the later candidates, so a batch
+never sends a cluster above its limit or its room in total. An accepted
+move from i to j subtracts D, one and use(r, i) from L_i, n_i and U_i
+and adds D, one and use(r, j) to L_j, n_j and U_j. A placement in a seed
+level only adds.
+
+The gain of a move is exact for the lagged loads, so a move decided on
+stale loads can lower F. Refinement is bounded by the stops of section 9.
+
+8.4 Widths
 ----------
 
 The table gives the width of each signed term. H, G, D and L are 12-bit
@@ -308,420 +381,184 @@ counts.
      - Width
    * - EW x (H_j - H_i)
      - 30 bits
-   * - LAMBDA_B x D(r)
-     - 28 bits, unsigned
-   * - L_j - L_i + D(r)
+   * - L'_j - L'_i + D
      - 14 bits
-   * - 2 x LAMBDA_B x D(r) x (L_j - L_i + D(r))
+   * - D x (L'_j - L'_i + D)
+     - 26 bits
+   * - 2 x LB x D x (L'_j - L'_i + D)
      - 43 bits
-   * - gain_j
-     - 44 bits
    * - eff_j
      - 45 bits
 
-7.3 Stop
---------
+9 Stop rules
+============
 
-Refinement stops at the first of:
+The unit stops only at pass boundaries. Before every seed level after
+the first, and before every refinement pass, it evaluates the stops
+below. Refinement runs in rounds of a key pass followed by a row pass,
+and the first pass of refinement is a key pass.
 
-* a whole pass without a move;
-* cycle T - R - 16, counted from the cycle the window was taken, which
-  leaves the list pass its cycles before T;
-* PART_BUDGET cycles after refinement started (a budget of 0 makes no
-  evaluation);
-* a cycle in which PART_CTRL.YIELD is set and ``i_compute_waiting`` is
-  high.
+.. list-table::
+   :header-rows: 1
 
-The last three are checked every cycle, and the vertices being walked
-and decided are then left as they are. A move whose commit cycle meets a YIELD stop is still
-made, because ``i_compute_waiting`` arrives late in the cycle and is kept
-out of the placement writes. Such a move is the next move of the
-unbudgeted sequence, so the moves made remain a prefix of it. The
-reference model has no budget and stops only on the first condition.
+   * - Stop
+     - Condition
+     - Applies to
+   * - budget
+     - the refinement passes run so far took PART_BUDGET cycles or more
+       (PASS each); with PART_BUDGET = 0 no refinement pass runs
+     - every refinement pass
+   * - no gain
+     - the last whole round moved no key and no row
+     - refinement, at a round boundary
+   * - deadline
+     - the cycles since the window was taken have reached TD (below),
+       and the window is not the last of its job
+     - seed levels after the first, refinement passes after the first
+       round
+   * - hand-over
+     - i_win_valid is high (the next window has closed)
+     - as deadline
+   * - YIELD
+     - PART_CTRL.YIELD is set and i_compute_waiting is high
+     - as deadline
 
-8 Lists and row room
-====================
+The deadline TD estimates when the clusters will need the window. For
+each cluster c the unit counts the backlog B_c: the loads L_c of every
+window accepted on o_out in the job, less the valid products issued to c
+(i_issue_count). When a window is taken,
 
-The output pass reads the rows in row-id order and appends each row to
-one list. The row list of cluster i holds first the rows kept on their
-affinity (p(r) = a(r) = i, carried rows and directory hits alike), then
-its other rows, each group in row-id order. ``o_out.rows[i]`` is the
-list length and ``o_out.carried[i]`` the length of the first group.
-dsk_sched looks every row of that group up before it takes a victim on
-the cluster, so a resident row of the window is never evicted ahead of
-its own use.
+   TD = max over c of ((B_c x c_lines) >> prod_log2) - RES
 
-A row with an affinity that ends on another cluster (p(r) != a(r)) is a
-move. It is appended to the leaving list of cluster a(r), in row-id
-order, and ``o_out.leaving[i]`` gives that list's length. dsk_sched drains
-the row's old partial on that cluster before the window's first operation
-there, under the older window number, and opens a new slot on p(r). A row
-whose directory lookup hit is on a leaving list even when the room rule,
-not a gain, moved it.
+where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
+output sweeps and the schedule stage, and TD is 0 when the difference is
+negative. The floor of the deadline is the first seed level and the
+first refinement round, which always run (subject to the budget). The
+last window of a job ignores the deadline and the hand-over and refines
+until no gain or PART_BUDGET. A stop at a pass boundary leaves the
+placements of the passes run so far as they are.
 
-The output pass writes p(r) into the assignment table of the window's
-buffer, where the next window reads the clusters of its carried rows.
-The row counts n_i become the P_i of the next window of the job.
-
-9 Objective
-===========
-
-The objective of a placement is evaluated with each key at its best
-home, the cluster holding most of its nonzeros (lowest index on equal
-counts). For that placement no other choice of homes scores higher, and
-dsk_sched and dsk_rowcache never see the homes. With I the internal count
-under those homes, the testbench and the reference model compute the
-exact integer
-
-   256 x N x F = N x (ALPHA x I - LAMBDA_CUT x (W - I)) - LAMBDA_B x (N x sum of L_i^2 - W^2)
-
-and compare F_hw with F_model, the model's unbudgeted result.
-
-10 Timing
+10 Output
 =========
 
-The table gives the bounds that the RTL asserts, in cycles counted from
-the cycle after the window was taken.
+The output runs two sweeps over the rows in groups of N consecutive
+ids. The first writes every row kept on its affinity (p(r) = a(r),
+carried rows and directory hits alike) to the row list of p(r). The
+second writes every other row to the row list of p(r), and every row
+with an affinity that ends elsewhere (p(r) != a(r)) to the leaving list
+of a(r). Within a list the rows are in row-id order. Each list takes one
+write per cycle, so a group takes as many cycles as the largest number
+of its rows bound for one list.
+
+``o_out.rows[j]`` is the length of the row list of j, ``o_out.carried[j]``
+the number of kept rows at its head, and ``o_out.leaving[j]`` the length
+of the leaving list of j. dsk_sched looks every kept row up before it
+takes a victim on the cluster, drains a leaving row's old partial before
+the window's first operation there, and opens a new slot on p(r).
+
+The first sweep writes p(r) into the assignment table of the window's
+buffer, where the next window looks up its carried rows. The row counts
+n_j become the P_j of the next window of the job, and the loads L_j are
+added to the backlog when o_out is taken.
+
+11 Status
+=========
+
+``o_stat`` describes the window on o_out. The testbench runs its
+reference with the same number of seed levels and refinement passes.
+The table lists the fields.
 
 .. list-table::
    :header-rows: 1
 
-   * - Event
-     - Bound
-     - Assertion
-   * - end of the load
-     - max(R, ceil(K / 2)) + 9
-     - a_load_bound
-   * - last cycle of the seed
-     - max(T, end of the load) + 2
-     - a_seed_deadline
-   * - refinement cycles
-     - none after T, apart from its first cycle
-     - a_refine_deadline
-   * - result offered on ``o_out``
-     - end of refinement + R + 10
-     - a_list_bound
-   * - result offered on ``o_out``
-     - max(T, end of the load + 2 x U0 + R + 16) + 4
-     - a_offer_bound
+   * - Field
+     - Meaning
+   * - build_cycles, scatter_cycles, seed_cycles, left_cycles,
+       refine_cycles, out_cycles
+     - cycles of each phase
+   * - pass_cycles
+     - cycles of one pass over edges (PASS)
+   * - seed_levels
+     - seed levels run
+   * - refine_passes
+     - refinement passes run (key passes and row passes, alternating)
+   * - row_moves, key_moves
+     - moves made by refinement
+   * - edges
+     - run entries read by all passes of the window
+   * - deadline
+     - TD
+   * - stop
+     - the stop that ended refinement (none, budget, no gain, deadline,
+       hand-over, YIELD)
 
-The leftover pass takes at most U0 + U + 4 cycles, with U0 and U as in
-section 5 at the seed's stop, and the list pass R + 6. The stops of
-sections 5 and 7.3 reserve both, so a window whose load and leftover
-list leave room is offered within T + 4 cycles. The testbench checks the
-bound of a_offer_bound for every window, with U0 from its own load step
-and 2 cycles more for its count from the cycle the window was taken.
+The lanes' edges per cycle are edges over (seed_cycles + refine_cycles).
 
-The table gives the measured cycle counts of windows at k = 128 in FP32
-(``make test-part``, group "cycle counts by window size"), with R near
-W / 3, at most 256 rows and 30% carried rows. Up to W = 512 the load,
-the leftover list and the list pass alone take longer than T, so the
-seed stops in its first cycle and the result is offered at the bound of
-a_offer_bound. The two larger windows are offered within T.
-
-.. list-table::
-   :header-rows: 1
-
-   * - W
-     - Rows
-     - Keys
-     - T
-     - Seed cycles
-     - Window taken to result
-   * - 64
-     - 21
-     - 25
-     - 56
-     - 1
-     - 85
-   * - 128
-     - 42
-     - 49
-     - 112
-     - 1
-     - 159
-   * - 256
-     - 85
-     - 96
-     - 224
-     - 1
-     - 321
-   * - 512
-     - 170
-     - 187
-     - 448
-     - 1
-     - 625
-   * - 1,024
-     - 256
-     - 395
-     - 896
-     - 1
-     - 895
-   * - 2,048
-     - 256
-     - 807
-     - 1,792
-     - 867
-     - 1,787
-
-Three paths are cut by registers for the 3.0 ns clock, a fourth is kept
-out of the placement writes, and a fifth is split by fanout. The table
-lists them with their cost in cycles.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Path
-     - Change
-     - Cost
-   * - directory answer into the load placement and the cluster counters
-     - the answer, the cluster and the row's seed-position flags are
-       registered before the placement decision
-     - 1 cycle of load
-   * - elapsed-cycle compare into every stop
-     - the stop flag is computed one cycle ahead from the next count
-     - none
-   * - placement read into the list counters and the list writes
-     - the read data is registered, then the list and assignment-table
-       write addresses
-     - 2 cycles of the output pass
-   * - ``i_compute_waiting`` into the placement writes
-     - a YIELD stop does not hold back the move of its cycle (section 7.3)
-     - none
-   * - walker read address into the record and next arrays (32 tiles
-       each)
-     - each array takes its own copy of the address select
-       (dsk_part_raddr, hierarchy kept), so no net drives the tiles of
-       more than one array
-     - none
-
-11 Storage
+12 Storage
 ==========
 
-The arrays are listed below. All sit behind ``dsk_ram_1r1w``. The
-assignment table and the lists are placed in dsk_part, the other arrays
-in dsk_part_walk. The key and home arrays have two banks by the low bit
-of the index, so the load writes two entries per cycle. The record and
-next arrays hold both buffers and take one tap record per cycle. The
-next field of a chain's last record is left over from an older window,
-so the walker ends a chain on the degree of its row or key rather than
-on a flag.
+The arrays are listed below with their size at N = 8 and WINDOW_NNZ =
+2,048. All sit behind ``dsk_ram_1r1w``, which keeps arrays up to 4,096
+bits in flops and builds larger ones from fakeregfile tiles.
 
 .. list-table::
    :header-rows: 1
 
    * - Array
-     - Words x bits (product)
-     - Use
-   * - records
-     - 2 x WINDOW_NNZ x 22
-     - row id and key id of both buffers
-   * - row next, key next
-     - 2 x (2 x WINDOW_NNZ x 11)
-     - next record of the same row and of the same key
-   * - row info
-     - WINDOW_NNZ x 29
-     - chain head, degree, carried, affinity
-   * - key info
-     - WINDOW_NNZ x 23, 2 banks
-     - chain head, degree
-   * - homes
-     - WINDOW_NNZ x 4, 2 banks
-     - h(c) with a valid bit
-   * - placement
-     - WINDOW_NNZ x 4
-     - p(r) with a valid bit
-   * - unplaced rows
-     - WINDOW_NNZ x 11
-     - rows that the load left unplaced, in row-id order (dsk_part_left)
-   * - queues
-     - N x 512 x 11
-     - rows in placement order, per cluster
-   * - assignment table
-     - 2 x WINDOW_NNZ x 3
-     - p(r) of both buffers, for carried rows
+     - Bits (product)
+     - Why
+   * - record words, 2 buffers
+     - 2 x 256 x 8 x 44 = 180,224
+     - r, c and both ranks of each record, so the scatter needs no
+       counting
+   * - row words, 2 buffers
+     - 2 x 256 x 8 x 28 = 114,688
+     - degree, carry, prev(r), directory answer, counted while the other
+       buffer is partitioned
+   * - key words, 2 buffers
+     - 2 x 256 x 8 x 12 = 49,152
+     - key degrees, as row words
+   * - row and key start tables, N banks each
+     - 2 x 8 x 256 x 11 = 45,056
+     - N random reads per cycle in the scatter
+   * - row runs, key runs, N banks each
+     - 2 x 8 x 256 x 22 = 90,112
+     - N consecutive reads per cycle in every pass
+   * - placement replicas
+     - 8 x 256 x 8 x 9 = 147,456
+     - one random read per lane per cycle in a key pass; p(r), a(r) and
+       the carry flag per row
+   * - home replicas
+     - 8 x 256 x 8 x 4 = 65,536
+     - one random read per lane per cycle in a row pass
+   * - assignment table, 2 buffers
+     - 2 x 256 x 8 x 3 = 12,288
+     - p(r) of the previous window for carried rows
    * - row lists, leaving lists
-     - 2 x 2 x N x 512 x 11
-     - read by dsk_sched
+     - 2 x 2 x 8 x 512 x 11 = 180,224
+     - read by dsk_sched while the next window is partitioned
 
-A list holds up to min(512, WINDOW_NNZ) rows. The lists of a buffer are
-written only while a window of that buffer is partitioned, after
-dsk_sched has released the buffer, so list reads never meet a write to
-the same buffer.
+A replicated table is written one word of N entries per cycle, which is
+why every pass commits its vertices in id order: the vertices of a batch
+are consecutive, so at most one word completes per cycle. A start table
+is written by the prefix pass one entry per bank per cycle and read at
+random by the scatter lanes, so it is banked rather than built of words.
 
-12 Verification
+13 Verification
 ===============
 
-The testbench (dv/unit/part) models the window buffer behind the read
-ports and the resident directory behind its port, writes every record of
-a window through the record tap before it offers the window, reads every
-list back through the list port, and runs its own implementation of
-sections 4 to 7. While a window is partitioned, the tap writes random
-records to the other buffer, which must leave the window's result
-unchanged. The tap and the handshake delays draw from seeds of their
-own, so the windows of a run do not depend on the design's cycle
-counts. Every window is checked for: each row on exactly one row list, kept
-carried rows at the head and in row order, carried counts and list
-lengths equal to ``o_out``, leaving lists equal to the rows placed away
-from their affinity, no cluster above its row room, and the cycle bound
-of section 10. When the stop did not cut the seed, the placement and
-the move count must equal the testbench's reference. A refinement cut by
-the stop, the budget or YIELD has made a prefix of the unbudgeted
-move sequence, so the reference then stops after the same number of
-moves. The test groups are listed below.
+The unit testbench (dv/unit/part) writes every record through the tap
+before it offers the window, reads every list back, and runs its own
+model of sections 5 to 10 with the seed levels and refinement passes of
+``o_stat``. The top-level tests run the unit in both builds.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Group
-     - Windows
-   * - random windows
-     - 24 windows over 4 jobs, carried and resident rows, unbudgeted
-       registers at k = 512
-   * - single output row
-     - one row of WINDOW_NNZ nonzeros on distinct keys, on one key, then a
-       carried single row
-   * - every nonzero on one key
-     - one key above the hub limit, 256 rows
-   * - hub keys
-     - three keys above WINDOW_NNZ / N_CLUSTERS among thin ones
-   * - budget 0
-     - no move and at most one refinement cycle
-   * - YIELD in mid-refinement
-     - refinement stops within two cycles of ``i_compute_waiting``, and
-       does not stop without YIELD
-   * - every row carried
-     - four windows of the same rows
-   * - carried rows that move
-     - moves at PART_MOVE_COST = 0, none at 0xFFFF
-   * - resident rows
-     - directory hits from older windows, some evicted
-   * - rows at capacity
-     - N x c_rows_cap rows for caps 1 to 3, and half that with the room
-       rule
-   * - light rows with a few heavy ones
-     - four heavy rows among 252 light rows at c_rows_cap = 64
-   * - register effects
-     - ALPHA, LAMBDA_CUT, LAMBDA_B, BUDGET, CAP, MOVE_COST and YIELD each
-       change the placement of a window, which for the first five is
-       drawn again until the reference's placement changes too
-   * - cycle counts
-     - W from 64 to WINDOW_NNZ at k = 128
-   * - reset and flush
-     - reset in mid-window, and stop with flush at a cycle swept across
-       the load, the seed and refinement of a full window, then clean
-       windows
-
-The table gives the results.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Result
-   * - ``make test-part`` (8 clusters, 2,048 nonzeros)
-     - 97,721 checks, no error, 91 windows equal to the reference (1 of
-       them converged)
-   * - ``make test-part-2cl`` (2 clusters, 512 nonzeros)
-     - 24,355 checks, no error, 103 windows equal to the reference (78 of
-       them converged)
-   * - ``make test-part-uc3`` (reset registers, k = 128)
-     - objective met in 1 of 34 throughput-tensor windows, balance met in
-       31 of 34 (known issue, section 13)
-   * - ``make synth-dsk_part`` (product, slow corner, 3.0 ns, before
-       placement)
-     - 115,984 cells, 111,479 um2, 352 macro tiles, worst setup slack
-       +45 ps, no failing endpoint
-
-The row-ownership proof of the formal proofs document (tasks part:owner
-and part:cover) runs on this RTL at a window of 16 nonzeros and two
-clusters. The harness fills a buffer through the record tap, one record
-per cycle, and offers the window from the cycle after its last record.
-The first window is offered at step 21 and its first row-list entry is
-read at step 22 (part:cover), so part:owner runs at a depth of 24 to
-check the lists of the first window in its last two steps. The owner
-task passes at depth 24 (225 s with yices). part:cover reaches
-c_out_offered and c_list_live at those steps, but the run was stopped at
-step 41 after 28 minutes without reaching c_carry_checked, so the
-read-back of a second window's carried row is not covered on this RTL.
-The cover run predates the split of the walker's address select into
-dsk_part_raddr, which changes no function.
-
-The reference of the testbench and the reference model were written
-from this document separately. They have not yet been compared with each
-other window by window, because every throughput-tensor window has its
-seed cut by its stop.
-
-``make test-part-uc3`` writes the first 12 windows of each of the three
-throughput tensors (20,000 nonzeros, C_LEVEL = 4) with part_windows.py,
-runs them at the reset register values, and compares each placement's
-objective with the reference model's unbudgeted partition of the same
-window, with the same carried rows. The reuse tensor closes only 10
-windows in 20,000 nonzeros, so 34 windows are compared. The table gives
-the result per tensor.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Tensor
-     - Windows
-     - Objective met
-     - Balance met
-     - Busiest cluster over mean, worst
-   * - flat
-     - 12
-     - 0
-     - 12
-     - 1.134
-   * - full
-     - 12
-     - 0
-     - 12
-     - 1.523
-   * - reuse
-     - 10
-     - 1
-     - 7
-     - 1.250
-
-In 11 windows of the full tensor the busiest cluster is above 1.15 of
-the mean, and each of them has a row above the mean, so the balance
-target does not apply there.
-
-13 Known limitations
+14 Known limitations
 ====================
 
-The architecture's seed budget of WINDOW_NNZ / 2 + 64 cycles is not met.
-One engine walks one chain entry per cycle, and a seed walks up to
-2 x W entries. Rows are loaded, placed and listed one per cycle, so the
-load takes max(R, ceil(K / 2)) + 7 cycles and the list pass R + 6. Where
-R is near W / 2, as in the 256-row windows of the flat and full tensors
-(W of 465 to 793, T of 407 to 694), those two passes alone take longer
-than T. The stop of section 5 then ends the seed in its first cycle, the
-leftover pass places every row that the load did not, and the window is
-offered at the bound of a_offer_bound, 807 to 1,025 cycles after it was
-taken (``make test-part-uc3``). The windows of the reuse tensor, about
-230 rows in 2,048 nonzeros, are offered within T, 1,367 to 1,787 cycles
-after they were taken against deadlines of 1,372 to 1,792.
+The run arrays and start tables hold one window: the build and scatter
+of a window start only when the previous window has been offered, so
+their cycles are not hidden behind the previous window's refinement.
 
-The use-case-3 targets are missed at the reset register values
-(section 12): F_hw reaches F_model - 0.1 x abs(F_model) in 1 of 34
-throughput-tensor windows, and the busiest cluster stays within 1.15 of
-the mean in 31 of 34. The stop that keeps the result within the window
-period leaves the seed few cycles or none, and refinement gets no cycle
-in any of these windows. With the record copy and the walker prefetch
-but without that stop, the best figures measured were 3 of 34 windows
-for the objective and 33 of 34 for the balance, with the flat and full
-windows offered 1,050 to 1,393 cycles and the reuse windows up to 2,448
-cycles after they were taken. The testbench's own seed, run to its end
-without a deadline, reaches 0.73 to 0.94 of the refined reference
-objective in the synthetic k = 128 windows of the same run, so a seed
-that finishes would not meet the target alone. Meeting it needs rows
-loaded and listed several per cycle, so that the passes around the seed
-shrink, a seed grown by one walker per region on replicated record
-copies, and a refinement that scores several vertices at once. None of
-these is built.
-
-With C_LEVEL above 4 the row room cannot always hold, and the third
-leftover set places a row on a cluster that may wait for slots.
+The row-pass gains use loads six batches old (section 8.3), so a move
+can lower F, and refinement can alternate without converging until the
+budget or the deadline stops it.
