@@ -121,13 +121,20 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
    * - o_stat
      - out
      - status of the window on o_out (section 11), valid with o_out_valid
-   * - i_list_rd_en, i_list_rd, o_list_rd_data
+   * - i_list_rd_en[N], i_list_rd[N], o_list_rd_data[N]
      - in/out
-     - row and leaving lists, LIST_RD_LAT = 2
+     - row and leaving lists, one read per cluster per cycle, each port
+       reading its own cluster's lists (the cluster field of
+       dsk_list_rd_t is ignored), LIST_RD_LAT = 2
+   * - o_phase
+     - out
+     - live phase (section 11)
    * - i_issue_count[N]
      - in
-     - per cluster, the valid products of the operation that dsk_sched
-       hands to that cluster's dsk_pe in this cycle (0 to 4)
+     - per cluster, the number of valid products (bits of
+       dsk_op_t.valid) of the operation that dsk_sched hands to that
+       cluster's dsk_pe in this cycle, 0 when no operation is handed
+       over
    * - i_compute_waiting
      - in
      - the compute side waits for a window (YIELD)
@@ -434,7 +441,7 @@ where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
 output sweeps and the schedule stage, and TD is 0 when the difference is
 negative. The floor of the deadline is the first seed level and the
 first refinement round, which always run (subject to the budget). The
-last window of a job ignores the deadline and the hand-over and refines
+last window of a job (i_win.last) ignores the deadline and the hand-over and refines
 until no gain or PART_BUDGET. A stop at a pass boundary leaves the
 placements of the passes run so far as they are.
 
@@ -489,10 +496,37 @@ The table lists the fields.
    * - deadline
      - TD
    * - stop
-     - the stop that ended refinement (none, budget, no gain, deadline,
-       hand-over, YIELD)
+     - the stop that ended refinement, as a code of the table below
 
-The lanes' edges per cycle are edges over (seed_cycles + refine_cycles).
+The lanes' edges per cycle are edges over the cycles of the passes,
+pass_cycles x (2 x seed_levels + refine_passes). The table gives the
+stop codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Stop
+   * - 0
+     - none (not yet ended)
+   * - 1
+     - budget, including PART_BUDGET = 0
+   * - 2
+     - no gain in a whole round
+   * - 3
+     - deadline
+   * - 4
+     - hand-over to a waiting window
+   * - 5
+     - YIELD
+   * - 6
+     - flush or i_stop
+
+When several stops hold at one boundary, the lowest code is reported.
+
+``o_phase`` gives the phase in every cycle: 0 idle, 1 build, 2 scatter,
+3 seed rows, 4 seed key pass, 5 seed row pass, 6 leftover, 7 refinement
+key pass, 8 refinement row pass, 9 output, 10 offer (o_out valid).
 
 12 Storage
 ==========
