@@ -1,10 +1,10 @@
-rtl/part/dsk_part_argmin.sv
-rtl/part/dsk_part_bank2.sv
+rtl/part/dsk_part_pkg.sv
+rtl/part/dsk_part_fill.sv
+rtl/part/dsk_part_scatter.sv
+rtl/part/dsk_part_build.sv
+rtl/part/dsk_part_tables.sv
+rtl/part/dsk_part_hist.sv
 rtl/part/dsk_part_gain.sv
-rtl/part/dsk_part_raddr.sv
-rtl/part/dsk_part_walk.sv
-rtl/part/dsk_part_seed.sv
-rtl/part/dsk_part_left.sv
-rtl/part/dsk_part_refine.sv
-rtl/part/dsk_part_engine.sv
+rtl/part/dsk_part_pass.sv
+rtl/part/dsk_part_out.sv
 rtl/part/dsk_part.sv

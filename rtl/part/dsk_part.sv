@@ -1,13 +1,13 @@
 // =============================================================================
-// dsk_part.sv : window output rows onto clusters
+// dsk_part.sv : window output rows onto clusters in parallel lanes
 // =============================================================================
 
 module dsk_part
   import dsk_pkg::*;
+  import dsk_part_pkg::*;
 #(
     parameter int unsigned N_CLUSTERS = 8,
-    parameter int unsigned WINDOW_NNZ = 2048,
-    parameter int unsigned N_PORTS    = 2
+    parameter int unsigned WINDOW_NNZ = 2048
 ) (
     input logic           i_clk,
     input logic           i_rst_n,
@@ -22,24 +22,9 @@ module dsk_part
     output logic          o_win_ready,
     input  dsk_win_info_t i_win,
 
-    // window buffer reads
-    output logic          [N_PORTS-1:0] o_row_rd_en,
-    output dsk_win_rd_t   [N_PORTS-1:0] o_row_rd,
-    input  dsk_row_info_t [N_PORTS-1:0] i_row_rd_data,
-    output logic          [N_PORTS-1:0] o_key_rd_en,
-    output dsk_win_rd_t   [N_PORTS-1:0] o_key_rd,
-    input  dsk_key_info_t [N_PORTS-1:0] i_key_rd_data,
-
     // record tap of the window fill
-    input logic            i_tap_valid,
-    input logic            i_tap_buf,
-    input logic [ID_W-1:0] i_tap_index,
-    input logic [ID_W-1:0] i_tap_row_id,
-    input logic [ID_W-1:0] i_tap_key_id,
-    input logic            i_tap_link,
-    input logic [ID_W-1:0] i_tap_tail,
-    input logic            i_tap_key_link,
-    input logic [ID_W-1:0] i_tap_key_tail,
+    input logic     i_tap_valid,
+    input dsk_tap_t i_tap,
 
     // resident-row directory of dsk_sched
     output logic             o_res_rd_en,
@@ -48,600 +33,823 @@ module dsk_part
     input  logic [ CL_W-1:0] i_res_rd_cluster,
 
     // partitioned window out
-    output logic          o_out_valid,
-    input  logic          i_out_ready,
-    output dsk_part_out_t o_out,
+    output logic            o_out_valid,
+    input  logic            i_out_ready,
+    output dsk_part_out_t   o_out,
+    output dsk_part_stat_t  o_stat,
+    output dsk_part_phase_e o_phase,
 
     // per-cluster row and leaving lists
-    input  logic                    i_list_rd_en,
-    input  dsk_list_rd_t            i_list_rd,
-    output logic         [ID_W-1:0] o_list_rd_data,
+    input  logic         [N_CLUSTERS-1:0]           i_list_rd_en,
+    input  dsk_list_rd_t [N_CLUSTERS-1:0]           i_list_rd,
+    output logic         [N_CLUSTERS-1:0][ID_W-1:0] o_list_rd_data,
 
-    input logic i_compute_waiting
+    // compute backlog and YIELD
+    input logic [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
+    input logic                               i_compute_waiting
 );
 
-  // ---------------------------------------------------------------------------
-  // Sizes
-  // ---------------------------------------------------------------------------
-  localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
-  localparam int unsigned NB = $clog2(N_CLUSTERS);
-  localparam int unsigned WIN_IDX_W = $clog2(WINDOW_NNZ);
-  localparam int unsigned LIST_DEPTH = ((1 << SLOT_W) < WINDOW_NNZ) ? (1 << SLOT_W) : WINDOW_NNZ;
-  localparam int unsigned LIST_IDX_W = $clog2(LIST_DEPTH);
-  localparam int unsigned LIST_WORDS = 2 * (1 << CL_IDX_W) * LIST_DEPTH;
-  localparam int unsigned ROOM_W = SLOT_W + 1;
-  localparam int unsigned CAP_W = 20;
-  localparam int unsigned TIME_W = 20;
-  localparam int unsigned KINFO_W = WIN_IDX_W + CNT_W;
-  // fixed cycles of the leftover, refinement exit and list passes
-  localparam int unsigned STOP_MARGIN = 16;
-  localparam int unsigned OFFER_SLACK = 4;
-
-  typedef enum logic [1:0] {
-    S_IDLE,
-    S_RUN,
-    S_LIST,
-    S_OFFER
-  } state_e;
+  localparam int unsigned N       = N_CLUSTERS;
+  localparam int unsigned NB      = $clog2(N_CLUSTERS);
+  localparam int unsigned CLI_W   = NB;
+  localparam int unsigned WORDS   = WINDOW_NNZ / N_CLUSTERS;
+  localparam int unsigned WADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+  localparam int unsigned HUB     = WINDOW_NNZ >> NB;
+  // output sweeps and schedule stage left out of the deadline
+  localparam int unsigned RES_FIXED = 16;
 
   // ---------------------------------------------------------------------------
   // Window take and per-window constants
   // ---------------------------------------------------------------------------
-  state_e                                     state_r;
-  dsk_win_info_t                              win_r;
-  logic                                       win_take;
-  logic          [    ROOM_W-1:0]             rows_cap_r;
-  logic          [     LPR_W-1:0]             c_lines_r;
-  logic          [           1:0]             prod_log2_r;
-  logic          [          16:0]             edge_weight_r;
-  logic          [          15:0]             lambda_bal_r;
-  logic          [          15:0]             move_cost_r;
-  logic          [          15:0]             budget_r;
-  logic          [          15:0]             cap_r;
-  logic                                       yield_en_r;
-  logic          [N_CLUSTERS-1:0][ROOM_W-1:0] prev_rows_r;
-  logic          [N_CLUSTERS-1:0][ROOM_W-1:0] room_r;
-  logic          [     CNT_W-1:0]             share_r;
-  logic          [     CAP_W-1:0]             capload_r;
-  logic          [N_CLUSTERS-1:0][ CNT_W-1:0] seed_pos_r;
-  logic          [N_CLUSTERS-1:0]             seed_region_r;
-  logic          [    TIME_W-1:0]             compute_est_r;
-  logic          [    TIME_W-1:0]             deadline_r;
-  logic          [    TIME_W-1:0]             elapsed_r;
-  logic                                       engine_start;
+  dsk_part_phase_e             phase_r;
+  logic                        enter_r;
+  dsk_win_info_t               win_r;
+  logic                        win_take;
+  logic [ROOM_W-1:0]           rows_cap_r;
+  logic [LPR_W-1:0]            c_lines_r;
+  logic [1:0]                  prod_log2_r;
+  logic [EW_W-1:0]             ew_r;
+  logic [15:0]                 lambda_r;
+  logic [15:0]                 move_cost_r;
+  logic [15:0]                 budget_r;
+  logic [15:0]                 cap_r;
+  logic                        yield_en_r;
+  logic [N-1:0][ROOM_W-1:0]    prev_rows_r;
+  logic [N-1:0][ROOM_W-1:0]    room_r;
+  logic [CNT_W-1:0]            share_r;
+  logic [CAP_W-1:0]            capload_r;
 
-  assign o_win_ready  = i_rst_n && (state_r == S_IDLE) && !i_stop && !i_flush;
-  assign win_take     = i_win_valid && o_win_ready;
-  assign engine_start = win_take;
+  assign o_win_ready = i_rst_n && (phase_r == PH_IDLE) && !i_stop && !i_flush;
+  assign win_take    = i_win_valid && o_win_ready;
+  assign o_phase     = phase_r;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
-      win_r         <= i_win;
-      rows_cap_r    <= i_cfg.c_rows_cap;
-      c_lines_r     <= i_cfg.c_lines;
-      prod_log2_r   <= i_cfg.prod_log2;
-      edge_weight_r <= 17'(i_regs.alpha) + 17'(i_regs.lambda_cut);
-      lambda_bal_r  <= i_regs.lambda_bal;
-      move_cost_r   <= i_regs.move_cost;
-      budget_r      <= i_regs.budget;
-      cap_r         <= i_regs.cap;
-      yield_en_r    <= i_regs.yield_en;
-      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      win_r       <= i_win;
+      rows_cap_r  <= i_cfg.c_rows_cap;
+      c_lines_r   <= i_cfg.c_lines;
+      prod_log2_r <= i_cfg.prod_log2;
+      ew_r        <= EW_W'(i_regs.alpha) + EW_W'(i_regs.lambda_cut);
+      lambda_r    <= i_regs.lambda_bal;
+      move_cost_r <= i_regs.move_cost;
+      budget_r    <= i_regs.budget;
+      cap_r       <= i_regs.cap;
+      yield_en_r  <= i_regs.yield_en;
+      for (int c = 0; c < int'(N); c++) begin
         room_r[c] <= i_cfg.c_rows_cap - (i_win.has_prev ? prev_rows_r[c] : '0);
       end
     end
   end
 
-  // Second cycle: shares, caps and seed positions from the registered window
   always_ff @(posedge i_clk) begin
     logic [CNT_W+16-1:0] cap_product;
-    logic [  TIME_W-1:0] compute_product;
-    cap_product     = (CNT_W + 16)'(cap_r) * (CNT_W + 16)'(win_r.nnz);
-    compute_product = TIME_W'(c_lines_r) * TIME_W'(win_r.nnz);
-    share_r       <= CNT_W'((32'(win_r.nnz) + N_CLUSTERS - 1) >> NB);
-    capload_r     <= CAP_W'(cap_product >> (8 + NB));
-    compute_est_r <= (compute_product >> NB) >> prod_log2_r;
-    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
-      seed_pos_r[g]    <= CNT_W'((32'(g) * 32'(win_r.nrows)) >> NB);
-      seed_region_r[g] <= 32'(g) < 32'(win_r.nrows);
-    end
+    cap_product = (CNT_W + 16)'(cap_r) * (CNT_W + 16)'(win_r.nnz);
+    share_r   <= CNT_W'((32'(win_r.nnz) + N - 1) >> NB);
+    capload_r <= CAP_W'(cap_product >> (8 + NB));
   end
 
-  // Third cycle: the deadline, 2 x max(fill, compute) - fill - schedule
-  always_ff @(posedge i_clk) begin
-    logic [TIME_W-1:0] fill;
-    logic [TIME_W-1:0] longer;
-    fill   = TIME_W'(win_r.nnz);
-    longer = (compute_est_r > fill) ? compute_est_r : fill;
-    deadline_r <= (longer << 1) - fill - (fill >> NB);
-  end
-
-  // Fourth cycle: the stop time, which leaves the list pass its R cycles
-  logic [TIME_W-1:0] stop_at_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [TIME_W-1:0] list_reserve;
-    list_reserve = TIME_W'(win_r.nrows) + TIME_W'(STOP_MARGIN);
-    stop_at_r <= (deadline_r > list_reserve) ? deadline_r - list_reserve : '0;
-  end
-
-  // The stop compare is made one cycle ahead on the next count, so the flag
-  // leaves a flop. The rows still ahead of the leftover pass move the stop
-  // earlier. Their count is one cycle old, which can only stop early,
-  // because it never rises after the load. The constants settle by cycle
-  // 4, before the first row decision, and the flag is low until then.
-  logic [TIME_W-1:0] elapsed_nxt;
-  logic              deadline_hit_r;
-  logic              deadline_hit;
-  logic [   CNT_W:0] pending;
-
-  assign elapsed_nxt = (elapsed_r != '1) ? elapsed_r + 1'b1 : elapsed_r;
+  // ---------------------------------------------------------------------------
+  // Compute backlog per cluster and the deadline
+  // ---------------------------------------------------------------------------
+  logic [N-1:0][BACK_W-1:0]  backlog_r;
+  logic [N-1:0][TIME_W-1:0]  need_r;
+  logic [TIME_W-1:0]         need_max_r;
+  logic [TIME_W-1:0]         reserve_r;
+  logic [TIME_W-1:0]         deadline_r;
+  logic [TIME_W-1:0]         elapsed_r;
+  logic [N-1:0][LOAD_W-1:0]  load_r;
+  logic                      out_take;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      elapsed_r      <= '0;
-      deadline_hit_r <= 1'b0;
-    end else if (win_take) begin
-      elapsed_r      <= '0;
-      deadline_hit_r <= 1'b0;
+    if (!i_rst_n || i_flush || i_job_start) begin
+      backlog_r <= '0;
     end else begin
-      elapsed_r      <= elapsed_nxt;
-      deadline_hit_r <= (elapsed_nxt >= 4) && ((elapsed_nxt + TIME_W'(pending)) >= stop_at_r);
-    end
-  end
-
-  assign deadline_hit = deadline_hit_r;
-
-  // ---------------------------------------------------------------------------
-  // Load: window reads
-  // ---------------------------------------------------------------------------
-  logic             loading_r;
-  logic [CNT_W-1:0] row_issue_r;
-  logic [CNT_W-1:0] key_issue_r;
-  logic             row_rd_fire;
-  logic             key_rd_fire;
-  logic [      1:0] key_rd_lane;
-
-  assign row_rd_fire = loading_r && (row_issue_r != win_r.nrows) && !i_stop;
-  assign key_rd_fire = loading_r && (key_issue_r < win_r.nkeys) && !i_stop;
-  assign key_rd_lane = {key_rd_fire && ((key_issue_r + 1'b1) < win_r.nkeys), key_rd_fire};
-
-  always_comb begin
-    o_row_rd_en         = '0;
-    o_row_rd            = '0;
-    o_key_rd_en         = '0;
-    o_key_rd            = '0;
-    o_row_rd_en[0]      = row_rd_fire;
-    o_row_rd[0].buf_sel = win_r.buf_sel;
-    o_row_rd[0].addr    = ID_W'(row_issue_r);
-    for (int p = 0; p < 2; p++) begin
-      o_key_rd_en[p]      = key_rd_lane[p];
-      o_key_rd[p].buf_sel = win_r.buf_sel;
-      o_key_rd[p].addr    = ID_W'(key_issue_r) + ID_W'(p);
-    end
-  end
-
-  // read tags, WIN_RD_LAT cycles deep
-  logic [2:1]            row_tag_valid_r;
-  logic [2:1][CNT_W-1:0] row_tag_r;
-  logic [2:1][      1:0] key_tag_valid_r;
-  logic [2:1][CNT_W-1:0] key_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      row_tag_valid_r <= '0;
-      key_tag_valid_r <= '0;
-    end else begin
-      row_tag_valid_r <= {row_tag_valid_r[1], row_rd_fire};
-      key_tag_valid_r <= {key_tag_valid_r[1], key_rd_lane};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    row_tag_r <= {row_tag_r[1], row_issue_r};
-    key_tag_r <= {key_tag_r[1], key_issue_r};
-  end
-
-  // ---------------------------------------------------------------------------
-  // Load: keys into the engine
-  // ---------------------------------------------------------------------------
-  logic [1:0]                eng_key_we;
-  logic [1:0][WIN_IDX_W-1:0] eng_key_waddr;
-  logic [1:0][  KINFO_W-1:0] eng_key_wdata;
-
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      // The key itself plays no part in the partition.
-      /* verilator lint_off UNUSEDSIGNAL */
-      dsk_key_info_t key;
-      /* verilator lint_on UNUSEDSIGNAL */
-      key = i_key_rd_data[p];
-      eng_key_we[p] = key_tag_valid_r[2][p];
-      eng_key_waddr[p] = WIN_IDX_W'(key_tag_r[2]) + WIN_IDX_W'(p);
-      eng_key_wdata[p] = {key.head[WIN_IDX_W-1:0], key.degree};
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Load: rows, with the carried cluster or the directory's affinity
-  // ---------------------------------------------------------------------------
-  dsk_row_info_t                  row_info;
-  logic                           assign_re;
-  logic          [  CL_IDX_W-1:0] assign_rdata;
-  logic                           assign_we;
-  logic          [   WIN_IDX_W:0] assign_waddr;
-  logic          [  CL_IDX_W-1:0] assign_wdata;
-  logic                           row3_valid_r;
-  logic                           row4_valid_r;
-  dsk_row_info_t                  row3_info_r;
-  dsk_row_info_t                  row4_info_r;
-  logic          [ WIN_IDX_W-1:0] row3_id_r;
-  logic          [ WIN_IDX_W-1:0] row4_id_r;
-  logic          [  CL_IDX_W-1:0] row4_prev_cluster_r;
-  logic                           row5_valid_r;
-  dsk_row_info_t                  row5_info_r;
-  logic          [ WIN_IDX_W-1:0] row5_id_r;
-  logic                           row5_aff_valid_r;
-  logic          [  CL_IDX_W-1:0] row5_aff_r;
-  logic          [N_CLUSTERS-1:0] row5_aff_hot_r;
-  logic          [N_CLUSTERS-1:0] row5_seed_ok_r;
-  logic                           row4_aff_valid;
-  logic          [  CL_IDX_W-1:0] row4_aff;
-
-  assign row_info      = i_row_rd_data[0];
-  assign assign_re     = row_tag_valid_r[2] && row_info.carry;
-  assign o_res_rd_en   = row_tag_valid_r[2] && !row_info.carry;
-  assign o_res_rd_okey = row_info.okey;
-
-  dsk_ram_1r1w #(
-      .WIDTH(CL_IDX_W),
-      .DEPTH(2 * WINDOW_NNZ)
-  ) u_assign (
-      .i_clk  (i_clk),
-      .i_re   (assign_re),
-      .i_raddr({!win_r.buf_sel, row_info.prev_row[WIN_IDX_W-1:0]}),
-      .o_rdata(assign_rdata),
-      .i_we   (assign_we),
-      .i_waddr(assign_waddr),
-      .i_wdata(assign_wdata)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      row3_valid_r <= 1'b0;
-      row4_valid_r <= 1'b0;
-      row5_valid_r <= 1'b0;
-    end else begin
-      row3_valid_r <= row_tag_valid_r[2];
-      row4_valid_r <= row3_valid_r;
-      row5_valid_r <= row4_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    row3_info_r         <= row_info;
-    row3_id_r           <= WIN_IDX_W'(row_tag_r[2]);
-    row4_info_r         <= row3_info_r;
-    row4_id_r           <= row3_id_r;
-    row4_prev_cluster_r <= assign_rdata;
-  end
-
-  // The affinity, from the assignment table or the directory answer, is
-  // registered with its one-hot form before it steers any placement, so the
-  // lookup path ends at a flop instead of in the cluster counters.
-  assign row4_aff_valid = row4_info_r.carry || (row4_valid_r && i_res_rd_hit);
-  assign row4_aff = row4_info_r.carry ? row4_prev_cluster_r : i_res_rd_cluster[CL_IDX_W-1:0];
-
-  always_ff @(posedge i_clk) begin
-    row5_info_r      <= row4_info_r;
-    row5_id_r        <= row4_id_r;
-    row5_aff_valid_r <= row4_aff_valid;
-    row5_aff_r       <= row4_aff;
-    for (int g = 0; g < int'(N_CLUSTERS); g++) begin
-      row5_aff_hot_r[g] <= row4_aff_valid && (row4_aff == CL_IDX_W'(g));
-      row5_seed_ok_r[g] <= seed_region_r[g] && (seed_pos_r[g] <= CNT_W'(row4_id_r));
-    end
-  end
-
-  logic load_busy;
-  logic load_done;
-
-  assign load_busy = (row_issue_r != win_r.nrows) || (key_issue_r < win_r.nkeys)
-                     || (|row_tag_valid_r) || (|key_tag_valid_r)
-                     || row3_valid_r || row4_valid_r
-                     || row5_valid_r;
-  assign load_done = loading_r && !load_busy;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      loading_r   <= 1'b0;
-      row_issue_r <= '0;
-      key_issue_r <= '0;
-    end else begin
-      if (win_take) begin
-        loading_r   <= 1'b1;
-        row_issue_r <= '0;
-        key_issue_r <= '0;
-      end else if (load_done) begin
-        loading_r <= 1'b0;
-      end
-      if (row_rd_fire) begin
-        row_issue_r <= row_issue_r + 1'b1;
-      end
-      if (key_rd_fire) begin
-        key_issue_r <= key_issue_r + CNT_W'(2);
+      for (int c = 0; c < int'(N); c++) begin
+        logic [BACK_W:0] level;
+        level = (BACK_W + 1)'(backlog_r[c]) + (out_take ? (BACK_W + 1)'(load_r[c]) : '0);
+        backlog_r[c] <= (level > (BACK_W + 1)'(i_issue_count[c]))
+                        ? BACK_W'(level - (BACK_W + 1)'(i_issue_count[c])) : '0;
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Engine
-  // ---------------------------------------------------------------------------
-  logic                              out_rd_en;
-  logic [ WIN_IDX_W-1:0]             out_rd_row;
-  logic [  CL_IDX_W-1:0]             out_cluster;
-  logic                              out_aff_valid;
-  logic [  CL_IDX_W-1:0]             out_aff;
-  logic                              engine_done;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_rows;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_kept;
-  // Loads, room used and phase flags are watched by the testbench.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [N_CLUSTERS-1:0][ CNT_W-1:0] engine_load;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] engine_used;
-  logic                              seed_active;
-  logic                              refine_active;
-  logic [          15:0]             moves;
-  /* verilator lint_on UNUSEDSIGNAL */
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W-1:0] longest;
+    logic [CNT_W-1:0]  wider;
+    for (int c = 0; c < int'(N); c++) begin
+      need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(c_lines_r)) >> prod_log2_r;
+    end
+    longest = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      if (need_r[c] > longest) begin
+        longest = need_r[c];
+      end
+    end
+    need_max_r <= longest;
+    wider = (win_r.nnz > win_r.nrows) ? win_r.nnz : win_r.nrows;
+    reserve_r <= (TIME_W'((32'(win_r.nrows) + N - 1) >> NB) << 1)
+                 + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);
+  end
 
-  dsk_part_engine #(
+  // The deadline is taken once, a few cycles into the build.
+  logic [2:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (win_take) begin
+      settle_r <= '0;
+    end else if (settle_r != 3'd7) begin
+      settle_r <= settle_r + 1'b1;
+    end
+    if (settle_r == 3'd3) begin
+      deadline_r <= (need_max_r > reserve_r) ? need_max_r - reserve_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (win_take) begin
+      elapsed_r <= '0;
+    end else if (elapsed_r != '1) begin
+      elapsed_r <= elapsed_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Cluster state: loads, rows and room used
+  // ---------------------------------------------------------------------------
+  logic [N-1:0][ROOM_W-1:0] rows_r;
+  logic [N-1:0][ROOM_W-1:0] used_r;
+  logic [N-1:0][LOAD_W-1:0] build_load_add;
+  logic [N-1:0][ROOM_W-1:0] build_rows_add;
+  logic [N-1:0][LOAD_W-1:0] seed_load_add;
+  logic [N-1:0][ROOM_W-1:0] seed_rows_add;
+  logic [N-1:0][LOAD_W-1:0] pass_load_add;
+  logic [N-1:0][LOAD_W-1:0] pass_load_sub;
+  logic [N-1:0][ROOM_W-1:0] pass_rows_add;
+  logic [N-1:0][ROOM_W-1:0] pass_rows_sub;
+  logic [N-1:0][ROOM_W-1:0] pass_used_add;
+  logic [N-1:0][ROOM_W-1:0] pass_used_sub;
+  logic [N-1:0][LOAD_W-1:0] left_load_add;
+  logic [N-1:0][ROOM_W-1:0] left_rows_add;
+  logic [CNT_W-1:0]         placed_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [CNT_W-1:0] placed;
+    if (win_take) begin
+      load_r <= '0;
+      rows_r <= '0;
+      used_r <= '0;
+    end else begin
+      for (int c = 0; c < int'(N); c++) begin
+        load_r[c] <= load_r[c] + build_load_add[c] + seed_load_add[c] + pass_load_add[c]
+                     + left_load_add[c] - pass_load_sub[c];
+        rows_r[c] <= rows_r[c] + build_rows_add[c] + seed_rows_add[c] + pass_rows_add[c]
+                     + left_rows_add[c] - pass_rows_sub[c];
+        used_r[c] <= used_r[c] + seed_rows_add[c] + pass_used_add[c] + left_rows_add[c]
+                     - pass_used_sub[c];
+      end
+    end
+    placed = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      placed = placed + CNT_W'(rows_r[c]);
+    end
+    placed_r <= placed;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  logic                                build_start;
+  logic                                scatter_start;
+  logic                                build_done;
+  logic                                scatter_done;
+  logic                                pass_start;
+  dsk_part_pass_e                      pass_kind;
+  logic                                pass_busy;
+  logic                                pass_done;
+  logic [CLI_W:0]                      pass_commits;
+  logic                                left_start;
+  logic                                left_done;
+  logic                                out_start;
+  logic                                out_done;
+
+  logic                                fill_row_rd_en;
+  logic [WADDR_W-1:0]                  fill_row_rd_addr;
+  dsk_part_row_t [N-1:0]               fill_row_rd_data;
+  logic                                fill_key_rd_en;
+  logic [WADDR_W-1:0]                  fill_key_rd_addr;
+  logic [N-1:0][CNT_W-1:0]             fill_key_rd_data;
+  logic                                fill_rec_rd_en;
+  logic [WADDR_W-1:0]                  fill_rec_rd_addr;
+  dsk_part_rec_t [N-1:0]               fill_rec_rd_data;
+  logic                                build_row_rd_en;
+  logic [WADDR_W-1:0]                  build_row_rd_addr;
+  logic                                out_row_rd_en;
+  logic [WADDR_W-1:0]                  out_row_rd_addr;
+
+  logic                                asg_rd_en;
+  logic [ID_W-1:0]                     asg_rd_row;
+  logic [N-1:0][CL_W-1:0]              asg_rd_data;
+
+  logic                                build_place_we;
+  logic [WADDR_W-1:0]                  build_place_waddr;
+  dsk_part_place_t [N-1:0]             build_place_wdata;
+  dsk_part_top_t [N-1:0]               top;
+
+  logic                                run_rd_en;
+  logic [WADDR_W-1:0]                  run_rd_addr;
+  dsk_part_run_t [N-1:0]               row_run_rd_data;
+  dsk_part_run_t [N-1:0]               key_run_rd_data;
+  dsk_part_run_t [N-1:0]               run_rd_data;
+
+  logic [N-1:0]                        pass_place_re;
+  logic [N-1:0][WADDR_W-1:0]           pass_place_raddr;
+  logic [N-1:0]                        pass_home_re;
+  logic [N-1:0][WADDR_W-1:0]           pass_home_raddr;
+  logic                                pass_place_we;
+  logic                                pass_home_we;
+  logic [WADDR_W-1:0]                  pass_waddr;
+  dsk_part_place_t [N-1:0]             pass_place_wdata;
+  dsk_part_home_t [N-1:0]              pass_home_wdata;
+
+  logic                                out_place_re;
+  logic [WADDR_W-1:0]                  out_place_raddr;
+  logic                                out_place_we;
+  logic [WADDR_W-1:0]                  out_place_waddr;
+  dsk_part_place_t [N-1:0]             out_place_wdata;
+  logic [N-1:0][ROOM_W-1:0]            out_listed;
+  logic [N-1:0][ROOM_W-1:0]            out_kept;
+  logic [N-1:0][ROOM_W-1:0]            out_leaving;
+
+  logic                                seed_place_re;
+  logic [WADDR_W-1:0]                  seed_place_raddr;
+  logic                                seed_place_we_r;
+  logic [WADDR_W-1:0]                  seed_place_waddr_r;
+  dsk_part_place_t [N-1:0]             seed_place_wdata_r;
+
+  logic                                home_clear_we;
+  logic [CNT_W-1:0]                    home_clear_r;
+
+  logic                                place_we;
+  logic [WADDR_W-1:0]                  place_waddr;
+  dsk_part_place_t [N-1:0]             place_wdata;
+  logic [N-1:0]                        place_re;
+  logic [N-1:0][WADDR_W-1:0]           place_raddr;
+  dsk_part_place_t [N-1:0][N-1:0]      place_rdata;
+  logic                                home_we;
+  logic [WADDR_W-1:0]                  home_waddr;
+  dsk_part_home_t [N-1:0]              home_wdata;
+  dsk_part_home_t [N-1:0][N-1:0]       home_rdata;
+
+  logic                                pass_phase;
+
+  assign pass_phase = (phase_r == PH_SEED_KEY) || (phase_r == PH_SEED_ROW)
+                      || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
+
+  assign fill_row_rd_en   = (phase_r == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
+  assign fill_row_rd_addr = (phase_r == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
+
+  dsk_part_fill #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
-  ) u_engine (
+  ) u_fill (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stop          (i_stop),
+      .i_tap_valid     (i_tap_valid),
+      .i_tap           (i_tap),
+      .o_res_rd_en     (o_res_rd_en),
+      .o_res_rd_okey   (o_res_rd_okey),
+      .i_res_rd_hit    (i_res_rd_hit),
+      .i_res_rd_cluster(i_res_rd_cluster),
+      .i_rd_buf        (win_r.buf_sel),
+      .i_row_rd_en     (fill_row_rd_en),
+      .i_row_rd_addr   (fill_row_rd_addr),
+      .o_row_rd_data   (fill_row_rd_data),
+      .i_key_rd_en     (fill_key_rd_en),
+      .i_key_rd_addr   (fill_key_rd_addr),
+      .o_key_rd_data   (fill_key_rd_data),
+      .i_rec_rd_en     (fill_rec_rd_en),
+      .i_rec_rd_addr   (fill_rec_rd_addr),
+      .o_rec_rd_data   (fill_rec_rd_data)
+  );
+
+  dsk_part_build #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_build (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (i_flush),
-      .i_stop           (i_stop),
-      .i_start          (engine_start),
+      .i_build_start    (build_start),
+      .i_scatter_start  (scatter_start),
+      .i_nnz            (win_r.nnz),
       .i_nrows          (win_r.nrows),
       .i_nkeys          (win_r.nkeys),
-      .i_share          (share_r),
-      .i_capload        (capload_r),
-      .i_room           (room_r),
-      .i_rows_cap       (rows_cap_r),
-      .i_edge_weight    (edge_weight_r),
-      .i_lambda_bal     (lambda_bal_r),
-      .i_move_cost      (move_cost_r),
-      .i_budget         (budget_r),
-      .i_yield_en       (yield_en_r),
-      .i_compute_waiting(i_compute_waiting),
-      .i_deadline       (deadline_hit),
-      .i_buf_sel        (win_r.buf_sel),
-      .i_tap_we         (i_tap_valid && i_rst_n),
-      .i_tap_buf        (i_tap_buf),
-      .i_tap_index      (WIN_IDX_W'(i_tap_index)),
-      .i_tap_row_id     (WIN_IDX_W'(i_tap_row_id)),
-      .i_tap_key_id     (WIN_IDX_W'(i_tap_key_id)),
-      .i_tap_link       (i_tap_link),
-      .i_tap_tail       (WIN_IDX_W'(i_tap_tail)),
-      .i_tap_key_link   (i_tap_key_link),
-      .i_tap_key_tail   (WIN_IDX_W'(i_tap_key_tail)),
-      .i_key_we         (eng_key_we),
-      .i_key_waddr      (eng_key_waddr),
-      .i_key_wdata      (eng_key_wdata),
-      .i_row_valid      (row5_valid_r),
-      .i_row_id         (row5_id_r),
-      .i_row_head       (row5_info_r.head[WIN_IDX_W-1:0]),
-      .i_row_degree     (row5_info_r.degree),
-      .i_row_carried    (row5_info_r.carry),
-      .i_row_aff_valid  (row5_aff_valid_r),
-      .i_row_aff        (row5_aff_r),
-      .i_row_aff_hot    (row5_aff_hot_r),
-      .i_row_seed_ok    (row5_seed_ok_r),
-      .i_load_done      (load_done),
-      .i_out_rd_en      (out_rd_en),
-      .i_out_rd_row     (out_rd_row),
-      .o_out_cluster    (out_cluster),
-      .o_out_aff_valid  (out_aff_valid),
-      .o_out_aff        (out_aff),
-      .o_done           (engine_done),
-      .o_rows           (engine_rows),
-      .o_kept           (engine_kept),
-      .o_load           (engine_load),
-      .o_used           (engine_used),
-      .o_pending        (pending),
-      .o_seed_active    (seed_active),
-      .o_refine_active  (refine_active),
-      .o_moves          (moves)
+      .i_has_prev       (win_r.has_prev),
+      .o_build_done     (build_done),
+      .o_scatter_done   (scatter_done),
+      .o_row_rd_en      (build_row_rd_en),
+      .o_row_rd_addr    (build_row_rd_addr),
+      .i_row_rd_data    (fill_row_rd_data),
+      .o_key_rd_en      (fill_key_rd_en),
+      .o_key_rd_addr    (fill_key_rd_addr),
+      .i_key_rd_data    (fill_key_rd_data),
+      .o_rec_rd_en      (fill_rec_rd_en),
+      .o_rec_rd_addr    (fill_rec_rd_addr),
+      .i_rec_rd_data    (fill_rec_rd_data),
+      .o_asg_rd_en      (asg_rd_en),
+      .o_asg_rd_row     (asg_rd_row),
+      .i_asg_rd_data    (asg_rd_data),
+      .o_place_we       (build_place_we),
+      .o_place_waddr    (build_place_waddr),
+      .o_place_wdata    (build_place_wdata),
+      .o_load_add       (build_load_add),
+      .o_rows_add       (build_rows_add),
+      .o_top            (top),
+      .i_row_run_rd_en  (run_rd_en),
+      .i_row_run_rd_addr(run_rd_addr),
+      .o_row_run_rd_data(row_run_rd_data),
+      .i_key_run_rd_en  (run_rd_en),
+      .i_key_run_rd_addr(run_rd_addr),
+      .o_key_run_rd_data(key_run_rd_data)
+  );
+
+  logic row_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (pass_start) begin
+      row_pass_r <= (pass_kind == PASS_SEED_ROW) || (pass_kind == PASS_REF_ROW);
+    end
+  end
+
+  assign run_rd_data = row_pass_r ? row_run_rd_data : key_run_rd_data;
+
+  dsk_part_pass #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_pass (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_start      (pass_start),
+      .i_kind       (pass_kind),
+      .i_nnz        (win_r.nnz),
+      .i_ew         (ew_r),
+      .i_lambda     (lambda_r),
+      .i_move_cost  (move_cost_r),
+      .i_limit      ((phase_r == PH_SEED_ROW) ? CAP_W'(share_r) : capload_r),
+      .i_hub        (CNT_W'(HUB)),
+      .i_room       (room_r),
+      .o_busy       (pass_busy),
+      .o_done       (pass_done),
+      .i_load       (load_r),
+      .i_used       (used_r),
+      .o_load_add   (pass_load_add),
+      .o_load_sub   (pass_load_sub),
+      .o_rows_add   (pass_rows_add),
+      .o_rows_sub   (pass_rows_sub),
+      .o_used_add   (pass_used_add),
+      .o_used_sub   (pass_used_sub),
+      .o_commits    (pass_commits),
+      .o_run_rd_en  (run_rd_en),
+      .o_run_rd_addr(run_rd_addr),
+      .i_run_rd_data(run_rd_data),
+      .o_place_re   (pass_place_re),
+      .o_place_raddr(pass_place_raddr),
+      .i_place_rdata(place_rdata),
+      .o_home_re    (pass_home_re),
+      .o_home_raddr (pass_home_raddr),
+      .i_home_rdata (home_rdata),
+      .o_place_we   (pass_place_we),
+      .o_home_we    (pass_home_we),
+      .o_waddr      (pass_waddr),
+      .o_place_wdata(pass_place_wdata),
+      .o_home_wdata (pass_home_wdata)
+  );
+
+  dsk_part_out #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_out (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_left_start  (left_start),
+      .o_left_done   (left_done),
+      .i_out_start   (out_start),
+      .o_out_done    (out_done),
+      .i_nrows       (win_r.nrows),
+      .i_buf         (win_r.buf_sel),
+      .i_rows_cap    (rows_cap_r),
+      .i_room        (room_r),
+      .i_load        (load_r),
+      .i_used        (used_r),
+      .i_rows        (rows_r),
+      .o_load_add    (left_load_add),
+      .o_rows_add    (left_rows_add),
+      .o_place_re    (out_place_re),
+      .o_place_raddr (out_place_raddr),
+      .i_place_rdata (place_rdata[0]),
+      .o_place_we    (out_place_we),
+      .o_place_waddr (out_place_waddr),
+      .o_place_wdata (out_place_wdata),
+      .o_row_rd_en   (out_row_rd_en),
+      .o_row_rd_addr (out_row_rd_addr),
+      .i_row_rd_data (fill_row_rd_data),
+      .i_asg_rd_en   (asg_rd_en),
+      .i_asg_rd_row  (asg_rd_row),
+      .o_asg_rd_data (asg_rd_data),
+      .o_listed      (out_listed),
+      .o_kept        (out_kept),
+      .o_leaving     (out_leaving),
+      .i_list_rd_en  (i_list_rd_en),
+      .i_list_rd     (i_list_rd),
+      .o_list_rd_data(o_list_rd_data)
   );
 
   // ---------------------------------------------------------------------------
-  // List pass: row lists, leaving lists and the assignment table
+  // Table ports: the active phase owns them
   // ---------------------------------------------------------------------------
-  // Three stages: the placement read, the list counters on registered read
-  // data, and the array writes from registered addresses. The read data and
-  // the write addresses each fan out to every tile of an array, so neither
-  // shares a cycle with the counters.
-  logic [     CNT_W-1:0]             list_row_r;
-  logic                              list_data_valid_r;
-  logic [ WIN_IDX_W-1:0]             list_data_row_r;
-  logic                              list_b_valid_r;
-  logic [ WIN_IDX_W-1:0]             list_b_row_r;
-  logic [  CL_IDX_W-1:0]             list_b_cluster_r;
-  logic [  CL_IDX_W-1:0]             list_b_aff_r;
-  logic                              list_b_kept_r;
-  logic                              list_b_leave_r;
-  logic                              list_c_valid_r;
-  logic                              list_c_leave_r;
-  logic [ WIN_IDX_W-1:0]             list_c_row_r;
-  logic [  CL_IDX_W-1:0]             list_c_cluster_r;
-  logic [LIST_IDX_W-1:0]             list_c_index_r;
-  logic [  CL_IDX_W-1:0]             list_c_aff_r;
-  logic [LIST_IDX_W-1:0]             list_c_leave_index_r;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] kept_next_r;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] other_next_r;
-  logic [N_CLUSTERS-1:0][ROOM_W-1:0] leave_next_r;
-  logic [    ROOM_W-1:0]             list_index;
-  logic                              list_busy;
+  always_comb begin
+    place_we    = build_place_we || seed_place_we_r || pass_place_we || out_place_we;
+    place_waddr = build_place_waddr;
+    place_wdata = build_place_wdata;
+    if (seed_place_we_r) begin
+      place_waddr = seed_place_waddr_r;
+      place_wdata = seed_place_wdata_r;
+    end else if (pass_place_we) begin
+      place_waddr = pass_waddr;
+      place_wdata = pass_place_wdata;
+    end else if (out_place_we) begin
+      place_waddr = out_place_waddr;
+      place_wdata = out_place_wdata;
+    end
 
-  assign out_rd_en  = (state_r == S_LIST) && (list_row_r != win_r.nrows);
-  assign out_rd_row = WIN_IDX_W'(list_row_r);
-  assign list_busy  = out_rd_en || list_data_valid_r || list_b_valid_r || list_c_valid_r;
+    home_we    = home_clear_we || pass_home_we;
+    home_waddr = home_clear_we ? WADDR_W'(home_clear_r) : pass_waddr;
+    home_wdata = home_clear_we ? '0 : pass_home_wdata;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      list_data_valid_r <= 1'b0;
-      list_b_valid_r    <= 1'b0;
-      list_c_valid_r    <= 1'b0;
+    if (pass_phase) begin
+      place_re    = pass_place_re;
+      place_raddr = pass_place_raddr;
     end else begin
-      list_data_valid_r <= out_rd_en;
-      list_b_valid_r    <= list_data_valid_r;
-      list_c_valid_r    <= list_b_valid_r;
+      place_re       = '0;
+      place_raddr    = '0;
+      place_re[0]    = seed_place_re || out_place_re;
+      place_raddr[0] = seed_place_re ? seed_place_raddr : out_place_raddr;
     end
   end
 
-  // Every row that may be resident on its cluster heads that cluster's
-  // list, so dsk_sched looks it up before it takes any victim there.
+  dsk_part_tables #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_tables (
+      .i_clk        (i_clk),
+      .i_place_we   (place_we),
+      .i_place_waddr(place_waddr),
+      .i_place_wdata(place_wdata),
+      .i_place_re   (place_re),
+      .i_place_raddr(place_raddr),
+      .o_place_rdata(place_rdata),
+      .i_home_we    (home_we),
+      .i_home_waddr (home_waddr),
+      .i_home_wdata (home_wdata),
+      .i_home_re    (pass_home_re),
+      .i_home_raddr (pass_home_raddr),
+      .o_home_rdata (home_rdata)
+  );
+
+  // Homes start empty in every window.
+  logic [CNT_W-1:0] key_words;
+
+  assign key_words     = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
+  assign home_clear_we = (phase_r == PH_BUILD) && !enter_r && (home_clear_r < key_words);
+
   always_ff @(posedge i_clk) begin
-    list_data_row_r  <= WIN_IDX_W'(list_row_r);
-    list_b_row_r     <= list_data_row_r;
-    list_b_cluster_r <= out_cluster;
-    list_b_aff_r     <= out_aff;
-    list_b_kept_r    <= out_aff_valid && (out_aff == out_cluster);
-    list_b_leave_r   <= out_aff_valid && (out_aff != out_cluster);
+    if (win_take) begin
+      home_clear_r <= '0;
+    end else if (home_clear_we) begin
+      home_clear_r <= home_clear_r + 1'b1;
+    end
   end
 
-  assign list_index = list_b_kept_r ? kept_next_r[list_b_cluster_r]
-                                    : other_next_r[list_b_cluster_r];
+  // ---------------------------------------------------------------------------
+  // Seed rows: the heaviest rows on the clusters shortest of room
+  // ---------------------------------------------------------------------------
+  logic [CLI_W:0]      seed_k_r;
+  logic [1:0]          seed_step_r;
+  logic [N-1:0]        seeded_r;
+  logic [CLI_W-1:0]    seed_cluster_r;
+  logic                seed_found;
+  logic [CLI_W-1:0]    seed_choice;
+  dsk_part_top_t       seed_row;
+  logic                seed_rows_done;
 
-  always_ff @(posedge i_clk) begin
-    list_c_row_r         <= list_b_row_r;
-    list_c_cluster_r     <= list_b_cluster_r;
-    list_c_index_r       <= list_index[LIST_IDX_W-1:0];
-    list_c_aff_r         <= list_b_aff_r;
-    list_c_leave_index_r <= leave_next_r[list_b_aff_r][LIST_IDX_W-1:0];
-    list_c_leave_r       <= list_b_valid_r && list_b_leave_r;
-  end
+  assign seed_row = top[seed_k_r[CLI_W-1:0]];
 
-  always_ff @(posedge i_clk) begin
-    if (state_r == S_RUN) begin
-      list_row_r   <= '0;
-      kept_next_r  <= '0;
-      other_next_r <= engine_kept;
-      leave_next_r <= '0;
-    end else begin
-      if (out_rd_en) begin
-        list_row_r <= list_row_r + 1'b1;
+  always_comb begin
+    logic [ROOM_W:0] best_left;
+    seed_found  = 1'b0;
+    seed_choice = '0;
+    best_left   = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      logic [ROOM_W:0] left;
+      left = (ROOM_W + 1)'(room_r[c]) - (ROOM_W + 1)'(used_r[c]);
+      if (!seeded_r[c] && ((32'(used_r[c]) + 1) <= 32'(room_r[c]))
+          && (!seed_found || (left < best_left))) begin
+        seed_found  = 1'b1;
+        seed_choice = CLI_W'(c);
+        best_left   = left;
       end
-      if (list_b_valid_r) begin
-        if (list_b_kept_r) begin
-          kept_next_r[list_b_cluster_r] <= kept_next_r[list_b_cluster_r] + 1'b1;
-        end else begin
-          other_next_r[list_b_cluster_r] <= other_next_r[list_b_cluster_r] + 1'b1;
-        end
-        if (list_b_leave_r) begin
-          leave_next_r[list_b_aff_r] <= leave_next_r[list_b_aff_r] + 1'b1;
-        end
-      end
     end
   end
 
-  assign assign_we    = list_c_valid_r;
-  assign assign_waddr = {win_r.buf_sel, list_c_row_r};
-  assign assign_wdata = list_c_cluster_r;
-
-  // ---------------------------------------------------------------------------
-  // Row and leaving lists, read back by dsk_sched
-  // ---------------------------------------------------------------------------
-  logic [1:0][              ID_W-1:0] list_rdata;
-  logic                               list_rd_valid_r;
-  logic                               list_rd_leave_r;
-  logic [1:0]                         list_we;
-  logic [1:0][$clog2(LIST_WORDS)-1:0] list_waddr;
-
-  assign list_we[0]    = list_c_valid_r;
-  assign list_waddr[0] = {win_r.buf_sel, list_c_cluster_r, list_c_index_r};
-  assign list_we[1]    = list_c_leave_r;
-  assign list_waddr[1] = {win_r.buf_sel, list_c_aff_r, list_c_leave_index_r};
-
-  for (genvar l = 0; l < 2; l++) begin : g_list
-    dsk_ram_1r1w #(
-        .WIDTH(ID_W),
-        .DEPTH(LIST_WORDS)
-    ) u_list (
-        .i_clk(i_clk),
-        .i_re(i_list_rd_en && (i_list_rd.leave == 1'(l))),
-        .i_raddr({
-          i_list_rd.buf_sel, i_list_rd.cluster[CL_IDX_W-1:0], i_list_rd.index[LIST_IDX_W-1:0]
-        }),
-        .o_rdata(list_rdata[l]),
-        .i_we(list_we[l]),
-        .i_waddr(list_waddr[l]),
-        .i_wdata(ID_W'(list_c_row_r))
-    );
-  end
+  assign seed_rows_done   = (32'(seed_k_r) >= N);
+  assign seed_place_re    = (phase_r == PH_SEED_ROWS) && (seed_step_r == 2'd1);
+  assign seed_place_raddr = WADDR_W'(seed_row.row >> NB);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      list_rd_valid_r <= 1'b0;
-    end else begin
-      list_rd_valid_r <= i_list_rd_en;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_list_rd_en) begin
-      list_rd_leave_r <= i_list_rd.leave;
-    end
-    if (list_rd_valid_r) begin
-      o_list_rd_data <= list_rdata[list_rd_leave_r];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Window control
-  // ---------------------------------------------------------------------------
-  logic out_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      state_r     <= S_IDLE;
-      prev_rows_r <= '0;
-    end else begin
-      if (i_job_start) begin
-        prev_rows_r <= '0;
-      end
-      unique case (state_r)
-        S_IDLE: begin
-          if (win_take) begin
-            state_r <= S_RUN;
+    seed_load_add   <= '0;
+    seed_rows_add   <= '0;
+    seed_place_we_r <= 1'b0;
+    if (phase_r != PH_SEED_ROWS || enter_r) begin
+      seed_k_r    <= '0;
+      seed_step_r <= '0;
+      seeded_r    <= '0;
+    end else if (!seed_rows_done) begin
+      unique case (seed_step_r)
+        2'd0: begin
+          if (!seed_row.valid) begin
+            seed_k_r <= seed_k_r + 1'b1;
+          end else if (seed_row.carried) begin
+            seeded_r[CLI_W'(seed_row.aff)] <= 1'b1;
+            seed_k_r <= seed_k_r + 1'b1;
+          end else if (seed_found) begin
+            seed_cluster_r <= seed_choice;
+            seed_step_r    <= 2'd1;
+          end else begin
+            seed_k_r <= seed_k_r + 1'b1;
           end
         end
-        S_RUN: begin
-          if (engine_done && !loading_r) begin
-            state_r <= S_LIST;
-          end
+        2'd1: seed_step_r <= 2'd2;
+        2'd2: begin
+          seed_place_we_r    <= 1'b1;
+          seed_place_waddr_r <= WADDR_W'(seed_row.row >> NB);
+          seed_place_wdata_r <= place_rdata[0];
+          seed_place_wdata_r[NB'(seed_row.row)].placed  <= 1'b1;
+          seed_place_wdata_r[NB'(seed_row.row)].cluster <= CL_W'(seed_cluster_r);
+          seed_load_add[seed_cluster_r] <= seed_row.degree;
+          seed_rows_add[seed_cluster_r] <= ROOM_W'(1);
+          seeded_r[seed_cluster_r]      <= 1'b1;
+          seed_step_r <= 2'd3;
         end
-        S_LIST: begin
-          if (!list_busy) begin
-            state_r     <= S_OFFER;
-            prev_rows_r <= engine_rows;
-          end
+        default: begin
+          seed_step_r <= 2'd0;
+          seed_k_r    <= seed_k_r + 1'b1;
         end
-        S_OFFER: begin
-          if (!out_valid_r) begin
-            state_r <= S_IDLE;
-          end
-        end
-        default: state_r <= S_IDLE;
       endcase
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stops at pass boundaries
+  // ---------------------------------------------------------------------------
+  logic [7:0]        seed_levels_r;
+  logic [7:0]        ref_passes_r;
+  logic [PCYC_W-1:0] ref_cycles_r;
+  logic [PCYC_W-1:0] level_commits_r;
+  logic [PCYC_W-1:0] round_moves_r;
+  logic [PCYC_W-1:0] row_moves_r;
+  logic [PCYC_W-1:0] key_moves_r;
+  dsk_part_stop_e    stop_r;
+  logic              late_stop;
+  dsk_part_stop_e    late_code;
+  dsk_part_stop_e    ref_code;
+  logic              ref_go;
+
+  always_comb begin
+    late_stop = 1'b0;
+    late_code = STOP_NONE;
+    if (!win_r.last && (elapsed_r >= deadline_r)) begin
+      late_stop = 1'b1;
+      late_code = STOP_DEADLINE;
+    end else if (!win_r.last && i_win_valid) begin
+      late_stop = 1'b1;
+      late_code = STOP_HANDOVER;
+    end else if (yield_en_r && i_compute_waiting) begin
+      late_stop = 1'b1;
+      late_code = STOP_YIELD;
+    end
+  end
+
+  // ref_go is evaluated in the cycle a refinement pass would start, which
+  // is the done cycle of the pass before, so that pass is counted here.
+  logic [7:0] passes_now;
+
+  always_comb begin
+    logic round_edge;
+    passes_now = ref_passes_r + 8'((pass_done && ((phase_r == PH_REF_KEY)
+                                                  || (phase_r == PH_REF_ROW))) ? 1 : 0);
+    round_edge = !passes_now[0];
+    ref_code   = STOP_NONE;
+    if (32'(ref_cycles_r) >= 32'(budget_r)) begin
+      ref_code = STOP_BUDGET;
+    end else if (round_edge && (passes_now != '0) && (round_moves_r == '0)) begin
+      ref_code = STOP_NO_GAIN;
+    end else if ((passes_now >= 8'd2) && late_stop) begin
+      ref_code = late_code;
+    end
+    ref_go = (ref_code == STOP_NONE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase sequence
+  // ---------------------------------------------------------------------------
+  logic out_valid_r;
+  logic to_out;
+
+  assign out_take = out_valid_r && i_out_ready;
+  assign to_out   = !ref_go && (((phase_r == PH_LEFT) && !enter_r && left_done)
+                               || (((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW))
+                                   && pass_done));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      phase_r <= PH_IDLE;
+      enter_r <= 1'b0;
+    end else begin
+      enter_r <= 1'b0;
+      unique case (phase_r)
+        PH_IDLE: begin
+          if (win_take) begin
+            phase_r <= PH_BUILD;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_BUILD: begin
+          if (!enter_r && build_done && !home_clear_we && (settle_r == 3'd7)) begin
+            phase_r <= PH_SCATTER;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SCATTER: begin
+          if (!enter_r && scatter_done) begin
+            phase_r <= PH_SEED_ROWS;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_ROWS: begin
+          if (!enter_r && seed_rows_done && !seed_place_we_r) begin
+            phase_r <= PH_SEED_KEY;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_KEY: begin
+          if (pass_done) begin
+            phase_r <= PH_SEED_ROW;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_ROW: begin
+          if (pass_done) begin
+            enter_r <= 1'b1;
+            if ((level_commits_r == '0) || (32'(placed_r) >= 32'(win_r.nrows)) || late_stop) begin
+              phase_r <= PH_LEFT;
+            end else begin
+              phase_r <= PH_SEED_KEY;
+            end
+          end
+        end
+        PH_LEFT: begin
+          if (!enter_r && left_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
+          end
+        end
+        PH_REF_KEY: begin
+          if (pass_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_ROW : PH_OUT;
+          end
+        end
+        PH_REF_ROW: begin
+          if (pass_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
+          end
+        end
+        PH_OUT: begin
+          if (!enter_r && out_done) begin
+            phase_r <= PH_OFFER;
+          end
+        end
+        PH_OFFER: begin
+          if (out_take) begin
+            phase_r <= PH_IDLE;
+          end
+        end
+        default: phase_r <= PH_IDLE;
+      endcase
+    end
+  end
+
+  assign build_start   = enter_r && (phase_r == PH_BUILD);
+  assign scatter_start = enter_r && (phase_r == PH_SCATTER);
+  assign left_start    = enter_r && (phase_r == PH_LEFT);
+  assign out_start     = enter_r && (phase_r == PH_OUT);
+  assign pass_start    = enter_r && pass_phase;
+
+  always_comb begin
+    unique case (phase_r)
+      PH_SEED_KEY: pass_kind = PASS_SEED_KEY;
+      PH_SEED_ROW: pass_kind = PASS_SEED_ROW;
+      PH_REF_KEY:  pass_kind = PASS_REF_KEY;
+      default:     pass_kind = PASS_REF_ROW;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status counters
+  // ---------------------------------------------------------------------------
+  dsk_part_stat_t stat_r;
+  logic [PCYC_W-1:0] pass_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (win_take) begin
+      stat_r          <= '0;
+      seed_levels_r   <= '0;
+      ref_passes_r    <= '0;
+      ref_cycles_r    <= '0;
+      level_commits_r <= '0;
+      round_moves_r   <= '0;
+      row_moves_r     <= '0;
+      key_moves_r     <= '0;
+      stop_r          <= STOP_NONE;
+      pass_len_r      <= '0;
+    end else begin
+      unique case (phase_r)
+        PH_BUILD:   stat_r.build_cycles   <= stat_r.build_cycles + 1'b1;
+        PH_SCATTER: stat_r.scatter_cycles <= stat_r.scatter_cycles + 1'b1;
+        PH_SEED_ROWS, PH_SEED_KEY, PH_SEED_ROW:
+        stat_r.seed_cycles <= stat_r.seed_cycles + 1'b1;
+        PH_LEFT:    stat_r.left_cycles    <= stat_r.left_cycles + 1'b1;
+        PH_REF_KEY, PH_REF_ROW: begin
+          stat_r.refine_cycles <= stat_r.refine_cycles + 1'b1;
+          ref_cycles_r         <= ref_cycles_r + 1'b1;
+        end
+        PH_OUT:     stat_r.out_cycles     <= stat_r.out_cycles + 1'b1;
+        default: ;
+      endcase
+
+      if (pass_start) begin
+        pass_len_r <= '0;
+      end else if (pass_phase) begin
+        pass_len_r <= pass_len_r + 1'b1;
+      end
+
+      if (pass_start && (phase_r == PH_SEED_ROW)) begin
+        level_commits_r <= '0;
+      end else if (phase_r == PH_SEED_ROW) begin
+        level_commits_r <= level_commits_r + PCYC_W'(pass_commits);
+      end
+
+      if (pass_start && (phase_r == PH_REF_KEY)) begin
+        round_moves_r <= '0;
+      end else if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
+        round_moves_r <= round_moves_r + PCYC_W'(pass_commits);
+      end
+
+      if (phase_r == PH_REF_ROW) begin
+        row_moves_r <= row_moves_r + PCYC_W'(pass_commits);
+      end
+      if (phase_r == PH_REF_KEY) begin
+        key_moves_r <= key_moves_r + PCYC_W'(pass_commits);
+      end
+
+      if (pass_done) begin
+        stat_r.pass_cycles <= pass_len_r + 1'b1;
+        stat_r.edges       <= stat_r.edges + EDGE_W'(win_r.nnz);
+        if (phase_r == PH_SEED_ROW) begin
+          seed_levels_r <= seed_levels_r + 1'b1;
+        end
+        if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
+          ref_passes_r <= ref_passes_r + 1'b1;
+        end
+      end
+
+      if (to_out) begin
+        stop_r <= ref_code;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       out_valid_r <= 1'b0;
-    end else if (state_r == S_LIST && !list_busy) begin
+    end else if ((phase_r == PH_OUT) && !enter_r && out_done) begin
       out_valid_r <= 1'b1;
     end else if (i_out_ready) begin
       out_valid_r <= 1'b0;
@@ -649,145 +857,74 @@ module dsk_part
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == S_LIST && !list_busy) begin
+    if ((phase_r == PH_OUT) && !enter_r && out_done) begin
       o_out.win     <= win_r;
       o_out.rows    <= '0;
       o_out.carried <= '0;
       o_out.leaving <= '0;
-      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-        o_out.rows[c]    <= engine_rows[c];
-        o_out.carried[c] <= engine_kept[c];
-        o_out.leaving[c] <= leave_next_r[c];
+      for (int c = 0; c < int'(N); c++) begin
+        o_out.rows[c]    <= out_listed[c];
+        o_out.carried[c] <= out_kept[c];
+        o_out.leaving[c] <= out_leaving[c];
       end
+      o_stat               <= stat_r;
+      o_stat.seed_levels   <= seed_levels_r;
+      o_stat.refine_passes <= ref_passes_r;
+      o_stat.row_moves     <= row_moves_r;
+      o_stat.key_moves     <= key_moves_r;
+      o_stat.deadline      <= deadline_r;
+      o_stat.stop          <= stop_r;
     end
   end
 
   assign o_out_valid = out_valid_r;
 
-  // Port 1 of the row reads and the cluster bits above the build are unused.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_job_start) begin
+      prev_rows_r <= '0;
+    end else if (out_take) begin
+      prev_rows_r <= rows_r;
+    end
+  end
+
+  // List ports carry no cluster bits above the build.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{
-    i_row_rd_data[N_PORTS-1:1],
-    i_res_rd_cluster,
-    i_list_rd.cluster,
-    i_list_rd.index,
-    i_cfg,
-    row_info.okey,
-    row_info.head,
-    row_info.degree,
-    row5_info_r.okey,
-    row5_info_r.prev_row,
-    row3_info_r,
-    i_key_rd_data,
-    i_tap_index,
-    i_tap_row_id,
-    i_tap_key_id,
-    i_tap_tail,
-    i_tap_key_tail
-  };
+  assign unused_inputs = ^{i_cfg, i_tap.value};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  // Every row listed exactly once per window
-  logic [WINDOW_NNZ-1:0] listed_r;
-  logic [    TIME_W-1:0] load_end_r;
-  logic [    TIME_W-1:0] refine_end_r;
-  logic                  refine_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      listed_r <= '0;
-    end else if (list_b_valid_r) begin
-      listed_r[list_b_row_r] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      refine_seen_r <= 1'b0;
-    end else if (load_done) begin
-      load_end_r <= elapsed_r;
-    end
-    if (state_r == S_RUN && engine_done && !refine_seen_r) begin
-      refine_seen_r <= 1'b1;
-      refine_end_r  <= elapsed_r;
-    end
-  end
-
-  a_ports :
-  assert property (@(posedge i_clk) N_PORTS >= 2);
-  a_list_once :
+  a_pass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_b_valid_r |-> !listed_r[list_b_row_r]);
-  a_all_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (state_r == S_OFFER) |-> (listed_r == ((WINDOW_NNZ)'(1) << win_r.nrows) - 1'b1));
-  a_list_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_b_valid_r |-> (32'(list_index) < LIST_DEPTH)
-                       && (32'(leave_next_r[list_b_aff_r]) < LIST_DEPTH));
-  a_rows_cap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    list_b_valid_r |-> (list_index < rows_cap_r));
+    pass_start |-> !pass_busy);
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
-      o_out
-  )));
+    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(o_out)));
   a_win_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     win_take |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
-                  && (32'(i_win.nnz) <= WINDOW_NNZ)));
+                  && (i_win.nnz != '0) && (32'(i_win.nnz) <= WINDOW_NNZ)));
   a_tap_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_tap_valid && (state_r != S_IDLE)) |-> (i_tap_buf != win_r.buf_sel));
-  a_tap_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tap_valid |-> (32'(i_tap_index) < WINDOW_NNZ) && (32'(i_tap_row_id) < WINDOW_NNZ)
-                    && (32'(i_tap_key_id) < WINDOW_NNZ));
-  a_list_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_list_rd_en |-> ((32'(i_list_rd.cluster) < N_CLUSTERS)
-                      && (32'(i_list_rd.index) < LIST_DEPTH)));
-  a_load_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    load_done |-> (32'(elapsed_r) <= ((32'(win_r.nrows) > ((32'(win_r.nkeys) + 1) >> 1))
-                                      ? 32'(win_r.nrows) : ((32'(win_r.nkeys) + 1) >> 1)) + 9));
-  a_seed_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    seed_active |-> (32'(elapsed_r) <= ((32'(deadline_r) > 32'(load_end_r))
-                                        ? 32'(deadline_r) : 32'(load_end_r)) + 2));
-  a_refine_deadline :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    refine_active |-> (elapsed_r <= deadline_r) || $rose(
-      refine_active
-  ));
-  // A window is offered by T plus a constant, unless the load, the leftover
-  // list and the list pass alone run past T.
-  logic [TIME_W-1:0] pending_load_r;
-  logic [      31:0] offer_floor;
-
-  always_ff @(posedge i_clk) begin
-    if (load_done) begin
-      pending_load_r <= TIME_W'(pending);
-    end
+    (i_tap_valid && (phase_r != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
+  a_all_placed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    out_start |-> (32'(placed_r) == 32'(win_r.nrows)));
+  for (genvar c = 0; c < int'(N); c++) begin : g_cluster_assert
+    a_listed_rows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (phase_r == PH_OFFER) |-> (out_listed[c] == rows_r[c]));
+    a_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ((phase_r == PH_OFFER) && (rows_cap_r <= ROOM_W'(1 << SLOT_W))) |->
+      ((used_r[c] <= room_r[c]) || (rows_r[c] <= rows_cap_r)));
+    a_load_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (phase_r == PH_OFFER) |-> (32'(load_r[c]) <= 32'(win_r.nnz)));
   end
-
-  assign offer_floor = 32'(load_end_r) + 32'(pending_load_r) + 32'(win_r.nrows) + STOP_MARGIN;
-
-  a_offer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    ((state_r == S_LIST) && !list_busy)
-    |-> (32'(elapsed_r) <= ((32'(deadline_r) > offer_floor) ? 32'(deadline_r) : offer_floor)
-                           + OFFER_SLACK));
-  a_list_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_stop)
-    ((state_r == S_LIST) && !list_busy)
-    |-> (32'(elapsed_r) <= 32'(refine_end_r) + 32'(win_r.nrows) + 10));
 `endif
 
 endmodule

@@ -1,244 +1,268 @@
 // =============================================================================
-// dsk_part_gain.sv : row move gains and best target
+// dsk_part_gain.sv : one lane's move decision, five stages
 // =============================================================================
 
 module dsk_part_gain
   import dsk_pkg::*;
+  import dsk_part_pkg::*;
 #(
     parameter  int unsigned N_CLUSTERS = 8,
-    localparam int unsigned CL_IDX_W   = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1,
-    localparam int unsigned ROOM_W     = SLOT_W + 1,
-    localparam int unsigned CAP_W      = 20,
-    localparam int unsigned EFF_W      = 45
+    localparam int unsigned CLI_W      = $clog2(N_CLUSTERS)
 ) (
     input logic i_clk,
-    input logic i_rst_n,
-    input logic i_flush,
 
-    // row under evaluation, held until o_valid
-    input logic                             i_valid,
-    input logic [N_CLUSTERS-1:0][CNT_W-1:0] i_hist,
-    input logic [  CL_IDX_W-1:0]            i_source,
-    input logic [     CNT_W-1:0]            i_degree,
-    input logic                             i_aff_valid,
-    input logic [  CL_IDX_W-1:0]            i_aff,
-    input logic                             i_carried,
-
-    // cluster state, stable during an evaluation
-    input logic [N_CLUSTERS-1:0][ CNT_W-1:0] i_load,
-    input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
+    // settings of the pass
+    input dsk_part_pass_e            i_kind,
+    input logic           [EW_W-1:0] i_ew,
+    input logic           [    15:0] i_lambda,
+    input logic           [    15:0] i_move_cost,
+    input logic           [CAP_W-1:0] i_limit,
+    input logic           [CNT_W-1:0] i_hub,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
-    input logic [     CAP_W-1:0]             i_capload,
 
-    // weights, unsigned 8.8
-    input logic [16:0] i_edge_weight,
-    input logic [15:0] i_lambda_bal,
-    input logic [15:0] i_move_cost,
+    // lagged cluster state
+    input logic [N_CLUSTERS-1:0][LOAD_W-1:0] i_load,
+    input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
 
-    output logic                o_valid,
-    output logic                o_move,
-    output logic [CL_IDX_W-1:0] o_target
+    // vertex whose entries ended in this group
+    input logic                                   i_end,
+    input logic            [N_CLUSTERS-1:0][CNT_W-1:0] i_hist,
+    input logic            [CNT_W-1:0]            i_degree,
+    input dsk_part_place_t                        i_place,
+    input dsk_part_home_t                         i_home,
+
+    // decision, five cycles later
+    output logic             o_cand,
+    output logic [CLI_W-1:0] o_target
 );
 
-  localparam int unsigned GROUP = (N_CLUSTERS < 4) ? N_CLUSTERS : 4;
-  localparam int unsigned N_GROUPS = N_CLUSTERS / GROUP;
+  localparam int unsigned N = N_CLUSTERS;
 
-  typedef logic signed [EFF_W-1:0] eff_t;
+  logic row_kind;
+  logic refine;
+
+  assign row_kind = (i_kind == PASS_SEED_ROW) || (i_kind == PASS_REF_ROW);
+  assign refine   = (i_kind == PASS_REF_ROW) || (i_kind == PASS_REF_KEY);
 
   // ---------------------------------------------------------------------------
-  // Stage 1: differences, feasibility, cost sign
+  // Stage A: differences, fit and move-cost sign against the lagged state
   // ---------------------------------------------------------------------------
-  logic                               s1_valid_r;
-  logic        [N_CLUSTERS-1:0]       s1_feasible_r;
-  logic signed [N_CLUSTERS-1:0][13:0] s1_hist_diff_r;
-  logic signed [N_CLUSTERS-1:0][14:0] s1_load_diff_r;
-  logic signed [N_CLUSTERS-1:0][ 1:0] s1_cost_sign_r;
-  logic        [          28:0]       s1_bal_scale_r;
+  logic        [N-1:0]                      fit;
+  logic        [N-1:0]                      cost_plus;
+  logic        [N-1:0]                      cost_minus;
+  logic signed [N-1:0][HDIFF_W-1:0]         hdiff;
+  logic signed [N-1:0][DELTA_W-1:0]         delta;
+  logic        [CNT_W-1:0]                  hist_own;
+  logic        [LOAD_W-1:0]                 load_own;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= i_valid;
+  logic        a_end_r;
+  logic        a_row_r;
+  logic        a_refine_r;
+  logic        a_key_ok_r;
+  logic        [N-1:0]                      a_fit_r;
+  logic        [N-1:0]                      a_plus_r;
+  logic        [N-1:0]                      a_minus_r;
+  logic signed [N-1:0][HDIFF_W-1:0]         a_hdiff_r;
+  logic signed [N-1:0][DELTA_W-1:0]         a_delta_r;
+  logic        [N-1:0][CNT_W-1:0]           a_hist_r;
+  logic        [CNT_W-1:0]                  a_degree_r;
+  logic        [CNT_W-1:0]                  a_own_r;
+
+  always_comb begin
+    hist_own = '0;
+    load_own = '0;
+    if (row_kind && i_place.placed) begin
+      hist_own = i_hist[CLI_W'(i_place.cluster)];
+      load_own = i_load[CLI_W'(i_place.cluster)];
+    end else if (!row_kind && i_home.valid) begin
+      hist_own = i_hist[CLI_W'(i_home.cluster)];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int j = 0; j < int'(N_CLUSTERS); j++) begin
+    for (int j = 0; j < int'(N); j++) begin
       logic use_room;
-      logic away_new;
-      logic away_old;
-      use_room = !(i_carried && i_aff_valid && (i_aff == CL_IDX_W'(j)));
-      s1_feasible_r[j] <= (CL_IDX_W'(j) != i_source)
-                          && ((32'(i_used[j]) + 32'(use_room)) <= 32'(i_room[j]))
-                          && ((32'(i_load[j]) + 32'(i_degree)) <= 32'(i_capload));
-      s1_hist_diff_r[j] <= $signed({2'b0, i_hist[j]}) - $signed({2'b0, i_hist[i_source]});
-      s1_load_diff_r[j] <= $signed(
-          {3'b0, i_load[j]}
-      ) - $signed(
-          {3'b0, i_load[i_source]}
-      ) + $signed(
-          {3'b0, i_degree}
-      );
-      away_new = (i_aff != CL_IDX_W'(j));
-      away_old = (i_aff != i_source);
-      s1_cost_sign_r[j] <= i_aff_valid ? ($signed(
-          {1'b0, away_new}
-      ) - $signed(
-          {1'b0, away_old}
-      )) : 2'sd0;
-    end
-    s1_bal_scale_r <= 29'(i_lambda_bal) * 29'(i_degree);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 2: products
-  // ---------------------------------------------------------------------------
-  logic                              s2_valid_r;
-  logic        [N_CLUSTERS-1:0]      s2_feasible_r;
-  eff_t        [N_CLUSTERS-1:0]      s2_edge_r;
-  eff_t        [N_CLUSTERS-1:0]      s2_bal_r;
-  logic signed [N_CLUSTERS-1:0][1:0] s2_cost_sign_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
+      logic fits;
+      use_room = !(i_place.carried && (CLI_W'(i_place.aff) == CLI_W'(j)));
+      fits = ((32'(i_used[j]) + 32'(use_room)) <= 32'(i_room[j]))
+             && ((32'(i_load[j]) + 32'(i_degree)) <= 32'(i_limit));
+      if (refine) begin
+        fit[j] = fits && i_place.placed && (CLI_W'(i_place.cluster) != CLI_W'(j));
+      end else begin
+        fit[j] = fits && !i_place.placed && (i_hist[j] != '0);
+      end
+      if (!row_kind) begin
+        fit[j] = 1'b1;
+      end
+      cost_plus[j]  = 1'b0;
+      cost_minus[j] = 1'b0;
+      if (i_place.aff_valid) begin
+        cost_plus[j]  = (CLI_W'(i_place.aff) != CLI_W'(j))
+                        && (CLI_W'(i_place.aff) == CLI_W'(i_place.cluster));
+        cost_minus[j] = (CLI_W'(i_place.aff) == CLI_W'(j))
+                        && (CLI_W'(i_place.aff) != CLI_W'(i_place.cluster));
+      end
+      hdiff[j] = $signed({1'b0, i_hist[j]}) - $signed({1'b0, hist_own});
+      delta[j] = $signed({2'b0, i_load[j]}) - $signed({2'b0, load_own})
+                 + $signed({2'b0, i_degree});
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s2_feasible_r  <= s1_feasible_r;
-    s2_cost_sign_r <= s1_cost_sign_r;
-    // Products at their own operand widths, so neither multiplier is built
-    // at the full gain width.
-    for (int j = 0; j < int'(N_CLUSTERS); j++) begin
-      logic signed [17:0] edge_weight;
-      logic signed [29:0] bal_scale;
-      logic signed [31:0] edge_product;
-      logic signed [44:0] bal_product;
-      edge_weight  = $signed({1'b0, i_edge_weight});
-      bal_scale    = $signed({1'b0, s1_bal_scale_r});
-      edge_product = edge_weight * $signed(s1_hist_diff_r[j]);
-      bal_product  = bal_scale * $signed(s1_load_diff_r[j]);
-      s2_edge_r[j] <= eff_t'(edge_product);
-      s2_bal_r[j]  <= eff_t'(bal_product);
+    a_end_r    <= i_end;
+    a_row_r    <= row_kind;
+    a_refine_r <= refine;
+    a_fit_r    <= fit;
+    a_plus_r   <= cost_plus;
+    a_minus_r  <= cost_minus;
+    a_hdiff_r  <= hdiff;
+    a_delta_r  <= delta;
+    a_hist_r   <= i_hist;
+    a_degree_r <= i_degree;
+    a_own_r    <= hist_own;
+    a_key_ok_r <= refine ? (i_ew != '0) : (!i_home.valid && (i_degree <= i_hub));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage B: edge term and degree product
+  // ---------------------------------------------------------------------------
+  logic        b_end_r;
+  logic        b_row_r;
+  logic        b_refine_r;
+  logic        b_key_ok_r;
+  logic        [N-1:0]              b_fit_r;
+  logic        [N-1:0]              b_plus_r;
+  logic        [N-1:0]              b_minus_r;
+  logic signed [N-1:0][EWH_W-1:0]   b_edge_r;
+  logic signed [N-1:0][DPROD_W-1:0] b_prod_r;
+  logic        [N-1:0][CNT_W-1:0]   b_hist_r;
+  logic        [CNT_W-1:0]          b_own_r;
+
+  always_ff @(posedge i_clk) begin
+    b_end_r    <= a_end_r;
+    b_row_r    <= a_row_r;
+    b_refine_r <= a_refine_r;
+    b_key_ok_r <= a_key_ok_r;
+    b_fit_r    <= a_fit_r;
+    b_plus_r   <= a_plus_r;
+    b_minus_r  <= a_minus_r;
+    b_hist_r   <= a_hist_r;
+    b_own_r    <= a_own_r;
+    for (int j = 0; j < int'(N); j++) begin
+      b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * a_hdiff_r[j]);
+      b_prod_r[j] <= DPROD_W'($signed({1'b0, a_degree_r}) * a_delta_r[j]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: effective gain
+  // Stage C: balance product
   // ---------------------------------------------------------------------------
-  logic                  s3_valid_r;
-  logic [N_CLUSTERS-1:0] s3_feasible_r;
-  eff_t [N_CLUSTERS-1:0] s3_eff_r;
+  logic        c_end_r;
+  logic        c_row_r;
+  logic        c_refine_r;
+  logic        c_key_ok_r;
+  logic        [N-1:0]              c_fit_r;
+  logic        [N-1:0]              c_plus_r;
+  logic        [N-1:0]              c_minus_r;
+  logic signed [N-1:0][EWH_W-1:0]   c_edge_r;
+  logic signed [N-1:0][BAL_W-2:0]   c_bal_r;
+  logic        [N-1:0][CNT_W-1:0]   c_hist_r;
+  logic        [CNT_W-1:0]          c_own_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
+    c_end_r    <= b_end_r;
+    c_row_r    <= b_row_r;
+    c_refine_r <= b_refine_r;
+    c_key_ok_r <= b_key_ok_r;
+    c_fit_r    <= b_fit_r;
+    c_plus_r   <= b_plus_r;
+    c_minus_r  <= b_minus_r;
+    c_edge_r   <= b_edge_r;
+    c_hist_r   <= b_hist_r;
+    c_own_r    <= b_own_r;
+    for (int j = 0; j < int'(N); j++) begin
+      c_bal_r[j] <= (BAL_W - 1)'($signed({1'b0, i_lambda}) * b_prod_r[j]);
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage E: effective gain, or the count that a seed level and a key pass
+  // maximize
+  // ---------------------------------------------------------------------------
+  logic        e_end_r;
+  logic        e_row_r;
+  logic        e_refine_r;
+  logic        e_key_ok_r;
+  logic        [N-1:0]            e_fit_r;
+  logic signed [N-1:0][EFF_W-1:0] e_eff_r;
+  logic        [CNT_W-1:0]        e_own_r;
+
   always_ff @(posedge i_clk) begin
-    s3_feasible_r <= s2_feasible_r;
-    for (int j = 0; j < int'(N_CLUSTERS); j++) begin
-      eff_t cost;
-      unique case (s2_cost_sign_r[j])
-        2'sd1:   cost = eff_t'({1'b0, i_move_cost});
-        -2'sd1:  cost = -eff_t'({1'b0, i_move_cost});
-        default: cost = '0;
-      endcase
-      s3_eff_r[j] <= s2_edge_r[j] - (s2_bal_r[j] <<< 1) - cost;
+    e_end_r    <= c_end_r;
+    e_row_r    <= c_row_r;
+    e_refine_r <= c_refine_r;
+    e_key_ok_r <= c_key_ok_r;
+    e_fit_r    <= c_fit_r;
+    e_own_r    <= c_own_r;
+    for (int j = 0; j < int'(N); j++) begin
+      if (c_row_r && c_refine_r) begin
+        e_eff_r[j] <= EFF_W'(c_edge_r[j]) - (EFF_W'(c_bal_r[j]) <<< 1)
+                      - (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0)
+                      + (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
+      end else begin
+        e_eff_r[j] <= EFF_W'($signed({1'b0, c_hist_r[j]}));
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: best of each group of four
+  // Stage F: best target, lowest index on equal values
   // ---------------------------------------------------------------------------
-  logic                              s4_valid_r;
-  logic [N_GROUPS-1:0]               s4_found_r;
-  eff_t [N_GROUPS-1:0]               s4_eff_r;
-  logic [N_GROUPS-1:0][CL_IDX_W-1:0] s4_index_r;
+  localparam int unsigned LEAVES = 1 << CLI_W;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      s4_valid_r <= 1'b0;
-    end else begin
-      s4_valid_r <= s3_valid_r;
+  logic [CLI_W:0][LEAVES-1:0]                   node_valid;
+  logic [CLI_W:0][LEAVES-1:0][CLI_W-1:0]        node_index;
+  logic signed [CLI_W:0][LEAVES-1:0][EFF_W-1:0] node_eff;
+  logic                                         best_valid;
+  logic [CLI_W-1:0]                             best_index;
+  logic signed [EFF_W-1:0]                      best_eff;
+  logic                                         cand;
+
+  always_comb begin
+    node_valid = '0;
+    node_index = '0;
+    node_eff   = '0;
+    for (int j = 0; j < int'(N); j++) begin
+      node_valid[0][j] = e_fit_r[j];
+      node_index[0][j] = CLI_W'(j);
+      node_eff[0][j]   = e_eff_r[j];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < int'(N_GROUPS); g++) begin
-      logic                found;
-      eff_t                best;
-      logic [CL_IDX_W-1:0] index;
-      found = 1'b0;
-      best  = '0;
-      index = '0;
-      for (int m = 0; m < int'(GROUP); m++) begin
-        int j;
-        j = g * int'(GROUP) + m;
-        if (s3_feasible_r[j] && (!found || (s3_eff_r[j] > best))) begin
-          found = 1'b1;
-          best  = s3_eff_r[j];
-          index = CL_IDX_W'(j);
+    for (int l = 0; l < int'(CLI_W); l++) begin
+      for (int n = 0; n < int'(LEAVES >> (l + 1)); n++) begin
+        if (node_valid[l][2*n] && (!node_valid[l][2*n+1]
+                                   || (node_eff[l][2*n] >= node_eff[l][2*n+1]))) begin
+          node_valid[l+1][n] = 1'b1;
+          node_index[l+1][n] = node_index[l][2*n];
+          node_eff[l+1][n]   = node_eff[l][2*n];
+        end else begin
+          node_valid[l+1][n] = node_valid[l][2*n+1];
+          node_index[l+1][n] = node_index[l][2*n+1];
+          node_eff[l+1][n]   = node_eff[l][2*n+1];
         end
       end
-      s4_found_r[g] <= found;
-      s4_eff_r[g]   <= best;
-      s4_index_r[g] <= index;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stage 5: best over groups, move when above zero
-  // ---------------------------------------------------------------------------
-  logic                out_valid_r;
-  logic                out_move_r;
-  logic [CL_IDX_W-1:0] out_target_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      out_valid_r <= 1'b0;
+    best_valid = node_valid[CLI_W][0];
+    best_index = node_index[CLI_W][0];
+    best_eff   = node_eff[CLI_W][0];
+    if (e_row_r) begin
+      cand = e_end_r && best_valid && (best_eff > 0);
+    end else if (e_refine_r) begin
+      cand = e_end_r && e_key_ok_r && (best_eff > EFF_W'($signed({1'b0, e_own_r})));
     end else begin
-      out_valid_r <= s4_valid_r;
+      cand = e_end_r && e_key_ok_r && (best_eff > 0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    logic                found;
-    eff_t                best;
-    logic [CL_IDX_W-1:0] index;
-    found = 1'b0;
-    best  = '0;
-    index = '0;
-    for (int g = 0; g < int'(N_GROUPS); g++) begin
-      if (s4_found_r[g] && (!found || (s4_eff_r[g] > best))) begin
-        found = 1'b1;
-        best  = s4_eff_r[g];
-        index = s4_index_r[g];
-      end
-    end
-    out_move_r   <= found && (best > 0);
-    out_target_r <= index;
+    o_cand   <= cand;
+    o_target <= best_index;
   end
-
-  assign o_valid  = out_valid_r;
-  assign o_move   = out_move_r;
-  assign o_target = out_target_r;
-
-`ifndef SYNTHESIS
-  a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
-      {s1_valid_r, s2_valid_r, s3_valid_r, s4_valid_r, out_valid_r}
-  ));
-  a_move_feasible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_valid && o_move) |-> (o_target != i_source));
-`endif
 
 endmodule

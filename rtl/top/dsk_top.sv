@@ -155,10 +155,7 @@ module dsk_top
   dsk_win_rd_t   sched_rec_rd;
   dsk_rec_t      sched_rec_rd_data;
   logic             tap_valid;
-  // The row fields of the tap are not read until dsk_part takes rows from it
-  /* verilator lint_off UNUSEDSIGNAL */
   dsk_tap_t         tap;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic          part_valid;
   logic          part_ready;
@@ -448,10 +445,58 @@ module dsk_top
   // ---------------------------------------------------------------------------
   // Partitioner
   // ---------------------------------------------------------------------------
+  // dsk_part builds its copy from the tap, so its window read ports are idle.
+  assign part_row_rd_en = '0;
+  assign part_row_rd    = '0;
+  assign part_key_rd_en = '0;
+  assign part_key_rd    = '0;
+
+  // Valid products handed to each cluster, for the partitioner's backlog
+  logic [N_CLUSTERS-1:0][2:0] part_issue_count;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      part_issue_count[c] = '0;
+      if (op_valid[c] && op_ready[c]) begin
+        for (int p = 0; p < MAX_PROD; p++) begin
+          part_issue_count[c] = part_issue_count[c] + 3'(op[c].valid[p]);
+        end
+      end
+    end
+  end
+
+  // dsk_sched reads one list entry per cycle; it goes to the port of the
+  // addressed cluster, and the data comes back from that port.
+  logic [N_CLUSTERS-1:0]              part_list_rd_en;
+  dsk_list_rd_t [N_CLUSTERS-1:0]      part_list_rd;
+  logic [N_CLUSTERS-1:0][ID_W-1:0]    part_list_rd_data;
+  logic [LIST_RD_LAT-1:0][CL_W-1:0]   part_list_cluster_r;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      part_list_rd_en[c] = list_rd_en && (32'(list_rd.cluster) == c);
+      part_list_rd[c]    = list_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    part_list_cluster_r <= {part_list_cluster_r[LIST_RD_LAT-2:0], list_rd.cluster};
+  end
+
+  assign list_rd_data = part_list_rd_data[part_list_cluster_r[LIST_RD_LAT-1]];
+
+  // The partition status is read by the testbenches through the hierarchy.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dsk_part_pkg::dsk_part_stat_t  part_stat;
+  dsk_part_pkg::dsk_part_phase_e part_phase;
+  logic                          unused_part_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_part_rd = ^{part_row_rd_data, part_key_rd_data};
+
   dsk_part #(
     .N_CLUSTERS(N_CLUSTERS),
-    .WINDOW_NNZ(WINDOW_NNZ),
-    .N_PORTS   (PART_PORTS)
+    .WINDOW_NNZ(WINDOW_NNZ)
   ) u_part (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -463,21 +508,8 @@ module dsk_top
     .i_win_valid      (win_valid),
     .o_win_ready      (win_ready),
     .i_win            (win),
-    .o_row_rd_en      (part_row_rd_en),
-    .o_row_rd         (part_row_rd),
-    .i_row_rd_data    (part_row_rd_data),
-    .o_key_rd_en      (part_key_rd_en),
-    .o_key_rd         (part_key_rd),
-    .i_key_rd_data    (part_key_rd_data),
     .i_tap_valid      (tap_valid),
-    .i_tap_buf        (tap.buf_sel),
-    .i_tap_index      (tap.index),
-    .i_tap_row_id     (tap.row_id),
-    .i_tap_key_id     (tap.key_id),
-    .i_tap_link       (tap.row_link),
-    .i_tap_tail       (tap.row_tail),
-    .i_tap_key_link   (tap.key_link),
-    .i_tap_key_tail   (tap.key_tail),
+    .i_tap            (tap),
     .o_res_rd_en      (res_rd_en),
     .o_res_rd_okey    (res_rd_okey),
     .i_res_rd_hit     (res_rd_hit),
@@ -485,9 +517,12 @@ module dsk_top
     .o_out_valid      (part_valid),
     .i_out_ready      (part_ready),
     .o_out            (part_out),
-    .i_list_rd_en     (list_rd_en),
-    .i_list_rd        (list_rd),
-    .o_list_rd_data   (list_rd_data),
+    .o_stat           (part_stat),
+    .o_phase          (part_phase),
+    .i_list_rd_en     (part_list_rd_en),
+    .i_list_rd        (part_list_rd),
+    .o_list_rd_data   (part_list_rd_data),
+    .i_issue_count    (part_issue_count),
     .i_compute_waiting(compute_waiting)
   );
 

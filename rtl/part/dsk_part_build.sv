@@ -1,0 +1,441 @@
+// =============================================================================
+// dsk_part_build.sv : prefix sums, row load, top rows and scatter
+// =============================================================================
+
+module dsk_part_build
+  import dsk_pkg::*;
+  import dsk_part_pkg::*;
+#(
+    parameter  int unsigned N_CLUSTERS = 8,
+    parameter  int unsigned WINDOW_NNZ = 2048,
+    localparam int unsigned NB         = $clog2(N_CLUSTERS),
+    localparam int unsigned WORDS      = WINDOW_NNZ / N_CLUSTERS,
+    localparam int unsigned WADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // window
+    input logic             i_build_start,
+    input logic             i_scatter_start,
+    input logic [CNT_W-1:0] i_nnz,
+    input logic [CNT_W-1:0] i_nrows,
+    input logic [CNT_W-1:0] i_nkeys,
+    input logic             i_has_prev,
+    output logic            o_build_done,
+    output logic            o_scatter_done,
+
+    // copy reads
+    output logic                                       o_row_rd_en,
+    output logic          [       WADDR_W-1:0]         o_row_rd_addr,
+    input  dsk_part_row_t [N_CLUSTERS-1:0]             i_row_rd_data,
+    output logic                                       o_key_rd_en,
+    output logic          [       WADDR_W-1:0]         o_key_rd_addr,
+    input  logic          [N_CLUSTERS-1:0][CNT_W-1:0] i_key_rd_data,
+    output logic                                       o_rec_rd_en,
+    output logic          [       WADDR_W-1:0]         o_rec_rd_addr,
+    input  dsk_part_rec_t [N_CLUSTERS-1:0]             i_rec_rd_data,
+
+    // assignment table of the previous window
+    output logic                                       o_asg_rd_en,
+    output logic          [ID_W-1:0]                   o_asg_rd_row,
+    input  logic          [N_CLUSTERS-1:0][CL_W-1:0]  i_asg_rd_data,
+
+    // row load
+    output logic                                        o_place_we,
+    output logic            [        WADDR_W-1:0]       o_place_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0]            o_place_wdata,
+    output logic            [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
+    output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
+    output dsk_part_top_t   [N_CLUSTERS-1:0]            o_top,
+
+    // runs for the passes
+    input  logic                                  i_row_run_rd_en,
+    input  logic          [       WADDR_W-1:0]    i_row_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0]        o_row_run_rd_data,
+    input  logic                                  i_key_run_rd_en,
+    input  logic          [       WADDR_W-1:0]    i_key_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0]        o_key_run_rd_data
+);
+
+  localparam int unsigned N = N_CLUSTERS;
+
+  function automatic logic [CNT_W-1:0] words_of(input logic [CNT_W-1:0] count);
+    return CNT_W'((32'(count) + N - 1) >> NB);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Key stream: degrees into key starts, one word per cycle
+  // ---------------------------------------------------------------------------
+  logic                          key_active_r;
+  logic [     CNT_W-1:0]         key_issue_r;
+  logic                          key_data_r;
+  logic [   WADDR_W-1:0]         key_data_word_r;
+  logic [     CNT_W-1:0]         key_base_r;
+  logic [N-1:0]                  key_start_we;
+  logic [N-1:0][ID_W-1:0]        key_start_wdata;
+  logic [     CNT_W-1:0]         key_sum;
+
+  assign o_key_rd_en   = key_active_r && (key_issue_r < words_of(i_nkeys));
+  assign o_key_rd_addr = WADDR_W'(key_issue_r);
+
+  always_comb begin
+    key_sum = key_base_r;
+    for (int s = 0; s < int'(N); s++) begin
+      key_start_we[s]    = key_data_r && ((32'(key_data_word_r) * N + s) < 32'(i_nkeys));
+      key_start_wdata[s] = ID_W'(key_sum);
+      if (key_start_we[s]) begin
+        key_sum = key_sum + i_key_rd_data[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      key_active_r <= 1'b0;
+      key_data_r   <= 1'b0;
+    end else begin
+      if (i_build_start) begin
+        key_active_r <= 1'b1;
+      end else if (!o_key_rd_en && !key_data_r) begin
+        key_active_r <= 1'b0;
+      end
+      key_data_r <= o_key_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_build_start) begin
+      key_issue_r <= '0;
+      key_base_r  <= '0;
+    end else begin
+      if (o_key_rd_en) begin
+        key_issue_r <= key_issue_r + 1'b1;
+      end
+      if (key_data_r) begin
+        key_base_r <= key_sum;
+      end
+    end
+    key_data_word_r <= WADDR_W'(key_issue_r);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row stream: word read, carried-row lookups, then the load of the word
+  // ---------------------------------------------------------------------------
+  logic                        row_active_r;
+  logic [     CNT_W-1:0]       row_issue_r;
+  logic                        row_data_r;
+  logic                        hold_valid_r;
+  logic [   WADDR_W-1:0]       hold_word_r;
+  dsk_part_row_t [N-1:0]       hold_row_r;
+  logic [N-1:0]                hold_in_r;
+  logic [N-1:0]                hold_todo_r;
+  logic                        look_out_r;
+  logic [NB-1:0]               look_slot_r;
+  logic [NB-1:0]               look_sub_r;
+  logic [N-1:0][CL_W-1:0]      hold_aff_r;
+  logic                        hold_done;
+  logic [NB-1:0]               look_slot;
+  logic [     CNT_W-1:0]       row_base_r;
+
+  assign hold_done = hold_valid_r && (hold_todo_r == '0) && !look_out_r;
+  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(i_nrows)) && !row_data_r
+                       && (!hold_valid_r || hold_done);
+  assign o_row_rd_addr = WADDR_W'(row_issue_r);
+
+  always_comb begin
+    look_slot = '0;
+    for (int s = int'(N) - 1; s >= 0; s--) begin
+      if (hold_todo_r[s]) begin
+        look_slot = NB'(s);
+      end
+    end
+  end
+
+  assign o_asg_rd_en  = hold_valid_r && (hold_todo_r != '0);
+  assign o_asg_rd_row = hold_row_r[look_slot].prev_row;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      row_active_r <= 1'b0;
+      row_data_r   <= 1'b0;
+      hold_valid_r <= 1'b0;
+      look_out_r   <= 1'b0;
+    end else begin
+      if (i_build_start) begin
+        row_active_r <= 1'b1;
+      end else if ((row_issue_r >= words_of(i_nrows)) && !row_data_r && !hold_valid_r) begin
+        row_active_r <= 1'b0;
+      end
+      row_data_r <= o_row_rd_en;
+      if (row_data_r) begin
+        hold_valid_r <= 1'b1;
+      end else if (hold_done) begin
+        hold_valid_r <= 1'b0;
+      end
+      look_out_r <= o_asg_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_build_start) begin
+      row_issue_r <= '0;
+    end else if (o_row_rd_en) begin
+      row_issue_r <= row_issue_r + 1'b1;
+    end
+    if (o_row_rd_en) begin
+      hold_word_r <= WADDR_W'(row_issue_r);
+    end
+    if (row_data_r) begin
+      hold_row_r <= i_row_rd_data;
+      for (int s = 0; s < int'(N); s++) begin
+        hold_in_r[s]   <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
+        hold_todo_r[s] <= ((32'(hold_word_r) * N + s) < 32'(i_nrows)) && i_has_prev
+                          && i_row_rd_data[s].carry;
+      end
+    end else if (o_asg_rd_en) begin
+      hold_todo_r[look_slot] <= 1'b0;
+    end
+    if (o_asg_rd_en) begin
+      look_slot_r <= look_slot;
+      look_sub_r  <= NB'(o_asg_rd_row);
+    end
+    if (look_out_r) begin
+      hold_aff_r[look_slot_r] <= i_asg_rd_data[look_sub_r];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Load of a finished word: placement, loads, row starts, top rows
+  // ---------------------------------------------------------------------------
+  dsk_part_place_t [N-1:0]             place_word;
+  logic            [N-1:0][LOAD_W-1:0] load_add;
+  logic            [N-1:0][ROOM_W-1:0] rows_add;
+  logic            [N-1:0][ID_W-1:0]   row_start;
+  logic            [     CNT_W-1:0]    row_sum;
+  logic                                carried;
+
+  always_comb begin
+    place_word = '0;
+    load_add   = '0;
+    rows_add   = '0;
+    row_sum    = row_base_r;
+    for (int s = 0; s < int'(N); s++) begin
+      carried                 = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      place_word[s].carried   = carried;
+      place_word[s].placed    = carried;
+      place_word[s].cluster   = carried ? hold_aff_r[s] : '0;
+      place_word[s].aff_valid = hold_in_r[s] && (carried || hold_row_r[s].hit);
+      place_word[s].aff       = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
+      row_start[s]            = ID_W'(row_sum);
+      if (hold_in_r[s]) begin
+        row_sum = row_sum + hold_row_r[s].degree;
+      end
+      if (carried) begin
+        load_add[hold_aff_r[s]] = load_add[hold_aff_r[s]] + hold_row_r[s].degree;
+        rows_add[hold_aff_r[s]] = rows_add[hold_aff_r[s]] + 1'b1;
+      end
+    end
+  end
+
+  // Top rows: rank every kept and new row against the others, keep the
+  // first N. Empty entries rank last, by position, so the ranks are distinct.
+  dsk_part_top_t [2*N-1:0] cand;
+  logic [2*N-1:0][$clog2(2*N):0] cand_rank;
+  dsk_part_top_t [N-1:0] top_r;
+  dsk_part_top_t [N-1:0] top_nxt;
+
+  // Only the degree and the row order the entries.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic beats(input dsk_part_top_t x, input int xi, input dsk_part_top_t y,
+                                 input int yi);
+    if (x.valid != y.valid) return x.valid;
+    if (!x.valid) return xi < yi;
+    if (x.degree != y.degree) return x.degree > y.degree;
+    return x.row < y.row;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int e = 0; e < int'(N); e++) begin
+      cand[e] = top_r[e];
+      cand[N+e].valid   = hold_in_r[e];
+      cand[N+e].row     = ID_W'(32'(hold_word_r) * N + e);
+      cand[N+e].degree  = hold_row_r[e].degree;
+      cand[N+e].carried = place_word[e].carried;
+      cand[N+e].aff     = hold_aff_r[e];
+    end
+    for (int e = 0; e < 2 * int'(N); e++) begin
+      cand_rank[e] = '0;
+      for (int f = 0; f < 2 * int'(N); f++) begin
+        if (f != e && beats(cand[f], f, cand[e], e)) begin
+          cand_rank[e] = cand_rank[e] + 1'b1;
+        end
+      end
+    end
+    top_nxt = '0;
+    for (int k = 0; k < int'(N); k++) begin
+      for (int e = 0; e < 2 * int'(N); e++) begin
+        if (32'(cand_rank[e]) == k) begin
+          top_nxt[k] = dsk_part_top_t'(top_nxt[k] | cand[e]);
+        end
+      end
+    end
+  end
+
+  logic [N-1:0]            row_start_we_r;
+  logic [WADDR_W-1:0]      row_start_waddr_r;
+  logic [N-1:0][ID_W-1:0]  row_start_wdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_place_we     <= 1'b0;
+      row_start_we_r <= '0;
+    end else begin
+      o_place_we     <= hold_done;
+      row_start_we_r <= hold_done ? hold_in_r : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_build_start) begin
+      row_base_r <= '0;
+      top_r      <= '0;
+    end else if (hold_done) begin
+      row_base_r <= row_sum;
+      top_r      <= top_nxt;
+    end
+    o_place_waddr     <= hold_word_r;
+    o_place_wdata     <= place_word;
+    row_start_waddr_r <= hold_word_r;
+    row_start_wdata_r <= row_start;
+    o_load_add        <= hold_done ? load_add : '0;
+    o_rows_add        <= hold_done ? rows_add : '0;
+  end
+
+  assign o_top = top_r;
+
+  logic build_busy;
+  assign build_busy   = key_active_r || row_active_r || o_place_we || i_build_start;
+  assign o_build_done = !build_busy;
+
+  // ---------------------------------------------------------------------------
+  // Scatter: record words into both runs
+  // ---------------------------------------------------------------------------
+  logic                   scat_active_r;
+  logic [     CNT_W-1:0]  rec_issue_r;
+  logic                   rec_data_r;
+  logic [   WADDR_W-1:0]  rec_data_word_r;
+  logic [N-1:0]           rec_lane_valid;
+  logic [N-1:0][ID_W-1:0] rec_row;
+  logic [N-1:0][ID_W-1:0] rec_key;
+  logic [N-1:0][ID_W-1:0] rec_row_rank;
+  logic [N-1:0][ID_W-1:0] rec_key_rank;
+  logic                   row_take_next;
+  logic                   key_take_next;
+  logic                   row_scat_idle;
+  logic                   key_scat_idle;
+
+  assign o_rec_rd_en   = scat_active_r && (rec_issue_r < words_of(i_nnz))
+                         && row_take_next && key_take_next;
+  assign o_rec_rd_addr = WADDR_W'(rec_issue_r);
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      rec_lane_valid[l] = (32'(rec_data_word_r) * N + l) < 32'(i_nnz);
+      rec_row[l]        = i_rec_rd_data[l].row;
+      rec_key[l]        = i_rec_rd_data[l].key;
+      rec_row_rank[l]   = i_rec_rd_data[l].row_rank;
+      rec_key_rank[l]   = i_rec_rd_data[l].key_rank;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      scat_active_r <= 1'b0;
+      rec_data_r    <= 1'b0;
+    end else begin
+      if (i_scatter_start) begin
+        scat_active_r <= 1'b1;
+      end else if ((rec_issue_r >= words_of(i_nnz)) && !rec_data_r && row_scat_idle
+                   && key_scat_idle) begin
+        scat_active_r <= 1'b0;
+      end
+      rec_data_r <= o_rec_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_scatter_start) begin
+      rec_issue_r <= '0;
+    end else if (o_rec_rd_en) begin
+      rec_issue_r <= rec_issue_r + 1'b1;
+    end
+    if (o_rec_rd_en) begin
+      rec_data_word_r <= WADDR_W'(rec_issue_r);
+    end
+  end
+
+  assign o_scatter_done = !scat_active_r && !i_scatter_start;
+
+  dsk_part_scatter #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_row_scatter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_start_we   (row_start_we_r),
+      .i_start_waddr(row_start_waddr_r),
+      .i_start_wdata(row_start_wdata_r),
+      .i_valid      (rec_data_r),
+      .i_lane_valid (rec_lane_valid),
+      .i_vertex     (rec_row),
+      .i_rank       (rec_row_rank),
+      .i_other      (rec_key),
+      .o_take_next  (row_take_next),
+      .o_idle       (row_scat_idle),
+      .i_run_rd_en  (i_row_run_rd_en),
+      .i_run_rd_addr(i_row_run_rd_addr),
+      .o_run_rd_data(o_row_run_rd_data)
+  );
+
+  dsk_part_scatter #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_key_scatter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_start_we   (key_start_we),
+      .i_start_waddr(key_data_word_r),
+      .i_start_wdata(key_start_wdata),
+      .i_valid      (rec_data_r),
+      .i_lane_valid (rec_lane_valid),
+      .i_vertex     (rec_key),
+      .i_rank       (rec_key_rank),
+      .i_other      (rec_row),
+      .o_take_next  (key_take_next),
+      .o_idle       (key_scat_idle),
+      .i_run_rd_en  (i_key_run_rd_en),
+      .i_run_rd_addr(i_key_run_rd_addr),
+      .o_run_rd_data(o_key_run_rd_data)
+  );
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_row_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ($fell(row_active_r)) |-> (row_base_r == i_nnz));
+  a_key_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ($fell(key_active_r)) |-> (key_base_r == i_nnz));
+  a_top_single_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_build_start |-> !row_active_r && !key_active_r && !scat_active_r);
+`endif
+
+endmodule

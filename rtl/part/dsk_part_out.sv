@@ -1,0 +1,441 @@
+// =============================================================================
+// dsk_part_out.sv : leftover pass, output sweeps and row lists
+// =============================================================================
+
+module dsk_part_out
+  import dsk_pkg::*;
+  import dsk_part_pkg::*;
+#(
+    parameter  int unsigned N_CLUSTERS = 8,
+    parameter  int unsigned WINDOW_NNZ = 2048,
+    localparam int unsigned NB         = $clog2(N_CLUSTERS),
+    localparam int unsigned CLI_W      = NB,
+    localparam int unsigned WORDS      = WINDOW_NNZ / N_CLUSTERS,
+    localparam int unsigned WADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // window
+    input  logic             i_left_start,
+    output logic             o_left_done,
+    input  logic             i_out_start,
+    output logic             o_out_done,
+    input  logic [CNT_W-1:0] i_nrows,
+    input  logic             i_buf,
+    input  logic [ROOM_W-1:0] i_rows_cap,
+
+    // cluster state and the leftover placements
+    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
+    input  logic [N_CLUSTERS-1:0][LOAD_W-1:0] i_load,
+    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
+    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_rows,
+    output logic [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
+
+    // placement words and row degrees
+    output logic                                  o_place_re,
+    output logic            [       WADDR_W-1:0]  o_place_raddr,
+    input  dsk_part_place_t [N_CLUSTERS-1:0]      i_place_rdata,
+    output logic                                  o_place_we,
+    output logic            [       WADDR_W-1:0]  o_place_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0]      o_place_wdata,
+    output logic                                  o_row_rd_en,
+    output logic            [       WADDR_W-1:0]  o_row_rd_addr,
+    input  dsk_part_row_t   [N_CLUSTERS-1:0]      i_row_rd_data,
+
+    // assignment table
+    input  logic                                   i_asg_rd_en,
+    input  logic [ID_W-1:0]                        i_asg_rd_row,
+    output logic [N_CLUSTERS-1:0][CL_W-1:0]        o_asg_rd_data,
+
+    // list lengths and the per-cluster list ports
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_listed,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_kept,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_leaving,
+    input  logic         [N_CLUSTERS-1:0]           i_list_rd_en,
+    input  dsk_list_rd_t [N_CLUSTERS-1:0]           i_list_rd,
+    output logic         [N_CLUSTERS-1:0][ID_W-1:0] o_list_rd_data
+);
+
+  localparam int unsigned N = N_CLUSTERS;
+  localparam int unsigned LIST_DEPTH = ((1 << SLOT_W) < WINDOW_NNZ) ? (1 << SLOT_W) : WINDOW_NNZ;
+  localparam int unsigned LIST_IDX_W = $clog2(LIST_DEPTH);
+
+  typedef enum logic [2:0] {
+    W_IDLE,
+    W_READ,
+    W_DATA,
+    W_WORK,
+    W_NEXT
+  } word_state_e;
+
+  typedef enum logic [1:0] {
+    M_LEFT,
+    M_KEPT,
+    M_OTHER
+  } mode_e;
+
+  word_state_e state_r;
+  mode_e       mode_r;
+  logic [CNT_W-1:0] word_r;
+  logic [CNT_W-1:0] words;
+
+  assign words = CNT_W'((32'(i_nrows) + N - 1) >> NB);
+
+  // ---------------------------------------------------------------------------
+  // Word held by the sweep
+  // ---------------------------------------------------------------------------
+  dsk_part_place_t [N-1:0]            hold_r;
+  logic            [N-1:0][CNT_W-1:0] degree_r;
+  logic            [N-1:0]            in_r;
+  logic            [N-1:0]            todo_r;
+  logic            [N-1:0]            leave_todo_r;
+  logic                               changed_r;
+
+  assign o_place_re    = (state_r == W_READ);
+  assign o_place_raddr = WADDR_W'(word_r);
+  assign o_row_rd_en   = (state_r == W_READ) && (mode_r == M_LEFT);
+  assign o_row_rd_addr = WADDR_W'(word_r);
+
+  // ---------------------------------------------------------------------------
+  // Leftover: the k-th unplaced row to the k-th least-loaded eligible cluster
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]            eligible;
+  logic [N-1:0][CLI_W:0]   rank;
+  logic [CLI_W:0]          eligible_count;
+  logic [N-1:0]            left_take;
+  logic [N-1:0][CLI_W-1:0] left_target;
+
+  always_comb begin
+    logic any_room;
+    logic [CLI_W:0] order;
+    any_room = 1'b0;
+    for (int j = 0; j < int'(N); j++) begin
+      any_room = any_room || (i_used[j] < i_room[j]);
+    end
+    eligible_count = '0;
+    for (int j = 0; j < int'(N); j++) begin
+      eligible[j] = any_room ? (i_used[j] < i_room[j]) : (i_rows[j] < i_rows_cap);
+      eligible_count = eligible_count + (CLI_W + 1)'(eligible[j]);
+    end
+    for (int j = 0; j < int'(N); j++) begin
+      rank[j] = '0;
+      for (int i = 0; i < int'(N); i++) begin
+        if (eligible[i] && ((i_load[i] < i_load[j]) || ((i_load[i] == i_load[j]) && (i < j)))) begin
+          rank[j] = rank[j] + 1'b1;
+        end
+      end
+    end
+    left_take   = '0;
+    left_target = '0;
+    order       = '0;
+    for (int s = 0; s < int'(N); s++) begin
+      if (todo_r[s] && (order < eligible_count)) begin
+        left_take[s] = 1'b1;
+        for (int j = 0; j < int'(N); j++) begin
+          if (eligible[j] && (rank[j] == order)) begin
+            left_target[s] = CLI_W'(j);
+          end
+        end
+      end
+      if (todo_r[s]) begin
+        order = order + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    o_load_add = '0;
+    o_rows_add = '0;
+    if ((state_r == W_WORK) && (mode_r == M_LEFT)) begin
+      for (int s = 0; s < int'(N); s++) begin
+        if (left_take[s]) begin
+          o_load_add[left_target[s]] = o_load_add[left_target[s]] + degree_r[s];
+          o_rows_add[left_target[s]] = o_rows_add[left_target[s]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output sweeps: one row-list and one leaving-list write per cluster
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]              list_we;
+  logic [N-1:0][ID_W-1:0]    list_row;
+  logic [N-1:0]              leave_we;
+  logic [N-1:0][ID_W-1:0]    leave_row;
+  logic [N-1:0]              list_done;
+  logic [N-1:0]              leave_done;
+  logic [N-1:0][ROOM_W-1:0]  listed_r;
+  logic [N-1:0][ROOM_W-1:0]  leaving_r;
+
+  always_comb begin
+    list_we    = '0;
+    list_row   = '0;
+    leave_we   = '0;
+    leave_row  = '0;
+    list_done  = '0;
+    leave_done = '0;
+    if ((state_r == W_WORK) && (mode_r != M_LEFT)) begin
+      for (int c = 0; c < int'(N); c++) begin
+        for (int s = 0; s < int'(N); s++) begin
+          if (!list_we[c] && todo_r[s] && (CLI_W'(hold_r[s].cluster) == CLI_W'(c))) begin
+            list_we[c]   = 1'b1;
+            list_row[c]  = ID_W'(32'(word_r) * N + s);
+            list_done[s] = 1'b1;
+          end
+          if (!leave_we[c] && leave_todo_r[s] && (CLI_W'(hold_r[s].aff) == CLI_W'(c))) begin
+            leave_we[c]   = 1'b1;
+            leave_row[c]  = ID_W'(32'(word_r) * N + s);
+            leave_done[s] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  logic [N-1:0] todo_nxt;
+  logic [N-1:0] leave_nxt;
+
+  always_comb begin
+    todo_nxt  = todo_r;
+    leave_nxt = leave_todo_r;
+    if (mode_r == M_LEFT) begin
+      todo_nxt = todo_r & ~left_take;
+    end else begin
+      todo_nxt  = todo_r & ~list_done;
+      leave_nxt = leave_todo_r & ~leave_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      state_r <= W_IDLE;
+      mode_r  <= M_LEFT;
+    end else begin
+      unique case (state_r)
+        W_IDLE: begin
+          if (i_left_start) begin
+            state_r <= W_READ;
+            mode_r  <= M_LEFT;
+          end else if (i_out_start) begin
+            state_r <= W_READ;
+            mode_r  <= M_KEPT;
+          end
+        end
+        W_READ:  state_r <= W_DATA;
+        W_DATA:  state_r <= W_WORK;
+        W_WORK: begin
+          if ((todo_nxt == '0) && (leave_nxt == '0)) begin
+            state_r <= W_NEXT;
+          end
+        end
+        W_NEXT: begin
+          if ((word_r + 1'b1) < words) begin
+            state_r <= W_READ;
+          end else if (mode_r == M_KEPT) begin
+            state_r <= W_READ;
+            mode_r  <= M_OTHER;
+          end else begin
+            state_r <= W_IDLE;
+          end
+        end
+        default: state_r <= W_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_left_start || i_out_start) begin
+      word_r <= '0;
+    end else if (state_r == W_NEXT) begin
+      word_r <= ((word_r + 1'b1) < words) ? word_r + 1'b1 : '0;
+    end
+    if (state_r == W_DATA) begin
+      hold_r    <= i_place_rdata;
+      changed_r <= 1'b0;
+      for (int s = 0; s < int'(N); s++) begin
+        logic in_window;
+        logic kept;
+        in_window       = (32'(word_r) * N + s) < 32'(i_nrows);
+        kept            = i_place_rdata[s].aff_valid
+                          && (i_place_rdata[s].cluster == i_place_rdata[s].aff);
+        in_r[s]         <= in_window;
+        degree_r[s]     <= i_row_rd_data[s].degree;
+        leave_todo_r[s] <= 1'b0;
+        unique case (mode_r)
+          M_LEFT:  todo_r[s] <= in_window && !i_place_rdata[s].placed;
+          M_KEPT:  todo_r[s] <= in_window && kept;
+          default: begin
+            todo_r[s]       <= in_window && !kept;
+            leave_todo_r[s] <= in_window && i_place_rdata[s].aff_valid && !kept;
+          end
+        endcase
+      end
+    end else if (state_r == W_WORK) begin
+      todo_r       <= todo_nxt;
+      leave_todo_r <= leave_nxt;
+      if (mode_r == M_LEFT) begin
+        for (int s = 0; s < int'(N); s++) begin
+          if (left_take[s]) begin
+            hold_r[s].placed  <= 1'b1;
+            hold_r[s].cluster <= CL_W'(left_target[s]);
+            changed_r         <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Leftover writes the word back, the kept sweep writes the assignment table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_place_we <= 1'b0;
+    end else begin
+      o_place_we <= (state_r == W_NEXT) && (mode_r == M_LEFT) && changed_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_place_waddr <= WADDR_W'(word_r);
+    o_place_wdata <= hold_r;
+  end
+
+  assign o_left_done = (state_r == W_IDLE) && !o_place_we && !i_left_start;
+  assign o_out_done  = (state_r == W_IDLE) && !i_out_start;
+
+  // ---------------------------------------------------------------------------
+  // List counters
+  // ---------------------------------------------------------------------------
+  logic [N-1:0][ROOM_W-1:0] kept_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_out_start) begin
+      listed_r  <= '0;
+      leaving_r <= '0;
+      kept_r    <= '0;
+    end else begin
+      for (int c = 0; c < int'(N); c++) begin
+        if (list_we[c]) begin
+          listed_r[c] <= listed_r[c] + 1'b1;
+          if (mode_r == M_KEPT) begin
+            kept_r[c] <= kept_r[c] + 1'b1;
+          end
+        end
+        if (leave_we[c]) begin
+          leaving_r[c] <= leaving_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_listed  = listed_r;
+  assign o_kept    = kept_r;
+  assign o_leaving = leaving_r;
+
+  // ---------------------------------------------------------------------------
+  // Assignment table, both buffers
+  // ---------------------------------------------------------------------------
+  logic [N-1:0][CL_W-1:0] asg_wdata;
+
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      asg_wdata[s] = hold_r[s].cluster;
+    end
+  end
+
+  dsk_ram_1r1w #(
+      .WIDTH(N * CL_W),
+      .DEPTH(2 * WORDS)
+  ) u_assign (
+      .i_clk  (i_clk),
+      .i_re   (i_asg_rd_en),
+      .i_raddr({!i_buf, WADDR_W'(i_asg_rd_row >> NB)}),
+      .o_rdata(o_asg_rd_data),
+      .i_we   ((state_r == W_NEXT) && (mode_r == M_KEPT)),
+      .i_waddr({i_buf, WADDR_W'(word_r)}),
+      .i_wdata(asg_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lists, one row list and one leaving list per cluster
+  // ---------------------------------------------------------------------------
+  for (genvar c = 0; c < int'(N); c++) begin : g_list
+    logic [ID_W-1:0] row_rdata;
+    logic [ID_W-1:0] leave_rdata;
+    logic            rd_valid_r;
+    logic            rd_leave_r;
+
+    dsk_ram_1r1w #(
+        .WIDTH(ID_W),
+        .DEPTH(2 * LIST_DEPTH)
+    ) u_row_list (
+        .i_clk  (i_clk),
+        .i_re   (i_list_rd_en[c] && !i_list_rd[c].leave),
+        .i_raddr({i_list_rd[c].buf_sel, LIST_IDX_W'(i_list_rd[c].index)}),
+        .o_rdata(row_rdata),
+        .i_we   (list_we[c]),
+        .i_waddr({i_buf, LIST_IDX_W'(listed_r[c])}),
+        .i_wdata(list_row[c])
+    );
+
+    dsk_ram_1r1w #(
+        .WIDTH(ID_W),
+        .DEPTH(2 * LIST_DEPTH)
+    ) u_leave_list (
+        .i_clk  (i_clk),
+        .i_re   (i_list_rd_en[c] && i_list_rd[c].leave),
+        .i_raddr({i_list_rd[c].buf_sel, LIST_IDX_W'(i_list_rd[c].index)}),
+        .o_rdata(leave_rdata),
+        .i_we   (leave_we[c]),
+        .i_waddr({i_buf, LIST_IDX_W'(leaving_r[c])}),
+        .i_wdata(leave_row[c])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rd_valid_r <= 1'b0;
+      end else begin
+        rd_valid_r <= i_list_rd_en[c];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_list_rd_en[c]) begin
+        rd_leave_r <= i_list_rd[c].leave;
+      end
+      if (rd_valid_r) begin
+        o_list_rd_data[c] <= rd_leave_r ? leave_rdata : row_rdata;
+      end
+    end
+  end
+
+  // The list port's cluster field is implied by the port.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_list;
+  assign unused_list = ^{i_list_rd, in_r, i_row_rd_data};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_leftover_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ((state_r == W_WORK) && (mode_r == M_LEFT) && (todo_r != '0)) |-> (eligible != '0));
+  for (genvar c = 0; c < int'(N); c++) begin : g_list_assert
+    a_list_depth :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      list_we[c] |-> (32'(listed_r[c]) < LIST_DEPTH));
+    a_leave_depth :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      leave_we[c] |-> (32'(leaving_r[c]) < LIST_DEPTH));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,469 @@
+// =============================================================================
+// dsk_part_pass.sv : key and row passes over the runs in N lanes
+// =============================================================================
+
+module dsk_part_pass
+  import dsk_pkg::*;
+  import dsk_part_pkg::*;
+#(
+    parameter  int unsigned N_CLUSTERS = 8,
+    parameter  int unsigned WINDOW_NNZ = 2048,
+    localparam int unsigned NB         = $clog2(N_CLUSTERS),
+    localparam int unsigned CLI_W      = NB,
+    localparam int unsigned WORDS      = WINDOW_NNZ / N_CLUSTERS,
+    localparam int unsigned WADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // pass
+    input  logic                                   i_start,
+    input  dsk_part_pass_e                         i_kind,
+    input  logic           [CNT_W-1:0]             i_nnz,
+    input  logic           [EW_W-1:0]              i_ew,
+    input  logic           [15:0]                  i_lambda,
+    input  logic           [15:0]                  i_move_cost,
+    input  logic           [CAP_W-1:0]             i_limit,
+    input  logic           [CNT_W-1:0]             i_hub,
+    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0]      i_room,
+    output logic                                   o_busy,
+    output logic                                   o_done,
+
+    // cluster state and its changes
+    input  logic [N_CLUSTERS-1:0][LOAD_W-1:0] i_load,
+    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
+    output logic [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
+    output logic [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_sub,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_sub,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_add,
+    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_sub,
+    output logic [CLI_W:0]                    o_commits,
+
+    // runs
+    output logic                                 o_run_rd_en,
+    output logic          [        WADDR_W-1:0]  o_run_rd_addr,
+    input  dsk_part_run_t [N_CLUSTERS-1:0]       i_run_rd_data,
+
+    // tables
+    output logic            [N_CLUSTERS-1:0]                 o_place_re,
+    output logic            [N_CLUSTERS-1:0][WADDR_W-1:0]    o_place_raddr,
+    input  dsk_part_place_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_place_rdata,
+    output logic            [N_CLUSTERS-1:0]                 o_home_re,
+    output logic            [N_CLUSTERS-1:0][WADDR_W-1:0]    o_home_raddr,
+    input  dsk_part_home_t  [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_home_rdata,
+    output logic                                             o_place_we,
+    output logic                                             o_home_we,
+    output logic            [WADDR_W-1:0]                    o_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0]                 o_place_wdata,
+    output dsk_part_home_t  [N_CLUSTERS-1:0]                 o_home_wdata
+);
+
+  localparam int unsigned N = N_CLUSTERS;
+  // stages from the run read to the commit
+  localparam int unsigned DEPTH = 9;
+
+  typedef struct packed {
+    logic            valid;
+    logic [ID_W-1:0] vertex;
+  } lane_t;
+
+  logic           row_kind_r;
+  dsk_part_pass_e kind_r;
+  logic [CNT_W-1:0] groups;
+  logic [CNT_W-1:0] issue_r;
+  logic             issuing_r;
+  logic             flush_wr_r;
+  logic [DEPTH-1:0] pipe_r;
+  logic [DEPTH-1:0] pipe_last_r;
+
+  assign groups = CNT_W'((32'(i_nnz) + N - 1) >> NB);
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      kind_r     <= i_kind;
+      row_kind_r <= (i_kind == PASS_SEED_ROW) || (i_kind == PASS_REF_ROW);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Group issue and stage valids
+  // ---------------------------------------------------------------------------
+  assign o_run_rd_en   = issuing_r;
+  assign o_run_rd_addr = WADDR_W'(issue_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      issuing_r   <= 1'b0;
+      pipe_r      <= '0;
+      pipe_last_r <= '0;
+    end else begin
+      if (i_start) begin
+        issuing_r <= 1'b1;
+      end else if (issuing_r && ((issue_r + 1'b1) >= groups)) begin
+        issuing_r <= 1'b0;
+      end
+      pipe_r      <= {pipe_r[DEPTH-2:0], issuing_r};
+      pipe_last_r <= {pipe_last_r[DEPTH-2:0], issuing_r && ((issue_r + 1'b1) >= groups)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      issue_r <= '0;
+    end else if (issuing_r) begin
+      issue_r <= issue_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: run entries, label and own-vertex reads
+  // ---------------------------------------------------------------------------
+  logic [CNT_W-1:0]       group1_r;
+  lane_t [N-1:0]          lane1;
+  lane_t [N-1:0]          lane2_r;
+  logic [N-1:0][NB-1:0]   label_slot2_r;
+  logic [N-1:0][NB-1:0]   own_slot2_r;
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      lane1[l].valid  = (32'(group1_r) * N + l) < 32'(i_nnz);
+      lane1[l].vertex = i_run_rd_data[l].vertex;
+      o_place_re[l]   = pipe_r[0];
+      o_home_re[l]    = pipe_r[0];
+      if (row_kind_r) begin
+        o_place_raddr[l] = WADDR_W'(i_run_rd_data[l].vertex >> NB);
+        o_home_raddr[l]  = WADDR_W'(i_run_rd_data[l].other >> NB);
+      end else begin
+        o_place_raddr[l] = WADDR_W'(i_run_rd_data[l].other >> NB);
+        o_home_raddr[l]  = WADDR_W'(i_run_rd_data[l].vertex >> NB);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issuing_r) begin
+      group1_r <= issue_r;
+    end
+    lane2_r  <= lane1;
+    for (int l = 0; l < int'(N); l++) begin
+      own_slot2_r[l]   <= NB'(i_run_rd_data[l].vertex);
+      label_slot2_r[l] <= NB'(i_run_rd_data[l].other);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: vertex ends and the segmented histogram
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]            label_valid;
+  logic [N-1:0][CLI_W-1:0] label;
+  logic [N-1:0]            vertex_end;
+  dsk_part_place_t [N-1:0] own_place;
+  dsk_part_home_t  [N-1:0] own_home;
+  logic [N-1:0]            lane_valid2;
+  logic [N-1:0][ID_W-1:0]  lane_vertex2;
+  logic [N-1:0][N-1:0][CNT_W-1:0] hist;
+  logic [N-1:0][CNT_W-1:0] degree;
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      dsk_part_place_t pl;
+      dsk_part_home_t  hm;
+      pl = i_place_rdata[l][row_kind_r ? own_slot2_r[l] : label_slot2_r[l]];
+      hm = i_home_rdata[l][row_kind_r ? label_slot2_r[l] : own_slot2_r[l]];
+      own_place[l]    = pl;
+      own_home[l]     = hm;
+      lane_valid2[l]  = lane2_r[l].valid;
+      lane_vertex2[l] = lane2_r[l].vertex;
+      if (row_kind_r) begin
+        label_valid[l] = hm.valid;
+        label[l]       = CLI_W'(hm.cluster);
+      end else begin
+        label_valid[l] = pl.placed;
+        label[l]       = CLI_W'(pl.cluster);
+      end
+      if (l == int'(N) - 1) begin
+        vertex_end[l] = lane2_r[l].valid
+                        && (!pipe_r[0] || !lane1[0].valid || (lane1[0].vertex != lane2_r[l].vertex));
+      end else begin
+        vertex_end[l] = lane2_r[l].valid
+                        && (!lane2_r[l+1].valid || (lane2_r[l+1].vertex != lane2_r[l].vertex));
+      end
+    end
+  end
+
+  dsk_part_hist #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_hist (
+      .i_clk        (i_clk),
+      .i_clear      (i_start),
+      .i_advance    (pipe_r[1]),
+      .i_valid      (lane_valid2),
+      .i_vertex     (lane_vertex2),
+      .i_label_valid(label_valid),
+      .i_label      (label),
+      .o_hist       (hist),
+      .o_degree     (degree)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: decisions in every lane
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]                   end3_r;
+  logic [N-1:0][ID_W-1:0]         vertex3_r;
+  logic [N-1:0][N-1:0][CNT_W-1:0] hist3_r;
+  logic [N-1:0][CNT_W-1:0]        degree3_r;
+  dsk_part_place_t [N-1:0]        place3_r;
+  dsk_part_home_t  [N-1:0]        home3_r;
+  logic [N-1:0]                   cand;
+  logic [N-1:0][CLI_W-1:0]        target;
+
+  always_ff @(posedge i_clk) begin
+    end3_r    <= pipe_r[1] ? vertex_end : '0;
+    vertex3_r <= lane_vertex2;
+    hist3_r   <= hist;
+    degree3_r <= degree;
+    place3_r  <= own_place;
+    home3_r   <= own_home;
+  end
+
+  for (genvar l = 0; l < int'(N); l++) begin : g_gain
+    dsk_part_gain #(
+        .N_CLUSTERS(N_CLUSTERS)
+    ) u_gain (
+        .i_clk      (i_clk),
+        .i_kind     (kind_r),
+        .i_ew       (i_ew),
+        .i_lambda   (i_lambda),
+        .i_move_cost(i_move_cost),
+        .i_limit    (i_limit),
+        .i_hub      (i_hub),
+        .i_room     (i_room),
+        .i_load     (i_load),
+        .i_used     (i_used),
+        .i_end      (end3_r[l]),
+        .i_hist     (hist3_r[l]),
+        .i_degree   (degree3_r[l]),
+        .i_place    (place3_r[l]),
+        .i_home     (home3_r[l]),
+        .o_cand     (cand[l]),
+        .o_target   (target[l])
+    );
+  end
+
+  // the vertex fields wait five cycles for their decision
+  localparam int unsigned WAIT = 5;
+
+  logic            [WAIT-1:0][N-1:0]           end_q_r;
+  logic            [WAIT-1:0][N-1:0][ID_W-1:0] vertex_q_r;
+  logic            [WAIT-1:0][N-1:0][CNT_W-1:0] degree_q_r;
+  dsk_part_place_t [WAIT-1:0][N-1:0]           place_q_r;
+  dsk_part_home_t  [WAIT-1:0][N-1:0]           home_q_r;
+
+  always_ff @(posedge i_clk) begin
+    end_q_r    <= {end_q_r[WAIT-2:0], end3_r};
+    vertex_q_r <= {vertex_q_r[WAIT-2:0], vertex3_r};
+    degree_q_r <= {degree_q_r[WAIT-2:0], degree3_r};
+    place_q_r  <= {place_q_r[WAIT-2:0], place3_r};
+    home_q_r   <= {home_q_r[WAIT-2:0], home3_r};
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 8: batch rule against the exact state
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]                  c_end;
+  logic [N-1:0][ID_W-1:0]        c_vertex;
+  logic [N-1:0][CNT_W-1:0]       c_degree;
+  dsk_part_place_t [N-1:0]       c_place;
+  dsk_part_home_t  [N-1:0]       c_home;
+  logic [N-1:0]                  accept;
+  dsk_part_place_t [N-1:0]       new_place;
+  dsk_part_home_t  [N-1:0]       new_home;
+  logic                          commit_valid;
+
+  assign commit_valid = pipe_r[DEPTH-2];
+  assign c_end        = commit_valid ? end_q_r[WAIT-1] : '0;
+  assign c_vertex     = vertex_q_r[WAIT-1];
+  assign c_degree     = degree_q_r[WAIT-1];
+  assign c_place      = place_q_r[WAIT-1];
+  assign c_home       = home_q_r[WAIT-1];
+
+  always_comb begin
+    o_load_add = '0;
+    o_load_sub = '0;
+    o_rows_add = '0;
+    o_rows_sub = '0;
+    o_used_add = '0;
+    o_used_sub = '0;
+    o_commits  = '0;
+    accept     = '0;
+    new_place  = c_place;
+    new_home   = c_home;
+    for (int k = 0; k < int'(N); k++) begin
+      logic [CAP_W-1:0]  sum_load;
+      logic [ROOM_W:0]   sum_used;
+      logic              use_to;
+      logic              use_from;
+      sum_load = CAP_W'(i_load[target[k]]);
+      sum_used = (ROOM_W + 1)'(i_used[target[k]]);
+      for (int q = 0; q <= k; q++) begin
+        if (c_end[q] && cand[q] && (target[q] == target[k])) begin
+          sum_load = sum_load + CAP_W'(c_degree[q]);
+          sum_used = sum_used + (ROOM_W + 1)'(!(c_place[q].carried
+                                               && (CLI_W'(c_place[q].aff) == target[q])));
+        end
+      end
+      use_to   = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
+      use_from = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
+      if (row_kind_r) begin
+        accept[k] = c_end[k] && cand[k] && (sum_load <= i_limit)
+                    && (32'(sum_used) <= 32'(i_room[target[k]]));
+      end else begin
+        accept[k] = c_end[k] && cand[k];
+      end
+      if (accept[k]) begin
+        o_commits = o_commits + 1'b1;
+        if (row_kind_r) begin
+          o_load_add[target[k]] = o_load_add[target[k]] + c_degree[k];
+          o_rows_add[target[k]] = o_rows_add[target[k]] + 1'b1;
+          o_used_add[target[k]] = o_used_add[target[k]] + ROOM_W'(use_to);
+          if (c_place[k].placed) begin
+            o_load_sub[CLI_W'(c_place[k].cluster)] = o_load_sub[CLI_W'(c_place[k].cluster)]
+                                                     + c_degree[k];
+            o_rows_sub[CLI_W'(c_place[k].cluster)] = o_rows_sub[CLI_W'(c_place[k].cluster)]
+                                                     + 1'b1;
+            o_used_sub[CLI_W'(c_place[k].cluster)] = o_used_sub[CLI_W'(c_place[k].cluster)]
+                                                     + ROOM_W'(use_from);
+          end
+          new_place[k].placed  = 1'b1;
+          new_place[k].cluster = CL_W'(target[k]);
+        end else begin
+          new_home[k].valid   = 1'b1;
+          new_home[k].cluster = CL_W'(target[k]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Word assembly: a batch holds consecutive vertices, so at most one word
+  // completes per cycle
+  // ---------------------------------------------------------------------------
+  typedef logic [$bits(dsk_part_place_t)-1:0] entry_t;
+
+  entry_t [N-1:0]   cur_r;
+  entry_t [N-1:0]   cur_nxt;
+  entry_t [N-1:0]   next_nxt;
+  logic             cur_used_r;
+  logic             cur_used_nxt;
+  logic             next_used;
+  logic [WADDR_W-1:0] word_r;
+  logic             complete;
+
+  always_comb begin
+    cur_nxt      = cur_r;
+    next_nxt     = '0;
+    cur_used_nxt = cur_used_r;
+    next_used    = 1'b0;
+    complete     = 1'b0;
+    for (int k = 0; k < int'(N); k++) begin
+      entry_t e;
+      e = row_kind_r ? entry_t'(new_place[k]) : entry_t'(new_home[k]);
+      if (c_end[k]) begin
+        if (WADDR_W'(c_vertex[k] >> NB) == word_r) begin
+          cur_nxt[NB'(c_vertex[k])] = e;
+          cur_used_nxt = 1'b1;
+          if (NB'(c_vertex[k]) == NB'(N - 1)) begin
+            complete = 1'b1;
+          end
+        end else begin
+          next_nxt[NB'(c_vertex[k])] = e;
+          next_used = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic            wr_valid_r;
+  logic            commit_last;
+  logic [WADDR_W-1:0] wr_word_r;
+  entry_t [N-1:0]  wr_data_r;
+
+  assign commit_last = commit_valid && pipe_last_r[DEPTH-2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_valid_r <= 1'b0;
+      flush_wr_r <= 1'b0;
+    end else begin
+      wr_valid_r <= (commit_valid && complete) || flush_wr_r;
+      flush_wr_r <= commit_last && (complete ? next_used : cur_used_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      word_r     <= '0;
+      cur_r      <= '0;
+      cur_used_r <= 1'b0;
+    end else if (commit_valid) begin
+      if (complete) begin
+        word_r     <= word_r + 1'b1;
+        cur_r      <= next_nxt;
+        cur_used_r <= next_used;
+      end else begin
+        cur_r      <= cur_nxt;
+        cur_used_r <= cur_used_nxt;
+      end
+    end
+    if (flush_wr_r) begin
+      wr_word_r <= word_r;
+      wr_data_r <= cur_r;
+    end else begin
+      wr_word_r <= word_r;
+      wr_data_r <= cur_nxt;
+    end
+  end
+
+  assign o_waddr    = wr_word_r;
+  assign o_place_we = wr_valid_r && row_kind_r;
+  assign o_home_we  = wr_valid_r && !row_kind_r;
+
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      o_place_wdata[s] = dsk_part_place_t'(wr_data_r[s]);
+      o_home_wdata[s]  = dsk_part_home_t'(wr_data_r[s][$bits(dsk_part_home_t)-1:0]);
+    end
+  end
+
+  assign o_busy = issuing_r || (pipe_r != '0) || wr_valid_r || flush_wr_r;
+
+  logic busy_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      busy_r <= 1'b0;
+    end else begin
+      busy_r <= o_busy || i_start;
+    end
+  end
+
+  assign o_done = busy_r && !o_busy && !i_start;
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_start |-> !o_busy);
+  a_batch_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (commit_valid && next_used) |-> complete);
+  a_single_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    flush_wr_r |-> !(commit_valid && complete));
+`endif
+
+endmodule

@@ -1,0 +1,224 @@
+// =============================================================================
+// dsk_part_scatter.sv : start table and run array of one vertex kind
+// =============================================================================
+
+module dsk_part_scatter
+  import dsk_pkg::*;
+  import dsk_part_pkg::*;
+#(
+    parameter  int unsigned N_CLUSTERS = 8,
+    parameter  int unsigned WINDOW_NNZ = 2048,
+    localparam int unsigned NB         = $clog2(N_CLUSTERS),
+    localparam int unsigned WORDS      = WINDOW_NNZ / N_CLUSTERS,
+    localparam int unsigned WADDR_W    = (WORDS > 1) ? $clog2(WORDS) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+
+    // start table writes from the prefix pass
+    input logic [N_CLUSTERS-1:0]            i_start_we,
+    input logic [   WADDR_W-1:0]            i_start_waddr,
+    input logic [N_CLUSTERS-1:0][ID_W-1:0] i_start_wdata,
+
+    // one record word per lane
+    input  logic                            i_valid,
+    input  logic [N_CLUSTERS-1:0]           i_lane_valid,
+    input  logic [N_CLUSTERS-1:0][ID_W-1:0] i_vertex,
+    input  logic [N_CLUSTERS-1:0][ID_W-1:0] i_rank,
+    input  logic [N_CLUSTERS-1:0][ID_W-1:0] i_other,
+    output logic                            o_take_next,
+    output logic                            o_idle,
+
+    // run reads of the passes, one group per cycle
+    input  logic                          i_run_rd_en,
+    input  logic          [ WADDR_W-1:0]  i_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0] o_run_rd_data
+);
+
+  localparam int unsigned N = N_CLUSTERS;
+
+  // ---------------------------------------------------------------------------
+  // Lookup requests: the new word, or what is left of the last one
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]           look_pend_r;
+  logic [N-1:0][ID_W-1:0] look_vertex_r;
+  logic [N-1:0][ID_W-1:0] look_rank_r;
+  logic [N-1:0][ID_W-1:0] look_other_r;
+  logic [N-1:0]           req_valid;
+  logic [N-1:0][ID_W-1:0] req_vertex;
+  logic [N-1:0][ID_W-1:0] req_rank;
+  logic [N-1:0][ID_W-1:0] req_other;
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      req_valid[l]  = i_valid ? i_lane_valid[l] : look_pend_r[l];
+      req_vertex[l] = i_valid ? i_vertex[l] : look_vertex_r[l];
+      req_rank[l]   = i_valid ? i_rank[l] : look_rank_r[l];
+      req_other[l]  = i_valid ? i_other[l] : look_other_r[l];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write stage: pending writes first, then the lookups that return now
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]            flight_r;
+  logic [N-1:0][ID_W-1:0]  flight_vertex_r;
+  logic [N-1:0][ID_W-1:0]  flight_rank_r;
+  logic [N-1:0][ID_W-1:0]  flight_other_r;
+  logic [N-1:0][ID_W-1:0]  start_rdata;
+  logic [N-1:0][ID_W-1:0]  flight_pos;
+  logic [N-1:0]            wr_pend_r;
+  logic [N-1:0][ID_W-1:0]  wr_pos_r;
+  dsk_part_run_t [N-1:0]   wr_entry_r;
+  logic [N-1:0]            wr_grant_old;
+  logic [N-1:0]            wr_grant_new;
+  logic [N-1:0]            run_we;
+  logic [N-1:0][WADDR_W-1:0] run_waddr;
+  dsk_part_run_t [N-1:0]   run_wdata;
+  logic                    write_fail;
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      flight_pos[l] = start_rdata[NB'(flight_vertex_r[l])] + flight_rank_r[l];
+    end
+  end
+
+  always_comb begin
+    wr_grant_old = '0;
+    wr_grant_new = '0;
+    run_we       = '0;
+    run_waddr    = '0;
+    run_wdata    = '0;
+    for (int b = 0; b < int'(N); b++) begin
+      for (int l = 0; l < int'(N); l++) begin
+        if (!run_we[b] && wr_pend_r[l] && (NB'(wr_pos_r[l]) == NB'(b))) begin
+          run_we[b]       = 1'b1;
+          run_waddr[b]    = WADDR_W'(wr_pos_r[l] >> NB);
+          run_wdata[b]    = wr_entry_r[l];
+          wr_grant_old[l] = 1'b1;
+        end
+      end
+      for (int l = 0; l < int'(N); l++) begin
+        if (!run_we[b] && flight_r[l] && (NB'(flight_pos[l]) == NB'(b))) begin
+          run_we[b]           = 1'b1;
+          run_waddr[b]        = WADDR_W'(flight_pos[l] >> NB);
+          run_wdata[b].vertex = flight_vertex_r[l];
+          run_wdata[b].other  = flight_other_r[l];
+          wr_grant_new[l]     = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A lane never holds a pending write and a lookup in flight at once,
+  // because no lookup is granted while any write waits or fails.
+  assign write_fail = |(flight_r & ~wr_grant_new) || |(wr_pend_r & ~wr_grant_old);
+
+  // ---------------------------------------------------------------------------
+  // Lookup grants, one start entry per bank, shared by equal vertices
+  // ---------------------------------------------------------------------------
+  logic [N-1:0]              look_grant;
+  logic [N-1:0]              start_re;
+  logic [N-1:0][WADDR_W-1:0] start_raddr;
+
+  always_comb begin
+    look_grant  = '0;
+    start_re    = '0;
+    start_raddr = '0;
+    if (!write_fail) begin
+      for (int b = 0; b < int'(N); b++) begin
+        for (int l = 0; l < int'(N); l++) begin
+          if (!start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))) begin
+            start_re[b]    = 1'b1;
+            start_raddr[b] = WADDR_W'(req_vertex[l] >> NB);
+          end
+        end
+        for (int l = 0; l < int'(N); l++) begin
+          if (start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))
+              && (WADDR_W'(req_vertex[l] >> NB) == start_raddr[b])) begin
+            look_grant[l] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_take_next = (req_valid & ~look_grant) == '0;
+  assign o_idle      = (look_pend_r == '0) && (flight_r == '0) && (wr_pend_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      look_pend_r <= '0;
+      flight_r    <= '0;
+      wr_pend_r   <= '0;
+    end else begin
+      look_pend_r <= req_valid & ~look_grant;
+      flight_r    <= look_grant;
+      wr_pend_r   <= (wr_pend_r & ~wr_grant_old) | (flight_r & ~wr_grant_new);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    look_vertex_r   <= req_vertex;
+    look_rank_r     <= req_rank;
+    look_other_r    <= req_other;
+    flight_vertex_r <= req_vertex;
+    flight_rank_r   <= req_rank;
+    flight_other_r  <= req_other;
+    for (int l = 0; l < int'(N); l++) begin
+      if (flight_r[l] && !wr_grant_new[l]) begin
+        wr_pos_r[l]          <= flight_pos[l];
+        wr_entry_r[l].vertex <= flight_vertex_r[l];
+        wr_entry_r[l].other  <= flight_other_r[l];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < int'(N); b++) begin : g_bank
+    dsk_ram_1r1w #(
+        .WIDTH(ID_W),
+        .DEPTH(WORDS)
+    ) u_start (
+        .i_clk  (i_clk),
+        .i_re   (start_re[b]),
+        .i_raddr(start_raddr[b]),
+        .o_rdata(start_rdata[b]),
+        .i_we   (i_start_we[b]),
+        .i_waddr(i_start_waddr),
+        .i_wdata(i_start_wdata[b])
+    );
+
+    dsk_ram_1r1w #(
+        .WIDTH($bits(dsk_part_run_t)),
+        .DEPTH(WORDS)
+    ) u_run (
+        .i_clk  (i_clk),
+        .i_re   (i_run_rd_en),
+        .i_raddr(i_run_rd_addr),
+        .o_rdata(o_run_rd_data[b]),
+        .i_we   (run_we[b]),
+        .i_waddr(run_waddr[b]),
+        .i_wdata(run_wdata[b])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  a_word_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_valid |-> (look_pend_r == '0));
+  a_lane_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (flight_r & wr_pend_r) == '0);
+  a_pos_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (flight_r != '0) |-> (32'(flight_pos[0]) < WINDOW_NNZ || !flight_r[0]));
+`endif
+
+endmodule
