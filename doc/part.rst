@@ -26,28 +26,31 @@ groups.
      - Cycles (no stop)
    * - build
      - prefix sums of row and key degrees, carried-row lookups, row load
-       (section 5), top rows
-     - ceil(R / N) plus one per carried row, and ceil(K / N), run in
-       parallel, plus 4
+       (section 5), top rows, clearing of the home table
+     - 2 per word of N rows, plus one per carried row and one per word
+       holding a carried row; keys and the home clear take one word per
+       cycle alongside
    * - scatter
      - records into row runs and key runs (section 3.3)
-     - G plus bank conflicts
+     - one record word per cycle, plus one per bank conflict
    * - seed
      - seed rows (section 6.1), then levels of one key pass and one row
        pass in seed mode (section 6.2)
-     - N + 2 for the seed rows, PASS per pass
+     - 4 per seed row placed and 1 per other entry of the top rows, then
+       PASS per pass
    * - leftover
      - every row still unplaced (section 7)
-     - 3 per group of N rows holding an unplaced row, 1 per other group
+     - 4 per word of N rows, plus one per extra matching cycle
    * - refine
      - rounds of one key pass and one row pass (section 8)
      - PASS per pass
    * - output
      - row lists, leaving lists, assignment table (section 10)
-     - two sweeps of ceil(R / N) groups, each group taking as many cycles
-       as the largest number of its rows that go to one list, plus 4
+     - two sweeps over the words of N rows, each word taking 3 cycles
+       plus as many as the largest number of its rows bound for one list
 
-A pass over edges takes PASS = G + 10 cycles. Placements do not depend
+A pass over edges takes PASS = G + 10 cycles, or G + 11 when the last
+word of its vertices is partly filled. Placements do not depend
 on bank conflicts or on any other cycle count. They depend only on the
 window, the registers, the room of section 4 and the number of seed
 levels and refinement passes run, which the status output reports
@@ -359,11 +362,15 @@ because the gain pipeline is five cycles deep.
 
 The batch rule decides the candidates of batch g against the exact
 state after batch g - 1. Candidate k of the batch (in row order) with
-target j is accepted when both hold:
+target j is accepted when all of these hold:
 
-* L_j + the sum of D over the candidates of the batch up to and
-  including k with target j <= LIMIT
+* S_k = L_j + the sum of D over the candidates of the batch up to and
+  including k with target j, and S_k <= LIMIT
 * U_j + the sum of use(r, j) over the same candidates <= ROOM_j
+* in refinement only, S_k - L_i <= L'_j - L'_i + D, where i is the
+  row's cluster, so the target's exact lead over the source is no larger
+  than the lagged one and the move gains at least as much against the
+  exact loads as it did against the lagged ones
 
 LIMIT is CAPLOAD in refinement and SHARE in a seed level. A rejected
 candidate still counts in the sums of the later candidates, so a batch
@@ -372,8 +379,9 @@ move from i to j subtracts D, one and use(r, i) from L_i, n_i and U_i
 and adds D, one and use(r, j) to L_j, n_j and U_j. A placement in a seed
 level only adds.
 
-The gain of a move is exact for the lagged loads, so a move decided on
-stale loads can lower F. Refinement is bounded by the stops of section 9.
+The third condition keeps a run of batches that saw the same lagged
+loads from moving rows onto one cluster past the point where the moves
+stop gaining, which would otherwise make refinement oscillate.
 
 8.4 Widths
 ----------
@@ -593,6 +601,7 @@ The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so
 their cycles are not hidden behind the previous window's refinement.
 
-The row-pass gains use loads six batches old (section 8.3), so a move
-can lower F, and refinement can alternate without converging until the
-budget or the deadline stops it.
+The row-pass gains use loads six batches old (section 8.3). The exact
+lead check bounds the error from the target's and the source's own
+loads, but other moves of the same batch out of the source are not
+counted, so a move can still lower F slightly.

@@ -79,7 +79,11 @@ module dsk_part
   logic [CNT_W-1:0]            share_r;
   logic [CAP_W-1:0]            capload_r;
 
-  assign o_win_ready = i_rst_n && (phase_r == PH_IDLE) && !i_stop && !i_flush;
+  // A window is taken once its last tap record has reached the arrays.
+  logic [1:0] fill_pending;
+
+  assign o_win_ready = i_rst_n && (phase_r == PH_IDLE) && !i_stop && !i_flush
+                       && !fill_pending[i_win.buf_sel];
   assign win_take    = i_win_valid && o_win_ready;
   assign o_phase     = phase_r;
 
@@ -330,7 +334,8 @@ module dsk_part
       .o_key_rd_data   (fill_key_rd_data),
       .i_rec_rd_en     (fill_rec_rd_en),
       .i_rec_rd_addr   (fill_rec_rd_addr),
-      .o_rec_rd_data   (fill_rec_rd_data)
+      .o_rec_rd_data   (fill_rec_rd_data),
+      .o_pending       (fill_pending)
   );
 
   dsk_part_build #(

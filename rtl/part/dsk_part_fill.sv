@@ -36,7 +36,10 @@ module dsk_part_fill
     output logic          [N_CLUSTERS-1:0][CNT_W-1:0] o_key_rd_data,
     input  logic                                 i_rec_rd_en,
     input  logic          [       WADDR_W-1:0]   i_rec_rd_addr,
-    output dsk_part_rec_t [N_CLUSTERS-1:0]       o_rec_rd_data
+    output dsk_part_rec_t [N_CLUSTERS-1:0]       o_rec_rd_data,
+
+    // records of each buffer still on their way into the arrays
+    output logic [1:0] o_pending
 );
 
   localparam int unsigned ROW_WORD_W = N_CLUSTERS * $bits(dsk_part_row_t);
@@ -86,6 +89,15 @@ module dsk_part_fill
     s2_asked_r   <= s1_asked_r;
     s3_hit_r     <= s2_asked_r && i_res_rd_hit;
     s3_cluster_r <= i_res_rd_cluster;
+  end
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      o_pending[b] = (i_tap_valid && (i_tap.buf_sel == 1'(b)))
+                     || (s1_valid_r && (s1_tap_r.buf_sel == 1'(b)))
+                     || (s2_valid_r && (s2_tap_r.buf_sel == 1'(b)))
+                     || (s3_valid_r && (s3_tap_r.buf_sel == 1'(b)));
+    end
   end
 
   // ---------------------------------------------------------------------------

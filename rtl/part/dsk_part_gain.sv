@@ -31,9 +31,10 @@ module dsk_part_gain
     input dsk_part_place_t                        i_place,
     input dsk_part_home_t                         i_home,
 
-    // decision, five cycles later
-    output logic             o_cand,
-    output logic [CLI_W-1:0] o_target
+    // decision, five cycles later, with the lagged L_t - L_i + D of its target
+    output logic                      o_cand,
+    output logic [CLI_W-1:0]          o_target,
+    output logic signed [DELTA_W-1:0] o_delta
 );
 
   localparam int unsigned N = N_CLUSTERS;
@@ -132,6 +133,7 @@ module dsk_part_gain
   logic        [N-1:0]              b_minus_r;
   logic signed [N-1:0][EWH_W-1:0]   b_edge_r;
   logic signed [N-1:0][DPROD_W-1:0] b_prod_r;
+  logic signed [N-1:0][DELTA_W-1:0] b_delta_r;
   logic        [N-1:0][CNT_W-1:0]   b_hist_r;
   logic        [CNT_W-1:0]          b_own_r;
 
@@ -145,6 +147,7 @@ module dsk_part_gain
     b_minus_r  <= a_minus_r;
     b_hist_r   <= a_hist_r;
     b_own_r    <= a_own_r;
+    b_delta_r  <= a_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * a_hdiff_r[j]);
       b_prod_r[j] <= DPROD_W'($signed({1'b0, a_degree_r}) * a_delta_r[j]);
@@ -163,6 +166,7 @@ module dsk_part_gain
   logic        [N-1:0]              c_minus_r;
   logic signed [N-1:0][EWH_W-1:0]   c_edge_r;
   logic signed [N-1:0][BAL_W-2:0]   c_bal_r;
+  logic signed [N-1:0][DELTA_W-1:0] c_delta_r;
   logic        [N-1:0][CNT_W-1:0]   c_hist_r;
   logic        [CNT_W-1:0]          c_own_r;
 
@@ -177,6 +181,7 @@ module dsk_part_gain
     c_edge_r   <= b_edge_r;
     c_hist_r   <= b_hist_r;
     c_own_r    <= b_own_r;
+    c_delta_r  <= b_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       c_bal_r[j] <= (BAL_W - 1)'($signed({1'b0, i_lambda}) * b_prod_r[j]);
     end
@@ -193,6 +198,7 @@ module dsk_part_gain
   logic        [N-1:0]            e_fit_r;
   logic signed [N-1:0][EFF_W-1:0] e_eff_r;
   logic        [CNT_W-1:0]        e_own_r;
+  logic signed [N-1:0][DELTA_W-1:0] e_delta_r;
 
   always_ff @(posedge i_clk) begin
     e_end_r    <= c_end_r;
@@ -201,6 +207,7 @@ module dsk_part_gain
     e_key_ok_r <= c_key_ok_r;
     e_fit_r    <= c_fit_r;
     e_own_r    <= c_own_r;
+    e_delta_r  <= c_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       if (c_row_r && c_refine_r) begin
         e_eff_r[j] <= EFF_W'(c_edge_r[j]) - (EFF_W'(c_bal_r[j]) <<< 1)
@@ -263,6 +270,7 @@ module dsk_part_gain
   always_ff @(posedge i_clk) begin
     o_cand   <= cand;
     o_target <= best_index;
+    o_delta  <= e_delta_r[best_index];
   end
 
 endmodule

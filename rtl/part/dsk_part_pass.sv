@@ -70,6 +70,7 @@ module dsk_part_pass
   } lane_t;
 
   logic           row_kind_r;
+  logic           refine_r;
   dsk_part_pass_e kind_r;
   logic [CNT_W-1:0] groups;
   logic [CNT_W-1:0] issue_r;
@@ -84,6 +85,7 @@ module dsk_part_pass
     if (i_start) begin
       kind_r     <= i_kind;
       row_kind_r <= (i_kind == PASS_SEED_ROW) || (i_kind == PASS_REF_ROW);
+      refine_r   <= (i_kind == PASS_REF_ROW) || (i_kind == PASS_REF_KEY);
     end
   end
 
@@ -218,6 +220,7 @@ module dsk_part_pass
   dsk_part_home_t  [N-1:0]        home3_r;
   logic [N-1:0]                   cand;
   logic [N-1:0][CLI_W-1:0]        target;
+  logic signed [N-1:0][DELTA_W-1:0] lag_delta;
 
   always_ff @(posedge i_clk) begin
     end3_r    <= pipe_r[1] ? vertex_end : '0;
@@ -248,7 +251,8 @@ module dsk_part_pass
         .i_place    (place3_r[l]),
         .i_home     (home3_r[l]),
         .o_cand     (cand[l]),
-        .o_target   (target[l])
+        .o_target   (target[l]),
+        .o_delta    (lag_delta[l])
     );
   end
 
@@ -305,6 +309,7 @@ module dsk_part_pass
       logic [ROOM_W:0]   sum_used;
       logic              use_to;
       logic              use_from;
+      logic signed [CAP_W:0] exact_delta;
       sum_load = CAP_W'(i_load[target[k]]);
       sum_used = (ROOM_W + 1)'(i_used[target[k]]);
       for (int q = 0; q <= k; q++) begin
@@ -316,9 +321,13 @@ module dsk_part_pass
       end
       use_to   = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
       use_from = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
+      // A refinement move also needs its target's exact lead over the source
+      // to be no larger than the lagged one, so its exact gain is no smaller.
+      exact_delta = $signed({1'b0, sum_load}) - $signed((CAP_W + 1)'(i_load[CLI_W'(c_place[k].cluster)]));
       if (row_kind_r) begin
         accept[k] = c_end[k] && cand[k] && (sum_load <= i_limit)
-                    && (32'(sum_used) <= 32'(i_room[target[k]]));
+                    && (32'(sum_used) <= 32'(i_room[target[k]]))
+                    && (!refine_r || (exact_delta <= (CAP_W + 1)'(lag_delta[k])));
       end else begin
         accept[k] = c_end[k] && cand[k];
       end
