@@ -143,7 +143,9 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
      - the compute side waits for a window (YIELD)
 
 Every record of a window arrives on the tap before the window is offered
-on ``i_win_valid``. A record that opens its row (row_link clear) carries
+on ``i_win_valid``. ``o_win_ready`` is high only in idle, without
+``i_stop`` or ``i_flush``, and when no tap record of the offered
+window's buffer is still on its three cycles into the fill arrays. A record that opens its row (row_link clear) carries
 the row's okey, carry flag and previous-window row. The tap never writes
 the buffer of the window in progress. Records arrive in index order 0,
 1, 2 and so on within a buffer.
