@@ -149,8 +149,8 @@ module dsk_part_gain
     b_own_r    <= a_own_r;
     b_delta_r  <= a_delta_r;
     for (int j = 0; j < int'(N); j++) begin
-      b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * a_hdiff_r[j]);
-      b_prod_r[j] <= DPROD_W'($signed({1'b0, a_degree_r}) * a_delta_r[j]);
+      b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * $signed(a_hdiff_r[j]));
+      b_prod_r[j] <= DPROD_W'($signed({1'b0, a_degree_r}) * $signed(a_delta_r[j]));
     end
   end
 
@@ -183,7 +183,7 @@ module dsk_part_gain
     c_own_r    <= b_own_r;
     c_delta_r  <= b_delta_r;
     for (int j = 0; j < int'(N); j++) begin
-      c_bal_r[j] <= (BAL_W - 1)'($signed({1'b0, i_lambda}) * b_prod_r[j]);
+      c_bal_r[j] <= (BAL_W - 1)'($signed({1'b0, i_lambda}) * $signed(b_prod_r[j]));
     end
   end
 
@@ -210,7 +210,7 @@ module dsk_part_gain
     e_delta_r  <= c_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       if (c_row_r && c_refine_r) begin
-        e_eff_r[j] <= EFF_W'(c_edge_r[j]) - (EFF_W'(c_bal_r[j]) <<< 1)
+        e_eff_r[j] <= EFF_W'($signed(c_edge_r[j])) - (EFF_W'($signed(c_bal_r[j])) <<< 1)
                       - (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0)
                       + (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
       end else begin
@@ -244,7 +244,7 @@ module dsk_part_gain
     for (int l = 0; l < int'(CLI_W); l++) begin
       for (int n = 0; n < int'(LEAVES >> (l + 1)); n++) begin
         if (node_valid[l][2*n] && (!node_valid[l][2*n+1]
-                                   || (node_eff[l][2*n] >= node_eff[l][2*n+1]))) begin
+                                   || ($signed(node_eff[l][2*n]) >= $signed(node_eff[l][2*n+1])))) begin
           node_valid[l+1][n] = 1'b1;
           node_index[l+1][n] = node_index[l][2*n];
           node_eff[l+1][n]   = node_eff[l][2*n];

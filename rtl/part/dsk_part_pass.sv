@@ -327,7 +327,7 @@ module dsk_part_pass
       if (row_kind_r) begin
         accept[k] = c_end[k] && cand[k] && (sum_load <= i_limit)
                     && (32'(sum_used) <= 32'(i_room[target[k]]))
-                    && (!refine_r || (exact_delta <= (CAP_W + 1)'(lag_delta[k])));
+                    && (!refine_r || (exact_delta <= (CAP_W + 1)'($signed(lag_delta[k]))));
       end else begin
         accept[k] = c_end[k] && cand[k];
       end
