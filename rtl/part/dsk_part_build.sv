@@ -429,10 +429,11 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   a_row_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    ($fell(row_active_r)) |-> (row_base_r == i_nnz));
+    (row_active_r && !i_build_start && (row_issue_r >= words_of(i_nrows)) && !row_data_r
+     && !hold_valid_r) |-> (row_base_r == i_nnz));
   a_key_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    ($fell(key_active_r)) |-> (key_base_r == i_nnz));
+    (key_active_r && !i_build_start && !o_key_rd_en && !key_data_r) |-> (key_base_r == i_nnz));
   a_top_single_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_build_start |-> !row_active_r && !key_active_r && !scat_active_r);
