@@ -543,7 +543,10 @@ key pass, 8 refinement row pass, 9 output, 10 offer (o_out valid).
 
 The arrays are listed below with their size at N = 8 and WINDOW_NNZ =
 2,048. All sit behind ``dsk_ram_1r1w``, which keeps arrays up to 4,096
-bits in flops and builds larger ones from fakeregfile tiles.
+bits in flops and builds larger ones from fakeregfile tiles. A start
+table bank holds 2,816 bits, so the sixteen banks (45,056 bits) are
+flops. They cannot share tiles, because each bank takes its own random
+read in every scatter cycle.
 
 .. list-table::
    :header-rows: 1
@@ -598,6 +601,15 @@ model of sections 5 to 10 with the seed levels and refinement passes of
 
 14 Known limitations
 ====================
+
+At the reset PART_BUDGET of 512 cycles a window of 2,048 nonzeros gets
+one refinement round (two passes of 266 cycles), which is not enough
+for the objective target of use case 3 on the flat and full tensors.
+
+When the heavy rows of a window are carried (the case of DR-20 with
+carried hot rows), a carried seed row only marks its own cluster, so
+the heaviest-to-least-room rule does not move them, and the light rows
+still gather beside them.
 
 The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so
