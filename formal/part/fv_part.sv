@@ -76,10 +76,47 @@ module fv_part
     cfg.c_rows_cap = cap_r;
   end
 
+  // The window read ports are gone: the row fields travel on the tap, and
+  // one list port per cluster serves the single free list read.
+  dsk_tap_t                                tap;
+  logic     [N_CLUSTERS-1:0]               list_rd_en;
+  dsk_list_rd_t [N_CLUSTERS-1:0]           list_rd;
+  logic     [N_CLUSTERS-1:0][ID_W-1:0]     list_rd_port;
+  logic     [LIST_RD_LAT-1:0][CL_W-1:0]    list_cluster_r;
+
+  assign row_rd_en = '0;
+  assign row_rd    = '0;
+  assign key_rd_en = '0;
+  assign key_rd    = '0;
+
+  always_comb begin
+    tap          = '0;
+    tap.buf_sel  = tap_buf;
+    tap.index    = tap_index;
+    tap.row_id   = tap_row_id;
+    tap.key_id   = tap_key_id;
+    tap.row_link = tap_link;
+    tap.row_tail = tap_tail;
+    tap.key_link = tap_key_link;
+    tap.key_tail = tap_key_tail;
+    tap.okey     = KEY_W'(tap_row_id);
+    tap.carry    = carry_r[fill_buf_r][tap_row_id[ROW_W-1:0]];
+    tap.prev_row = ID_W'(prev_row_r[fill_buf_r][tap_row_id[ROW_W-1:0]]);
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      list_rd_en[c] = i_list_rd_en && (32'(i_list_rd.cluster) == c);
+      list_rd[c]    = i_list_rd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    list_cluster_r <= {list_cluster_r[LIST_RD_LAT-2:0], i_list_rd.cluster};
+  end
+
+  assign list_rd_data = list_rd_port[CLI_W'(list_cluster_r[LIST_RD_LAT-1])];
+
   dsk_part #(
       .N_CLUSTERS(N_CLUSTERS),
-      .WINDOW_NNZ(WINDOW_NNZ),
-      .N_PORTS   (N_PORTS)
+      .WINDOW_NNZ(WINDOW_NNZ)
   ) u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -91,21 +128,8 @@ module fv_part
       .i_win_valid      (win_valid),
       .o_win_ready      (win_ready),
       .i_win            (win),
-      .o_row_rd_en      (row_rd_en),
-      .o_row_rd         (row_rd),
-      .i_row_rd_data    (row_rd_data),
-      .o_key_rd_en      (key_rd_en),
-      .o_key_rd         (key_rd),
-      .i_key_rd_data    (key_rd_data),
       .i_tap_valid      (tap_valid),
-      .i_tap_buf        (tap_buf),
-      .i_tap_index      (tap_index),
-      .i_tap_row_id     (tap_row_id),
-      .i_tap_key_id     (tap_key_id),
-      .i_tap_link       (tap_link),
-      .i_tap_tail       (tap_tail),
-      .i_tap_key_link   (tap_key_link),
-      .i_tap_key_tail   (tap_key_tail),
+      .i_tap            (tap),
       .o_res_rd_en      (res_rd_en),
       .o_res_rd_okey    (res_rd_okey),
       .i_res_rd_hit     (i_res_hit),
@@ -113,9 +137,15 @@ module fv_part
       .o_out_valid      (out_valid),
       .i_out_ready      (i_out_ready),
       .o_out            (out),
-      .i_list_rd_en     (i_list_rd_en),
-      .i_list_rd        (i_list_rd),
-      .o_list_rd_data   (list_rd_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The status and phase are not part of the ownership property.
+      .o_stat           (),
+      .o_phase          (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_list_rd_en     (list_rd_en),
+      .i_list_rd        (list_rd),
+      .o_list_rd_data   (list_rd_port),
+      .i_issue_count    ('0),
       .i_compute_waiting(i_compute_waiting)
   );
 
