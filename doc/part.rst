@@ -40,14 +40,15 @@ groups.
        PASS per pass
    * - leftover
      - every row still unplaced (section 7)
-     - 4 per word of N rows, plus one per extra matching cycle
+     - 2 per word of N rows, plus one per extra matching cycle and 1
    * - refine
      - rounds of one key pass and one row pass (section 8)
      - PASS per pass
    * - output
      - row lists, leaving lists, assignment table (section 10)
-     - two sweeps over the words of N rows, each word taking 3 cycles
-       plus as many as the largest number of its rows bound for one list
+     - two sweeps over the words of N rows, each word taking 1 cycle
+       plus as many as the largest number of its rows bound for one list,
+       plus 2
 
 A pass over edges takes PASS = G + 10 cycles, or G + 11 when the last
 word of its vertices is partly filled. Placements do not depend

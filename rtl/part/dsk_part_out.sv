@@ -63,12 +63,11 @@ module dsk_part_out
   localparam int unsigned LIST_DEPTH = ((1 << SLOT_W) < WINDOW_NNZ) ? (1 << SLOT_W) : WINDOW_NNZ;
   localparam int unsigned LIST_IDX_W = $clog2(LIST_DEPTH);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     W_IDLE,
     W_READ,
     W_DATA,
-    W_WORK,
-    W_NEXT
+    W_WORK
   } word_state_e;
 
   typedef enum logic [1:0] {
@@ -94,10 +93,20 @@ module dsk_part_out
   logic            [N-1:0]            leave_todo_r;
   logic                               changed_r;
 
-  assign o_place_re    = (state_r == W_READ);
-  assign o_place_raddr = WADDR_W'(word_r);
-  assign o_row_rd_en   = (state_r == W_READ) && (mode_r == M_LEFT);
-  assign o_row_rd_addr = WADDR_W'(word_r);
+  // The next word is read in the cycle the current one finishes.
+  logic             word_done;
+  logic             more_words;
+  logic             read_now;
+  logic [CNT_W-1:0] read_word;
+
+  assign more_words    = (word_r + 1'b1) < words;
+  assign read_now      = (state_r == W_READ)
+                         || (word_done && (more_words || (mode_r == M_KEPT)));
+  assign read_word     = (state_r == W_READ) ? word_r : (more_words ? word_r + 1'b1 : '0);
+  assign o_place_re    = read_now;
+  assign o_place_raddr = WADDR_W'(read_word);
+  assign o_row_rd_en   = read_now && (mode_r == M_LEFT);
+  assign o_row_rd_addr = WADDR_W'(read_word);
 
   // ---------------------------------------------------------------------------
   // Leftover: the k-th unplaced row to the k-th least-loaded eligible cluster
@@ -213,6 +222,8 @@ module dsk_part_out
     end
   end
 
+  assign word_done = (state_r == W_WORK) && (todo_nxt == '0) && (leave_nxt == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       state_r <= W_IDLE;
@@ -231,18 +242,15 @@ module dsk_part_out
         W_READ:  state_r <= W_DATA;
         W_DATA:  state_r <= W_WORK;
         W_WORK: begin
-          if ((todo_nxt == '0) && (leave_nxt == '0)) begin
-            state_r <= W_NEXT;
-          end
-        end
-        W_NEXT: begin
-          if ((word_r + 1'b1) < words) begin
-            state_r <= W_READ;
-          end else if (mode_r == M_KEPT) begin
-            state_r <= W_READ;
-            mode_r  <= M_OTHER;
-          end else begin
-            state_r <= W_IDLE;
+          if (word_done) begin
+            if (more_words) begin
+              state_r <= W_DATA;
+            end else if (mode_r == M_KEPT) begin
+              state_r <= W_DATA;
+              mode_r  <= M_OTHER;
+            end else begin
+              state_r <= W_IDLE;
+            end
           end
         end
         default: state_r <= W_IDLE;
@@ -253,8 +261,8 @@ module dsk_part_out
   always_ff @(posedge i_clk) begin
     if (i_left_start || i_out_start) begin
       word_r <= '0;
-    end else if (state_r == W_NEXT) begin
-      word_r <= ((word_r + 1'b1) < words) ? word_r + 1'b1 : '0;
+    end else if (word_done) begin
+      word_r <= more_words ? word_r + 1'b1 : '0;
     end
     if (state_r == W_DATA) begin
       hold_r    <= i_place_rdata;
@@ -292,18 +300,31 @@ module dsk_part_out
     end
   end
 
-  // Leftover writes the word back, the kept sweep writes the assignment table
+  // Leftover writes the word back with the placements of its last cycle,
+  // the kept sweep writes the assignment table.
+  dsk_part_place_t [N-1:0] hold_final;
+
+  always_comb begin
+    hold_final = hold_r;
+    for (int s = 0; s < int'(N); s++) begin
+      if ((mode_r == M_LEFT) && left_take[s]) begin
+        hold_final[s].placed  = 1'b1;
+        hold_final[s].cluster = CL_W'(left_target[s]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_place_we <= 1'b0;
     end else begin
-      o_place_we <= (state_r == W_NEXT) && (mode_r == M_LEFT) && changed_r;
+      o_place_we <= word_done && (mode_r == M_LEFT) && (changed_r || (left_take != '0));
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_place_waddr <= WADDR_W'(word_r);
-    o_place_wdata <= hold_r;
+    o_place_wdata <= hold_final;
   end
 
   assign o_left_done = (state_r == W_IDLE) && !o_place_we && !i_left_start;
@@ -357,7 +378,7 @@ module dsk_part_out
       .i_re   (i_asg_rd_en),
       .i_raddr({!i_buf, WADDR_W'(i_asg_rd_row >> NB)}),
       .o_rdata(o_asg_rd_data),
-      .i_we   ((state_r == W_NEXT) && (mode_r == M_KEPT)),
+      .i_we   (word_done && (mode_r == M_KEPT)),
       .i_waddr({i_buf, WADDR_W'(word_r)}),
       .i_wdata(asg_wdata)
   );
