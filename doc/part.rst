@@ -268,17 +268,13 @@ ascending.
 6.1 Seed rows
 -------------
 
-The seed rows are taken in the order of section 5. Each is given the
+The seed rows are taken in the order of section 5. A carried seed row
+marks its cluster a(r) as seeded. Any other seed row is placed on the
 cluster with the least room left (ROOM_j - U_j, lowest index on equal
-values) among the clusters that are not yet seeded and where the row
-fits (with use(r, j) of section 4), and marks that cluster seeded. A row
-that is already there (a carried row whose cluster is chosen) stays. A
-carried row given another cluster moves there: L and n of a(r) drop by
-D(r) and one, and the new cluster gains D(r), one and one unit of room.
-A row for which no cluster qualifies stays where it is, placed if
-carried and unplaced otherwise. So the heaviest rows, carried or not,
-take the clusters that are shortest of room, and the clusters with room
-take the many light rows in the BFS.
+values) among the clusters that are not seeded and where the row fits,
+and marks that cluster seeded. When there is no such cluster the row
+stays unplaced. So the heaviest rows take the clusters that are shortest
+of room, and the clusters with room take the many light rows in the BFS.
 
 6.2 Seed levels
 ---------------
@@ -611,8 +607,10 @@ At the reset PART_BUDGET of 512 cycles a window of 2,048 nonzeros gets
 one refinement round (two passes of 266 cycles), which is not enough
 for the objective target of use case 3 on the flat and full tensors.
 
-A carried seed row that section 6.1 moves pays its extra merge without
-a check against PART_MOVE_COST.
+When the heavy rows of a window are carried (the case of DR-20 with
+carried hot rows), a carried seed row only marks its own cluster, so
+the heaviest-to-least-room rule does not move them, and the light rows
+still gather beside them.
 
 The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so

@@ -186,8 +186,6 @@ module dsk_part
   logic [N-1:0][ROOM_W-1:0] build_rows_add;
   logic [N-1:0][LOAD_W-1:0] seed_load_add;
   logic [N-1:0][ROOM_W-1:0] seed_rows_add;
-  logic [N-1:0][LOAD_W-1:0] seed_load_sub;
-  logic [N-1:0][ROOM_W-1:0] seed_rows_sub;
   logic [N-1:0][LOAD_W-1:0] pass_load_add;
   logic [N-1:0][LOAD_W-1:0] pass_load_sub;
   logic [N-1:0][ROOM_W-1:0] pass_rows_add;
@@ -207,9 +205,9 @@ module dsk_part
     end else begin
       for (int c = 0; c < int'(N); c++) begin
         load_r[c] <= load_r[c] + build_load_add[c] + seed_load_add[c] + pass_load_add[c]
-                     + left_load_add[c] - pass_load_sub[c] - seed_load_sub[c];
+                     + left_load_add[c] - pass_load_sub[c];
         rows_r[c] <= rows_r[c] + build_rows_add[c] + seed_rows_add[c] + pass_rows_add[c]
-                     + left_rows_add[c] - pass_rows_sub[c] - seed_rows_sub[c];
+                     + left_rows_add[c] - pass_rows_sub[c];
         used_r[c] <= used_r[c] + seed_rows_add[c] + pass_used_add[c] + left_rows_add[c]
                      - pass_used_sub[c];
       end
@@ -561,10 +559,8 @@ module dsk_part
     best_left   = '0;
     for (int c = 0; c < int'(N); c++) begin
       logic [ROOM_W:0] left;
-      logic            use_room;
-      left     = (ROOM_W + 1)'(room_r[c]) - (ROOM_W + 1)'(used_r[c]);
-      use_room = !(seed_row.carried && (CLI_W'(seed_row.aff) == CLI_W'(c)));
-      if (!seeded_r[c] && ((32'(used_r[c]) + 32'(use_room)) <= 32'(room_r[c]))
+      left = (ROOM_W + 1)'(room_r[c]) - (ROOM_W + 1)'(used_r[c]);
+      if (!seeded_r[c] && ((32'(used_r[c]) + 1) <= 32'(room_r[c]))
           && (!seed_found || (left < best_left))) begin
         seed_found  = 1'b1;
         seed_choice = CLI_W'(c);
@@ -580,8 +576,6 @@ module dsk_part
   always_ff @(posedge i_clk) begin
     seed_load_add   <= '0;
     seed_rows_add   <= '0;
-    seed_load_sub   <= '0;
-    seed_rows_sub   <= '0;
     seed_place_we_r <= 1'b0;
     if (phase_r != PH_SEED_ROWS || enter_r) begin
       seed_k_r    <= '0;
@@ -590,14 +584,16 @@ module dsk_part
     end else if (!seed_rows_done) begin
       unique case (seed_step_r)
         2'd0: begin
-          if (!seed_row.valid || !seed_found) begin
+          if (!seed_row.valid) begin
             seed_k_r <= seed_k_r + 1'b1;
-          end else if (seed_row.carried && (seed_choice == CLI_W'(seed_row.aff))) begin
-            seeded_r[seed_choice] <= 1'b1;
+          end else if (seed_row.carried) begin
+            seeded_r[CLI_W'(seed_row.aff)] <= 1'b1;
             seed_k_r <= seed_k_r + 1'b1;
-          end else begin
+          end else if (seed_found) begin
             seed_cluster_r <= seed_choice;
             seed_step_r    <= 2'd1;
+          end else begin
+            seed_k_r <= seed_k_r + 1'b1;
           end
         end
         2'd1: seed_step_r <= 2'd2;
@@ -609,10 +605,6 @@ module dsk_part
           seed_place_wdata_r[NB'(seed_row.row)].cluster <= CL_W'(seed_cluster_r);
           seed_load_add[seed_cluster_r] <= seed_row.degree;
           seed_rows_add[seed_cluster_r] <= ROOM_W'(1);
-          if (seed_row.carried) begin
-            seed_load_sub[CLI_W'(seed_row.aff)] <= seed_row.degree;
-            seed_rows_sub[CLI_W'(seed_row.aff)] <= ROOM_W'(1);
-          end
           seeded_r[seed_cluster_r]      <= 1'b1;
           seed_step_r <= 2'd3;
         end
