@@ -598,10 +598,57 @@ random by the scatter lanes, so it is banked rather than built of words.
 The unit testbench (dv/unit/part) writes every record through the tap
 before it offers the window, reads every list back, and runs its own
 model of sections 5 to 10 with the seed levels and refinement passes of
-``o_stat``. The top-level tests run the unit in both builds.
+``o_stat``. The top-level tests run the unit in both builds. The table
+gives the results that were measured, and on which state of the seed
+rule of section 6.1 and of the output sweeps of section 10.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - top-level small CI subset and hand-written cases on the
+       two-cluster build (``tb-build-small``)
+     - 21 of 23 generated cases and all 11 hand-written cases pass; the
+       two failures are the known issue below
+   * - top-level CI subset and hand-written cases on the product build
+       (``tb-build``)
+     - 63 of 64 generated cases and the hand-written cases pass;
+       move_fp32_k511_ccap_budget0_seed1 failed with C_MOVE 66 against
+       0 on a seed rule that moved carried seed rows, which section 6.1
+       no longer has; the product subset was not rerun on the present
+       rule
+   * - ``make test-part-uc3`` (reset registers), present seed rule,
+       before the two-cycle output sweeps
+     - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
+       reuse 8 of 10), balance in 19 of the 22 windows where it applies
+       (flat 9 of 12, worst 1.226; reuse 10 of 10, worst 1.113; every
+       full window has a row above the mean), DR-20 windows: objective
+       1 of 6, balance 0 of 6
+   * - ``make synth-dsk_part`` (product, 3.0 ns)
+     - not finished: technology mapping of the flat unit was still
+       running after 90 minutes, so there is no cell count, area or
+       slack
+
+The top-level cases top-small-move_fp32_k511_ccap_lowbal_seed1 and
+top-small-move_fp32_k511_ccap_bounce_seed1 fail only on the check that
+C_MOVE equals the model's prediction in a job whose windows the model
+predicts exactly (hardware 23 and 18 moves, model 52 and 38). The
+model's prediction still follows the sequential placer, so it cannot
+equal the passes of this unit; both cases move rows where the model
+does.
 
 14 Known limitations
 ====================
+
+The flat and full windows of use case 3 end refinement on the deadline
+after the floor round, because build, scatter, seed and leftover take
+600 to 1,200 cycles before refinement starts. Scatter bank conflicts
+stall every lane of a record word (about four cycles per word at N = 8),
+and each seed level costs as much as a refinement round.
+
+The gain pipeline has three multipliers per lane and target (64 of each
+at N = 8), which makes the unit large.
 
 At the reset PART_BUDGET of 512 cycles a window of 2,048 nonzeros gets
 one refinement round (two passes of 266 cycles), which is not enough
