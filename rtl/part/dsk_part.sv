@@ -49,43 +49,43 @@ module dsk_part
     input logic                               i_compute_waiting
 );
 
-  localparam int unsigned N       = N_CLUSTERS;
-  localparam int unsigned NB      = $clog2(N_CLUSTERS);
-  localparam int unsigned CLI_W   = NB;
-  localparam int unsigned WORDS   = WINDOW_NNZ / N_CLUSTERS;
+  localparam int unsigned N = N_CLUSTERS;
+  localparam int unsigned NB = $clog2(N_CLUSTERS);
+  localparam int unsigned CLI_W = NB;
+  localparam int unsigned WORDS = WINDOW_NNZ / N_CLUSTERS;
   localparam int unsigned WADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
-  localparam int unsigned HUB     = WINDOW_NNZ >> NB;
+  localparam int unsigned HUB = WINDOW_NNZ >> NB;
   // output sweeps and schedule stage left out of the deadline
   localparam int unsigned RES_FIXED = 16;
 
   // ---------------------------------------------------------------------------
   // Window take and per-window constants
   // ---------------------------------------------------------------------------
-  dsk_part_phase_e             phase_r;
-  logic                        enter_r;
-  dsk_win_info_t               win_r;
-  logic                        win_take;
-  logic [ROOM_W-1:0]           rows_cap_r;
-  logic [LPR_W-1:0]            c_lines_r;
-  logic [1:0]                  prod_log2_r;
-  logic [EW_W-1:0]             ew_r;
-  logic [15:0]                 lambda_r;
-  logic [15:0]                 move_cost_r;
-  logic [15:0]                 budget_r;
-  logic [15:0]                 cap_r;
-  logic                        yield_en_r;
-  logic [N-1:0][ROOM_W-1:0]    prev_rows_r;
-  logic [N-1:0][ROOM_W-1:0]    room_r;
-  logic [CNT_W-1:0]            share_r;
-  logic [CAP_W-1:0]            capload_r;
+  dsk_part_phase_e                          phase_r;
+  logic                                     enter_r;
+  dsk_win_info_t                            win_r;
+  logic                                     win_take;
+  logic            [ROOM_W-1:0]             rows_cap_r;
+  logic            [ LPR_W-1:0]             c_lines_r;
+  logic            [       1:0]             prod_log2_r;
+  logic            [  EW_W-1:0]             ew_r;
+  logic            [      15:0]             lambda_r;
+  logic            [      15:0]             move_cost_r;
+  logic            [      15:0]             budget_r;
+  logic            [      15:0]             cap_r;
+  logic                                     yield_en_r;
+  logic            [     N-1:0][ROOM_W-1:0] prev_rows_r;
+  logic            [     N-1:0][ROOM_W-1:0] room_r;
+  logic            [ CNT_W-1:0]             share_r;
+  logic            [ CAP_W-1:0]             capload_r;
 
   // A window is taken once its last tap record has reached the arrays.
-  logic [1:0] fill_pending;
+  logic            [       1:0]             fill_pending;
 
   assign o_win_ready = i_rst_n && (phase_r == PH_IDLE) && !i_stop && !i_flush
                        && !fill_pending[i_win.buf_sel];
-  assign win_take    = i_win_valid && o_win_ready;
-  assign o_phase     = phase_r;
+  assign win_take = i_win_valid && o_win_ready;
+  assign o_phase = phase_r;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
@@ -115,14 +115,14 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Compute backlog per cluster and the deadline
   // ---------------------------------------------------------------------------
-  logic [N-1:0][BACK_W-1:0]  backlog_r;
-  logic [N-1:0][TIME_W-1:0]  need_r;
-  logic [TIME_W-1:0]         need_max_r;
-  logic [TIME_W-1:0]         reserve_r;
-  logic [TIME_W-1:0]         deadline_r;
-  logic [TIME_W-1:0]         elapsed_r;
-  logic [N-1:0][LOAD_W-1:0]  load_r;
-  logic                      out_take;
+  logic [     N-1:0][BACK_W-1:0] backlog_r;
+  logic [     N-1:0][TIME_W-1:0] need_r;
+  logic [TIME_W-1:0]             need_max_r;
+  logic [TIME_W-1:0]             reserve_r;
+  logic [TIME_W-1:0]             deadline_r;
+  logic [TIME_W-1:0]             elapsed_r;
+  logic [     N-1:0][LOAD_W-1:0] load_r;
+  logic                          out_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || i_job_start) begin
@@ -139,7 +139,7 @@ module dsk_part
 
   always_ff @(posedge i_clk) begin
     logic [TIME_W-1:0] longest;
-    logic [CNT_W-1:0]  wider;
+    logic [ CNT_W-1:0] wider;
     for (int c = 0; c < int'(N); c++) begin
       need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(c_lines_r)) >> prod_log2_r;
     end
@@ -180,21 +180,21 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Cluster state: loads, rows and room used
   // ---------------------------------------------------------------------------
-  logic [N-1:0][ROOM_W-1:0] rows_r;
-  logic [N-1:0][ROOM_W-1:0] used_r;
-  logic [N-1:0][LOAD_W-1:0] build_load_add;
-  logic [N-1:0][ROOM_W-1:0] build_rows_add;
-  logic [N-1:0][LOAD_W-1:0] seed_load_add;
-  logic [N-1:0][ROOM_W-1:0] seed_rows_add;
-  logic [N-1:0][LOAD_W-1:0] pass_load_add;
-  logic [N-1:0][LOAD_W-1:0] pass_load_sub;
-  logic [N-1:0][ROOM_W-1:0] pass_rows_add;
-  logic [N-1:0][ROOM_W-1:0] pass_rows_sub;
-  logic [N-1:0][ROOM_W-1:0] pass_used_add;
-  logic [N-1:0][ROOM_W-1:0] pass_used_sub;
-  logic [N-1:0][LOAD_W-1:0] left_load_add;
-  logic [N-1:0][ROOM_W-1:0] left_rows_add;
-  logic [CNT_W-1:0]         placed_r;
+  logic [    N-1:0][ROOM_W-1:0] rows_r;
+  logic [    N-1:0][ROOM_W-1:0] used_r;
+  logic [    N-1:0][LOAD_W-1:0] build_load_add;
+  logic [    N-1:0][ROOM_W-1:0] build_rows_add;
+  logic [    N-1:0][LOAD_W-1:0] seed_load_add;
+  logic [    N-1:0][ROOM_W-1:0] seed_rows_add;
+  logic [    N-1:0][LOAD_W-1:0] pass_load_add;
+  logic [    N-1:0][LOAD_W-1:0] pass_load_sub;
+  logic [    N-1:0][ROOM_W-1:0] pass_rows_add;
+  logic [    N-1:0][ROOM_W-1:0] pass_rows_sub;
+  logic [    N-1:0][ROOM_W-1:0] pass_used_add;
+  logic [    N-1:0][ROOM_W-1:0] pass_used_sub;
+  logic [    N-1:0][LOAD_W-1:0] left_load_add;
+  logic [    N-1:0][ROOM_W-1:0] left_rows_add;
+  logic [CNT_W-1:0]             placed_r;
 
   always_ff @(posedge i_clk) begin
     logic [CNT_W-1:0] placed;
@@ -222,94 +222,94 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
-  logic                                build_start;
-  logic                                scatter_start;
-  logic                                build_done;
-  logic                                scatter_done;
-  logic                                pass_start;
-  dsk_part_pass_e                      pass_kind;
-  logic                                pass_busy;
-  logic                                pass_done;
-  logic [CLI_W:0]                      pass_commits;
-  logic                                left_start;
-  logic                                left_done;
-  logic                                out_start;
-  logic                                out_done;
+  logic                                       build_start;
+  logic                                       scatter_start;
+  logic                                       build_done;
+  logic                                       scatter_done;
+  logic                                       pass_start;
+  dsk_part_pass_e                             pass_kind;
+  logic                                       pass_busy;
+  logic                                       pass_done;
+  logic            [    CLI_W:0]              pass_commits;
+  logic                                       left_start;
+  logic                                       left_done;
+  logic                                       out_start;
+  logic                                       out_done;
 
-  logic                                fill_row_rd_en;
-  logic [WADDR_W-1:0]                  fill_row_rd_addr;
-  dsk_part_row_t [N-1:0]               fill_row_rd_data;
-  logic                                fill_key_rd_en;
-  logic [WADDR_W-1:0]                  fill_key_rd_addr;
-  logic [N-1:0][CNT_W-1:0]             fill_key_rd_data;
-  logic                                fill_rec_rd_en;
-  logic [WADDR_W-1:0]                  fill_rec_rd_addr;
-  dsk_part_rec_t [N-1:0]               fill_rec_rd_data;
-  logic                                build_row_rd_en;
-  logic [WADDR_W-1:0]                  build_row_rd_addr;
-  logic                                out_row_rd_en;
-  logic [WADDR_W-1:0]                  out_row_rd_addr;
+  logic                                       fill_row_rd_en;
+  logic            [WADDR_W-1:0]              fill_row_rd_addr;
+  dsk_part_row_t   [      N-1:0]              fill_row_rd_data;
+  logic                                       fill_key_rd_en;
+  logic            [WADDR_W-1:0]              fill_key_rd_addr;
+  logic            [      N-1:0][  CNT_W-1:0] fill_key_rd_data;
+  logic                                       fill_rec_rd_en;
+  logic            [WADDR_W-1:0]              fill_rec_rd_addr;
+  dsk_part_rec_t   [      N-1:0]              fill_rec_rd_data;
+  logic                                       build_row_rd_en;
+  logic            [WADDR_W-1:0]              build_row_rd_addr;
+  logic                                       out_row_rd_en;
+  logic            [WADDR_W-1:0]              out_row_rd_addr;
 
-  logic                                asg_rd_en;
-  logic [ID_W-1:0]                     asg_rd_row;
-  logic [N-1:0][CL_W-1:0]              asg_rd_data;
+  logic                                       asg_rd_en;
+  logic            [   ID_W-1:0]              asg_rd_row;
+  logic            [      N-1:0][   CL_W-1:0] asg_rd_data;
 
-  logic                                build_place_we;
-  logic [WADDR_W-1:0]                  build_place_waddr;
-  dsk_part_place_t [N-1:0]             build_place_wdata;
-  dsk_part_top_t [N-1:0]               top;
+  logic                                       build_place_we;
+  logic            [WADDR_W-1:0]              build_place_waddr;
+  dsk_part_place_t [      N-1:0]              build_place_wdata;
+  dsk_part_top_t   [      N-1:0]              top;
 
-  logic                                run_rd_en;
-  logic [WADDR_W-1:0]                  run_rd_addr;
-  dsk_part_run_t [N-1:0]               row_run_rd_data;
-  dsk_part_run_t [N-1:0]               key_run_rd_data;
-  dsk_part_run_t [N-1:0]               run_rd_data;
+  logic                                       run_rd_en;
+  logic            [WADDR_W-1:0]              run_rd_addr;
+  dsk_part_run_t   [      N-1:0]              row_run_rd_data;
+  dsk_part_run_t   [      N-1:0]              key_run_rd_data;
+  dsk_part_run_t   [      N-1:0]              run_rd_data;
 
-  logic [N-1:0]                        pass_place_re;
-  logic [N-1:0][WADDR_W-1:0]           pass_place_raddr;
-  logic [N-1:0]                        pass_home_re;
-  logic [N-1:0][WADDR_W-1:0]           pass_home_raddr;
-  logic                                pass_place_we;
-  logic                                pass_home_we;
-  logic [WADDR_W-1:0]                  pass_waddr;
-  dsk_part_place_t [N-1:0]             pass_place_wdata;
-  dsk_part_home_t [N-1:0]              pass_home_wdata;
+  logic            [      N-1:0]              pass_place_re;
+  logic            [      N-1:0][WADDR_W-1:0] pass_place_raddr;
+  logic            [      N-1:0]              pass_home_re;
+  logic            [      N-1:0][WADDR_W-1:0] pass_home_raddr;
+  logic                                       pass_place_we;
+  logic                                       pass_home_we;
+  logic            [WADDR_W-1:0]              pass_waddr;
+  dsk_part_place_t [      N-1:0]              pass_place_wdata;
+  dsk_part_home_t  [      N-1:0]              pass_home_wdata;
 
-  logic                                out_place_re;
-  logic [WADDR_W-1:0]                  out_place_raddr;
-  logic                                out_place_we;
-  logic [WADDR_W-1:0]                  out_place_waddr;
-  dsk_part_place_t [N-1:0]             out_place_wdata;
-  logic [N-1:0][ROOM_W-1:0]            out_listed;
-  logic [N-1:0][ROOM_W-1:0]            out_kept;
-  logic [N-1:0][ROOM_W-1:0]            out_leaving;
+  logic                                       out_place_re;
+  logic            [WADDR_W-1:0]              out_place_raddr;
+  logic                                       out_place_we;
+  logic            [WADDR_W-1:0]              out_place_waddr;
+  dsk_part_place_t [      N-1:0]              out_place_wdata;
+  logic            [      N-1:0][ ROOM_W-1:0] out_listed;
+  logic            [      N-1:0][ ROOM_W-1:0] out_kept;
+  logic            [      N-1:0][ ROOM_W-1:0] out_leaving;
 
-  logic                                seed_place_re;
-  logic [WADDR_W-1:0]                  seed_place_raddr;
-  logic                                seed_place_we_r;
-  logic [WADDR_W-1:0]                  seed_place_waddr_r;
-  dsk_part_place_t [N-1:0]             seed_place_wdata_r;
+  logic                                       seed_place_re;
+  logic            [WADDR_W-1:0]              seed_place_raddr;
+  logic                                       seed_place_we_r;
+  logic            [WADDR_W-1:0]              seed_place_waddr_r;
+  dsk_part_place_t [      N-1:0]              seed_place_wdata_r;
 
-  logic                                home_clear_we;
-  logic [CNT_W-1:0]                    home_clear_r;
+  logic                                       home_clear_we;
+  logic            [  CNT_W-1:0]              home_clear_r;
 
-  logic                                place_we;
-  logic [WADDR_W-1:0]                  place_waddr;
-  dsk_part_place_t [N-1:0]             place_wdata;
-  logic [N-1:0]                        place_re;
-  logic [N-1:0][WADDR_W-1:0]           place_raddr;
-  dsk_part_place_t [N-1:0][N-1:0]      place_rdata;
-  logic                                home_we;
-  logic [WADDR_W-1:0]                  home_waddr;
-  dsk_part_home_t [N-1:0]              home_wdata;
-  dsk_part_home_t [N-1:0][N-1:0]       home_rdata;
+  logic                                       place_we;
+  logic            [WADDR_W-1:0]              place_waddr;
+  dsk_part_place_t [      N-1:0]              place_wdata;
+  logic            [      N-1:0]              place_re;
+  logic            [      N-1:0][WADDR_W-1:0] place_raddr;
+  dsk_part_place_t [      N-1:0][      N-1:0] place_rdata;
+  logic                                       home_we;
+  logic            [WADDR_W-1:0]              home_waddr;
+  dsk_part_home_t  [      N-1:0]              home_wdata;
+  dsk_part_home_t  [      N-1:0][      N-1:0] home_rdata;
 
-  logic                                pass_phase;
+  logic                                       pass_phase;
 
   assign pass_phase = (phase_r == PH_SEED_KEY) || (phase_r == PH_SEED_ROW)
                       || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
 
-  assign fill_row_rd_en   = (phase_r == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
+  assign fill_row_rd_en = (phase_r == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
   assign fill_row_rd_addr = (phase_r == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
 
   dsk_part_fill #(
@@ -541,14 +541,14 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Seed rows: the heaviest rows on the clusters shortest of room
   // ---------------------------------------------------------------------------
-  logic [CLI_W:0]      seed_k_r;
-  logic [1:0]          seed_step_r;
-  logic [N-1:0]        seeded_r;
-  logic [CLI_W-1:0]    seed_cluster_r;
-  logic                seed_found;
-  logic [CLI_W-1:0]    seed_choice;
-  dsk_part_top_t       seed_row;
-  logic                seed_rows_done;
+  logic          [  CLI_W:0] seed_k_r;
+  logic          [      1:0] seed_step_r;
+  logic          [    N-1:0] seeded_r;
+  logic          [CLI_W-1:0] seed_cluster_r;
+  logic                      seed_found;
+  logic          [CLI_W-1:0] seed_choice;
+  dsk_part_top_t             seed_row;
+  logic                      seed_rows_done;
 
   assign seed_row = top[seed_k_r[CLI_W-1:0]];
 
@@ -598,15 +598,15 @@ module dsk_part
         end
         2'd1: seed_step_r <= 2'd2;
         2'd2: begin
-          seed_place_we_r    <= 1'b1;
-          seed_place_waddr_r <= WADDR_W'(seed_row.row >> NB);
-          seed_place_wdata_r <= place_rdata[0];
+          seed_place_we_r                               <= 1'b1;
+          seed_place_waddr_r                            <= WADDR_W'(seed_row.row >> NB);
+          seed_place_wdata_r                            <= place_rdata[0];
           seed_place_wdata_r[NB'(seed_row.row)].placed  <= 1'b1;
           seed_place_wdata_r[NB'(seed_row.row)].cluster <= CL_W'(seed_cluster_r);
-          seed_load_add[seed_cluster_r] <= seed_row.degree;
-          seed_rows_add[seed_cluster_r] <= ROOM_W'(1);
-          seeded_r[seed_cluster_r]      <= 1'b1;
-          seed_step_r <= 2'd3;
+          seed_load_add[seed_cluster_r]                 <= seed_row.degree;
+          seed_rows_add[seed_cluster_r]                 <= ROOM_W'(1);
+          seeded_r[seed_cluster_r]                      <= 1'b1;
+          seed_step_r                                   <= 2'd3;
         end
         default: begin
           seed_step_r <= 2'd0;
@@ -619,18 +619,18 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Stops at pass boundaries
   // ---------------------------------------------------------------------------
-  logic [7:0]        seed_levels_r;
-  logic [7:0]        ref_passes_r;
-  logic [PCYC_W-1:0] ref_cycles_r;
-  logic [PCYC_W-1:0] level_commits_r;
-  logic [PCYC_W-1:0] round_moves_r;
-  logic [PCYC_W-1:0] row_moves_r;
-  logic [PCYC_W-1:0] key_moves_r;
-  dsk_part_stop_e    stop_r;
-  logic              late_stop;
-  dsk_part_stop_e    late_code;
-  dsk_part_stop_e    ref_code;
-  logic              ref_go;
+  logic           [       7:0] seed_levels_r;
+  logic           [       7:0] ref_passes_r;
+  logic           [PCYC_W-1:0] ref_cycles_r;
+  logic           [PCYC_W-1:0] level_commits_r;
+  logic           [PCYC_W-1:0] round_moves_r;
+  logic           [PCYC_W-1:0] row_moves_r;
+  logic           [PCYC_W-1:0] key_moves_r;
+  dsk_part_stop_e              stop_r;
+  logic                        late_stop;
+  dsk_part_stop_e              late_code;
+  dsk_part_stop_e              ref_code;
+  logic                        ref_go;
 
   always_comb begin
     late_stop = 1'b0;
@@ -656,7 +656,7 @@ module dsk_part
     passes_now = ref_passes_r + 8'((pass_done && ((phase_r == PH_REF_KEY)
                                                   || (phase_r == PH_REF_ROW))) ? 1 : 0);
     round_edge = !passes_now[0];
-    ref_code   = STOP_NONE;
+    ref_code = STOP_NONE;
     if (32'(ref_cycles_r) >= 32'(budget_r)) begin
       ref_code = STOP_BUDGET;
     end else if (round_edge && (passes_now != '0) && (round_moves_r == '0)) begin
@@ -793,16 +793,15 @@ module dsk_part
       pass_len_r      <= '0;
     end else begin
       unique case (phase_r)
-        PH_BUILD:   stat_r.build_cycles   <= stat_r.build_cycles + 1'b1;
+        PH_BUILD: stat_r.build_cycles <= stat_r.build_cycles + 1'b1;
         PH_SCATTER: stat_r.scatter_cycles <= stat_r.scatter_cycles + 1'b1;
-        PH_SEED_ROWS, PH_SEED_KEY, PH_SEED_ROW:
-        stat_r.seed_cycles <= stat_r.seed_cycles + 1'b1;
-        PH_LEFT:    stat_r.left_cycles    <= stat_r.left_cycles + 1'b1;
+        PH_SEED_ROWS, PH_SEED_KEY, PH_SEED_ROW: stat_r.seed_cycles <= stat_r.seed_cycles + 1'b1;
+        PH_LEFT: stat_r.left_cycles <= stat_r.left_cycles + 1'b1;
         PH_REF_KEY, PH_REF_ROW: begin
           stat_r.refine_cycles <= stat_r.refine_cycles + 1'b1;
           ref_cycles_r         <= ref_cycles_r + 1'b1;
         end
-        PH_OUT:     stat_r.out_cycles     <= stat_r.out_cycles + 1'b1;
+        PH_OUT: stat_r.out_cycles <= stat_r.out_cycles + 1'b1;
         default: ;
       endcase
 
@@ -903,11 +902,12 @@ module dsk_part
   // Assertions
   // ---------------------------------------------------------------------------
   a_pass_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    pass_start |-> !pass_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pass_start |-> !pass_busy);
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(o_out)));
+    (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+      o_out
+  )));
   a_win_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     win_take |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)

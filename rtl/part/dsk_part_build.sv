@@ -17,46 +17,46 @@ module dsk_part_build
     input logic i_flush,
 
     // window
-    input logic             i_build_start,
-    input logic             i_scatter_start,
-    input logic [CNT_W-1:0] i_nnz,
-    input logic [CNT_W-1:0] i_nrows,
-    input logic [CNT_W-1:0] i_nkeys,
-    input logic             i_has_prev,
-    output logic            o_build_done,
-    output logic            o_scatter_done,
+    input  logic             i_build_start,
+    input  logic             i_scatter_start,
+    input  logic [CNT_W-1:0] i_nnz,
+    input  logic [CNT_W-1:0] i_nrows,
+    input  logic [CNT_W-1:0] i_nkeys,
+    input  logic             i_has_prev,
+    output logic             o_build_done,
+    output logic             o_scatter_done,
 
     // copy reads
-    output logic                                       o_row_rd_en,
-    output logic          [       WADDR_W-1:0]         o_row_rd_addr,
-    input  dsk_part_row_t [N_CLUSTERS-1:0]             i_row_rd_data,
-    output logic                                       o_key_rd_en,
-    output logic          [       WADDR_W-1:0]         o_key_rd_addr,
+    output logic                                      o_row_rd_en,
+    output logic          [   WADDR_W-1:0]            o_row_rd_addr,
+    input  dsk_part_row_t [N_CLUSTERS-1:0]            i_row_rd_data,
+    output logic                                      o_key_rd_en,
+    output logic          [   WADDR_W-1:0]            o_key_rd_addr,
     input  logic          [N_CLUSTERS-1:0][CNT_W-1:0] i_key_rd_data,
-    output logic                                       o_rec_rd_en,
-    output logic          [       WADDR_W-1:0]         o_rec_rd_addr,
-    input  dsk_part_rec_t [N_CLUSTERS-1:0]             i_rec_rd_data,
+    output logic                                      o_rec_rd_en,
+    output logic          [   WADDR_W-1:0]            o_rec_rd_addr,
+    input  dsk_part_rec_t [N_CLUSTERS-1:0]            i_rec_rd_data,
 
     // assignment table of the previous window
-    output logic                                       o_asg_rd_en,
-    output logic          [ID_W-1:0]                   o_asg_rd_row,
-    input  logic          [N_CLUSTERS-1:0][CL_W-1:0]  i_asg_rd_data,
+    output logic                            o_asg_rd_en,
+    output logic [      ID_W-1:0]           o_asg_rd_row,
+    input  logic [N_CLUSTERS-1:0][CL_W-1:0] i_asg_rd_data,
 
     // row load
-    output logic                                        o_place_we,
-    output logic            [        WADDR_W-1:0]       o_place_waddr,
-    output dsk_part_place_t [N_CLUSTERS-1:0]            o_place_wdata,
+    output logic                                         o_place_we,
+    output logic            [   WADDR_W-1:0]             o_place_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0]             o_place_wdata,
     output logic            [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
     output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
-    output dsk_part_top_t   [N_CLUSTERS-1:0]            o_top,
+    output dsk_part_top_t   [N_CLUSTERS-1:0]             o_top,
 
     // runs for the passes
-    input  logic                                  i_row_run_rd_en,
-    input  logic          [       WADDR_W-1:0]    i_row_run_rd_addr,
-    output dsk_part_run_t [N_CLUSTERS-1:0]        o_row_run_rd_data,
-    input  logic                                  i_key_run_rd_en,
-    input  logic          [       WADDR_W-1:0]    i_key_run_rd_addr,
-    output dsk_part_run_t [N_CLUSTERS-1:0]        o_key_run_rd_data
+    input  logic                           i_row_run_rd_en,
+    input  logic          [   WADDR_W-1:0] i_row_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0] o_row_run_rd_data,
+    input  logic                           i_key_run_rd_en,
+    input  logic          [   WADDR_W-1:0] i_key_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0] o_key_run_rd_data
 );
 
   localparam int unsigned N = N_CLUSTERS;
@@ -68,14 +68,14 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Key stream: degrees into key starts, one word per cycle
   // ---------------------------------------------------------------------------
-  logic                          key_active_r;
-  logic [     CNT_W-1:0]         key_issue_r;
-  logic                          key_data_r;
-  logic [   WADDR_W-1:0]         key_data_word_r;
-  logic [     CNT_W-1:0]         key_base_r;
-  logic [N-1:0]                  key_start_we;
-  logic [N-1:0][ID_W-1:0]        key_start_wdata;
-  logic [     CNT_W-1:0]         key_sum;
+  logic                         key_active_r;
+  logic [  CNT_W-1:0]           key_issue_r;
+  logic                         key_data_r;
+  logic [WADDR_W-1:0]           key_data_word_r;
+  logic [  CNT_W-1:0]           key_base_r;
+  logic [      N-1:0]           key_start_we;
+  logic [      N-1:0][ID_W-1:0] key_start_wdata;
+  logic [  CNT_W-1:0]           key_sum;
 
   assign o_key_rd_en   = key_active_r && (key_issue_r < words_of(i_nkeys));
   assign o_key_rd_addr = WADDR_W'(key_issue_r);
@@ -123,25 +123,26 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Row stream: word read, carried-row lookups, then the load of the word
   // ---------------------------------------------------------------------------
-  logic                        row_active_r;
-  logic [     CNT_W-1:0]       row_issue_r;
-  logic                        row_data_r;
-  logic                        hold_valid_r;
-  logic [   WADDR_W-1:0]       hold_word_r;
-  dsk_part_row_t [N-1:0]       hold_row_r;
-  logic [N-1:0]                hold_in_r;
-  logic [N-1:0]                hold_todo_r;
-  logic                        look_out_r;
-  logic [NB-1:0]               look_slot_r;
-  logic [NB-1:0]               look_sub_r;
-  logic [N-1:0][CL_W-1:0]      hold_aff_r;
-  logic                        hold_done;
-  logic [NB-1:0]               look_slot;
-  logic [     CNT_W-1:0]       row_base_r;
+  logic                                  row_active_r;
+  logic          [  CNT_W-1:0]           row_issue_r;
+  logic                                  row_data_r;
+  logic                                  hold_valid_r;
+  logic          [WADDR_W-1:0]           hold_word_r;
+  dsk_part_row_t [      N-1:0]           hold_row_r;
+  logic          [      N-1:0]           hold_in_r;
+  logic          [      N-1:0]           hold_todo_r;
+  logic                                  look_out_r;
+  logic          [     NB-1:0]           look_slot_r;
+  logic          [     NB-1:0]           look_sub_r;
+  logic          [      N-1:0][CL_W-1:0] hold_aff_r;
+  logic                                  hold_done;
+  logic          [     NB-1:0]           look_slot;
+  logic          [  CNT_W-1:0]           row_base_r;
 
   assign hold_done = hold_valid_r && (hold_todo_r == '0) && !look_out_r;
-  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(i_nrows)) && !row_data_r
-                       && (!hold_valid_r || hold_done);
+  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(
+      i_nrows
+  )) && !row_data_r && (!hold_valid_r || hold_done);
   assign o_row_rd_addr = WADDR_W'(row_issue_r);
 
   always_comb begin
@@ -190,7 +191,7 @@ module dsk_part_build
     if (row_data_r) begin
       hold_row_r <= i_row_rd_data;
       for (int s = 0; s < int'(N); s++) begin
-        hold_in_r[s]   <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
+        hold_in_r[s] <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
         hold_todo_r[s] <= ((32'(hold_word_r) * N + s) < 32'(i_nrows)) && i_has_prev
                           && i_row_rd_data[s].carry;
       end
@@ -209,12 +210,12 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Load of a finished word: placement, loads, row starts, top rows
   // ---------------------------------------------------------------------------
-  dsk_part_place_t [N-1:0]             place_word;
-  logic            [N-1:0][LOAD_W-1:0] load_add;
-  logic            [N-1:0][ROOM_W-1:0] rows_add;
-  logic            [N-1:0][ID_W-1:0]   row_start;
-  logic            [     CNT_W-1:0]    row_sum;
-  logic                                carried;
+  dsk_part_place_t [    N-1:0]             place_word;
+  logic            [    N-1:0][LOAD_W-1:0] load_add;
+  logic            [    N-1:0][ROOM_W-1:0] rows_add;
+  logic            [    N-1:0][  ID_W-1:0] row_start;
+  logic            [CNT_W-1:0]             row_sum;
+  logic                                    carried;
 
   always_comb begin
     place_word = '0;
@@ -259,7 +260,7 @@ module dsk_part_build
 
   always_comb begin
     for (int e = 0; e < int'(N); e++) begin
-      cand[e] = top_r[e];
+      cand[e]           = top_r[e];
       cand[N+e].valid   = hold_in_r[e];
       cand[N+e].row     = ID_W'(32'(hold_word_r) * N + e);
       cand[N+e].degree  = hold_row_r[e].degree;
@@ -284,9 +285,9 @@ module dsk_part_build
     end
   end
 
-  logic [N-1:0]            row_start_we_r;
-  logic [WADDR_W-1:0]      row_start_waddr_r;
-  logic [N-1:0][ID_W-1:0]  row_start_wdata_r;
+  logic [      N-1:0]           row_start_we_r;
+  logic [WADDR_W-1:0]           row_start_waddr_r;
+  logic [      N-1:0][ID_W-1:0] row_start_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -323,22 +324,23 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Scatter: record words into both runs
   // ---------------------------------------------------------------------------
-  logic                   scat_active_r;
-  logic [     CNT_W-1:0]  rec_issue_r;
-  logic                   rec_data_r;
-  logic [   WADDR_W-1:0]  rec_data_word_r;
-  logic [N-1:0]           rec_lane_valid;
-  logic [N-1:0][ID_W-1:0] rec_row;
-  logic [N-1:0][ID_W-1:0] rec_key;
-  logic [N-1:0][ID_W-1:0] rec_row_rank;
-  logic [N-1:0][ID_W-1:0] rec_key_rank;
-  logic                   row_take_next;
-  logic                   key_take_next;
-  logic                   row_scat_idle;
-  logic                   key_scat_idle;
+  logic                         scat_active_r;
+  logic [  CNT_W-1:0]           rec_issue_r;
+  logic                         rec_data_r;
+  logic [WADDR_W-1:0]           rec_data_word_r;
+  logic [      N-1:0]           rec_lane_valid;
+  logic [      N-1:0][ID_W-1:0] rec_row;
+  logic [      N-1:0][ID_W-1:0] rec_key;
+  logic [      N-1:0][ID_W-1:0] rec_row_rank;
+  logic [      N-1:0][ID_W-1:0] rec_key_rank;
+  logic                         row_take_next;
+  logic                         key_take_next;
+  logic                         row_scat_idle;
+  logic                         key_scat_idle;
 
-  assign o_rec_rd_en   = scat_active_r && (rec_issue_r < words_of(i_nnz))
-                         && row_take_next && key_take_next;
+  assign o_rec_rd_en = scat_active_r && (rec_issue_r < words_of(
+      i_nnz
+  )) && row_take_next && key_take_next;
   assign o_rec_rd_addr = WADDR_W'(rec_issue_r);
 
   always_comb begin
@@ -358,8 +360,9 @@ module dsk_part_build
     end else begin
       if (i_scatter_start) begin
         scat_active_r <= 1'b1;
-      end else if ((rec_issue_r >= words_of(i_nnz)) && !rec_data_r && row_scat_idle
-                   && key_scat_idle) begin
+      end else if ((rec_issue_r >= words_of(
+              i_nnz
+          )) && !rec_data_r && row_scat_idle && key_scat_idle) begin
         scat_active_r <= 1'b0;
       end
       rec_data_r <= o_rec_rd_en;
@@ -429,8 +432,9 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   a_row_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (row_active_r && !i_build_start && (row_issue_r >= words_of(i_nrows)) && !row_data_r
-     && !hold_valid_r) |-> (row_base_r == i_nnz));
+    (row_active_r && !i_build_start && (row_issue_r >= words_of(
+      i_nrows
+  )) && !row_data_r && !hold_valid_r) |-> (row_base_r == i_nnz));
   a_key_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (key_active_r && !i_build_start && !o_key_rd_en && !key_data_r) |-> (key_base_r == i_nnz));

@@ -27,16 +27,16 @@ module dsk_part_fill
     input  logic [ CL_W-1:0] i_res_rd_cluster,
 
     // reads of the buffer being partitioned
-    input  logic                                 i_rd_buf,
-    input  logic                                 i_row_rd_en,
-    input  logic          [       WADDR_W-1:0]   i_row_rd_addr,
-    output dsk_part_row_t [N_CLUSTERS-1:0]       o_row_rd_data,
-    input  logic                                 i_key_rd_en,
-    input  logic          [       WADDR_W-1:0]   i_key_rd_addr,
+    input  logic                                      i_rd_buf,
+    input  logic                                      i_row_rd_en,
+    input  logic          [   WADDR_W-1:0]            i_row_rd_addr,
+    output dsk_part_row_t [N_CLUSTERS-1:0]            o_row_rd_data,
+    input  logic                                      i_key_rd_en,
+    input  logic          [   WADDR_W-1:0]            i_key_rd_addr,
     output logic          [N_CLUSTERS-1:0][CNT_W-1:0] o_key_rd_data,
-    input  logic                                 i_rec_rd_en,
-    input  logic          [       WADDR_W-1:0]   i_rec_rd_addr,
-    output dsk_part_rec_t [N_CLUSTERS-1:0]       o_rec_rd_data,
+    input  logic                                      i_rec_rd_en,
+    input  logic          [   WADDR_W-1:0]            i_rec_rd_addr,
+    output dsk_part_rec_t [N_CLUSTERS-1:0]            o_rec_rd_data,
 
     // records of each buffer still on their way into the arrays
     output logic [1:0] o_pending
@@ -53,14 +53,14 @@ module dsk_part_fill
   // ---------------------------------------------------------------------------
   // Tap stages: directory lookup, word reads, word writes
   // ---------------------------------------------------------------------------
-  logic     s1_valid_r;
-  logic     s2_valid_r;
-  logic     s3_valid_r;
-  dsk_tap_t s1_tap_r;
-  dsk_tap_t s2_tap_r;
-  dsk_tap_t s3_tap_r;
-  logic     s3_hit_r;
-  logic [CL_W-1:0] s3_cluster_r;
+  logic                s1_valid_r;
+  logic                s2_valid_r;
+  logic                s3_valid_r;
+  dsk_tap_t            s1_tap_r;
+  dsk_tap_t            s2_tap_r;
+  dsk_tap_t            s3_tap_r;
+  logic                s3_hit_r;
+  logic     [CL_W-1:0] s3_cluster_r;
 
   assign o_res_rd_en   = i_tap_valid && !i_tap.row_link && !i_tap.carry && !i_stop;
   assign o_res_rd_okey = i_tap.okey;
@@ -103,35 +103,35 @@ module dsk_part_fill
   // ---------------------------------------------------------------------------
   // Row and key words, read-modify-write with one-deep forwarding
   // ---------------------------------------------------------------------------
-  logic      [1:0]             row_re;
-  logic      [1:0][WADDR_W-1:0] row_raddr;
-  row_word_t [1:0]             row_rdata;
-  logic      [1:0]             row_we;
-  logic      [1:0]             key_re;
-  logic      [1:0][WADDR_W-1:0] key_raddr;
-  key_word_t [1:0]             key_rdata;
-  logic      [1:0]             key_we;
-  logic      [1:0]             rec_we;
+  logic      [        1:0]              row_re;
+  logic      [        1:0][WADDR_W-1:0] row_raddr;
+  row_word_t [        1:0]              row_rdata;
+  logic      [        1:0]              row_we;
+  logic      [        1:0]              key_re;
+  logic      [        1:0][WADDR_W-1:0] key_raddr;
+  key_word_t [        1:0]              key_rdata;
+  logic      [        1:0]              key_we;
+  logic      [        1:0]              rec_we;
 
-  logic      [WADDR_W-1:0]     s3_row_word;
-  logic      [WADDR_W-1:0]     s3_key_word;
-  logic      [NB-1:0]          s3_row_slot;
-  logic      [NB-1:0]          s3_key_slot;
-  row_word_t                   row_old;
-  key_word_t                   key_old;
-  row_word_t                   row_new;
-  key_word_t                   key_new;
-  rec_word_t                   rec_new;
-  rec_word_t                   rec_asm_r;
+  logic      [WADDR_W-1:0]              s3_row_word;
+  logic      [WADDR_W-1:0]              s3_key_word;
+  logic      [     NB-1:0]              s3_row_slot;
+  logic      [     NB-1:0]              s3_key_slot;
+  row_word_t                            row_old;
+  key_word_t                            key_old;
+  row_word_t                            row_new;
+  key_word_t                            key_new;
+  rec_word_t                            rec_new;
+  rec_word_t                            rec_asm_r;
 
-  logic                        last_row_valid_r;
-  logic                        last_row_buf_r;
-  logic      [WADDR_W-1:0]     last_row_word_r;
-  row_word_t                   last_row_data_r;
-  logic                        last_key_valid_r;
-  logic                        last_key_buf_r;
-  logic      [WADDR_W-1:0]     last_key_word_r;
-  key_word_t                   last_key_data_r;
+  logic                                 last_row_valid_r;
+  logic                                 last_row_buf_r;
+  logic      [WADDR_W-1:0]              last_row_word_r;
+  row_word_t                            last_row_data_r;
+  logic                                 last_key_valid_r;
+  logic                                 last_key_buf_r;
+  logic      [WADDR_W-1:0]              last_key_word_r;
+  key_word_t                            last_key_data_r;
 
   assign s3_row_word = WADDR_W'(s3_tap_r.row_id >> NB);
   assign s3_key_word = WADDR_W'(s3_tap_r.key_id >> NB);
@@ -192,12 +192,11 @@ module dsk_part_fill
     if (NB'(s3_tap_r.index) == '0) begin
       rec_new = '0;
     end
-    rec_new[NB'(s3_tap_r.index)].row      = s3_tap_r.row_id;
-    rec_new[NB'(s3_tap_r.index)].key      = s3_tap_r.key_id;
+    rec_new[NB'(s3_tap_r.index)].row = s3_tap_r.row_id;
+    rec_new[NB'(s3_tap_r.index)].key = s3_tap_r.key_id;
     rec_new[NB'(s3_tap_r.index)].row_rank = s3_tap_r.row_link
                                             ? ID_W'(row_old[s3_row_slot].degree) : '0;
-    rec_new[NB'(s3_tap_r.index)].key_rank = s3_tap_r.key_link
-                                            ? ID_W'(key_old[s3_key_slot]) : '0;
+    rec_new[NB'(s3_tap_r.index)].key_rank = s3_tap_r.key_link ? ID_W'(key_old[s3_key_slot]) : '0;
   end
 
   always_ff @(posedge i_clk) begin

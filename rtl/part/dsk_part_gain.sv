@@ -12,28 +12,28 @@ module dsk_part_gain
     input logic i_clk,
 
     // settings of the pass
-    input dsk_part_pass_e            i_kind,
-    input logic           [EW_W-1:0] i_ew,
-    input logic           [    15:0] i_lambda,
-    input logic           [    15:0] i_move_cost,
-    input logic           [CAP_W-1:0] i_limit,
-    input logic           [CNT_W-1:0] i_hub,
-    input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
+    input dsk_part_pass_e                              i_kind,
+    input logic           [      EW_W-1:0]             i_ew,
+    input logic           [          15:0]             i_lambda,
+    input logic           [          15:0]             i_move_cost,
+    input logic           [     CAP_W-1:0]             i_limit,
+    input logic           [     CNT_W-1:0]             i_hub,
+    input logic           [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
 
     // lagged cluster state
     input logic [N_CLUSTERS-1:0][LOAD_W-1:0] i_load,
     input logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
 
     // vertex whose entries ended in this group
-    input logic                                   i_end,
+    input logic                                        i_end,
     input logic            [N_CLUSTERS-1:0][CNT_W-1:0] i_hist,
-    input logic            [CNT_W-1:0]            i_degree,
-    input dsk_part_place_t                        i_place,
-    input dsk_part_home_t                         i_home,
+    input logic            [     CNT_W-1:0]            i_degree,
+    input dsk_part_place_t                             i_place,
+    input dsk_part_home_t                              i_home,
 
     // decision, five cycles later, with the lagged L_t - L_i + D of its target
     output logic                      o_cand,
-    output logic [CLI_W-1:0]          o_target,
+    output logic        [  CLI_W-1:0] o_target,
     output logic signed [DELTA_W-1:0] o_delta
 );
 
@@ -48,26 +48,26 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   // Stage A: differences, fit and move-cost sign against the lagged state
   // ---------------------------------------------------------------------------
-  logic        [N-1:0]                      fit;
-  logic        [N-1:0]                      cost_plus;
-  logic        [N-1:0]                      cost_minus;
-  logic signed [N-1:0][HDIFF_W-1:0]         hdiff;
-  logic signed [N-1:0][DELTA_W-1:0]         delta;
-  logic        [CNT_W-1:0]                  hist_own;
-  logic        [LOAD_W-1:0]                 load_own;
+  logic        [     N-1:0]              fit;
+  logic        [     N-1:0]              cost_plus;
+  logic        [     N-1:0]              cost_minus;
+  logic signed [     N-1:0][HDIFF_W-1:0] hdiff;
+  logic signed [     N-1:0][DELTA_W-1:0] delta;
+  logic        [ CNT_W-1:0]              hist_own;
+  logic        [LOAD_W-1:0]              load_own;
 
-  logic        a_end_r;
-  logic        a_row_r;
-  logic        a_refine_r;
-  logic        a_key_ok_r;
-  logic        [N-1:0]                      a_fit_r;
-  logic        [N-1:0]                      a_plus_r;
-  logic        [N-1:0]                      a_minus_r;
-  logic signed [N-1:0][HDIFF_W-1:0]         a_hdiff_r;
-  logic signed [N-1:0][DELTA_W-1:0]         a_delta_r;
-  logic        [N-1:0][CNT_W-1:0]           a_hist_r;
-  logic        [CNT_W-1:0]                  a_degree_r;
-  logic        [CNT_W-1:0]                  a_own_r;
+  logic                                  a_end_r;
+  logic                                  a_row_r;
+  logic                                  a_refine_r;
+  logic                                  a_key_ok_r;
+  logic        [     N-1:0]              a_fit_r;
+  logic        [     N-1:0]              a_plus_r;
+  logic        [     N-1:0]              a_minus_r;
+  logic signed [     N-1:0][HDIFF_W-1:0] a_hdiff_r;
+  logic signed [     N-1:0][DELTA_W-1:0] a_delta_r;
+  logic        [     N-1:0][  CNT_W-1:0] a_hist_r;
+  logic        [ CNT_W-1:0]              a_degree_r;
+  logic        [ CNT_W-1:0]              a_own_r;
 
   always_comb begin
     hist_own = '0;
@@ -101,8 +101,7 @@ module dsk_part_gain
                         && (CLI_W'(i_place.aff) != CLI_W'(i_place.cluster));
       end
       hdiff[j] = $signed({1'b0, i_hist[j]}) - $signed({1'b0, hist_own});
-      delta[j] = $signed({2'b0, i_load[j]}) - $signed({2'b0, load_own})
-                 + $signed({2'b0, i_degree});
+      delta[j] = $signed({2'b0, i_load[j]}) - $signed({2'b0, load_own}) + $signed({2'b0, i_degree});
     end
   end
 
@@ -124,18 +123,18 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   // Stage B: edge term and degree product
   // ---------------------------------------------------------------------------
-  logic        b_end_r;
-  logic        b_row_r;
-  logic        b_refine_r;
-  logic        b_key_ok_r;
-  logic        [N-1:0]              b_fit_r;
-  logic        [N-1:0]              b_plus_r;
-  logic        [N-1:0]              b_minus_r;
-  logic signed [N-1:0][EWH_W-1:0]   b_edge_r;
-  logic signed [N-1:0][DPROD_W-1:0] b_prod_r;
-  logic signed [N-1:0][DELTA_W-1:0] b_delta_r;
-  logic        [N-1:0][CNT_W-1:0]   b_hist_r;
-  logic        [CNT_W-1:0]          b_own_r;
+  logic                                 b_end_r;
+  logic                                 b_row_r;
+  logic                                 b_refine_r;
+  logic                                 b_key_ok_r;
+  logic        [    N-1:0]              b_fit_r;
+  logic        [    N-1:0]              b_plus_r;
+  logic        [    N-1:0]              b_minus_r;
+  logic signed [    N-1:0][  EWH_W-1:0] b_edge_r;
+  logic signed [    N-1:0][DPROD_W-1:0] b_prod_r;
+  logic signed [    N-1:0][DELTA_W-1:0] b_delta_r;
+  logic        [    N-1:0][  CNT_W-1:0] b_hist_r;
+  logic        [CNT_W-1:0]              b_own_r;
 
   always_ff @(posedge i_clk) begin
     b_end_r    <= a_end_r;
@@ -157,18 +156,18 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   // Stage C: balance product
   // ---------------------------------------------------------------------------
-  logic        c_end_r;
-  logic        c_row_r;
-  logic        c_refine_r;
-  logic        c_key_ok_r;
-  logic        [N-1:0]              c_fit_r;
-  logic        [N-1:0]              c_plus_r;
-  logic        [N-1:0]              c_minus_r;
-  logic signed [N-1:0][EWH_W-1:0]   c_edge_r;
-  logic signed [N-1:0][BAL_W-2:0]   c_bal_r;
-  logic signed [N-1:0][DELTA_W-1:0] c_delta_r;
-  logic        [N-1:0][CNT_W-1:0]   c_hist_r;
-  logic        [CNT_W-1:0]          c_own_r;
+  logic                                 c_end_r;
+  logic                                 c_row_r;
+  logic                                 c_refine_r;
+  logic                                 c_key_ok_r;
+  logic        [    N-1:0]              c_fit_r;
+  logic        [    N-1:0]              c_plus_r;
+  logic        [    N-1:0]              c_minus_r;
+  logic signed [    N-1:0][  EWH_W-1:0] c_edge_r;
+  logic signed [    N-1:0][  BAL_W-2:0] c_bal_r;
+  logic signed [    N-1:0][DELTA_W-1:0] c_delta_r;
+  logic        [    N-1:0][  CNT_W-1:0] c_hist_r;
+  logic        [CNT_W-1:0]              c_own_r;
 
   always_ff @(posedge i_clk) begin
     c_end_r    <= b_end_r;
@@ -191,14 +190,14 @@ module dsk_part_gain
   // Stage E: effective gain, or the count that a seed level and a key pass
   // maximize
   // ---------------------------------------------------------------------------
-  logic        e_end_r;
-  logic        e_row_r;
-  logic        e_refine_r;
-  logic        e_key_ok_r;
-  logic        [N-1:0]            e_fit_r;
-  logic signed [N-1:0][EFF_W-1:0] e_eff_r;
-  logic        [CNT_W-1:0]        e_own_r;
-  logic signed [N-1:0][DELTA_W-1:0] e_delta_r;
+  logic                                 e_end_r;
+  logic                                 e_row_r;
+  logic                                 e_refine_r;
+  logic                                 e_key_ok_r;
+  logic        [    N-1:0]              e_fit_r;
+  logic signed [    N-1:0][  EFF_W-1:0] e_eff_r;
+  logic        [CNT_W-1:0]              e_own_r;
+  logic signed [    N-1:0][DELTA_W-1:0] e_delta_r;
 
   always_ff @(posedge i_clk) begin
     e_end_r    <= c_end_r;
@@ -210,9 +209,9 @@ module dsk_part_gain
     e_delta_r  <= c_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       if (c_row_r && c_refine_r) begin
-        e_eff_r[j] <= EFF_W'($signed(c_edge_r[j])) - (EFF_W'($signed(c_bal_r[j])) <<< 1)
-                      - (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0)
-                      + (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
+        e_eff_r[j] <= EFF_W'($signed(c_edge_r[j])) - (EFF_W'($signed(c_bal_r[j])) <<< 1) -
+            (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0) +
+            (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
       end else begin
         e_eff_r[j] <= EFF_W'($signed({1'b0, c_hist_r[j]}));
       end
@@ -224,13 +223,13 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   localparam int unsigned LEAVES = 1 << CLI_W;
 
-  logic [CLI_W:0][LEAVES-1:0]                   node_valid;
-  logic [CLI_W:0][LEAVES-1:0][CLI_W-1:0]        node_index;
-  logic signed [CLI_W:0][LEAVES-1:0][EFF_W-1:0] node_eff;
-  logic                                         best_valid;
-  logic [CLI_W-1:0]                             best_index;
-  logic signed [EFF_W-1:0]                      best_eff;
-  logic                                         cand;
+  logic        [  CLI_W:0][LEAVES-1:0]            node_valid;
+  logic        [  CLI_W:0][LEAVES-1:0][CLI_W-1:0] node_index;
+  logic signed [  CLI_W:0][LEAVES-1:0][EFF_W-1:0] node_eff;
+  logic                                           best_valid;
+  logic        [CLI_W-1:0]                        best_index;
+  logic signed [EFF_W-1:0]                        best_eff;
+  logic                                           cand;
 
   always_comb begin
     node_valid = '0;
@@ -243,8 +242,11 @@ module dsk_part_gain
     end
     for (int l = 0; l < int'(CLI_W); l++) begin
       for (int n = 0; n < int'(LEAVES >> (l + 1)); n++) begin
-        if (node_valid[l][2*n] && (!node_valid[l][2*n+1]
-                                   || ($signed(node_eff[l][2*n]) >= $signed(node_eff[l][2*n+1])))) begin
+        if (node_valid[l][2*n] && (!node_valid[l][2*n+1] || ($signed(
+                node_eff[l][2*n]
+            ) >= $signed(
+                node_eff[l][2*n+1]
+            )))) begin
           node_valid[l+1][n] = 1'b1;
           node_index[l+1][n] = node_index[l][2*n];
           node_eff[l+1][n]   = node_eff[l][2*n];

@@ -13,22 +13,22 @@ module dsk_part_hist
     input logic i_advance,
 
     input logic [N_CLUSTERS-1:0]            i_valid,
-    input logic [N_CLUSTERS-1:0][ID_W-1:0]  i_vertex,
+    input logic [N_CLUSTERS-1:0][ ID_W-1:0] i_vertex,
     input logic [N_CLUSTERS-1:0]            i_label_valid,
     input logic [N_CLUSTERS-1:0][CLI_W-1:0] i_label,
 
     // per lane: counts of its vertex's entries up to and including the lane
     output logic [N_CLUSTERS-1:0][N_CLUSTERS-1:0][CNT_W-1:0] o_hist,
-    output logic [N_CLUSTERS-1:0][CNT_W-1:0]                 o_degree
+    output logic [N_CLUSTERS-1:0][     CNT_W-1:0]            o_degree
 );
 
   localparam int unsigned N = N_CLUSTERS;
 
   // The vertex open at the end of the previous group
-  logic                    carry_valid_r;
-  logic [ID_W-1:0]         carry_vertex_r;
-  logic [N-1:0][CNT_W-1:0] carry_hist_r;
-  logic [CNT_W-1:0]        carry_degree_r;
+  logic                        carry_valid_r;
+  logic [ ID_W-1:0]            carry_vertex_r;
+  logic [    N-1:0][CNT_W-1:0] carry_hist_r;
+  logic [CNT_W-1:0]            carry_degree_r;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin

@@ -18,12 +18,12 @@ module dsk_part_out
     input logic i_flush,
 
     // window
-    input  logic             i_left_start,
-    output logic             o_left_done,
-    input  logic             i_out_start,
-    output logic             o_out_done,
-    input  logic [CNT_W-1:0] i_nrows,
-    input  logic             i_buf,
+    input  logic              i_left_start,
+    output logic              o_left_done,
+    input  logic              i_out_start,
+    output logic              o_out_done,
+    input  logic [ CNT_W-1:0] i_nrows,
+    input  logic              i_buf,
     input  logic [ROOM_W-1:0] i_rows_cap,
 
     // cluster state and the leftover placements
@@ -35,28 +35,28 @@ module dsk_part_out
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
 
     // placement words and row degrees
-    output logic                                  o_place_re,
-    output logic            [       WADDR_W-1:0]  o_place_raddr,
-    input  dsk_part_place_t [N_CLUSTERS-1:0]      i_place_rdata,
-    output logic                                  o_place_we,
-    output logic            [       WADDR_W-1:0]  o_place_waddr,
-    output dsk_part_place_t [N_CLUSTERS-1:0]      o_place_wdata,
-    output logic                                  o_row_rd_en,
-    output logic            [       WADDR_W-1:0]  o_row_rd_addr,
-    input  dsk_part_row_t   [N_CLUSTERS-1:0]      i_row_rd_data,
+    output logic                             o_place_re,
+    output logic            [   WADDR_W-1:0] o_place_raddr,
+    input  dsk_part_place_t [N_CLUSTERS-1:0] i_place_rdata,
+    output logic                             o_place_we,
+    output logic            [   WADDR_W-1:0] o_place_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0] o_place_wdata,
+    output logic                             o_row_rd_en,
+    output logic            [   WADDR_W-1:0] o_row_rd_addr,
+    input  dsk_part_row_t   [N_CLUSTERS-1:0] i_row_rd_data,
 
     // assignment table
-    input  logic                                   i_asg_rd_en,
-    input  logic [ID_W-1:0]                        i_asg_rd_row,
-    output logic [N_CLUSTERS-1:0][CL_W-1:0]        o_asg_rd_data,
+    input  logic                            i_asg_rd_en,
+    input  logic [      ID_W-1:0]           i_asg_rd_row,
+    output logic [N_CLUSTERS-1:0][CL_W-1:0] o_asg_rd_data,
 
     // list lengths and the per-cluster list ports
-    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_listed,
-    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_kept,
-    output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_leaving,
-    input  logic         [N_CLUSTERS-1:0]           i_list_rd_en,
-    input  dsk_list_rd_t [N_CLUSTERS-1:0]           i_list_rd,
-    output logic         [N_CLUSTERS-1:0][ID_W-1:0] o_list_rd_data
+    output logic         [N_CLUSTERS-1:0][ROOM_W-1:0] o_listed,
+    output logic         [N_CLUSTERS-1:0][ROOM_W-1:0] o_kept,
+    output logic         [N_CLUSTERS-1:0][ROOM_W-1:0] o_leaving,
+    input  logic         [N_CLUSTERS-1:0]             i_list_rd_en,
+    input  dsk_list_rd_t [N_CLUSTERS-1:0]             i_list_rd,
+    output logic         [N_CLUSTERS-1:0][  ID_W-1:0] o_list_rd_data
 );
 
   localparam int unsigned N = N_CLUSTERS;
@@ -76,46 +76,45 @@ module dsk_part_out
     M_OTHER
   } mode_e;
 
-  word_state_e state_r;
-  mode_e       mode_r;
-  logic [CNT_W-1:0] word_r;
-  logic [CNT_W-1:0] words;
+  word_state_e             state_r;
+  mode_e                   mode_r;
+  logic        [CNT_W-1:0] word_r;
+  logic        [CNT_W-1:0] words;
 
   assign words = CNT_W'((32'(i_nrows) + N - 1) >> NB);
 
   // ---------------------------------------------------------------------------
   // Word held by the sweep
   // ---------------------------------------------------------------------------
-  dsk_part_place_t [N-1:0]            hold_r;
-  logic            [N-1:0][CNT_W-1:0] degree_r;
-  logic            [N-1:0]            in_r;
-  logic            [N-1:0]            todo_r;
-  logic            [N-1:0]            leave_todo_r;
-  logic                               changed_r;
+  dsk_part_place_t [      N-1:0]            hold_r;
+  logic            [      N-1:0][CNT_W-1:0] degree_r;
+  logic            [      N-1:0]            in_r;
+  logic            [      N-1:0]            todo_r;
+  logic            [      N-1:0]            leave_todo_r;
+  logic                                     changed_r;
 
   // The next word is read in the cycle the current one finishes.
-  logic             word_done;
-  logic             more_words;
-  logic             read_now;
-  logic [CNT_W-1:0] read_word;
+  logic                                     word_done;
+  logic                                     more_words;
+  logic                                     read_now;
+  logic            [WADDR_W-1:0]            read_word;
 
   assign more_words    = (word_r + 1'b1) < words;
-  assign read_now      = (state_r == W_READ)
-                         || (word_done && (more_words || (mode_r == M_KEPT)));
-  assign read_word     = (state_r == W_READ) ? word_r : (more_words ? word_r + 1'b1 : '0);
+  assign read_now      = (state_r == W_READ) || (word_done && (more_words || (mode_r == M_KEPT)));
+  assign read_word     = WADDR_W'((state_r == W_READ) ? word_r : (more_words ? word_r + 1'b1 : '0));
   assign o_place_re    = read_now;
-  assign o_place_raddr = WADDR_W'(read_word);
+  assign o_place_raddr = read_word;
   assign o_row_rd_en   = read_now && (mode_r == M_LEFT);
-  assign o_row_rd_addr = WADDR_W'(read_word);
+  assign o_row_rd_addr = read_word;
 
   // ---------------------------------------------------------------------------
   // Leftover: the k-th unplaced row to the k-th least-loaded eligible cluster
   // ---------------------------------------------------------------------------
-  logic [N-1:0]            eligible;
-  logic [N-1:0][CLI_W:0]   rank;
-  logic [CLI_W:0]          eligible_count;
-  logic [N-1:0]            left_take;
-  logic [N-1:0][CLI_W-1:0] left_target;
+  logic [  N-1:0]            eligible;
+  logic [  N-1:0][  CLI_W:0] rank;
+  logic [CLI_W:0]            eligible_count;
+  logic [  N-1:0]            left_take;
+  logic [  N-1:0][CLI_W-1:0] left_target;
 
   always_comb begin
     logic any_room;
@@ -171,14 +170,14 @@ module dsk_part_out
   // ---------------------------------------------------------------------------
   // Output sweeps: one row-list and one leaving-list write per cluster
   // ---------------------------------------------------------------------------
-  logic [N-1:0]              list_we;
-  logic [N-1:0][ID_W-1:0]    list_row;
-  logic [N-1:0]              leave_we;
-  logic [N-1:0][ID_W-1:0]    leave_row;
-  logic [N-1:0]              list_done;
-  logic [N-1:0]              leave_done;
-  logic [N-1:0][ROOM_W-1:0]  listed_r;
-  logic [N-1:0][ROOM_W-1:0]  leaving_r;
+  logic [N-1:0]             list_we;
+  logic [N-1:0][  ID_W-1:0] list_row;
+  logic [N-1:0]             leave_we;
+  logic [N-1:0][  ID_W-1:0] leave_row;
+  logic [N-1:0]             list_done;
+  logic [N-1:0]             leave_done;
+  logic [N-1:0][ROOM_W-1:0] listed_r;
+  logic [N-1:0][ROOM_W-1:0] leaving_r;
 
   always_comb begin
     list_we    = '0;
@@ -270,15 +269,14 @@ module dsk_part_out
       for (int s = 0; s < int'(N); s++) begin
         logic in_window;
         logic kept;
-        in_window       = (32'(word_r) * N + s) < 32'(i_nrows);
-        kept            = i_place_rdata[s].aff_valid
-                          && (i_place_rdata[s].cluster == i_place_rdata[s].aff);
+        in_window = (32'(word_r) * N + s) < 32'(i_nrows);
+        kept = i_place_rdata[s].aff_valid && (i_place_rdata[s].cluster == i_place_rdata[s].aff);
         in_r[s]         <= in_window;
         degree_r[s]     <= i_row_rd_data[s].degree;
         leave_todo_r[s] <= 1'b0;
         unique case (mode_r)
-          M_LEFT:  todo_r[s] <= in_window && !i_place_rdata[s].placed;
-          M_KEPT:  todo_r[s] <= in_window && kept;
+          M_LEFT: todo_r[s] <= in_window && !i_place_rdata[s].placed;
+          M_KEPT: todo_r[s] <= in_window && kept;
           default: begin
             todo_r[s]       <= in_window && !kept;
             leave_todo_r[s] <= in_window && i_place_rdata[s].aff_valid && !kept;

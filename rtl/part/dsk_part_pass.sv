@@ -18,17 +18,17 @@ module dsk_part_pass
     input logic i_flush,
 
     // pass
-    input  logic                                   i_start,
-    input  dsk_part_pass_e                         i_kind,
-    input  logic           [CNT_W-1:0]             i_nnz,
-    input  logic           [EW_W-1:0]              i_ew,
-    input  logic           [15:0]                  i_lambda,
-    input  logic           [15:0]                  i_move_cost,
-    input  logic           [CAP_W-1:0]             i_limit,
-    input  logic           [CNT_W-1:0]             i_hub,
-    input  logic [N_CLUSTERS-1:0][ROOM_W-1:0]      i_room,
-    output logic                                   o_busy,
-    output logic                                   o_done,
+    input  logic                                        i_start,
+    input  dsk_part_pass_e                              i_kind,
+    input  logic           [     CNT_W-1:0]             i_nnz,
+    input  logic           [      EW_W-1:0]             i_ew,
+    input  logic           [          15:0]             i_lambda,
+    input  logic           [          15:0]             i_move_cost,
+    input  logic           [     CAP_W-1:0]             i_limit,
+    input  logic           [     CNT_W-1:0]             i_hub,
+    input  logic           [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
+    output logic                                        o_busy,
+    output logic                                        o_done,
 
     // cluster state and its changes
     input  logic [N_CLUSTERS-1:0][LOAD_W-1:0] i_load,
@@ -39,23 +39,23 @@ module dsk_part_pass
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_sub,
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_add,
     output logic [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_sub,
-    output logic [CLI_W:0]                    o_commits,
+    output logic [       CLI_W:0]             o_commits,
 
     // runs
-    output logic                                 o_run_rd_en,
-    output logic          [        WADDR_W-1:0]  o_run_rd_addr,
-    input  dsk_part_run_t [N_CLUSTERS-1:0]       i_run_rd_data,
+    output logic                           o_run_rd_en,
+    output logic          [   WADDR_W-1:0] o_run_rd_addr,
+    input  dsk_part_run_t [N_CLUSTERS-1:0] i_run_rd_data,
 
     // tables
     output logic            [N_CLUSTERS-1:0]                 o_place_re,
-    output logic            [N_CLUSTERS-1:0][WADDR_W-1:0]    o_place_raddr,
+    output logic            [N_CLUSTERS-1:0][   WADDR_W-1:0] o_place_raddr,
     input  dsk_part_place_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_place_rdata,
     output logic            [N_CLUSTERS-1:0]                 o_home_re,
-    output logic            [N_CLUSTERS-1:0][WADDR_W-1:0]    o_home_raddr,
+    output logic            [N_CLUSTERS-1:0][   WADDR_W-1:0] o_home_raddr,
     input  dsk_part_home_t  [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_home_rdata,
     output logic                                             o_place_we,
     output logic                                             o_home_we,
-    output logic            [WADDR_W-1:0]                    o_waddr,
+    output logic            [   WADDR_W-1:0]                 o_waddr,
     output dsk_part_place_t [N_CLUSTERS-1:0]                 o_place_wdata,
     output dsk_part_home_t  [N_CLUSTERS-1:0]                 o_home_wdata
 );
@@ -69,15 +69,15 @@ module dsk_part_pass
     logic [ID_W-1:0] vertex;
   } lane_t;
 
-  logic           row_kind_r;
-  logic           refine_r;
-  dsk_part_pass_e kind_r;
-  logic [CNT_W-1:0] groups;
-  logic [CNT_W-1:0] issue_r;
-  logic             issuing_r;
-  logic             flush_wr_r;
-  logic [DEPTH-1:0] pipe_r;
-  logic [DEPTH-1:0] pipe_last_r;
+  logic                       row_kind_r;
+  logic                       refine_r;
+  dsk_part_pass_e             kind_r;
+  logic           [CNT_W-1:0] groups;
+  logic           [CNT_W-1:0] issue_r;
+  logic                       issuing_r;
+  logic                       flush_wr_r;
+  logic           [DEPTH-1:0] pipe_r;
+  logic           [DEPTH-1:0] pipe_last_r;
 
   assign groups = CNT_W'((32'(i_nnz) + N - 1) >> NB);
 
@@ -122,11 +122,11 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   // Stage 1: run entries, label and own-vertex reads
   // ---------------------------------------------------------------------------
-  logic [CNT_W-1:0]       group1_r;
-  lane_t [N-1:0]          lane1;
-  lane_t [N-1:0]          lane2_r;
-  logic [N-1:0][NB-1:0]   label_slot2_r;
-  logic [N-1:0][NB-1:0]   own_slot2_r;
+  logic  [CNT_W-1:0]         group1_r;
+  lane_t [    N-1:0]         lane1;
+  lane_t [    N-1:0]         lane2_r;
+  logic  [    N-1:0][NB-1:0] label_slot2_r;
+  logic  [    N-1:0][NB-1:0] own_slot2_r;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
@@ -148,7 +148,7 @@ module dsk_part_pass
     if (issuing_r) begin
       group1_r <= issue_r;
     end
-    lane2_r  <= lane1;
+    lane2_r <= lane1;
     for (int l = 0; l < int'(N); l++) begin
       own_slot2_r[l]   <= NB'(i_run_rd_data[l].vertex);
       label_slot2_r[l] <= NB'(i_run_rd_data[l].other);
@@ -158,22 +158,22 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   // Stage 2: vertex ends and the segmented histogram
   // ---------------------------------------------------------------------------
-  logic [N-1:0]            label_valid;
-  logic [N-1:0][CLI_W-1:0] label;
-  logic [N-1:0]            vertex_end;
-  dsk_part_place_t [N-1:0] own_place;
-  dsk_part_home_t  [N-1:0] own_home;
-  logic [N-1:0]            lane_valid2;
-  logic [N-1:0][ID_W-1:0]  lane_vertex2;
-  logic [N-1:0][N-1:0][CNT_W-1:0] hist;
-  logic [N-1:0][CNT_W-1:0] degree;
+  logic            [N-1:0]                       label_valid;
+  logic            [N-1:0][CLI_W-1:0]            label;
+  logic            [N-1:0]                       vertex_end;
+  dsk_part_place_t [N-1:0]                       own_place;
+  dsk_part_home_t  [N-1:0]                       own_home;
+  logic            [N-1:0]                       lane_valid2;
+  logic            [N-1:0][ ID_W-1:0]            lane_vertex2;
+  logic            [N-1:0][    N-1:0][CNT_W-1:0] hist;
+  logic            [N-1:0][CNT_W-1:0]            degree;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
       dsk_part_place_t pl;
       dsk_part_home_t  hm;
-      pl = i_place_rdata[l][row_kind_r ? own_slot2_r[l] : label_slot2_r[l]];
-      hm = i_home_rdata[l][row_kind_r ? label_slot2_r[l] : own_slot2_r[l]];
+      pl              = i_place_rdata[l][row_kind_r?own_slot2_r[l] : label_slot2_r[l]];
+      hm              = i_home_rdata[l][row_kind_r?label_slot2_r[l] : own_slot2_r[l]];
       own_place[l]    = pl;
       own_home[l]     = hm;
       lane_valid2[l]  = lane2_r[l].valid;
@@ -212,15 +212,15 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   // Stage 3: decisions in every lane
   // ---------------------------------------------------------------------------
-  logic [N-1:0]                   end3_r;
-  logic [N-1:0][ID_W-1:0]         vertex3_r;
-  logic [N-1:0][N-1:0][CNT_W-1:0] hist3_r;
-  logic [N-1:0][CNT_W-1:0]        degree3_r;
-  dsk_part_place_t [N-1:0]        place3_r;
-  dsk_part_home_t  [N-1:0]        home3_r;
-  logic [N-1:0]                   cand;
-  logic [N-1:0][CLI_W-1:0]        target;
-  logic signed [N-1:0][DELTA_W-1:0] lag_delta;
+  logic            [N-1:0]                         end3_r;
+  logic            [N-1:0][   ID_W-1:0]            vertex3_r;
+  logic            [N-1:0][      N-1:0][CNT_W-1:0] hist3_r;
+  logic            [N-1:0][  CNT_W-1:0]            degree3_r;
+  dsk_part_place_t [N-1:0]                         place3_r;
+  dsk_part_home_t  [N-1:0]                         home3_r;
+  logic            [N-1:0]                         cand;
+  logic            [N-1:0][  CLI_W-1:0]            target;
+  logic signed     [N-1:0][DELTA_W-1:0]            lag_delta;
 
   always_ff @(posedge i_clk) begin
     end3_r    <= pipe_r[1] ? vertex_end : '0;
@@ -259,11 +259,11 @@ module dsk_part_pass
   // the vertex fields wait five cycles for their decision
   localparam int unsigned WAIT = 5;
 
-  logic            [WAIT-1:0][N-1:0]           end_q_r;
-  logic            [WAIT-1:0][N-1:0][ID_W-1:0] vertex_q_r;
+  logic            [WAIT-1:0][N-1:0]            end_q_r;
+  logic            [WAIT-1:0][N-1:0][ ID_W-1:0] vertex_q_r;
   logic            [WAIT-1:0][N-1:0][CNT_W-1:0] degree_q_r;
-  dsk_part_place_t [WAIT-1:0][N-1:0]           place_q_r;
-  dsk_part_home_t  [WAIT-1:0][N-1:0]           home_q_r;
+  dsk_part_place_t [WAIT-1:0][N-1:0]            place_q_r;
+  dsk_part_home_t  [WAIT-1:0][N-1:0]            home_q_r;
 
   always_ff @(posedge i_clk) begin
     end_q_r    <= {end_q_r[WAIT-2:0], end3_r};
@@ -276,15 +276,15 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   // Stage 8: batch rule against the exact state
   // ---------------------------------------------------------------------------
-  logic [N-1:0]                  c_end;
-  logic [N-1:0][ID_W-1:0]        c_vertex;
-  logic [N-1:0][CNT_W-1:0]       c_degree;
-  dsk_part_place_t [N-1:0]       c_place;
-  dsk_part_home_t  [N-1:0]       c_home;
-  logic [N-1:0]                  accept;
-  dsk_part_place_t [N-1:0]       new_place;
-  dsk_part_home_t  [N-1:0]       new_home;
-  logic                          commit_valid;
+  logic            [N-1:0]            c_end;
+  logic            [N-1:0][ ID_W-1:0] c_vertex;
+  logic            [N-1:0][CNT_W-1:0] c_degree;
+  dsk_part_place_t [N-1:0]            c_place;
+  dsk_part_home_t  [N-1:0]            c_home;
+  logic            [N-1:0]            accept;
+  dsk_part_place_t [N-1:0]            new_place;
+  dsk_part_home_t  [N-1:0]            new_home;
+  logic                               commit_valid;
 
   assign commit_valid = pipe_r[DEPTH-2];
   assign c_end        = commit_valid ? end_q_r[WAIT-1] : '0;
@@ -305,11 +305,11 @@ module dsk_part_pass
     new_place  = c_place;
     new_home   = c_home;
     for (int k = 0; k < int'(N); k++) begin
-      logic [CAP_W-1:0]  sum_load;
-      logic [ROOM_W:0]   sum_used;
-      logic              use_to;
-      logic              use_from;
-      logic signed [CAP_W:0] exact_delta;
+      logic        [CAP_W-1:0] sum_load;
+      logic        [ ROOM_W:0] sum_used;
+      logic                    use_to;
+      logic                    use_from;
+      logic signed [  CAP_W:0] exact_delta;
       sum_load = CAP_W'(i_load[target[k]]);
       sum_used = (ROOM_W + 1)'(i_used[target[k]]);
       for (int q = 0; q <= k; q++) begin
@@ -319,11 +319,12 @@ module dsk_part_pass
                                                && (CLI_W'(c_place[q].aff) == target[q])));
         end
       end
-      use_to   = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
+      use_to = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
       use_from = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
       // A refinement move also needs its target's exact lead over the source
       // to be no larger than the lagged one, so its exact gain is no smaller.
-      exact_delta = $signed({1'b0, sum_load}) - $signed((CAP_W + 1)'(i_load[CLI_W'(c_place[k].cluster)]));
+      exact_delta = $signed({1'b0, sum_load}) -
+          $signed((CAP_W + 1)'(i_load[CLI_W'(c_place[k].cluster)]));
       if (row_kind_r) begin
         accept[k] = c_end[k] && cand[k] && (sum_load <= i_limit)
                     && (32'(sum_used) <= 32'(i_room[target[k]]))
@@ -340,8 +341,7 @@ module dsk_part_pass
           if (c_place[k].placed) begin
             o_load_sub[CLI_W'(c_place[k].cluster)] = o_load_sub[CLI_W'(c_place[k].cluster)]
                                                      + c_degree[k];
-            o_rows_sub[CLI_W'(c_place[k].cluster)] = o_rows_sub[CLI_W'(c_place[k].cluster)]
-                                                     + 1'b1;
+            o_rows_sub[CLI_W'(c_place[k].cluster)] = o_rows_sub[CLI_W'(c_place[k].cluster)] + 1'b1;
             o_used_sub[CLI_W'(c_place[k].cluster)] = o_used_sub[CLI_W'(c_place[k].cluster)]
                                                      + ROOM_W'(use_from);
           end
@@ -361,14 +361,14 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   typedef logic [$bits(dsk_part_place_t)-1:0] entry_t;
 
-  entry_t [N-1:0]   cur_r;
-  entry_t [N-1:0]   cur_nxt;
-  entry_t [N-1:0]   next_nxt;
-  logic             cur_used_r;
-  logic             cur_used_nxt;
-  logic             next_used;
-  logic [WADDR_W-1:0] word_r;
-  logic             complete;
+  entry_t [      N-1:0] cur_r;
+  entry_t [      N-1:0] cur_nxt;
+  entry_t [      N-1:0] next_nxt;
+  logic                 cur_used_r;
+  logic                 cur_used_nxt;
+  logic                 next_used;
+  logic   [WADDR_W-1:0] word_r;
+  logic                 complete;
 
   always_comb begin
     cur_nxt      = cur_r;
@@ -394,10 +394,10 @@ module dsk_part_pass
     end
   end
 
-  logic            wr_valid_r;
-  logic            commit_last;
-  logic [WADDR_W-1:0] wr_word_r;
-  entry_t [N-1:0]  wr_data_r;
+  logic                 wr_valid_r;
+  logic                 commit_last;
+  logic   [WADDR_W-1:0] wr_word_r;
+  entry_t [      N-1:0] wr_data_r;
 
   assign commit_last = commit_valid && pipe_last_r[DEPTH-2];
 
@@ -465,8 +465,7 @@ module dsk_part_pass
   // Assertions
   // ---------------------------------------------------------------------------
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_start |-> !o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> !o_busy);
   a_batch_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (commit_valid && next_used) |-> complete);

@@ -9,23 +9,23 @@ package dsk_part_pkg;
   // ---------------------------------------------------------------------------
   // Widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned PCYC_W  = 16;
-  localparam int unsigned LOAD_W  = CNT_W;
-  localparam int unsigned ROOM_W  = SLOT_W + 1;
-  localparam int unsigned CAP_W   = 20;
-  localparam int unsigned TIME_W  = 20;
-  localparam int unsigned BACK_W  = 16;
-  localparam int unsigned EDGE_W  = 24;
+  localparam int unsigned PCYC_W = 16;
+  localparam int unsigned LOAD_W = CNT_W;
+  localparam int unsigned ROOM_W = SLOT_W + 1;
+  localparam int unsigned CAP_W = 20;
+  localparam int unsigned TIME_W = 20;
+  localparam int unsigned BACK_W = 16;
+  localparam int unsigned EDGE_W = 24;
   localparam int unsigned ISSUE_W = 3;
 
   // Gain terms, all exact
-  localparam int unsigned EW_W    = 17;
+  localparam int unsigned EW_W = 17;
   localparam int unsigned HDIFF_W = CNT_W + 1;
   localparam int unsigned DELTA_W = CNT_W + 2;
-  localparam int unsigned EWH_W   = 30;
+  localparam int unsigned EWH_W = 30;
   localparam int unsigned DPROD_W = 26;
-  localparam int unsigned BAL_W   = 43;
-  localparam int unsigned EFF_W   = 45;
+  localparam int unsigned BAL_W = 43;
+  localparam int unsigned EFF_W = 45;
 
   // ---------------------------------------------------------------------------
   // Phases and stop codes

@@ -17,8 +17,8 @@ module dsk_part_scatter
     input logic i_flush,
 
     // start table writes from the prefix pass
-    input logic [N_CLUSTERS-1:0]            i_start_we,
-    input logic [   WADDR_W-1:0]            i_start_waddr,
+    input logic [N_CLUSTERS-1:0]           i_start_we,
+    input logic [   WADDR_W-1:0]           i_start_waddr,
     input logic [N_CLUSTERS-1:0][ID_W-1:0] i_start_wdata,
 
     // one record word per lane
@@ -31,8 +31,8 @@ module dsk_part_scatter
     output logic                            o_idle,
 
     // run reads of the passes, one group per cycle
-    input  logic                          i_run_rd_en,
-    input  logic          [ WADDR_W-1:0]  i_run_rd_addr,
+    input  logic                           i_run_rd_en,
+    input  logic          [   WADDR_W-1:0] i_run_rd_addr,
     output dsk_part_run_t [N_CLUSTERS-1:0] o_run_rd_data
 );
 
@@ -62,21 +62,21 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Write stage: pending writes first, then the lookups that return now
   // ---------------------------------------------------------------------------
-  logic [N-1:0]            flight_r;
-  logic [N-1:0][ID_W-1:0]  flight_vertex_r;
-  logic [N-1:0][ID_W-1:0]  flight_rank_r;
-  logic [N-1:0][ID_W-1:0]  flight_other_r;
-  logic [N-1:0][ID_W-1:0]  start_rdata;
-  logic [N-1:0][ID_W-1:0]  flight_pos;
-  logic [N-1:0]            wr_pend_r;
-  logic [N-1:0][ID_W-1:0]  wr_pos_r;
-  dsk_part_run_t [N-1:0]   wr_entry_r;
-  logic [N-1:0]            wr_grant_old;
-  logic [N-1:0]            wr_grant_new;
-  logic [N-1:0]            run_we;
-  logic [N-1:0][WADDR_W-1:0] run_waddr;
-  dsk_part_run_t [N-1:0]   run_wdata;
-  logic                    write_fail;
+  logic          [N-1:0]              flight_r;
+  logic          [N-1:0][   ID_W-1:0] flight_vertex_r;
+  logic          [N-1:0][   ID_W-1:0] flight_rank_r;
+  logic          [N-1:0][   ID_W-1:0] flight_other_r;
+  logic          [N-1:0][   ID_W-1:0] start_rdata;
+  logic          [N-1:0][   ID_W-1:0] flight_pos;
+  logic          [N-1:0]              wr_pend_r;
+  logic          [N-1:0][   ID_W-1:0] wr_pos_r;
+  dsk_part_run_t [N-1:0]              wr_entry_r;
+  logic          [N-1:0]              wr_grant_old;
+  logic          [N-1:0]              wr_grant_new;
+  logic          [N-1:0]              run_we;
+  logic          [N-1:0][WADDR_W-1:0] run_waddr;
+  dsk_part_run_t [N-1:0]              run_wdata;
+  logic                               write_fail;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
@@ -214,8 +214,7 @@ module dsk_part_scatter
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_valid |-> (look_pend_r == '0));
   a_lane_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (flight_r & wr_pend_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (flight_r & wr_pend_r) == '0);
   a_pos_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (flight_r != '0) |-> (32'(flight_pos[0]) < WINDOW_NNZ || !flight_r[0]));

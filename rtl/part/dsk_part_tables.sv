@@ -14,20 +14,20 @@ module dsk_part_tables
     input logic i_clk,
 
     // placement, one word of N rows per replica read and per write
-    input  logic                                               i_place_we,
-    input  logic            [                   WADDR_W-1:0]   i_place_waddr,
-    input  dsk_part_place_t [N_CLUSTERS-1:0]                   i_place_wdata,
-    input  logic            [N_CLUSTERS-1:0]                   i_place_re,
-    input  logic            [N_CLUSTERS-1:0][WADDR_W-1:0]      i_place_raddr,
-    output dsk_part_place_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0]   o_place_rdata,
+    input  logic                                             i_place_we,
+    input  logic            [   WADDR_W-1:0]                 i_place_waddr,
+    input  dsk_part_place_t [N_CLUSTERS-1:0]                 i_place_wdata,
+    input  logic            [N_CLUSTERS-1:0]                 i_place_re,
+    input  logic            [N_CLUSTERS-1:0][   WADDR_W-1:0] i_place_raddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0] o_place_rdata,
 
     // homes
-    input  logic                                              i_home_we,
-    input  logic           [                   WADDR_W-1:0]   i_home_waddr,
-    input  dsk_part_home_t [N_CLUSTERS-1:0]                   i_home_wdata,
-    input  logic           [N_CLUSTERS-1:0]                   i_home_re,
-    input  logic           [N_CLUSTERS-1:0][WADDR_W-1:0]      i_home_raddr,
-    output dsk_part_home_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0]   o_home_rdata
+    input  logic                                            i_home_we,
+    input  logic           [   WADDR_W-1:0]                 i_home_waddr,
+    input  dsk_part_home_t [N_CLUSTERS-1:0]                 i_home_wdata,
+    input  logic           [N_CLUSTERS-1:0]                 i_home_re,
+    input  logic           [N_CLUSTERS-1:0][   WADDR_W-1:0] i_home_raddr,
+    output dsk_part_home_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0] o_home_rdata
 );
 
   // Every replica takes the same write, so lane l reads replica l.
