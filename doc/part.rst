@@ -613,11 +613,13 @@ rule of section 6.1 and of the output sweeps of section 10.
        two failures are the known issue below
    * - top-level CI subset and hand-written cases on the product build
        (``tb-build``)
-     - 63 of 64 generated cases and the hand-written cases pass;
-       move_fp32_k511_ccap_budget0_seed1 failed with C_MOVE 66 against
-       0 on a seed rule that moved carried seed rows, which section 6.1
-       no longer has; the product subset was not rerun on the present
-       rule
+     - 63 of 64 generated cases and all 11 hand-written cases pass, run
+       on the seed rule that moved carried seed rows, since withdrawn;
+       move_fp32_k511_ccap_budget0_seed1 failed (C_MOVE 66 against 0).
+       The product subset was not rerun on the present rule
+   * - the same budget-0 case and move_fp32_k511_ccap_lowcap_seed1 on the
+       two-cluster build, present rule
+     - both fail on C_MOVE (7 and 4 against 0), see section 14
    * - ``make test-part-uc3`` (reset registers), present seed rule,
        before the two-cycle output sweeps
      - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
@@ -640,6 +642,13 @@ does.
 
 14 Known limitations
 ====================
+
+A row whose directory lookup hit is not placed on its resident cluster
+by the load, only favoured by the move cost in refinement. Such rows
+land elsewhere and are counted as moves, also with PART_BUDGET = 0 or
+the highest move cost, where the model expects none. The intended fix
+is to place them on a(r) in the load when they fit, under the batch rule
+of section 8.3 within each word of N rows.
 
 The flat and full windows of use case 3 end refinement on the deadline
 after the floor round, because build, scatter, seed and leftover take
