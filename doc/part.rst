@@ -256,7 +256,11 @@ U_j + use(r, j) <= ROOM_j.
 
 The load takes the rows in groups of N consecutive ids. A carried row is
 placed on a(r): L gains D(r), n gains one, U is unchanged. It always
-fits. Every other row stays unplaced, with its affinity recorded.
+fits. A row that is not carried and whose directory lookup hit is placed
+on a(r) when U_a(r) plus the number of such rows of its group up to and
+including it with the same a(r) is at most ROOM_a(r): L gains D(r), n
+and U one each. U is the value after the earlier groups. Every other row
+stays unplaced, with its affinity recorded.
 
 The load also keeps the S heaviest rows of the window, carried rows
 included, ordered by D(r) descending and, on equal degrees, by row id
@@ -268,8 +272,8 @@ ascending.
 6.1 Seed rows
 -------------
 
-The seed rows are taken in the order of section 5. A carried seed row
-marks its cluster a(r) as seeded. Any other seed row is placed on the
+The seed rows are taken in the order of section 5. A seed row that the
+load placed marks its cluster as seeded. Any other seed row is placed on the
 cluster with the least room left (ROOM_j - U_j, lowest index on equal
 values) among the clusters that are not seeded and where the row fits,
 and marks that cluster seeded. When there is no such cluster the row
@@ -617,9 +621,6 @@ rule of section 6.1 and of the output sweeps of section 10.
        on the seed rule that moved carried seed rows, since withdrawn;
        move_fp32_k511_ccap_budget0_seed1 failed (C_MOVE 66 against 0).
        The product subset was not rerun on the present rule
-   * - the same budget-0 case and move_fp32_k511_ccap_lowcap_seed1 on the
-       two-cluster build, present rule
-     - both fail on C_MOVE (7 and 4 against 0), see section 14
    * - ``make test-part-uc3`` (reset registers), present seed rule,
        before the two-cycle output sweeps
      - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
@@ -643,12 +644,6 @@ does.
 14 Known limitations
 ====================
 
-A row whose directory lookup hit is not placed on its resident cluster
-by the load, only favoured by the move cost in refinement. Such rows
-land elsewhere and are counted as moves, also with PART_BUDGET = 0 or
-the highest move cost, where the model expects none. The intended fix
-is to place them on a(r) in the load when they fit, under the batch rule
-of section 8.3 within each word of N rows.
 
 The flat and full windows of use case 3 end refinement on the deadline
 after the floor round, because build, scatter, seed and leftover take

@@ -184,6 +184,7 @@ module dsk_part
   logic [    N-1:0][ROOM_W-1:0] used_r;
   logic [    N-1:0][LOAD_W-1:0] build_load_add;
   logic [    N-1:0][ROOM_W-1:0] build_rows_add;
+  logic [    N-1:0][ROOM_W-1:0] build_used_add;
   logic [    N-1:0][LOAD_W-1:0] seed_load_add;
   logic [    N-1:0][ROOM_W-1:0] seed_rows_add;
   logic [    N-1:0][LOAD_W-1:0] pass_load_add;
@@ -208,7 +209,8 @@ module dsk_part
                      + left_load_add[c] - pass_load_sub[c];
         rows_r[c] <= rows_r[c] + build_rows_add[c] + seed_rows_add[c] + pass_rows_add[c]
                      + left_rows_add[c] - pass_rows_sub[c];
-        used_r[c] <= used_r[c] + seed_rows_add[c] + pass_used_add[c] + left_rows_add[c]
+        used_r[c] <= used_r[c] + build_used_add[c] + seed_rows_add[c] + pass_used_add[c]
+                     + left_rows_add[c]
                      - pass_used_sub[c];
       end
     end
@@ -370,6 +372,9 @@ module dsk_part
       .o_place_wdata    (build_place_wdata),
       .o_load_add       (build_load_add),
       .o_rows_add       (build_rows_add),
+      .o_used_add       (build_used_add),
+      .i_room           (room_r),
+      .i_used           (used_r),
       .o_top            (top),
       .i_row_run_rd_en  (run_rd_en),
       .i_row_run_rd_addr(run_rd_addr),

@@ -48,6 +48,9 @@ module dsk_part_build
     output dsk_part_place_t [N_CLUSTERS-1:0]             o_place_wdata,
     output logic            [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
     output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
+    output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_add,
+    input  logic            [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
+    input  logic            [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
     output dsk_part_top_t   [N_CLUSTERS-1:0]             o_top,
 
     // runs for the passes
@@ -217,16 +220,34 @@ module dsk_part_build
   logic            [CNT_W-1:0]             row_sum;
   logic                                    carried;
 
+  // A directory hit is placed on its cluster when it fits, counted with
+  // the earlier hits of the word on that cluster.
+  localparam int unsigned CLI_W = (N > 1) ? $clog2(N) : 1;
+
+  logic [N-1:0][ROOM_W-1:0] used_add;
+
   always_comb begin
     place_word = '0;
     load_add   = '0;
     rows_add   = '0;
+    used_add   = '0;
     row_sum    = row_base_r;
     for (int s = 0; s < int'(N); s++) begin
-      carried                 = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      logic            hit;
+      logic [ROOM_W:0] wanted;
+      carried = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      hit     = hold_in_r[s] && !carried && hold_row_r[s].hit;
+      wanted  = (ROOM_W + 1)'(i_used[CLI_W'(hold_row_r[s].cluster)]);
+      for (int q = 0; q <= s; q++) begin
+        if (hold_in_r[q] && !(i_has_prev && hold_row_r[q].carry) && hold_row_r[q].hit
+            && (CLI_W'(hold_row_r[q].cluster) == CLI_W'(hold_row_r[s].cluster))) begin
+          wanted = wanted + 1'b1;
+        end
+      end
+      hit = hit && (32'(wanted) <= 32'(i_room[CLI_W'(hold_row_r[s].cluster)]));
       place_word[s].carried   = carried;
-      place_word[s].placed    = carried;
-      place_word[s].cluster   = carried ? hold_aff_r[s] : '0;
+      place_word[s].placed    = carried || hit;
+      place_word[s].cluster   = carried ? hold_aff_r[s] : (hit ? hold_row_r[s].cluster : '0);
       place_word[s].aff_valid = hold_in_r[s] && (carried || hold_row_r[s].hit);
       place_word[s].aff       = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
       row_start[s]            = ID_W'(row_sum);
@@ -236,6 +257,12 @@ module dsk_part_build
       if (carried) begin
         load_add[hold_aff_r[s]] = load_add[hold_aff_r[s]] + hold_row_r[s].degree;
         rows_add[hold_aff_r[s]] = rows_add[hold_aff_r[s]] + 1'b1;
+      end
+      if (hit) begin
+        load_add[CLI_W'(hold_row_r[s].cluster)] = load_add[CLI_W'(hold_row_r[s].cluster)]
+                                                  + hold_row_r[s].degree;
+        rows_add[CLI_W'(hold_row_r[s].cluster)] = rows_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
+        used_add[CLI_W'(hold_row_r[s].cluster)] = used_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
       end
     end
   end
@@ -264,8 +291,8 @@ module dsk_part_build
       cand[N+e].valid   = hold_in_r[e];
       cand[N+e].row     = ID_W'(32'(hold_word_r) * N + e);
       cand[N+e].degree  = hold_row_r[e].degree;
-      cand[N+e].carried = place_word[e].carried;
-      cand[N+e].aff     = hold_aff_r[e];
+      cand[N+e].carried = place_word[e].placed;
+      cand[N+e].aff     = place_word[e].cluster;
     end
     for (int e = 0; e < 2 * int'(N); e++) begin
       cand_rank[e] = '0;
@@ -313,6 +340,7 @@ module dsk_part_build
     row_start_wdata_r <= row_start;
     o_load_add        <= hold_done ? load_add : '0;
     o_rows_add        <= hold_done ? rows_add : '0;
+    o_used_add        <= hold_done ? used_add : '0;
   end
 
   assign o_top = top_r;
