@@ -632,6 +632,14 @@ rule of section 6.1 and of the output sweeps of section 10.
      - not finished: technology mapping of the flat unit was still
        running after 90 minutes, so there is no cell count, area or
        slack
+   * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
+       nonzeros, 3.0 ns, slow corner, before placement), on the RTL
+       before the last changes to the seed and load rules of sections 5
+       and 6.1
+     - 125,288 cells, 33,588 um2, 60 fakeregfile_128x64 tiles, worst
+       setup slack +892.9 ps, no failing endpoint; the worst internal
+       path runs from a lane's target through the batch rule into the
+       load registers (+897.6 ps)
 
 The top-level cases top-small-move_fp32_k511_ccap_lowbal_seed1 and
 top-small-move_fp32_k511_ccap_bounce_seed1 fail only on the check that
