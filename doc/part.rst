@@ -612,15 +612,18 @@ rule of section 6.1 and of the output sweeps of section 10.
    * - Target
      - Result
    * - top-level small CI subset and hand-written cases on the
-       two-cluster build (``tb-build-small``)
+       two-cluster build (``tb-build-small``), present rules
      - 21 of 23 generated cases and all 11 hand-written cases pass; the
-       two failures are the known issue below
+       two failures are the known issue below. Outside the subset,
+       move_fp32_k511_ccap_budget0_seed1 passes and
+       move_fp32_k511_ccap_lowcap_seed1 fails on the same known issue
+       (C_MOVE 2 against 0)
    * - top-level CI subset and hand-written cases on the product build
-       (``tb-build``)
-     - 63 of 64 generated cases and all 11 hand-written cases pass, run
-       on the seed rule that moved carried seed rows, since withdrawn;
+       (``tb-build``), on a seed rule that moved carried seed rows and
+       without the directory-hit placement of section 5
+     - 63 of 64 generated cases and all 11 hand-written cases pass;
        move_fp32_k511_ccap_budget0_seed1 failed (C_MOVE 66 against 0).
-       The product subset was not rerun on the present rule
+       The product subset was not rerun on the present rules
    * - ``make test-part-uc3`` (reset registers), present seed rule,
        before the two-cycle output sweeps
      - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
@@ -644,7 +647,7 @@ rule of section 6.1 and of the output sweeps of section 10.
 The top-level cases top-small-move_fp32_k511_ccap_lowbal_seed1 and
 top-small-move_fp32_k511_ccap_bounce_seed1 fail only on the check that
 C_MOVE equals the model's prediction in a job whose windows the model
-predicts exactly (hardware 23 and 18 moves, model 52 and 38). The
+predicts exactly (hardware 15 and 6 moves, model 52 and 38). The
 model's prediction still follows the sequential placer, so it cannot
 equal the passes of this unit; both cases move rows where the model
 does.
