@@ -1,157 +1,908 @@
 #!/usr/bin/env python3
 # =============================================================================
-# part_windows.py : throughput-tensor windows in, partition figures out
+# part_windows.py : dsk_part test windows, reference check and report
 # =============================================================================
-"""Write windows of the throughput tensors for the dsk_part testbench, and
-compare the testbench's placements with the reference model's partition.
+"""Write the window scripts that tb_dsk_part plays, and check its results.
 
-export: part_windows.py export OUT [--nnz N] [--windows M]
-compare: part_windows.py compare WINDOWS PLACEMENTS
+  part_windows.py uc3 OUT [--ci] [--small]     use-case-3 sample
+  part_windows.py directed OUT [--small]       directed and random windows
+  part_windows.py check SCRIPT RESULTS [--uc3] [--log LOG]
+
+A script is a token file. The testbench reads it item by item:
+
+  job K PROD_LOG2 C_LINES C_ROWS_CAP C_ROWS_LEVEL
+  regs ALPHA LAMBDA_CUT LAMBDA_B BUDGET CAP YIELD MOVE_COST
+  dir COUNT, then COUNT lines OKEY CLUSTER (the resident-row directory)
+  compute MODE (0 idle compute side, 1 every window's work is computed)
+  window NAME NNZ ROWS KEYS LAST FILL EVENT ARG, then NNZ lines ROW KEY
+      and ROWS lines OKEY CARRY PREV_ROW
+  end
+
+FILL 0 fills a window after the result of the one before has been read,
+FILL 1 fills it as soon as the one before has been taken. EVENT is none,
+yield (compute waiting ARG cycles after refinement starts), stop or reset
+(ARG cycles after the window is taken, sweeping the phases when ARG is -1).
 """
 
 import argparse
 import os
+import random
 import sys
+from dataclasses import dataclass, field
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
+sys.path.insert(0, HERE)
 
 from dsk_model import cases  # noqa: E402
 from dsk_model import partition as pm  # noqa: E402
 from dsk_model import traffic as tm  # noqa: E402
 from dsk_model import window as wm  # noqa: E402
 
-K = 128
+import part_ref  # noqa: E402
+
+K_UC3 = 128
+UC3_NNZ = 20000
+UC3_WINDOWS = {"flat": 12, "full": 12, "reuse": 10}
+UC3_CI_WINDOWS = 2
+BALANCE_LIMIT = 1.15
+EVENTS = ("none", "yield", "stop", "reset")
+PASS_LIMIT = 400
+NONE = -1
 
 
-def tensor_windows(tensor, nnz, count):
-    job = cases.zipf_job(np.random.default_rng(1), tensor, nnz)
-    windows = tm.level_windows(job, wm.PRODUCT, tm.C_LEVEL_RESET)
-    return windows[:count]
+# -----------------------------------------------------------------------------
+# Script items
+# -----------------------------------------------------------------------------
+@dataclass
+class Job:
+    k: int
+    prod_log2: int
+    c_lines: int
+    c_rows_cap: int
+    c_rows_level: int
 
 
-def export(path, nnz, count):
-    with open(path, "w") as out:
-        selected = []
-        for tensor in sorted(cases.ZIPF_TENSORS):
-            for window in tensor_windows(tensor, nnz, count):
-                selected.append((tensor, window))
-        out.write("windows %d\n" % len(selected))
-        for tensor, window in selected:
-            out.write("window %d %d %d %d\n" % (window.nnz, window.rows, window.keys,
-                                                 1 if window.number == 0 else 0))
-            for row, key in zip(window.row_of, window.key_of):
-                out.write("%d %d\n" % (row, key))
-            for okey in window.row_keys:
-                out.write("%d\n" % okey)
-    print("wrote %d windows to %s" % (len(selected), path))
+@dataclass
+class Window:
+    name: str
+    row_of: list
+    key_of: list
+    okeys: list
+    carry: list
+    prev_row: list
+    last: bool = False
+    fill: int = 0
+    event: str = "none"
+    arg: int = 0
+
+    @property
+    def nnz(self):
+        return len(self.row_of)
+
+    @property
+    def rows(self):
+        return len(self.okeys)
+
+    @property
+    def keys(self):
+        return (max(self.key_of) + 1) if self.key_of else 0
+
+    def graph(self):
+        return pm.Graph(self.row_of, self.key_of, self.rows, self.keys)
 
 
-def read_windows(path):
-    windows = []
-    with open(path) as src:
-        tokens = src.read().split()
-    pos = 2
-    count = int(tokens[1])
-    for _ in range(count):
-        nnz, rows, keys, first = (int(t) for t in tokens[pos + 1:pos + 5])
-        pos += 5
-        pairs = np.array(tokens[pos:pos + 2 * nnz], dtype=np.int64).reshape(nnz, 2)
-        pos += 2 * nnz
-        okeys = [int(t) for t in tokens[pos:pos + rows]]
-        pos += rows
-        windows.append({"nnz": nnz, "rows": rows, "keys": keys, "first": bool(first),
-                        "row_of": pairs[:, 0], "key_of": pairs[:, 1], "okeys": okeys})
-    return windows
+def job_of(k, fmt_bytes=4, prod_log2=0, c_level=4, acc_lines=512):
+    c_lines = -(-k // 16)
+    cap = acc_lines // c_lines
+    return Job(k, prod_log2, c_lines, cap, cap * c_level // 8)
 
 
-def read_placements(path):
-    result = []
+class Script:
+    """Window script writer; keeps the carry state of the current job."""
+
+    def __init__(self, n_clusters, window_nnz):
+        self.n = n_clusters
+        self.window_nnz = window_nnz
+        self.lines = []
+        self.previous = {}
+        self.next_okey = 1000
+        self.count = 0
+
+    def fresh(self, count):
+        okeys = list(range(self.next_okey, self.next_okey + count))
+        self.next_okey += count
+        return okeys
+
+    def job(self, k=128, prod_log2=0, c_level=4, c_rows_cap=None):
+        job = job_of(k, prod_log2=prod_log2, c_level=c_level)
+        if c_rows_cap is not None:
+            job = Job(job.k, job.prod_log2, job.c_lines, c_rows_cap,
+                      c_rows_cap * c_level // 8)
+        self.lines.append("job %d %d %d %d %d" % (job.k, job.prod_log2, job.c_lines,
+                                                   job.c_rows_cap, job.c_rows_level))
+        self.previous = {}
+        self.current = job
+        return job
+
+    def regs(self, regs=pm.RESET_REGS, yield_en=0, budget=None):
+        budget = 512 if budget is None else budget
+        self.lines.append("regs %d %d %d %d %d %d %d" % (
+            regs.alpha, regs.lambda_cut, regs.lambda_bal, budget, regs.cap, yield_en,
+            regs.move_cost))
+
+    def directory(self, entries):
+        self.lines.append("dir %d" % len(entries))
+        for okey, cluster in sorted(entries.items()):
+            self.lines.append("%d %d" % (okey, cluster))
+
+    def compute(self, mode):
+        self.lines.append("compute %d" % mode)
+
+    def window(self, name, stream, last=False, fill=0, event="none", arg=0):
+        """stream: (okey, key label) per nonzero in arrival order."""
+        assert 0 < len(stream) <= self.window_nnz, (name, len(stream))
+        assert event in EVENTS
+        row_id = {}
+        key_id = {}
+        row_of = []
+        key_of = []
+        okeys = []
+        for okey, key in stream:
+            if okey not in row_id:
+                row_id[okey] = len(okeys)
+                okeys.append(okey)
+            if key not in key_id:
+                key_id[key] = len(key_id)
+            row_of.append(row_id[okey])
+            key_of.append(key_id[key])
+        assert len(okeys) <= self.n * self.current.c_rows_level, (name, len(okeys))
+        carry = [int(okey in self.previous) for okey in okeys]
+        prev_row = [self.previous.get(okey, 0) for okey in okeys]
+        window = Window(name, row_of, key_of, okeys, carry, prev_row, last, fill, event, arg)
+        self.lines.append("window %s %d %d %d %d %d %s %d" % (
+            name, window.nnz, window.rows, window.keys, int(last), fill, event, arg))
+        for row, key in zip(row_of, key_of):
+            self.lines.append("%d %d" % (row, key))
+        for okey, c, p in zip(okeys, carry, prev_row):
+            self.lines.append("%d %d %d" % (okey, c, p))
+        # A stopped or reset window ends the job's chain of carried rows.
+        self.previous = {} if event in ("stop", "reset") else dict(row_id)
+        self.count += 1
+        return window
+
+    def write(self, path):
+        with open(path, "w") as out:
+            out.write("\n".join(self.lines + ["end"]) + "\n")
+        print("wrote %d windows to %s" % (self.count, path))
+
+
+# -----------------------------------------------------------------------------
+# Script reader
+# -----------------------------------------------------------------------------
+def read_script(path):
+    """Items in order: ("job", Job), ("regs", dict), ("dir", dict),
+    ("compute", mode), ("window", Window)."""
     with open(path) as src:
         tokens = src.read().split()
     pos = 0
+    items = []
     while pos < len(tokens):
-        assert tokens[pos] == "window", tokens[pos]
-        rows, cycles, deadline, exact = (int(t) for t in tokens[pos + 2:pos + 6])
-        pos += 6
-        placement = np.array(tokens[pos:pos + rows], dtype=np.int64)
-        pos += rows
-        result.append({"placement": placement, "cycles": cycles, "deadline": deadline,
-                       "exact": bool(exact)})
+        word = tokens[pos]
+        if word == "end":
+            break
+        if word == "job":
+            items.append(("job", Job(*(int(t) for t in tokens[pos + 1:pos + 6]))))
+            pos += 6
+        elif word == "regs":
+            names = ("alpha", "lambda_cut", "lambda_bal", "budget", "cap", "yield_en",
+                     "move_cost")
+            items.append(("regs", dict(zip(names, (int(t) for t in tokens[pos + 1:pos + 8])))))
+            pos += 8
+        elif word == "dir":
+            count = int(tokens[pos + 1])
+            pos += 2
+            entries = {}
+            for _ in range(count):
+                entries[int(tokens[pos])] = int(tokens[pos + 1])
+                pos += 2
+            items.append(("dir", entries))
+        elif word == "compute":
+            items.append(("compute", int(tokens[pos + 1])))
+            pos += 2
+        elif word == "window":
+            name = tokens[pos + 1]
+            nnz, rows, _keys, last, fill = (int(t) for t in tokens[pos + 2:pos + 7])
+            event = tokens[pos + 7]
+            arg = int(tokens[pos + 8])
+            pos += 9
+            pairs = [int(t) for t in tokens[pos:pos + 2 * nnz]]
+            pos += 2 * nnz
+            rowinfo = [int(t) for t in tokens[pos:pos + 3 * rows]]
+            pos += 3 * rows
+            items.append(("window", Window(name, pairs[0::2], pairs[1::2], rowinfo[0::3],
+                                           rowinfo[1::3], rowinfo[2::3], bool(last), fill,
+                                           event, arg)))
+        else:
+            raise ValueError("script token %r at %d" % (word, pos))
+    return items
+
+
+def read_results(path):
+    """Per played window: name, status figures and the cluster of each row."""
+    results = []
+    with open(path) as src:
+        lines = src.read().split("\n")
+    current = None
+    for line in lines:
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "result":
+            current = {"name": words[1], "rows": int(words[2]), "stats": {}, "place": [],
+                       "aborted": False}
+            results.append(current)
+        elif words[0] == "aborted":
+            results.append({"name": words[1], "aborted": True, "stats": {}, "place": []})
+            current = None
+        elif words[0] == "stat":
+            current["stats"][words[1]] = int(words[2])
+        elif words[0] == "place":
+            current["place"].extend(int(w) for w in words[1:])
+        elif words[0] == "endresult":
+            current = None
+        else:
+            raise ValueError("result line %r" % line)
+    return results
+
+
+# -----------------------------------------------------------------------------
+# Use-case-3 sample
+# -----------------------------------------------------------------------------
+def uc3_windows(tensor, count):
+    job = cases.zipf_job(np.random.default_rng(1), tensor, UC3_NNZ)
+    return tm.level_windows(job, wm.PRODUCT, tm.C_LEVEL_RESET)[:count]
+
+
+def model_chain(windows, n_clusters, window_nnz, c_rows_cap):
+    """F_model of each window along the model's own placements."""
+    previous = {}
+    previous_rows = [0] * n_clusters
+    scores = []
+    for window in windows:
+        graph = pm.Graph.of_window(window)
+        carried = [okey in previous for okey in window.row_keys]
+        affinity = [previous.get(okey, NONE) for okey in window.row_keys]
+        result = pm.place_window(None, None, carried=carried, affinity=affinity,
+                                 previous_rows=previous_rows, n_clusters=n_clusters,
+                                 window_nnz=window_nnz, c_rows_cap=c_rows_cap,
+                                 graph=graph)
+        scores.append(result["score"])
+        previous = {okey: int(result["placement"][row])
+                    for row, okey in enumerate(window.row_keys)}
+        previous_rows = result["rows_per_cluster"]
+    return scores
+
+
+def uc3_script(path, ci):
+    script = Script(8, 2048)
+    fmodel = []
+    for tensor in sorted(UC3_WINDOWS):
+        count = UC3_CI_WINDOWS if ci else UC3_WINDOWS[tensor]
+        windows = uc3_windows(tensor, count)
+        job = script.job(K_UC3)
+        script.regs()
+        script.compute(1)
+        for index, window in enumerate(windows):
+            stream = [(window.row_keys[r], k) for r, k in zip(window.row_of, window.key_of)]
+            script.window("%s_w%02d" % (tensor, index), stream, fill=1)
+        scores = model_chain(windows, 8, 2048, job.c_rows_cap)
+        fmodel += ["%s_w%02d %.3f" % (tensor, i, s) for i, s in enumerate(scores)]
+    if not ci:
+        hot_rows(script, random.Random(0x9A27), 8, 2048)
+    script.write(path)
+    with open(path + ".fmodel", "w") as out:
+        out.write("\n".join(fmodel) + "\n")
+    print("F_model along the model's own placements in %s.fmodel" % path)
+
+
+# -----------------------------------------------------------------------------
+# Directed and random windows
+# -----------------------------------------------------------------------------
+def zipf_pick(rng, n, skew):
+    return min(int(n * rng.random() ** skew), n - 1)
+
+
+def random_stream(rng, okeys, nnz, key_pool, row_skew, key_skew, key_base=0):
+    rows = len(okeys)
+    stream = []
+    for i in range(nnz):
+        row = i if (i < rows and nnz >= rows) else zipf_pick(rng, rows, row_skew)
+        stream.append((okeys[row], key_base + zipf_pick(rng, key_pool, key_skew)))
+    rng.shuffle(stream)
+    return stream
+
+
+def hot_rows(s, rng, n, w, count=6):
+    """DR-20: four hot rows of 120 nonzeros recur in every window of 1,024
+    nonzeros with 252 light rows, at k = 128."""
+    s.job(128)
+    s.regs()
+    s.compute(1)
+    hot = s.fresh(4)
+    scale = w / 2048.0
+    hot_degree = max(1, int(120 * scale))
+    light_rows = min(max(n, int(252 * scale)), n * 32 - 4)
+    for index in range(count):
+        fresh = s.fresh(light_rows)
+        stream = [(okey, rng.randrange(int(256 * scale) or 1)) for okey in hot
+                  for _ in range(hot_degree)]
+        total = int(1024 * scale)
+        for i in range(total - len(stream)):
+            okey = fresh[i] if i < light_rows else fresh[rng.randrange(light_rows)]
+            stream.append((okey, rng.randrange(int(256 * scale) or 1)))
+        rng.shuffle(stream)
+        s.window("hot_rows_%d" % index, stream, fill=1)
+
+
+def regs_dict(regs, budget, yield_en):
+    return dict(alpha=regs.alpha, lambda_cut=regs.lambda_cut, lambda_bal=regs.lambda_bal,
+                budget=budget, cap=regs.cap, yield_en=yield_en, move_cost=regs.move_cost)
+
+
+def register_effects(s, rng, n, w):
+    """Each PART register written to a non-default value on a window whose
+    reference placement it changes, after the same previous window. Both
+    windows are marked last, so only no gain and PART_BUDGET stop them, and
+    a window is drawn again until the change shows in the reference."""
+    effects = [
+        ("alpha", pm.Regs(alpha=0x0010), 512, 0),
+        ("lambda_cut", pm.Regs(lambda_cut=0x0800), 512, 0),
+        ("lambda_b", pm.Regs(lambda_bal=0x0100), 512, 0),
+        ("budget", pm.Regs(), 1, 0),
+        ("cap", pm.Regs(cap=0x0100), 512, 0),
+        ("move_cost", pm.Regs(move_cost=0), 512, 0),
+        ("yield", pm.Regs(), 512, 1),
+    ]
+    job = job_of(512)
+    job = Job(job.k, job.prod_log2, job.c_lines, 64, 32)
+    base = regs_dict(pm.Regs(), 512, 0)
+    for name, regs, budget, yield_en in effects:
+        changed = regs_dict(regs, budget, yield_en)
+        for draw in range(64):
+            trial = Script(n, w)
+            trial.job(512, c_rows_cap=64)
+            first = trial.fresh(n * 16)
+            second = first[: n * 8] + trial.fresh(n * 8)
+            first_stream = random_stream(rng, first, w // 2, w // 4, 1.3, 2.0)
+            second_stream = random_stream(rng, second, w // 2, w // 4, 1.3, 2.0)
+            prev_window = trial.window("prev", first_stream, last=True)
+            window = trial.window("win", second_stream, last=True)
+            ctx = window_context(prev_window, job, base, {}, [], [0] * n)
+            prev_place = part_ref.place(prev_window.graph(), ctx, n, w, budget=True)["placement"]
+            rows = list(np.bincount(np.asarray(prev_place), minlength=n))
+            ctx = window_context(window, job, base, {}, prev_place, rows)
+            plain = part_ref.place(window.graph(), ctx, n, w, budget=True)
+            ctx["regs"] = changed
+            if name == "yield":
+                moved = part_ref.place(window.graph(), ctx, n, w, budget=True, max_passes=2)
+            else:
+                moved = part_ref.place(window.graph(), ctx, n, w, budget=True)
+            if plain["placement"] != moved["placement"]:
+                break
+        else:
+            raise RuntimeError("no window shows the effect of %s" % name)
+        s.next_okey = max(s.next_okey, trial.next_okey)
+        for variant, values in (("base", base), ("set", changed)):
+            s.job(512, c_rows_cap=64)
+            s.compute(0)
+            s.regs(budget=512)
+            s.window("reg_%s_%s_prev" % (name, variant), first_stream, last=True)
+            s.lines.append("regs %d %d %d %d %d %d %d" % (
+                values["alpha"], values["lambda_cut"], values["lambda_bal"],
+                values["budget"], values["cap"], values["yield_en"], values["move_cost"]))
+            s.window("reg_%s_%s" % (name, variant), second_stream, last=True,
+                     event="yield" if name == "yield" else "none", arg=3)
+
+
+def directed_script(path, n, w):
+    rng = random.Random(0x9A27)
+    s = Script(n, w)
+    light = n * 32
+
+    # single row of W nonzeros, then all on one key, then carried
+    s.job(512, c_rows_cap=64)
+    s.regs(budget=0xFFFF)
+    s.compute(0)
+    okey = s.fresh(1)[0]
+    s.window("single_row_keys", [(okey, i) for i in range(w)])
+    s.window("single_row_one_key", [(okey, 0) for _ in range(w)])
+    s.window("single_row_carried", [(okey, rng.randrange(4)) for _ in range(17)])
+
+    # every nonzero on one key
+    s.job(128)
+    rows = s.fresh(light)
+    s.window("one_key", [(rows[i % light], 0) for i in range(w)])
+
+    # hub keys above W / N
+    s.job(128)
+    hubs = 3 if n >= 4 else 1
+    for index in range(3):
+        rows = s.fresh(n * 24)
+        stream = []
+        for i in range(w):
+            key = (i % hubs) if i % 4 != 3 else hubs + zipf_pick(rng, w // 4, 1.5)
+            stream.append((rows[zipf_pick(rng, len(rows), 1.3)], key))
+        s.window("hub_keys_%d" % index, stream, fill=1)
+
+    # W one-nonzero rows at k = 16
+    s.job(16)
+    s.window("one_nz_rows", [(okey, rng.randrange(w // 4)) for okey in s.fresh(w)])
+
+    hot_rows(s, rng, n, w)
+
+    # DR-21: a long window, a short one while it runs, and the last window
+    s.job(128)
+    s.compute(1)
+    for index, size in enumerate((w // 2, (w * 3) // 16, w // 2, (w * 3) // 16)):
+        rows = s.fresh(min(size // 3, n * 32))
+        s.window("long_short_%d" % index, random_stream(rng, rows, size, w // 8, 1.5, 2.0),
+                 fill=1)
+    rows = s.fresh(n * 16)
+    s.window("last_of_job", random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0), last=True)
+
+    # YIELD in mid-pass, and without YIELD
+    s.job(512, c_rows_cap=64)
+    s.compute(0)
+    for index, after in enumerate((1, 7, 20, 45)):
+        s.regs(yield_en=1, budget=0xFFFF)
+        rows = s.fresh(n * 24)
+        s.window("yield_%d" % index, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0),
+                 event="yield", arg=after)
+    s.regs(yield_en=0, budget=0xFFFF)
+    rows = s.fresh(n * 24)
+    s.window("yield_off", random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0),
+             event="yield", arg=10)
+
+    # budget 0
+    s.job(512, c_rows_cap=64)
+    s.regs(budget=0)
+    for index in range(3):
+        rows = s.fresh(n * 16)
+        s.window("budget0_%d" % index, random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0))
+
+    # every row carried, then carried rows that move
+    s.job(512, c_rows_cap=64)
+    s.regs(budget=0xFFFF)
+    rows = s.fresh(n * 16)
+    s.window("carried_base", random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0))
+    for index in range(3):
+        s.window("all_carried_%d" % index, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0))
+    s.job(512, c_rows_cap=64)
+    s.regs(pm.Regs(move_cost=0), budget=0xFFFF)
+    rows = s.fresh(n * 16)
+    s.window("move_base", random_stream(rng, rows, w // 2, w // 4, 1.0, 2.0))
+    for index in range(3):
+        s.window("move_cost0_%d" % index,
+                 random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0, key_base=1000 * index))
+    s.regs(pm.Regs(move_cost=0xFFFF), budget=0xFFFF)
+    for index in range(2):
+        s.window("move_costmax_%d" % index,
+                 random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0, key_base=5000 * index))
+
+    # resident rows from older windows
+    s.job(512, c_rows_cap=64)
+    older = {}
+    for index in range(4):
+        rows = s.fresh(n * 12) + rng.sample(sorted(older), min(len(older), n * 4))
+        s.directory({okey: older[okey] for okey in rng.sample(sorted(older), len(older) // 2)}
+                    if older else {})
+        s.window("resident_%d" % index, random_stream(rng, rows, w // 2, w // 4, 1.3, 2.0))
+        for okey in rows:
+            older[okey] = rng.randrange(n)
+    s.directory({})
+
+    # rows at room: c_rows_cap of 1 to 3, N x cap rows, then half the level
+    for cap in (1, 2, 3):
+        s.job(512, c_rows_cap=cap, c_level=8)
+        s.regs(budget=0xFFFF)
+        base = s.fresh(n * cap)
+        for index in range(3):
+            rows = base if index % 2 == 0 else base[:n * cap - 1] + s.fresh(1)
+            s.window("room_cap%d_%d" % (cap, index),
+                     random_stream(rng, rows, len(rows) * 3, len(rows), 1.0, 1.5))
+    s.job(512, c_rows_cap=4)
+    for index in range(3):
+        rows = s.fresh(n * 2)
+        s.window("room_level_%d" % index, random_stream(rng, rows, n * 6, n * 4, 1.0, 1.5))
+
+    # light rows with a few heavy ones, reset registers, k = 128
+    s.job(128)
+    s.regs()
+    for index in range(3):
+        stream = []
+        okeys = s.fresh(light)
+        for r, okey in enumerate(okeys):
+            degree = w // 16 if r < 4 else 1 + r % 2
+            stream += [(okey, zipf_pick(rng, w // 4, 2.0)) for _ in range(degree)]
+        s.window("heavy_light_%d" % index, stream[:w], fill=1)
+
+    # stop and reset swept over the phases of one window
+    for event in ("stop", "reset"):
+        s.job(128)
+        rows = s.fresh(n * 16)
+        s.window("%s_sweep" % event, random_stream(rng, rows, w, w // 4, 1.5, 2.0),
+                 event=event, arg=-1)
+        s.job(128)
+        rows = s.fresh(n * 16)
+        s.window("after_%s_0" % event, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0))
+        s.window("after_%s_1" % event, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0))
+
+    # random windows of every size
+    for job_index in range(4):
+        cap = (64, 512, 16, 32)[job_index]
+        s.job(512, c_rows_cap=cap)
+        s.regs(budget=0xFFFF)
+        s.compute(job_index % 2)
+        pool = []
+        for index in range(6):
+            nnz = rng.randrange(16, w + 1)
+            count = rng.randrange(1, max(2, min(n * cap // 2, w // 2, nnz)) + 1)
+            rows = s.fresh(count // 2) + rng.sample(pool, min(len(pool), count - count // 2))
+            if not rows:
+                rows = s.fresh(1)
+            stream = random_stream(rng, rows, nnz, rng.randrange(4, w // 2 + 1),
+                                   (2.0, 1.0)[index % 2], 2.5)
+            s.window("random_%d_%d" % (job_index, index), stream, fill=index % 2)
+            pool = rows
+
+    register_effects(s, rng, n, w)
+    s.write(path)
+
+
+# -----------------------------------------------------------------------------
+# Check
+# -----------------------------------------------------------------------------
+class Checker:
+    def __init__(self, n_clusters, window_nnz):
+        self.n = n_clusters
+        self.window_nnz = window_nnz
+        self.errors = 0
+        self.checks = 0
+        self.lines = []
+
+    def check(self, ok, what):
+        self.checks += 1
+        if not ok:
+            self.errors += 1
+            if self.errors <= 40:
+                print("ERROR: %s" % what)
+        return ok
+
+
+def window_context(window, job, regs, directory, previous, previous_rows):
+    """Carried rows take the cluster of their previous-window row, other rows
+    the directory's cluster. previous is the played previous placement."""
+    affinity = []
+    for row in range(window.rows):
+        if window.carry[row]:
+            affinity.append(previous[window.prev_row[row]])
+        else:
+            affinity.append(directory.get(window.okeys[row], NONE))
+    return {"carried": [bool(c) for c in window.carry], "affinity": affinity,
+            "previous_rows": list(previous_rows), "c_rows_cap": job.c_rows_cap,
+            "c_rows_level": job.c_rows_level, "regs": regs, "job": job,
+            "last": window.last}
+
+
+def regs_of(values):
+    return pm.Regs(alpha=values["alpha"], lambda_cut=values["lambda_cut"],
+                   lambda_bal=values["lambda_bal"], cap=values["cap"],
+                   move_cost=values["move_cost"])
+
+
+def model_figures(window, ctx, n, window_nnz):
+    result = pm.place_window(None, None, carried=ctx["carried"], affinity=ctx["affinity"],
+                             previous_rows=ctx["previous_rows"], n_clusters=n,
+                             window_nnz=window_nnz, c_rows_cap=ctx["c_rows_cap"],
+                             regs=regs_of(ctx["regs"]), graph=window.graph())
     return result
 
 
-def compare(windows_path, placements_path):
-    windows = read_windows(windows_path)
-    placed = read_placements(placements_path)
-    if len(placed) != len(windows):
-        print("FAIL: %d placements for %d windows" % (len(placed), len(windows)))
-        return 1
-    cfg = wm.PRODUCT
-    n = cfg.n_clusters
-    row_cap = cfg.c_rows_cap(K)
-    previous = {}
+def phase_text(stats):
+    names = [name for name in part_ref.PHASE_STATS if name in stats]
+    return " ".join("%d" % stats[name] for name in names)
+
+
+def check(script_path, results_path, n, window_nnz, uc3):
+    items = read_script(script_path)
+    results = read_results(results_path)
+    checker = Checker(n, window_nnz)
+    windows = [item for kind, item in items if kind == "window"]
+    checker.check(len(results) == len(windows),
+                  "%d results for %d windows" % (len(results), len(windows)))
+    job = None
+    regs = None
+    directory = {}
+    previous = []
     previous_rows = [0] * n
-    failures = 0
-    balance_failures = 0
-    mismatches = 0
-    exact_windows = 0
-    ratios = []
-    print("%3s %5s %5s %5s %6s %6s %10s %10s %10s %6s %7s %s" % (
-        "win", "nnz", "rows", "keys", "cycles", "dline", "F_hw", "F_model", "F_seed",
-        "ratio", "busiest", "ok"))
-    for index, (window, hw) in enumerate(zip(windows, placed)):
-        if window["first"]:
-            previous = {}
+    placed = {}
+    report = []
+    position = 0
+    for kind, item in items:
+        if kind == "job":
+            job = item
+            previous = []
             previous_rows = [0] * n
-        graph = pm.Graph(window["row_of"], window["key_of"], window["rows"], window["keys"])
-        carried = [okey in previous for okey in window["okeys"]]
-        affinity = [previous.get(okey, -1) for okey in window["okeys"]]
-        model = pm.place_window(None, None, carried=carried, affinity=affinity,
-                                previous_rows=previous_rows, n_clusters=n,
-                                window_nnz=cfg.window_nnz, c_rows_cap=row_cap,
-                                regs=pm.RESET_REGS, graph=graph)
+            continue
+        if kind == "regs":
+            regs = item
+            continue
+        if kind == "dir":
+            directory = item
+            continue
+        if kind != "window":
+            continue
+        window = item
+        if position >= len(results):
+            break
+        result = results[position]
+        position += 1
+        if not checker.check(result["name"] == window.name,
+                             "result %s in place of %s" % (result["name"], window.name)):
+            break
+        if result["aborted"]:
+            previous = []
+            previous_rows = [0] * n
+            continue
+        place = result["place"]
+        if not checker.check(len(place) == window.rows,
+                             "%s: %d placements for %d rows" % (window.name, len(place),
+                                                               window.rows)):
+            continue
+        ctx = window_context(window, job, regs, directory, previous, previous_rows)
+        graph = window.graph()
+
+        # reference of the hardware's passes, given the reported stop points
+        try:
+            reference = part_ref.place(graph, ctx, n, window_nnz, result["stats"])
+        except part_ref.StopMismatch as error:
+            checker.check(False, "%s: %s" % (window.name, error))
+            reference = None
+        if reference is not None:
+            ref_place = reference["placement"]
+            wrong = [r for r in range(window.rows) if ref_place[r] != place[r]]
+            if not checker.check(not wrong, "%s: %d rows differ from the reference, first "
+                                 "row %d expected cluster %d, actual %d" % (
+                                     window.name, len(wrong), wrong[0] if wrong else 0,
+                                     ref_place[wrong[0]] if wrong else 0,
+                                     place[wrong[0]] if wrong else 0)):
+                pass
+            for name, value in reference["stats"].items():
+                if name in result["stats"]:
+                    checker.check(result["stats"][name] == value,
+                                  "%s: %s reads %d, reference %d" % (
+                                      window.name, name, result["stats"][name], value))
+
+        # every step respects the row room
+        used = [0] * n
+        for row, cluster in enumerate(place):
+            checker.check(0 <= cluster < n, "%s: row %d on cluster %d" % (window.name, row,
+                                                                        cluster))
+            if not (ctx["carried"][row] and ctx["affinity"][row] == cluster):
+                used[cluster % n] += 1
+        for cluster in range(n):
+            room = job.c_rows_cap - previous_rows[cluster]
+            checker.check(used[cluster] <= room or job.c_rows_level * 2 > job.c_rows_cap,
+                          "%s: cluster %d uses %d rows of room %d" % (
+                              window.name, cluster, used[cluster], room))
+
+        # objective and balance against the model's unbudgeted refinement
+        model = model_figures(window, ctx, n, window_nnz)
+        regs_now = regs_of(regs)
+        f_hw = pm.score(graph, place, n, regs_now)
         f_model = model["score"]
-        f_hw = pm.score(graph, hw["placement"], n, pm.RESET_REGS)
-        ok = pm.meets_objective(f_hw, f_model)
-        ratio, applies = pm.balance(graph, hw["placement"], n)
-        balance_ok = (not applies) or ratio <= 1.15
-        failures += not ok
-        balance_failures += not balance_ok
-        if hw["exact"]:
-            exact_windows += 1
-            mismatches += not np.array_equal(hw["placement"], model["placement"])
-        ratios.append(f_hw / f_model if f_model else 1.0)
-        print("%3d %5d %5d %5d %6d %6d %10.1f %10.1f %10.1f %6.3f %7.3f %s%s" % (
-            index, window["nnz"], window["rows"], window["keys"], hw["cycles"],
-            hw["deadline"], f_hw, f_model, model["seed_score"], ratios[-1], ratio,
-            "F" if ok else "f", "B" if balance_ok else ("b" if applies else "-")))
-        previous = {okey: int(hw["placement"][row]) for row, okey in enumerate(window["okeys"])}
-        previous_rows = list(np.bincount(hw["placement"], minlength=n))
-    print("objective met in %d of %d windows (F_hw / F_model min %.3f), "
-          "balance met in %d of %d" % (len(windows) - failures, len(windows), min(ratios),
-                                       len(windows) - balance_failures, len(windows)))
-    print("placements equal to the model in %d of %d uncut windows" % (
-        exact_windows - mismatches, exact_windows))
-    return 1 if failures or balance_failures or mismatches else 0
+        ratio, applies = pm.balance(graph, place, n)
+        row = {"name": window.name, "nnz": window.nnz, "rows": window.rows,
+               "keys": window.keys, "f_hw": f_hw, "f_model": f_model,
+               "f_ref": (pm.score(graph, reference["placement"], n, regs_now)
+                         if reference is not None else float("nan")),
+               "objective_ok": pm.meets_objective(f_hw, f_model), "busiest": ratio,
+               "single": not applies, "balance_ok": (not applies) or ratio <= BALANCE_LIMIT,
+               "stats": result["stats"], "model_balance": model["balance"],
+               "moved": sum(1 for row in range(window.rows) if ctx["carried"][row]
+                            and ctx["affinity"][row] != place[row]),
+               "model_place": model["placement"], "place": list(place),
+               "ref_place": reference["placement"] if reference is not None else None}
+        report.append(row)
+        placed[window.name] = list(place)
+
+        previous = list(place)
+        previous_rows = list(np.bincount(np.asarray(place, dtype=np.int64) % n, minlength=n))
+
+    print_report(report, uc3)
+    effect_checks(checker, placed)
+    directed_checks(checker, report, windows)
+    exact = sum(1 for r in report if r["ref_place"] is not None
+                and list(r["ref_place"]) == r["place"])
+    agree = sum(1 for r in report if list(r["model_place"]) == r["place"])
+    print("windows equal to the pass reference: %d of %d" % (exact, len(report)))
+    print("windows equal to the model's sequential refinement: %d of %d" % (agree, len(report)))
+    failures = 0
+    if uc3:
+        failures = judge_uc3(report)
+    print("part_windows check: %d checks, %d errors" % (checker.checks, checker.errors))
+    return 1 if checker.errors or failures else 0
+
+
+def edges_per_cycle(stats):
+    """Run entries read over the cycles of the passes over edges."""
+    passes = 2 * stats.get("seed_levels", 0) + stats.get("refine_passes", 0)
+    cycles = stats.get("pass_cycles", 0) * passes
+    return stats.get("edges", 0) / cycles if cycles else 0.0
+
+
+def print_report(report, uc3):
+    header = ("%-16s %5s %4s %4s %9s %9s %6s %7s %3s %5s  %s" % (
+        "window", "nnz", "rows", "keys", "F_hw", "F_model", "ratio", "busiest", "1r",
+        "e/cyc", "phases (" + " ".join(part_ref.PHASE_STATS) + ")"))
+    print(header)
+    for r in report:
+        ratio = r["f_hw"] / r["f_model"] if r["f_model"] else float("nan")
+        print("%-16s %5d %4d %4d %9.1f %9.1f %6.3f %7.3f %3s %5.2f  %s %s%s" % (
+            r["name"], r["nnz"], r["rows"], r["keys"], r["f_hw"], r["f_model"], ratio,
+            r["busiest"], "y" if r["single"] else "n", edges_per_cycle(r["stats"]),
+            phase_text(r["stats"]), "F" if r["objective_ok"] else "f",
+            "-" if r["single"] else ("B" if r["balance_ok"] else "b")))
+
+
+def judge_uc3(report):
+    failures = 0
+    by_tensor = {}
+    for r in report:
+        tensor = r["name"].split("_")[0]
+        entry = by_tensor.setdefault(tensor, [0, 0, 0, 0, []])
+        entry[0] += 1
+        entry[1] += r["objective_ok"]
+        entry[2] += 0 if r["single"] else 1
+        entry[3] += r["balance_ok"] and not r["single"]
+        if r["f_model"]:
+            entry[4].append(r["f_hw"] / r["f_model"])
+        failures += (not r["objective_ok"]) + (not r["balance_ok"])
+    for tensor, (count, objective, applies, balance, ratios) in sorted(by_tensor.items()):
+        print("%-10s objective met in %d of %d windows, balance met in %d of %d where it "
+              "applies" % (tensor, objective, count, balance, applies))
+    total = len(report)
+    print("use case 3: objective met in %d of %d windows, balance met in %d of %d" % (
+        sum(r["objective_ok"] for r in report), total,
+        sum(r["balance_ok"] for r in report), total))
+    return failures
+
+
+# Pairs of windows that must differ, named reg_X_base and reg_X_set
+def effect_checks(checker, placed):
+    for name in sorted(placed):
+        if name.startswith("reg_") and name.endswith("_set"):
+            base = name[:-4] + "_base"
+            if checker.check(base in placed, "%s has no base window" % name):
+                checker.check(placed[base] != placed[name],
+                              "%s: the register changes no placement" % name[4:-4])
+
+
+def directed_checks(checker, report, windows):
+    """Stop codes that the directed windows are built to reach."""
+    by_name = {r["name"]: r for r in report}
+    if not any(name.startswith("budget0") for name in by_name):
+        return
+    for r in report:
+        stop = r["stats"].get("stop", -1)
+        if r["name"].startswith("budget0"):
+            checker.check(r["stats"].get("refine_passes", -1) == 0
+                          and stop == part_ref.STOP_BUDGET,
+                          "%s: refinement ran with a budget of 0" % r["name"])
+        if r["name"].startswith("yield_") and r["name"] != "yield_off":
+            checker.check(stop == part_ref.STOP_YIELD,
+                          "%s: refinement not stopped by YIELD (stop %d)" % (r["name"], stop))
+        if r["name"] == "yield_off":
+            checker.check(stop != part_ref.STOP_YIELD,
+                          "yield_off: YIELD stop without PART_CTRL.YIELD")
+        if r["name"] == "last_of_job":
+            checker.check(stop in (part_ref.STOP_CONVERGED, part_ref.STOP_BUDGET),
+                          "last_of_job: stop %d, not no gain or budget" % stop)
+    handovers = [r["name"] for r in report if r["name"].startswith("long_short")
+                 and r["stats"].get("stop", -1) == part_ref.STOP_HANDOVER]
+    print("windows handed over to a waiting window: %s" % (" ".join(handovers) or "none"))
+    checker.check(len(handovers) > 0, "no long window hands the lanes over to a short one")
+    moved = sum(r["moved"] for r in report if r["name"].startswith("move_cost0"))
+    checker.check(moved > 0, "no carried row moves at a PART_MOVE_COST of 0")
+
+
+# -----------------------------------------------------------------------------
+# The pass reference against the model's sequential refinement
+# -----------------------------------------------------------------------------
+def gap(f_hw, f_model):
+    """(F_hw - F_model) / abs(F_model); the target is a gap of -0.1 or more."""
+    return (f_hw - f_model) / abs(f_model) if f_model else 0.0
+
+
+def compare_references(count, nnz):
+    """Both references on the same windows, each window started from the pass
+    reference's placement of the window before. The pass reference runs
+    once to a round without a move (at most PASS_LIMIT passes) and once
+    within the reset PART_BUDGET, without a deadline."""
+    n, w = 8, 2048
+    job = job_of(K_UC3)
+    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=512, cap=0x126,
+                yield_en=0, move_cost=0x400)
+    print("%-6s %7s %6s %6s %6s %7s %7s %7s %6s" % (
+        "tensor", "ref", "wins", "equal", "10%", "gap min", "median", "max", "open"))
+    for tensor in sorted(UC3_WINDOWS):
+        source = cases.zipf_job(np.random.default_rng(1), tensor, nnz)
+        windows = tm.level_windows(source, wm.PRODUCT, tm.C_LEVEL_RESET)[:count]
+        script = Script(n, w)
+        script.job(K_UC3)
+        previous = []
+        previous_rows = [0] * n
+        figures = {"open": [0, 0, [], 0], "budget": [0, 0, [], 0]}
+        for index, source_window in enumerate(windows):
+            stream = [(source_window.row_keys[r], k)
+                      for r, k in zip(source_window.row_of, source_window.key_of)]
+            window = script.window("%s_w%02d" % (tensor, index), stream)
+            ctx = window_context(window, job, regs, {}, previous, previous_rows)
+            graph = window.graph()
+            model = model_figures(window, ctx, n, w)
+            budget_passes = -(-regs["budget"] // (-(-window.nnz // n) + part_ref.PASS_EXTRA))
+            for name, limit in (("open", PASS_LIMIT), ("budget", budget_passes)):
+                reference = part_ref.place(graph, ctx, n, w, None, max_passes=limit)
+                f_ref = pm.score(graph, reference["placement"], n, regs_of(regs))
+                entry = figures[name]
+                entry[0] += list(reference["placement"]) == list(model["placement"])
+                entry[1] += pm.meets_objective(f_ref, model["score"])
+                entry[2].append(gap(f_ref, model["score"]))
+                entry[3] += name == "open" and reference["stop"] is None
+                if name == "open":
+                    previous = list(reference["placement"])
+            previous_rows = list(np.bincount(np.asarray(previous), minlength=n))
+        for name in ("open", "budget"):
+            same, met, gaps, open_count = figures[name]
+            gaps = np.array(gaps)
+            print("%-6s %7s %6d %6d %6d %7.3f %7.3f %7.3f %6d" % (
+                tensor, name, len(windows), same, met, gaps.min(), np.median(gaps),
+                gaps.max(), open_count))
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
-    ex = sub.add_parser("export")
-    ex.add_argument("out")
-    ex.add_argument("--nnz", type=int, default=20000)
-    ex.add_argument("--windows", type=int, default=12)
-    cmp_ = sub.add_parser("compare")
-    cmp_.add_argument("windows")
-    cmp_.add_argument("placements")
+    u = sub.add_parser("uc3")
+    u.add_argument("out")
+    u.add_argument("--ci", action="store_true")
+    d = sub.add_parser("directed")
+    d.add_argument("out")
+    d.add_argument("--small", action="store_true")
+    r = sub.add_parser("compare")
+    r.add_argument("--windows", type=int, default=40)
+    r.add_argument("--nnz", type=int, default=200000)
+    c = sub.add_parser("check")
+    c.add_argument("script")
+    c.add_argument("results")
+    c.add_argument("--uc3", action="store_true")
+    c.add_argument("--small", action="store_true")
     args = parser.parse_args()
-    if args.command == "export":
-        export(args.out, args.nnz, args.windows)
+    if args.command == "uc3":
+        uc3_script(args.out, args.ci)
         return 0
-    return compare(args.windows, args.placements)
+    if args.command == "directed":
+        n, w = (2, 512) if args.small else (8, 2048)
+        directed_script(args.out, n, w)
+        return 0
+    if args.command == "compare":
+        compare_references(args.windows, args.nnz)
+        return 0
+    n, w = (2, 512) if args.small else (8, 2048)
+    return check(args.script, args.results, n, w, args.uc3)
 
 
 if __name__ == "__main__":

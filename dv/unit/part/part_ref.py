@@ -1,0 +1,348 @@
+# =============================================================================
+# part_ref.py : reference of the dsk_part lane passes
+# =============================================================================
+"""Placement of one window by the passes and batch rule of the dsk_part
+specification (row load, seed rows, seed levels, leftover, refinement
+rounds), run for the seed levels and refinement passes that the unit
+reports, or without a stop other than no gain when none are given."""
+
+PHASE_STATS = ("build_cycles", "scatter_cycles", "seed_cycles", "left_cycles",
+               "refine_cycles", "out_cycles")
+EDGE_PASS_STATS = ("seed_levels", "refine_passes")
+
+STOP_BUDGET = 1
+STOP_CONVERGED = 2
+STOP_DEADLINE = 3
+STOP_HANDOVER = 4
+STOP_YIELD = 5
+STOP_FLUSH = 6
+
+GAIN_LAG = 6
+PASS_EXTRA = 10
+UNBOUNDED = 1 << 30
+
+
+class StopMismatch(Exception):
+    pass
+
+
+class Passes:
+    """State of one window: p(r), h(c), L, n, U per cluster."""
+
+    def __init__(self, graph, ctx, n, window_nnz):
+        self.n = n
+        nb = n.bit_length() - 1
+        regs = ctx["regs"]
+        self.rows = graph.rows
+        self.keys = graph.keys
+        self.w = graph.nnz
+        self.row_of = graph.row_of.tolist()
+        self.key_of = graph.key_of.tolist()
+        self.degree = graph.row_degree.tolist()
+        self.key_degree = graph.key_degree.tolist()
+        self.carried = list(ctx["carried"])
+        self.affinity = list(ctx["affinity"])
+        self.c_rows_cap = ctx["c_rows_cap"]
+
+        # per-window constants
+        self.ew = regs["alpha"] + regs["lambda_cut"]
+        self.lb = regs["lambda_bal"]
+        self.mc = regs["move_cost"]
+        self.budget = regs["budget"]
+        self.share = (self.w + n - 1) >> nb
+        self.capload = (regs["cap"] * self.w) >> (8 + nb)
+        self.hub = window_nnz >> nb
+        self.seeds = min(self.rows, n)
+        self.room = [self.c_rows_cap - ctx["previous_rows"][j] for j in range(n)]
+        self.groups = -(-self.w // n)
+        self.pass_cycles = self.groups + PASS_EXTRA
+
+        # runs: keys of each row in arrival order, rows ascending, and the
+        # rows of each key likewise
+        self.row_keys = [[] for _ in range(self.rows)]
+        self.key_rows = [[] for _ in range(self.keys)]
+        for r, c in zip(self.row_of, self.key_of):
+            self.row_keys[r].append(c)
+            self.key_rows[c].append(r)
+        self.row_batches = self.batches(self.degree)
+
+        self.place = [None] * self.rows
+        self.home = [None] * self.keys
+        self.load = [0] * n
+        self.count = [0] * n
+        self.used = [0] * n
+        self.row_moves = 0
+        self.key_moves = 0
+
+    def batches(self, degrees):
+        """Vertices by the edge group that holds their last run entry."""
+        result = [[] for _ in range(self.groups)]
+        start = 0
+        for vertex, degree in enumerate(degrees):
+            start += degree
+            result[(start - 1) // self.n].append(vertex)
+        return result
+
+    def use(self, r, j):
+        return 0 if self.carried[r] and self.affinity[r] == j else 1
+
+    def put(self, r, j):
+        self.place[r] = j
+        self.load[j] += self.degree[r]
+        self.count[j] += 1
+        self.used[j] += self.use(r, j)
+
+    def take(self, r):
+        i = self.place[r]
+        self.load[i] -= self.degree[r]
+        self.count[i] -= 1
+        self.used[i] -= self.use(r, i)
+        self.place[r] = None
+
+    # -------------------------------------------------------------------------
+    # Row load and seed rows
+    # -------------------------------------------------------------------------
+    def row_load(self):
+        for r in range(self.rows):
+            if self.carried[r]:
+                self.put(r, self.affinity[r])
+        order = sorted(range(self.rows), key=lambda r: (-self.degree[r], r))
+        self.top = order[:self.seeds]
+
+    def seed_rows(self):
+        seeded = [False] * self.n
+        for r in self.top:
+            if self.carried[r]:
+                seeded[self.affinity[r]] = True
+                continue
+            best = None
+            for j in range(self.n):
+                if seeded[j] or self.used[j] + self.use(r, j) > self.room[j]:
+                    continue
+                left = self.room[j] - self.used[j]
+                if best is None or left < best[0]:
+                    best = (left, j)
+            if best is not None:
+                self.put(r, best[1])
+                seeded[best[1]] = True
+
+    # -------------------------------------------------------------------------
+    # Passes over edges
+    # -------------------------------------------------------------------------
+    def key_pass(self, seed):
+        moves = 0
+        new_homes = list(self.home)
+        for c in range(self.keys):
+            if seed and (self.home[c] is not None or self.key_degree[c] > self.hub):
+                continue
+            hist = [0] * self.n
+            for r in self.key_rows[c]:
+                if self.place[r] is not None:
+                    hist[self.place[r]] += 1
+            j = max(range(self.n), key=lambda x: (hist[x], -x))
+            if seed:
+                if hist[j] > 0:
+                    new_homes[c] = j
+                continue
+            current = hist[self.home[c]] if self.home[c] is not None else 0
+            if self.ew * (hist[j] - current) > 0:
+                new_homes[c] = j
+                moves += 1
+        self.home = new_homes
+        return moves
+
+    def row_hist(self, r):
+        hist = [0] * self.n
+        for c in self.row_keys[r]:
+            if self.home[c] is not None:
+                hist[self.home[c]] += 1
+        return hist
+
+    def seed_target(self, r, lag_load, lag_used):
+        hist = self.row_hist(r)
+        best = None
+        for j in range(self.n):
+            if hist[j] <= 0:
+                continue
+            if lag_used[j] + self.use(r, j) > self.room[j]:
+                continue
+            if lag_load[j] + self.degree[r] > self.share:
+                continue
+            if best is None or hist[j] > hist[best]:
+                best = j
+        return best
+
+    def refine_target(self, r, lag_load, lag_used):
+        hist = self.row_hist(r)
+        i = self.place[r]
+        d = self.degree[r]
+        a = self.affinity[r]
+        best = None
+        best_eff = 0
+        for j in range(self.n):
+            if j == i:
+                continue
+            if lag_used[j] + self.use(r, j) > self.room[j]:
+                continue
+            if lag_load[j] + d > self.capload:
+                continue
+            gain = (self.ew * (hist[j] - hist[i])
+                    - 2 * self.lb * d * (lag_load[j] - lag_load[i] + d))
+            if a is not None and a >= 0:
+                gain -= self.mc * (int(j != a) - int(i != a))
+            if best is None or gain > best_eff:
+                best = j
+                best_eff = gain
+        if best is None or best_eff <= 0:
+            return None
+        return best
+
+    def row_pass(self, seed):
+        limit = self.share if seed else self.capload
+        start = (list(self.load), list(self.used))
+        snapshots = []
+        placed = 0
+        for g in range(self.groups):
+            lag_load, lag_used = snapshots[g - GAIN_LAG] if g >= GAIN_LAG else start
+            candidates = []
+            for r in self.row_batches[g]:
+                if seed:
+                    if self.place[r] is not None:
+                        continue
+                    j = self.seed_target(r, lag_load, lag_used)
+                else:
+                    j = self.refine_target(r, lag_load, lag_used)
+                if j is not None:
+                    candidates.append((r, j))
+
+            # batch rule against the exact state after batch g - 1
+            add_load = [0] * self.n
+            add_used = [0] * self.n
+            accepted = []
+            for r, j in candidates:
+                add_load[j] += self.degree[r]
+                add_used[j] += self.use(r, j)
+                if (self.load[j] + add_load[j] <= limit
+                        and self.used[j] + add_used[j] <= self.room[j]):
+                    accepted.append((r, j))
+            for r, j in accepted:
+                if self.place[r] is not None:
+                    self.take(r)
+                self.put(r, j)
+            placed += len(accepted)
+            snapshots.append((list(self.load), list(self.used)))
+        return placed
+
+    # -------------------------------------------------------------------------
+    # Leftover
+    # -------------------------------------------------------------------------
+    def leftover(self):
+        for base in range(0, self.rows, self.n):
+            waiting = [r for r in range(base, min(base + self.n, self.rows))
+                       if self.place[r] is None]
+            while waiting:
+                eligible = [j for j in range(self.n) if self.used[j] < self.room[j]]
+                if not eligible:
+                    eligible = [j for j in range(self.n) if self.count[j] < self.c_rows_cap]
+                if not eligible:
+                    raise StopMismatch("row %d has no cluster with accumulator room"
+                                       % waiting[0])
+                eligible.sort(key=lambda j: (self.load[j], j))
+                for r, j in zip(waiting, eligible):
+                    self.put(r, j)
+                waiting = waiting[len(eligible):]
+
+
+def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, trace=None):
+    """Placement after the reported seed levels and refinement passes.
+
+    With stats None the window is run as the last of its job: the seed
+    runs until it ends by itself and refinement until a round without a
+    move, or PART_BUDGET with budget set, or max_passes passes.
+    """
+    state = Passes(graph, ctx, n, window_nnz)
+    if stats is not None:
+        for name in EDGE_PASS_STATS + ("stop",):
+            if name not in stats:
+                raise StopMismatch("status field %s missing" % name)
+    state.row_load()
+    state.seed_rows()
+
+    # seed levels: the first always runs, later ones until a row pass
+    # places no row or every row is placed
+    levels = stats["seed_levels"] if stats is not None else UNBOUNDED
+    if stats is not None and levels < 1:
+        raise StopMismatch("seed_levels %d, the first level always runs" % levels)
+    run = 0
+    natural_end = False
+    while run < levels:
+        if run > 0 and natural_end:
+            raise StopMismatch("seed level %d ran after the seed had ended" % (run + 1))
+        state.key_pass(seed=True)
+        placed = state.row_pass(seed=True)
+        run += 1
+        natural_end = placed == 0 or all(p is not None for p in state.place)
+        if stats is None and natural_end:
+            break
+    state.leftover()
+    seed_place = list(state.place)
+
+    # refinement: rounds of a key pass and a row pass, stops at pass ends
+    passes = stats["refine_passes"] if stats is not None else UNBOUNDED
+    if max_passes is not None:
+        passes = max_passes
+    budget = state.budget if stats is not None or budget else UNBOUNDED
+    budget_passes = -(-budget // state.pass_cycles)
+    round_moves = 0
+    done = 0
+    stop = None
+    while True:
+        budget_stop = done * state.pass_cycles >= budget
+        gain_stop = done > 0 and done % 2 == 0 and round_moves == 0
+        if budget_stop or gain_stop:
+            stop = STOP_BUDGET if budget_stop else STOP_CONVERGED
+            if stats is not None and done < passes:
+                raise StopMismatch("refinement ran %d passes where the %s stop holds after %d"
+                                   % (passes, "budget" if budget_stop else "no-gain", done))
+            break
+        if done >= passes:
+            break
+        if done % 2 == 0:
+            round_moves = 0
+            moves = state.key_pass(seed=False)
+            state.key_moves += moves
+        else:
+            moves = state.row_pass(seed=False)
+            state.row_moves += moves
+        round_moves += moves
+        done += 1
+        if trace is not None:
+            trace.append(moves)
+        if stats is None and done > 20000:
+            raise StopMismatch("unbudgeted refinement did not converge in 20,000 passes")
+
+    if stats is not None and max_passes is None:
+        reported = stats["stop"]
+        if stop is not None and reported != stop:
+            raise StopMismatch("stop code %d, reference %d after %d passes" % (
+                reported, stop, done))
+        if stop is None:
+            if reported not in (STOP_DEADLINE, STOP_HANDOVER, STOP_YIELD):
+                raise StopMismatch("stop code %d after %d passes, where neither budget nor "
+                                   "no gain holds" % (reported, done))
+            if done < 2:
+                raise StopMismatch("stop code %d before the first round ended" % reported)
+            if ctx.get("last") and reported != STOP_YIELD:
+                raise StopMismatch("last window of the job stopped by code %d" % reported)
+    result_stats = {
+        "pass_cycles": state.pass_cycles,
+        "row_moves": state.row_moves,
+        "key_moves": state.key_moves,
+        "edges": state.w * (2 * run + done),
+    }
+    if stats is not None:
+        result_stats["seed_levels"] = run
+        result_stats["refine_passes"] = done
+    return {"placement": list(state.place), "seed_placement": seed_place,
+            "stats": result_stats, "stop": stop, "levels": run, "passes": done,
+            "budget_passes": budget_passes}
