@@ -203,6 +203,27 @@ class Placer:
                     self.put(row, region)
                     break
 
+    def load_heaviest(self):
+        """Load with the seed rows of the lane-parallel dsk_part: the
+        min(rows, N_CLUSTERS) heaviest rows, carried rows included, the
+        heaviest on the clusters with the least room left."""
+        rows = self.graph.rows
+        for row in range(rows):
+            cluster = self.affinity[row]
+            if self.carried[row] or (cluster != NONE and self.fits(row, cluster)):
+                self.put(row, cluster)
+        seeded = [False] * self.n
+        order = sorted(range(rows), key=lambda r: (-self.degree[r], r))
+        for row in order[:self.seeds]:
+            if self.place[row] != NONE:
+                seeded[self.place[row]] = True
+                continue
+            free = [j for j in range(self.n) if not seeded[j] and self.fits(row, j)]
+            if free:
+                cluster = min(free, key=lambda j: (self.room[j] - self.used[j], j))
+                self.put(row, cluster)
+                seeded[cluster] = True
+
     # -------------------------------------------------------------------------
     # BFS seed
     # -------------------------------------------------------------------------
@@ -342,12 +363,15 @@ class Placer:
 
 def place_window(row_of, key_of, rows=None, keys=None, carried=None, affinity=None,
                  previous_rows=None, n_clusters=8, window_nnz=2048, c_rows_cap=64,
-                 regs=RESET_REGS, graph=None):
+                 regs=RESET_REGS, graph=None, seed="position"):
     """Model placement of one window and its objective.
 
     row_of and key_of give each nonzero's row id and key id in stream order.
     carried and affinity are per row (affinity -1 for none), previous_rows
-    the previous window's row count per cluster (P_i).
+    the previous window's row count per cluster (P_i). seed "position"
+    takes one seed row per region at its position in row order, "heaviest"
+    the heaviest rows on the clusters with the least room
+    (Placer.load_heaviest).
     """
     if graph is None:
         if rows is None:
@@ -357,7 +381,10 @@ def place_window(row_of, key_of, rows=None, keys=None, carried=None, affinity=No
         graph = Graph(row_of, key_of, rows, keys)
     placer = Placer(graph, n_clusters, window_nnz, c_rows_cap, carried, affinity,
                     previous_rows, regs)
-    placer.load_rows()
+    if seed == "heaviest":
+        placer.load_heaviest()
+    else:
+        placer.load_rows()
     placer.grow()
     placer.leftover()
     seed = list(placer.place)

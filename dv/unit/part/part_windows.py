@@ -13,7 +13,8 @@ A script is a token file. The testbench reads it item by item:
   job K PROD_LOG2 C_LINES C_ROWS_CAP C_ROWS_LEVEL
   regs ALPHA LAMBDA_CUT LAMBDA_B BUDGET CAP YIELD MOVE_COST
   dir COUNT, then COUNT lines OKEY CLUSTER (the resident-row directory)
-  compute MODE (0 idle compute side, 1 every window's work is computed)
+  compute MODE (clusters issue one operation per cycle with MODE 0, one
+      per c_lines cycles with MODE 1)
   window NAME NNZ ROWS KEYS LAST FILL EVENT ARG, then NNZ lines ROW KEY
       and ROWS lines OKEY CARRY PREV_ROW
   end
@@ -278,7 +279,7 @@ def model_chain(windows, n_clusters, window_nnz, c_rows_cap):
         result = pm.place_window(None, None, carried=carried, affinity=affinity,
                                  previous_rows=previous_rows, n_clusters=n_clusters,
                                  window_nnz=window_nnz, c_rows_cap=c_rows_cap,
-                                 graph=graph)
+                                 graph=graph, seed="heaviest")
         scores.append(result["score"])
         previous = {okey: int(result["placement"][row])
                     for row, okey in enumerate(window.row_keys)}
@@ -603,11 +604,14 @@ def regs_of(values):
                    move_cost=values["move_cost"])
 
 
-def model_figures(window, ctx, n, window_nnz):
+def model_figures(window, ctx, n, window_nnz, seed="heaviest"):
+    """The model's sequential refinement without a budget. Its seed rows are
+    the heaviest rows as the architecture's partitioner now takes them;
+    seed "position" gives the model's earlier seed rows."""
     result = pm.place_window(None, None, carried=ctx["carried"], affinity=ctx["affinity"],
                              previous_rows=ctx["previous_rows"], n_clusters=n,
                              window_nnz=window_nnz, c_rows_cap=ctx["c_rows_cap"],
-                             regs=regs_of(ctx["regs"]), graph=window.graph())
+                             regs=regs_of(ctx["regs"]), graph=window.graph(), seed=seed)
     return result
 
 
@@ -704,9 +708,11 @@ def check(script_path, results_path, n, window_nnz, uc3):
         regs_now = regs_of(regs)
         f_hw = pm.score(graph, place, n, regs_now)
         f_model = model["score"]
+        f_position = model_figures(window, ctx, n, window_nnz, "position")["score"]
         ratio, applies = pm.balance(graph, place, n)
         row = {"name": window.name, "nnz": window.nnz, "rows": window.rows,
                "keys": window.keys, "f_hw": f_hw, "f_model": f_model,
+               "f_position": f_position,
                "f_ref": (pm.score(graph, reference["placement"], n, regs_now)
                          if reference is not None else float("nan")),
                "objective_ok": pm.meets_objective(f_hw, f_model), "busiest": ratio,
@@ -745,17 +751,25 @@ def edges_per_cycle(stats):
 
 
 def print_report(report, uc3):
-    header = ("%-16s %5s %4s %4s %9s %9s %6s %7s %3s %5s  %s" % (
-        "window", "nnz", "rows", "keys", "F_hw", "F_model", "ratio", "busiest", "1r",
-        "e/cyc", "phases (" + " ".join(part_ref.PHASE_STATS) + ")"))
-    print(header)
+    print("F_model: the model's unbudgeted refinement from the heaviest seed rows "
+          "(F_pos from its positional seed rows), gap = (F_hw - F_model) / |F_model|, "
+          "1r: a single row above the mean load")
+    print("%-18s %5s %4s %4s %9s %9s %9s %6s %7s %7s %3s %5s %4s %4s %2s  %s" % (
+        "window", "nnz", "rows", "keys", "F_hw", "F_model", "F_pos", "ratio", "gap",
+        "busiest", "1r", "e/cyc", "lvl", "pass", "st",
+        "cycles: build scatter seed left refine out, taken to offer, deadline"))
     for r in report:
+        stats = r["stats"]
         ratio = r["f_hw"] / r["f_model"] if r["f_model"] else float("nan")
-        print("%-16s %5d %4d %4d %9.1f %9.1f %6.3f %7.3f %3s %5.2f  %s %s%s" % (
-            r["name"], r["nnz"], r["rows"], r["keys"], r["f_hw"], r["f_model"], ratio,
-            r["busiest"], "y" if r["single"] else "n", edges_per_cycle(r["stats"]),
-            phase_text(r["stats"]), "F" if r["objective_ok"] else "f",
-            "-" if r["single"] else ("B" if r["balance_ok"] else "b")))
+        print("%-18s %5d %4d %4d %9.1f %9.1f %9.1f %6.3f %7.3f %7.3f %3s %5.2f %4d %4d %2d  "
+              "%s %d %d %s%s" % (
+                  r["name"], r["nnz"], r["rows"], r["keys"], r["f_hw"], r["f_model"],
+                  r["f_position"], ratio, gap(r["f_hw"], r["f_model"]), r["busiest"],
+                  "y" if r["single"] else "n", edges_per_cycle(stats),
+                  stats.get("seed_levels", -1), stats.get("refine_passes", -1),
+                  stats.get("stop", -1), phase_text(stats), stats.get("taken_to_offer", -1),
+                  stats.get("deadline", -1), "F" if r["objective_ok"] else "f",
+                  "-" if r["single"] else ("B" if r["balance_ok"] else "b")))
 
 
 def judge_uc3(report):

@@ -129,11 +129,11 @@ module tb_dsk_part;
 
   // ---------------------------------------------------------------------------
   // Compute side: each cluster issues its queued products, one operation
-  // every c_lines cycles
+  // every c_lines cycles, or every cycle while compute_fast is set
   // ---------------------------------------------------------------------------
   int  backlog   [N_CLUSTERS];
   int  issue_wait[N_CLUSTERS];
-  bit  compute_on;
+  bit  compute_fast;
   bit  yield_force;
   int  in_progress;
 
@@ -151,7 +151,7 @@ module tb_dsk_part;
         if (products > backlog[c]) products = backlog[c];
         backlog[c] -= products;
         issue_count[c] <= 3'(products);
-        issue_wait[c] = int'(cfg.c_lines) - 1;
+        issue_wait[c] = compute_fast ? 0 : int'(cfg.c_lines) - 1;
       end
     end
   end
@@ -161,7 +161,7 @@ module tb_dsk_part;
     bit idle;
     idle = 1'b1;
     for (int c = 0; c < int'(N_CLUSTERS); c++) if (backlog[c] != 0) idle = 1'b0;
-    compute_waiting = yield_force || (compute_on && idle && in_progress > 0);
+    compute_waiting = yield_force || (idle && in_progress > 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -354,9 +354,7 @@ module tb_dsk_part;
 
     // the window's work goes to the compute side, its rows become the
     // previous window
-    if (compute_on) begin
-      for (int i = 0; i < w.nnz; i++) backlog[place[w.row_of[i]]]++;
-    end
+    for (int i = 0; i < w.nnz; i++) backlog[place[w.row_of[i]]]++;
     prev_place = new[w.rows];
     for (int r = 0; r < w.rows; r++) prev_place[r] = place[r];
     for (int c = 0; c < int'(N_CLUSTERS); c++) prev_rows_on[c] = int'(result.rows[c]);
@@ -571,7 +569,7 @@ module tb_dsk_part;
       end else if (word == "compute") begin
         int mode;
         void'($fscanf(fd, "%d", mode));
-        compute_on = mode != 0;
+        compute_fast = mode == 0;
       end else if (word == "window") begin
         part_window w;
         int last;
@@ -627,7 +625,7 @@ module tb_dsk_part;
     out_ready       = 1'b0;
     list_rd_en      = '0;
     list_rd         = '0;
-    compute_on      = 1'b0;
+    compute_fast    = 1'b1;
     yield_force     = 1'b0;
     buf_busy[0]     = 1'b0;
     buf_busy[1]     = 1'b0;
