@@ -35,8 +35,8 @@ module tb_dsk_part;
   logic           [  N_CLUSTERS-1:0][ID_W-1:0] list_rd_data;
   logic                                  compute_waiting;
   logic           [  N_CLUSTERS-1:0][2:0] issue_count;
-
-  `include "tb_dsk_part_dut.svh"
+  dsk_part_pkg::dsk_part_stat_t          stat;
+  dsk_part_pkg::dsk_part_phase_e         phase;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -272,6 +272,8 @@ module tb_dsk_part;
   int result_fd;
   int place[];
 
+  `include "tb_dsk_part_dut.svh"
+
   task automatic take_result(input part_window w);
     dsk_part_out_t result;
     int            seen[];
@@ -469,8 +471,8 @@ module tb_dsk_part;
   // ---------------------------------------------------------------------------
   int phases_hit[string];
 
-  task automatic wait_phase(input int phase, input int limit);
-    while (!in_phase(phase) && cycle_count < limit) @(posedge clk);
+  task automatic wait_phase(input int code, input int limit);
+    while (!in_phase(code) && cycle_count < limit) @(posedge clk);
   endtask
 
   task automatic sweep(input part_window w);

@@ -2,9 +2,6 @@
 // tb_dsk_part_dut.svh : dsk_part instance, phases and status fields
 // =============================================================================
 
-  dsk_part_pkg::dsk_part_stat_t stat;
-  logic [3:0]                   phase;
-
   dsk_part #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
