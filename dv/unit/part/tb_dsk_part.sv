@@ -393,8 +393,11 @@ module tb_dsk_part;
     @(posedge clk);
   endtask
 
+  int offer_gap;
+
   task automatic offer(input part_window w);
     dsk_win_info_t info;
+    repeat (offer_gap) @(posedge clk);
     info          = '0;
     info.buf_sel  = w.buf_sel[0];
     info.window   = WIN_W'(w.number);
@@ -638,6 +641,8 @@ module tb_dsk_part;
     @(posedge clk);
     check(win_ready, "window taken in the first cycle after reset");
 
+    // dsk_window offers a window in the cycle after its last record
+    if (!$value$plusargs("offer_gap=%d", offer_gap)) offer_gap = 0;
     if (!$value$plusargs("script=%s", script)) script = "";
     if (!$value$plusargs("results=%s", results)) results = "results.txt";
     check(script != "", "+script names the window script");
