@@ -56,6 +56,9 @@ class Passes:
         self.room = [self.c_rows_cap - ctx["previous_rows"][j] for j in range(n)]
         self.groups = -(-self.w // n)
         self.pass_cycles = self.groups + PASS_EXTRA
+        # a pass whose last word of vertices is partly filled takes a cycle more
+        self.key_pass_cycles = self.pass_cycles + int(self.keys % n != 0)
+        self.row_pass_cycles = self.pass_cycles + int(self.rows % n != 0)
 
         # runs: keys of each row in arrival order, rows ascending, and the
         # rows of each key likewise
@@ -215,15 +218,22 @@ class Passes:
                 if j is not None:
                     candidates.append((r, j))
 
-            # batch rule against the exact state after batch g - 1
+            # batch rule against the exact state after batch g - 1; in
+            # refinement the target's exact lead over the source may not
+            # exceed the lagged one
             add_load = [0] * self.n
             add_used = [0] * self.n
             accepted = []
             for r, j in candidates:
-                add_load[j] += self.degree[r]
+                d = self.degree[r]
+                add_load[j] += d
                 add_used[j] += self.use(r, j)
-                if (self.load[j] + add_load[j] <= limit
-                        and self.used[j] + add_used[j] <= self.room[j]):
+                total = self.load[j] + add_load[j]
+                ok = total <= limit and self.used[j] + add_used[j] <= self.room[j]
+                if ok and not seed:
+                    i = self.place[r]
+                    ok = total - self.load[i] <= lag_load[j] - lag_load[i] + d
+                if ok:
                     accepted.append((r, j))
             for r, j in accepted:
                 if self.place[r] is not None:
@@ -292,12 +302,12 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     if max_passes is not None:
         passes = max_passes
     budget = state.budget if stats is not None or budget else UNBOUNDED
-    budget_passes = -(-budget // state.pass_cycles)
+    spent = 0
     round_moves = 0
     done = 0
     stop = None
     while True:
-        budget_stop = done * state.pass_cycles >= budget
+        budget_stop = spent >= budget
         gain_stop = done > 0 and done % 2 == 0 and round_moves == 0
         if budget_stop or gain_stop:
             stop = STOP_BUDGET if budget_stop else STOP_CONVERGED
@@ -311,9 +321,11 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             round_moves = 0
             moves = state.key_pass(seed=False)
             state.key_moves += moves
+            spent += state.key_pass_cycles
         else:
             moves = state.row_pass(seed=False)
             state.row_moves += moves
+            spent += state.row_pass_cycles
         round_moves += moves
         done += 1
         if trace is not None:
@@ -335,7 +347,6 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             if ctx.get("last") and reported != STOP_YIELD:
                 raise StopMismatch("last window of the job stopped by code %d" % reported)
     result_stats = {
-        "pass_cycles": state.pass_cycles,
         "row_moves": state.row_moves,
         "key_moves": state.key_moves,
         "edges": state.w * (2 * run + done),
@@ -344,5 +355,4 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         result_stats["seed_levels"] = run
         result_stats["refine_passes"] = done
     return {"placement": list(state.place), "seed_placement": seed_place,
-            "stats": result_stats, "stop": stop, "levels": run, "passes": done,
-            "budget_passes": budget_passes}
+            "stats": result_stats, "stop": stop, "levels": run, "passes": done}

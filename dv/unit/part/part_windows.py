@@ -867,9 +867,9 @@ def compare_references(count, nnz):
             ctx = window_context(window, job, regs, {}, previous, previous_rows)
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
-            budget_passes = -(-regs["budget"] // (-(-window.nnz // n) + part_ref.PASS_EXTRA))
-            for name, limit in (("open", PASS_LIMIT), ("budget", budget_passes)):
-                reference = part_ref.place(graph, ctx, n, w, None, max_passes=limit)
+            for name in ("open", "budget"):
+                reference = part_ref.place(graph, ctx, n, w, None, max_passes=PASS_LIMIT,
+                                           budget=name == "budget")
                 f_ref = pm.score(graph, reference["placement"], n, regs_of(regs))
                 entry = figures[name]
                 entry[0] += list(reference["placement"]) == list(model["placement"])

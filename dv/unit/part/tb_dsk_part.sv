@@ -73,6 +73,24 @@ module tb_dsk_part;
     return v % n;
   endfunction
 
+  // Handshake trace for failure reports (+trace)
+  bit trace;
+  initial trace = $test$plusargs("trace");
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (tap_valid) begin
+        $display("%0d tap buf %0d index %0d row %0d key %0d", cycle_count, tap.buf_sel, tap.index,
+                 tap.row_id, tap.key_id);
+      end
+      if (win_valid && win_ready) begin
+        $display("%0d window %0d taken, buf %0d nnz %0d rows %0d keys %0d", cycle_count,
+                 win.window, win.buf_sel, win.nnz, win.nrows, win.nkeys);
+      end
+      if (out_valid && out_ready) $display("%0d result taken", cycle_count);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Windows of the script
   // ---------------------------------------------------------------------------
@@ -167,12 +185,24 @@ module tb_dsk_part;
   // ---------------------------------------------------------------------------
   // Record tap
   // ---------------------------------------------------------------------------
+  // Records queued by fill_buffer leave one per cycle, with one cycle in
+  // eight idle.
+  dsk_tap_t tap_queue[$];
+
+  always @(posedge clk) begin
+    tap_valid <= 1'b0;
+    tap       <= 'x;
+    if (rst_n && tap_queue.size() > 0 && tap_draw(8) != 0) begin
+      tap_valid <= 1'b1;
+      tap       <= tap_queue.pop_front();
+    end
+  end
+
   task automatic fill_buffer(input part_window w);
     int row_tail[int];
     int key_tail[int];
     for (int i = 0; i < w.nnz; i++) begin
       dsk_tap_t t;
-      while (tap_draw(8) == 0) @(posedge clk);
       t          = '0;
       t.buf_sel  = w.buf_sel[0];
       t.index    = ID_W'(i);
@@ -188,12 +218,10 @@ module tb_dsk_part;
       t.prev_row = ID_W'(w.prev_row[w.row_of[i]]);
       row_tail[w.row_of[i]] = i;
       key_tail[w.key_of[i]] = i;
-      tap_valid <= 1'b1;
-      tap       <= t;
-      @(posedge clk);
-      tap_valid <= 1'b0;
-      tap       <= 'x;
+      tap_queue.push_back(t);
     end
+    while (tap_queue.size() > 0) @(posedge clk);
+    @(posedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -232,7 +260,23 @@ module tb_dsk_part;
       end
       if (lt_valid[c][LIST_RD_LAT]) begin
         got_list[lt_leave[c][LIST_RD_LAT]][c].push_back(int'(list_rd_data[c]));
+        if (trace) begin
+          $display("%0d list %0d of cluster %0d: row %0d", cycle_count, lt_leave[c][LIST_RD_LAT],
+                   c, list_rd_data[c]);
+        end
       end
+    end
+  end
+
+  // One driver per port, so that the ports' processes never write the same
+  // packed vector
+  logic         port_en[N_CLUSTERS];
+  dsk_list_rd_t port_rd[N_CLUSTERS];
+
+  always_comb begin
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      list_rd_en[c] = port_en[c];
+      list_rd[c]    = port_rd[c];
     end
   end
 
@@ -241,20 +285,22 @@ module tb_dsk_part;
       int len;
       len = (l == 0) ? rows : leaving;
       for (int i = 0; i < len; i++) begin
-        list_rd_en[c]         <= 1'b1;
-        list_rd[c].buf_sel    <= buf_sel[0];
-        list_rd[c].leave      <= l[0];
+        dsk_list_rd_t rd;
+        rd.buf_sel = buf_sel[0];
+        rd.leave   = l[0];
         // the cluster field is ignored, so it carries another cluster
-        list_rd[c].cluster    <= CL_W'(c + 1);
-        list_rd[c].index      <= SLOT_W'(i);
+        rd.cluster = CL_W'(c + 1);
+        rd.index   = SLOT_W'(i);
+        port_en[c] <= 1'b1;
+        port_rd[c] <= rd;
         @(posedge clk);
         if (handshake_draw(4) == 0) begin
-          list_rd_en[c] <= 1'b0;
+          port_en[c] <= 1'b0;
           @(posedge clk);
         end
       end
     end
-    list_rd_en[c] <= 1'b0;
+    port_en[c] <= 1'b0;
   endtask
 
   task automatic read_lists(input int buf_sel, input dsk_part_out_t result);
@@ -625,11 +671,11 @@ module tb_dsk_part;
     flush           = 1'b0;
     win_valid       = 1'b0;
     win             = '0;
-    tap_valid       = 1'b0;
-    tap             = '0;
     out_ready       = 1'b0;
-    list_rd_en      = '0;
-    list_rd         = '0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      port_en[c] = 1'b0;
+      port_rd[c] = '0;
+    end
     compute_fast    = 1'b1;
     yield_force     = 1'b0;
     buf_busy[0]     = 1'b0;
