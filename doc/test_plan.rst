@@ -974,6 +974,144 @@ move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
 make target each when run alone. The moved-row cases of the two-cluster
 CI subset take 8, 9 and 8 seconds.
 
+5.8 dsk_part unit testbench
+---------------------------
+
+The dsk_part testbench (``dv/unit/part``) plays window scripts that
+``part_windows.py`` writes, and the same script then checks the results
+against a reference of the unit's passes (``part_ref.py``). A script is
+a list of jobs (k, c_lines, c_rows_cap, c_rows_level), PART register
+settings, resident-row directory contents, a compute mode and windows.
+Each window gives its nonzeros as (row id, key id) in arrival order, the
+output key, carry flag and previous-window row of every row, the last-
+window flag, whether it fills as soon as the window before it was taken
+or only after that window's lists were read, and an optional event.
+
+The testbench writes every record of a window through the record tap
+into the window's buffer, with one cycle in eight idle, and offers the
+window in the cycle after its last record, as dsk_window does. With the
+overlapped fill a window fills while the one before is partitioned. The
+directory model answers every lookup from the script's contents. The
+compute model adds each window's loads to per-cluster queues when its
+result is taken and issues one operation per cycle (mode 0) or one per
+c_lines cycles (mode 1) on ``i_issue_count``, and ``i_compute_waiting``
+is high while every queue is empty and a window is in progress. All
+N_CLUSTERS list ports are read at once, with random gaps. The tap and
+the handshakes draw from seeds of their own, so a script plays the same
+stimulus whatever the unit's cycle counts.
+
+For every window the testbench checks that every row is on exactly one
+row list, that the kept rows (placed on their affinity) head each list
+in row order, the list lengths and kept counts against ``o_out``, the
+leaving lists against the rows placed away from their affinity, that
+``o_out`` holds until taken, and the window's number and buffer. It
+writes each row's cluster and the ``o_stat`` fields to a results file.
+The checker then runs the reference with the seed levels and refinement
+passes that ``o_stat`` reports and requires:
+
+* every row on the reference's cluster, and row_moves, key_moves,
+  seed_levels, refine_passes and edges equal to the reference;
+* no seed level after the seed has ended by itself, no refinement pass
+  after the budget or no-gain stop holds, the stop code of the
+  specification where budget or no gain holds, and otherwise a deadline,
+  hand-over or YIELD code after at least one whole round (YIELD only for
+  the last window of a job);
+* no cluster above its row room (c_rows_cap less the previous window's
+  rows there) where C_LEVEL is 4 or less.
+
+Then it scores the placement (section 2.5) against the model's
+unbudgeted refinement of the same window with the same carried rows,
+affinities and room, and prints one line per window: F_hw, F_model,
+their ratio and the gap (F_hw - F_model) / abs(F_model), busiest over
+mean load, whether a single row exceeds the mean, the seed levels,
+refinement passes and stop code, the cycles of each phase, the cycles
+from taking the window to offering it, the deadline TD, and the lanes'
+edges per cycle (edges over the cycles of the passes over edges). The
+table lists the directed windows of ``make test-part``. The two-cluster
+build (``make test-part-2cl``) plays the same script at its sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Stimulus
+   * - single_row_keys, single_row_one_key, single_row_carried
+     - one row of WINDOW_NNZ nonzeros on distinct keys, the same on one
+       key, then the row carried with 17 nonzeros
+   * - one_key
+     - every nonzero on one key, N_CLUSTERS x 32 rows
+   * - hub_keys_0 to 2
+     - three keys above WINDOW_NNZ / N_CLUSTERS take three quarters of
+       the nonzeros, overlapped fill
+   * - one_nz_rows
+     - WINDOW_NNZ rows of one nonzero at k = 16
+   * - hot_rows_0 to 5
+     - design review DR-20 at k = 128: four rows of 120 nonzeros recur in
+       every window of 1,024 nonzeros with 252 new light rows, so the
+       room of each cluster alternates, at the reset registers and
+       timed compute
+   * - long_short_0 to 3, last_of_job
+     - design review DR-21: windows of WINDOW_NNZ / 2 and 3 x WINDOW_NNZ /
+       16 nonzeros alternate with overlapped fill and timed compute, then
+       the last window of the job; at least one long window must hand
+       the lanes over (stop code 4), and the last window must stop on no
+       gain or the budget
+   * - yield_0 to 3, yield_off
+     - PART_CTRL.YIELD with the compute side waiting from 1, 7, 20 and 45
+       cycles into refinement (stop code 5 required), and the compute side
+       waiting without YIELD (code 5 not allowed)
+   * - budget0_0 to 2
+     - PART_BUDGET = 0: no refinement pass, stop code 1
+   * - carried_base, all_carried_0 to 2
+     - every row of a window carried into the next three
+   * - move_base, move_cost0_0 to 2, move_costmax_0 and 1
+     - every row carried with keys that favour other clusters, at
+       PART_MOVE_COST = 0 (at least one carried row must leave) and
+       0xFFFF
+   * - resident_0 to 3
+     - half of the rows of older windows are directory hits
+   * - room_cap1 to 3, room_level
+     - c_rows_cap of 1 to 3 at C_LEVEL = 8 with N_CLUSTERS x cap rows, and
+       half the rows at c_rows_cap = 4
+   * - heavy_light_0 to 2
+     - four rows of WINDOW_NNZ / 16 nonzeros among light rows, reset
+       registers, overlapped fill
+   * - stop_sweep, reset_sweep, after_*
+     - ``i_stop`` then ``i_flush``, or a reset, in the first and the fourth
+       cycle of every phase of ``o_phase`` (build to offer) of one window,
+       each followed by a new job; while stopped no lookup, no window
+       taken and no result, idle after the flush, and the window taken in
+       the first cycle after a reset; two windows follow
+   * - random_0 to 3
+     - four jobs of six windows of random size, rows and key skew,
+       c_rows_cap 64, 512, 16 and 32, part of the rows from the window
+       before, both fill modes and both compute modes
+   * - reg_NAME_base, reg_NAME_set (each after a window _prev)
+     - every PART register (ALPHA, LAMBDA_CUT, LAMBDA_B, PART_BUDGET,
+       PART_CAP, PART_MOVE_COST, PART_CTRL.YIELD) written to a non-default
+       value on a window whose reference placement it changes, drawn
+       again until it does; both windows are last windows, so only no gain
+       and the budget stop them, and the placement under the written value
+       must differ from the one under the reset values
+
+The make targets are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make test-part``
+     - the directed script, then the first two windows of each
+       throughput tensor of the use-case-3 sample (section 6.2) against
+       the reference, without judging the targets
+   * - ``make test-part-2cl``
+     - the directed script at N_CLUSTERS = 2 and WINDOW_NNZ = 512
+   * - ``make test-part-uc3``
+     - the whole use-case-3 sample and the DR-20 windows, against the
+       reference and judged on both targets of use case 3 (a known-issue
+       test while the targets are missed)
+
 6 Throughput tensors
 ====================
 
@@ -1133,6 +1271,132 @@ the target is judged on all three tensors. The reduced variant of 20,000
 nonzeros gives 28 windows with 45 to 192 distinct keys (4,493 in
 total). The CI variant of 600 nonzeros is one window of 134 keys and
 224 rows.
+
+6.2 Use-case-3 sample
+---------------------
+
+The partition targets are judged on a fixed sample of windows: those of
+the first 20,000 nonzeros of each tensor at the reset C_LEVEL, the first
+12 of the flat and full tensors and all 10 of the reuse tensor, 34
+windows. The windows are the first windows of the 200,000-nonzero
+tensors, because the reduced tensor is a prefix. The unit places them in
+tensor order at the reset registers with overlapped fill and the timed
+compute model of section 5.8, with no directory hits. A carried row
+takes the cluster that the unit gave it in the window before, and the
+model is given the same carried rows, clusters and room. F_model is the
+model's unbudgeted refinement (section 2.5) from the heaviest seed rows
+(``seed="heaviest"``). Per window the objective target is F_hw >=
+F_model - 0.1 x abs(F_model), and the balance target is busiest <= 1.15
+x mean load where no single row exceeds the mean.
+
+6.3 Pass reference and model compared
+-------------------------------------
+
+The unit testbench's reference follows the unit's passes and batch rule,
+and the model refines by sequential single-vertex moves. Both were run
+on the same windows, each window started from the pass reference's
+placement of the window before (``part_windows.py compare``). The pass
+reference ran once as the last window of a job without a budget, to a
+round without a move (every window converged within 400 passes), and
+once within the reset PART_BUDGET of 512 cycles. The table gives, per
+tensor, the windows whose placements are equal, the windows where the
+pass reference meets the objective target against the model, and the
+gap (F_pass - F_model) / abs(F_model), on the use-case-3 sample and on
+the first 100 windows of each 200,000-nonzero tensor (98 for the reuse
+tensor, which has no more).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tensor
+     - Windows
+     - Pass reference
+     - Equal placements
+     - Within 10% of F_model
+     - Gap min, median, max
+   * - flat
+     - 12
+     - no budget
+     - 0
+     - 4
+     - -1.960, -0.467, 6.054
+   * - flat
+     - 12
+     - PART_BUDGET 512
+     - 0
+     - 3
+     - -2.243, -0.497, 2.922
+   * - full
+     - 12
+     - no budget
+     - 0
+     - 4
+     - -2.436, -0.148, 1.178
+   * - full
+     - 12
+     - PART_BUDGET 512
+     - 0
+     - 2
+     - -2.529, -0.172, 0.163
+   * - reuse
+     - 10
+     - no budget
+     - 0
+     - 10
+     - -0.063, -0.009, 0.043
+   * - reuse
+     - 10
+     - PART_BUDGET 512
+     - 0
+     - 9
+     - -0.237, -0.051, 0.004
+   * - flat
+     - 100
+     - no budget
+     - 0
+     - 43
+     - -38.442, -0.293, 73.199
+   * - flat
+     - 100
+     - PART_BUDGET 512
+     - 0
+     - 35
+     - -58.234, -0.540, 72.609
+   * - full
+     - 100
+     - no budget
+     - 0
+     - 55
+     - -2.436, -0.052, 1.251
+   * - full
+     - 100
+     - PART_BUDGET 512
+     - 0
+     - 45
+     - -2.529, -0.125, 0.488
+   * - reuse
+     - 98
+     - no budget
+     - 0
+     - 98
+     - -0.082, -0.006, 0.053
+   * - reuse
+     - 98
+     - PART_BUDGET 512
+     - 0
+     - 95
+     - -0.237, -0.037, 0.031
+
+No window is placed identically, because the seeds differ (the pass
+reference grows all regions by levels, the model one row expansion at a
+time) and the refinements take their moves in a different order. On the
+reuse tensor the two agree within a few percent. On the flat tensor F
+lies near zero (the model's F of the sample lies between -23 and 90),
+so differences of a few nonzeros of cut give relative gaps far above
+0.1 either way. On the full tensor the pass reference falls short of
+the model in most windows even without a budget. At the reset
+PART_BUDGET a pass over a full window takes G + 10 = 266 cycles, so a
+2,048-nonzero window gets only one round of refinement.
 
 7 Targets and measurement
 =========================

@@ -887,6 +887,62 @@ def compare_references(count, nnz):
                 gaps.max(), open_count))
 
 
+# -----------------------------------------------------------------------------
+# Hand-worked cases of the pass reference
+# -----------------------------------------------------------------------------
+def selftest():
+    """Cases worked by hand from the specification's rules."""
+    failures = []
+    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=512, cap=0x126,
+                yield_en=0, move_cost=0x400)
+
+    def ctx_of(rows, cap, previous_rows, carried=None, affinity=None):
+        return {"carried": carried or [False] * rows, "affinity": affinity or [NONE] * rows,
+                "previous_rows": previous_rows, "c_rows_cap": cap, "c_rows_level": cap,
+                "regs": regs, "last": True}
+
+    # Seed rows: the heaviest row takes the cluster with the least room left.
+    graph = pm.Graph([0, 0, 0, 1, 2, 2], [0, 1, 2, 3, 4, 5], 3, 6)
+    state = part_ref.Passes(graph, ctx_of(3, 4, [3, 0]), 2, 512)
+    state.row_load()
+    state.seed_rows()
+    if state.top != [0, 2] or state.place[:3] != [0, None, 1]:
+        failures.append("seed rows %s placed %s, expected [0, 2] on [0, None, 1]"
+                        % (state.top, state.place))
+
+    # Leftover: the k-th unplaced row of a group takes the k-th least-loaded
+    # cluster, the rest wait for the next cycle with the loads updated.
+    graph = pm.Graph([0, 1, 2, 3, 3, 3], [0, 1, 2, 3, 4, 5], 4, 6)
+    state = part_ref.Passes(graph, ctx_of(4, 8, [0, 0]), 2, 512)
+    state.load = [5, 0]
+    state.leftover()
+    if state.place != [1, 0, 1, 0]:
+        failures.append("leftover placed %s, expected [1, 0, 1, 0]" % state.place)
+
+    # Every nonzero on one key, 256 rows of 8 on 8 clusters: the key's home
+    # is cluster 0 (all counts equal), and 4 rows move there before
+    # CAPLOAD = 294 stops the batch rule.
+    rows = 256
+    graph = pm.Graph([r for r in range(rows) for _ in range(8)], [0] * (rows * 8), rows, 1)
+    result = part_ref.place(graph, ctx_of(rows, 64, [0] * 8), 8, 2048, max_passes=2,
+                            budget=True)
+    loads = np.bincount(np.asarray(result["placement"])[graph.row_of], minlength=8)
+    if result["stats"]["row_moves"] != 4 or loads[0] != 288:
+        failures.append("one key: %d row moves, loads %s, expected 4 moves and 288 on 0"
+                        % (result["stats"]["row_moves"], list(loads)))
+
+    # Budget: passes start while the passes so far took less than PART_BUDGET.
+    regs["budget"] = 1
+    result = part_ref.place(graph, ctx_of(rows, 64, [0] * 8), 8, 2048, budget=True)
+    if result["passes"] != 1 or result["stop"] != part_ref.STOP_BUDGET:
+        failures.append("budget 1: %d passes, stop %s" % (result["passes"], result["stop"]))
+
+    for failure in failures:
+        print("ERROR: reference self-test: %s" % failure)
+    print("reference self-test: %d cases, %d failed" % (4, len(failures)))
+    return 1 if failures else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -896,6 +952,7 @@ def main():
     d = sub.add_parser("directed")
     d.add_argument("out")
     d.add_argument("--small", action="store_true")
+    sub.add_parser("selftest")
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
@@ -912,6 +969,8 @@ def main():
         n, w = (2, 512) if args.small else (8, 2048)
         directed_script(args.out, n, w)
         return 0
+    if args.command == "selftest":
+        return selftest()
     if args.command == "compare":
         compare_references(args.windows, args.nnz)
         return 0

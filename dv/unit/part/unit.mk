@@ -34,6 +34,7 @@ endef
 # Directed and random windows, then the first windows of each throughput
 # tensor as the CI share of use case 3
 test-part:
+	$(PART_PY) selftest
 	$(call part_build,$(PART_BUILD)/cl8,)
 	$(PART_PY) directed $(PART_BUILD)/cl8/directed.txt
 	$(PART_PY) uc3 $(PART_BUILD)/cl8/uc3_ci.txt --ci
