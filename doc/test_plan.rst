@@ -1050,16 +1050,19 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        every window of 1,024 nonzeros with 252 new light rows, so the
        room of each cluster alternates, at the reset registers and
        timed compute
-   * - long_short_0 to 3, last_of_job
-     - design review DR-21: windows of WINDOW_NNZ / 2 and 3 x WINDOW_NNZ /
-       16 nonzeros alternate with overlapped fill and timed compute, then
-       the last window of the job; at least one long window must hand
-       the lanes over (stop code 4), and the last window must stop on no
-       gain or the budget
+   * - backlog_0 to 2, long_short_0 to 3, last_of_job
+     - design review DR-21: three full windows build a compute backlog,
+       so that the deadline lies far ahead, then windows of WINDOW_NNZ / 2
+       and 3 x WINDOW_NNZ / 16 nonzeros alternate with overlapped fill and
+       timed compute, then the last window of the job; at least one long
+       window must hand the lanes over (stop code 4), and the last window
+       must stop on no gain or the budget
    * - yield_0 to 3, yield_off
      - PART_CTRL.YIELD with the compute side waiting from 1, 7, 20 and 45
        cycles into refinement (stop code 5 required), and the compute side
-       waiting without YIELD (code 5 not allowed)
+       waiting without YIELD (code 5 not allowed); they are last windows,
+       because the deadline, whose code is lower, would otherwise hold at
+       the same pass boundary
    * - budget0_0 to 2
      - PART_BUDGET = 0: no refinement pass, stop code 1
    * - carried_base, all_carried_0 to 2

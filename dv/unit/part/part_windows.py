@@ -444,9 +444,15 @@ def directed_script(path, n, w):
 
     hot_rows(s, rng, n, w)
 
-    # DR-21: a long window, a short one while it runs, and the last window
+    # DR-21: full windows build a compute backlog, so that the deadline lies
+    # far ahead, then a long window, a short one that closes while it runs,
+    # and the last window of the job
     s.job(128)
+    s.regs(budget=0xFFFF)
     s.compute(1)
+    for index in range(3):
+        rows = s.fresh(n * 32)
+        s.window("backlog_%d" % index, random_stream(rng, rows, w, w // 4, 1.5, 2.0), fill=1)
     for index, size in enumerate((w // 2, (w * 3) // 16, w // 2, (w * 3) // 16)):
         rows = s.fresh(min(size // 3, n * 32))
         s.window("long_short_%d" % index, random_stream(rng, rows, size, w // 8, 1.5, 2.0),
@@ -454,17 +460,19 @@ def directed_script(path, n, w):
     rows = s.fresh(n * 16)
     s.window("last_of_job", random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0), last=True)
 
-    # YIELD in mid-pass, and without YIELD
+    # YIELD in mid-pass, and without YIELD. The windows are last windows, so
+    # that the deadline, whose code is lower, does not hold at the same pass
+    # boundary.
     s.job(512, c_rows_cap=64)
     s.compute(0)
     for index, after in enumerate((1, 7, 20, 45)):
         s.regs(yield_en=1, budget=0xFFFF)
         rows = s.fresh(n * 24)
         s.window("yield_%d" % index, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0),
-                 event="yield", arg=after)
+                 last=True, event="yield", arg=after)
     s.regs(yield_en=0, budget=0xFFFF)
     rows = s.fresh(n * 24)
-    s.window("yield_off", random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0),
+    s.window("yield_off", random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0), last=True,
              event="yield", arg=10)
 
     # budget 0

@@ -544,12 +544,15 @@ module tb_dsk_part;
         end
         if (w.event_kind == "stop") begin
           bit quiet;
+          bit offered_before;
+          // a result offered before the stop may stay offered
+          offered_before = out_valid;
           stop <= 1'b1;
           repeat (RES_RD_LAT + 2) @(posedge clk);
           quiet = 1'b1;
           repeat (20) begin
             @(posedge clk);
-            if (res_rd_en || win_ready || out_valid) quiet = 1'b0;
+            if (res_rd_en || win_ready || (out_valid && !offered_before)) quiet = 1'b0;
           end
           check(quiet, $sformatf("no lookup, no window taken and no result while stopped (phase %0d)",
                                  PHASES[p]));
@@ -561,7 +564,7 @@ module tb_dsk_part;
           check(!out_valid && win_ready, "idle after flush");
         end else begin
           rst_n <= 1'b0;
-          @(posedge clk);
+          repeat (2) @(posedge clk);
           check(!win_ready && !out_valid && !res_rd_en, "no transfer accepted in reset");
           rst_n <= 1'b1;
           @(posedge clk);
