@@ -1292,6 +1292,54 @@ model's unbudgeted refinement (section 2.5) from the heaviest seed rows
 F_model - 0.1 x abs(F_model), and the balance target is busiest <= 1.15
 x mean load where no single row exceeds the mean.
 
+The table gives the result of ``make test-part-uc3`` on the current
+dsk_part, where every window's placement equals the pass reference. The
+DR-20 windows of section 5.8 run in the same target and are listed
+beside the sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Objective met
+     - Balance met where it applies
+     - Busiest over mean, worst where it applies
+     - Stop of refinement
+   * - flat, 12
+     - 0
+     - 9 of 12
+     - 1.226
+     - deadline after the first round
+   * - full, 12
+     - 3
+     - none applies (a row above the mean in every window)
+     - none
+     - deadline after the first round
+   * - reuse, 10
+     - 8
+     - 10 of 10
+     - 1.113
+     - PART_BUDGET after the first round (9), deadline (1)
+   * - sample, 34
+     - 11
+     - 19 of 22
+     - 1.226
+     -
+   * - DR-20 windows, 6
+     - 1
+     - 0 of 6
+     - 1.508
+     - deadline after the first round
+
+The flat and full windows are offered 1,057 to 1,668 cycles after they
+are taken against deadlines TD of 0 to 1,116 cycles. Build, scatter,
+seed and leftover take about 690 cycles in a flat window and 1,050 in a
+full one before refinement starts, so refinement gets only the round
+that the floor of the deadline allows. A pass over a 2,048-nonzero
+reuse window takes 266 cycles, so the reset PART_BUDGET of 512 cycles
+allows one round. The lanes read 6.7 to 7.7 edges per cycle in the
+passes over edges.
+
 6.3 Pass reference and model compared
 -------------------------------------
 

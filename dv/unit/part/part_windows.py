@@ -781,25 +781,33 @@ def print_report(report, uc3):
 
 
 def judge_uc3(report):
+    """Both targets per window; the sample is every group but the DR-20
+    windows, which are reported beside it."""
     failures = 0
-    by_tensor = {}
+    groups = {}
     for r in report:
-        tensor = r["name"].split("_")[0]
-        entry = by_tensor.setdefault(tensor, [0, 0, 0, 0, []])
-        entry[0] += 1
-        entry[1] += r["objective_ok"]
-        entry[2] += 0 if r["single"] else 1
-        entry[3] += r["balance_ok"] and not r["single"]
-        if r["f_model"]:
-            entry[4].append(r["f_hw"] / r["f_model"])
+        group = r["name"].split("_")[0]
+        entry = groups.setdefault(group, {"windows": 0, "objective": 0, "applies": 0,
+                                          "balance": 0, "worst": 0.0})
+        entry["windows"] += 1
+        entry["objective"] += r["objective_ok"]
+        if not r["single"]:
+            entry["applies"] += 1
+            entry["balance"] += r["balance_ok"]
+            entry["worst"] = max(entry["worst"], r["busiest"])
         failures += (not r["objective_ok"]) + (not r["balance_ok"])
-    for tensor, (count, objective, applies, balance, ratios) in sorted(by_tensor.items()):
-        print("%-10s objective met in %d of %d windows, balance met in %d of %d where it "
-              "applies" % (tensor, objective, count, balance, applies))
-    total = len(report)
-    print("use case 3: objective met in %d of %d windows, balance met in %d of %d" % (
-        sum(r["objective_ok"] for r in report), total,
-        sum(r["balance_ok"] for r in report), total))
+    total = {"windows": 0, "objective": 0, "applies": 0, "balance": 0}
+    for group, entry in sorted(groups.items()):
+        print("%-6s objective met in %2d of %2d windows, balance met in %2d of %2d where it "
+              "applies (worst busiest over mean %.3f)" % (
+                  group, entry["objective"], entry["windows"], entry["balance"],
+                  entry["applies"], entry["worst"]))
+        if group != "hot":
+            for name in total:
+                total[name] += entry[name]
+    print("use-case-3 sample: objective met in %d of %d windows, balance met in %d of %d "
+          "windows where it applies" % (total["objective"], total["windows"], total["balance"],
+                                         total["applies"]))
     return failures
 
 
