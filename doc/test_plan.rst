@@ -2042,9 +2042,22 @@ The items below are not covered yet or are known issues.
   in the traffic model (section 6.1), so they cannot meet 0.65 at one
   read beat per cycle under any victim order measured. The target
   stands and is reported for all three tensors.
-* The partition and balance targets need the hardware's placement per
-  window, which the top level does not expose. The scorer exists but no
-  testbench feeds it yet.
+* The partition and balance targets are judged by the dsk_part unit
+  testbench on the use-case-3 sample (section 6.2), because the top level
+  does not expose a window's placement. They are missed: the objective in
+  23 of 34 windows and the balance in 3 of the 22 where it applies, and
+  the balance in all six DR-20 windows (``make test-part-uc3``, a
+  known-issue test). Even without a deadline or a budget the unit's
+  passes meet the objective against the model in only 4 of 12 flat and 4
+  of 12 full sample windows (section 6.3).
+* The model still takes its seed rows by position by default.
+  ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
+  partitioner does and is the F_model of the unit testbench. The
+  top-level cases and the traffic model were not rerun with it.
+* The stop of a window by the deadline, the hand-over or YIELD depends on
+  cycle counts, which the reference does not model. For those codes the
+  reference follows the seed levels and refinement passes that the unit
+  reports and checks only that budget and no gain did not hold earlier.
 * The issue stop of the phase cases is measured from a trigger the
   testbench sees at the port (decision 15). Which internal event a
   phase corresponds to is inferred from port traffic (decision 14), and
