@@ -926,6 +926,17 @@ def selftest():
         failures.append("seed rows %s placed %s, expected [0, 2] on [0, None, 1]"
                         % (state.top, state.place))
 
+    # A carried seed row whose own cluster has more room left moves to the
+    # cluster with the least.
+    graph = pm.Graph([0, 0, 0, 1, 2, 2], [0, 1, 2, 3, 4, 5], 3, 6)
+    state = part_ref.Passes(graph, ctx_of(3, 4, [3, 0], [True, False, False], [1, NONE, NONE]),
+                            2, 512)
+    state.row_load()
+    state.seed_rows()
+    if state.place[:3] != [0, None, 1] or state.load != [3, 2] or state.used != [1, 1]:
+        failures.append("carried seed row: placed %s, loads %s, room used %s, expected "
+                        "[0, None, 1], [3, 2], [1, 1]" % (state.place, state.load, state.used))
+
     # Leftover: the k-th unplaced row of a group takes the k-th least-loaded
     # cluster, the rest wait for the next cycle with the loads updated.
     graph = pm.Graph([0, 1, 2, 3, 3, 3], [0, 1, 2, 3, 4, 5], 4, 6)
@@ -955,7 +966,7 @@ def selftest():
 
     for failure in failures:
         print("ERROR: reference self-test: %s" % failure)
-    print("reference self-test: %d cases, %d failed" % (4, len(failures)))
+    print("reference self-test: %d cases, %d failed" % (5, len(failures)))
     return 1 if failures else 0
 
 
