@@ -1306,39 +1306,39 @@ beside the sample.
      - Busiest over mean, worst where it applies
      - Stop of refinement
    * - flat, 12
-     - 0
-     - 9 of 12
-     - 1.226
+     - 3
+     - 5 of 12
+     - 1.441
      - deadline after the first round
    * - full, 12
-     - 3
+     - 4
      - none applies (a row above the mean in every window)
      - none
      - deadline after the first round
    * - reuse, 10
-     - 8
-     - 10 of 10
-     - 1.113
+     - 6
+     - 8 of 10
+     - 1.327
      - PART_BUDGET after the first round (9), deadline (1)
    * - sample, 34
-     - 11
-     - 19 of 22
-     - 1.226
+     - 13
+     - 13 of 22
+     - 1.441
      -
    * - DR-20 windows, 6
-     - 1
+     - 5
      - 0 of 6
-     - 1.508
+     - 1.469
      - deadline after the first round
 
-The flat and full windows are offered 1,057 to 1,668 cycles after they
-are taken against deadlines TD of 0 to 1,116 cycles. Build, scatter,
-seed and leftover take about 690 cycles in a flat window and 1,050 in a
-full one before refinement starts, so refinement gets only the round
-that the floor of the deadline allows. A pass over a 2,048-nonzero
-reuse window takes 266 cycles, so the reset PART_BUDGET of 512 cycles
-allows one round. The lanes read 6.7 to 7.7 edges per cycle in the
-passes over edges.
+The flat and full windows are offered 1,057 to 1,688 cycles after they
+are taken against deadlines TD of 0 to 1,132 cycles. Build, scatter,
+seed and leftover take 601 to 722 cycles in a flat window and 777 to
+1,176 in a full one before refinement starts, so refinement gets only
+the round that the floor of the deadline allows. A pass over a
+2,048-nonzero reuse window takes 266 cycles, so the reset PART_BUDGET
+of 512 cycles allows one round. The lanes read 6.7 to 7.7 edges per
+cycle in the passes over edges.
 
 6.3 Pass reference and model compared
 -------------------------------------
@@ -1369,85 +1369,86 @@ tensor, which has no more).
      - 12
      - no budget
      - 0
-     - 4
-     - -1.960, -0.467, 6.054
+     - 8
+     - -3.550, 0.317, 11.013
    * - flat
      - 12
      - PART_BUDGET 512
      - 0
-     - 3
-     - -2.243, -0.497, 2.922
+     - 8
+     - -3.550, 0.068, 10.412
    * - full
      - 12
      - no budget
      - 0
-     - 4
-     - -2.436, -0.148, 1.178
+     - 10
+     - -1.245, 0.102, 1.178
    * - full
      - 12
      - PART_BUDGET 512
      - 0
-     - 2
-     - -2.529, -0.172, 0.163
+     - 8
+     - -1.737, -0.054, 0.389
    * - reuse
      - 10
      - no budget
-     - 0
-     - 10
-     - -0.063, -0.009, 0.043
-   * - reuse
-     - 10
-     - PART_BUDGET 512
      - 0
      - 9
-     - -0.237, -0.051, 0.004
+     - -0.129, -0.012, 0.038
+   * - reuse
+     - 10
+     - PART_BUDGET 512
+     - 0
+     - 7
+     - -0.237, -0.075, -0.021
    * - flat
      - 100
      - no budget
      - 0
-     - 43
-     - -38.442, -0.293, 73.199
+     - 70
+     - -52.098, 0.696, 36.476
    * - flat
      - 100
      - PART_BUDGET 512
      - 0
-     - 35
-     - -58.234, -0.540, 72.609
+     - 64
+     - -52.134, 0.411, 15.080
    * - full
      - 100
      - no budget
      - 0
-     - 55
-     - -2.436, -0.052, 1.251
+     - 68
+     - -1.570, 0.006, 1.178
    * - full
      - 100
      - PART_BUDGET 512
      - 0
-     - 45
-     - -2.529, -0.125, 0.488
+     - 54
+     - -1.737, -0.077, 0.550
    * - reuse
      - 98
      - no budget
      - 0
-     - 98
-     - -0.082, -0.006, 0.053
+     - 97
+     - -0.129, 0.004, 0.089
    * - reuse
      - 98
      - PART_BUDGET 512
      - 0
-     - 95
-     - -0.237, -0.037, 0.031
+     - 62
+     - -0.237, -0.083, 0.039
 
 No window is placed identically, because the seeds differ (the pass
 reference grows all regions by levels, the model one row expansion at a
-time) and the refinements take their moves in a different order. On the
-reuse tensor the two agree within a few percent. On the flat tensor F
-lies near zero (the model's F of the sample lies between -23 and 90),
-so differences of a few nonzeros of cut give relative gaps far above
-0.1 either way. On the full tensor the pass reference falls short of
-the model in most windows even without a budget. At the reset
-PART_BUDGET a pass over a full window takes G + 10 = 266 cycles, so a
-2,048-nonzero window gets only one round of refinement.
+time) and the refinements take their moves in a different order.
+Without a budget the pass reference meets the objective target against
+the model in 27 of the 34 sample windows and in 235 of the 298 longer
+run, and its median gap is positive on all three tensors. On the flat
+tensor F lies near zero, so differences of a few nonzeros of cut give
+relative gaps far beyond 0.1 either way. At the reset PART_BUDGET a pass
+over a full window takes G + 10 = 266 cycles, so a 2,048-nonzero window
+gets only one round, which costs the reuse tensor most (62 of 98 within
+10%, against 97 of 98 without a budget).
 
 7 Targets and measurement
 =========================
@@ -2045,11 +2046,11 @@ The items below are not covered yet or are known issues.
 * The partition and balance targets are judged by the dsk_part unit
   testbench on the use-case-3 sample (section 6.2), because the top level
   does not expose a window's placement. They are missed: the objective in
-  23 of 34 windows and the balance in 3 of the 22 where it applies, and
+  21 of 34 windows and the balance in 9 of the 22 where it applies, and
   the balance in all six DR-20 windows (``make test-part-uc3``, a
-  known-issue test). Even without a deadline or a budget the unit's
-  passes meet the objective against the model in only 4 of 12 flat and 4
-  of 12 full sample windows (section 6.3).
+  known-issue test). Without a deadline or a budget the unit's passes
+  would meet the objective against the model in 27 of the 34 sample
+  windows (section 6.3).
 * The model still takes its seed rows by position by default.
   ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
   partitioner does and is the F_model of the unit testbench. The
