@@ -4,8 +4,8 @@
 
 UNIT_TESTS += test-part test-part-2cl
 
-# The partition targets of use case 3 are judged on the whole sample
-# (doc/part.rst, known limitations).
+# The partition targets of use case 3 are missed on the sample of the test
+# plan, section 6.2.
 KNOWN_ISSUE_TESTS += test-part-uc3
 
 PART_BUILD := $(BUILD)/part
