@@ -2055,6 +2055,11 @@ The items below are not covered yet or are known issues.
   ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
   partitioner does and is the F_model of the unit testbench. The
   top-level cases and the traffic model were not rerun with it.
+* The cycle estimate of decision 17, by which the top-level checker
+  decides whether a window's moves are exactly predicted, follows the
+  single-engine partitioner that the lane-parallel dsk_part replaced. It
+  was not rewritten, and the cases of section 5.6 were not rerun against
+  the new unit.
 * The stop of a window by the deadline, the hand-over or YIELD depends on
   cycle counts, which the reference does not model. For those codes the
   reference follows the seed levels and refinement passes that the unit
