@@ -1331,10 +1331,10 @@ beside the sample.
      - 1.469
      - deadline after the first round
 
-The flat and full windows are offered 1,057 to 1,688 cycles after they
+The flat and full windows are offered 867 to 1,498 cycles after they
 are taken against deadlines TD of 0 to 1,132 cycles. Build, scatter,
-seed and leftover take 601 to 722 cycles in a flat window and 777 to
-1,176 in a full one before refinement starts, so refinement gets only
+seed and leftover take 538 to 659 cycles in a flat window and 714 to
+1,113 in a full one before refinement starts, so refinement gets only
 the round that the floor of the deadline allows. A pass over a
 2,048-nonzero reuse window takes 266 cycles, so the reset PART_BUDGET
 of 512 cycles allows one round. The lanes read 6.7 to 7.7 edges per
