@@ -1014,7 +1014,7 @@ passes that ``o_stat`` reports and requires:
 * no seed level after the seed has ended by itself, no refinement pass
   after the budget or no-gain stop holds, the stop code of the
   specification where budget or no gain holds, and otherwise a deadline,
-  hand-over or YIELD code after at least one whole round (YIELD only for
+  hand-over or YIELD code after at least one whole round (only YIELD for
   the last window of a job);
 * no cluster above its row room (c_rows_cap less the previous window's
   rows there) where C_LEVEL is 4 or less.
@@ -1072,7 +1072,8 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        PART_MOVE_COST = 0 (at least one carried row must leave) and
        0xFFFF
    * - resident_0 to 3
-     - half of the rows of older windows are directory hits
+     - a quarter of each window's rows come from earlier windows, and the
+       directory holds half of the earlier rows on random clusters
    * - room_cap1 to 3, room_level
      - c_rows_cap of 1 to 3 at C_LEVEL = 8 with N_CLUSTERS x cap rows, and
        half the rows at c_rows_cap = 4
