@@ -95,7 +95,7 @@ class Window:
         return pm.Graph(self.row_of, self.key_of, self.rows, self.keys)
 
 
-def job_of(k, fmt_bytes=4, prod_log2=0, c_level=4, acc_lines=512):
+def job_of(k, prod_log2=0, c_level=4, acc_lines=512):
     c_lines = -(-k // 16)
     cap = acc_lines // c_lines
     return Job(k, prod_log2, c_lines, cap, cap * c_level // 8)
@@ -575,12 +575,9 @@ def directed_script(path, n, w):
 # Check
 # -----------------------------------------------------------------------------
 class Checker:
-    def __init__(self, n_clusters, window_nnz):
-        self.n = n_clusters
-        self.window_nnz = window_nnz
+    def __init__(self):
         self.errors = 0
         self.checks = 0
-        self.lines = []
 
     def check(self, ok, what):
         self.checks += 1
@@ -631,7 +628,7 @@ def phase_text(stats):
 def check(script_path, results_path, n, window_nnz, uc3):
     items = read_script(script_path)
     results = read_results(results_path)
-    checker = Checker(n, window_nnz)
+    checker = Checker()
     windows = [item for kind, item in items if kind == "window"]
     checker.check(len(results) == len(windows),
                   "%d results for %d windows" % (len(results), len(windows)))
@@ -721,8 +718,6 @@ def check(script_path, results_path, n, window_nnz, uc3):
         row = {"name": window.name, "nnz": window.nnz, "rows": window.rows,
                "keys": window.keys, "f_hw": f_hw, "f_model": f_model,
                "f_position": f_position,
-               "f_ref": (pm.score(graph, reference["placement"], n, regs_now)
-                         if reference is not None else float("nan")),
                "objective_ok": pm.meets_objective(f_hw, f_model), "busiest": ratio,
                "single": not applies, "balance_ok": (not applies) or ratio <= BALANCE_LIMIT,
                "stats": result["stats"], "model_balance": model["balance"],
@@ -738,7 +733,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
 
     print_report(report, uc3)
     effect_checks(checker, placed)
-    directed_checks(checker, report, windows)
+    directed_checks(checker, report)
     exact = sum(1 for r in report if r["ref_place"] is not None
                 and list(r["ref_place"]) == r["place"])
     agree = sum(1 for r in report if list(r["model_place"]) == r["place"])
@@ -821,7 +816,7 @@ def effect_checks(checker, placed):
                               "%s: the register changes no placement" % name[4:-4])
 
 
-def directed_checks(checker, report, windows):
+def directed_checks(checker, report):
     """Stop codes that the directed windows are built to reach."""
     by_name = {r["name"]: r for r in report}
     if not any(name.startswith("budget0") for name in by_name):
