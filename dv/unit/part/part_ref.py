@@ -113,11 +113,13 @@ class Passes:
         self.top = order[:self.seeds]
 
     def seed_rows(self):
-        """Each seed row, carried or not, takes the unseeded cluster with
-        the least room left where it fits; a carried row given another
-        cluster moves there."""
+        """A carried seed row marks its own cluster seeded; any other takes
+        the unseeded cluster with the least room left where it fits."""
         seeded = [False] * self.n
         for r in self.top:
+            if self.carried[r]:
+                seeded[self.affinity[r]] = True
+                continue
             best = None
             for j in range(self.n):
                 if seeded[j] or self.used[j] + self.use(r, j) > self.room[j]:
@@ -125,15 +127,9 @@ class Passes:
                 left = self.room[j] - self.used[j]
                 if best is None or left < best[0]:
                     best = (left, j)
-            if best is None:
-                continue
-            j = best[1]
-            seeded[j] = True
-            if self.place[r] == j:
-                continue
-            if self.place[r] is not None:
-                self.take(r)
-            self.put(r, j)
+            if best is not None:
+                self.put(r, best[1])
+                seeded[best[1]] = True
 
     # -------------------------------------------------------------------------
     # Passes over edges

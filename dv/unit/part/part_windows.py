@@ -921,16 +921,16 @@ def selftest():
         failures.append("seed rows %s placed %s, expected [0, 2] on [0, None, 1]"
                         % (state.top, state.place))
 
-    # A carried seed row whose own cluster has more room left moves to the
-    # cluster with the least.
+    # A carried seed row stays and marks its own cluster seeded, even where
+    # another cluster has less room left.
     graph = pm.Graph([0, 0, 0, 1, 2, 2], [0, 1, 2, 3, 4, 5], 3, 6)
     state = part_ref.Passes(graph, ctx_of(3, 4, [3, 0], [True, False, False], [1, NONE, NONE]),
                             2, 512)
     state.row_load()
     state.seed_rows()
-    if state.place[:3] != [0, None, 1] or state.load != [3, 2] or state.used != [1, 1]:
+    if state.place[:3] != [1, None, 0] or state.load != [2, 3] or state.used != [1, 0]:
         failures.append("carried seed row: placed %s, loads %s, room used %s, expected "
-                        "[0, None, 1], [3, 2], [1, 1]" % (state.place, state.load, state.used))
+                        "[1, None, 0], [2, 3], [1, 0]" % (state.place, state.load, state.used))
 
     # Leftover: the k-th unplaced row of a group takes the k-th least-loaded
     # cluster, the rest wait for the next cycle with the loads updated.
