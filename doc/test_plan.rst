@@ -1307,35 +1307,35 @@ beside the sample.
      - Busiest over mean, worst where it applies
      - Stop of refinement
    * - flat, 12
-     - 3
-     - 5 of 12
-     - 1.441
+     - 0
+     - 9 of 12
+     - 1.226
      - deadline after the first round
    * - full, 12
-     - 4
+     - 3
      - none applies (a row above the mean in every window)
      - none
      - deadline after the first round
    * - reuse, 10
-     - 6
-     - 8 of 10
-     - 1.327
+     - 8
+     - 10 of 10
+     - 1.113
      - PART_BUDGET after the first round (9), deadline (1)
    * - sample, 34
-     - 13
-     - 13 of 22
-     - 1.441
+     - 11
+     - 19 of 22
+     - 1.226
      -
    * - DR-20 windows, 6
-     - 5
+     - 1
      - 0 of 6
-     - 1.469
+     - 1.508
      - deadline after the first round
 
-The flat and full windows are offered 867 to 1,498 cycles after they
-are taken against deadlines TD of 0 to 1,132 cycles. Build, scatter,
-seed and leftover take 538 to 659 cycles in a flat window and 714 to
-1,113 in a full one before refinement starts, so refinement gets only
+The flat and full windows are offered 867 to 1,478 cycles after they
+are taken against deadlines TD of 0 to 1,116 cycles. Build, scatter,
+seed and leftover take 538 to 640 cycles in a flat window and 714 to
+1,090 in a full one before refinement starts, so refinement gets only
 the round that the floor of the deadline allows. A pass over a
 2,048-nonzero reuse window takes 266 cycles, so the reset PART_BUDGET
 of 512 cycles allows one round. The lanes read 6.7 to 7.7 edges per
@@ -1370,86 +1370,86 @@ tensor, which has no more).
      - 12
      - no budget
      - 0
-     - 8
-     - -3.550, 0.317, 11.013
+     - 4
+     - -1.960, -0.467, 6.054
    * - flat
      - 12
      - PART_BUDGET 512
      - 0
-     - 8
-     - -3.550, 0.068, 10.412
+     - 3
+     - -2.243, -0.497, 2.922
    * - full
      - 12
      - no budget
      - 0
-     - 10
-     - -1.245, 0.102, 1.178
+     - 4
+     - -2.436, -0.148, 1.178
    * - full
      - 12
      - PART_BUDGET 512
      - 0
-     - 8
-     - -1.737, -0.054, 0.389
+     - 2
+     - -2.529, -0.172, 0.163
    * - reuse
      - 10
      - no budget
+     - 0
+     - 10
+     - -0.063, -0.009, 0.043
+   * - reuse
+     - 10
+     - PART_BUDGET 512
      - 0
      - 9
-     - -0.129, -0.012, 0.038
-   * - reuse
-     - 10
-     - PART_BUDGET 512
-     - 0
-     - 7
-     - -0.237, -0.075, -0.021
+     - -0.237, -0.051, 0.004
    * - flat
      - 100
      - no budget
      - 0
-     - 70
-     - -52.098, 0.696, 36.476
+     - 43
+     - -38.442, -0.293, 73.199
    * - flat
      - 100
      - PART_BUDGET 512
      - 0
-     - 64
-     - -52.134, 0.411, 15.080
+     - 35
+     - -58.234, -0.540, 72.609
    * - full
      - 100
      - no budget
      - 0
-     - 68
-     - -1.570, 0.006, 1.178
+     - 55
+     - -2.436, -0.052, 1.251
    * - full
      - 100
      - PART_BUDGET 512
      - 0
-     - 54
-     - -1.737, -0.077, 0.550
+     - 45
+     - -2.529, -0.125, 0.488
    * - reuse
      - 98
      - no budget
      - 0
-     - 97
-     - -0.129, 0.004, 0.089
+     - 98
+     - -0.082, -0.006, 0.053
    * - reuse
      - 98
      - PART_BUDGET 512
      - 0
-     - 62
-     - -0.237, -0.083, 0.039
+     - 95
+     - -0.237, -0.037, 0.031
 
 No window is placed identically, because the seeds differ (the pass
 reference grows all regions by levels, the model one row expansion at a
-time) and the refinements take their moves in a different order.
-Without a budget the pass reference meets the objective target against
-the model in 27 of the 34 sample windows and in 235 of the 298 longer
-run, and its median gap is positive on all three tensors. On the flat
-tensor F lies near zero, so differences of a few nonzeros of cut give
-relative gaps far beyond 0.1 either way. At the reset PART_BUDGET a pass
-over a full window takes G + 10 = 266 cycles, so a 2,048-nonzero window
-gets only one round, which costs the reuse tensor most (62 of 98 within
-10%, against 97 of 98 without a budget).
+time) and the refinements take their moves in a different order. On the
+reuse tensor the two agree within a few percent. On the flat tensor F
+lies near zero, so differences of a few nonzeros of cut give relative
+gaps far beyond 0.1 either way. On the full tensor the pass reference
+falls short of the model in most sample windows even without a budget:
+without a budget it meets the objective target against the model in 18
+of the 34 sample windows. At the reset PART_BUDGET a pass over a full
+window takes G + 10 = 266 cycles, so a 2,048-nonzero window gets only
+one round.
 
 7 Targets and measurement
 =========================
@@ -2047,11 +2047,11 @@ The items below are not covered yet or are known issues.
 * The partition and balance targets are judged by the dsk_part unit
   testbench on the use-case-3 sample (section 6.2), because the top level
   does not expose a window's placement. They are missed: the objective in
-  21 of 34 windows and the balance in 9 of the 22 where it applies, and
+  23 of 34 windows and the balance in 3 of the 22 where it applies, and
   the balance in all six DR-20 windows (``make test-part-uc3``, a
   known-issue test). Without a deadline or a budget the unit's passes
-  would meet the objective against the model in 27 of the 34 sample
-  windows (section 6.3).
+  would meet the objective against the model in only 18 of the 34
+  sample windows (section 6.3).
 * The model still takes its seed rows by position by default.
   ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
   partitioner does and is the F_model of the unit testbench. The
