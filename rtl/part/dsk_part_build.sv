@@ -17,46 +17,49 @@ module dsk_part_build
     input logic i_flush,
 
     // window
-    input logic             i_build_start,
-    input logic             i_scatter_start,
-    input logic [CNT_W-1:0] i_nnz,
-    input logic [CNT_W-1:0] i_nrows,
-    input logic [CNT_W-1:0] i_nkeys,
-    input logic             i_has_prev,
-    output logic            o_build_done,
-    output logic            o_scatter_done,
+    input  logic             i_build_start,
+    input  logic             i_scatter_start,
+    input  logic [CNT_W-1:0] i_nnz,
+    input  logic [CNT_W-1:0] i_nrows,
+    input  logic [CNT_W-1:0] i_nkeys,
+    input  logic             i_has_prev,
+    output logic             o_build_done,
+    output logic             o_scatter_done,
 
     // copy reads
-    output logic                                       o_row_rd_en,
-    output logic          [       WADDR_W-1:0]         o_row_rd_addr,
-    input  dsk_part_row_t [N_CLUSTERS-1:0]             i_row_rd_data,
-    output logic                                       o_key_rd_en,
-    output logic          [       WADDR_W-1:0]         o_key_rd_addr,
+    output logic                                      o_row_rd_en,
+    output logic          [   WADDR_W-1:0]            o_row_rd_addr,
+    input  dsk_part_row_t [N_CLUSTERS-1:0]            i_row_rd_data,
+    output logic                                      o_key_rd_en,
+    output logic          [   WADDR_W-1:0]            o_key_rd_addr,
     input  logic          [N_CLUSTERS-1:0][CNT_W-1:0] i_key_rd_data,
-    output logic                                       o_rec_rd_en,
-    output logic          [       WADDR_W-1:0]         o_rec_rd_addr,
-    input  dsk_part_rec_t [N_CLUSTERS-1:0]             i_rec_rd_data,
+    output logic                                      o_rec_rd_en,
+    output logic          [   WADDR_W-1:0]            o_rec_rd_addr,
+    input  dsk_part_rec_t [N_CLUSTERS-1:0]            i_rec_rd_data,
 
     // assignment table of the previous window
-    output logic                                       o_asg_rd_en,
-    output logic          [ID_W-1:0]                   o_asg_rd_row,
-    input  logic          [N_CLUSTERS-1:0][CL_W-1:0]  i_asg_rd_data,
+    output logic                            o_asg_rd_en,
+    output logic [      ID_W-1:0]           o_asg_rd_row,
+    input  logic [N_CLUSTERS-1:0][CL_W-1:0] i_asg_rd_data,
 
     // row load
-    output logic                                        o_place_we,
-    output logic            [        WADDR_W-1:0]       o_place_waddr,
-    output dsk_part_place_t [N_CLUSTERS-1:0]            o_place_wdata,
+    output logic                                         o_place_we,
+    output logic            [   WADDR_W-1:0]             o_place_waddr,
+    output dsk_part_place_t [N_CLUSTERS-1:0]             o_place_wdata,
     output logic            [N_CLUSTERS-1:0][LOAD_W-1:0] o_load_add,
     output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_rows_add,
-    output dsk_part_top_t   [N_CLUSTERS-1:0]            o_top,
+    output logic            [N_CLUSTERS-1:0][ROOM_W-1:0] o_used_add,
+    input  logic            [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
+    input  logic            [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
+    output dsk_part_top_t   [N_CLUSTERS-1:0]             o_top,
 
     // runs for the passes
-    input  logic                                  i_row_run_rd_en,
-    input  logic          [       WADDR_W-1:0]    i_row_run_rd_addr,
-    output dsk_part_run_t [N_CLUSTERS-1:0]        o_row_run_rd_data,
-    input  logic                                  i_key_run_rd_en,
-    input  logic          [       WADDR_W-1:0]    i_key_run_rd_addr,
-    output dsk_part_run_t [N_CLUSTERS-1:0]        o_key_run_rd_data
+    input  logic                           i_row_run_rd_en,
+    input  logic          [   WADDR_W-1:0] i_row_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0] o_row_run_rd_data,
+    input  logic                           i_key_run_rd_en,
+    input  logic          [   WADDR_W-1:0] i_key_run_rd_addr,
+    output dsk_part_run_t [N_CLUSTERS-1:0] o_key_run_rd_data
 );
 
   localparam int unsigned N = N_CLUSTERS;
@@ -68,14 +71,14 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Key stream: degrees into key starts, one word per cycle
   // ---------------------------------------------------------------------------
-  logic                          key_active_r;
-  logic [     CNT_W-1:0]         key_issue_r;
-  logic                          key_data_r;
-  logic [   WADDR_W-1:0]         key_data_word_r;
-  logic [     CNT_W-1:0]         key_base_r;
-  logic [N-1:0]                  key_start_we;
-  logic [N-1:0][ID_W-1:0]        key_start_wdata;
-  logic [     CNT_W-1:0]         key_sum;
+  logic                         key_active_r;
+  logic [  CNT_W-1:0]           key_issue_r;
+  logic                         key_data_r;
+  logic [WADDR_W-1:0]           key_data_word_r;
+  logic [  CNT_W-1:0]           key_base_r;
+  logic [      N-1:0]           key_start_we;
+  logic [      N-1:0][ID_W-1:0] key_start_wdata;
+  logic [  CNT_W-1:0]           key_sum;
 
   assign o_key_rd_en   = key_active_r && (key_issue_r < words_of(i_nkeys));
   assign o_key_rd_addr = WADDR_W'(key_issue_r);
@@ -123,25 +126,26 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Row stream: word read, carried-row lookups, then the load of the word
   // ---------------------------------------------------------------------------
-  logic                        row_active_r;
-  logic [     CNT_W-1:0]       row_issue_r;
-  logic                        row_data_r;
-  logic                        hold_valid_r;
-  logic [   WADDR_W-1:0]       hold_word_r;
-  dsk_part_row_t [N-1:0]       hold_row_r;
-  logic [N-1:0]                hold_in_r;
-  logic [N-1:0]                hold_todo_r;
-  logic                        look_out_r;
-  logic [NB-1:0]               look_slot_r;
-  logic [NB-1:0]               look_sub_r;
-  logic [N-1:0][CL_W-1:0]      hold_aff_r;
-  logic                        hold_done;
-  logic [NB-1:0]               look_slot;
-  logic [     CNT_W-1:0]       row_base_r;
+  logic                                  row_active_r;
+  logic          [  CNT_W-1:0]           row_issue_r;
+  logic                                  row_data_r;
+  logic                                  hold_valid_r;
+  logic          [WADDR_W-1:0]           hold_word_r;
+  dsk_part_row_t [      N-1:0]           hold_row_r;
+  logic          [      N-1:0]           hold_in_r;
+  logic          [      N-1:0]           hold_todo_r;
+  logic                                  look_out_r;
+  logic          [     NB-1:0]           look_slot_r;
+  logic          [     NB-1:0]           look_sub_r;
+  logic          [      N-1:0][CL_W-1:0] hold_aff_r;
+  logic                                  hold_done;
+  logic          [     NB-1:0]           look_slot;
+  logic          [  CNT_W-1:0]           row_base_r;
 
   assign hold_done = hold_valid_r && (hold_todo_r == '0) && !look_out_r;
-  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(i_nrows)) && !row_data_r
-                       && (!hold_valid_r || hold_done);
+  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(
+      i_nrows
+  )) && !row_data_r && (!hold_valid_r || hold_done);
   assign o_row_rd_addr = WADDR_W'(row_issue_r);
 
   always_comb begin
@@ -190,7 +194,7 @@ module dsk_part_build
     if (row_data_r) begin
       hold_row_r <= i_row_rd_data;
       for (int s = 0; s < int'(N); s++) begin
-        hold_in_r[s]   <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
+        hold_in_r[s] <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
         hold_todo_r[s] <= ((32'(hold_word_r) * N + s) < 32'(i_nrows)) && i_has_prev
                           && i_row_rd_data[s].carry;
       end
@@ -209,23 +213,41 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Load of a finished word: placement, loads, row starts, top rows
   // ---------------------------------------------------------------------------
-  dsk_part_place_t [N-1:0]             place_word;
-  logic            [N-1:0][LOAD_W-1:0] load_add;
-  logic            [N-1:0][ROOM_W-1:0] rows_add;
-  logic            [N-1:0][ID_W-1:0]   row_start;
-  logic            [     CNT_W-1:0]    row_sum;
-  logic                                carried;
+  dsk_part_place_t [    N-1:0]             place_word;
+  logic            [    N-1:0][LOAD_W-1:0] load_add;
+  logic            [    N-1:0][ROOM_W-1:0] rows_add;
+  logic            [    N-1:0][  ID_W-1:0] row_start;
+  logic            [CNT_W-1:0]             row_sum;
+  logic                                    carried;
+
+  // A directory hit is placed on its cluster when it fits, counted with
+  // the earlier hits of the word on that cluster.
+  localparam int unsigned CLI_W = (N > 1) ? $clog2(N) : 1;
+
+  logic [N-1:0][ROOM_W-1:0] used_add;
 
   always_comb begin
     place_word = '0;
     load_add   = '0;
     rows_add   = '0;
+    used_add   = '0;
     row_sum    = row_base_r;
     for (int s = 0; s < int'(N); s++) begin
-      carried                 = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      logic            hit;
+      logic [ROOM_W:0] wanted;
+      carried = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      hit     = hold_in_r[s] && !carried && hold_row_r[s].hit;
+      wanted  = (ROOM_W + 1)'(i_used[CLI_W'(hold_row_r[s].cluster)]);
+      for (int q = 0; q <= s; q++) begin
+        if (hold_in_r[q] && !(i_has_prev && hold_row_r[q].carry) && hold_row_r[q].hit
+            && (CLI_W'(hold_row_r[q].cluster) == CLI_W'(hold_row_r[s].cluster))) begin
+          wanted = wanted + 1'b1;
+        end
+      end
+      hit = hit && (32'(wanted) <= 32'(i_room[CLI_W'(hold_row_r[s].cluster)]));
       place_word[s].carried   = carried;
-      place_word[s].placed    = carried;
-      place_word[s].cluster   = carried ? hold_aff_r[s] : '0;
+      place_word[s].placed    = carried || hit;
+      place_word[s].cluster   = carried ? hold_aff_r[s] : (hit ? hold_row_r[s].cluster : '0);
       place_word[s].aff_valid = hold_in_r[s] && (carried || hold_row_r[s].hit);
       place_word[s].aff       = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
       row_start[s]            = ID_W'(row_sum);
@@ -235,6 +257,12 @@ module dsk_part_build
       if (carried) begin
         load_add[hold_aff_r[s]] = load_add[hold_aff_r[s]] + hold_row_r[s].degree;
         rows_add[hold_aff_r[s]] = rows_add[hold_aff_r[s]] + 1'b1;
+      end
+      if (hit) begin
+        load_add[CLI_W'(hold_row_r[s].cluster)] = load_add[CLI_W'(hold_row_r[s].cluster)]
+                                                  + hold_row_r[s].degree;
+        rows_add[CLI_W'(hold_row_r[s].cluster)] = rows_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
+        used_add[CLI_W'(hold_row_r[s].cluster)] = used_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
       end
     end
   end
@@ -259,12 +287,12 @@ module dsk_part_build
 
   always_comb begin
     for (int e = 0; e < int'(N); e++) begin
-      cand[e] = top_r[e];
+      cand[e]           = top_r[e];
       cand[N+e].valid   = hold_in_r[e];
       cand[N+e].row     = ID_W'(32'(hold_word_r) * N + e);
       cand[N+e].degree  = hold_row_r[e].degree;
-      cand[N+e].carried = place_word[e].carried;
-      cand[N+e].aff     = hold_aff_r[e];
+      cand[N+e].carried = place_word[e].placed;
+      cand[N+e].aff     = place_word[e].cluster;
     end
     for (int e = 0; e < 2 * int'(N); e++) begin
       cand_rank[e] = '0;
@@ -284,9 +312,9 @@ module dsk_part_build
     end
   end
 
-  logic [N-1:0]            row_start_we_r;
-  logic [WADDR_W-1:0]      row_start_waddr_r;
-  logic [N-1:0][ID_W-1:0]  row_start_wdata_r;
+  logic [      N-1:0]           row_start_we_r;
+  logic [WADDR_W-1:0]           row_start_waddr_r;
+  logic [      N-1:0][ID_W-1:0] row_start_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -312,6 +340,7 @@ module dsk_part_build
     row_start_wdata_r <= row_start;
     o_load_add        <= hold_done ? load_add : '0;
     o_rows_add        <= hold_done ? rows_add : '0;
+    o_used_add        <= hold_done ? used_add : '0;
   end
 
   assign o_top = top_r;
@@ -323,22 +352,23 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Scatter: record words into both runs
   // ---------------------------------------------------------------------------
-  logic                   scat_active_r;
-  logic [     CNT_W-1:0]  rec_issue_r;
-  logic                   rec_data_r;
-  logic [   WADDR_W-1:0]  rec_data_word_r;
-  logic [N-1:0]           rec_lane_valid;
-  logic [N-1:0][ID_W-1:0] rec_row;
-  logic [N-1:0][ID_W-1:0] rec_key;
-  logic [N-1:0][ID_W-1:0] rec_row_rank;
-  logic [N-1:0][ID_W-1:0] rec_key_rank;
-  logic                   row_take_next;
-  logic                   key_take_next;
-  logic                   row_scat_idle;
-  logic                   key_scat_idle;
+  logic                         scat_active_r;
+  logic [  CNT_W-1:0]           rec_issue_r;
+  logic                         rec_data_r;
+  logic [WADDR_W-1:0]           rec_data_word_r;
+  logic [      N-1:0]           rec_lane_valid;
+  logic [      N-1:0][ID_W-1:0] rec_row;
+  logic [      N-1:0][ID_W-1:0] rec_key;
+  logic [      N-1:0][ID_W-1:0] rec_row_rank;
+  logic [      N-1:0][ID_W-1:0] rec_key_rank;
+  logic                         row_take_next;
+  logic                         key_take_next;
+  logic                         row_scat_idle;
+  logic                         key_scat_idle;
 
-  assign o_rec_rd_en   = scat_active_r && (rec_issue_r < words_of(i_nnz))
-                         && row_take_next && key_take_next;
+  assign o_rec_rd_en = scat_active_r && (rec_issue_r < words_of(
+      i_nnz
+  )) && row_take_next && key_take_next;
   assign o_rec_rd_addr = WADDR_W'(rec_issue_r);
 
   always_comb begin
@@ -358,8 +388,9 @@ module dsk_part_build
     end else begin
       if (i_scatter_start) begin
         scat_active_r <= 1'b1;
-      end else if ((rec_issue_r >= words_of(i_nnz)) && !rec_data_r && row_scat_idle
-                   && key_scat_idle) begin
+      end else if ((rec_issue_r >= words_of(
+              i_nnz
+          )) && !rec_data_r && row_scat_idle && key_scat_idle) begin
         scat_active_r <= 1'b0;
       end
       rec_data_r <= o_rec_rd_en;
@@ -429,8 +460,9 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   a_row_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (row_active_r && !i_build_start && (row_issue_r >= words_of(i_nrows)) && !row_data_r
-     && !hold_valid_r) |-> (row_base_r == i_nnz));
+    (row_active_r && !i_build_start && (row_issue_r >= words_of(
+      i_nrows
+  )) && !row_data_r && !hold_valid_r) |-> (row_base_r == i_nnz));
   a_key_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (key_active_r && !i_build_start && !o_key_rd_en && !key_data_r) |-> (key_base_r == i_nnz));
