@@ -1293,10 +1293,12 @@ model's unbudgeted refinement (section 2.5) from the heaviest seed rows
 F_model - 0.1 x abs(F_model), and the balance target is busiest <= 1.15
 x mean load where no single row exceeds the mean.
 
-The table gives the result of ``make test-part-uc3`` on the current
-dsk_part, where every window's placement equals the pass reference. The
-DR-20 windows of section 5.8 run in the same target and are listed
-beside the sample.
+The table gives the result of ``make test-part-uc3``, where every
+window's placement equals the pass reference. It was measured before the
+load placed directory-hit rows on their resident cluster, a change that
+leaves windows without directory hits, such as these, as they were, and
+was not rerun after it. The DR-20 windows of section 5.8 run in the same
+target and are listed beside the sample.
 
 .. list-table::
    :header-rows: 1

@@ -106,19 +106,31 @@ class Passes:
     # Row load and seed rows
     # -------------------------------------------------------------------------
     def row_load(self):
-        for r in range(self.rows):
-            if self.carried[r]:
-                self.put(r, self.affinity[r])
+        """Carried rows on their cluster; a directory hit on its cluster
+        while the hits of its group so far fit the room left after the
+        earlier groups."""
+        for base in range(0, self.rows, self.n):
+            used = list(self.used)
+            hits = [0] * self.n
+            for r in range(base, min(base + self.n, self.rows)):
+                a = self.affinity[r]
+                if self.carried[r]:
+                    self.put(r, a)
+                elif a is not None and a >= 0:
+                    hits[a] += 1
+                    if used[a] + hits[a] <= self.room[a]:
+                        self.put(r, a)
         order = sorted(range(self.rows), key=lambda r: (-self.degree[r], r))
         self.top = order[:self.seeds]
 
     def seed_rows(self):
-        """A carried seed row marks its own cluster seeded; any other takes
-        the unseeded cluster with the least room left where it fits."""
+        """A seed row that the load placed marks its cluster seeded; any
+        other takes the unseeded cluster with the least room left where it
+        fits."""
         seeded = [False] * self.n
         for r in self.top:
-            if self.carried[r]:
-                seeded[self.affinity[r]] = True
+            if self.place[r] is not None:
+                seeded[self.place[r]] = True
                 continue
             best = None
             for j in range(self.n):
