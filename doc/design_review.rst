@@ -11,7 +11,9 @@ meet on one piece of state, full queues, errors and resets in mid-operation,
 and the stage budgets. A second review of the plan followed with the cases
 R-01 to R-05, and a review of the revised plan (resident rows, C-row
 level, movable carried rows, per-cluster walks, forwarding across the
-adder) with the cases DR-14 to DR-18. The table lists every finding with
+adder) with the cases DR-14 to DR-18, and a review of the parallel
+partitioner (lanes on a graph copy, no record array in dsk_window, layout
+by unit and submodule) with the cases DR-19 to DR-22. The table lists every finding with
 its severity, the fix adopted (or the reason there is none) and the test
 or run that covers it. A row whose covering test does not exist yet says
 so.
@@ -284,3 +286,61 @@ so.
        rows one per cycle alone exceed T, as in the 256-row windows of the
        flat and full throughput tensors, the window is still late (known
        issue).
+   * - DR-19
+     - k = 128 FP32, a window of 384 nonzeros on 256 rows. The resident-row
+       key index opens one row per cycle for all clusters, so the schedule
+       takes at least 256 cycles instead of 48, and with load, scatter, seed
+       and output the window overruns its allowance before any refinement.
+       At k = 16 with 2,048 distinct rows the schedule alone takes 2,048
+       cycles.
+     - Missed target
+     - Rows open at up to N_CLUSTERS per cycle through a key index banked
+       by key hash with a request queue per bank. Not built: dsk_part now
+       has one list read port per cluster, but rows still open through one
+       pipeline, because the row-info port of dsk_window and the key index
+       serve one row per cycle.
+     - ``make test-sched-rows`` (known issue): 2,048 one-nonzero rows at
+       k = 1 and k = 16 take 2,072 cycles against a target of 304, and the
+       256-row windows take 342 and 285 cycles against 304 and 96.
+   * - DR-20
+     - k = 128 (64 rows per cluster), four hot rows of 120 nonzeros recur
+       in every window with 252 light rows. The light clusters of the
+       previous window have little room, the hot rows stay on their
+       clusters, the light rows pile beside them (about 1.77 x mean), and
+       the pattern flips each window.
+     - Missed target
+     - Seed rows are the heaviest rows and take the clusters with the least
+       room. Built for rows that are not carried. A carried hot row keeps
+       its cluster in the seed, because moving it there ignored
+       PART_MOVE_COST and PART_BUDGET = 0, so the case stays open.
+     - dsk_part unit windows hot_rows_0 to hot_rows_5, placed exactly as
+       the testbench reference in ``make test-part``. Their balance is
+       judged in ``make test-part-uc3``: 0 of 6 within 1.15 x mean, worst
+       1.508 (known issue).
+   * - DR-21
+     - Window N closes at 1,024 nonzeros and N + 1 at 384. A deadline taken
+       from N's own size holds the lanes until about 770 cycles after N + 1
+       opens, so N + 1 gets no seed and no refinement although the clusters
+       need it about 2,000 cycles later. The last window of a job is
+       starved the same way.
+     - Missed target
+     - The deadline comes from the compute work queued ahead, counted per
+       cluster from the operations handed to dsk_pe. A waiting window takes
+       the lanes at the end of the current pass (stop code 4), and the last
+       window of a job refines until no move gains or PART_BUDGET.
+     - dsk_part unit windows backlog_0 to backlog_2, long_short_0 to
+       long_short_3 and last_of_job in ``make test-part``: long_short_0 and
+       long_short_1 hand the lanes over with stop code 4 and the short
+       window still gets five seed levels and six passes, and last_of_job
+       ends on no gain after 14 passes.
+   * - DR-22
+     - The schedule record copy was to be banked by cluster, but a record's
+       cluster is unknown when the tap writes it, and 2,048 nonzeros on one
+       row would overflow a cluster bank.
+     - Cannot be built
+     - dsk_sched banks its record copy by arrival index (2 x N_CLUSTERS
+       banks), writes each record once with the link to the previous
+       record of its row, and walks each row from its tail, with two record
+       read ports per cluster.
+     - Single-row windows of 2,048 nonzeros at product size in
+       ``make test-sched``, each nonzero issued exactly once.
