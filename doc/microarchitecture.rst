@@ -115,24 +115,24 @@ window and to rows kept resident from earlier windows, and gives the
 partitioner room to balance. The nonzero that caused an early close
 opens the next window.
 
-A closed window is offered to dsk_part as ``dsk_win_info_t``. The
-buffer's contents are read through fixed-latency ports with
+A closed window is offered to dsk_part as ``dsk_win_info_t``. dsk_window
+keeps no record array. Each record leaves on the record tap
+(``o_tap_valid``, ``o_tap`` of type ``dsk_tap_t``, no ready) in the cycle
+it is inserted: buffer, nonzero index, row id, key id, value, the index
+of the previous record of its row and of its key when there is one, and
+the row's output key, carry flag and previous-window row. Only records
+committed to a window appear, once each and in index order. dsk_part and
+dsk_sched each build their own copy of the window from the tap, laid out
+for the way that unit reads it.
+
+The id tables of the buffer are read through fixed-latency ports with
 WIN_RD_LAT = 2:
 
-* row info by row id: output key, degree, head of the row chain, and the
-  carry fields;
-* key info by key id: contraction key, degree, head of the key chain;
-* record by nonzero index: row id, key id, value, next nonzero of the
-  same row and of the same key, each with an end flag.
+* row info by row id: output key, degree and the carry fields;
+* key info by key id: contraction key and degree.
 
-Chains list the nonzeros of a row or key in stream order. dsk_part and
-dsk_sched never read the same buffer in the same cycle.
-
-Each record is also offered to dsk_sched in the cycle it is written
-(``o_tap_*``, no ready): buffer, nonzero index, key id and value, and,
-when the record's row already has a record in the window, the index of
-that earlier record, whose next nonzero of the same row is the new one.
-Only records committed to a window appear, once each and in index order.
+dsk_sched reads both, one row and one key per cycle. dsk_part reads
+neither, because its copy holds what it needs.
 
 A row carries over when its output key also appears in the window just
 before it in the same job. dsk_window looks every new output key up in
@@ -145,7 +145,18 @@ far the previous window has got through partitioning or scheduling.
 5 Partition
 ===========
 
-dsk_part takes one closed window at a time. Every row of the window is
+dsk_part takes one closed window at a time and works on it in
+N_CLUSTERS parallel lanes. While the window fills, it counts row and key
+degrees from the tap. When the window is taken it scatters the records
+into row runs and key runs, seeds one breadth-first region per lane and
+refines in rounds of a key pass and a row pass, each pass reading
+N_CLUSTERS run entries per cycle. Refinement stops at the window's
+deadline, taken from the compute work queued ahead of it (the operations
+handed to dsk_pe, counted per cluster), at PART_BUDGET, on a round
+without gain, or on YIELD, and a window that waits for the lanes takes
+them at the end of the current pass. The passes, the batch rule of the
+row pass and the stop rules are specified in the partitioner's notes.
+Every row of the window is
 placed on exactly one cluster before the window is offered to dsk_sched.
 A carried row starts on the cluster of its previous-window row. Every
 other row is looked up by output key in dsk_sched's resident-row
@@ -163,8 +174,9 @@ that window w + 1 keeps on the same cluster as in window w count once.
 No placement step exceeds a cluster's room.
 
 The result is a list of rows per cluster and a leaving list per
-cluster, read through a fixed-latency port (LIST_RD_LAT = 2) by buffer,
-list select (``leave``), cluster and index, with the counts in
+cluster, read through one fixed-latency port per cluster
+(LIST_RD_LAT = 2) by buffer, list select (``leave``) and index, with the
+counts in
 ``dsk_part_out_t``. Each row list starts with the rows kept on their
 affinity cluster (carried rows and directory hits), and ``carried``
 counts exactly those. The lists of a buffer stay valid
@@ -178,12 +190,13 @@ only after every cluster has reported the end of window w, so at most
 two windows are on the compute side. It streams the window's keys in
 key-id order to dsk_rowcache (``dsk_win_key_t``, wpar = window bit 0).
 Each cluster has its own walker, which walks the rows of its list
-through the row chains and writes that cluster's queue. The walkers read a banked copy of the window records
-that dsk_sched takes from the window fill, so every cluster walks in
-parallel at up to one nonzero per cycle per cluster. A full window at
+through the row chains and writes that cluster's queue. The walkers read
+dsk_sched's own copy of the window records, written from the tap and
+banked by arrival index, so every cluster walks in parallel at up to one
+nonzero per cycle per cluster. A full window at
 k = 128 in FP32 must be scheduled within 448 cycles of its acceptance, so
-that fill (2,048 cycles), partition seed (1,088), refinement (PART_BUDGET,
-512) and schedule fit in two compute times (2 x 2,048 cycles). The
+that fill (2,048 cycles), partition and schedule fit in two compute times
+(2 x 2,048 cycles). The
 buffer is released when every walker has finished.
 The clusters' operations of window w are written only after dsk_rowcache
 has taken the first key of window w, because row-cache requests name
@@ -270,7 +283,9 @@ write, sends them to dsk_wb in order with ``last`` on the final line,
 marks them zero and returns the slot (``slot_free``, to dsk_sched and to
 the cluster) two cycles after the last read. A MAC operation that
 follows a DRAIN of its own slot in the queue adds into the zeroed slot,
-because the cluster holds it until that slot return. A MARK passes to
+because each of its beats waits in the cluster until dsk_acc has read
+that line out for the drain (``drain_busy``, ``drain_slot``,
+``drain_done``). A MARK passes to
 dsk_wb after the cluster's earlier drains. Lines of one row reach dsk_wb consecutively.
 dsk_acc offers the first line of a drained row with first window f only
 after every cluster has passed MARK(f - 1) (no wait for f = 0). The
