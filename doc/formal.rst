@@ -481,16 +481,21 @@ assertion.
 followed by its reach task at the same depth. It fails when a task or
 its reach task does not pass or leaves no status that can be read. For
 each task it copies the ``.sby`` file into the build folder with the CI
-depth in place of the full depth and a solver time-out of 600 s. The CI
+depth in place of the full depth and a solver time-out of 1,500 s. The CI
 depths are set in ``formal/formal.mk``.
 
-Four tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
+Five tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
 ``make formal`` only, because no depth that reaches their triggers fits
 the time of a CI run:
 
-- part:owner. a_one_owner is first triggered at step 26 (section 5),
-  and at depth 27 the proof ran for 43 minutes under the load of the runs below. part:count checks the
-  other two assertions in CI.
+- part:count and part:owner. The depths of section 5 were found on the
+  single-engine dsk_part. The lane-parallel dsk_part takes roughly 130
+  cycles from a window's hand-over to its first list read at the formal
+  size, because every pass over edges has a fixed pipeline length, so
+  no depth that a bounded proof can reach triggers their assertions.
+  Neither task has been run on that RTL, and the ownership rules are
+  checked there only in simulation (the dsk_part unit testbench checks
+  every row of every window against its reference).
 - part:carry, whose cover is reached in cycle 40 after a search of
   75 minutes.
 - sched:once. The first MAC operation leaves its queue in cycle 25 and

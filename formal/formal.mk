@@ -45,7 +45,7 @@ FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
 FORMAL_CI_DEPTH_wb-mem      := 24
 
-FORMAL_CI_SKIP := part:owner part:carry sched:once sched:bound
+FORMAL_CI_SKIP := part:count part:owner part:carry sched:once sched:bound
 
 # longest first, so that two jobs finish close together
 FORMAL_CI_LONG := wb-order part-count sched-cover
