@@ -681,8 +681,9 @@ pending and the walker busy or ``i_stop`` high, the original waits while
 the mutant moves to SD_QUEUE without a queue read. ``make test-part``
 now reaches that state, because its stop-and-flush group sweeps the stop
 cycle across the load, the seed and refinement, and the assertion
-a_pick_reads_queue of dsk_part_seed fails on the mutant, so M33 is
-killed and is no survivor.
+a_pick_reads_queue of dsk_part_seed fails on the mutant, so M33 was
+killed and was no survivor. M33 has since left the table, because the
+lane-parallel dsk_part has no dsk_part_seed.
 
 9 Simulation form
 =================

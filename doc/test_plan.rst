@@ -1758,10 +1758,11 @@ The points that this run did not reach are listed below with what
 has been done about each since. The table above was not remeasured,
 because ``make coverage`` has not been rerun on the changed tree.
 
-* The ``default`` arms of the state cases of ``dsk_part``,
-  ``dsk_part_seed``, ``dsk_part_left``, ``dsk_part_refine``,
-  ``dsk_part_engine``, ``dsk_sched`` and ``dsk_sched_cluster``, which only
-  an illegal state code reaches. They are not excluded.
+* The ``default`` arms of the state cases of the single-engine
+  ``dsk_part`` (since replaced by the lane-parallel unit), ``dsk_sched``
+  and ``dsk_sched_cluster``, which only an illegal state code reaches.
+  They are not excluded, and the state cases of the lane-parallel
+  ``dsk_part`` were not examined for such arms.
 * The ``err_hit`` branch of the index-error capture of ``dsk_coord``. It
   cannot be reached, because a nonzero reaches the key-forming check no
   earlier than one cycle after the arrival check has reported its index
