@@ -614,9 +614,9 @@ rule of section 6.1 and of the output sweeps of section 10.
    * - top-level small CI subset and hand-written cases on the
        two-cluster build (``tb-build-small``), present rules
      - 21 of 23 generated cases and all 11 hand-written cases pass; the
-       two failures are the known issue below. Outside the subset,
-       move_fp32_k511_ccap_budget0_seed1 passes and
-       move_fp32_k511_ccap_lowcap_seed1 fails on the same known issue
+       two failures were on the model's earlier C_MOVE prediction (below).
+       Outside the subset, move_fp32_k511_ccap_budget0_seed1 passed and
+       move_fp32_k511_ccap_lowcap_seed1 failed on the same prediction
        (C_MOVE 2 against 0)
    * - top-level CI subset and hand-written cases on the product build
        (``tb-build``), on a seed rule that moved carried seed rows and
@@ -644,13 +644,40 @@ rule of section 6.1 and of the output sweeps of section 10.
        path runs from a lane's target through the batch rule into the
        load registers (+897.6 ps)
 
-The top-level cases top-small-move_fp32_k511_ccap_lowbal_seed1 and
-top-small-move_fp32_k511_ccap_bounce_seed1 fail only on the check that
-C_MOVE equals the model's prediction in a job whose windows the model
-predicts exactly (hardware 15 and 6 moves, model 52 and 38). The
-model's prediction still follows the sequential placer, so it cannot
-equal the passes of this unit; both cases move rows where the model
-does.
+The table above was measured before the top-level model placed its
+windows with the reference of this unit. On the present model the
+moved-row cases of the small CI subset and the resident-row cases were
+run again in the two-cluster build and all pass, with C_MOVE as the
+table below gives. move_fp32_k511_ccap_lowcap_seed1 is now exactly
+predicted with two moves, which the hardware also makes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make top-small-NAME``)
+     - C_MOVE
+     - Model moves
+     - Check
+   * - move_fp32_k511_ccap_lowbal_seed1
+     - 15
+     - 22
+     - bounds (3 of 6 windows exactly predicted)
+   * - move_fp32_k511_mixed_lowbal_seed1
+     - 12
+     - 12
+     - bounds (2 of 6 windows exactly predicted)
+   * - move_fp32_k511_ccap_bounce_seed1
+     - 6
+     - 4
+     - bounds (1 of 6 windows exactly predicted)
+   * - move_fp32_k511_ccap_lowcap_seed1
+     - 2
+     - 2
+     - exact
+   * - move_fp32_k511_ccap_budget0_seed1
+     - 0
+     - 0
+     - exact
 
 14 Known limitations
 ====================

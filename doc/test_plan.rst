@@ -402,27 +402,42 @@ following decisions.
     the status-write row of the interface specification's abort table.
     The 16-cycle window before AWVALID, where either outcome is allowed,
     is not exercised.
-17. Which rows the partitioner moves is fixed by its steps only while the
-    partition of a window runs to the end. The model therefore estimates
-    each window's partition cycles from the partitioner notes, sections 1
-    and 3: the load, one cycle per chain entry walked plus 4 per row turn
-    and 3 per key expansion in the seed, the leftover pass, and D(r) + 10
-    per row and deg(c) + 6 per key evaluated in refinement. A window is
-    exactly predicted when 5/4 of its cycles up to its last move fit under
-    its deadline T and 5/4 of its refinement cycles fit under PART_BUDGET,
-    every earlier window is exactly predicted and no row has been evicted
-    before it (victims are the scheduler's choice). In the first window
-    that is not exactly predicted, a row whose seed completes within the
-    margin and whose last move (or seed placement, if it never moves)
-    also does is off its affinity in every prefix of the moves at which
-    the hardware can stop, and counts as a settled move. In the cases of
-    section 5.6 the checker requires C_MOVE of at least 1 when the moves
-    of exactly predicted windows and the settled moves are not zero,
-    C_MOVE equal to the model's moves when every window is exactly
-    predicted, and C_MOVE at most the number of rows of each window that
-    an earlier window held, summed over windows. Otherwise C_MOVE is
-    reported beside the model's count, because the deadline or
-    PART_BUDGET leaves the placement to the hardware.
+17. Which rows the partitioner moves is fixed by the window, the
+    registers, the room and the number of seed levels and refinement
+    passes it runs (partitioner notes, section 1). The model places every
+    window with the reference of the unit's passes and decides from the
+    stop rules of section 9 of the partitioner notes whether those counts
+    are known. The last window of a job ignores the deadline and the
+    hand-over, so it runs until no gain or PART_BUDGET. The first window
+    of a job that is not also its last sees an empty backlog, so its
+    deadline is 0 and it stops after the first seed level and the first
+    refinement round, or earlier on PART_BUDGET or no gain. Any other
+    window can stop after any seed level of its full seed and at any pass
+    boundary from the end of its first round to the end it reaches by
+    itself, and it is known only when all of these stop points give the
+    same placement. A margin of the partition cycles against the deadline
+    TD is not used, because the hand-over stop fires as soon as the next
+    window closes, which follows the coordinate stream and the release of
+    the buffer by dsk_sched rather than the compute work ahead, and the
+    model does not time either. A window is exactly predicted when its
+    counts are known, every earlier window is exactly predicted and no row
+    has been evicted before it (victims are the scheduler's choice). In
+    the first window that is not exactly predicted, a row with an
+    affinity that is off it at every stop point counts as a settled move.
+    In the cases of section 5.6 the checker requires C_MOVE of at least 1
+    when the moves of exactly predicted windows and the settled moves are
+    not zero, C_MOVE equal to the model's moves when every window is
+    exactly predicted, and C_MOVE at most the number of rows of each
+    window that an earlier window held, summed over windows. Otherwise
+    C_MOVE is reported beside the model's count. Before the lane-parallel
+    partitioner, windows were judged by a cycle estimate of the
+    sequential placer with a margin of 5/4 against TD, under which every
+    window of move_fp32_k511_ccap_lowbal_seed1 and
+    move_fp32_k511_ccap_bounce_seed1 in the two-cluster build was exactly
+    predicted. Under the present rule their middle windows can stop at
+    placements that differ, so both cases are now checked against the
+    bounds only. This is a weaker check, taken because the model cannot
+    show which passes the hardware ran there.
 
 5 Case matrix
 =============
@@ -954,11 +969,12 @@ as a victim (C_EVICT), a move (C_MOVE) or at the end of the job, and a
 row has at most one partial left at the end, so these cases also require
 MERGES - C_EVICT - C_MOVE to lie between the job's distinct rows minus
 C_EVICT and the job's distinct rows. The low cap of
-move_fp32_k511_ccap_lowcap keeps every cluster below the load a move
+move_fp32_k511_ccap_lowcap keeps most clusters below the load a move
 would need, and PART_BUDGET = 0 in move_fp32_k511_ccap_budget0 allows
-no refinement (the model then stops after the leftover pass), so the
-model moves no row in either and C_MOVE must read 0 where every window
-is exactly predicted.
+no refinement (the model then stops after the leftover pass). In the
+two-cluster build the model moves 2 rows in the first and none in the
+second, and both are exactly predicted in every window, so C_MOVE must
+read those counts.
 
 5.7 Two-cluster build
 ---------------------
@@ -986,7 +1002,8 @@ CI subset take 8, 9 and 8 seconds.
 
 The dsk_part testbench (``dv/unit/part``) plays window scripts that
 ``part_windows.py`` writes, and the same script then checks the results
-against a reference of the unit's passes (``part_ref.py``). A script is
+against a reference of the unit's passes (``dv/model/dsk_model/part_ref.py``),
+which the top-level model also uses for its placements. A script is
 a list of jobs (k, c_lines, c_rows_cap, c_rows_level), PART register
 settings, resident-row directory contents, a compute mode and windows.
 Each window gives its nonzeros as (row id, key id) in arrival order, the
@@ -1948,9 +1965,15 @@ On the reuse tensor no row is evicted, and the model's 1,534 further
 merges are moved rows, which the hardware does not move because dsk_part
 gets no refinement cycles there (known issues).
 
-The moved-row cases of section 5.6 were run, all 31 in both builds, one
+The table below was measured with the earlier rule of decision 17,
+which judged windows by a cycle estimate of the sequential placer, and
+the two-cluster figures of the first rows no longer hold. Under the
+present rule, only the moved-row cases of the two-cluster CI subset,
+move_fp32_k511_ccap_lowcap_seed1 and move_fp32_k511_ccap_budget0_seed1
+were run again (partitioner notes, section 13). With the earlier rule
+the moved-row cases of section 5.6 were run, all 31 in both builds, one
 case at a time (``make top-NAME`` and ``make top-small-NAME``), and all
-pass: C, the untouched memory, the counters, the merge order of the
+passed: C, the untouched memory, the counters, the merge order of the
 traced rows and the C_MOVE rule of decision 17. The table gives C_MOVE,
 the model's moves and the moves it predicts (exactly predicted windows
 plus settled moves, or "bound" where only the bound applies), and the
@@ -2128,15 +2151,16 @@ seed6) of the first three and the evicting family in the product build,
 were run once from the same generator and all passed. They are not in
 the case list.
 
-In the product build the deadline cuts the refinement of every window
-after the first in the FP32 families at k = 511 that move rows, so
-C_MOVE there is checked against the settled moves of the second window.
+Under the earlier rule, in the product build the deadline cut the
+refinement of every window after the first in the FP32 families at k =
+511 that move rows, so
+C_MOVE there was checked against the settled moves of the second window.
 Only move_fp32_k511_ccap_lowcap_seed1 and move_fp32_k511_ccap_budget0_seed1,
-where nothing moves, are exactly predicted in every window. In the other
-families no window is exactly predicted in the product build (PART_BUDGET
+where nothing moved, were exactly predicted in every window. In the other
+families no window was exactly predicted in the product build (PART_BUDGET
 at its reset value in move_fp32_k511_ccap_resetregs, a shorter deadline
-for dot2 and dot4 formats and smaller k elsewhere), and C_MOVE is
-reported. The families at k of 383 or less in the product build
+for dot2 and dot4 formats and smaller k elsewhere), and C_MOVE was
+reported. The product build was not rerun under the present rule. The families at k of 383 or less in the product build
 (BF16, FP16, E4M3, INT8) and at k = 255 or less in the two-cluster build
 (E4M3, INT8) read C_MOVE 0 where the model moves 17 to 1,441 rows: the
 seed is cut and refinement gets no cycles (partitioner notes, section
@@ -2166,11 +2190,14 @@ The items below are not covered yet or are known issues.
   ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
   partitioner does and is the F_model of the unit testbench. The
   top-level cases and the traffic model were not rerun with it.
-* The cycle estimate of decision 17, by which the top-level checker
-  decides whether a window's moves are exactly predicted, follows the
-  single-engine partitioner that the lane-parallel dsk_part replaced. It
-  was not rewritten, and the cases of section 5.6 were not rerun against
-  the new unit.
+* The top-level model follows the unit's passes, but a window that is
+  not the first or last of its job and whose stop points give different
+  placements is not exactly predicted (decision 17), because the model
+  does not time the hand-over. In the two-cluster build
+  move_fp32_k511_ccap_lowcap_seed1 and move_fp32_k511_ccap_budget0_seed1
+  are exactly predicted, while the three moved-row cases of the CI subset
+  are checked against the bounds only. The other cases of section 5.6
+  were not regenerated under this rule.
 * The stop of a window by the deadline, the hand-over or YIELD depends on
   cycle counts, which the reference does not model. For those codes the
   reference follows the seed levels and refinement passes that the unit
@@ -2185,9 +2212,7 @@ The items below are not covered yet or are known issues.
 * Whether a row was moved between clusters, and which rows were evicted,
   is not visible at the port. resident_moved_row reports C_MOVE and
   does not require it. The cases of section 5.6 check C_MOVE against
-  the model only as decision 17 allows, and the cycle estimate behind
-  that rule uses the approximate refinement costs of the partitioner
-  notes with a 5/4 margin, not a cycle-exact model.
+  the model only as decision 17 allows.
 * Window counters are not compared when a window closes on a full hash
   set (decision 5).
 * Writes outside the dumped regions are not seen. B and the arrays are

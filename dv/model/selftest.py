@@ -819,13 +819,14 @@ def test_checker():
         expect = synthesize(folder)
         moves = expect["counters"]["c_move"]
         status, misses, _ = run_checker(folder)
-        check("checker", status == 0 and moves["exact_job"] and moves["model_moves"] == 0,
-              "move_fp32_k511_ccap_lowcap_seed1 is exactly predicted with no move")
-        edit_log(folder, lambda line: "CSR %03x %08x" % (move_offset, 1)
+        check("checker", status == 0 and moves["exact_job"],
+              "move_fp32_k511_ccap_lowcap_seed1 is exactly predicted")
+        wrong = moves["model_moves"] + 1
+        edit_log(folder, lambda line: "CSR %03x %08x" % (move_offset, wrong)
                  if line.split()[:2] == ["CSR", "%03x" % move_offset] else line)
         status, misses, _ = run_checker(folder)
         check("checker", status == 1 and any("differs from the model" in m.what for m in misses),
-              "C_MOVE of 1 where the model predicts none exactly")
+              "C_MOVE one above the exactly predicted moves")
 
         # Merge order: the whole sum and then the first window's prefix
         folder = cases.case_by_name("resident_evict_return_k512").build().write(root)

@@ -339,7 +339,7 @@ class Checker:
                       expected="<= %d" % moves["upper"], actual="%d" % values["C_MOVE"])
         self.figures.append(
             "C_MOVE %d, model moves %d in %d windows, %d of them in the %d exactly predicted "
-            "windows and %d settled before the deadline in the next, model evictions %d, "
+            "windows and %d settled at every stop point of the next, model evictions %d, "
             "C_EVICT %d"
             % (values["C_MOVE"], moves["model_moves"], moves["windows"], moves["exact_moves"],
                moves["exact_windows"], moves.get("settled_moves", 0), moves["model_evictions"],

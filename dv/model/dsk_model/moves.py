@@ -7,6 +7,7 @@ import dataclasses
 import numpy as np
 
 from . import formats as fm
+from . import part_ref
 from . import partition as pm
 from . import traffic as tm
 from .build import (CSR_IRQ_STATUS, CSR_PART_BUDGET, CSR_PART_CAP, CSR_PART_CTRL,
@@ -19,11 +20,6 @@ TRACED_ROWS = 24
 
 # Windows closing on C-row and B-row capacity in turn
 CLOSE_MIXED = "mixed"
-
-# A window counts as exactly predicted when its estimated partition cycles,
-# times 5/4, fit under both its deadline and PART_BUDGET.
-MARGIN_NUM = 5
-MARGIN_DEN = 4
 
 
 @dataclasses.dataclass(frozen=True)
@@ -45,120 +41,73 @@ class MoveSpec:
 
 
 # -----------------------------------------------------------------------------
-# Partition cycles
+# Placement by the partitioner passes
 # -----------------------------------------------------------------------------
-class TimedPlacer(pm.Placer):
-    """The model placer, counting cycles as the partitioner notes give them.
+# Passes that every window runs whatever the deadline: the first seed
+# level and the first refinement round
+FLOOR_LEVELS = 1
+FLOOR_PASSES = 2
 
-    Seed: one per chain entry walked, 4 per row turn, 3 per key expansion.
-    Refinement: D(r) + 10 per row and deg(c) + 6 per key evaluated.
+
+def window_context(carried, affinity, previous_rows, cfg, k, regs, budget, last):
+    return {"carried": carried, "affinity": affinity, "previous_rows": list(previous_rows),
+            "c_rows_cap": cfg.c_rows_cap(k), "last": last,
+            "regs": {"alpha": regs.alpha, "lambda_cut": regs.lambda_cut,
+                     "lambda_bal": regs.lambda_bal, "move_cost": regs.move_cost,
+                     "cap": regs.cap, "budget": budget}}
+
+
+def run_window(graph, ctx, cfg, levels=None, passes=None, snapshots=None):
+    return part_ref.place(graph, ctx, cfg.n_clusters, cfg.window_nnz, budget=True,
+                          max_levels=levels, max_passes=passes, snapshots=snapshots)
+
+
+def stop_placements(graph, ctx, cfg, full):
+    """Every placement at which the hardware can leave a window that is not
+    the last of its job.
+
+    The deadline, the hand-over and YIELD can end the seed after any level
+    from the first to the last of the full seed, and refinement at any pass
+    boundary from the end of the first round (or an earlier stop on
+    PART_BUDGET or no gain) to the end that the window reaches by itself.
     """
-
-    def grow(self):
-        graph = self.graph
-        expanded = [0] * self.n
-        pointer = 0
-        self.seed_cycles = 0
-        while True:
-            for step in range(self.n):
-                cluster = (pointer + step) % self.n
-                if self.has_turn(cluster, expanded):
-                    break
-            else:
-                return
-            row = self.queue[cluster][expanded[cluster]]
-            expanded[cluster] += 1
-            self.seed_cycles += 4 + len(graph.row_chain[row])
-            for n in graph.row_chain[row]:
-                key = self.key_of[n]
-                if self.home[key] != pm.NONE or self.key_degree[key] > self.hub:
-                    continue
-                self.home[key] = cluster
-                self.seed_cycles += 3 + len(graph.key_chain[key])
-                for m in graph.key_chain[key]:
-                    other = self.row_of[m]
-                    if (self.place[other] == pm.NONE
-                            and self.load[cluster] + self.degree[other] <= self.share
-                            and self.fits(other, cluster)):
-                        self.put(other, cluster)
-            pointer = (cluster + 1) % self.n
-
-    def refine(self):
-        """Unbudgeted refinement; last_move holds each moved row's commit cycle."""
-        self.refine_cycles = 0
-        self.refine_to_last_move = 0
-        self.last_move = {}
-        while True:
-            self.passes += 1
-            if self.passes > pm.PASS_LIMIT:
-                raise RuntimeError("refinement did not converge")
-            moved = False
-            for row in range(self.graph.rows):
-                self.refine_cycles += self.degree[row] + 10
-                if self.move_row(row):
-                    moved = True
-                    self.refine_to_last_move = self.refine_cycles
-                    self.last_move[row] = self.refine_cycles
-            for key in range(self.graph.keys):
-                self.refine_cycles += self.key_degree[key] + 6
-                if self.move_key(key):
-                    moved = True
-                    self.refine_to_last_move = self.refine_cycles
-            if not moved:
-                return
+    for levels in range(FLOOR_LEVELS, max(FLOOR_LEVELS, full["levels"]) + 1):
+        snapshots = []
+        run_window(graph, ctx, cfg, levels, snapshots=snapshots)
+        yield from snapshots[min(FLOOR_PASSES, len(snapshots) - 1):]
 
 
-def deadline(cfg, k, fmt, nnz):
-    """T of the partitioner notes, section 3."""
-    nb = cfg.n_clusters.bit_length() - 1
-    e = (cfg.c_lines(k) * nnz) >> (nb + fm.fmt_of(fmt).prod_log2)
-    return 2 * max(nnz, e) - nnz - (nnz >> nb)
+def hardware_window(graph, ctx, cfg, first, last):
+    """Placement of one window and whether the hardware's placement is known.
 
-
-def timed_window(graph, carried, affinity, previous_rows, cfg, k, regs, budget):
-    """Placement and cycles of one window. A budget of 0 makes no refinement."""
-    placer = TimedPlacer(graph, cfg.n_clusters, cfg.window_nnz, cfg.c_rows_cap(k), carried,
-                         affinity, previous_rows, regs)
-    placer.load_rows()
-    placer.grow()
-    unplaced = sum(1 for cluster in placer.place if cluster == pm.NONE)
-    placer.leftover()
-    rows, keys, nnz = graph.rows, graph.keys, graph.nnz
-    load = max(rows, -(-nnz // 2), -(-keys // 2)) + 7
-    # The leftover pass is counted although it does not run against the deadline
-    placer.base_cycles = load + placer.seed_cycles + rows + unplaced + 2
-    if budget:
-        placer.refine()
-    else:
-        placer.refine_cycles = 0
-        placer.refine_to_last_move = 0
-        placer.last_move = {}
-    return placer, placer.base_cycles + placer.refine_to_last_move
-
-
-def fits(cycles, refine_cycles, limit, budget):
-    return (MARGIN_NUM * cycles <= MARGIN_DEN * limit
-            and MARGIN_NUM * refine_cycles <= MARGIN_DEN * budget)
-
-
-def settled_moves(placer, affinity, limit, budget):
-    """Rows off their affinity in every placement the hardware can stop at.
-
-    A refinement cut by the deadline or the budget has made a prefix of the
-    unbudgeted moves. A row whose last move (or whose seed placement, when
-    it never moves) lies inside the margin is off its affinity in every
-    such prefix.
+    The last window of a job ignores the deadline and the hand-over, so it
+    runs to no gain or PART_BUDGET. The first window of a job that is not
+    also its last sees no backlog, so its deadline is 0 and it stops after
+    the floor. Any other window is known only when every placement it can
+    stop at is the same. A margin against the deadline is not enough there,
+    because the hand-over stop fires when the next window closes, and that
+    follows the coordinate stream and the release of the buffer by
+    dsk_sched rather than the compute work ahead.
     """
-    if not fits(placer.base_cycles, 0, limit, budget):
-        return 0
-    count = 0
-    for row, cluster in enumerate(placer.place):
-        if affinity[row] == pm.NONE or cluster == affinity[row]:
-            continue
-        refine = placer.last_move.get(row, 0)
-        if fits(placer.base_cycles + refine, refine, limit, budget):
-            count += 1
-    return count
+    full = run_window(graph, ctx, cfg)
+    if last:
+        return full, True
+    if first:
+        return run_window(graph, ctx, cfg, FLOOR_LEVELS, FLOOR_PASSES), True
+    known = all(placement == full["placement"]
+                for placement in stop_placements(graph, ctx, cfg, full))
+    return full, known
+
+
+def settled_moves(graph, ctx, cfg, full):
+    """Rows off their affinity in every placement the hardware can stop at."""
+    affinity = ctx["affinity"]
+    settled = set(row for row, cluster in enumerate(affinity) if cluster != pm.NONE)
+    for placement in stop_placements(graph, ctx, cfg, full):
+        settled = set(row for row in settled if placement[row] != affinity[row])
+        if not settled:
+            break
+    return len(settled)
 
 
 # -----------------------------------------------------------------------------
@@ -167,9 +116,9 @@ def settled_moves(placer, affinity, limit, budget):
 def predict(job, cfg, regs, budget):
     """Placement of every window with the case's registers, and its moves.
 
-    A window is exact when its partition fits the deadline and the budget
-    with margin, every earlier window is exact and no row has been evicted
-    before it, so its affinities and placement equal the hardware's.
+    A window is exact when the passes the hardware runs on it are known,
+    every earlier window is exact and no row has been evicted before it,
+    so its affinities and placement equal the hardware's.
     """
     windows = job_windows(job, cfg)
     residency = tm.RowResidency(cfg, job.k)
@@ -179,7 +128,7 @@ def predict(job, cfg, regs, budget):
     exact = True
     report = {"windows": [], "moves": 0, "exact_moves": 0, "exact_windows": 0,
               "evictions": 0, "upper": 0, "moved_rows": [], "settled_moves": 0}
-    for window in windows:
+    for number, window in enumerate(windows):
         graph = pm.Graph.of_window(window)
         carried = []
         affinity = []
@@ -190,20 +139,14 @@ def predict(job, cfg, regs, budget):
             else:
                 carried.append(False)
                 affinity.append(residency.cluster_of(okey))
-        placer, cycles = timed_window(graph, carried, affinity, previous_rows, cfg, job.k, regs,
-                                      budget)
-        reference = pm.place_window(None, None, carried=carried, affinity=affinity,
-                                    previous_rows=previous_rows, n_clusters=cfg.n_clusters,
-                                    window_nnz=cfg.window_nnz, c_rows_cap=cfg.c_rows_cap(job.k),
-                                    regs=regs, graph=graph)
-        placement = np.asarray(placer.place, dtype=np.int64)
-        expected = reference["placement"] if budget else reference["seed_placement"]
-        assert np.array_equal(placement, expected), "timed placer differs"
-        limit = deadline(cfg, job.k, job.fmt, window.nnz)
+        last = number == len(windows) - 1
+        ctx = window_context(carried, affinity, previous_rows, cfg, job.k, regs, budget, last)
+        result, known = hardware_window(graph, ctx, cfg, number == 0, last)
+        placement = np.asarray(result["placement"], dtype=np.int64)
         predictable = exact and residency.evictions == 0
-        exact = predictable and fits(cycles, placer.refine_to_last_move, limit, budget)
+        exact = predictable and known
         if predictable and not exact:
-            report["settled_moves"] += settled_moves(placer, affinity, limit, budget)
+            report["settled_moves"] += settled_moves(graph, ctx, cfg, result)
         moves_before = residency.moves
         evictions_before = residency.evictions
         for row, okey in enumerate(window.row_keys):
@@ -216,8 +159,10 @@ def predict(job, cfg, regs, budget):
             "nnz": window.nnz, "rows": window.rows, "keys": window.keys,
             "carried": sum(carried), "moves": moves,
             "evictions": residency.evictions - evictions_before,
-            "row_moves": placer.row_moves, "key_moves": placer.key_moves,
-            "cycles": cycles, "deadline": limit, "exact": exact,
+            "row_moves": result["stats"]["row_moves"],
+            "key_moves": result["stats"]["key_moves"],
+            "levels": result["levels"], "passes": result["passes"],
+            "stop": result["stop"], "exact": exact,
         })
         report["moves"] += moves
         if exact:
@@ -227,7 +172,7 @@ def predict(job, cfg, regs, budget):
         report["upper"] += sum(1 for okey in window.row_keys if okey in seen)
         seen.update(window.row_keys)
         previous = {okey: int(placement[row]) for row, okey in enumerate(window.row_keys)}
-        previous_rows = list(placer.count)
+        previous_rows = np.bincount(placement, minlength=cfg.n_clusters).tolist()
     report["evictions"] = residency.evictions
     return report
 

@@ -42,7 +42,7 @@ from dsk_model import partition as pm  # noqa: E402
 from dsk_model import traffic as tm  # noqa: E402
 from dsk_model import window as wm  # noqa: E402
 
-import part_ref  # noqa: E402
+from dsk_model import part_ref  # noqa: E402
 
 K_UC3 = 128
 UC3_NNZ = 20000

@@ -277,12 +277,15 @@ class Passes:
                 waiting = waiting[len(eligible):]
 
 
-def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, trace=None):
+def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, trace=None,
+          max_levels=None, snapshots=None):
     """Placement after the reported seed levels and refinement passes.
 
     With stats None the window is run as the last of its job: the seed
-    runs until it ends by itself and refinement until a round without a
-    move, or PART_BUDGET with budget set, or max_passes passes.
+    runs until it ends by itself or after max_levels levels, and
+    refinement until a round without a move, or PART_BUDGET with budget
+    set, or max_passes passes. A snapshots list receives the placement
+    after the leftover pass and after every refinement pass.
     """
     state = Passes(graph, ctx, n, window_nnz)
     if stats is not None:
@@ -295,6 +298,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     # seed levels: the first always runs, later ones until a row pass
     # places no row or every row is placed
     levels = stats["seed_levels"] if stats is not None else UNBOUNDED
+    if max_levels is not None:
+        levels = max_levels
     if stats is not None and levels < 1:
         raise StopMismatch("seed_levels %d, the first level always runs" % levels)
     run = 0
@@ -310,6 +315,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             break
     state.leftover()
     seed_place = list(state.place)
+    if snapshots is not None:
+        snapshots.append(list(state.place))
 
     # refinement: rounds of a key pass and a row pass, stops at pass ends
     passes = stats["refine_passes"] if stats is not None else UNBOUNDED
@@ -344,6 +351,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         done += 1
         if trace is not None:
             trace.append(moves)
+        if snapshots is not None:
+            snapshots.append(list(state.place))
         if stats is None and done > 20000:
             raise StopMismatch("unbudgeted refinement did not converge in 20,000 passes")
 
