@@ -647,9 +647,10 @@ rule of section 6.1 and of the output sweeps of section 10.
 The table above was measured before the top-level model placed its
 windows with the reference of this unit. On the present model the
 moved-row cases of the small CI subset and the resident-row cases were
-run again in the two-cluster build and all pass, with C_MOVE as the
-table below gives. move_fp32_k511_ccap_lowcap_seed1 is now exactly
-predicted with two moves, which the hardware also makes.
+run again in the two-cluster build and all pass. The table below gives
+C_MOVE for the moved-row cases of the subset and for two cases outside
+it. move_fp32_k511_ccap_lowcap_seed1 is now exactly predicted with two
+moves, which the hardware also makes.
 
 .. list-table::
    :header-rows: 1
