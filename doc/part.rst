@@ -710,3 +710,10 @@ The row-pass gains use loads six batches old (section 8.3). The exact
 lead check bounds the error from the target's and the source's own
 loads, but other moves of the same batch out of the source are not
 counted, so a move can still lower F slightly.
+
+On perf_zipf_reuse_200k (``make top-perf_zipf_reuse_200k``) the clusters
+wait for a window in 11.8% of cluster-cycles, against 0.2% with the
+single-engine unit, and MAC busy falls from 0.834 to 0.754. The build,
+scatter and seed levels of each window run in full before the deadline
+is applied, and the run arrays hold one window, which may be why. The
+phase cycles of those windows at the top level were not measured.

@@ -59,7 +59,7 @@ and ml-dtypes, and for the proofs SymbiYosys, Yices and btormc are
 needed. The last three have no Debian package, so `.ci/run` fails at its
 start when one of them is missing.
 
-`make test` runs one target per core. The product and two-cluster
+`make test` runs JOBS targets at a time (every core when JOBS is not given), and so do `make coverage`, `make perf`, `make top-all` and, by unit, `make gls-reset`. The product and two-cluster
 top-level testbenches are each built once, alongside the unit tests, and
 every top-level case shares them. The two-cluster build runs the
 hand-written cases and the generated subset that
@@ -87,7 +87,9 @@ failed check that its testbench prints, unless that pattern also appears
 in the log of the unmutated test. A wall-clock time-out is no kill.
 `make formal-ci` runs the proofs listed in the formal proofs document,
 section 6, at their CI depths, two at a time, each with the cover task
-that shows its assertions' triggers reached.
+that shows its assertions' triggers reached. It leaves out part:count,
+part:owner, part:carry, sched:once and sched:bound, whose triggers lie
+past any depth that fits a CI run, and prints that list.
 
 The CI time on two cores was measured by running `.ci/run` in a fresh
 clone of the current tree under `taskset -c 0,1` with an empty HOME,
@@ -131,132 +133,152 @@ known issues.
 |---|---|---|---|
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
-| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 464 (442 to 529 over eight windows with resident rows) | `make test-sched-throughput` (known issue) |
-| Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles (was 7 before forwarding) | `make test-pe-cluster` |
+| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 385 (394 to 448 over eight windows with resident rows) | `make test-sched-throughput` |
+| Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304 and 96 cycles | 2,072 and 2,072 (2,048 one-nonzero rows at k = 1 and k = 16), 342 and 285 (256 rows of 2,048 and 384 nonzeros) | `make test-sched-rows` (known issue) |
+| Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,167 cycles | `make test-sched` |
+| Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 1 of 34 windows (best 3 of 34, before the stop rule of DR-18) | `make test-part-uc3` (known issue) |
-| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 31 of 34 windows (best 33 of 34, before the stop rule of DR-18) | `make test-part-uc3` (known issue) |
-| Partition result offered within the window deadline T (design review DR-18) | every window | the 10 reuse-tensor windows, not the 24 flat and full windows (807 to 1,025 cycles against T of 407 to 694) | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, product build | all pass | 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
-| Top-level CI cases against the reference model, two-cluster, 512-nonzero build | all pass | 23 of 23 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
-| Generated cases outside the CI subset (every case of `make top-all` but the CI subset and the three 200,000-nonzero tensors), product build | all pass | 194 of 194 pass | `make top-NAME` for each |
-| Moved-row cases of the test plan, section 5.6 | all pass | 31 of 31 pass on the product build. On the two-cluster build the 3 CI cases pass, and all 31 passed on the RTL before this revision of dsk_part and dsk_sched, with C_MOVE equal to the model (0 to 52) where every window is predicted | `make top-NAME`, `make top-small-NAME` |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.0% of line points (953 of 963) and 99.4% of branch points (1,499 of 1,508), 3 exclusions | `make coverage` |
-| Cover points of the test plan, section 8 | every point reached | 70 of 73 | `make coverage` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | 9 units pass: dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and dsk_window on its RTL before the three new record-tap outputs. dsk_rowcache was not synthesized for it | `make gls-reset-UNIT` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | fp32_order2_c0_k1_cin passes on the current RTL. 20 of 20 generated CI cases and 11 of 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched | `make gls-top`, `make gls-top-cases` |
-| Layout of dsk_pe_lane, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
-| Layout of dsk_cmd, two-cluster configuration | every net routed, no DRC violation, no negative slack | met: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
+| dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 windows placed (117 played, two end in reset and stop sweeps) | `make test-part` |
+| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 11 of 34 windows (was 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
+| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies, worst 1.226 | `make test-part-uc3` (known issue) |
+| Top-level CI cases against the reference model, both builds | all pass | @TOP_CI@ | `make test` (run by `make coverage`) |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | @COV_LINES@ | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | @COV_POINTS@ | `make coverage` |
+| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window. Earlier RTL: dsk_acc, dsk_rowcache, dsk_pe_cluster, dsk_wb, dsk_part, dsk_sched (known issues) | `make gls-reset-UNIT` |
+| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 23 of 23 generated CI cases and 11 of 11 hand-written cases, on the tree before the lane-parallel dsk_part and tap-only dsk_sched | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
 plan, section 6. The table gives their figures at the reset register
-values, with the read-port ceiling that the reference model computes from
-the read beats its windows and victim policies imply. The idle split is
-the share of cluster-cycles from first issue to last write that a
-cluster spent waiting, by cause.
+values on the current RTL, with the read-port ceiling that the reference
+model computes from the read beats of its own windows, partition and
+victim orders (the use-class orders of dsk_sched and dsk_rowcache). The
+idle split is the share of cluster-cycles from first issue to last write
+that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.435 | 0.280 | 0.834 |
-| Model read-port ceiling on MAC busy | 0.478 | 0.337 | 1.0 |
-| Read port, beats per cycle | 0.976 | 0.887 | 0.286 |
-| B rows fetched over window keys (target at most 1.15) | 0.357 | 0.293 | 0.023 |
-| Idle, waiting for a window | 0.002 | 0.001 | 0.002 |
-| Idle, imbalance at a window's tail | 0.047 | 0.079 | 0.143 |
-| Idle, waiting for a B line | 0.092 | 0.079 | 0.016 |
-| Idle, accumulator hold or same-line distance | 0.345 | 0.444 | 0.000 |
-| Idle, drain or merge back-pressure | 0.079 | 0.118 | 0.006 |
-| C merges / evictions / moves | 32,162 / 31,708 / 0 | 56,258 / 55,746 / 0 | 256 / 0 / 0 |
+| MAC busy (target at least 0.65) | 0.486 | 0.304 | 0.754 |
+| Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
+| Read port, beats per cycle | 0.981 | 0.893 | 0.286 |
+| B rows fetched over window keys (target at most 1.15) | 0.287 | 0.245 | 0.023 |
+| B rows fetched, hardware / model | 12,953 / 13,139 | 12,666 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 29,728 / 31,480 | 53,058 / 53,817 | 1,167 / 1,790 |
+| C evictions / moves, hardware | 29,133 / 83 | 52,481 / 65 | 0 / 911 |
+| C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.118 |
+| Idle, imbalance at a window's tail | 0.014 | 0.080 | 0.068 |
+| Idle, waiting for a B line | 0.155 | 0.102 | 0.051 |
+| Idle, accumulator hold or same-line distance | 0.011 | 0.009 | 0.000 |
+| Idle, drain or merge back-pressure | 0.072 | 0.122 | 0.009 |
+| Idle, beat waiting for its line's drain (IDLE_SLOT) | 0.261 | 0.383 | 0.000 |
 
-Every element of the three tensors matches the reference model. The
-reuse tensor rose from 0.785 to 0.834 with the current dsk_part, which
-offers these windows by their deadline, and dsk_sched, which opens a
-context's next row before its current row ends. Its wait for a window
-fell from 4.6% to 0.2% of cluster-cycles. The share of each change was
-not measured. Before each row-cache
-port reused its last key-bank translation, one translation per B line
-held the reuse tensor at 0.539, because its hottest key bank carried
-about 24% of all line reads and could translate one per cycle for eight
-clusters.
+Every element of the three tensors matches the reference model. Against
+the figures before this revision (0.435, 0.280 and 0.834), the full and
+flat tensors gain from the row-cache tag-set rules, which removed B-row
+fetches that the lost tags caused (16,091 to 12,953 on the full tensor),
+and from the per-line drain wait, which replaced a hold of the whole
+operation until the slot came back. The reuse tensor falls to 0.754,
+because its clusters now wait for a window in 11.8% of cluster-cycles
+(0.2% before). The lane-parallel dsk_part moves 911 rows of it, which
+balances the tails (6.8% against 14.3%), but takes longer per window
+than the single-engine unit did in these windows. The share of its
+phases in that wait was not measured. The full tensor's MAC busy lies
+above the model's ceiling because the hardware merges 5.6% fewer rows
+than the model, whose partition differs from the hardware's.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
-unit alone
-and times it with `syn/dsk.sdc` (3.0 ns, 0.9 ns port budgets) at the slow
-corner (SS, 0.63 V, 100 C). The slacks are before placement, without wire
-parasitics or buffering of high-fanout nets. RAM wrappers above 4,096
-bits are tiled from the platform's fakeram (one port) and fakeregfile
-(one read, one write) macros, which count as macros and not as cells.
-dsk_sched is mapped module by module with the flow's area script and
-dsk_acc cluster by cluster (`syn/pnr/config.mk`), because flat runs of
-both had not finished in 30 minutes. The table lists the units timed so
-far. The product dsk_rowcache and dsk_acc were timed before a commit that
-only moves four declarations of the row-cache slot manager.
+unit alone and times it with `syn/dsk.sdc` (3.0 ns, 0.9 ns port budgets)
+at the slow corner (SS, 0.63 V, 100 C). The slacks are before placement,
+without wire parasitics or buffering of high-fanout nets. RAM wrappers
+above 4,096 bits are tiled from the platform's fakeram (one port) and
+fakeregfile (one read, one write) macros, which count as macros and not
+as cells. dsk_sched is mapped module by module with the flow's area
+script and dsk_acc cluster by cluster (`syn/pnr/config.mk`), because flat
+runs of both had not finished in 30 minutes. The RTL column says whether
+a row is of the current RTL or of which earlier state.
 
-| Unit | Configuration | Cells | Area (um2) | Macros | Worst setup slack | Make target |
-|---|---|---:|---:|---:|---:|---|
-| dsk_cmd | product | 42,001 | 5,786 | 0 | +880 ps | `make synth-dsk_cmd` |
-| dsk_axi | product | 93,576 | 16,512 | 10 | +1,350 ps | `make synth-dsk_axi` |
-| dsk_coord | product | 85,213 | 17,959 | 84 | +545 ps | `make synth-dsk_coord` |
-| dsk_window | product | 108,582 | 205,512 | 704 | +256 ps | `make synth-dsk_window` |
-| dsk_part | product | 115,984 | 111,479 | 352 | +45 ps | `make synth-dsk_part` |
-| dsk_sched | product | 842,570 | 239,183 | 480 | +425 ps | `make synth-dsk_sched` |
-| dsk_rowcache | product | 296,446 | 199,399 | 320 | +452 ps | `make synth-dsk_rowcache` |
-| dsk_pe_lane (one of 16 per cluster) | product | 13,971 | 1,750 | 0 | +851 ps | `make synth-dsk_pe_lane` |
-| dsk_pe_cluster (one of 8, with its 16 lanes) | product | 263,963 | 34,538 | 0 | +750 ps | `make synth-dsk_pe_cluster` |
-| dsk_acc | product | 685,164 | 172,397 | 256 | +660 ps | `make synth-dsk_acc` |
-| dsk_wb | product | 154,966 | 34,495 | 64 | +636 ps | `make synth-dsk_wb` |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
+|---|---:|---:|---:|---:|---|---|
+| dsk_cmd | 42,001 | 5,786 | 0 | +880 ps | before the IDLE_SLOT counter | `make synth-dsk_cmd` |
+| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
+| dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
+| dsk_window | 93,960 | 151,340 | 512 | +686 ps | current | `make synth-dsk_window` |
+| dsk_part | not finished | | | | lane-parallel (known issue) | `make synth-dsk_part` |
+| dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order | `make synth-dsk_sched` |
+| dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
+| dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | 263,963 | 34,538 | 0 | +750 ps | before the per-line drain wait | `make synth-dsk_pe_cluster` |
+| dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs | `make synth-dsk_acc` |
+| dsk_wb | 154,966 | 34,495 | 64 | +636 ps | current | `make synth-dsk_wb` |
 
 The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
 unit by unit with `make synth-UNIT SYNTH_CONFIG=layout`. dsk_pe_lane and
 dsk_pe_cluster take no configuration parameter, so their netlists are
-those of the product rows above, and `make synth-layout` reports
-dsk_pe_cluster as missing because it was not run in this configuration.
+those of the product rows above.
 
-| Unit | Cells | Area (um2) | Macros | Worst setup slack |
-|---|---:|---:|---:|---:|
-| dsk_cmd | 41,683 | 5,771 | 0 | +904 ps |
-| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps |
-| dsk_coord | 97,641 | 19,618 | 84 | +641 ps |
-| dsk_window | 57,218 | 55,803 | 176 | +1,400 ps |
-| dsk_part | 41,205 | 26,175 | 76 | +973 ps |
-| dsk_sched | 211,907 | 60,235 | 120 | +553 ps |
-| dsk_rowcache | 359,645 | 196,670 | 256 | +435 ps |
-| dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps |
-| dsk_acc | 170,966 | 43,514 | 64 | +753 ps |
-| dsk_wb | 154,228 | 34,429 | 64 | +555 ps |
+| Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL |
+|---|---:|---:|---:|---:|---|
+| dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current |
+| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current |
+| dsk_coord | 97,641 | 19,618 | 84 | +641 ps | before the err_hit branch was removed |
+| dsk_window | 52,938 | 42,180 | 128 | +1,239 ps | current |
+| dsk_part | 125,288 | 33,588 | 60 | +893 ps | lane-parallel, before its last load and output-sweep changes |
+| dsk_sched | 211,907 | 60,235 | 120 | +553 ps | before the record copy from the tap |
+| dsk_rowcache | 115,384 | 167,168 | 272 | +514 ps | two key banks per cluster, before the tag-set rules |
+| dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
+| dsk_acc | 170,966 | 43,514 | 64 | +753 ps | before the drain-progress outputs |
+| dsk_wb | 154,228 | 34,429 | 64 | +555 ps | current |
+
+`make pnr` lays out the two-cluster configuration by unit, and a unit
+above about 70,000 cells by its submodules, from `syn/pnr/config.mk` and
+`syn/dsk.sdc`, and `make pnr-report` (`syn/pnr_report.py`) reads each
+run's reports. The table lists every unit and the submodules that have a
+layout configuration, with its layout figures or the reason it has none.
+
+| Unit or submodule | Layout | Make target |
+|---|---|---|
+| dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
+| dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
+| dsk_window_table (output-key hash table of dsk_window) | @LAYOUT_TABLE_ROW@ | `make pnr-dsk_window_table` |
+| dsk_window (52,938 cells) | not laid out, not reached | `make pnr-dsk_window` |
+| dsk_part (125,288 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started | `make pnr-dsk_part` |
+| dsk_axi_rd, dsk_axi_wr (dsk_axi, 93,576 cells) | not laid out, queued after dsk_window_table | `make pnr-dsk_axi_rd` |
+| dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
+| dsk_coord, dsk_sched, dsk_rowcache, dsk_wb, dsk_pe_cluster | not laid out, not reached; their submodules have no layout configuration yet | |
 
 ## Known issues
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.435) and perf_zipf_flat_200k (0.280), and meets it on perf_zipf_reuse_200k (0.834). On the first two the read port is 98% and 89% busy and the model's ceiling is 0.478 and 0.337, so one read beat per cycle cannot carry these tensors under any victim order the model measured (an oracle order reaches 0.53 and 0.38).
-- The accumulator hold and same-line distance cost 35% and 44% of cluster-cycles on the full and flat tensors. The schedule walk does not always find enough open rows to cover the five-cycle same-line distance.
-- On perf_zipf_reuse_200k, 14% of cluster-cycles are lost to imbalance at a window's tail.
-- The measured C merges exceed the model's (32,162 against 31,558 on the full tensor), and no row is moved (C_MOVE 0) where the model moves 310 to 1,534. dsk_sched evicts in a second-chance order rather than the four-class order the model measured as best, and that order was not measured in the model.
-- Scheduling a full window at k = 128 takes 464 cycles against a budget of 448, and 442 to 529 over eight windows with resident rows (`make test-sched-throughput`, run as a known issue). A context now opens its next row while eight records of its current row remain. Each cluster still issues one record read per cycle, so a read lost on a shared bank can stall its rotation, and one open pipeline serves the rows of a window for all clusters. How much each of these costs was not measured, and a second record read per cluster or an open pipeline of two rows per cycle was not tried.
-- The partition targets of use case 3 are missed after two attempts (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros): the objective reaches 90% of the model's in 1 of 34 windows (0 flat, 0 full, 1 reuse) and the balance limit holds in 31 of 34 (12, 12 and 7). The best figures measured, 3 of 34 and 33 of 34, came from the record copy during fill and the prefetching walker before the stop rule of design review DR-18 was added. dsk_part now stops its seed and refinement early enough to offer the result by the window's deadline where its passes allow, so in the 256-row windows of the flat and full tensors, where loading and listing the rows one per cycle alone take longer than the deadline, the seed gets no cycle, and refinement gets none in any of the 34 windows. The seed budget of WINDOW_NNZ / 2 + 64 cycles is not met (design review DR-09). The testbench's reference seed, run to its end, reaches only 0.73 to 0.94 of the refined objective. Rows loaded and listed several per cycle, one seed walker per region on replicated record copies and a refinement that scores several vertices at once are needed and not built (dsk_part notes, section 13).
-- dsk_part offers a window by its deadline T plus 4 cycles only where the load, the leftover list and the list pass leave room (design review DR-18, assertion a_offer_bound). The reuse-tensor windows are offered 1,367 to 1,787 cycles after they are taken, within deadlines of 1,372 to 1,792. The 256-row windows of the flat and full tensors are offered 807 to 1,025 cycles after they are taken, against deadlines of 407 to 694, because rows are loaded and listed one per cycle.
-- At the reset registers the reference model's own partition misses the balance limit in 76 of 398 applicable windows of the flat tensor (worst 1.36), because carried rows stay put at the default PART_MOVE_COST and balance weight.
-- Rows move between clusters only when a window's partition gets refinement cycles before its deadline. In the moved-row cases (test plan, section 5.6) C_MOVE reads 0 in the product build for BF16 at k = 383, FP16 at k = 129, E4M3 at k = 33 and INT8 at k = 255, and in the two-cluster build for E4M3 at k = 33 and INT8 at k = 255, where the model moves 17 to 1,441 rows, so the moved-row path is exercised only at large k. Where the model cannot predict the placement, C_MOVE is checked against bounds only.
-- The reference of the dsk_part testbench and the reference model's partition were written from the dsk_part notes separately and have not been compared window by window, because every throughput-tensor window has its seed cut.
-- In dsk_top neither dsk_part nor dsk_sched reads the record arrays of dsk_window, because both copy the records from its record tap, so those arrays, their read ports and their RAM macros are unused in the product. They remain for the window testbench, for dsk_sched with FILL_TAP clear and for the scheduler's formal harness, which reads records through the port.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.486) and perf_zipf_flat_200k (0.304), and meets it on perf_zipf_reuse_200k (0.754). On the first two the read port is 98% and 89% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
+- On the full and flat tensors a beat on a drained slot waits in the cluster until its line has been read out for the drain, which costs 26% and 38% of cluster-cycles (IDLE_SLOT). The drains wait on the merge path, which shares the read port, and a copy of the RTL with a 16-line drain output buffer measured no change (full tensor, MAC busy 0.459).
+- On perf_zipf_reuse_200k, 6.8% of cluster-cycles are lost to imbalance at a window's tail.
+- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,167, and the model moves 1,534 rows where the hardware moves 911. The difference is rows that the model's unbudgeted partition moves, while dsk_part refines each reuse window for one round at the reset PART_BUDGET of 512 cycles. On perf_zipf_full_200k the hardware makes 5.6% fewer C merges than the model (29,728 against 31,480) for the same reason in the other direction, so the model's ceiling there (0.477) lies below the measured MAC busy (0.486). B-row fetches are within 1.5% of the model on all three tensors.
+- MAC busy on perf_zipf_reuse_200k fell from 0.834 to 0.754 with the lane-parallel dsk_part, because the clusters wait for a window in 11.8% of cluster-cycles (0.2% before). Which partition phase delays the windows was not measured.
+- The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). With the lane-parallel dsk_part the objective reaches 90% of the model's in 11 of 34 windows (0 flat, 3 full, 8 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.226, and 10 of 10 reuse; every full window has a row above the mean). The flat and full windows stop at their deadline after the one guaranteed round, because build, scatter, seed and leftover take 538 to 1,090 cycles before refinement starts, and are offered 867 to 1,478 cycles after they are taken against deadlines of 0 to 1,116. The reuse windows stop at PART_BUDGET after one round, because one pass over a 2,048-nonzero window takes 266 cycles. Even unbudgeted, the passes of the dsk_part notes come within 10% of the model's sequential refinement in only 18 of the 34 windows (test plan, section 6.3). These figures were measured on the RTL before the last change to the load, which places directory-hit rows on their resident cluster and cannot change a window of this sample, which has no directory hits; the sample was not rerun on the final RTL.
+- Design review DR-20 is open. The heaviest seed rows take the clusters with the least room only when they are not carried, and the six hot-row windows of the dsk_part testbench hold the balance limit in none (worst 1.508 of the mean).
+- Design review DR-19 is open. Rows open through one pipeline at one per cycle for all clusters, because dsk_window's row-info port and the resident-row key index serve one row per cycle, so windows of many short rows schedule at one row per cycle (`make test-sched-rows`, run as a known issue: 2,048 one-nonzero rows at k = 1 and k = 16 take 2,072 cycles against 304, and 256-row windows take 342 and 285 cycles against 304 and 96).
+- A full window at k = 128 schedules in 448 cycles at most (`make test-sched-throughput`), with no margin: the slowest of eight windows with resident rows takes exactly 448.
+- dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (8,192 bits) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order, which adds three slot FIFOs (RAM) and 1,024 flops per cluster.
+- The product synthesis of the lane-parallel dsk_part did not finish (mapping still ran after about 105 minutes on a loaded machine), so 3.0 ns at product size is not shown for it. The two-cluster configuration meets 3.0 ns (+893 ps), with its worst path from a lane's target through the commit stage into the load registers, which is longer at eight lanes. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL, whose first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
+- At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
+- In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
-- The record-copy link banks of dsk_sched (2,816 bits each) stay in flops, because the RAM wrappers place only arrays above 4,096 bits in macros, and the per-slot state of its resident rows stays in flops because it has up to five read addresses per cycle.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
-- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
-- In the two-cluster configuration the row-cache key tables stay as flops (43,008 bits), because each array is under the RAM wrappers' 4,096-bit threshold.
-- The row-cache timing changes cost cycles that were not measured on their own: a key load holds off its bank's use-count events for one cycle, and a slot assignment reaches the read ports one cycle later. The throughput tensors moved by less than 0.002 in MAC busy across those changes.
-- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd (measured results above). In the same run, on the RTL before this revision of dsk_part, dsk_part stopped in global routing on congestion (186 overflowing edges, most on M4 and M6) at the flow's default core utilization of 45%, and a second attempt at a lower utilization was not run. dsk_window was started after dsk_cmd and had not finished when these figures were taken, and the other seven units were not started, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
-- `make gls-reset` has not been run as one target, and it fails while dsk_rowcache has no layout-configuration netlist, which was not made for it. Its per-unit targets pass for dsk_cmd, dsk_axi, dsk_coord, dsk_wb, dsk_acc, dsk_pe_cluster, dsk_part and dsk_sched on their current RTL, and for dsk_window on its RTL before the three new record-tap outputs, which was not rerun. dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
-- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. On the current RTL only fp32_order2_c0_k1_cin was run (it passes). The 20 two-cluster CI cases and the 11 hand-written cases passed on the RTL before this revision of dsk_part and dsk_sched and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
+- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. dsk_rowcache's layout-configuration figures are of the RTL before its tag-set rules, which add per-way tag-write registers and were not synthesized, and dsk_pe_cluster and dsk_acc were not synthesized after the per-line drain wait.
+- The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
+- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) @LAYOUT_TABLE@. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no unit or submodule other than these was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
+- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord and dsk_window, and on earlier RTL for dsk_acc, dsk_rowcache, dsk_pe_cluster and dsk_wb (before the counter, drain-wait and tag-set changes), dsk_part (single-engine RTL) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
+- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-- Three cover points of the test plan, cp_job_zero_nnz, cp_key_bit_47 and cp_reset_partition, are not reached by `make coverage`, although ring_zero_nnz, fp16_order3_c0_k16_maxidx and reset_phase_partition run. They are listed in `COV_KNOWN_MISSES`, and why they miss was not examined. The unreached line and branch points (test plan, section 8) include the default arms of the dsk_part and dsk_sched state cases, which are not excluded, and the index-error capture branch err_hit of dsk_coord, which no test reaches.
-- Mutants M13, M14, M15, M16 and M22 left the table because their lines are gone from the rewritten partitioner, scheduler and cluster front end, and M31 to M35 were drawn in their place by the same script and seed. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`, each on the module that holds the line at product parameters, submodules as black boxes), and M17 was rerun on the current dsk_sched_cluster. M07 is waived as equivalent by reasoning, resting on coord:idle, an unbounded proof that the value stream offers no element between a reset or flush and the next job start. M33 is killed by `make test-part`, whose stop-and-flush group now reaches the state in which eqy showed the mutant differs.
-- All formal proofs but coord:idle are bounded, and each bounded proof now runs a reach task that fails it when its depth misses the triggers of its assertions (formal proofs document, sections 1 and 5). That check showed that sched:once at its former depth of 25 saw no MAC operation of the current RTL, and that part:owner at depth 24 never triggered a_one_owner. sched:once now runs at depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes on the loaded machine). part:owner passes at depth 27 (2,559 s), and part:count checks the other two ownership assertions at depth 24. part:carry reaches c_carry_checked, the read-back of a second window's carried row, in cycle 40 (4,521 s). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window, not the per-nonzero term or second windows.
-- `make formal-ci` leaves out part:owner, part:carry, sched:once and sched:bound, because their triggers lie past any depth that fits a CI run, so a_one_owner, issue-once and the issue bound are proved by `make formal` only. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32). On the machine at a load of about 25, part:count and wb:order ran past the CI time-out of 600 s and passed with a longer one (formal proofs document, section 6).
-- The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched, using `o_perf_stall_queue` and `o_perf_stall_slot`. The checkers ran on the two-cluster build in the cases listed in the formal proofs document, section 9.3. The rest of the top-level suite and the eight-cluster build were not run with them.
+- The default arms of the dsk_sched state cases are not excluded from coverage, and the state cases of the lane-parallel dsk_part were not examined for arms that only an illegal code reaches.
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was made on the dsk_sched_cluster before the record copy from the tap, and M18's line is gone from that RTL.
+- All formal proofs but coord:idle are bounded, and each bounded proof runs a reach task that fails it when its depth misses the triggers of its assertions. sched:once needs depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window. Neither was rerun on the tap-only dsk_sched, and `make formal-ci` leaves out part:count, part:owner, part:carry, sched:once and sched:bound. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32).
+- The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
-- A MAC operation on a slot that has just been drained waits about c_lines + 6 cycles, with later operations queued behind it (reasoned, not measured), and a read whose value is forwarded still occupies its accumulator bank.
+- A read whose value is forwarded across the adder still occupies its accumulator bank.
