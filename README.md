@@ -91,24 +91,25 @@ that shows its assertions' triggers reached. It leaves out part:count,
 part:owner, part:carry, sched:once and sched:bound, whose triggers lie
 past any depth that fits a CI run, and prints that list.
 
-The CI time on two cores was measured by running `.ci/run` in a fresh
-clone of the current tree under `taskset -c 0,1` with an empty HOME,
-while other jobs ran on the other six cores. The tools and Python
-packages were already installed, so the run installed nothing. The table
-gives the time of each step. In that run `make formal-ci` failed on
-part:cover, whose CI depth of 22 was one step short of the list read of
-the current dsk_part. The depth is now 24, and `make formal-ci` alone,
-rerun on the same two cores, passed all 14 proofs. The whole run with
-the rerun formal step comes to about 47 minutes.
+The CI time on two cores was measured by running the steps of `.ci/run`
+in a fresh clone of the merged tree under `taskset -c 0,1` with an empty
+HOME, while a layout run, a synthesis and top-level simulations used the
+other six cores. The tools and Python packages were already installed, so
+nothing was installed. The steps were run one after the other without
+stopping at a failure, so that every step was timed. The tree measured
+differs from the current one only in the model's prediction of moved
+rows, the formal CI settings and documents: its two moved-row cases that
+failed on the old prediction pass on the current tree (`make
+top-small-NAME`), and `make formal-ci` now leaves part:count out and
+allows 1,500 s per proof.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 142 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 1,474 s | 139 targets pass, the two known-issue tests fail as listed, coverage report passes |
-| `make mutants` (30 mutants) | 698 s | 26 killed, the 4 listed survivors reported |
-| `make formal-ci` (14 proofs) | 426 s | part:cover failed at depth 22 |
-| `make formal-ci`, rerun at the current depths | 530 s | all 14 proofs pass |
-| sum of the steps, with the rerun formal step | 2,844 s | |
+| `make lint` and `make elab` | 191 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 2,154 s | 140 targets pass, the two known-issue tests fail as listed, the two moved-row cases above fail, coverage report passes |
+| `make mutants` (30 mutants) | @MUT_TIME@ | @MUT_RESULT@ |
+| `make formal-ci` | @FORMAL_TIME@ | @FORMAL_RESULT@ |
+| sum of the steps | @SUM_TIME@ | |
 
 The table lists the other targets, which CI does not run.
 
@@ -142,11 +143,11 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 windows placed (117 played, two end in reset and stop sweeps) | `make test-part` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 11 of 34 windows (was 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies, worst 1.226 | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, both builds | all pass | @TOP_CI@ | `make test` (run by `make coverage`) |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | @COV_LINES@ | `make coverage` |
-| Cover points of the test plan, section 8 | every point reached | @COV_POINTS@ | `make coverage` |
+| Top-level CI cases against the reference model, both builds | all pass | product build: 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 23 of 23 generated (21 in the CI run of the next section and the other two on the current model's prediction of moved rows) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.6% of line points (1,028 of 1,032) and 99.5% of branch points (1,644 of 1,652), 4 exclusions | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window. Earlier RTL: dsk_acc, dsk_rowcache, dsk_pe_cluster, dsk_wb, dsk_part, dsk_sched (known issues) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb. Earlier RTL: dsk_rowcache, dsk_pe_cluster, dsk_part, dsk_sched (known issues) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 23 of 23 generated CI cases and 11 of 11 hand-written cases, on the tree before the lane-parallel dsk_part and tap-only dsk_sched | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -230,7 +231,7 @@ those of the product rows above.
 | dsk_sched | 211,907 | 60,235 | 120 | +553 ps | before the record copy from the tap |
 | dsk_rowcache | 115,384 | 167,168 | 272 | +514 ps | two key banks per cluster, before the tag-set rules |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
-| dsk_acc | 170,966 | 43,514 | 64 | +753 ps | before the drain-progress outputs |
+| dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
 | dsk_wb | 154,228 | 34,429 | 64 | +555 ps | current |
 
 `make pnr` lays out the two-cluster configuration by unit, and a unit
@@ -273,7 +274,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. dsk_rowcache's layout-configuration figures are of the RTL before its tag-set rules, which add per-way tag-write registers and were not synthesized, and dsk_pe_cluster and dsk_acc were not synthesized after the per-line drain wait.
 - The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
 - `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) @LAYOUT_TABLE@. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no unit or submodule other than these was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
-- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord and dsk_window, and on earlier RTL for dsk_acc, dsk_rowcache, dsk_pe_cluster and dsk_wb (before the counter, drain-wait and tag-set changes), dsk_part (single-engine RTL) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
+- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_acc and dsk_wb, and on earlier RTL for dsk_rowcache (before the tag-set rules), dsk_pe_cluster (before the per-line drain wait), dsk_part (single-engine RTL) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - The default arms of the dsk_sched state cases are not excluded from coverage, and the state cases of the lane-parallel dsk_part were not examined for arms that only an illegal code reaches.
