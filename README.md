@@ -107,7 +107,7 @@ allows 1,500 s per proof.
 |---|---:|---|
 | `make lint` and `make elab` | 191 s | pass |
 | `make coverage` (the `make test` suite on coverage builds, and the report) | 2,154 s | 140 targets pass, the two known-issue tests fail as listed, the two moved-row cases above fail, coverage report passes |
-| `make mutants` (30 mutants) | @MUT_TIME@ | @MUT_RESULT@ |
+| `make mutants` (30 mutants) | 1,221 s | 24 killed, the 5 listed survivors reported, M18 failed because its line is gone from the reworked dsk_sched. M18 has since left the table, and M39, drawn in its place by the same script and seed, is killed by `make test-sched` in a copy |
 | `make formal-ci` | @FORMAL_TIME@ | @FORMAL_RESULT@ |
 | sum of the steps | @SUM_TIME@ | |
 
@@ -146,7 +146,7 @@ known issues.
 | Top-level CI cases against the reference model, both builds | all pass | product build: 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 23 of 23 generated (21 in the CI run of the next section and the other two on the current model's prediction of moved rows) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.6% of line points (1,028 of 1,032) and 99.5% of branch points (1,644 of 1,652), 4 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
-| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | @MUTANTS@ | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb. Earlier RTL: dsk_rowcache, dsk_pe_cluster, dsk_part, dsk_sched (known issues) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 23 of 23 generated CI cases and 11 of 11 hand-written cases, on the tree before the lane-parallel dsk_part and tap-only dsk_sched | `make gls-top`, `make gls-top-cases` |
 
@@ -278,7 +278,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - The default arms of the dsk_sched state cases are not excluded from coverage, and the state cases of the lane-parallel dsk_part were not examined for arms that only an illegal code reaches.
-- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was made on the dsk_sched_cluster before the record copy from the tap, and M18's line is gone from that RTL.
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the current dsk_sched_cluster (345 s).
 - All formal proofs but coord:idle are bounded, and each bounded proof runs a reach task that fails it when its depth misses the triggers of its assertions. sched:once needs depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window. Neither was rerun on the tap-only dsk_sched, and `make formal-ci` leaves out part:count, part:owner, part:carry, sched:once and sched:bound. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
