@@ -665,7 +665,8 @@ run.
      - dsk_sched_cluster, 8 clusters, 2,048 nonzeros, 512 lines,
        8 open rows
      - ``make equiv-M17``
-     - PASS, 276 partitions (339 s)
+     - PASS (345 s), rerun on the cluster that walks the record copy
+       built from the tap
    * - M27
      - dsk_acc_cluster, 4 banks of 128 lines, 12 write-back entries,
        cluster 0
