@@ -89,24 +89,6 @@ module fv_part
   assign key_rd_en = '0;
   assign key_rd    = '0;
 
-  always_comb begin
-    tap          = '0;
-    tap.buf_sel  = tap_buf;
-    tap.index    = tap_index;
-    tap.row_id   = tap_row_id;
-    tap.key_id   = tap_key_id;
-    tap.row_link = tap_link;
-    tap.row_tail = tap_tail;
-    tap.key_link = tap_key_link;
-    tap.key_tail = tap_key_tail;
-    tap.okey     = KEY_W'(tap_row_id);
-    tap.carry    = carry_r[fill_buf_r][tap_row_id[ROW_W-1:0]];
-    tap.prev_row = ID_W'(prev_row_r[fill_buf_r][tap_row_id[ROW_W-1:0]]);
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      list_rd_en[c] = i_list_rd_en && (32'(i_list_rd.cluster) == c);
-      list_rd[c]    = i_list_rd;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     list_cluster_r <= {list_cluster_r[LIST_RD_LAT-2:0], i_list_rd.cluster};
@@ -170,6 +152,25 @@ module fv_part
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] prev_row_r;
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] row_of_r;
   logic        [      1:0][WINDOW_NNZ-1:0][ROW_W-1:0] key_of_r;
+
+  always_comb begin
+    tap          = '0;
+    tap.buf_sel  = tap_buf;
+    tap.index    = tap_index;
+    tap.row_id   = tap_row_id;
+    tap.key_id   = tap_key_id;
+    tap.row_link = tap_link;
+    tap.row_tail = tap_tail;
+    tap.key_link = tap_key_link;
+    tap.key_tail = tap_key_tail;
+    tap.okey     = KEY_W'(tap_row_id);
+    tap.carry    = carry_r[fill_buf_r][tap_row_id[ROW_W-1:0]];
+    tap.prev_row = ID_W'(prev_row_r[fill_buf_r][tap_row_id[ROW_W-1:0]]);
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      list_rd_en[c] = i_list_rd_en && (32'(i_list_rd.cluster) == c);
+      list_rd[c]    = i_list_rd;
+    end
+  end
   logic        [      1:0][     CNT_W-1:0]            nnz_r;
   logic        [      1:0][     CNT_W-1:0]            nrows_r;
   logic        [      1:0]                            filled_r;
