@@ -108,8 +108,8 @@ allows 1,500 s per proof.
 | `make lint` and `make elab` | 191 s | pass |
 | `make coverage` (the `make test` suite on coverage builds, and the report) | 2,154 s | 140 targets pass, the two known-issue tests fail as listed, the two moved-row cases above fail, coverage report passes |
 | `make mutants` (30 mutants) | 1,221 s | 24 killed, the 5 listed survivors reported, M18 failed because its line is gone from the reworked dsk_sched. M18 has since left the table, and M39, drawn in its place by the same script and seed, is killed by `make test-sched` in a copy |
-| `make formal-ci` | @FORMAL_TIME@ | @FORMAL_RESULT@ |
-| sum of the steps | @SUM_TIME@ | |
+| `make formal-ci` | 501 s | 9 of 10 proofs pass with their reach tasks; part:count, now left out of CI, could not run on the lane-parallel dsk_part |
+| whole run | 4,067 s (67.8 minutes) | over the 60-minute limit for two cores (known issue) |
 
 The table lists the other targets, which CI does not run.
 
@@ -147,7 +147,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.6% of line points (1,028 of 1,032) and 99.5% of branch points (1,644 of 1,652), 4 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb. Earlier RTL: dsk_rowcache, dsk_pe_cluster, dsk_part, dsk_sched (known issues) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_acc, dsk_wb. Earlier RTL: dsk_rowcache, dsk_pe_cluster, dsk_sched (known issues) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 23 of 23 generated CI cases and 11 of 11 hand-written cases, on the tree before the lane-parallel dsk_part and tap-only dsk_sched | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -227,7 +227,7 @@ those of the product rows above.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current |
 | dsk_coord | 97,641 | 19,618 | 84 | +641 ps | before the err_hit branch was removed |
 | dsk_window | 52,938 | 42,180 | 128 | +1,239 ps | current |
-| dsk_part | 125,288 | 33,588 | 60 | +893 ps | lane-parallel, before its last load and output-sweep changes |
+| dsk_part | 125,488 | 33,619 | 60 | +893 ps | current |
 | dsk_sched | 211,907 | 60,235 | 120 | +553 ps | before the record copy from the tap |
 | dsk_rowcache | 115,384 | 167,168 | 272 | +514 ps | two key banks per cluster, before the tag-set rules |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
@@ -266,7 +266,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - A full window at k = 128 schedules in 448 cycles at most (`make test-sched-throughput`), with no margin: the slowest of eight windows with resident rows takes exactly 448.
 - dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (8,192 bits) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order, which adds three slot FIFOs (RAM) and 1,024 flops per cluster.
 - The product synthesis of the lane-parallel dsk_part did not finish (mapping still ran after about 105 minutes on a loaded machine), so 3.0 ns at product size is not shown for it. The two-cluster configuration meets 3.0 ns (+893 ps), with its worst path from a lane's target through the commit stage into the load registers, which is longer at eight lanes. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
-- dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL, whose first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
+- dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL beyond a check that the harness elaborates and runs at depth 2 (in the CI run above the harness did not elaborate, which has since been fixed). The first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
@@ -274,12 +274,13 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. dsk_rowcache's layout-configuration figures are of the RTL before its tag-set rules, which add per-way tag-write registers and were not synthesized, and dsk_pe_cluster and dsk_acc were not synthesized after the per-line drain wait.
 - The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
 - `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) @LAYOUT_TABLE@. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no unit or submodule other than these was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
-- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_acc and dsk_wb, and on earlier RTL for dsk_rowcache (before the tag-set rules), dsk_pe_cluster (before the per-line drain wait), dsk_part (single-engine RTL) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
+- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_acc and dsk_wb, and on earlier RTL for dsk_rowcache (before the tag-set rules), dsk_pe_cluster (before the per-line drain wait) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - The default arms of the dsk_sched state cases are not excluded from coverage, and the state cases of the lane-parallel dsk_part were not examined for arms that only an illegal code reaches.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the current dsk_sched_cluster (345 s).
 - All formal proofs but coord:idle are bounded, and each bounded proof runs a reach task that fails it when its depth misses the triggers of its assertions. sched:once needs depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window. Neither was rerun on the tap-only dsk_sched, and `make formal-ci` leaves out part:count, part:owner, part:carry, sched:once and sched:bound. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32).
+- The two-core CI run measured 67.8 minutes against its limit of 60 (`make coverage` 2,154 s and `make mutants` 1,221 s, against 1,474 s and 698 s on the tree before). Other jobs loaded the remaining six cores more heavily than in the earlier measurement, and the new dsk_sched and dsk_part unit tests are longer (one mutant run of `make test-sched` took 440 s). How much each accounts for was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
