@@ -108,7 +108,7 @@ allows 1,500 s per proof.
 | `make lint` and `make elab` | 191 s | pass |
 | `make coverage` (the `make test` suite on coverage builds, and the report) | 2,154 s | 140 targets pass, the two known-issue tests fail as listed, the two moved-row cases above fail, coverage report passes |
 | `make mutants` (30 mutants) | 1,221 s | 24 killed, the 5 listed survivors reported, M18 failed because its line is gone from the reworked dsk_sched. M18 has since left the table, and M39, drawn in its place by the same script and seed, is killed by `make test-sched` in a copy |
-| `make formal-ci` | 501 s | 9 of 10 proofs pass with their reach tasks; part:count, now left out of CI, could not run on the lane-parallel dsk_part |
+| `make formal-ci` | 501 s | 9 of 10 proofs pass with their reach tasks; part:count, now left out of CI, did not elaborate (a harness error, since fixed) |
 | whole run | 4,067 s (67.8 minutes) | over the 60-minute limit for two cores (known issue) |
 
 The table lists the other targets, which CI does not run.
@@ -244,7 +244,7 @@ layout configuration, with its layout figures or the reason it has none.
 |---|---|---|
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
-| dsk_window_table (output-key hash table of dsk_window) | @LAYOUT_TABLE_ROW@ | `make pnr-dsk_window_table` |
+| dsk_window_table (output-key hash table of dsk_window) | not finished (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min (9.8 GB peak of its own), and the rerun from global routing was still in detailed routing (second pass, about 6,000 violations, 15 GB) when these figures were taken. After global routing the WC setup slack was -7 ps (TNS -11 ps), which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_window (52,938 cells) | not laid out, not reached | `make pnr-dsk_window` |
 | dsk_part (125,288 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started | `make pnr-dsk_part` |
 | dsk_axi_rd, dsk_axi_wr (dsk_axi, 93,576 cells) | not laid out, queued after dsk_window_table | `make pnr-dsk_axi_rd` |
@@ -273,7 +273,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. dsk_rowcache's layout-configuration figures are of the RTL before its tag-set rules, which add per-way tag-write registers and were not synthesized, and dsk_pe_cluster and dsk_acc were not synthesized after the per-line drain wait.
 - The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
-- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) @LAYOUT_TABLE@. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no unit or submodule other than these was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
+- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) did not finish: its first run was stopped by the memory limit in detailed routing, its rerun was still routing when these figures were taken, and after global routing it missed setup at the slow corner by 7 ps. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
 - `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_acc and dsk_wb, and on earlier RTL for dsk_rowcache (before the tag-set rules), dsk_pe_cluster (before the per-line drain wait) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
