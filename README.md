@@ -98,10 +98,12 @@ other six cores. The tools and Python packages were already installed, so
 nothing was installed. The steps were run one after the other without
 stopping at a failure, so that every step was timed. The tree measured
 differs from the current one only in the model's prediction of moved
-rows, the formal CI settings and documents: its two moved-row cases that
-failed on the old prediction pass on the current tree (`make
-top-small-NAME`), and `make formal-ci` now leaves part:count out and
-allows 1,500 s per proof.
+rows, the mutant table (M18 out, M39 in), the formal CI settings, the
+dsk_part proof harness and documents. Its two moved-row cases that
+failed on the old prediction pass on the current tree, as do the five
+moved-row and resident-row cases of the product CI subset (`make
+top-NAME`, `make top-small-NAME`), and `make formal-ci` now leaves
+part:count out and allows 1,500 s per proof.
 
 | Step | Time | Result |
 |---|---:|---|
