@@ -49,8 +49,8 @@ FORMAL_CI_SKIP := part:count part:owner part:carry sched:once sched:bound
 
 # longest first, so that two jobs finish close together
 FORMAL_CI_LONG := wb-order part-count sched-cover
-FORMAL_CI_RUNS := $(FORMAL_CI_LONG) \
-                  $(filter-out $(FORMAL_CI_LONG) $(subst :,-,$(FORMAL_CI_SKIP)),$(FORMAL_RUNS))
+FORMAL_CI_RUNS := $(filter-out $(subst :,-,$(FORMAL_CI_SKIP)), \
+                    $(FORMAL_CI_LONG) $(filter-out $(FORMAL_CI_LONG),$(FORMAL_RUNS)))
 
 ifeq ($(FORMAL_CI),1)
   FORMAL_BUILD := $(BUILD)/formal-ci
