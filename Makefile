@@ -71,7 +71,7 @@ SLOW_TESTS := tb-build tb-build-small test-sched test-window test-pe-cluster \
               test-part-2cl test-pe-lane test-rowcache test-sched-2cl \
               tb-case-xfail_watchdog
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model clean
+.PHONY: all lint test elab coverage formal mutants synth pnr clean
 
 all: lint test elab
 

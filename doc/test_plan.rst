@@ -159,6 +159,9 @@ and whether the 1.15 target applies (no row above the mean).
 
 The case folder follows the top-level test file format shared with the
 testbench: ``mem.hex``, ``script.txt`` and the files the checker needs.
+The hand-written cases, the only test inputs that the repository keeps,
+are written by the project and sit in ``dv/tests/cases``, and no file is
+taken from elsewhere, so there is no ``dv/tests/fixtures`` folder.
 Every script starts with ``mem mem.hex``. Scripts read every counter
 (LO then HI) with mask 0 after the last job, so the log holds a
 ``CSR OFS DATA`` line for each.
