@@ -58,6 +58,14 @@ HIER_dsk_sched = 1
 AREA_dsk_sched = 1
 HIER_dsk_acc   = 1
 KEEP_dsk_acc   = 10000
+
+# At product size the flat dsk_part was still in ABC after 105 minutes, so
+# it is mapped module by module with the area script as dsk_sched is. The
+# two-cluster unit maps flat in a few minutes and keeps the speed script.
+ifeq ($(DSK_CONFIG),product)
+HIER_dsk_part = 1
+AREA_dsk_part = 1
+endif
 export SYNTH_HIERARCHICAL      ?= $(or $(HIER_$(DSK_UNIT)),0)
 export ABC_AREA                ?= $(or $(AREA_$(DSK_UNIT)),0)
 ifneq ($(KEEP_$(DSK_UNIT)),)
