@@ -1140,6 +1140,98 @@ The make targets are listed below.
        reference and judged on both targets of use case 3 (a known-issue
        test while the targets are missed)
 
+5.9 Review and ordering cases
+-----------------------------
+
+These cases take the failing cases of the design review (DR-19 to DR-22)
+to the top level and exercise the ordering and abort rules of the
+interface specification, sections 3, 6 and 7, that no case above
+reaches. Each is checked on C contents and counters against the model,
+and the traced cases also check the merge order of their traced rows
+(section 3). Sizes scale with the configuration, so the same name
+builds the same situation in both builds. The CI column names the
+builds whose CI subset holds the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Content
+   * - rows_one_nnz_k1, rows_one_nnz_k16
+     - two-cluster
+     - four full windows in which every nonzero has its own output row,
+       FP32 at k = 1 and k = 16, so rows open at one nonzero each and
+       every later window evicts a whole window (DR-19, DR-17)
+   * - rows_light_k128
+     - both
+     - five windows at k = 128 that close at the C-row level on new rows
+       of one or two nonzeros (384 nonzeros on 256 rows in the product
+       build), the 256-row windows of DR-19
+   * - hot_rows_k128 (traced)
+     - two-cluster
+     - six windows at k = 128, each with four hot rows of 120 nonzeros
+       (30 in the two-cluster build) on their own keys, carried from
+       window to window, and new light rows up to the C-row level
+       (1,024 nonzeros per product window), so the room of the clusters
+       alternates as in DR-20
+   * - long_short_k128 (traced)
+     - two-cluster
+     - a full window, then windows of 1,024, 384, 1,024 and 384
+       nonzeros (scaled by N_CLUSTERS / 8) closing at the C-row level,
+       half of each window's rows carried from the window before; the
+       last window of the job is short (DR-21)
+   * - onerow_window_nnz_k16, onerow_window_nnz_bf16_k20
+     - both (k = 16), two-cluster (BF16)
+     - WINDOW_NNZ nonzeros on one output row in FP32 at k = 16, and in
+       BF16 at k = 20 with 700 more nonzeros of the same row in the next
+       window (DR-22)
+   * - win_ctrl_levels
+     - both
+     - four jobs at k = 512 with C_LEVEL 2, 0, 9 and 4, each level written
+       while the job before it reads B. WINDOWS, WIN_KEYS and the close
+       counters of the first three jobs must equal the model's at the
+       level each job started with (0 and 9 act as 8), and CLOSE_HASH
+       must read 0
+   * - win_ctrl_level0, win_ctrl_level1, win_ctrl_level8
+     - no
+     - one job at k = 512 with C_LEVEL written before the ring starts,
+       checked as above, then a job at the reset level
+   * - ring_head_moves
+     - product
+     - RING_HEAD written from 1 to 3 while job 0 reads B, so jobs 1 and 2
+       follow; then written to 4, back to 3 and to 4 again while job 3
+       runs, after which the ring stays at 4 for 3,000 cycles until
+       RING_HEAD 5
+   * - enable_cleared_mid_job
+     - product
+     - three jobs in the ring and ENABLE cleared while job 0 reads B: job
+       0 completes, RING_TAIL stays at 1 for 3,000 cycles, and the other
+       jobs run when ENABLE is set again
+   * - abort_desc_read
+     - product
+     - ABORT once the descriptor read is requested, with 300 to 400
+       cycles of read latency: STATUS word ABORT, C untouched, ring
+       halted, then a good job
+   * - abort_no_job
+     - product
+     - ABORT while a job waits for STATUS.INIT (right after a reset),
+       ABORT written alone while ENABLE is 0, and ABORT while the ring is
+       halted after a malformed descriptor: none sets an IRQ_STATUS bit,
+       moves RING_TAIL or changes ERR_CAUSE, and each waiting job then
+       runs as usual
+   * - wrerr_status_after_rderr, wrerr_status_after_abort
+     - product
+     - a row-read SLVERR, or an ABORT during compute, followed by a
+       SLVERR on the status write: ERR_CAUSE reads WRERR with detail 5
+       and the STATUS word keeps its initial value
+   * - reset_during_init
+     - both
+     - a job at k = 128, a reset, a second reset 1,000 cycles later
+       during the table sweep, and a job on the same keys and rows in
+       BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
+       with reads in the first cycle after each reset
+
 6 Throughput tensors
 ====================
 
@@ -2221,10 +2313,13 @@ The items below are not covered yet or are known issues.
   rows, arrays up to 256 KiB), and the checker prints a note when B is
   skipped.
 * Not exercised: CSR byte strobes, a CSR read and write in one cycle,
-  ENABLE cleared during a job, RING_HEAD written during
-  a job, an interrupt bit set in the cycle of its clearing write, reset
-  during the INIT sweep, and an error during the status write of an
-  aborted job. PART register writes during a job and PART_CTRL.YIELD
+  an interrupt bit set in the cycle of its clearing write, and causes
+  that arise in the same cycle (interface specification, section 7.1),
+  because the testbench's AXI4-Lite master runs one access at a time
+  and a script cannot place an event in a given cycle. ENABLE cleared
+  during a job, RING_HEAD written during a job, reset during the INIT
+  sweep and an error during the status write of an aborted job are
+  exercised by the cases of section 5.9. PART register writes during a job and PART_CTRL.YIELD
   are exercised by move_fp32_k511_ccap_regwrites_* and
   move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
   each write reaches first and the refinement cycles that YIELD removes

@@ -20,8 +20,8 @@ from .build import (CSR_CNT_BASE, CSR_CTRL, CSR_ERR_ADDR_HI, CSR_ERR_ADDR_LO,
                     CSR_PART_CAP, CSR_PART_CTRL, CSR_PART_LBAL, CSR_PART_LCUT,
                     CSR_PART_MOVE_COST, CSR_WIN_CTRL,
                     CSR_RING_HEAD, CSR_RING_HI, CSR_RING_LO, CSR_RING_TAIL,
-                    CSR_STATUS, CSR_VERSION, COUNTERS, CTRL_ABORT,
-                    CTRL_RESUME, INIT_CYCLES, STATUS_INIT, CaseBuild,
+                    CSR_STATUS, CSR_VERSION, COUNTERS, CTRL_ABORT, CTRL_ENABLE,
+                    CTRL_RESUME, INIT_CYCLES, STATUS_HALTED, STATUS_INIT, CaseBuild,
                     max_cycles, place)
 from .memory import LINE_BYTES, Memory
 
@@ -924,6 +924,9 @@ def registry():
     for name, build, group, note in moves.move_cases():
         add(name, build, name in moves.MOVE_CI, group, note, name in moves.MOVE_SMALL_CI)
 
+    for name, build, ci, small_ci, group, note in review_cases():
+        add(name, build, ci, group, note, small_ci)
+
     add("perf_zipf_full_600", case_perf("full", ZIPF_NNZ_CI, False), True, "perf",
         "throughput tensor, reduced")
     add("perf_zipf_full_20k", case_perf("full", 20000, False), False, "perf",
@@ -942,3 +945,496 @@ def case_by_name(name):
         if case.name == name:
             return case
     raise KeyError(name)
+
+
+# -----------------------------------------------------------------------------
+# Schedule and partition stress at the top level
+# -----------------------------------------------------------------------------
+def scaled(cfg, count):
+    """A product-size count scaled to the configuration's cluster count."""
+    return max(1, count * cfg.n_clusters // 8)
+
+
+def fresh_rows(start, count, rng):
+    return start + rng.permutation(count)
+
+
+def case_single_nonzero_rows(fmt, k, windows):
+    """Consecutive full windows in which every nonzero has its own row."""
+    def build(b):
+        nnz = windows * b.cfg.window_nnz
+        rows = b.rng.permutation(nnz)
+        keys = b.rng.integers(0, 64, nnz)
+        extents = [-(-nnz // 64), 64, 64]
+        idx = sequence_idx(3, extents, keys, rows, 0b010)
+        job = build_job(b, 3, 0b010, k, fmt, nnz, extents=extents, idx=idx)
+        resident.check_windows(b, job, windows, wm.CLOSE_NNZ)
+        single_run(b, [job])
+    return build
+
+
+def case_light_rows(k, windows, nnz_scale):
+    """Windows closing at the C-row level, each on fresh rows of one or two nonzeros."""
+    def build(b):
+        rows = c_rows_window(b.cfg, k)
+        nnz = rows * nnz_scale // 2
+        okeys = []
+        for number in range(windows):
+            own = fresh_rows(number * rows, rows, b.rng)
+            extra = b.rng.choice(own[1:], nnz - rows, replace=False)
+            okeys.append(np.concatenate([own[:1], b.rng.permutation(np.concatenate([own[1:], extra]))]))
+        okeys = np.concatenate(okeys)
+        keys = b.rng.integers(0, 128, len(okeys))
+        extents = [-(-windows * rows // 16), 128, 16]
+        idx = sequence_idx(3, extents, keys, okeys, 0b010)
+        job = build_job(b, 3, 0b010, k, "fp32", len(okeys), extents=extents, idx=idx)
+        resident.check_windows(b, job, windows, wm.CLOSE_CCAP)
+        single_run(b, [job])
+    return build
+
+
+def case_hot_rows(windows):
+    """Four hot rows in every window beside light rows that are new in each window.
+
+    At k = 128 each window holds exactly the C-row level: the hot rows are
+    carried from window to window, and the first nonzero of the next window
+    is a new light row, which closes the window.
+    """
+    def build(b):
+        k = 128
+        level = c_rows_window(b.cfg, k)
+        hot = 4
+        hot_nnz = scaled(b.cfg, 120)
+        light = level - hot
+        light_nnz = scaled(b.cfg, 544)
+        key_extent = 400
+        okeys = []
+        ckeys = []
+        for number in range(windows):
+            light_rows = fresh_rows(hot + number * light, light, b.rng)
+            extra = b.rng.choice(light_rows, light_nnz - light)
+            body = np.concatenate([np.repeat(np.arange(hot), hot_nnz), light_rows[1:], extra])
+            seq = np.concatenate([light_rows[:1], b.rng.permutation(body)])
+            # Hot rows keep to their own keys, light rows share a pool
+            keys = b.rng.integers(hot * 40, key_extent, len(seq))
+            hot_mask = seq < hot
+            keys[hot_mask] = seq[hot_mask] * 40 + b.rng.integers(0, 40, int(hot_mask.sum()))
+            okeys.append(seq)
+            ckeys.append(keys)
+        okeys = np.concatenate(okeys)
+        ckeys = np.concatenate(ckeys)
+        extents = [-(-(hot + windows * light) // 16), key_extent, 16]
+        idx = sequence_idx(3, extents, ckeys, okeys, 0b010)
+        job = build_job(b, 3, 0b010, k, "fp32", len(okeys), extents=extents, idx=idx)
+        resident.check_windows(b, job, windows, wm.CLOSE_CCAP)
+        resident.run_traced(b, job, list(range(hot)) + [int(r) for r in okeys[:20] if r >= hot])
+    return build
+
+
+def case_long_short(k):
+    """A full window, then long and short windows in turn, the last one short.
+
+    Every window after the first holds exactly the C-row level, half of it
+    rows of the window before and half new rows, and starts with a new row,
+    so each window closes on C rows where the next one begins.
+    """
+    def build(b):
+        cfg = b.cfg
+        level = c_rows_window(cfg, k)
+        sizes = [cfg.window_nnz, scaled(cfg, 1024), scaled(cfg, 384), scaled(cfg, 1024),
+                 scaled(cfg, 384)]
+        first_rows = level * 3 // 4
+        okeys = []
+        next_row = 0
+        previous = None
+        for number, size in enumerate(sizes):
+            if previous is None:
+                own = fresh_rows(0, first_rows, b.rng)
+                next_row = first_rows
+                lead = own[:1]
+                rest = own[1:]
+            else:
+                new = fresh_rows(next_row, level - level // 2, b.rng)
+                next_row += len(new)
+                kept = b.rng.choice(previous, level // 2, replace=False)
+                lead = new[:1]
+                rest = np.concatenate([new[1:], kept])
+            own = np.concatenate([lead, rest])
+            extra = b.rng.choice(own, size - len(own))
+            okeys.append(np.concatenate([lead, b.rng.permutation(np.concatenate([rest, extra]))]))
+            previous = own
+        okeys = np.concatenate(okeys)
+        keys = b.rng.integers(0, 300, len(okeys))
+        extents = [-(-next_row // 16), 300, 16]
+        idx = sequence_idx(3, extents, keys, okeys, 0b010)
+        job = build_job(b, 3, 0b010, k, "fp32", len(okeys), extents=extents, idx=idx)
+        windows = tm.level_windows(job, cfg)
+        assert [w.nnz for w in windows] == sizes, [w.nnz for w in windows]
+        resident.run_traced(b, job, [int(r) for r in okeys[:24]])
+    return build
+
+
+def case_one_row_full(fmt, k, extra):
+    """WINDOW_NNZ nonzeros on one output row, plus extra nonzeros for the next window."""
+    def build(b):
+        nnz = b.cfg.window_nnz + extra
+        extents = [4, 1000, 4]
+        idx = np.stack([np.full(nnz, 1), b.rng.integers(0, 1000, nnz), np.full(nnz, 2)], 1)
+        job = build_job(b, 3, 0b010, k, fmt, nnz, extents=extents, idx=idx)
+        windows = tm.level_windows(job, b.cfg)
+        assert windows[0].nnz == b.cfg.window_nnz and windows[0].rows == 1
+        single_run(b, [job])
+    return build
+
+
+# -----------------------------------------------------------------------------
+# Register and ring rules under traffic
+# -----------------------------------------------------------------------------
+def counter_rd(b, name, value):
+    index = COUNTERS.index(name)
+    b.csr_rd(CSR_CNT_BASE + 8 * index, value)
+    b.csr_rd(CSR_CNT_BASE + 8 * index + 4, 0)
+
+
+def check_window_counters(b, job, c_level):
+    """Exact window counters of a job closed at the given C-row level."""
+    windows = tm.level_windows(job, b.cfg, min(c_level, 8) if c_level else 8)
+    limits = wm.counter_limits(windows)
+    counter_rd(b, "CLOSE_HASH", 0)
+    for name in ("WINDOWS", "WIN_KEYS", "CLOSE_NNZ", "CLOSE_BCAP", "CLOSE_CCAP"):
+        low, high = limits[name]
+        if low == high:
+            counter_rd(b, name, low)
+
+
+def level_job(b, k, rows, fmt="fp32"):
+    """Rows of two nonzeros each in random order, a few keys."""
+    okeys = b.rng.permutation(np.concatenate([np.arange(rows), np.arange(rows)]))
+    keys = b.rng.integers(0, 24, len(okeys))
+    extents = [-(-rows // 8), 24, 8]
+    idx = sequence_idx(3, extents, keys, okeys, 0b010)
+    return build_job(b, 3, 0b010, k, fmt, len(okeys), extents=extents, idx=idx)
+
+
+def case_win_ctrl_levels(b):
+    """C_LEVEL 2, then 0 and 9 (both act as 8) and 4, each written during the job before.
+
+    WIN_CTRL is sampled when a job starts, so each job's window counters
+    follow the level that was written before it started.
+    """
+    k = 512
+    rows = 2 * b.cfg.n_clusters * b.cfg.c_rows_cap(k) + 3
+    levels = [2, 0, 9, 4]
+    jobs = [level_job(b, k, rows) for _ in levels]
+    b.new_ring()
+    for job in jobs:
+        b.add_job(job)
+    b.random_mem_cfg()
+    b.csr_wr(CSR_WIN_CTRL, levels[0])
+    b.csr_rd(CSR_WIN_CTRL, levels[0], 0xF)
+    b.start_ring()
+    for number, job in enumerate(jobs):
+        b.csr_wr(CSR_RING_HEAD, number + 1)
+        if number + 1 < len(jobs):
+            # The next level goes in once this job reads B, so during the job
+            b.line("wait_rd %016x %016x 1 %d" % (job.b_base, job.b_end(), max_cycles([job], b.cfg)))
+            b.csr_wr(CSR_WIN_CTRL, levels[number + 1])
+            b.csr_rd(CSR_WIN_CTRL, levels[number + 1], 0xF)
+        b.line("wait_done %d" % max_cycles([job], b.cfg))
+        b.csr_rd(CSR_RING_TAIL, number + 1, 0x3F)
+        if number + 1 < len(jobs):
+            check_window_counters(b, job, levels[number])
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.read_counters(jobs[-1])
+    b.finish()
+
+
+def case_win_ctrl_level(level):
+    """One job at C_LEVEL written before it starts, then a job at the reset level."""
+    def build(b):
+        k = 512
+        rows = 2 * b.cfg.n_clusters * b.cfg.c_rows_cap(k) + 3
+        job = level_job(b, k, rows)
+        after = plain_job(b, "fp32", 16, 150)
+        b.new_ring()
+        b.add_job(job)
+        b.add_job(after)
+        b.random_mem_cfg()
+        b.csr_wr(CSR_WIN_CTRL, level)
+        b.start_ring()
+        b.csr_wr(CSR_RING_HEAD, 1)
+        b.line("wait_done %d" % max_cycles([job], b.cfg))
+        b.csr_rd(CSR_RING_TAIL, 1, 0x3F)
+        check_window_counters(b, job, level)
+        b.csr_wr(CSR_WIN_CTRL, 4)
+        b.run_jobs(2, [after])
+        b.read_counters(after)
+        b.finish()
+    return build
+
+
+def case_ring_head_moves(b):
+    """RING_HEAD written forward and back while jobs run.
+
+    The block compares RING_HEAD with RING_TAIL between jobs only, so a job
+    in progress finishes whatever the head says, and a head written back to
+    the tail stops the ring after that job.
+    """
+    jobs = [plain_job(b, fmt, k, 200) for fmt, k in
+            (("fp32", 64), ("bf16", 33), ("int8", 20), ("fp16", 128), ("e5m2", 17))]
+    b.new_ring()
+    for job in jobs:
+        b.add_job(job)
+    b.random_mem_cfg()
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 1)
+    b.line("wait_rd %016x %016x 1 %d" % (jobs[0].b_base, jobs[0].b_end(), max_cycles(jobs[:1], b.cfg)))
+    b.csr_wr(CSR_RING_HEAD, 3)
+    b.line("wait_done %d" % max_cycles(jobs[:3], b.cfg))
+    b.csr_rd(CSR_RING_TAIL, 3, 0x3F)
+    # Head back to the job in progress: it finishes, the ring then stops
+    b.csr_wr(CSR_RING_HEAD, 4)
+    b.line("wait_rd %016x %016x 1 %d" % (jobs[3].b_base, jobs[3].b_end(), max_cycles(jobs[3:4], b.cfg)))
+    b.csr_wr(CSR_RING_HEAD, 3)
+    b.csr_wr(CSR_RING_HEAD, 4)
+    b.line("wait_done %d" % max_cycles(jobs[3:4], b.cfg))
+    b.csr_rd(CSR_RING_TAIL, 4, 0x3F)
+    b.line("wait 3000")
+    b.csr_rd(CSR_RING_TAIL, 4, 0x3F)
+    b.csr_rd(CSR_STATUS, STATUS_INIT, 0x7)
+    b.run_jobs(5, jobs[4:])
+    b.read_counters(jobs[-1])
+    b.finish()
+
+
+# -----------------------------------------------------------------------------
+# Abort points and error registers
+# -----------------------------------------------------------------------------
+def case_abort_descriptor_read(b):
+    """ABORT while the descriptor read is outstanding behind a slow memory."""
+    b.new_ring()
+    bad = plain_job(b, "fp32", 20, 150)
+    bad.fail(jb.CAUSE_ABORT, 0, "untouched")
+    b.add_job(bad)
+    good = b.add_job(plain_job(b, "bf16", 16, 150))
+    b.mem_cfg(300, 400, 1, 0, 0)
+    b.start_ring()
+    wait_init(b)
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.line("wait_rd %016x %016x 1 2000" % (bad.desc_addr, bad.desc_addr + jb.DESC_BYTES))
+    b.line("abort")
+    b.expect_error(jb.CAUSE_ABORT, 0, [bad], err_addr=0, tail=1)
+    b.mem_cfg(1, 60, 1, 10, 1)
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT, 0x7)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.read_counters(good)
+    b.finish()
+
+
+def case_abort_without_job(b):
+    """ABORT while a job waits for STATUS.INIT, for ENABLE and for RESUME: no effect."""
+    b.new_ring()
+    first = b.add_job(plain_job(b, "fp32", 16, 120))
+    bad = make_job(b.rng, 3, 0b011, 32, "fp32", 60)
+    fill_operands(bad, b.rng)
+    place(bad, b.layout)
+    corrupt(bad, "format")
+    bad.fail(jb.CAUSE_DESC, jb.FIELD_FORMAT, "untouched")
+    b.add_job(bad)
+    last = b.add_job(plain_job(b, "int8", 17, 120))
+    b.random_mem_cfg()
+    # Waiting for INIT: the abort comes long before the table sweep ends
+    b.line("reset 4")
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 1)
+    b.csr_rd(CSR_STATUS, 0, STATUS_INIT)
+    b.line("abort")
+    b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+    b.line("wait_done %d" % max_cycles([first], b.cfg))
+    b.csr_rd(CSR_RING_TAIL, 1, 0x3F)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.csr_rd(CSR_ERR_CAUSE, 0)
+    b.csr_wr(CSR_IRQ_STATUS, 0x3)
+    # Waiting for ENABLE: ABORT written alone
+    b.csr_wr(CSR_CTRL, 0)
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.csr_wr(CSR_CTRL, CTRL_ABORT)
+    b.line("wait 500")
+    b.csr_rd(CSR_RING_TAIL, 1, 0x3F)
+    b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+    b.csr_rd(CSR_STATUS, STATUS_INIT, 0x7)
+    b.csr_wr(CSR_CTRL, CTRL_ENABLE)
+    b.expect_error(jb.CAUSE_DESC, jb.FIELD_FORMAT, [bad], err_addr=bad.desc_addr, tail=2)
+    # Waiting for RESUME: the halted ring keeps its cause and raises nothing
+    b.csr_wr(CSR_RING_HEAD, 3)
+    b.line("abort")
+    b.line("wait 500")
+    b.csr_rd(CSR_STATUS, STATUS_HALTED | (jb.CAUSE_DESC << 4), 0xF3)
+    b.csr_rd(CSR_ERR_CAUSE, jb.CAUSE_DESC | (jb.FIELD_FORMAT << 8), 0xFF0F)
+    b.csr_rd(CSR_RING_TAIL, 2, 0x3F)
+    b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+    b.resume()
+    b.line("wait_done %d" % max_cycles([last], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_DESC << 4), 0xF7)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.csr_rd(CSR_ERR_CAUSE, 0)
+    b.read_counters(last)
+    b.finish()
+
+
+def case_status_write_after_cause(b):
+    """A row read fails, then the status write that carries it fails too.
+
+    The failed status write replaces the first cause with WRERR, detail 5,
+    and leaves the STATUS word unwritten.
+    """
+    b.new_ring()
+    bad = build_job(b, 3, 0b001, 32, "fp32", 200)
+    bad.fail(jb.CAUSE_WRERR, 5)
+    bad.status_values = [bad.status_init]
+    b.add_job(bad)
+    good = b.add_job(plain_job(b, "int8", 20, 120))
+    key = bad.ckeys()[bad.nnz // 2]
+    low = bad.b_addr(key)
+    status_line = bad.desc_addr
+    b.random_mem_cfg()
+    b.start_ring()
+    b.line("err_rd %016x %016x 2" % (low, low + LINE_BYTES))
+    b.line("err_wr %016x %016x 2" % (status_line, status_line + LINE_BYTES))
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.expect_error(jb.CAUSE_WRERR, 5, [bad], err_addr=bad.desc_addr, resp=2, tail=1)
+    b.line("err_clear")
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_WRERR << 4), 0xF7)
+    b.read_counters(good)
+    b.finish()
+
+
+def case_reset_during_init(b):
+    """A job fills the key and tag tables, then two resets, the second during
+    the table sweep, and a job on the same keys with other B data, k and format.
+    """
+    extents = [10, 12, 9]
+    nnz = 300
+    idx = np.stack([b.rng.integers(0, e, nnz) for e in extents], 1)
+    first = build_job(b, 3, 0b010, 128, "fp32", nnz, extents=extents, idx=idx)
+    second = build_job(b, 3, 0b010, 20, "bf16", nnz, extents=extents, idx=idx[b.rng.permutation(nnz)])
+    b.new_ring()
+    b.new_ring("second", high=True)
+    b.add_job(first)
+    b.add_job(second, ring="second")
+    b.random_mem_cfg()
+    b.start_ring()
+    b.run_jobs(1, [first])
+    b.line("reset 8")
+    b.csr_rd(CSR_ID, 0x44534B54)
+    b.line("wait 1000")
+    b.csr_rd(CSR_STATUS, 0, STATUS_INIT)
+    b.line("reset 2")
+    b.csr_rd(CSR_STATUS, 0, 0x7)
+    b.start_ring("second")
+    b.csr_rd(CSR_STATUS, 0, STATUS_INIT)
+    b.run_jobs(1, [second])
+    b.read_counters(second)
+    b.finish()
+
+
+def case_enable_cleared(b):
+    """ENABLE cleared during a job: the job finishes and no descriptor follows."""
+    jobs = [plain_job(b, fmt, k, 200) for fmt, k in (("fp16", 48), ("fp32", 20), ("e4m3", 65))]
+    b.new_ring()
+    for job in jobs:
+        b.add_job(job)
+    b.random_mem_cfg()
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 3)
+    b.line("wait_rd %016x %016x 1 %d" % (jobs[0].b_base, jobs[0].b_end(), max_cycles(jobs[:1], b.cfg)))
+    b.csr_wr(CSR_CTRL, 0)
+    b.line("wait_irq %d" % max_cycles(jobs[:1], b.cfg))
+    b.line("wait 3000")
+    b.csr_rd(CSR_RING_TAIL, 1, 0x3F)
+    b.csr_rd(CSR_STATUS, STATUS_INIT, 0x7)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.csr_wr(CSR_IRQ_STATUS, 0x3)
+    b.csr_wr(CSR_CTRL, CTRL_ENABLE)
+    b.line("wait_done %d" % max_cycles(jobs[1:], b.cfg))
+    b.csr_rd(CSR_RING_TAIL, 3, 0x3F)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.read_counters(jobs[-1])
+    b.finish()
+
+
+def case_status_write_after_abort(b):
+    """ABORT during compute, then the status write that carries it fails."""
+    b.new_ring()
+    bad = build_job(b, 4, 0b0011, 128, "fp32", 600)
+    bad.fail(jb.CAUSE_WRERR, 5)
+    bad.status_values = [bad.status_init]
+    b.add_job(bad)
+    good = b.add_job(plain_job(b, "bf16", 128, 150))
+    b.mem_cfg(50, 150, 1, 10, 1)
+    b.start_ring()
+    wait_init(b)
+    b.line("err_wr %016x %016x 2" % (bad.desc_addr, bad.desc_addr + LINE_BYTES))
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.line("wait_rd %016x %016x 1 %d" % (bad.b_base, bad.b_end(), max_cycles([bad], b.cfg)))
+    b.line("abort")
+    b.expect_error(jb.CAUSE_WRERR, 5, [bad], err_addr=bad.desc_addr, resp=2, tail=1)
+    b.line("err_clear")
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_WRERR << 4), 0xF7)
+    b.read_counters(good)
+    b.finish()
+
+
+# -----------------------------------------------------------------------------
+# Registry of the cases above
+# -----------------------------------------------------------------------------
+# name: (build, product CI, two-cluster CI, group, note)
+REVIEW_CASES = {
+    "rows_one_nnz_k1": (case_single_nonzero_rows("fp32", 1, 4), False, True, "window",
+                        "four full windows of one-nonzero rows at k = 1"),
+    "rows_one_nnz_k16": (case_single_nonzero_rows("fp32", 16, 4), False, True, "window",
+                         "four full windows of one-nonzero rows at k = 16"),
+    "rows_light_k128": (case_light_rows(128, 5, 3), True, True, "window",
+                        "C-row-level windows of light rows, 1.5 nonzeros per row, k = 128"),
+    "hot_rows_k128": (case_hot_rows(6), False, True, "window",
+                      "four hot rows recurring beside new light rows, k = 128 (traced)"),
+    "long_short_k128": (case_long_short(128), False, True, "window",
+                        "full, long and short windows in turn, the last short (traced)"),
+    "onerow_window_nnz_k16": (case_one_row_full("fp32", 16, 0), True, True, "corner",
+                              "WINDOW_NNZ nonzeros on one output row"),
+    "onerow_window_nnz_bf16_k20": (case_one_row_full("bf16", 20, 700), False, True, "corner",
+                                   "one output row over a full window and the next"),
+    "win_ctrl_levels": (case_win_ctrl_levels, True, True, "window",
+                        "WIN_CTRL written during jobs, levels 2, 0, 9 and 4"),
+    "win_ctrl_level8": (case_win_ctrl_level(8), False, False, "window",
+                        "C_LEVEL 8 at k = 512, then a job at the reset level"),
+    "win_ctrl_level0": (case_win_ctrl_level(0), False, False, "window",
+                        "C_LEVEL 0 (acts as 8) at k = 512, then a job at the reset level"),
+    "win_ctrl_level1": (case_win_ctrl_level(1), False, False, "window",
+                        "C_LEVEL 1 at k = 512, then a job at the reset level"),
+    "ring_head_moves": (case_ring_head_moves, True, False, "ring",
+                        "RING_HEAD written forward and back during jobs"),
+    "abort_desc_read": (case_abort_descriptor_read, True, False, "error",
+                        "abort while the descriptor read is outstanding"),
+    "abort_no_job": (case_abort_without_job, True, False, "error",
+                     "abort waiting for INIT, ENABLE and RESUME has no effect"),
+    "wrerr_status_after_rderr": (case_status_write_after_cause, True, False, "error",
+                                 "failed status write replaces a row-read cause"),
+    "enable_cleared_mid_job": (case_enable_cleared, True, False, "ring",
+                               "ENABLE cleared during a job, then set again"),
+    "wrerr_status_after_abort": (case_status_write_after_abort, True, False, "error",
+                                 "failed status write replaces an abort"),
+    "reset_during_init": (case_reset_during_init, True, True, "reset",
+                          "reset after a job and again during the table sweep, same keys"),
+}
+
+
+def review_cases():
+    """(name, build, product CI, two-cluster CI, group, note) of the cases above."""
+    return [(name,) + entry for name, entry in REVIEW_CASES.items()]
