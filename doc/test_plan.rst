@@ -1193,7 +1193,8 @@ builds whose CI subset holds the case.
        counters of the first three jobs must equal the model's at the
        level each job started with (0 and 9 act as 8), and CLOSE_HASH
        must read 0
-   * - win_ctrl_level0, win_ctrl_level1, win_ctrl_level8
+   * - win_ctrl_level0, win_ctrl_level1, win_ctrl_level4 to
+       win_ctrl_level8
      - no
      - one job at k = 512 with C_LEVEL written before the ring starts,
        checked as above, then a job at the reset level
@@ -1225,6 +1226,17 @@ builds whose CI subset holds the case.
      - a row-read SLVERR, or an ABORT during compute, followed by a
        SLVERR on the status write: ERR_CAUSE reads WRERR with detail 5
        and the STATUS word keeps its initial value
+   * - abort_after_rderr
+     - product
+     - ABORT 20 cycles after a row-read SLVERR, while the job drains its
+       outstanding transactions: ERR_CAUSE and the STATUS word keep
+       RDERR (abort table, last row)
+   * - keys_repeat_distance
+     - both
+     - output and contraction keys that recur at every distance from 1
+       to 8 nonzeros, three times each, so an id given twice to one key
+       shows as WIN_KEYS above the model or MERGES above the window rows
+       (DR-04)
    * - reset_during_init
      - both
      - a job at k = 128, a reset, a second reset 1,000 cycles later

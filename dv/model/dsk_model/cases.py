@@ -1391,6 +1391,60 @@ def case_status_write_after_abort(b):
     b.finish()
 
 
+def case_abort_after_error(b):
+    """ABORT shortly after a row-read SLVERR: the job keeps its own cause."""
+    b.new_ring()
+    bad = build_job(b, 3, 0b001, 32, "fp32", 200)
+    bad.fail(jb.CAUSE_RDERR, 2)
+    b.add_job(bad)
+    good = b.add_job(plain_job(b, "fp16", 24, 120))
+    key = bad.ckeys()[bad.nnz // 2]
+    low = bad.b_addr(key)
+    b.mem_cfg(20, 80, 1, 10, 1)
+    b.start_ring()
+    ring_low = b.rings["ring"]["base"]
+    b.line("arm error %016x %016x" % (ring_low, ring_low + 64 * jb.DESC_BYTES))
+    b.line("err_rd %016x %016x 2" % (low, low + LINE_BYTES))
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.line("wait_trigger 20 %d" % max_cycles([bad], b.cfg))
+    b.line("abort")
+    b.expect_error(jb.CAUSE_RDERR, 2, [bad], resp=2, tail=1,
+                   addr_window=(low - 64 * LINE_BYTES, low + LINE_BYTES))
+    b.line("err_clear")
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_RDERR << 4), 0xF7)
+    b.read_counters(good)
+    b.finish()
+
+
+def case_repeat_distances(b):
+    """Output and contraction keys that recur at every distance from 1 to 8 nonzeros.
+
+    A key that missed an insert still in flight would get a second id, which
+    shows as WIN_KEYS above the model or as more merges than window rows.
+    """
+    okeys = []
+    ckeys = []
+    next_row = 0
+    next_key = 0
+    for _ in range(6):
+        for distance in range(1, 9):
+            rows = next_row + np.arange(distance)
+            keys = next_key + np.arange(distance)
+            next_row += distance
+            next_key += distance
+            for _ in range(3):
+                okeys.append(rows)
+                ckeys.append(keys[::-1])
+    okeys = np.concatenate(okeys)
+    ckeys = np.concatenate(ckeys)
+    extents = [-(-next_row // 16), next_key, 16]
+    idx = sequence_idx(3, extents, ckeys, okeys, 0b010)
+    job = build_job(b, 3, 0b010, 16, "fp32", len(okeys), extents=extents, idx=idx)
+    single_run(b, [job])
+
+
 # -----------------------------------------------------------------------------
 # Registry of the cases above
 # -----------------------------------------------------------------------------
@@ -1418,6 +1472,14 @@ REVIEW_CASES = {
                         "C_LEVEL 0 (acts as 8) at k = 512, then a job at the reset level"),
     "win_ctrl_level1": (case_win_ctrl_level(1), False, False, "window",
                         "C_LEVEL 1 at k = 512, then a job at the reset level"),
+    "win_ctrl_level4": (case_win_ctrl_level(4), False, False, "window",
+                        "C_LEVEL 4 written at k = 512, then a job at the reset level"),
+    "win_ctrl_level5": (case_win_ctrl_level(5), False, False, "window",
+                        "C_LEVEL 5 at k = 512, then a job at the reset level"),
+    "win_ctrl_level6": (case_win_ctrl_level(6), False, False, "window",
+                        "C_LEVEL 6 at k = 512, then a job at the reset level"),
+    "win_ctrl_level7": (case_win_ctrl_level(7), False, False, "window",
+                        "C_LEVEL 7 at k = 512, then a job at the reset level"),
     "ring_head_moves": (case_ring_head_moves, True, False, "ring",
                         "RING_HEAD written forward and back during jobs"),
     "abort_desc_read": (case_abort_descriptor_read, True, False, "error",
@@ -1430,6 +1492,10 @@ REVIEW_CASES = {
                                "ENABLE cleared during a job, then set again"),
     "wrerr_status_after_abort": (case_status_write_after_abort, True, False, "error",
                                  "failed status write replaces an abort"),
+    "abort_after_rderr": (case_abort_after_error, True, False, "error",
+                          "abort while a job ends on a row-read error"),
+    "keys_repeat_distance": (case_repeat_distances, True, True, "window",
+                             "keys recurring at distances 1 to 8 nonzeros"),
     "reset_during_init": (case_reset_during_init, True, True, "reset",
                           "reset after a job and again during the table sweep, same keys"),
 }
