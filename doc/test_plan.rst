@@ -2331,7 +2331,17 @@ The items below are not covered yet or are known issues.
   and a script cannot place an event in a given cycle. ENABLE cleared
   during a job, RING_HEAD written during a job, reset during the INIT
   sweep and an error during the status write of an aborted job are
-  exercised by the cases of section 5.9. PART register writes during a job and PART_CTRL.YIELD
+  exercised by the cases of section 5.9.
+* Cases of section 5.9 that fail and run as known issues
+  (``TOP_KNOWN_ISSUES`` in ``dv/tb/top.mk``): at any C_LEVEL from 5 to
+  8, and at 0 and 9, which act as 8, a job at k = 512 writes no merge
+  and does not complete in the product build (win_ctrl_levels,
+  win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8, of which
+  win_ctrl_levels and win_ctrl_level8 run as known issues), and fails
+  the issue bound of the scheduler checker in the two-cluster build.
+  Levels 1 and 4 pass in both builds. rows_one_nnz_k1 fails the issue
+  bound in the two-cluster build (window open 1,562 cycles against a
+  limit of 1,561) and passes in the product build. PART register writes during a job and PART_CTRL.YIELD
   are exercised by move_fp32_k511_ccap_regwrites_* and
   move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
   each write reaches first and the refinement cycles that YIELD removes
