@@ -1176,9 +1176,9 @@ def case_win_ctrl_level(level):
 def case_ring_head_moves(b):
     """RING_HEAD written forward and back while jobs run.
 
-    The block compares RING_HEAD with RING_TAIL between jobs only, so a job
-    in progress finishes whatever the head says, and a head written back to
-    the tail stops the ring after that job.
+    The block compares RING_HEAD with RING_TAIL between jobs only, so jobs
+    added during a job follow it, and of a head written back and forth
+    during a job only the last value counts.
     """
     jobs = [plain_job(b, fmt, k, 200) for fmt, k in
             (("fp32", 64), ("bf16", 33), ("int8", 20), ("fp16", 128), ("e5m2", 17))]
@@ -1192,7 +1192,7 @@ def case_ring_head_moves(b):
     b.csr_wr(CSR_RING_HEAD, 3)
     b.line("wait_done %d" % max_cycles(jobs[:3], b.cfg))
     b.csr_rd(CSR_RING_TAIL, 3, 0x3F)
-    # Head back to the job in progress: it finishes, the ring then stops
+    # Head moved back and forth during a job
     b.csr_wr(CSR_RING_HEAD, 4)
     b.line("wait_rd %016x %016x 1 %d" % (jobs[3].b_base, jobs[3].b_end(), max_cycles(jobs[3:4], b.cfg)))
     b.csr_wr(CSR_RING_HEAD, 3)
