@@ -1187,6 +1187,19 @@ builds whose CI subset holds the case.
      - WINDOW_NNZ nonzeros on one output row in FP32 at k = 16, and in
        BF16 at k = 20 with 700 more nonzeros of the same row in the next
        window (DR-22)
+   * - rows_one_nnz_int8_k1, rows_one_nnz_bf16_k16
+     - no
+     - three full windows of one-nonzero rows in INT8 at k = 1 and BF16 at
+       k = 16, so every dot4 or dot2 group holds one valid product
+   * - hot_rows_k128_slowmem, long_short_k128_slowmem (traced)
+     - no
+     - hot_rows_k128 and long_short_k128 with 200 to 400 cycles of read
+       latency, 50 percent backpressure and reordered read data, so
+       drains queue behind merges
+   * - onerow_window_nnz_int8_k512
+     - no
+     - WINDOW_NNZ + 5 INT8 nonzeros on one output row at k = 512 on 400
+       keys
    * - win_ctrl_levels
      - both
      - four jobs at k = 512 with C_LEVEL 2, 0, 9 and 4, each level written

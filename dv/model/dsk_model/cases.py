@@ -1074,17 +1074,25 @@ def case_long_short(k):
     return build
 
 
-def case_one_row_full(fmt, k, extra):
+def case_one_row_full(fmt, k, extra, keys=1000):
     """WINDOW_NNZ nonzeros on one output row, plus extra nonzeros for the next window."""
     def build(b):
         nnz = b.cfg.window_nnz + extra
-        extents = [4, 1000, 4]
-        idx = np.stack([np.full(nnz, 1), b.rng.integers(0, 1000, nnz), np.full(nnz, 2)], 1)
+        extents = [4, keys, 4]
+        idx = np.stack([np.full(nnz, 1), b.rng.integers(0, keys, nnz), np.full(nnz, 2)], 1)
         job = build_job(b, 3, 0b010, k, fmt, nnz, extents=extents, idx=idx)
         windows = tm.level_windows(job, b.cfg)
         assert windows[0].nnz == b.cfg.window_nnz and windows[0].rows == 1
         single_run(b, [job])
     return build
+
+
+def slow_memory(build):
+    """The same case behind a slow, congested memory, so drains queue."""
+    def wrapped(b):
+        b.random_mem_cfg = lambda: b.mem_cfg(200, 400, 1, 50, 1)
+        build(b)
+    return wrapped
 
 
 # -----------------------------------------------------------------------------
@@ -1464,6 +1472,16 @@ REVIEW_CASES = {
                               "WINDOW_NNZ nonzeros on one output row"),
     "onerow_window_nnz_bf16_k20": (case_one_row_full("bf16", 20, 700), False, True, "corner",
                                    "one output row over a full window and the next"),
+    "rows_one_nnz_int8_k1": (case_single_nonzero_rows("int8", 1, 3), False, False, "window",
+                             "three full windows of one-nonzero rows, INT8 at k = 1"),
+    "rows_one_nnz_bf16_k16": (case_single_nonzero_rows("bf16", 16, 3), False, False, "window",
+                              "three full windows of one-nonzero rows, BF16 at k = 16"),
+    "hot_rows_k128_slowmem": (slow_memory(case_hot_rows(6)), False, False, "window",
+                              "hot_rows_k128 behind a slow, congested memory (traced)"),
+    "long_short_k128_slowmem": (slow_memory(case_long_short(128)), False, False, "window",
+                                "long_short_k128 behind a slow, congested memory (traced)"),
+    "onerow_window_nnz_int8_k512": (case_one_row_full("int8", 512, 5, 400), False, False, "corner",
+                                    "WINDOW_NNZ + 5 INT8 nonzeros on one row at k = 512"),
     "win_ctrl_levels": (case_win_ctrl_levels, True, True, "window",
                         "WIN_CTRL written during jobs, levels 2, 0, 9 and 4"),
     "win_ctrl_level8": (case_win_ctrl_level(8), False, False, "window",
