@@ -981,17 +981,17 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 33 cases) holds the CI sets of the
+subset (``--list --ci --small``, 34 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
 move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
-and the ten cases of section 5.9 marked for it. The matrix jobs fit one window in
+and the eleven cases of section 5.9 marked for it. The matrix jobs fit one window in
 both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 76 of the 286 cases, with
-53,413 nonzeros in total and at most 5,270 in one case
+The CI subset of the product build holds 77 of the 292 cases, with
+53,713 nonzeros in total and at most 5,270 in one case
 (index_err_phase_compute). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
@@ -1218,6 +1218,14 @@ builds whose CI subset holds the case.
        follow; then written to 4, back to 3 and to 4 again while job 3
        runs, after which the ring stays at 4 for 3,000 cycles until
        RING_HEAD 5
+   * - status_after_responses
+     - both
+     - the C write responses of a one-window job held back 3,000 cycles:
+       once every C write is requested, RING_TAIL, IRQ_STATUS and
+       STATUS.BUSY must not change for 2,500 cycles; then the status
+       write response of the next job held back 2,000 cycles: RING_TAIL
+       and IRQ_STATUS must not change for 1,500 cycles after its request
+       (interface specification, section 6)
    * - enable_cleared_mid_job
      - product
      - three jobs in the ring and ENABLE cleared while job 0 reads B: job

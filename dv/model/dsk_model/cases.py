@@ -1215,6 +1215,51 @@ def case_ring_head_moves(b):
     b.finish()
 
 
+def case_status_after_responses(b):
+    """Late write responses hold back the status write, RING_TAIL and the interrupt.
+
+    Job 0 is one window, so every row merges once. Its C write responses
+    come 3,000 cycles late, and once every C write has been requested,
+    RING_TAIL and IRQ_STATUS must stay put for 2,500 cycles. Job 1's
+    status write response comes 2,000 cycles late, and RING_TAIL and
+    IRQ_STATUS must stay put for 1,500 cycles after its request.
+    """
+    first = plain_job(b, "fp32", 20, 150)
+    second = plain_job(b, "bf16", 48, 150)
+    b.new_ring()
+    b.add_job(first)
+    b.add_job(second)
+    assert len(tm.level_windows(first, b.cfg)) == 1
+    rows = len(np.unique(first.okeys()))
+    b.mem_cfg(10, 60, 1, 10, 1)
+    b.line("wr_delay %016x %016x 3000" % (first.c_base, first.c_end()))
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 1)
+    b.line("wait_wr %016x %016x %d %d" % (first.c_base, first.c_end(),
+                                          rows * b.cfg.c_lines(first.k), max_cycles([first], b.cfg)))
+    for _ in range(2):
+        b.csr_rd(CSR_RING_TAIL, 0, 0x3F)
+        b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+        b.csr_rd(CSR_STATUS, STATUS_INIT | 0x1, 0x7)
+        b.line("wait 2500")
+    b.line("wait_done %d" % max_cycles([first], b.cfg))
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.csr_wr(CSR_IRQ_STATUS, 0x3)
+    status_line = second.desc_addr
+    b.line("wr_delay %016x %016x 2000" % (status_line, status_line + LINE_BYTES))
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.line("wait_wr %016x %016x 1 %d" % (status_line, status_line + LINE_BYTES,
+                                         max_cycles([second], b.cfg)))
+    for _ in range(2):
+        b.csr_rd(CSR_RING_TAIL, 1, 0x3F)
+        b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+        b.line("wait 1500")
+    b.line("wait_done %d" % max_cycles([second], b.cfg))
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.read_counters(second)
+    b.finish()
+
+
 # -----------------------------------------------------------------------------
 # Abort points and error registers
 # -----------------------------------------------------------------------------
@@ -1500,6 +1545,8 @@ REVIEW_CASES = {
                         "C_LEVEL 7 at k = 512, then a job at the reset level"),
     "ring_head_moves": (case_ring_head_moves, True, False, "ring",
                         "RING_HEAD written forward and back during jobs"),
+    "status_after_responses": (case_status_after_responses, True, True, "ring",
+                               "late write responses hold back status, tail and interrupt"),
     "abort_desc_read": (case_abort_descriptor_read, True, False, "error",
                         "abort while the descriptor read is outstanding"),
     "abort_no_job": (case_abort_without_job, True, False, "error",
