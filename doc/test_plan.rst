@@ -1261,7 +1261,8 @@ builds whose CI subset holds the case.
        (DR-04)
    * - reset_during_init
      - both
-     - a job at k = 128, a reset, a second reset 1,000 cycles later
+     - a job at k = 128, a reset while its DONE interrupt is raised, a
+       second reset 1,000 cycles later
        during the table sweep, and a job on the same keys and rows in
        BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
        with reads in the first cycle after each reset
