@@ -1212,6 +1212,11 @@ builds whose CI subset holds the case.
      - no
      - one job at k = 512 with C_LEVEL written before the ring starts,
        checked as above, then a job at the reset level
+   * - abort_win_ctrl_level8
+     - no
+     - ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at
+       the reset level. The case relies on the job still running at the
+       abort, which holds while level 8 does not complete (section 9)
    * - ring_head_moves
      - product
      - RING_HEAD written from 1 to 3 while job 0 reads B, so jobs 1 and 2
@@ -2362,7 +2367,10 @@ The items below are not covered yet or are known issues.
   win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8, of which
   win_ctrl_levels and win_ctrl_level8 run as known issues), and fails
   the issue bound of the scheduler checker in the two-cluster build.
-  Levels 1 and 4 pass in both builds. rows_one_nnz_k1 fails the issue
+  Levels 1 and 4 pass in both builds. An ABORT of the stuck job ends it,
+  and the next job matches the model in the product build
+  (abort_win_ctrl_level8); the two-cluster build stops earlier on the
+  issue bound. rows_one_nnz_k1 fails the issue
   bound in the two-cluster build (window open 1,562 cycles against a
   limit of 1,561) and passes in the product build. PART register writes during a job and PART_CTRL.YIELD
   are exercised by move_fp32_k511_ccap_regwrites_* and

@@ -1181,6 +1181,31 @@ def case_win_ctrl_level(level):
     return build
 
 
+def case_abort_level8(b):
+    """ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at the reset level."""
+    k = 512
+    rows = 2 * b.cfg.n_clusters * b.cfg.c_rows_cap(k) + 3
+    bad = level_job(b, k, rows)
+    bad.fail(jb.CAUSE_ABORT, 0)
+    good = plain_job(b, "fp32", 16, 150)
+    b.new_ring()
+    b.add_job(bad)
+    b.add_job(good)
+    b.random_mem_cfg()
+    b.csr_wr(CSR_WIN_CTRL, 8)
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 2)
+    b.line("wait 20000")
+    b.line("abort")
+    b.expect_error(jb.CAUSE_ABORT, 0, [bad], err_addr=0, tail=1)
+    b.csr_wr(CSR_WIN_CTRL, 4)
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_ABORT << 4), 0xF7)
+    b.read_counters(good)
+    b.finish()
+
+
 def case_ring_head_moves(b):
     """RING_HEAD written forward and back while jobs run.
 
@@ -1548,6 +1573,8 @@ REVIEW_CASES = {
                         "C_LEVEL 6 at k = 512, then a job at the reset level"),
     "win_ctrl_level7": (case_win_ctrl_level(7), False, False, "window",
                         "C_LEVEL 7 at k = 512, then a job at the reset level"),
+    "abort_win_ctrl_level8": (case_abort_level8, False, False, "error",
+                              "abort 20,000 cycles into a C_LEVEL 8 job at k = 512"),
     "ring_head_moves": (case_ring_head_moves, True, False, "ring",
                         "RING_HEAD written forward and back during jobs"),
     "status_after_responses": (case_status_after_responses, True, True, "ring",
