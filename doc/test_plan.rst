@@ -1208,10 +1208,11 @@ builds whose CI subset holds the case.
        level each job started with (0 and 9 act as 8), and CLOSE_HASH
        must read 0
    * - win_ctrl_level0, win_ctrl_level1, win_ctrl_level4 to
-       win_ctrl_level8
+       win_ctrl_level8, win_ctrl_level8_k128
      - no
-     - one job at k = 512 with C_LEVEL written before the ring starts,
-       checked as above, then a job at the reset level
+     - one job at k = 512 (k = 128 for the last) with C_LEVEL written
+       before the ring starts, checked as above, then a job at the reset
+       level
    * - abort_win_ctrl_level8
      - no
      - ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at
@@ -2366,7 +2367,8 @@ The items below are not covered yet or are known issues.
   and does not complete in the product build (win_ctrl_levels,
   win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8, of which
   win_ctrl_levels and win_ctrl_level8 run as known issues), and fails
-  the issue bound of the scheduler checker in the two-cluster build.
+  the issue bound of the scheduler checker in the two-cluster build. A
+  job at k = 128 and C_LEVEL 8 behaves the same (win_ctrl_level8_k128).
   Levels 1 and 4 pass in both builds. An ABORT of the stuck job ends it,
   and the next job matches the model in the product build
   (abort_win_ctrl_level8); the two-cluster build stops earlier on the

@@ -1157,10 +1157,9 @@ def case_win_ctrl_levels(b):
     b.finish()
 
 
-def case_win_ctrl_level(level):
+def case_win_ctrl_level(level, k=512):
     """One job at C_LEVEL written before it starts, then a job at the reset level."""
     def build(b):
-        k = 512
         rows = 2 * b.cfg.n_clusters * b.cfg.c_rows_cap(k) + 3
         job = level_job(b, k, rows)
         after = plain_job(b, "fp32", 16, 150)
@@ -1565,6 +1564,8 @@ REVIEW_CASES = {
                         "C_LEVEL 0 (acts as 8) at k = 512, then a job at the reset level"),
     "win_ctrl_level1": (case_win_ctrl_level(1), False, False, "window",
                         "C_LEVEL 1 at k = 512, then a job at the reset level"),
+    "win_ctrl_level8_k128": (case_win_ctrl_level(8, 128), False, False, "window",
+                             "C_LEVEL 8 at k = 128, then a job at the reset level"),
     "win_ctrl_level4": (case_win_ctrl_level(4), False, False, "window",
                         "C_LEVEL 4 written at k = 512, then a job at the reset level"),
     "win_ctrl_level5": (case_win_ctrl_level(5), False, False, "window",
