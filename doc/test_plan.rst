@@ -990,8 +990,8 @@ and the eleven cases of section 5.9 marked for it. The matrix jobs fit one windo
 both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 77 of the 292 cases, with
-53,713 nonzeros in total and at most 5,270 in one case
+The CI subset of the product build holds 78 of the 295 cases, with
+53,863 nonzeros in total and at most 5,270 in one case
 (index_err_phase_compute). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
@@ -1224,6 +1224,12 @@ builds whose CI subset holds the case.
        follow; then written to 4, back to 3 and to 4 again while job 3
        runs, after which the ring stays at 4 for 3,000 cycles until
        RING_HEAD 5
+   * - zero_nnz_rules
+     - product
+     - a zero-nonzero job whose array, B and C ranges answer DECERR to
+       any read or write must end DONE, and a zero-nonzero job with K =
+       513 must end on descriptor check 5 (interface specification,
+       section 4.2), then a good job
    * - status_after_responses
      - both
      - the C write responses of a one-window job held back 3,000 cycles:

@@ -1239,6 +1239,46 @@ def case_ring_head_moves(b):
     b.finish()
 
 
+def case_zero_nnz_rules(b):
+    """Zero-nonzero jobs: no traffic but the descriptor and status, and the checks still run.
+
+    Every array, B and C range of the first job answers DECERR, so any read
+    or write there would end it in error. The second job has K = 513 and
+    must end on descriptor check 5.
+    """
+    empty = build_job(b, 3, 0b001, 16, "fp32", 0)
+    bad = make_job(b.rng, 3, 0b010, 32, "fp16", 0)
+    fill_operands(bad, b.rng)
+    place(bad, b.layout)
+    corrupt(bad, "k")
+    bad.fail(jb.CAUSE_DESC, jb.FIELD_K, "untouched")
+    good = plain_job(b, "int8", 33, 150)
+    b.new_ring()
+    for job in (empty, bad, good):
+        b.add_job(job)
+    b.random_mem_cfg()
+    low = min(empty.idx_base[:empty.order] + [empty.val_base])
+    high = max(empty.idx_base[:empty.order] + [empty.val_base]) + LINE_BYTES
+    for start, end in ((low, high), (empty.b_base, empty.b_end()), (empty.c_base, empty.c_end())):
+        b.line("err_rd %016x %016x 3" % (start, end))
+        b.line("err_wr %016x %016x 3" % (start, end))
+    b.start_ring()
+    b.csr_wr(CSR_RING_HEAD, 1)
+    b.line("wait_done %d" % max_cycles([empty], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT, 0xF7)
+    b.csr_rd(CSR_IRQ_STATUS, 0x1, 0x3)
+    b.csr_rd(CSR_ERR_CAUSE, 0)
+    b.csr_wr(CSR_IRQ_STATUS, 0x3)
+    b.line("err_clear")
+    b.csr_wr(CSR_RING_HEAD, 3)
+    b.expect_error(jb.CAUSE_DESC, jb.FIELD_K, [bad], err_addr=bad.desc_addr, tail=2)
+    b.resume()
+    b.line("wait_done %d" % max_cycles([good], b.cfg))
+    b.csr_rd(CSR_STATUS, STATUS_INIT | (jb.CAUSE_DESC << 4), 0xF7)
+    b.read_counters(good)
+    b.finish()
+
+
 def case_status_after_responses(b):
     """Late write responses hold back the status write, RING_TAIL and the interrupt.
 
@@ -1578,6 +1618,8 @@ REVIEW_CASES = {
                               "abort 20,000 cycles into a C_LEVEL 8 job at k = 512"),
     "ring_head_moves": (case_ring_head_moves, True, False, "ring",
                         "RING_HEAD written forward and back during jobs"),
+    "zero_nnz_rules": (case_zero_nnz_rules, True, False, "ring",
+                       "zero-nonzero jobs touch no array, B or C, and are still checked"),
     "status_after_responses": (case_status_after_responses, True, True, "ring",
                                "late write responses hold back status, tail and interrupt"),
     "abort_desc_read": (case_abort_descriptor_read, True, False, "error",
