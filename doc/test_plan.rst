@@ -2371,10 +2371,10 @@ The items below are not covered yet or are known issues.
   (``TOP_KNOWN_ISSUES`` in ``dv/tb/top.mk``): at any C_LEVEL from 5 to
   8, and at 0 and 9, which act as 8, a job at k = 512 writes no merge
   and does not complete in the product build (win_ctrl_levels,
-  win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8, of which
-  win_ctrl_levels and win_ctrl_level8 run as known issues), and fails
+  win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8), and fails
   the issue bound of the scheduler checker in the two-cluster build. A
   job at k = 128 and C_LEVEL 8 behaves the same (win_ctrl_level8_k128).
+  Every failing case of this item runs as a known issue in both builds.
   Levels 1 and 4 pass in both builds. An ABORT of the stuck job ends it,
   and the next job matches the model in the product build
   (abort_win_ctrl_level8); the two-cluster build stops earlier on the
