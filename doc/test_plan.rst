@@ -984,16 +984,17 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 23 cases) holds the CI sets of the
+subset (``--list --ci --small``, 34 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
-move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1. The matrix jobs fit one window in
+move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
+and the eleven cases of section 5.9 marked for it. The matrix jobs fit one window in
 both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 64 of the 262 cases, with
-42,535 nonzeros in total and at most 5,270 in one case
+The CI subset of the product build holds 78 of the 295 cases, with
+53,863 nonzeros in total and at most 5,270 in one case
 (index_err_phase_compute). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
@@ -1142,6 +1143,144 @@ The make targets are listed below.
      - the whole use-case-3 sample and the DR-20 windows, against the
        reference and judged on both targets of use case 3 (a known-issue
        test while the targets are missed)
+
+5.9 Review and ordering cases
+-----------------------------
+
+These cases take the failing cases of the design review (DR-19 to DR-22)
+to the top level and exercise the ordering and abort rules of the
+interface specification, sections 3, 6 and 7, that no case above
+reaches. Each is checked on C contents and counters against the model,
+and the traced cases also check the merge order of their traced rows
+(section 3). Sizes scale with the configuration, so the same name
+builds the same situation in both builds. The CI column names the
+builds whose CI subset holds the case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Content
+   * - rows_one_nnz_k1, rows_one_nnz_k16
+     - two-cluster
+     - four full windows in which every nonzero has its own output row,
+       FP32 at k = 1 and k = 16, so rows open at one nonzero each and
+       every later window evicts a whole window (DR-19, DR-17)
+   * - rows_light_k128
+     - both
+     - five windows at k = 128 that close at the C-row level on new rows
+       of one or two nonzeros (384 nonzeros on 256 rows in the product
+       build), the 256-row windows of DR-19
+   * - hot_rows_k128 (traced)
+     - two-cluster
+     - six windows at k = 128, each with four hot rows of 120 nonzeros
+       (30 in the two-cluster build) on their own keys, carried from
+       window to window, and new light rows up to the C-row level
+       (1,024 nonzeros per product window), so the room of the clusters
+       alternates as in DR-20
+   * - long_short_k128 (traced)
+     - two-cluster
+     - a full window, then windows of 1,024, 384, 1,024 and 384
+       nonzeros (scaled by N_CLUSTERS / 8) closing at the C-row level,
+       half of each window's rows carried from the window before; the
+       last window of the job is short (DR-21)
+   * - onerow_window_nnz_k16, onerow_window_nnz_bf16_k20
+     - both (k = 16), two-cluster (BF16)
+     - WINDOW_NNZ nonzeros on one output row in FP32 at k = 16, and in
+       BF16 at k = 20 with 700 more nonzeros of the same row in the next
+       window (DR-22)
+   * - rows_one_nnz_int8_k1, rows_one_nnz_bf16_k16
+     - no
+     - three full windows of one-nonzero rows in INT8 at k = 1 and BF16 at
+       k = 16, so every dot4 or dot2 group holds one valid product
+   * - hot_rows_k128_slowmem, long_short_k128_slowmem (traced)
+     - no
+     - hot_rows_k128 and long_short_k128 with 200 to 400 cycles of read
+       latency, 50 percent backpressure and reordered read data, so
+       drains queue behind merges
+   * - onerow_window_nnz_int8_k512
+     - no
+     - WINDOW_NNZ + 5 INT8 nonzeros on one output row at k = 512 on 400
+       keys
+   * - win_ctrl_levels
+     - both
+     - four jobs at k = 512 with C_LEVEL 2, 0, 9 and 4, each level written
+       while the job before it reads B. WINDOWS, WIN_KEYS and the close
+       counters of the first three jobs must equal the model's at the
+       level each job started with (0 and 9 act as 8), and CLOSE_HASH
+       must read 0
+   * - win_ctrl_level0, win_ctrl_level1, win_ctrl_level4 to
+       win_ctrl_level8, win_ctrl_level8_k128
+     - no
+     - one job at k = 512 (k = 128 for the last) with C_LEVEL written
+       before the ring starts, checked as above, then a job at the reset
+       level
+   * - abort_win_ctrl_level8
+     - no
+     - ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at
+       the reset level. The case relies on the job still running at the
+       abort, which holds while level 8 does not complete (section 9)
+   * - ring_head_moves
+     - product
+     - RING_HEAD written from 1 to 3 while job 0 reads B, so jobs 1 and 2
+       follow; then written to 4, back to 3 and to 4 again while job 3
+       runs, after which the ring stays at 4 for 3,000 cycles until
+       RING_HEAD 5
+   * - zero_nnz_rules
+     - product
+     - a zero-nonzero job whose array, B and C ranges answer DECERR to
+       any read or write must end DONE, and a zero-nonzero job with K =
+       513 must end on descriptor check 5 (interface specification,
+       section 4.2), then a good job
+   * - status_after_responses
+     - both
+     - the C write responses of a one-window job held back 3,000 cycles:
+       once every C write is requested, RING_TAIL, IRQ_STATUS and
+       STATUS.BUSY must not change for 2,500 cycles; then the status
+       write response of the next job held back 2,000 cycles: RING_TAIL
+       and IRQ_STATUS must not change for 1,500 cycles after its request
+       (interface specification, section 6)
+   * - enable_cleared_mid_job
+     - product
+     - three jobs in the ring and ENABLE cleared while job 0 reads B: job
+       0 completes, RING_TAIL stays at 1 for 3,000 cycles, and the other
+       jobs run when ENABLE is set again
+   * - abort_desc_read
+     - product
+     - ABORT once the descriptor read is requested, with 300 to 400
+       cycles of read latency: STATUS word ABORT, C untouched, ring
+       halted, then a good job
+   * - abort_no_job
+     - product
+     - ABORT while a job waits for STATUS.INIT (right after a reset),
+       ABORT written alone while ENABLE is 0, and ABORT while the ring is
+       halted after a malformed descriptor: none sets an IRQ_STATUS bit,
+       moves RING_TAIL or changes ERR_CAUSE, and each waiting job then
+       runs as usual
+   * - wrerr_status_after_rderr, wrerr_status_after_abort
+     - product
+     - a row-read SLVERR, or an ABORT during compute, followed by a
+       SLVERR on the status write: ERR_CAUSE reads WRERR with detail 5
+       and the STATUS word keeps its initial value
+   * - abort_after_rderr
+     - product
+     - ABORT 20 cycles after a row-read SLVERR, while the job drains its
+       outstanding transactions: ERR_CAUSE and the STATUS word keep
+       RDERR (abort table, last row)
+   * - keys_repeat_distance
+     - both
+     - output and contraction keys that recur at every distance from 1
+       to 8 nonzeros, three times each, so an id given twice to one key
+       shows as WIN_KEYS above the model or MERGES above the window rows
+       (DR-04)
+   * - reset_during_init
+     - both
+     - a job at k = 128, a reset while its DONE interrupt is raised, a
+       second reset 1,000 cycles later
+       during the table sweep, and a job on the same keys and rows in
+       BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
+       with reads in the first cycle after each reset
 
 6 Throughput tensors
 ====================
@@ -2224,10 +2363,27 @@ The items below are not covered yet or are known issues.
   rows, arrays up to 256 KiB), and the checker prints a note when B is
   skipped.
 * Not exercised: CSR byte strobes, a CSR read and write in one cycle,
-  ENABLE cleared during a job, RING_HEAD written during
-  a job, an interrupt bit set in the cycle of its clearing write, reset
-  during the INIT sweep, and an error during the status write of an
-  aborted job. PART register writes during a job and PART_CTRL.YIELD
+  an interrupt bit set in the cycle of its clearing write, and causes
+  that arise in the same cycle (interface specification, section 7.1),
+  because the testbench's AXI4-Lite master runs one access at a time
+  and a script cannot place an event in a given cycle. ENABLE cleared
+  during a job, RING_HEAD written during a job, reset during the INIT
+  sweep and an error during the status write of an aborted job are
+  exercised by the cases of section 5.9.
+* Cases of section 5.9 that fail and run as known issues
+  (``TOP_KNOWN_ISSUES`` in ``dv/tb/top.mk``): at any C_LEVEL from 5 to
+  8, and at 0 and 9, which act as 8, a job at k = 512 writes no merge
+  and does not complete in the product build (win_ctrl_levels,
+  win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8), and fails
+  the issue bound of the scheduler checker in the two-cluster build. A
+  job at k = 128 and C_LEVEL 8 behaves the same (win_ctrl_level8_k128).
+  Every failing case of this item runs as a known issue in both builds.
+  Levels 1 and 4 pass in both builds. An ABORT of the stuck job ends it,
+  and the next job matches the model in the product build
+  (abort_win_ctrl_level8); the two-cluster build stops earlier on the
+  issue bound. rows_one_nnz_k1 fails the issue
+  bound in the two-cluster build (window open 1,562 cycles against a
+  limit of 1,561) and passes in the product build. PART register writes during a job and PART_CTRL.YIELD
   are exercised by move_fp32_k511_ccap_regwrites_* and
   move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
   each write reaches first and the refinement cycles that YIELD removes
