@@ -204,7 +204,7 @@ registers.
    * - 0x04C
      - PART_BUDGET
      - RW
-     - 0x0200
+     - 0x2000
      - bits 15:0, refinement budget in cycles per window
    * - 0x050
      - PART_CAP

@@ -255,7 +255,7 @@ package dsk_pkg;
   localparam logic [15:0] PART_ALPHA_RST  = 16'h0100;
   localparam logic [15:0] PART_LCUT_RST   = 16'h0100;
   localparam logic [15:0] PART_LBAL_RST   = 16'h0004;
-  localparam logic [15:0] PART_BUDGET_RST = 16'd512;
+  localparam logic [15:0] PART_BUDGET_RST = 16'h2000;
   localparam logic [15:0] PART_CAP_RST    = 16'h0126;
   localparam logic [15:0] PART_MOVE_RST   = 16'h0400;
   localparam logic [3:0]  C_LEVEL_RST     = 4'd4;

@@ -695,7 +695,7 @@ CSR_RESET = [
     (CSR_PART_ALPHA, 0x0100, 0xFFFF),
     (CSR_PART_LCUT, 0x0100, 0xFFFF),
     (CSR_PART_LBAL, 0x0004, 0xFFFF),
-    (CSR_PART_BUDGET, 0x0200, 0xFFFF),
+    (CSR_PART_BUDGET, 0x2000, 0xFFFF),
     (CSR_PART_CAP, 0x0126, 0xFFFF),
     (CSR_PART_CTRL, 0, 0x1),
     (CSR_PART_MOVE_COST, 0x0400, 0xFFFF),
@@ -743,7 +743,7 @@ def case_csr(b):
     b.csr_rd(CSR_RING_LO, 0)
     b.csr_rd(CSR_RING_HI, 0)
     b.csr_rd(CSR_IRQ_ENABLE, 0, 0x3)
-    b.csr_rd(CSR_PART_BUDGET, 0x0200, 0xFFFF)
+    b.csr_rd(CSR_PART_BUDGET, 0x2000, 0xFFFF)
     b.line("end")
 
 
