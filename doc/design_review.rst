@@ -309,14 +309,17 @@ so.
        clusters, the light rows pile beside them (about 1.77 x mean), and
        the pattern flips each window.
      - Missed target
-     - Seed rows are the heaviest rows and take the clusters with the least
-       room. Built for rows that are not carried. A carried hot row keeps
-       its cluster in the seed, because moving it there ignored
-       PART_MOVE_COST and PART_BUDGET = 0, so the case stays open.
+     - Seed rows are the heaviest rows, carried rows included, and take
+       the clusters with the least room. A carried or directory-hit seed
+       row leaves its cluster for that target when the target has less
+       room left, stays within the work share with the row, and
+       2 x LAMBDA_B x D x D exceeds PART_MOVE_COST. The leftover pass
+       fills clusters below the work share first, so light rows no longer
+       go one to every cluster.
      - dsk_part unit windows hot_rows_0 to hot_rows_5, placed exactly as
        the testbench reference in ``make test-part``. Their balance is
-       judged in ``make test-part-uc3``: 0 of 6 within 1.15 x mean, worst
-       1.508 (known issue).
+       judged in ``make test-part-uc3``: 6 of 6 within 1.15 x mean, worst
+       1.117.
    * - DR-21
      - Window N closes at 1,024 nonzeros and N + 1 at 384. A deadline taken
        from N's own size holds the lanes until about 770 cycles after N + 1

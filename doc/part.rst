@@ -27,17 +27,19 @@ groups.
    * - build
      - prefix sums of row and key degrees, carried-row lookups, row load
        (section 5), top rows, clearing of the home table
-     - 2 per word of N rows, plus one per carried row and one per word
-       holding a carried row; keys and the home clear take one word per
-       cycle alongside
+     - 2 per word of N rows, plus, for a word holding carried rows, one
+       more than the largest number of its carried rows whose previous
+       rows share an assignment bank; keys and the home clear take one
+       word per cycle alongside
    * - scatter
      - records into row runs and key runs (section 3.3)
-     - one record word per cycle, plus one per bank conflict
+     - one record word per cycle while the lane queues have room, plus
+       the cycles that the queues take to drain
    * - seed
      - seed rows (section 6.1), then levels of one key pass and one row
        pass in seed mode (section 6.2)
-     - 4 per seed row placed and 1 per other entry of the top rows, then
-       PASS per pass
+     - 5 per seed row placed or moved, 3 per other seed row and 1 per
+       empty entry of the top rows, then PASS per pass
    * - leftover
      - every row still unplaced (section 7)
      - 2 per word of N rows, plus one per extra matching cycle and 1
@@ -179,9 +181,11 @@ When the window is taken, the row words and key words are read N per
 cycle. The prefix sums give rstart(r), the number of records of rows
 below r, and kstart(c), the same for keys. They are written into start
 tables banked by r mod N and c mod N. The carried rows of each row word
-are looked up one per cycle in the assignment table of the previous
-window (section 10), with prev(r) as the address. The row load of
-section 5 runs in the same pass.
+are looked up in the assignment table of the previous window (section
+10), with prev(r) as the address. The table is banked by row mod N, and
+in each cycle every bank serves the lowest-numbered carried row of the
+word whose prev(r) lies in it. The row load of section 5 runs in the
+same pass.
 
 3.3 Scatter
 -----------
@@ -189,11 +193,19 @@ section 5 runs in the same pass.
 The record words are read one per cycle. Record i with row r and key c
 is written to row-run position rstart(r) + rrank(i) as (r, c) and to
 key-run position kstart(c) + krank(i) as (c, r). The start tables are
-banked by vertex mod N and the runs by position mod N. In each cycle
-every bank serves the lowest-numbered lane that still waits for it, and
-a lane waiting for the same start entry as the served lane is served
-with it. The next record word is read when every lane of the current one
-has written both runs. Conflicts cost cycles and change nothing else.
+banked by vertex mod N and the runs by position mod N.
+
+Each lane of each scatter (row and key) has a queue of four records, and
+record l of a word enters the queue of lane l. A lane holds one record
+past its queue, which looks up its start entry, computes its position in
+the next cycle and is written to its run bank then or in a later cycle.
+In each cycle every start bank serves the lowest-numbered lane whose
+queue head waits for it, a lane whose head waits for the same start
+entry is served with it, and every run bank writes the lowest-numbered
+lane's waiting record ahead of the lowest-numbered lane's new one. A lane
+takes its next record when the one it holds is written. The next record
+word is read while every queue has room for it, so a conflict holds back
+only its own lane. Conflicts cost cycles and change nothing else.
 
 A row run thus holds the keys of each row in arrival order, rows in
 ascending id, and a key run holds the rows of each key in arrival order,
@@ -272,13 +284,29 @@ ascending.
 6.1 Seed rows
 -------------
 
-The seed rows are taken in the order of section 5. A seed row that the
-load placed marks its cluster as seeded. Any other seed row is placed on the
-cluster with the least room left (ROOM_j - U_j, lowest index on equal
-values) among the clusters that are not seeded and where the row fits,
-and marks that cluster seeded. When there is no such cluster the row
-stays unplaced. So the heaviest rows take the clusters that are shortest
-of room, and the clusters with room take the many light rows in the BFS.
+The seed rows are taken in the order of section 5, heaviest first. For
+each one the target is the cluster with the least room left
+(ROOM_j - U_j, lowest index on equal values) among the clusters that are
+not seeded and where the row fits. A row that the load placed counts as
+fitting on its own cluster p(r).
+
+* A row that the load did not place is placed on the target and marks it
+  seeded. When there is no target the row stays unplaced.
+* A row that the load placed (carried or a directory hit) leaves p(r) for
+  the target when the target has less room left than p(r) and
+  2 x LB x D(r) x D(r) > MC. The move subtracts D(r), one and
+  use(r, p(r)) from p(r) and adds D(r), one and one to the target, which
+  is marked seeded. Otherwise the row stays and marks p(r) seeded.
+
+So the heaviest rows take the clusters that are shortest of room, and the
+clusters with room take the many light rows in the BFS and the leftover
+pass. A carried heavy row left where the previous window put it would
+otherwise draw light rows beside it on a cluster with much room, and the
+imbalance would flip from window to window (DR-20). The term
+2 x LB x D x D is the balance weight of the row's own load, so a light
+seed row, for which it is below the move cost, is not moved. Each seed
+row takes three cycles to decide (the product is pipelined) and two more
+when it is placed or moved.
 
 6.2 Seed levels
 ---------------
@@ -311,11 +339,18 @@ The leftover pass takes the rows in groups of N consecutive ids and
 places every row still unplaced. In each cycle the unplaced rows of the
 current group, in row order, are matched with the eligible clusters in
 ascending order of L_j (lowest index on equal loads): the k-th row goes
-to the k-th cluster. The eligible clusters are those with U_j < ROOM_j,
-or, when no cluster has U_j < ROOM_j, those with n_j < c_rows_cap.
+to the k-th cluster. The eligible clusters are the first non-empty set
+of the three below.
+
+#. Clusters with U_j < ROOM_j and L_j < SHARE.
+#. Clusters with U_j < ROOM_j.
+#. Clusters with n_j < c_rows_cap.
+
 Rows left over when the eligible clusters run out wait for the next
 cycle, with the loads updated. The leftover rows are not carried, so
-each uses one unit of room.
+each uses one unit of room. The first set keeps light rows off the
+clusters that already hold their share, so that the clusters short of
+load fill first rather than every cluster taking one row per cycle.
 
 With C_LEVEL of 4 or less the room rule always holds, because the window
 holds at most N x c_rows_level rows and the previous window at most as
@@ -434,8 +469,10 @@ and the first pass of refinement is a key pass.
      - the last whole round moved no key and no row
      - refinement, at a round boundary
    * - deadline
-     - the cycles since the window was taken have reached TD (below),
-       and the window is not the last of its job
+     - E + 1 + PMAX > TD before a refinement pass, or E + 1 + 4 x PMAX
+       > TD before a seed level, where E is the number of cycles since
+       the window was taken, PMAX = G + 11 and TD is given below, and
+       the window is not the last of its job
      - seed levels after the first, refinement passes after the first
        round
    * - hand-over
@@ -454,8 +491,11 @@ window accepted on o_out in the job, less the valid products issued to c
 
 where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
 output sweeps and the schedule stage, and TD is 0 when the difference is
-negative. The floor of the deadline is the first seed level and the
-first refinement round, which always run (subject to the budget). The
+negative. A refinement pass thus starts only when it can end by TD, and
+a seed level only when it and the first refinement round can. E is
+taken from a register one cycle old, which the 1 accounts for. The
+floor of the deadline is the first seed level and the first refinement
+round, which always run (subject to the budget). The
 last window of a job (i_win.last) ignores the deadline and the hand-over and refines
 until no gain or PART_BUDGET. A stop at a pass boundary leaves the
 placements of the passes run so far as they are.
@@ -551,7 +591,8 @@ The arrays are listed below with their size at N = 8 and WINDOW_NNZ =
 bits in flops and builds larger ones from fakeregfile tiles. A start
 table bank holds 2,816 bits, so the sixteen banks (45,056 bits) are
 flops. They cannot share tiles, because each bank takes its own random
-read in every scatter cycle.
+read in every scatter cycle. An assignment bank holds 1,536 bits and is
+flops for the same reason in the build.
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +617,10 @@ read in every scatter cycle.
    * - row runs, key runs, N banks each
      - 2 x 8 x 256 x 22 = 90,112
      - N consecutive reads per cycle in every pass
+   * - scatter lane queues (flops)
+     - 2 x 8 x 4 x 33 = 2,112
+     - r or c, rank and neighbour of four records per lane, so that a
+       bank conflict stalls one lane rather than the record word
    * - placement replicas
      - 8 x 256 x 8 x 9 = 147,456
      - one random read per lane per cycle in a key pass; p(r), a(r) and
@@ -583,9 +628,10 @@ read in every scatter cycle.
    * - home replicas
      - 8 x 256 x 8 x 4 = 65,536
      - one random read per lane per cycle in a row pass
-   * - assignment table, 2 buffers
-     - 2 x 256 x 8 x 3 = 12,288
-     - p(r) of the previous window for carried rows
+   * - assignment table, 2 buffers, N banks (flops)
+     - 8 x 2 x 256 x 3 = 12,288
+     - p(r) of the previous window for carried rows, one random read
+       per bank per cycle in the build
    * - row lists, leaving lists
      - 2 x 2 x 8 x 512 x 11 = 180,224
      - read by dsk_sched while the next window is partitioned

@@ -169,6 +169,19 @@ module dsk_part
     end
   end
 
+  // A refinement pass starts only if it can end by the deadline, and a seed
+  // level only if it and the first refinement round can. The test is
+  // registered, so it counts the cycle that it lags by.
+  logic [TIME_W-1:0] pass_max_r;
+  logic              near_deadline_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W+1:0] span;
+    pass_max_r <= TIME_W'((32'(win_r.nnz) + N - 1) >> NB) + TIME_W'(11);
+    span = (phase_r == PH_SEED_ROW) ? ((TIME_W + 2)'(pass_max_r) << 2) : (TIME_W + 2)'(pass_max_r);
+    near_deadline_r <= ((TIME_W + 2)'(elapsed_r) + span + 1'b1) > (TIME_W + 2)'(deadline_r);
+  end
+
   always_ff @(posedge i_clk) begin
     if (win_take) begin
       elapsed_r <= '0;
@@ -187,6 +200,9 @@ module dsk_part
   logic [    N-1:0][ROOM_W-1:0] build_used_add;
   logic [    N-1:0][LOAD_W-1:0] seed_load_add;
   logic [    N-1:0][ROOM_W-1:0] seed_rows_add;
+  logic [    N-1:0][LOAD_W-1:0] seed_load_sub;
+  logic [    N-1:0][ROOM_W-1:0] seed_rows_sub;
+  logic [    N-1:0][ROOM_W-1:0] seed_used_sub;
   logic [    N-1:0][LOAD_W-1:0] pass_load_add;
   logic [    N-1:0][LOAD_W-1:0] pass_load_sub;
   logic [    N-1:0][ROOM_W-1:0] pass_rows_add;
@@ -206,12 +222,12 @@ module dsk_part
     end else begin
       for (int c = 0; c < int'(N); c++) begin
         load_r[c] <= load_r[c] + build_load_add[c] + seed_load_add[c] + pass_load_add[c]
-                     + left_load_add[c] - pass_load_sub[c];
+                     + left_load_add[c] - pass_load_sub[c] - seed_load_sub[c];
         rows_r[c] <= rows_r[c] + build_rows_add[c] + seed_rows_add[c] + pass_rows_add[c]
-                     + left_rows_add[c] - pass_rows_sub[c];
+                     + left_rows_add[c] - pass_rows_sub[c] - seed_rows_sub[c];
         used_r[c] <= used_r[c] + build_used_add[c] + seed_rows_add[c] + pass_used_add[c]
                      + left_rows_add[c]
-                     - pass_used_sub[c];
+                     - pass_used_sub[c] - seed_used_sub[c];
       end
     end
     placed = '0;
@@ -252,8 +268,8 @@ module dsk_part
   logic                                       out_row_rd_en;
   logic            [WADDR_W-1:0]              out_row_rd_addr;
 
-  logic                                       asg_rd_en;
-  logic            [   ID_W-1:0]              asg_rd_row;
+  logic            [      N-1:0]              asg_rd_en;
+  logic            [      N-1:0][WADDR_W-1:0] asg_rd_addr;
   logic            [      N-1:0][   CL_W-1:0] asg_rd_data;
 
   logic                                       build_place_we;
@@ -365,7 +381,7 @@ module dsk_part
       .o_rec_rd_addr    (fill_rec_rd_addr),
       .i_rec_rd_data    (fill_rec_rd_data),
       .o_asg_rd_en      (asg_rd_en),
-      .o_asg_rd_row     (asg_rd_row),
+      .o_asg_rd_addr    (asg_rd_addr),
       .i_asg_rd_data    (asg_rd_data),
       .o_place_we       (build_place_we),
       .o_place_waddr    (build_place_waddr),
@@ -451,6 +467,7 @@ module dsk_part
       .i_nrows       (win_r.nrows),
       .i_buf         (win_r.buf_sel),
       .i_rows_cap    (rows_cap_r),
+      .i_share       (share_r),
       .i_room        (room_r),
       .i_load        (load_r),
       .i_used        (used_r),
@@ -467,7 +484,7 @@ module dsk_part
       .o_row_rd_addr (out_row_rd_addr),
       .i_row_rd_data (fill_row_rd_data),
       .i_asg_rd_en   (asg_rd_en),
-      .i_asg_rd_row  (asg_rd_row),
+      .i_asg_rd_addr (asg_rd_addr),
       .o_asg_rd_data (asg_rd_data),
       .o_listed      (out_listed),
       .o_kept        (out_kept),
@@ -546,63 +563,120 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Seed rows: the heaviest rows on the clusters shortest of room
   // ---------------------------------------------------------------------------
-  logic          [  CLI_W:0] seed_k_r;
-  logic          [      1:0] seed_step_r;
-  logic          [    N-1:0] seeded_r;
-  logic          [CLI_W-1:0] seed_cluster_r;
-  logic                      seed_found;
-  logic          [CLI_W-1:0] seed_choice;
-  dsk_part_top_t             seed_row;
-  logic                      seed_rows_done;
+  typedef enum logic [2:0] {
+    SEED_LOOK   = 3'd0,
+    SEED_SQUARE = 3'd1,
+    SEED_DECIDE = 3'd2,
+    SEED_READ   = 3'd3,
+    SEED_WRITE  = 3'd4
+  } seed_step_e;
+
+  localparam int unsigned SEED_BAL_W = 2 * CNT_W + 17;
+
+  logic          [       CLI_W:0] seed_k_r;
+  seed_step_e                     seed_step_r;
+  logic          [         N-1:0] seeded_r;
+  logic          [     CLI_W-1:0] seed_cluster_r;
+  logic                           seed_move_r;
+  logic          [     CLI_W-1:0] seed_source_r;
+  logic                           seed_found;
+  logic          [     CLI_W-1:0] seed_choice;
+  logic                           seed_leave;
+  logic                           seed_found_r;
+  logic          [     CLI_W-1:0] seed_choice_r;
+  logic                           seed_fewer_r;
+  logic                           seed_fewer;
+  logic          [      LOAD_W:0] seed_target_load;
+  dsk_part_top_t                  seed_row;
+  logic                           seed_rows_done;
+  logic          [   2*CNT_W-1:0] seed_square_r;
+  logic          [SEED_BAL_W-1:0] seed_bal_r;
 
   assign seed_row = top[seed_k_r[CLI_W-1:0]];
 
+  // 2 x LB x D x D, two cycles behind the row on the seed pointer
+  always_ff @(posedge i_clk) begin
+    seed_square_r <= (2 * CNT_W)'(seed_row.degree) * (2 * CNT_W)'(seed_row.degree);
+    seed_bal_r    <= SEED_BAL_W'({seed_square_r, 1'b0}) * SEED_BAL_W'(lambda_r);
+  end
+
+  // A row placed by the load counts as fitting on its own cluster.
   always_comb begin
     logic [ROOM_W:0] best_left;
+    logic [ROOM_W:0] own_left;
     seed_found  = 1'b0;
     seed_choice = '0;
     best_left   = '0;
     for (int c = 0; c < int'(N); c++) begin
       logic [ROOM_W:0] left;
+      logic            own;
       left = (ROOM_W + 1)'(room_r[c]) - (ROOM_W + 1)'(used_r[c]);
-      if (!seeded_r[c] && ((32'(used_r[c]) + 1) <= 32'(room_r[c]))
+      own  = seed_row.carried && (CLI_W'(seed_row.aff) == CLI_W'(c));
+      if (!seeded_r[c] && (own || ((32'(used_r[c]) + 1) <= 32'(room_r[c])))
           && (!seed_found || (left < best_left))) begin
         seed_found  = 1'b1;
         seed_choice = CLI_W'(c);
         best_left   = left;
       end
     end
+    own_left = (ROOM_W + 1)'(room_r[CLI_W'(seed_row.aff)])
+               - (ROOM_W + 1)'(used_r[CLI_W'(seed_row.aff)]);
+    seed_fewer = best_left < own_left;
   end
 
-  assign seed_rows_done   = (32'(seed_k_r) >= N);
-  assign seed_place_re    = (phase_r == PH_SEED_ROWS) && (seed_step_r == 2'd1);
+  // The target is taken one cycle before the decision, from the same state.
+  assign seed_target_load = (LOAD_W + 1)'(load_r[seed_choice_r]) + (LOAD_W + 1)'(seed_row.degree);
+  assign seed_leave = seed_found_r && (seed_choice_r != CLI_W'(seed_row.aff)) && seed_fewer_r
+                      && (32'(seed_target_load) <= 32'(share_r))
+                      && (seed_bal_r > SEED_BAL_W'(move_cost_r));
+
+  assign seed_rows_done = (32'(seed_k_r) >= N);
+  assign seed_place_re = (phase_r == PH_SEED_ROWS) && (seed_step_r == SEED_READ);
   assign seed_place_raddr = WADDR_W'(seed_row.row >> NB);
 
   always_ff @(posedge i_clk) begin
     seed_load_add   <= '0;
     seed_rows_add   <= '0;
+    seed_load_sub   <= '0;
+    seed_rows_sub   <= '0;
+    seed_used_sub   <= '0;
     seed_place_we_r <= 1'b0;
     if (phase_r != PH_SEED_ROWS || enter_r) begin
       seed_k_r    <= '0;
-      seed_step_r <= '0;
+      seed_step_r <= SEED_LOOK;
       seeded_r    <= '0;
     end else if (!seed_rows_done) begin
       unique case (seed_step_r)
-        2'd0: begin
+        SEED_LOOK: begin
           if (!seed_row.valid) begin
             seed_k_r <= seed_k_r + 1'b1;
-          end else if (seed_row.carried) begin
-            seeded_r[CLI_W'(seed_row.aff)] <= 1'b1;
-            seed_k_r <= seed_k_r + 1'b1;
-          end else if (seed_found) begin
-            seed_cluster_r <= seed_choice;
-            seed_step_r    <= 2'd1;
           end else begin
-            seed_k_r <= seed_k_r + 1'b1;
+            seed_step_r <= SEED_SQUARE;
           end
         end
-        2'd1: seed_step_r <= 2'd2;
-        2'd2: begin
+        SEED_SQUARE: begin
+          seed_found_r  <= seed_found;
+          seed_choice_r <= seed_choice;
+          seed_fewer_r  <= seed_fewer;
+          seed_step_r   <= SEED_DECIDE;
+        end
+        SEED_DECIDE: begin
+          if (seed_row.carried && !seed_leave) begin
+            seeded_r[CLI_W'(seed_row.aff)] <= 1'b1;
+            seed_k_r                       <= seed_k_r + 1'b1;
+            seed_step_r                    <= SEED_LOOK;
+          end else if (seed_found_r) begin
+            seed_cluster_r <= seed_choice_r;
+            seed_move_r    <= seed_row.carried;
+            seed_source_r  <= CLI_W'(seed_row.aff);
+            seed_step_r    <= SEED_READ;
+          end else begin
+            seed_k_r    <= seed_k_r + 1'b1;
+            seed_step_r <= SEED_LOOK;
+          end
+        end
+        SEED_READ: seed_step_r <= SEED_WRITE;
+        default: begin
           seed_place_we_r                               <= 1'b1;
           seed_place_waddr_r                            <= WADDR_W'(seed_row.row >> NB);
           seed_place_wdata_r                            <= place_rdata[0];
@@ -610,12 +684,15 @@ module dsk_part
           seed_place_wdata_r[NB'(seed_row.row)].cluster <= CL_W'(seed_cluster_r);
           seed_load_add[seed_cluster_r]                 <= seed_row.degree;
           seed_rows_add[seed_cluster_r]                 <= ROOM_W'(1);
-          seeded_r[seed_cluster_r]                      <= 1'b1;
-          seed_step_r                                   <= 2'd3;
-        end
-        default: begin
-          seed_step_r <= 2'd0;
-          seed_k_r    <= seed_k_r + 1'b1;
+          if (seed_move_r) begin
+            seed_load_sub[seed_source_r] <= seed_row.degree;
+            seed_rows_sub[seed_source_r] <= ROOM_W'(1);
+            seed_used_sub[seed_source_r] <= place_rdata[0][NB'(seed_row.row)].carried
+                                            ? '0 : ROOM_W'(1);
+          end
+          seeded_r[seed_cluster_r] <= 1'b1;
+          seed_k_r                 <= seed_k_r + 1'b1;
+          seed_step_r              <= SEED_LOOK;
         end
       endcase
     end
@@ -640,7 +717,7 @@ module dsk_part
   always_comb begin
     late_stop = 1'b0;
     late_code = STOP_NONE;
-    if (!win_r.last && (elapsed_r >= deadline_r)) begin
+    if (!win_r.last && near_deadline_r) begin
       late_stop = 1'b1;
       late_code = STOP_DEADLINE;
     end else if (!win_r.last && i_win_valid) begin

@@ -38,9 +38,9 @@ module dsk_part_build
     input  dsk_part_rec_t [N_CLUSTERS-1:0]            i_rec_rd_data,
 
     // assignment table of the previous window
-    output logic                            o_asg_rd_en,
-    output logic [      ID_W-1:0]           o_asg_rd_row,
-    input  logic [N_CLUSTERS-1:0][CL_W-1:0] i_asg_rd_data,
+    output logic [N_CLUSTERS-1:0]              o_asg_rd_en,
+    output logic [N_CLUSTERS-1:0][WADDR_W-1:0] o_asg_rd_addr,
+    input  logic [N_CLUSTERS-1:0][   CL_W-1:0] i_asg_rd_data,
 
     // row load
     output logic                                         o_place_we,
@@ -134,38 +134,42 @@ module dsk_part_build
   dsk_part_row_t [      N-1:0]           hold_row_r;
   logic          [      N-1:0]           hold_in_r;
   logic          [      N-1:0]           hold_todo_r;
-  logic                                  look_out_r;
-  logic          [     NB-1:0]           look_slot_r;
-  logic          [     NB-1:0]           look_sub_r;
+  logic          [      N-1:0]           look_out_r;
+  logic          [      N-1:0]           look_grant;
   logic          [      N-1:0][CL_W-1:0] hold_aff_r;
   logic                                  hold_done;
-  logic          [     NB-1:0]           look_slot;
   logic          [  CNT_W-1:0]           row_base_r;
 
-  assign hold_done = hold_valid_r && (hold_todo_r == '0) && !look_out_r;
+  assign hold_done = hold_valid_r && (hold_todo_r == '0) && (look_out_r == '0);
   assign o_row_rd_en = row_active_r && (row_issue_r < words_of(
       i_nrows
   )) && !row_data_r && (!hold_valid_r || hold_done);
   assign o_row_rd_addr = WADDR_W'(row_issue_r);
 
+  // Carried-row lookups: the assignment table is banked by row mod N, and
+  // each bank serves the lowest-numbered waiting slot of the word.
   always_comb begin
-    look_slot = '0;
-    for (int s = int'(N) - 1; s >= 0; s--) begin
-      if (hold_todo_r[s]) begin
-        look_slot = NB'(s);
+    o_asg_rd_en   = '0;
+    o_asg_rd_addr = '0;
+    look_grant    = '0;
+    for (int b = 0; b < int'(N); b++) begin
+      for (int s = 0; s < int'(N); s++) begin
+        if (!o_asg_rd_en[b] && hold_valid_r && hold_todo_r[s]
+            && (NB'(hold_row_r[s].prev_row) == NB'(b))) begin
+          o_asg_rd_en[b]   = 1'b1;
+          o_asg_rd_addr[b] = WADDR_W'(hold_row_r[s].prev_row >> NB);
+          look_grant[s]    = 1'b1;
+        end
       end
     end
   end
-
-  assign o_asg_rd_en  = hold_valid_r && (hold_todo_r != '0);
-  assign o_asg_rd_row = hold_row_r[look_slot].prev_row;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       row_active_r <= 1'b0;
       row_data_r   <= 1'b0;
       hold_valid_r <= 1'b0;
-      look_out_r   <= 1'b0;
+      look_out_r   <= '0;
     end else begin
       if (i_build_start) begin
         row_active_r <= 1'b1;
@@ -178,7 +182,7 @@ module dsk_part_build
       end else if (hold_done) begin
         hold_valid_r <= 1'b0;
       end
-      look_out_r <= o_asg_rd_en;
+      look_out_r <= look_grant;
     end
   end
 
@@ -198,15 +202,13 @@ module dsk_part_build
         hold_todo_r[s] <= ((32'(hold_word_r) * N + s) < 32'(i_nrows)) && i_has_prev
                           && i_row_rd_data[s].carry;
       end
-    end else if (o_asg_rd_en) begin
-      hold_todo_r[look_slot] <= 1'b0;
+    end else begin
+      hold_todo_r <= hold_todo_r & ~look_grant;
     end
-    if (o_asg_rd_en) begin
-      look_slot_r <= look_slot;
-      look_sub_r  <= NB'(o_asg_rd_row);
-    end
-    if (look_out_r) begin
-      hold_aff_r[look_slot_r] <= i_asg_rd_data[look_sub_r];
+    for (int s = 0; s < int'(N); s++) begin
+      if (look_out_r[s]) begin
+        hold_aff_r[s] <= i_asg_rd_data[NB'(hold_row_r[s].prev_row)];
+      end
     end
   end
 
@@ -244,7 +246,7 @@ module dsk_part_build
           wanted = wanted + 1'b1;
         end
       end
-      hit = hit && (32'(wanted) <= 32'(i_room[CLI_W'(hold_row_r[s].cluster)]));
+      hit                     = hit && (32'(wanted) <= 32'(i_room[CLI_W'(hold_row_r[s].cluster)]));
       place_word[s].carried   = carried;
       place_word[s].placed    = carried || hit;
       place_word[s].cluster   = carried ? hold_aff_r[s] : (hit ? hold_row_r[s].cluster : '0);

@@ -25,6 +25,7 @@ module dsk_part_out
     input  logic [ CNT_W-1:0] i_nrows,
     input  logic              i_buf,
     input  logic [ROOM_W-1:0] i_rows_cap,
+    input  logic [ CNT_W-1:0] i_share,
 
     // cluster state and the leftover placements
     input  logic [N_CLUSTERS-1:0][ROOM_W-1:0] i_room,
@@ -46,9 +47,9 @@ module dsk_part_out
     input  dsk_part_row_t   [N_CLUSTERS-1:0] i_row_rd_data,
 
     // assignment table
-    input  logic                            i_asg_rd_en,
-    input  logic [      ID_W-1:0]           i_asg_rd_row,
-    output logic [N_CLUSTERS-1:0][CL_W-1:0] o_asg_rd_data,
+    input  logic [N_CLUSTERS-1:0]              i_asg_rd_en,
+    input  logic [N_CLUSTERS-1:0][WADDR_W-1:0] i_asg_rd_addr,
+    output logic [N_CLUSTERS-1:0][   CL_W-1:0] o_asg_rd_data,
 
     // list lengths and the per-cluster list ports
     output logic         [N_CLUSTERS-1:0][ROOM_W-1:0] o_listed,
@@ -116,16 +117,25 @@ module dsk_part_out
   logic [  N-1:0]            left_take;
   logic [  N-1:0][CLI_W-1:0] left_target;
 
+  // Clusters below the work share come first, so that light rows fill the
+  // clusters that lack load rather than one row to every cluster.
   always_comb begin
-    logic any_room;
+    logic [  N-1:0] room_ok;
+    logic [  N-1:0] under;
     logic [CLI_W:0] order;
-    any_room = 1'b0;
     for (int j = 0; j < int'(N); j++) begin
-      any_room = any_room || (i_used[j] < i_room[j]);
+      room_ok[j] = i_used[j] < i_room[j];
+      under[j]   = room_ok[j] && (i_load[j] < LOAD_W'(i_share));
     end
     eligible_count = '0;
     for (int j = 0; j < int'(N); j++) begin
-      eligible[j] = any_room ? (i_used[j] < i_room[j]) : (i_rows[j] < i_rows_cap);
+      if (under != '0) begin
+        eligible[j] = under[j];
+      end else if (room_ok != '0) begin
+        eligible[j] = room_ok[j];
+      end else begin
+        eligible[j] = i_rows[j] < i_rows_cap;
+      end
       eligible_count = eligible_count + (CLI_W + 1)'(eligible[j]);
     end
     for (int j = 0; j < int'(N); j++) begin
@@ -368,18 +378,22 @@ module dsk_part_out
     end
   end
 
-  dsk_ram_1r1w #(
-      .WIDTH(N * CL_W),
-      .DEPTH(2 * WORDS)
-  ) u_assign (
-      .i_clk  (i_clk),
-      .i_re   (i_asg_rd_en),
-      .i_raddr({!i_buf, WADDR_W'(i_asg_rd_row >> NB)}),
-      .o_rdata(o_asg_rd_data),
-      .i_we   (word_done && (mode_r == M_KEPT)),
-      .i_waddr({i_buf, WADDR_W'(word_r)}),
-      .i_wdata(asg_wdata)
-  );
+  // One bank per row position, so that the build looks up N carried rows
+  // of a word in one cycle when their previous rows lie in distinct banks.
+  for (genvar b = 0; b < int'(N); b++) begin : g_assign
+    dsk_ram_1r1w #(
+        .WIDTH(CL_W),
+        .DEPTH(2 * WORDS)
+    ) u_assign (
+        .i_clk  (i_clk),
+        .i_re   (i_asg_rd_en[b]),
+        .i_raddr({!i_buf, i_asg_rd_addr[b]}),
+        .o_rdata(o_asg_rd_data[b]),
+        .i_we   (word_done && (mode_r == M_KEPT)),
+        .i_waddr({i_buf, WADDR_W'(word_r)}),
+        .i_wdata(asg_wdata[b])
+    );
+  end
 
   // ---------------------------------------------------------------------------
   // Lists, one row list and one leaving list per cluster

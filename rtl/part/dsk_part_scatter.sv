@@ -38,24 +38,68 @@ module dsk_part_scatter
 
   localparam int unsigned N = N_CLUSTERS;
 
+  // A record waits in its lane queue, so a conflict holds back only its own
+  // lane and a new record word is taken while older records still wait.
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned QCNT_W = QPTR_W + 1;
+
   // ---------------------------------------------------------------------------
-  // Lookup requests: the new word, or what is left of the last one
+  // Lane queues
   // ---------------------------------------------------------------------------
-  logic [N-1:0]           look_pend_r;
-  logic [N-1:0][ID_W-1:0] look_vertex_r;
-  logic [N-1:0][ID_W-1:0] look_rank_r;
-  logic [N-1:0][ID_W-1:0] look_other_r;
-  logic [N-1:0]           req_valid;
-  logic [N-1:0][ID_W-1:0] req_vertex;
-  logic [N-1:0][ID_W-1:0] req_rank;
-  logic [N-1:0][ID_W-1:0] req_other;
+  logic [N-1:0][QUEUE_DEPTH-1:0][ID_W-1:0] queue_vertex_r;
+  logic [N-1:0][QUEUE_DEPTH-1:0][ID_W-1:0] queue_rank_r;
+  logic [N-1:0][QUEUE_DEPTH-1:0][ID_W-1:0] queue_other_r;
+  logic [N-1:0][     QPTR_W-1:0]           queue_head_r;
+  logic [N-1:0][     QPTR_W-1:0]           queue_tail_r;
+  logic [N-1:0][     QCNT_W-1:0]           queue_count_r;
+  logic [N-1:0]                            push;
+  logic [N-1:0]                            lane_free;
+  logic [N-1:0]                            req_valid;
+  logic [N-1:0][       ID_W-1:0]           req_vertex;
+  logic [N-1:0][       ID_W-1:0]           req_rank;
+  logic [N-1:0][       ID_W-1:0]           req_other;
+  logic [N-1:0]                            look_grant;
 
   always_comb begin
+    o_take_next = 1'b1;
     for (int l = 0; l < int'(N); l++) begin
-      req_valid[l]  = i_valid ? i_lane_valid[l] : look_pend_r[l];
-      req_vertex[l] = i_valid ? i_vertex[l] : look_vertex_r[l];
-      req_rank[l]   = i_valid ? i_rank[l] : look_rank_r[l];
-      req_other[l]  = i_valid ? i_other[l] : look_other_r[l];
+      push[l]       = i_valid && i_lane_valid[l];
+      req_valid[l]  = (queue_count_r[l] != '0) && lane_free[l];
+      req_vertex[l] = queue_vertex_r[l][queue_head_r[l]];
+      req_rank[l]   = queue_rank_r[l][queue_head_r[l]];
+      req_other[l]  = queue_other_r[l][queue_head_r[l]];
+      if ((32'(queue_count_r[l]) + 32'(push[l])) >= QUEUE_DEPTH) begin
+        o_take_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      queue_head_r  <= '0;
+      queue_tail_r  <= '0;
+      queue_count_r <= '0;
+    end else begin
+      for (int l = 0; l < int'(N); l++) begin
+        if (push[l]) begin
+          queue_tail_r[l] <= queue_tail_r[l] + 1'b1;
+        end
+        if (look_grant[l]) begin
+          queue_head_r[l] <= queue_head_r[l] + 1'b1;
+        end
+        queue_count_r[l] <= queue_count_r[l] + QCNT_W'(push[l]) - QCNT_W'(look_grant[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int l = 0; l < int'(N); l++) begin
+      if (push[l]) begin
+        queue_vertex_r[l][queue_tail_r[l]] <= i_vertex[l];
+        queue_rank_r[l][queue_tail_r[l]]   <= i_rank[l];
+        queue_other_r[l][queue_tail_r[l]]  <= i_other[l];
+      end
     end
   end
 
@@ -76,11 +120,22 @@ module dsk_part_scatter
   logic          [N-1:0]              run_we;
   logic          [N-1:0][WADDR_W-1:0] run_waddr;
   dsk_part_run_t [N-1:0]              run_wdata;
-  logic                               write_fail;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
       flight_pos[l] = start_rdata[NB'(flight_vertex_r[l])] + flight_rank_r[l];
+    end
+  end
+
+  // Lane priority rotates every cycle. With a fixed order the last lane
+  // would lose most conflicts, and every record word waits for its queue.
+  logic [NB-1:0] first_lane_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      first_lane_r <= '0;
+    end else begin
+      first_lane_r <= first_lane_r + 1'b1;
     end
   end
 
@@ -91,7 +146,9 @@ module dsk_part_scatter
     run_waddr    = '0;
     run_wdata    = '0;
     for (int b = 0; b < int'(N); b++) begin
-      for (int l = 0; l < int'(N); l++) begin
+      for (int k = 0; k < int'(N); k++) begin
+        logic [NB-1:0] l;
+        l = NB'(k) + first_lane_r;
         if (!run_we[b] && wr_pend_r[l] && (NB'(wr_pos_r[l]) == NB'(b))) begin
           run_we[b]       = 1'b1;
           run_waddr[b]    = WADDR_W'(wr_pos_r[l] >> NB);
@@ -99,7 +156,9 @@ module dsk_part_scatter
           wr_grant_old[l] = 1'b1;
         end
       end
-      for (int l = 0; l < int'(N); l++) begin
+      for (int k = 0; k < int'(N); k++) begin
+        logic [NB-1:0] l;
+        l = NB'(k) + first_lane_r;
         if (!run_we[b] && flight_r[l] && (NB'(flight_pos[l]) == NB'(b))) begin
           run_we[b]           = 1'b1;
           run_waddr[b]        = WADDR_W'(flight_pos[l] >> NB);
@@ -111,14 +170,17 @@ module dsk_part_scatter
     end
   end
 
-  // A lane never holds a pending write and a lookup in flight at once,
-  // because no lookup is granted while any write waits or fails.
-  assign write_fail = |(flight_r & ~wr_grant_new) || |(wr_pend_r & ~wr_grant_old);
+  // A lane holds one record past its queue, in flight or waiting to
+  // write, so it looks up again only when that record is written now.
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      lane_free[l] = flight_r[l] ? wr_grant_new[l] : (!wr_pend_r[l] || wr_grant_old[l]);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Lookup grants, one start entry per bank, shared by equal vertices
   // ---------------------------------------------------------------------------
-  logic [N-1:0]              look_grant;
   logic [N-1:0]              start_re;
   logic [N-1:0][WADDR_W-1:0] start_raddr;
 
@@ -126,43 +188,37 @@ module dsk_part_scatter
     look_grant  = '0;
     start_re    = '0;
     start_raddr = '0;
-    if (!write_fail) begin
-      for (int b = 0; b < int'(N); b++) begin
-        for (int l = 0; l < int'(N); l++) begin
-          if (!start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))) begin
-            start_re[b]    = 1'b1;
-            start_raddr[b] = WADDR_W'(req_vertex[l] >> NB);
-          end
+    for (int b = 0; b < int'(N); b++) begin
+      for (int k = 0; k < int'(N); k++) begin
+        logic [NB-1:0] l;
+        l = NB'(k) + first_lane_r;
+        if (!start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))) begin
+          start_re[b]    = 1'b1;
+          start_raddr[b] = WADDR_W'(req_vertex[l] >> NB);
         end
-        for (int l = 0; l < int'(N); l++) begin
-          if (start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))
-              && (WADDR_W'(req_vertex[l] >> NB) == start_raddr[b])) begin
-            look_grant[l] = 1'b1;
-          end
+      end
+      for (int l = 0; l < int'(N); l++) begin
+        if (start_re[b] && req_valid[l] && (NB'(req_vertex[l]) == NB'(b))
+            && (WADDR_W'(req_vertex[l] >> NB) == start_raddr[b])) begin
+          look_grant[l] = 1'b1;
         end
       end
     end
   end
 
-  assign o_take_next = (req_valid & ~look_grant) == '0;
-  assign o_idle      = (look_pend_r == '0) && (flight_r == '0) && (wr_pend_r == '0);
+  assign o_idle = (queue_count_r == '0) && (flight_r == '0) && (wr_pend_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      look_pend_r <= '0;
-      flight_r    <= '0;
-      wr_pend_r   <= '0;
+      flight_r  <= '0;
+      wr_pend_r <= '0;
     end else begin
-      look_pend_r <= req_valid & ~look_grant;
-      flight_r    <= look_grant;
-      wr_pend_r   <= (wr_pend_r & ~wr_grant_old) | (flight_r & ~wr_grant_new);
+      flight_r  <= look_grant;
+      wr_pend_r <= (wr_pend_r & ~wr_grant_old) | (flight_r & ~wr_grant_new);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    look_vertex_r   <= req_vertex;
-    look_rank_r     <= req_rank;
-    look_other_r    <= req_other;
     flight_vertex_r <= req_vertex;
     flight_rank_r   <= req_rank;
     flight_other_r  <= req_other;
@@ -210,14 +266,19 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_word_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_valid |-> (look_pend_r == '0));
   a_lane_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (flight_r & wr_pend_r) == '0);
-  a_pos_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (flight_r != '0) |-> (32'(flight_pos[0]) < WINDOW_NNZ || !flight_r[0]));
+  for (genvar l = 0; l < int'(N); l++) begin : g_lane_assert
+    a_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      push[l] |-> (32'(queue_count_r[l]) < QUEUE_DEPTH));
+    a_queue_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      queue_count_r[l] <= QCNT_W'(QUEUE_DEPTH));
+    a_pos_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      flight_r[l] |-> (32'(flight_pos[l]) < WINDOW_NNZ));
+  end
 `endif
 
 endmodule

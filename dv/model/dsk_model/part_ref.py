@@ -124,21 +124,37 @@ class Passes:
         self.top = order[:self.seeds]
 
     def seed_rows(self):
-        """A seed row that the load placed marks its cluster seeded; any
-        other takes the unseeded cluster with the least room left where it
-        fits."""
+        """Heaviest rows first, each on the unseeded cluster with the least
+        room left where it fits. A row that the load placed leaves its
+        cluster for that target only when the target has less room left,
+        stays within SHARE with the row, and 2 x LB x D x D exceeds
+        PART_MOVE_COST; otherwise it stays and marks its own cluster
+        seeded."""
         seeded = [False] * self.n
         for r in self.top:
-            if self.place[r] is not None:
-                seeded[self.place[r]] = True
-                continue
+            a = self.place[r]
             best = None
             for j in range(self.n):
-                if seeded[j] or self.used[j] + self.use(r, j) > self.room[j]:
+                if seeded[j]:
+                    continue
+                if j != a and self.used[j] + self.use(r, j) > self.room[j]:
                     continue
                 left = self.room[j] - self.used[j]
                 if best is None or left < best[0]:
                     best = (left, j)
+            if a is not None:
+                d = self.degree[r]
+                move = (best is not None and best[1] != a
+                        and best[0] < self.room[a] - self.used[a]
+                        and self.load[best[1]] + d <= self.share
+                        and 2 * self.lb * d * d > self.mc)
+                if move:
+                    self.take(r)
+                    self.put(r, best[1])
+                    seeded[best[1]] = True
+                else:
+                    seeded[a] = True
+                continue
             if best is not None:
                 self.put(r, best[1])
                 seeded[best[1]] = True
@@ -265,7 +281,10 @@ class Passes:
             waiting = [r for r in range(base, min(base + self.n, self.rows))
                        if self.place[r] is None]
             while waiting:
-                eligible = [j for j in range(self.n) if self.used[j] < self.room[j]]
+                eligible = [j for j in range(self.n)
+                            if self.used[j] < self.room[j] and self.load[j] < self.share]
+                if not eligible:
+                    eligible = [j for j in range(self.n) if self.used[j] < self.room[j]]
                 if not eligible:
                     eligible = [j for j in range(self.n) if self.count[j] < self.c_rows_cap]
                 if not eligible:

@@ -51,6 +51,7 @@ UC3_CI_WINDOWS = 2
 BALANCE_LIMIT = 1.15
 EVENTS = ("none", "yield", "stop", "reset")
 PASS_LIMIT = 400
+BUDGET_RESET = 0x2000
 NONE = -1
 
 
@@ -129,7 +130,7 @@ class Script:
         return job
 
     def regs(self, regs=pm.RESET_REGS, yield_en=0, budget=None):
-        budget = 512 if budget is None else budget
+        budget = BUDGET_RESET if budget is None else budget
         self.lines.append("regs %d %d %d %d %d %d %d" % (
             regs.alpha, regs.lambda_cut, regs.lambda_bal, budget, regs.cap, yield_en,
             regs.move_cost))
@@ -859,7 +860,7 @@ def compare_references(count, nnz):
     within the reset PART_BUDGET, without a deadline."""
     n, w = 8, 2048
     job = job_of(K_UC3)
-    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=512, cap=0x126,
+    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
                 yield_en=0, move_cost=0x400)
     print("%-6s %7s %6s %6s %6s %7s %7s %7s %6s" % (
         "tensor", "ref", "wins", "equal", "10%", "gap min", "median", "max", "open"))
@@ -921,8 +922,9 @@ def selftest():
         failures.append("seed rows %s placed %s, expected [0, 2] on [0, None, 1]"
                         % (state.top, state.place))
 
-    # A carried seed row stays and marks its own cluster seeded, even where
-    # another cluster has less room left.
+    # A carried seed row whose 2 x LB x D x D (72) is not above
+    # PART_MOVE_COST stays and marks its own cluster seeded, although
+    # cluster 0 has less room left.
     graph = pm.Graph([0, 0, 0, 1, 2, 2], [0, 1, 2, 3, 4, 5], 3, 6)
     state = part_ref.Passes(graph, ctx_of(3, 4, [3, 0], [True, False, False], [1, NONE, NONE]),
                             2, 512)
@@ -932,14 +934,38 @@ def selftest():
         failures.append("carried seed row: placed %s, loads %s, room used %s, expected "
                         "[1, None, 0], [2, 3], [1, 0]" % (state.place, state.load, state.used))
 
+    # With PART_MOVE_COST 0 the same row leaves for cluster 0, which has
+    # less room left, and the next seed row takes cluster 1.
+    regs["move_cost"] = 0
+    state = part_ref.Passes(graph, ctx_of(3, 4, [3, 0], [True, False, False], [1, NONE, NONE]),
+                            2, 512)
+    regs["move_cost"] = 0x400
+    state.row_load()
+    state.seed_rows()
+    if state.place[:3] != [0, None, 1] or state.load != [3, 2] or state.used != [1, 1]:
+        failures.append("carried seed row at move cost 0: placed %s, loads %s, room used %s, "
+                        "expected [0, None, 1], [3, 2], [1, 1]"
+                        % (state.place, state.load, state.used))
+
     # Leftover: the k-th unplaced row of a group takes the k-th least-loaded
-    # cluster, the rest wait for the next cycle with the loads updated.
+    # cluster below the share (3 here), the rest wait for the next cycle
+    # with the loads updated. Cluster 0 starts at 5, so rows 0 to 2 go to
+    # cluster 1, and row 3 finds no cluster below the share and takes the
+    # least-loaded cluster with room.
     graph = pm.Graph([0, 1, 2, 3, 3, 3], [0, 1, 2, 3, 4, 5], 4, 6)
     state = part_ref.Passes(graph, ctx_of(4, 8, [0, 0]), 2, 512)
     state.load = [5, 0]
     state.leftover()
-    if state.place != [1, 0, 1, 0]:
-        failures.append("leftover placed %s, expected [1, 0, 1, 0]" % state.place)
+    if state.place != [1, 1, 1, 1]:
+        failures.append("leftover placed %s, expected [1, 1, 1, 1]" % state.place)
+
+    # From equal loads both clusters are below the share, so each group of
+    # two rows is spread one row per cluster.
+    state = part_ref.Passes(graph, ctx_of(4, 8, [0, 0]), 2, 512)
+    state.leftover()
+    if state.place != [0, 1, 0, 1]:
+        failures.append("leftover from equal loads placed %s, expected [0, 1, 0, 1]"
+                        % state.place)
 
     # Every nonzero on one key, 256 rows of 8 on 8 clusters: the key's home
     # is cluster 0 (all counts equal), and 4 rows move there before
@@ -961,7 +987,7 @@ def selftest():
 
     for failure in failures:
         print("ERROR: reference self-test: %s" % failure)
-    print("reference self-test: %d cases, %d failed" % (5, len(failures)))
+    print("reference self-test: %d cases, %d failed" % (7, len(failures)))
     return 1 if failures else 0
 
 
