@@ -649,54 +649,47 @@ The unit testbench (dv/unit/part) writes every record through the tap
 before it offers the window, reads every list back, and runs its own
 model of sections 5 to 10 with the seed levels and refinement passes of
 ``o_stat``. The top-level tests run the unit in both builds. The table
-gives the results that were measured, and on which state of the seed
-rule of section 6.1 and of the output sweeps of section 10.
+gives the results measured on the present rules, at the reset registers
+unless a case writes them.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
-   * - top-level small CI subset and hand-written cases on the
-       two-cluster build (``tb-build-small``), present rules
-     - 21 of 23 generated cases and all 11 hand-written cases pass; the
-       two failures were on the model's earlier C_MOVE prediction (below).
-       Outside the subset, move_fp32_k511_ccap_budget0_seed1 passed and
-       move_fp32_k511_ccap_lowcap_seed1 failed on the same prediction
-       (C_MOVE 2 against 0)
-   * - top-level CI subset and hand-written cases on the product build
-       (``tb-build``), on a seed rule that moved carried seed rows and
-       without the directory-hit placement of section 5
-     - 63 of 64 generated cases and all 11 hand-written cases pass;
-       move_fp32_k511_ccap_budget0_seed1 failed (C_MOVE 66 against 0).
-       The product subset was not rerun on the present rules
-   * - ``make test-part-uc3`` (reset registers), present seed rule,
-       before the two-cycle output sweeps
-     - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
+   * - ``make test-part``
+     - 115 of 115 directed and random windows and the 6 windows of the
+       CI share of use case 3 placed exactly as the reference, 0 errors
+   * - ``make test-part-2cl``
+     - 115 of 115 directed and random windows of the two-cluster build
+       placed exactly, 0 errors
+   * - ``make test-part-uc3`` (known issue)
+     - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
-       (flat 9 of 12, worst 1.226; reuse 10 of 10, worst 1.113; every
-       full window has a row above the mean), DR-20 windows: objective
-       1 of 6, balance 0 of 6
+       (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
+       full window has a row above the mean). DR-20 windows: objective
+       5 of 6, balance 6 of 6 (worst 1.117)
+   * - moved-row and resident-row cases of the small CI subset and two
+       moved-row cases outside it, two-cluster build
+       (``make top-small-NAME``)
+     - all 8 pass (table below)
+   * - ``make top-perf_zipf_reuse_200k``
+     - MAC busy 0.848, IDLE_WINDOW 0.025 of cluster-cycles, C_MOVE 832,
+       1,088 C merges
+   * - ``make top-perf_zipf_full_200k``
+     - MAC busy 0.472 (read-port ceiling of the model 0.477), IDLE_WINDOW
+       0.002, C_MOVE 761, 31,042 C merges
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - not finished: technology mapping of the flat unit was still
-       running after 90 minutes, so there is no cell count, area or
-       slack
+     - not run on the present RTL. An earlier run on the lane-parallel
+       RTL did not finish technology mapping in 90 minutes
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
-       nonzeros, 3.0 ns, slow corner, before placement), on the RTL
-       before the last changes to the seed and load rules of sections 5
-       and 6.1
-     - 125,288 cells, 33,588 um2, 60 fakeregfile_128x64 tiles, worst
-       setup slack +892.9 ps, no failing endpoint; the worst internal
-       path runs from a lane's target through the batch rule into the
-       load registers (+897.6 ps)
+       nonzeros, 3.0 ns, slow corner, before placement)
+     - not run on the present RTL. On the RTL before the scatter lane
+       queues, the banked assignment table and the seed and leftover
+       rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
+       fakeregfile_128x64 tiles, worst setup slack +892.9 ps
 
-The table above was measured before the top-level model placed its
-windows with the reference of this unit. On the present model the
-moved-row cases of the small CI subset and the resident-row cases were
-run again in the two-cluster build and all pass. The table below gives
-C_MOVE for the moved-row cases of the subset and for two cases outside
-it. move_fp32_k511_ccap_lowcap_seed1 is now exactly predicted with two
-moves, which the hardware also makes.
+The table below gives C_MOVE for the moved-row cases.
 
 .. list-table::
    :header-rows: 1
@@ -706,47 +699,143 @@ moves, which the hardware also makes.
      - Model moves
      - Check
    * - move_fp32_k511_ccap_lowbal_seed1
-     - 15
-     - 22
+     - 16
+     - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
      - 12
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
-     - 6
-     - 4
+     - 23
+     - 16
      - bounds (1 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_lowcap_seed1
-     - 2
-     - 2
+     - 0
+     - 0
      - exact
    * - move_fp32_k511_ccap_budget0_seed1
      - 0
      - 0
      - exact
 
+The table below gives the mean phase cycles per window of the
+``make test-part-uc3`` sample, before the scatter lane queues, the
+banked assignment table, the seed and leftover rules and the deadline
+test of section 9, and after them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Build
+     - Scatter
+     - Seed
+     - Leftover
+     - Refine
+     - Output
+     - Taken to offer
+     - TD
+   * - flat, before
+     - 172
+     - 223
+     - 158
+     - 69
+     - 146
+     - 163
+     - 933
+     - 392
+   * - flat, after
+     - 132
+     - 124
+     - 179
+     - 78
+     - 146
+     - 167
+     - 828
+     - 393
+   * - full, before
+     - 191
+     - 333
+     - 373
+     - 69
+     - 206
+     - 163
+     - 1,336
+     - 791
+   * - full, after
+     - 138
+     - 184
+     - 273
+     - 81
+     - 206
+     - 170
+     - 1,053
+     - 775
+   * - reuse, before
+     - 273
+     - 971
+     - 792
+     - 61
+     - 524
+     - 160
+     - 2,782
+     - 1,668
+   * - reuse, after
+     - 151
+     - 513
+     - 593
+     - 64
+     - 524
+     - 162
+     - 2,008
+     - 1,496
+   * - DR-20, before
+     - 73
+     - 492
+     - 722
+     - 76
+     - 279
+     - 152
+     - 1,795
+     - 1,065
+   * - DR-20, after
+     - 71
+     - 262
+     - 322
+     - 104
+     - 279
+     - 181
+     - 1,221
+     - 764
+
 14 Known limitations
 ====================
 
+Every window of the flat, full and reuse tensors ends refinement on the
+deadline after the floor round. Build, scatter, seed and leftover take
+467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
+window of a job), so no window of the sample has time for a second
+round before TD. On the same
+sample the reference of this unit, run with one seed level and two
+refinement rounds instead of one, meets the objective in 28 of 34
+windows (flat 8, full 10, reuse 10), so the missing round is what limits
+the objective target.
 
-The flat and full windows of use case 3 end refinement on the deadline
-after the floor round, because build, scatter, seed and leftover take
-600 to 1,200 cycles before refinement starts. Scatter bank conflicts
-stall every lane of a record word (about four cycles per word at N = 8),
-and each seed level costs as much as a refinement round.
+The scatter runs at about two cycles per record word. A lane whose head
+record loses a start bank or a run bank waits, and the record word is
+read only while every lane queue has room. Deeper queues do not help
+(eight entries gave 480 cycles against 513 on the reuse windows). The
+path from a start-table read through the position adder, the run-bank
+grant and the start-bank grant of the same lane into the start-table
+read enable has not been timed.
+
+Each seed level still costs two passes. The key pass of the next level
+and the row pass of the current one could run together only with a
+second pass engine.
 
 The gain pipeline has three multipliers per lane and target (64 of each
 at N = 8), which makes the unit large.
-
-At the reset PART_BUDGET of 512 cycles a window of 2,048 nonzeros gets
-one refinement round (two passes of 266 cycles), which is not enough
-for the objective target of use case 3 on the flat and full tensors.
-
-When the heavy rows of a window are carried (the case of DR-20 with
-carried hot rows), a carried seed row only marks its own cluster, so
-the heaviest-to-least-room rule does not move them, and the light rows
-still gather beside them.
 
 The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so
@@ -757,9 +846,10 @@ lead check bounds the error from the target's and the source's own
 loads, but other moves of the same batch out of the source are not
 counted, so a move can still lower F slightly.
 
-On perf_zipf_reuse_200k (``make top-perf_zipf_reuse_200k``) the clusters
-wait for a window in 11.8% of cluster-cycles, against 0.2% with the
-single-engine unit, and MAC busy falls from 0.834 to 0.754. The build,
-scatter and seed levels of each window run in full before the deadline
-is applied, and the run arrays hold one window, which may be why. The
-phase cycles of those windows at the top level were not measured.
+More refinement rounds trade balance for cut on the DR-20 windows. With
+two rounds the reference holds the balance limit in 4 of the 6, because
+refinement moves light rows onto the clusters whose keys they share.
+
+The top-level testbench does not report the phase cycles of dsk_part,
+so the phases of the reuse tensor's windows at the top level were
+measured in the unit testbench only.
