@@ -196,14 +196,15 @@ key-run position kstart(c) + krank(i) as (c, r). The start tables are
 banked by vertex mod N and the runs by position mod N.
 
 Each lane of each scatter (row and key) has a queue of four records, and
-record l of a word enters the queue of lane l. A lane holds one record
-past its queue, which looks up its start entry, computes its position in
-the next cycle and is written to its run bank then or in a later cycle.
-In each cycle every start bank serves the lowest-numbered lane whose
-queue head waits for it, a lane whose head waits for the same start
-entry is served with it, and every run bank writes the lowest-numbered
-lane's waiting record ahead of the lowest-numbered lane's new one. A lane
-takes its next record when the one it holds is written. The next record
+record l of a word enters the queue of lane l. A lane looks up the start
+entry of its queue head only while none of its records waits for a run
+bank. The record computes its position in the next cycle and is written
+to its run bank then, or waits in one of the lane's two pending slots.
+Lane priority rotates by one every cycle. In each cycle every start bank
+serves the first lane in that order whose queue head waits for it, and a
+lane whose head waits for the same start entry is served with it. Every
+run bank writes a pending record ahead of a new one, the older pending
+slot first and the lanes in the same rotating order. The next record
 word is read while every queue has room for it, so a conflict holds back
 only its own lane. Conflicts cost cycles and change nothing else.
 
@@ -621,6 +622,10 @@ flops for the same reason in the build.
      - 2 x 8 x 4 x 33 = 2,112
      - r or c, rank and neighbour of four records per lane, so that a
        bank conflict stalls one lane rather than the record word
+   * - scatter pending slots (flops)
+     - 2 x 8 x 2 x 33 = 1,056
+     - position and entry of two records per lane that missed their run
+       bank, so that a lookup never waits on a run-bank grant
    * - placement replicas
      - 8 x 256 x 8 x 9 = 147,456
      - one random read per lane per cycle in a key pass; p(r), a(r) and
@@ -678,7 +683,10 @@ unless a case writes them.
        1,088 C merges
    * - ``make top-perf_zipf_full_200k``
      - MAC busy 0.472 (read-port ceiling of the model 0.477), IDLE_WINDOW
-       0.002, C_MOVE 761, 31,042 C merges
+       0.002, C_MOVE 761 (model 335), 31,042 C merges (model 31,480)
+   * - ``make top-perf_zipf_flat_200k``
+     - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
+       0.001, C_MOVE 698 (model 402), 54,683 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
      - not run on the present RTL. An earlier run on the lane-parallel
        RTL did not finish technology mapping in 90 minutes
@@ -688,6 +696,15 @@ unless a case writes them.
        queues, the banked assignment table and the seed and leftover
        rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
        fakeregfile_128x64 tiles, worst setup slack +892.9 ps
+
+The two references were compared on the first 20 windows of each
+throughput tensor of 200,000 nonzeros (``python3
+dv/unit/part/part_windows.py compare --windows 20``). The reference of
+this unit, run until a round moves nothing, reaches 90% of the model's
+sequential refinement in 12 of 20 flat windows, 13 of 20 full windows
+and 20 of 20 reuse windows. Both start each window from the pass
+reference's placement of the window before, and no window is placed
+identically by the two.
 
 The table below gives C_MOVE for the moved-row cases.
 
@@ -823,12 +840,11 @@ windows (flat 8, full 10, reuse 10), so the missing round is what limits
 the objective target.
 
 The scatter runs at about two cycles per record word. A lane whose head
-record loses a start bank or a run bank waits, and the record word is
-read only while every lane queue has room. Deeper queues do not help
-(eight entries gave 480 cycles against 513 on the reuse windows). The
-path from a start-table read through the position adder, the run-bank
-grant and the start-bank grant of the same lane into the start-table
-read enable has not been timed.
+record loses a start bank waits, a lane with a pending write does not
+look up, and the record word is read only while every lane queue has
+room. Deeper queues do not help (eight entries gave 480 cycles against
+513 on the reuse windows). The scatter has not been synthesized since
+the lane queues were added.
 
 Each seed level still costs two passes. The key pass of the next level
 and the row pass of the current one could run together only with a
@@ -849,6 +865,12 @@ counted, so a move can still lower F slightly.
 More refinement rounds trade balance for cut on the DR-20 windows. With
 two rounds the reference holds the balance limit in 4 of the 6, because
 refinement moves light rows onto the clusters whose keys they share.
+
+On the full and flat tensors, whose MAC busy is bound by the read port,
+MAC busy is 0.472 and 0.296 against 0.486 and 0.304 on the RTL before
+these rules, and the hardware moves about twice as many rows as the
+model (C_MOVE 761 and 698 against 335 and 402). Which rule adds the
+moves was not measured.
 
 The top-level testbench does not report the phase cycles of dsk_part,
 so the phases of the reuse tensor's windows at the top level were

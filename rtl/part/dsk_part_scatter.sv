@@ -106,20 +106,26 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Write stage: pending writes first, then the lookups that return now
   // ---------------------------------------------------------------------------
-  logic          [N-1:0]              flight_r;
-  logic          [N-1:0][   ID_W-1:0] flight_vertex_r;
-  logic          [N-1:0][   ID_W-1:0] flight_rank_r;
-  logic          [N-1:0][   ID_W-1:0] flight_other_r;
-  logic          [N-1:0][   ID_W-1:0] start_rdata;
-  logic          [N-1:0][   ID_W-1:0] flight_pos;
-  logic          [N-1:0]              wr_pend_r;
-  logic          [N-1:0][   ID_W-1:0] wr_pos_r;
-  dsk_part_run_t [N-1:0]              wr_entry_r;
-  logic          [N-1:0]              wr_grant_old;
-  logic          [N-1:0]              wr_grant_new;
-  logic          [N-1:0]              run_we;
-  logic          [N-1:0][WADDR_W-1:0] run_waddr;
-  dsk_part_run_t [N-1:0]              run_wdata;
+  // A lane looks up only while no write of its own waits, which keeps the
+  // run-bank grants out of the lookup path. A lookup in flight and the
+  // one before it can then both miss their banks, so a lane has two
+  // pending slots.
+  localparam int unsigned PEND = 2;
+
+  logic          [N-1:0]                        flight_r;
+  logic          [N-1:0][   ID_W-1:0]           flight_vertex_r;
+  logic          [N-1:0][   ID_W-1:0]           flight_rank_r;
+  logic          [N-1:0][   ID_W-1:0]           flight_other_r;
+  logic          [N-1:0][   ID_W-1:0]           start_rdata;
+  logic          [N-1:0][   ID_W-1:0]           flight_pos;
+  logic          [N-1:0][   PEND-1:0]           wr_pend_r;
+  logic          [N-1:0][   PEND-1:0][ID_W-1:0] wr_pos_r;
+  dsk_part_run_t [N-1:0][   PEND-1:0]           wr_entry_r;
+  logic          [N-1:0][   PEND-1:0]           wr_grant_old;
+  logic          [N-1:0]                        wr_grant_new;
+  logic          [N-1:0]                        run_we;
+  logic          [N-1:0][WADDR_W-1:0]           run_waddr;
+  dsk_part_run_t [N-1:0]                        run_wdata;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
@@ -146,14 +152,16 @@ module dsk_part_scatter
     run_waddr    = '0;
     run_wdata    = '0;
     for (int b = 0; b < int'(N); b++) begin
-      for (int k = 0; k < int'(N); k++) begin
-        logic [NB-1:0] l;
-        l = NB'(k) + first_lane_r;
-        if (!run_we[b] && wr_pend_r[l] && (NB'(wr_pos_r[l]) == NB'(b))) begin
-          run_we[b]       = 1'b1;
-          run_waddr[b]    = WADDR_W'(wr_pos_r[l] >> NB);
-          run_wdata[b]    = wr_entry_r[l];
-          wr_grant_old[l] = 1'b1;
+      for (int p = 0; p < int'(PEND); p++) begin
+        for (int k = 0; k < int'(N); k++) begin
+          logic [NB-1:0] l;
+          l = NB'(k) + first_lane_r;
+          if (!run_we[b] && wr_pend_r[l][p] && (NB'(wr_pos_r[l][p]) == NB'(b))) begin
+            run_we[b]          = 1'b1;
+            run_waddr[b]       = WADDR_W'(wr_pos_r[l][p] >> NB);
+            run_wdata[b]       = wr_entry_r[l][p];
+            wr_grant_old[l][p] = 1'b1;
+          end
         end
       end
       for (int k = 0; k < int'(N); k++) begin
@@ -170,11 +178,33 @@ module dsk_part_scatter
     end
   end
 
-  // A lane holds one record past its queue, in flight or waiting to
-  // write, so it looks up again only when that record is written now.
+  // Pending slots after this cycle, in age order
+  logic          [N-1:0][PEND-1:0]           pend_nxt;
+  logic          [N-1:0][PEND-1:0][ID_W-1:0] pos_nxt;
+  dsk_part_run_t [N-1:0][PEND-1:0]           entry_nxt;
+  logic          [N-1:0]                     keep_old0;
+  logic          [N-1:0]                     keep_old1;
+  logic          [N-1:0]                     keep_new;
+
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
-      lane_free[l] = flight_r[l] ? wr_grant_new[l] : (!wr_pend_r[l] || wr_grant_old[l]);
+      dsk_part_run_t flight_entry;
+      flight_entry.vertex = flight_vertex_r[l];
+      flight_entry.other = flight_other_r[l];
+      keep_old0[l] = wr_pend_r[l][0] && !wr_grant_old[l][0];
+      keep_old1[l] = wr_pend_r[l][1] && !wr_grant_old[l][1];
+      keep_new[l] = flight_r[l] && !wr_grant_new[l];
+      lane_free[l] = (wr_pend_r[l] == '0);
+
+      pend_nxt[l][0] = keep_old0[l] || keep_old1[l] || keep_new[l];
+      pos_nxt[l][0]       = keep_old0[l] ? wr_pos_r[l][0] : (keep_old1[l] ? wr_pos_r[l][1]
+                                                                        : flight_pos[l]);
+      entry_nxt[l][0]     = keep_old0[l] ? wr_entry_r[l][0] : (keep_old1[l] ? wr_entry_r[l][1]
+                                                                            : flight_entry);
+      pend_nxt[l][1]      = (keep_old0[l] && keep_old1[l])
+                            || ((keep_old0[l] || keep_old1[l]) && keep_new[l]);
+      pos_nxt[l][1] = (keep_old0[l] && keep_old1[l]) ? wr_pos_r[l][1] : flight_pos[l];
+      entry_nxt[l][1] = (keep_old0[l] && keep_old1[l]) ? wr_entry_r[l][1] : flight_entry;
     end
   end
 
@@ -214,7 +244,7 @@ module dsk_part_scatter
       wr_pend_r <= '0;
     end else begin
       flight_r  <= look_grant;
-      wr_pend_r <= (wr_pend_r & ~wr_grant_old) | (flight_r & ~wr_grant_new);
+      wr_pend_r <= pend_nxt;
     end
   end
 
@@ -222,13 +252,8 @@ module dsk_part_scatter
     flight_vertex_r <= req_vertex;
     flight_rank_r   <= req_rank;
     flight_other_r  <= req_other;
-    for (int l = 0; l < int'(N); l++) begin
-      if (flight_r[l] && !wr_grant_new[l]) begin
-        wr_pos_r[l]          <= flight_pos[l];
-        wr_entry_r[l].vertex <= flight_vertex_r[l];
-        wr_entry_r[l].other  <= flight_other_r[l];
-      end
-    end
+    wr_pos_r        <= pos_nxt;
+    wr_entry_r      <= entry_nxt;
   end
 
   // ---------------------------------------------------------------------------
@@ -266,9 +291,16 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  a_lane_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (flight_r & wr_pend_r) == '0);
   for (genvar l = 0; l < int'(N); l++) begin : g_lane_assert
+    a_pend_slots :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(keep_old0[l] && keep_old1[l] && keep_new[l]));
+    a_pend_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      wr_pend_r[l][1] |-> wr_pend_r[l][0]);
+    a_lookup_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      look_grant[l] |-> (wr_pend_r[l] == '0));
     a_queue_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       push[l] |-> (32'(queue_count_r[l]) < QUEUE_DEPTH));
