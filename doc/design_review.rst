@@ -330,11 +330,13 @@ so.
      - The deadline comes from the compute work queued ahead, counted per
        cluster from the operations handed to dsk_pe. A waiting window takes
        the lanes at the end of the current pass (stop code 4), and the last
-       window of a job refines until no move gains or PART_BUDGET.
+       window of a job refines until no move gains or PART_BUDGET. A
+       refinement pass starts only when it can end by the deadline, and a
+       seed level only when it and the first round can.
      - dsk_part unit windows backlog_0 to backlog_2, long_short_0 to
        long_short_3 and last_of_job in ``make test-part``: long_short_0 and
        long_short_1 hand the lanes over with stop code 4 and the short
-       window still gets five seed levels and six passes, and last_of_job
+       window still gets five seed levels and seven passes, and last_of_job
        ends on no gain after 14 passes.
    * - DR-22
      - The schedule record copy was to be banked by cluster, but a record's
