@@ -679,14 +679,14 @@ unless a case writes them.
        (``make top-small-NAME``)
      - all 8 pass (table below)
    * - ``make top-perf_zipf_reuse_200k``
-     - MAC busy 0.848, IDLE_WINDOW 0.025 of cluster-cycles, C_MOVE 832,
-       1,088 C merges
+     - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
+       (model 1,534), 1,088 C merges (model 1,790)
    * - ``make top-perf_zipf_full_200k``
-     - MAC busy 0.472 (read-port ceiling of the model 0.477), IDLE_WINDOW
-       0.002, C_MOVE 761 (model 335), 31,042 C merges (model 31,480)
+     - MAC busy 0.471 (read-port ceiling of the model 0.477), IDLE_WINDOW
+       0.002, C_MOVE 753 (model 335), 31,084 C merges (model 31,480)
    * - ``make top-perf_zipf_flat_200k``
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
-       0.001, C_MOVE 698 (model 402), 54,683 C merges (model 53,817)
+       0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
      - not run on the present RTL. An earlier run on the lane-parallel
        RTL did not finish technology mapping in 90 minutes
@@ -867,10 +867,15 @@ two rounds the reference holds the balance limit in 4 of the 6, because
 refinement moves light rows onto the clusters whose keys they share.
 
 On the full and flat tensors, whose MAC busy is bound by the read port,
-MAC busy is 0.472 and 0.296 against 0.486 and 0.304 on the RTL before
+MAC busy is 0.471 and 0.296 against 0.486 and 0.304 on the RTL before
 these rules, and the hardware moves about twice as many rows as the
-model (C_MOVE 761 and 698 against 335 and 402). Which rule adds the
-moves was not measured.
+model (C_MOVE 753 and 865 against 335 and 402). On the sample of
+``make test-part-uc3``, run with one seed level and one refinement
+round, the reference of this unit moves 30 carried seed rows in the 12
+flat windows and 33 in the 12 full ones under the seed rule of section
+6.1, against none when carried seed rows stay, so that rule adds most of
+the moves. It also raises the objective on that sample (flat 5 and full
+6 windows met, against 2 and 1 when carried seed rows stay).
 
 The top-level testbench does not report the phase cycles of dsk_part,
 so the phases of the reuse tensor's windows at the top level were

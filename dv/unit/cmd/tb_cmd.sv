@@ -838,7 +838,7 @@ module tb_cmd;
       '{CSR_PART_ALPHA, 32'h0100, 32'hFFFF},
       '{CSR_PART_LCUT, 32'h0100, 32'hFFFF},
       '{CSR_PART_LBAL, 32'h0004, 32'hFFFF},
-      '{CSR_PART_BUDGET, 32'h0200, 32'hFFFF},
+      '{CSR_PART_BUDGET, 32'h2000, 32'hFFFF},
       '{CSR_PART_CAP, 32'h0126, 32'hFFFF},
       '{CSR_PART_CTRL, 32'h0, 32'h1},
       '{CSR_PART_MOVE, 32'h0400, 32'hFFFF},
@@ -907,7 +907,7 @@ module tb_cmd;
     end
     check(
         part_regs.alpha == 16'h0100 && part_regs.lambda_cut == 16'h0100
-          && part_regs.lambda_bal == 16'h0004 && part_regs.budget == 16'h0200
+          && part_regs.lambda_bal == 16'h0004 && part_regs.budget == 16'h2000
           && part_regs.cap == 16'h0126 && !part_regs.yield_en
           && part_regs.move_cost == 16'h0400,
         "partition outputs at reset values");
