@@ -294,20 +294,23 @@ fitting on its own cluster p(r).
 * A row that the load did not place is placed on the target and marks it
   seeded. When there is no target the row stays unplaced.
 * A row that the load placed (carried or a directory hit) leaves p(r) for
-  the target when the target has less room left than p(r) and
-  2 x LB x D(r) x D(r) > MC. The move subtracts D(r), one and
-  use(r, p(r)) from p(r) and adds D(r), one and one to the target, which
-  is marked seeded. Otherwise the row stays and marks p(r) seeded.
+  the target j when all of these hold: j has less room left than p(r),
+  L_j + D(r) <= SHARE, and 2 x LB x D(r) x D(r) > MC. The move subtracts
+  D(r), one and use(r, p(r)) from p(r) and adds D(r), one and one to j,
+  which is marked seeded. Otherwise the row stays and marks p(r) seeded.
 
 So the heaviest rows take the clusters that are shortest of room, and the
 clusters with room take the many light rows in the BFS and the leftover
 pass. A carried heavy row left where the previous window put it would
 otherwise draw light rows beside it on a cluster with much room, and the
-imbalance would flip from window to window (DR-20). The term
-2 x LB x D x D is the balance weight of the row's own load, so a light
-seed row, for which it is below the move cost, is not moved. Each seed
-row takes three cycles to decide (the product is pipelined) and two more
-when it is placed or moved.
+imbalance would flip from window to window (DR-20). The share test keeps
+a heavy row off a cluster that the load has already filled with carried
+rows. The term 2 x LB x D x D is the balance weight of the row's own
+load, so a light seed row, for which it is below the move cost, is not
+moved. The target and the room test are registered a cycle before the
+decision, from the same state. Each seed row takes three cycles to
+decide (the product is pipelined) and two more when it is placed or
+moved.
 
 6.2 Seed levels
 ---------------
