@@ -27,17 +27,19 @@ groups.
    * - build
      - prefix sums of row and key degrees, carried-row lookups, row load
        (section 5), top rows, clearing of the home table
-     - 2 per word of N rows, plus one per carried row and one per word
-       holding a carried row; keys and the home clear take one word per
-       cycle alongside
+     - 2 per word of N rows, plus, for a word holding carried rows, one
+       more than the largest number of its carried rows whose previous
+       rows share an assignment bank; keys and the home clear take one
+       word per cycle alongside
    * - scatter
      - records into row runs and key runs (section 3.3)
-     - one record word per cycle, plus one per bank conflict
+     - one record word per cycle while the lane queues have room, plus
+       the cycles that the queues take to drain
    * - seed
      - seed rows (section 6.1), then levels of one key pass and one row
        pass in seed mode (section 6.2)
-     - 4 per seed row placed and 1 per other entry of the top rows, then
-       PASS per pass
+     - 5 per seed row placed or moved, 3 per other seed row and 1 per
+       empty entry of the top rows, then PASS per pass
    * - leftover
      - every row still unplaced (section 7)
      - 2 per word of N rows, plus one per extra matching cycle and 1
@@ -179,9 +181,11 @@ When the window is taken, the row words and key words are read N per
 cycle. The prefix sums give rstart(r), the number of records of rows
 below r, and kstart(c), the same for keys. They are written into start
 tables banked by r mod N and c mod N. The carried rows of each row word
-are looked up one per cycle in the assignment table of the previous
-window (section 10), with prev(r) as the address. The row load of
-section 5 runs in the same pass.
+are looked up in the assignment table of the previous window (section
+10), with prev(r) as the address. The table is banked by row mod N, and
+in each cycle every bank serves the lowest-numbered carried row of the
+word whose prev(r) lies in it. The row load of section 5 runs in the
+same pass.
 
 3.3 Scatter
 -----------
@@ -189,11 +193,20 @@ section 5 runs in the same pass.
 The record words are read one per cycle. Record i with row r and key c
 is written to row-run position rstart(r) + rrank(i) as (r, c) and to
 key-run position kstart(c) + krank(i) as (c, r). The start tables are
-banked by vertex mod N and the runs by position mod N. In each cycle
-every bank serves the lowest-numbered lane that still waits for it, and
-a lane waiting for the same start entry as the served lane is served
-with it. The next record word is read when every lane of the current one
-has written both runs. Conflicts cost cycles and change nothing else.
+banked by vertex mod N and the runs by position mod N.
+
+Each lane of each scatter (row and key) has a queue of four records, and
+record l of a word enters the queue of lane l. A lane looks up the start
+entry of its queue head only while none of its records waits for a run
+bank. The record computes its position in the next cycle and is written
+to its run bank then, or waits in one of the lane's two pending slots.
+Lane priority rotates by one every cycle. In each cycle every start bank
+serves the first lane in that order whose queue head waits for it, and a
+lane whose head waits for the same start entry is served with it. Every
+run bank writes a pending record ahead of a new one, the older pending
+slot first and the lanes in the same rotating order. The next record
+word is read while every queue has room for it, so a conflict holds back
+only its own lane. Conflicts cost cycles and change nothing else.
 
 A row run thus holds the keys of each row in arrival order, rows in
 ascending id, and a key run holds the rows of each key in arrival order,
@@ -272,13 +285,32 @@ ascending.
 6.1 Seed rows
 -------------
 
-The seed rows are taken in the order of section 5. A seed row that the
-load placed marks its cluster as seeded. Any other seed row is placed on the
-cluster with the least room left (ROOM_j - U_j, lowest index on equal
-values) among the clusters that are not seeded and where the row fits,
-and marks that cluster seeded. When there is no such cluster the row
-stays unplaced. So the heaviest rows take the clusters that are shortest
-of room, and the clusters with room take the many light rows in the BFS.
+The seed rows are taken in the order of section 5, heaviest first. For
+each one the target is the cluster with the least room left
+(ROOM_j - U_j, lowest index on equal values) among the clusters that are
+not seeded and where the row fits. A row that the load placed counts as
+fitting on its own cluster p(r).
+
+* A row that the load did not place is placed on the target and marks it
+  seeded. When there is no target the row stays unplaced.
+* A row that the load placed (carried or a directory hit) leaves p(r) for
+  the target j when all of these hold: j has less room left than p(r),
+  L_j + D(r) <= SHARE, and 2 x LB x D(r) x D(r) > MC. The move subtracts
+  D(r), one and use(r, p(r)) from p(r) and adds D(r), one and one to j,
+  which is marked seeded. Otherwise the row stays and marks p(r) seeded.
+
+So the heaviest rows take the clusters that are shortest of room, and the
+clusters with room take the many light rows in the BFS and the leftover
+pass. A carried heavy row left where the previous window put it would
+otherwise draw light rows beside it on a cluster with much room, and the
+imbalance would flip from window to window (DR-20). The share test keeps
+a heavy row off a cluster that the load has already filled with carried
+rows. The term 2 x LB x D x D is the balance weight of the row's own
+load, so a light seed row, for which it is below the move cost, is not
+moved. The target and the room test are registered a cycle before the
+decision, from the same state. Each seed row takes three cycles to
+decide (the product is pipelined) and two more when it is placed or
+moved.
 
 6.2 Seed levels
 ---------------
@@ -311,11 +343,18 @@ The leftover pass takes the rows in groups of N consecutive ids and
 places every row still unplaced. In each cycle the unplaced rows of the
 current group, in row order, are matched with the eligible clusters in
 ascending order of L_j (lowest index on equal loads): the k-th row goes
-to the k-th cluster. The eligible clusters are those with U_j < ROOM_j,
-or, when no cluster has U_j < ROOM_j, those with n_j < c_rows_cap.
+to the k-th cluster. The eligible clusters are the first non-empty set
+of the three below.
+
+#. Clusters with U_j < ROOM_j and L_j < SHARE.
+#. Clusters with U_j < ROOM_j.
+#. Clusters with n_j < c_rows_cap.
+
 Rows left over when the eligible clusters run out wait for the next
 cycle, with the loads updated. The leftover rows are not carried, so
-each uses one unit of room.
+each uses one unit of room. The first set keeps light rows off the
+clusters that already hold their share, so that the clusters short of
+load fill first rather than every cluster taking one row per cycle.
 
 With C_LEVEL of 4 or less the room rule always holds, because the window
 holds at most N x c_rows_level rows and the previous window at most as
@@ -434,8 +473,10 @@ and the first pass of refinement is a key pass.
      - the last whole round moved no key and no row
      - refinement, at a round boundary
    * - deadline
-     - the cycles since the window was taken have reached TD (below),
-       and the window is not the last of its job
+     - E + 1 + PMAX > TD before a refinement pass, or E + 1 + 4 x PMAX
+       > TD before a seed level, where E is the number of cycles since
+       the window was taken, PMAX = G + 11 and TD is given below, and
+       the window is not the last of its job
      - seed levels after the first, refinement passes after the first
        round
    * - hand-over
@@ -454,8 +495,11 @@ window accepted on o_out in the job, less the valid products issued to c
 
 where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
 output sweeps and the schedule stage, and TD is 0 when the difference is
-negative. The floor of the deadline is the first seed level and the
-first refinement round, which always run (subject to the budget). The
+negative. A refinement pass thus starts only when it can end by TD, and
+a seed level only when it and the first refinement round can. E is
+taken from a register one cycle old, which the 1 accounts for. The
+floor of the deadline is the first seed level and the first refinement
+round, which always run (subject to the budget). The
 last window of a job (i_win.last) ignores the deadline and the hand-over and refines
 until no gain or PART_BUDGET. A stop at a pass boundary leaves the
 placements of the passes run so far as they are.
@@ -551,7 +595,8 @@ The arrays are listed below with their size at N = 8 and WINDOW_NNZ =
 bits in flops and builds larger ones from fakeregfile tiles. A start
 table bank holds 2,816 bits, so the sixteen banks (45,056 bits) are
 flops. They cannot share tiles, because each bank takes its own random
-read in every scatter cycle.
+read in every scatter cycle. An assignment bank holds 1,536 bits and is
+flops for the same reason in the build.
 
 .. list-table::
    :header-rows: 1
@@ -576,6 +621,14 @@ read in every scatter cycle.
    * - row runs, key runs, N banks each
      - 2 x 8 x 256 x 22 = 90,112
      - N consecutive reads per cycle in every pass
+   * - scatter lane queues (flops)
+     - 2 x 8 x 4 x 33 = 2,112
+     - r or c, rank and neighbour of four records per lane, so that a
+       bank conflict stalls one lane rather than the record word
+   * - scatter pending slots (flops)
+     - 2 x 8 x 2 x 33 = 1,056
+     - position and entry of two records per lane that missed their run
+       bank, so that a lookup never waits on a run-bank grant
    * - placement replicas
      - 8 x 256 x 8 x 9 = 147,456
      - one random read per lane per cycle in a key pass; p(r), a(r) and
@@ -583,9 +636,10 @@ read in every scatter cycle.
    * - home replicas
      - 8 x 256 x 8 x 4 = 65,536
      - one random read per lane per cycle in a row pass
-   * - assignment table, 2 buffers
-     - 2 x 256 x 8 x 3 = 12,288
-     - p(r) of the previous window for carried rows
+   * - assignment table, 2 buffers, N banks (flops)
+     - 8 x 2 x 256 x 3 = 12,288
+     - p(r) of the previous window for carried rows, one random read
+       per bank per cycle in the build
    * - row lists, leaving lists
      - 2 x 2 x 8 x 512 x 11 = 180,224
      - read by dsk_sched while the next window is partitioned
@@ -603,54 +657,59 @@ The unit testbench (dv/unit/part) writes every record through the tap
 before it offers the window, reads every list back, and runs its own
 model of sections 5 to 10 with the seed levels and refinement passes of
 ``o_stat``. The top-level tests run the unit in both builds. The table
-gives the results that were measured, and on which state of the seed
-rule of section 6.1 and of the output sweeps of section 10.
+gives the results measured on the present rules, at the reset registers
+unless a case writes them.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Result
-   * - top-level small CI subset and hand-written cases on the
-       two-cluster build (``tb-build-small``), present rules
-     - 21 of 23 generated cases and all 11 hand-written cases pass; the
-       two failures were on the model's earlier C_MOVE prediction (below).
-       Outside the subset, move_fp32_k511_ccap_budget0_seed1 passed and
-       move_fp32_k511_ccap_lowcap_seed1 failed on the same prediction
-       (C_MOVE 2 against 0)
-   * - top-level CI subset and hand-written cases on the product build
-       (``tb-build``), on a seed rule that moved carried seed rows and
-       without the directory-hit placement of section 5
-     - 63 of 64 generated cases and all 11 hand-written cases pass;
-       move_fp32_k511_ccap_budget0_seed1 failed (C_MOVE 66 against 0).
-       The product subset was not rerun on the present rules
-   * - ``make test-part-uc3`` (reset registers), present seed rule,
-       before the two-cycle output sweeps
-     - objective met in 11 of 34 windows (flat 0 of 12, full 3 of 12,
+   * - ``make test-part``
+     - 115 of 115 directed and random windows and the 6 windows of the
+       CI share of use case 3 placed exactly as the reference, 0 errors
+   * - ``make test-part-2cl``
+     - 115 of 115 directed and random windows of the two-cluster build
+       placed exactly, 0 errors
+   * - ``make test-part-uc3`` (known issue)
+     - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
-       (flat 9 of 12, worst 1.226; reuse 10 of 10, worst 1.113; every
-       full window has a row above the mean), DR-20 windows: objective
-       1 of 6, balance 0 of 6
+       (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
+       full window has a row above the mean). DR-20 windows: objective
+       5 of 6, balance 6 of 6 (worst 1.117)
+   * - moved-row and resident-row cases of the small CI subset and two
+       moved-row cases outside it, two-cluster build
+       (``make top-small-NAME``)
+     - all 8 pass (table below)
+   * - ``make top-perf_zipf_reuse_200k``
+     - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
+       (model 1,534), 1,088 C merges (model 1,790)
+   * - ``make top-perf_zipf_full_200k``
+     - MAC busy 0.471 (read-port ceiling of the model 0.477), IDLE_WINDOW
+       0.002, C_MOVE 753 (model 335), 31,084 C merges (model 31,480)
+   * - ``make top-perf_zipf_flat_200k``
+     - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
+       0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - not finished: technology mapping of the flat unit was still
-       running after 90 minutes, so there is no cell count, area or
-       slack
+     - not run on the present RTL. An earlier run on the lane-parallel
+       RTL did not finish technology mapping in 90 minutes
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
-       nonzeros, 3.0 ns, slow corner, before placement), on the RTL
-       before the last changes to the seed and load rules of sections 5
-       and 6.1
-     - 125,288 cells, 33,588 um2, 60 fakeregfile_128x64 tiles, worst
-       setup slack +892.9 ps, no failing endpoint; the worst internal
-       path runs from a lane's target through the batch rule into the
-       load registers (+897.6 ps)
+       nonzeros, 3.0 ns, slow corner, before placement)
+     - not run on the present RTL. On the RTL before the scatter lane
+       queues, the banked assignment table and the seed and leftover
+       rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
+       fakeregfile_128x64 tiles, worst setup slack +892.9 ps
 
-The table above was measured before the top-level model placed its
-windows with the reference of this unit. On the present model the
-moved-row cases of the small CI subset and the resident-row cases were
-run again in the two-cluster build and all pass. The table below gives
-C_MOVE for the moved-row cases of the subset and for two cases outside
-it. move_fp32_k511_ccap_lowcap_seed1 is now exactly predicted with two
-moves, which the hardware also makes.
+The two references were compared on the first 20 windows of each
+throughput tensor of 200,000 nonzeros (``python3
+dv/unit/part/part_windows.py compare --windows 20``). The reference of
+this unit, run until a round moves nothing, reaches 90% of the model's
+sequential refinement in 12 of 20 flat windows, 13 of 20 full windows
+and 20 of 20 reuse windows. Both start each window from the pass
+reference's placement of the window before, and no window is placed
+identically by the two.
+
+The table below gives C_MOVE for the moved-row cases.
 
 .. list-table::
    :header-rows: 1
@@ -660,47 +719,142 @@ moves, which the hardware also makes.
      - Model moves
      - Check
    * - move_fp32_k511_ccap_lowbal_seed1
-     - 15
-     - 22
+     - 16
+     - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
      - 12
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
-     - 6
-     - 4
+     - 23
+     - 16
      - bounds (1 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_lowcap_seed1
-     - 2
-     - 2
+     - 0
+     - 0
      - exact
    * - move_fp32_k511_ccap_budget0_seed1
      - 0
      - 0
      - exact
 
+The table below gives the mean phase cycles per window of the
+``make test-part-uc3`` sample, before the scatter lane queues, the
+banked assignment table, the seed and leftover rules and the deadline
+test of section 9, and after them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Build
+     - Scatter
+     - Seed
+     - Leftover
+     - Refine
+     - Output
+     - Taken to offer
+     - TD
+   * - flat, before
+     - 172
+     - 223
+     - 158
+     - 69
+     - 146
+     - 163
+     - 933
+     - 392
+   * - flat, after
+     - 132
+     - 124
+     - 179
+     - 78
+     - 146
+     - 167
+     - 828
+     - 393
+   * - full, before
+     - 191
+     - 333
+     - 373
+     - 69
+     - 206
+     - 163
+     - 1,336
+     - 791
+   * - full, after
+     - 138
+     - 184
+     - 273
+     - 81
+     - 206
+     - 170
+     - 1,053
+     - 775
+   * - reuse, before
+     - 273
+     - 971
+     - 792
+     - 61
+     - 524
+     - 160
+     - 2,782
+     - 1,668
+   * - reuse, after
+     - 151
+     - 513
+     - 593
+     - 64
+     - 524
+     - 162
+     - 2,008
+     - 1,496
+   * - DR-20, before
+     - 73
+     - 492
+     - 722
+     - 76
+     - 279
+     - 152
+     - 1,795
+     - 1,065
+   * - DR-20, after
+     - 71
+     - 262
+     - 322
+     - 104
+     - 279
+     - 181
+     - 1,221
+     - 764
+
 14 Known limitations
 ====================
 
+Every window of the flat, full and reuse tensors ends refinement on the
+deadline after the floor round. Build, scatter, seed and leftover take
+467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
+window of a job), so no window of the sample has time for a second
+round before TD. On the same
+sample the reference of this unit, run with one seed level and two
+refinement rounds instead of one, meets the objective in 28 of 34
+windows (flat 8, full 10, reuse 10), so the missing round is what limits
+the objective target.
 
-The flat and full windows of use case 3 end refinement on the deadline
-after the floor round, because build, scatter, seed and leftover take
-600 to 1,200 cycles before refinement starts. Scatter bank conflicts
-stall every lane of a record word (about four cycles per word at N = 8),
-and each seed level costs as much as a refinement round.
+The scatter runs at about two cycles per record word. A lane whose head
+record loses a start bank waits, a lane with a pending write does not
+look up, and the record word is read only while every lane queue has
+room. Deeper queues do not help (eight entries gave 480 cycles against
+513 on the reuse windows). The scatter has not been synthesized since
+the lane queues were added.
+
+Each seed level still costs two passes. The key pass of the next level
+and the row pass of the current one could run together only with a
+second pass engine.
 
 The gain pipeline has three multipliers per lane and target (64 of each
 at N = 8), which makes the unit large.
-
-At the reset PART_BUDGET of 512 cycles a window of 2,048 nonzeros gets
-one refinement round (two passes of 266 cycles), which is not enough
-for the objective target of use case 3 on the flat and full tensors.
-
-When the heavy rows of a window are carried (the case of DR-20 with
-carried hot rows), a carried seed row only marks its own cluster, so
-the heaviest-to-least-room rule does not move them, and the light rows
-still gather beside them.
 
 The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so
@@ -711,9 +865,21 @@ lead check bounds the error from the target's and the source's own
 loads, but other moves of the same batch out of the source are not
 counted, so a move can still lower F slightly.
 
-On perf_zipf_reuse_200k (``make top-perf_zipf_reuse_200k``) the clusters
-wait for a window in 11.8% of cluster-cycles, against 0.2% with the
-single-engine unit, and MAC busy falls from 0.834 to 0.754. The build,
-scatter and seed levels of each window run in full before the deadline
-is applied, and the run arrays hold one window, which may be why. The
-phase cycles of those windows at the top level were not measured.
+More refinement rounds trade balance for cut on the DR-20 windows. With
+two rounds the reference holds the balance limit in 4 of the 6, because
+refinement moves light rows onto the clusters whose keys they share.
+
+On the full and flat tensors, whose MAC busy is bound by the read port,
+MAC busy is 0.471 and 0.296 against 0.486 and 0.304 on the RTL before
+these rules, and the hardware moves about twice as many rows as the
+model (C_MOVE 753 and 865 against 335 and 402). On the sample of
+``make test-part-uc3``, run with one seed level and one refinement
+round, the reference of this unit moves 30 carried seed rows in the 12
+flat windows and 33 in the 12 full ones under the seed rule of section
+6.1, against none when carried seed rows stay, so that rule adds most of
+the moves. It also raises the objective on that sample (flat 5 and full
+6 windows met, against 2 and 1 when carried seed rows stay).
+
+The top-level testbench does not report the phase cycles of dsk_part,
+so the phases of the reuse tensor's windows at the top level were
+measured in the unit testbench only.
