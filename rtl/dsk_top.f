@@ -42,8 +42,9 @@ rtl/part/dsk_part_pass.sv
 rtl/part/dsk_part_out.sv
 rtl/part/dsk_part.sv
 rtl/sched/dsk_sched_keys.sv
+rtl/sched/dsk_sched_banks.sv
 rtl/sched/dsk_sched_index.sv
-rtl/sched/dsk_sched_mirror.sv
+rtl/sched/dsk_sched_open.sv
 rtl/sched/dsk_sched_resident.sv
 rtl/sched/dsk_sched_cluster.sv
 rtl/sched/dsk_sched.sv

@@ -16,14 +16,14 @@ module dsk_sched
     input logic         i_stop,
     input logic         i_flush,
 
-    // partitioned window in
-    input  logic                     i_part_valid,
-    output logic                     o_part_ready,
-    input  dsk_part_out_t            i_part,
-    output logic                     o_list_rd_en,
-    output dsk_list_rd_t             o_list_rd,
-    input  logic          [ID_W-1:0] i_list_rd_data,
-    output logic                     o_compute_waiting,
+    // partitioned window in, one list port per cluster
+    input  logic                                      i_part_valid,
+    output logic                                      o_part_ready,
+    input  dsk_part_out_t                             i_part,
+    output logic          [N_CLUSTERS-1:0]            o_list_rd_en,
+    output dsk_list_rd_t  [N_CLUSTERS-1:0]            o_list_rd,
+    input  logic          [N_CLUSTERS-1:0][ID_W-1:0] i_list_rd_data,
+    output logic                                      o_compute_waiting,
 
     // resident-row directory for the partitioner
     input  logic             i_res_rd_en,
@@ -31,10 +31,7 @@ module dsk_sched
     output logic             o_res_rd_hit,
     output logic [ CL_W-1:0] o_res_rd_cluster,
 
-    // window buffer reads and release
-    output logic          o_row_rd_en,
-    output dsk_win_rd_t   o_row_rd,
-    input  dsk_row_info_t i_row_rd_data,
+    // window key reads and release
     output logic          o_key_rd_en,
     output dsk_win_rd_t   o_key_rd,
     input  dsk_key_info_t i_key_rd_data,
@@ -72,12 +69,11 @@ module dsk_sched
   localparam int unsigned OPEN_ROWS = 8;
   localparam int unsigned READ_PORTS = 2;
   localparam int unsigned READERS = N_CLUSTERS * READ_PORTS;
-  localparam int unsigned CTX_W = $clog2(OPEN_ROWS);
-  localparam int unsigned CL_IDX_W = (N_CLUSTERS > 1) ? $clog2(N_CLUSTERS) : 1;
-  localparam int unsigned IDX_SETS = (N_CLUSTERS * ACC_LINES) / 4;
-  localparam int unsigned LOC_W = 1 + $clog2(IDX_SETS) + 2;
-  localparam int unsigned LOOKUP_AT = LIST_RD_LAT + WIN_RD_LAT;
-  localparam int unsigned OPEN_LAT = LOOKUP_AT + 3;
+  localparam int unsigned OPEN_LANES = 2;
+  localparam int unsigned ROW_READERS = N_CLUSTERS * OPEN_LANES;
+  localparam int unsigned REC_BANKS = 2 * N_CLUSTERS;
+  localparam int unsigned ROW_BANKS = 2 * N_CLUSTERS;
+  localparam int unsigned NZ_W = $clog2(WINDOW_NNZ);
 
   typedef enum logic {
     T_IDLE,
@@ -220,10 +216,10 @@ module dsk_sched
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
       .i_stop       (i_stop),
-      .i_start      (start_r),
-      .i_buf_sel    (buf_sel),
-      .i_wpar       (part_r.win.window[0]),
-      .i_nkeys      (part_r.win.nkeys),
+      .i_start      (part_take),
+      .i_buf_sel    (i_part.win.buf_sel),
+      .i_wpar       (i_part.win.window[0]),
+      .i_nkeys      (i_part.win.nkeys),
       .o_busy       (keys_busy),
       .o_key_rd_en  (o_key_rd_en),
       .o_key_rd     (o_key_rd),
@@ -236,157 +232,139 @@ module dsk_sched
   // ---------------------------------------------------------------------------
   // Record copy, READ_PORTS reads per cluster per cycle
   // ---------------------------------------------------------------------------
-  logic [READERS-1:0]            rec_req;
-  logic [READERS-1:0][ ID_W-1:0] rec_addr;
-  logic [READERS-1:0]            rec_grant;
-  logic [READERS-1:0][ ID_W-1:0] rec_key_id;
-  logic [READERS-1:0][VAL_W-1:0] rec_value;
-  logic [READERS-1:0][ ID_W-1:0] rec_prev;
-  logic [   ID_W-1:0]            row_tail;
-
-  dsk_sched_mirror #(
-      .N_CLUSTERS(N_CLUSTERS),
-      .WINDOW_NNZ(WINDOW_NNZ),
-      .READ_PORTS(READ_PORTS)
-  ) u_mirror (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_tap_valid  (i_tap_valid),
-      .i_tap        (i_tap),
-      .i_buf_sel    (buf_sel),
-      .i_tail_rd_en (o_row_rd_en),
-      .i_tail_rd_row(i_list_rd_data),
-      .o_tail       (row_tail),
-      .i_rd_req     (rec_req),
-      .i_rd_addr    (rec_addr),
-      .o_rd_grant   (rec_grant),
-      .o_rd_key_id  (rec_key_id),
-      .o_rd_value   (rec_value),
-      .o_rd_prev    (rec_prev)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Row open pipeline: list, row info, key index
-  // ---------------------------------------------------------------------------
-  logic [N_CLUSTERS-1:0]             open_req;
-  logic [N_CLUSTERS-1:0]             open_leave;
-  logic [N_CLUSTERS-1:0][SLOT_W-1:0] open_idx;
-  logic [N_CLUSTERS-1:0]             open_retry;
-  logic [N_CLUSTERS-1:0][ CTX_W-1:0] open_ctx;
-  logic [N_CLUSTERS-1:0]             open_grant;
-  logic [  CL_IDX_W-1:0]             open_cl;
-  logic                              open_any;
-
-  dsk_arb_rr #(
-      .N(N_CLUSTERS)
-  ) u_open_arb (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (open_req),
-      .i_advance(1'b1),
-      .o_grant  (open_grant),
-      .o_index  (open_cl),
-      .o_valid  (open_any)
-  );
+  // A record keeps the previous record of its row and a mark on the record
+  // that opened the row, so it is written once, in its arrival cycle.
+  typedef struct packed {
+    logic [ID_W-1:0]  key_id;
+    logic [VAL_W-1:0] value;
+    logic [ID_W-1:0]  prev;
+    logic             first;
+  } record_t;
 
   typedef struct packed {
-    logic [CL_IDX_W-1:0] cluster;
-    logic                leave;
-    logic [SLOT_W-1:0]   idx;
-    logic                retry;
-    logic [CTX_W-1:0]    ctx;
-    logic [KEY_W-1:0]    okey;
-    logic [ID_W-1:0]     tail;
-    logic [CNT_W-1:0]    degree;
-  } open_stage_t;
+    logic [KEY_W-1:0] okey;
+    logic [ID_W-1:0]  tail;
+  } row_word_t;
 
-  logic        [OPEN_LAT:1] os_valid_r;
-  open_stage_t [OPEN_LAT:1] os_r;
-  open_stage_t              os_last;
+  record_t   [READERS-1:0]            rec_word;
+  logic      [READERS-1:0]            rec_req;
+  logic      [READERS-1:0][ ID_W-1:0] rec_addr;
+  logic      [READERS-1:0][ NZ_W-1:0] rec_bank_addr;
+  logic      [READERS-1:0]            rec_grant;
+  logic      [READERS-1:0][ ID_W-1:0] rec_key_id;
+  logic      [READERS-1:0][VAL_W-1:0] rec_value;
+  logic      [READERS-1:0][ ID_W-1:0] rec_prev;
+  logic      [READERS-1:0]            rec_first;
+  record_t                            tap_record;
 
-  assign o_list_rd_en      = open_any;
-  assign o_list_rd.buf_sel = buf_sel;
-  assign o_list_rd.leave   = open_leave[open_cl];
-  assign o_list_rd.cluster = CL_W'(open_cl);
-  assign o_list_rd.index   = open_idx[open_cl];
+  assign tap_record = '{
+          key_id: i_tap.key_id,
+          value: i_tap.value,
+          prev: i_tap.row_tail,
+          first: !i_tap.row_link
+      };
 
-  // row info read once the list entry is back
-  assign o_row_rd_en       = os_valid_r[LIST_RD_LAT];
-  assign o_row_rd.buf_sel  = buf_sel;
-  assign o_row_rd.addr     = i_list_rd_data;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      os_valid_r <= '0;
-    end else begin
-      os_valid_r <= {os_valid_r[OPEN_LAT-1:1], open_any};
+  always_comb begin
+    for (int r = 0; r < int'(READERS); r++) begin
+      rec_bank_addr[r] = rec_addr[r][NZ_W-1:0];
+      rec_key_id[r]    = rec_word[r].key_id;
+      rec_value[r]     = rec_word[r].value;
+      rec_prev[r]      = rec_word[r].prev;
+      rec_first[r]     = rec_word[r].first;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    os_r[1].cluster <= open_cl;
-    os_r[1].leave   <= open_leave[open_cl];
-    os_r[1].idx     <= open_idx[open_cl];
-    os_r[1].retry   <= open_retry[open_cl];
-    os_r[1].ctx     <= open_ctx[open_cl];
-    os_r[1].okey    <= '0;
-    os_r[1].tail    <= '0;
-    os_r[1].degree  <= '0;
-    for (int s = 2; s <= int'(OPEN_LAT); s++) begin
-      os_r[s] <= os_r[s-1];
-    end
-    os_r[LOOKUP_AT+1].okey   <= i_row_rd_data.okey;
-    os_r[LOOKUP_AT+1].tail   <= row_tail;
-    os_r[LOOKUP_AT+1].degree <= i_row_rd_data.degree;
-  end
-
-  assign os_last = os_r[OPEN_LAT];
-
-  // ---------------------------------------------------------------------------
-  // Key index and directory
-  // ---------------------------------------------------------------------------
-  logic                              lk_hit;
-  logic [    SLOT_W-1:0]             lk_slot;
-  logic [     LOC_W-1:0]             lk_loc;
-  logic                              lk_room;
-  logic [     LOC_W-1:0]             lk_free_loc;
-  logic [N_CLUSTERS-1:0]             ins_en;
-  logic [N_CLUSTERS-1:0][ LOC_W-1:0] ins_loc;
-  logic [N_CLUSTERS-1:0][SLOT_W-1:0] ins_slot;
-  logic [N_CLUSTERS-1:0]             del_en;
-  logic [N_CLUSTERS-1:0][ LOC_W-1:0] del_loc;
-  logic [      CL_W-1:0]             res_rd_cluster;
-
-  dsk_sched_index #(
-      .N_CLUSTERS(N_CLUSTERS),
-      .ACC_LINES (ACC_LINES)
-  ) u_index (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_clear      (i_flush || i_job_start),
-      .i_lk_en      (os_valid_r[LOOKUP_AT]),
-      .i_lk_okey    (i_row_rd_data.okey),
-      .i_lk_cluster (CL_W'(os_r[LOOKUP_AT].cluster)),
-      .o_lk_hit     (lk_hit),
-      .o_lk_slot    (lk_slot),
-      .o_lk_loc     (lk_loc),
-      .o_lk_room    (lk_room),
-      .o_lk_free_loc(lk_free_loc),
-      .i_ins_en     (|ins_en),
-      .i_ins_loc    (ins_loc[os_last.cluster]),
-      .i_ins_okey   (os_last.okey),
-      .i_ins_cluster(CL_W'(os_last.cluster)),
-      .i_ins_slot   (ins_slot[os_last.cluster]),
-      .i_del_en     (|del_en),
-      .i_del_loc    (del_loc[os_last.cluster]),
-      .i_dir_en     (i_res_rd_en),
-      .i_dir_okey   (i_res_rd_okey),
-      .o_dir_hit    (o_res_rd_hit),
-      .o_dir_cluster(res_rd_cluster)
+  dsk_sched_banks #(
+      .WIDTH     ($bits(record_t)),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .BANKS     (REC_BANKS),
+      .READERS   (READERS)
+  ) u_records (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_we      (i_tap_valid),
+      .i_wbuf    (i_tap.buf_sel),
+      .i_waddr   (i_tap.index[NZ_W-1:0]),
+      .i_wdata   (tap_record),
+      .i_buf_sel (buf_sel),
+      .i_rd_req  (rec_req),
+      .i_rd_addr (rec_bank_addr),
+      .o_rd_grant(rec_grant),
+      .o_rd_data (rec_word)
   );
 
-  assign o_res_rd_cluster = res_rd_cluster;
+  // ---------------------------------------------------------------------------
+  // Row table: output key and latest record of each row, OPEN_LANES reads per
+  // cluster per cycle
+  // ---------------------------------------------------------------------------
+  // Every record of a row rewrites the row's word, so the word holds the
+  // row's latest record once the window closes.
+  row_word_t [ROW_READERS-1:0]             row_word;
+  logic      [ROW_READERS-1:0]             row_req;
+  logic      [ROW_READERS-1:0][  ID_W-1:0] row_addr;
+  logic      [ROW_READERS-1:0][  NZ_W-1:0] row_bank_addr;
+  logic      [ROW_READERS-1:0]             row_grant;
+  logic      [ROW_READERS-1:0][ KEY_W-1:0] row_okey;
+  logic      [ROW_READERS-1:0][  ID_W-1:0] row_tail;
+  row_word_t                               tap_row;
+
+  assign tap_row = '{okey: i_tap.okey, tail: i_tap.index};
+
+  always_comb begin
+    for (int r = 0; r < int'(ROW_READERS); r++) begin
+      row_bank_addr[r] = row_addr[r][NZ_W-1:0];
+      row_okey[r]      = row_word[r].okey;
+      row_tail[r]      = row_word[r].tail;
+    end
+  end
+
+  dsk_sched_banks #(
+      .WIDTH     ($bits(row_word_t)),
+      .WINDOW_NNZ(WINDOW_NNZ),
+      .BANKS     (ROW_BANKS),
+      .READERS   (ROW_READERS)
+  ) u_rows (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_we      (i_tap_valid),
+      .i_wbuf    (i_tap.buf_sel),
+      .i_waddr   (i_tap.row_id[NZ_W-1:0]),
+      .i_wdata   (tap_row),
+      .i_buf_sel (buf_sel),
+      .i_rd_req  (row_req),
+      .i_rd_addr (row_bank_addr),
+      .o_rd_grant(row_grant),
+      .o_rd_data (row_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Directory: the key index is banked by cluster, and every bank is probed
+  // ---------------------------------------------------------------------------
+  logic [N_CLUSTERS-1:0] dir_hit;
+  logic                  dir_any;
+  logic [  CL_W-1:0]     dir_cluster;
+
+  always_comb begin
+    dir_any     = |dir_hit;
+    dir_cluster = '0;
+    for (int c = int'(N_CLUSTERS) - 1; c >= 0; c--) begin
+      if (dir_hit[c]) begin
+        dir_cluster = CL_W'(c);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_res_rd_hit     <= 1'b0;
+      o_res_rd_cluster <= '0;
+    end else begin
+      o_res_rd_hit     <= dir_any;
+      o_res_rd_cluster <= dir_cluster;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Clusters
@@ -402,9 +380,10 @@ module dsk_sched
         .N_CLUSTERS(N_CLUSTERS),
         .WINDOW_NNZ(WINDOW_NNZ),
         .ACC_LINES (ACC_LINES),
+        .CLUSTER   (c),
         .OPEN_ROWS (OPEN_ROWS),
-        .LOC_W     (LOC_W),
-        .READ_PORTS(READ_PORTS)
+        .READ_PORTS(READ_PORTS),
+        .OPEN_LANES     (OPEN_LANES)
     ) u_cluster (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -423,37 +402,25 @@ module dsk_sched
         .i_last           (part_r.win.last),
         .o_wended         (cl_wended[c]),
         .o_done           (cl_done[c]),
-        .o_open_req       (open_req[c]),
-        .o_open_leave     (open_leave[c]),
-        .o_open_idx       (open_idx[c]),
-        .o_open_retry     (open_retry[c]),
-        .o_open_ctx       (open_ctx[c]),
-        .i_open_grant     (open_grant[c]),
-        .i_inst_next      (os_valid_r[OPEN_LAT-1] && (os_r[OPEN_LAT-1].cluster == CL_IDX_W'(c))),
-        .i_ev_valid       (os_valid_r[OPEN_LAT] && (os_last.cluster == CL_IDX_W'(c))),
-        .i_ev_leave       (os_last.leave),
-        .i_ev_idx         (os_last.idx),
-        .i_ev_retry       (os_last.retry),
-        .i_ev_ctx         (os_last.ctx),
-        .i_ev_okey        (os_last.okey),
-        .i_ev_tail        (os_last.tail),
-        .i_ev_degree      (os_last.degree),
-        .i_ev_hit         (lk_hit),
-        .i_ev_hit_slot    (lk_slot),
-        .i_ev_hit_loc     (lk_loc),
-        .i_ev_room        (lk_room),
-        .i_ev_free_loc    (lk_free_loc),
-        .o_ins_en         (ins_en[c]),
-        .o_ins_loc        (ins_loc[c]),
-        .o_ins_slot       (ins_slot[c]),
-        .o_del_en         (del_en[c]),
-        .o_del_loc        (del_loc[c]),
+        .i_buf_sel        (buf_sel),
+        .o_list_rd_en     (o_list_rd_en[c]),
+        .o_list_rd        (o_list_rd[c]),
+        .i_list_rd_data   (i_list_rd_data[c]),
+        .o_row_req        (row_req[c*OPEN_LANES+:OPEN_LANES]),
+        .o_row_addr       (row_addr[c*OPEN_LANES+:OPEN_LANES]),
+        .i_row_grant      (row_grant[c*OPEN_LANES+:OPEN_LANES]),
+        .i_row_okey       (row_okey[c*OPEN_LANES+:OPEN_LANES]),
+        .i_row_tail       (row_tail[c*OPEN_LANES+:OPEN_LANES]),
+        .i_dir_en         (i_res_rd_en),
+        .i_dir_okey       (i_res_rd_okey),
+        .o_dir_hit        (dir_hit[c]),
         .o_rec_req        (rec_req[c*READ_PORTS+:READ_PORTS]),
         .o_rec_addr       (rec_addr[c*READ_PORTS+:READ_PORTS]),
         .i_rec_grant      (rec_grant[c*READ_PORTS+:READ_PORTS]),
         .i_rec_key_id     (rec_key_id[c*READ_PORTS+:READ_PORTS]),
         .i_rec_value      (rec_value[c*READ_PORTS+:READ_PORTS]),
         .i_rec_prev       (rec_prev[c*READ_PORTS+:READ_PORTS]),
+        .i_rec_first      (rec_first[c*READ_PORTS+:READ_PORTS]),
         .i_slot_free_valid(i_slot_free_valid[c]),
         .i_slot_free      (i_slot_free[c]),
         .o_op_valid       (o_op_valid[c]),
@@ -470,6 +437,25 @@ module dsk_sched
   // ---------------------------------------------------------------------------
   // Compute-waiting hint and counters
   // ---------------------------------------------------------------------------
+  // Clusters install in the same cycle, so victim and move events are
+  // counted here and leave as one pulse per cycle. The count is behind by
+  // at most the events of the last few cycles, far less than a drain takes.
+  localparam int unsigned EVENT_W = 16;
+
+  logic [EVENT_W-1:0] evict_pending_r;
+  logic [EVENT_W-1:0] move_pending_r;
+  logic [EVENT_W-1:0] evict_now;
+  logic [EVENT_W-1:0] move_now;
+
+  always_comb begin
+    evict_now = '0;
+    move_now  = '0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      evict_now = evict_now + EVENT_W'(evict[c]);
+      move_now  = move_now + EVENT_W'(move[c]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       o_compute_waiting  <= 1'b0;
@@ -477,19 +463,23 @@ module dsk_sched
       o_perf_stall_slot  <= 1'b0;
       o_perf_c_evict     <= 1'b0;
       o_perf_c_move      <= 1'b0;
+      evict_pending_r    <= '0;
+      move_pending_r     <= '0;
     end else begin
       o_compute_waiting  <= job_live_r && (state_r == T_IDLE) && (&queue_empty);
       o_perf_stall_queue <= |stall_queue;
       o_perf_stall_slot  <= |stall_slot;
-      o_perf_c_evict     <= |evict;
-      o_perf_c_move      <= |move;
+      o_perf_c_evict     <= (evict_pending_r != '0);
+      o_perf_c_move      <= (move_pending_r != '0);
+      evict_pending_r    <= evict_pending_r + evict_now - EVENT_W'(evict_pending_r != '0);
+      move_pending_r     <= move_pending_r + move_now - EVENT_W'(move_pending_r != '0);
     end
   end
 
   // Configuration fields and window fields used elsewhere
   /* verilator lint_off UNUSEDSIGNAL */
   logic inputs_unused;
-  assign inputs_unused = ^{i_cfg, i_part.win, i_row_rd_data, part_r};
+  assign inputs_unused = ^{i_cfg, i_part.win, part_r, i_tap, rec_addr, row_addr};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -512,21 +502,24 @@ module dsk_sched
   a_part_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_part_valid && !o_part_ready) |=> i_part_valid);
-  a_grant_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(open_grant));
-  a_one_install :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
-      ins_en
-  ) && $onehot0(
-      del_en
-  ) && $onehot0(
-      evict | move
-  ));
+  a_event_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (evict_pending_r < EVENT_W'(1 << (EVENT_W - 1))) && (move_pending_r < EVENT_W'(1 << (EVENT_W - 1))));
   a_release_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) release_r |=> !release_r);
   a_no_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (released_r || (state_r == T_IDLE && !release_r)) |-> !((rec_req != '0) || o_list_rd_en));
+    (released_r || (state_r == T_IDLE && !release_r))
+    |-> !((rec_req != '0) || (row_req != '0) || (o_list_rd_en != '0)));
+  a_tap_other_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && ((rec_req != '0) || (row_req != '0))) |-> (i_tap.buf_sel != buf_sel));
+  a_tap_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_tap_valid |-> (32'(i_tap.index) < WINDOW_NNZ) && (32'(i_tap.row_id) < WINDOW_NNZ));
+  a_tap_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && i_tap.row_link) |-> (i_tap.row_tail < i_tap.index));
 `endif
 
 endmodule

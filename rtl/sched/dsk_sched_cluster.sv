@@ -8,9 +8,10 @@ module dsk_sched_cluster
     parameter  int unsigned N_CLUSTERS = 8,
     parameter  int unsigned WINDOW_NNZ = 2048,
     parameter  int unsigned ACC_LINES  = 512,
+    parameter  int unsigned CLUSTER    = 0,
     parameter  int unsigned OPEN_ROWS  = 8,
-    parameter  int unsigned LOC_W      = 13,
     parameter  int unsigned READ_PORTS = 2,
+    parameter  int unsigned OPEN_LANES      = 2,
     localparam int unsigned CTX_W      = $clog2(OPEN_ROWS),
     localparam int unsigned ROWS_W     = SLOT_W + 1
 ) (
@@ -36,36 +37,23 @@ module dsk_sched_cluster
     output logic              o_wended,
     output logic              o_done,
 
-    // row open requests
-    output logic              o_open_req,
-    output logic              o_open_leave,
-    output logic [SLOT_W-1:0] o_open_idx,
-    output logic              o_open_retry,
-    output logic [ CTX_W-1:0] o_open_ctx,
-    input  logic              i_open_grant,
+    // this cluster's list port of dsk_part, window buffer
+    input  logic                     i_buf_sel,
+    output logic                     o_list_rd_en,
+    output dsk_list_rd_t             o_list_rd,
+    input  logic          [ID_W-1:0] i_list_rd_data,
 
-    // install stage of an open
-    input logic              i_inst_next,
-    input logic              i_ev_valid,
-    input logic              i_ev_leave,
-    input logic [SLOT_W-1:0] i_ev_idx,
-    input logic              i_ev_retry,
-    input logic [ CTX_W-1:0] i_ev_ctx,
-    input logic [ KEY_W-1:0] i_ev_okey,
-    input logic [  ID_W-1:0] i_ev_tail,
-    input logic [ CNT_W-1:0] i_ev_degree,
-    input logic              i_ev_hit,
-    input logic [SLOT_W-1:0] i_ev_hit_slot,
-    input logic [ LOC_W-1:0] i_ev_hit_loc,
-    input logic              i_ev_room,
-    input logic [ LOC_W-1:0] i_ev_free_loc,
+    // row table reads, one port per lane
+    output logic [OPEN_LANES-1:0]            o_row_req,
+    output logic [OPEN_LANES-1:0][ ID_W-1:0] o_row_addr,
+    input  logic [OPEN_LANES-1:0]            i_row_grant,
+    input  logic [OPEN_LANES-1:0][KEY_W-1:0] i_row_okey,
+    input  logic [OPEN_LANES-1:0][ ID_W-1:0] i_row_tail,
 
-    // key index updates
-    output logic              o_ins_en,
-    output logic [ LOC_W-1:0] o_ins_loc,
-    output logic [SLOT_W-1:0] o_ins_slot,
-    output logic              o_del_en,
-    output logic [ LOC_W-1:0] o_del_loc,
+    // resident-row directory, hit one cycle after the read
+    input  logic             i_dir_en,
+    input  logic [KEY_W-1:0] i_dir_okey,
+    output logic             o_dir_hit,
 
     // record reads from the record copy, one per port
     output logic [READ_PORTS-1:0]            o_rec_req,
@@ -74,6 +62,7 @@ module dsk_sched_cluster
     input  logic [READ_PORTS-1:0][ ID_W-1:0] i_rec_key_id,
     input  logic [READ_PORTS-1:0][VAL_W-1:0] i_rec_value,
     input  logic [READ_PORTS-1:0][ ID_W-1:0] i_rec_prev,
+    input  logic [READ_PORTS-1:0]            i_rec_first,
 
     // freed slots
     input logic              i_slot_free_valid,
@@ -96,9 +85,10 @@ module dsk_sched_cluster
   // ---------------------------------------------------------------------------
   localparam int unsigned QDEPTH = 2 * WINDOW_NNZ / N_CLUSTERS;
   localparam int unsigned Q_CNT_W = $clog2(QDEPTH + 3);
-  localparam int unsigned MAX_INFLIGHT = 2;
   localparam int unsigned RETRY_CNT_W = $clog2(ACC_LINES + 3);
-  localparam int unsigned PREOPEN_LEFT = 8;
+  localparam int unsigned START_DEPTH = 6;
+  localparam int unsigned START_CNT_W = $clog2(START_DEPTH + 1);
+  localparam int unsigned LOC_W = 1 + $clog2(ACC_LINES / 4) + 2;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -112,17 +102,10 @@ module dsk_sched_cluster
     P_DONE
   } phase_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     C_FREE,
-    C_OPENING,
     C_ACTIVE
   } ctx_state_e;
-
-  typedef enum logic [1:0] {
-    N_NONE,
-    N_OPENING,
-    N_READY
-  } next_state_e;
 
   phase_e              phase_r;
   logic   [ WIN_W-1:0] window_r;
@@ -134,7 +117,6 @@ module dsk_sched_cluster
   logic   [ROWS_W-1:0] leave_idx_r;
   logic   [ROWS_W-1:0] leave_done_r;
   logic   [ROWS_W-1:0] open_idx_r;
-  logic   [       1:0] inflight_r;
   logic                win_start_r;
   logic                cur_par;
 
@@ -163,8 +145,26 @@ module dsk_sched_cluster
   dsk_op_t               drain_op;
   logic                  inst_row;
   logic                  victim_gate;
+  logic    [        1:0] inflight;
+  logic                  inst_next;
+  logic                  ev_valid;
+  logic                  ev_leave;
+  logic                  ev_retry;
+  logic                  ev_prefix;
+  logic    [ SLOT_W-1:0] ev_idx;
+  logic    [  KEY_W-1:0] ev_okey;
+  logic    [   ID_W-1:0] ev_tail;
+  logic                  ev_hit;
+  logic    [ SLOT_W-1:0] ev_hit_slot;
+  logic    [  LOC_W-1:0] ev_hit_loc;
+  logic                  ev_room;
+  logic    [  LOC_W-1:0] ev_free_loc;
+  logic                  ins_en;
+  logic    [  LOC_W-1:0] ins_loc;
+  logic                  del_en;
+  logic    [  LOC_W-1:0] del_loc;
 
-  assign inst_row = i_ev_valid && !i_ev_leave;
+  assign inst_row = ev_valid && !ev_leave;
 
   dsk_sched_resident #(
       .ACC_LINES(ACC_LINES),
@@ -177,24 +177,24 @@ module dsk_sched_cluster
       .i_cap            (i_cap),
       .i_win_start      (win_start_r),
       .i_window         (window_r),
-      .i_inst_next      (i_inst_next),
-      .i_inflight       (inflight_r),
+      .i_inst_next      (inst_next),
+      .i_inflight       (inflight),
       .i_victim_gate    (victim_gate),
-      .i_inst_valid     (i_ev_valid),
-      .i_inst_leave     (i_ev_leave),
-      .i_inst_hit       (i_ev_hit),
-      .i_inst_hit_slot  (i_ev_hit_slot),
-      .i_inst_hit_loc   (i_ev_hit_loc),
-      .i_inst_okey      (i_ev_okey),
-      .i_inst_room      (i_ev_room),
-      .i_inst_free_loc  (i_ev_free_loc),
+      .i_inst_valid     (ev_valid),
+      .i_inst_leave     (ev_leave),
+      .i_inst_hit       (ev_hit),
+      .i_inst_hit_slot  (ev_hit_slot),
+      .i_inst_hit_loc   (ev_hit_loc),
+      .i_inst_okey      (ev_okey),
+      .i_inst_room      (ev_room),
+      .i_inst_free_loc  (ev_free_loc),
       .o_inst_ok        (inst_ok),
       .o_inst_slot      (inst_slot),
       .o_can_open       (can_open),
-      .o_ins_en         (o_ins_en),
-      .o_ins_loc        (o_ins_loc),
-      .o_del_en         (o_del_en),
-      .o_del_loc        (o_del_loc),
+      .o_ins_en         (ins_en),
+      .o_ins_loc        (ins_loc),
+      .o_del_en         (del_en),
+      .o_del_loc        (del_loc),
       .i_unidx_go       (phase_r == P_UNIDX),
       .i_flush_go       (phase_r == P_FLUSH),
       .o_idle           (res_idle),
@@ -209,80 +209,193 @@ module dsk_sched_cluster
       .o_stall_slot     (o_stall_slot)
   );
 
-  assign o_ins_slot = inst_slot;
 
   // ---------------------------------------------------------------------------
-  // Open contexts
+  // Row-open pipeline and this cluster's index bank
   // ---------------------------------------------------------------------------
-  ctx_state_e  [  OPEN_ROWS-1:0]                         ctx_state_r;
-  logic        [  OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
-  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
-  logic        [  OPEN_ROWS-1:0][   CNT_W-1:0]           ctx_left_r;
-  logic        [  OPEN_ROWS-1:0]                         ctx_wait_r;
-  logic        [  OPEN_ROWS-1:0]                         ctx_end_r;
-  logic        [  OPEN_ROWS-1:0]                         grp_full_r;
-  logic        [  OPEN_ROWS-1:0]                         grp_end;
-  logic        [  OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
-  logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
-  logic        [  OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
-  logic        [  OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
-
-  // one record read ahead while the group waits for its turn
-  logic        [  OPEN_ROWS-1:0]                         ahd_valid_r;
-  logic        [  OPEN_ROWS-1:0]                         ahd_last_r;
-  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           ahd_key_r;
-  logic        [  OPEN_ROWS-1:0][   VAL_W-1:0]           ahd_value_r;
-
-  // next row of a context, opened while its current row ends
-  next_state_e [  OPEN_ROWS-1:0]                         nxt_state_r;
-  logic        [  OPEN_ROWS-1:0][  SLOT_W-1:0]           nxt_slot_r;
-  logic        [  OPEN_ROWS-1:0][    ID_W-1:0]           nxt_tail_r;
-  logic        [  OPEN_ROWS-1:0][   CNT_W-1:0]           nxt_degree_r;
-  logic        [  OPEN_ROWS-1:0]                         ctx_pre;
-  logic        [  OPEN_ROWS-1:0]                         pre_grant;
-  logic                                                  any_pre;
-  logic        [      CTX_W-1:0]                         first_pre;
-  logic        [      CTX_W-1:0]                         open_target;
-  logic                                                  inst_direct;
-  logic                                                  end_now;
-  logic                                                  end_now_any;
-  logic        [  OPEN_ROWS-1:0]                         nxt_ready;
-  logic        [  OPEN_ROWS-1:0]                         ready_grant;
-  logic                                                  any_ready;
-  logic        [      CTX_W-1:0]                         first_ready;
-  logic                                                  steal;
-  logic                                                  pre_take;
-
-  logic        [  OPEN_ROWS-1:0]                         ctx_free;
-  logic        [  OPEN_ROWS-1:0]                         free_grant;
-  logic                                                  any_free;
-  logic        [      CTX_W-1:0]                         first_free;
-  logic                                                  all_opened;
-  logic        [            2:0]                         grp_size;
+  logic              req_valid;
+  logic              req_ready;
+  logic              req_take;
+  logic              req_retry;
+  logic              req_prefix;
+  logic [SLOT_W-1:0] req_idx;
+  logic              leave_req;
+  logic              row_req;
+  logic              issue_ok;
+  logic              open_busy;
 
   // Rejected opens wait here. They go before the next list entry once
   // victims may be taken, and only then, so they never hold up the lookups
   // that open the victim gate.
-  logic                                                  retry_valid;
-  logic        [     SLOT_W-1:0]                         retry_idx;
-  logic                                                  retry_pop;
-  logic                                                  retry_push_ready;
-  logic        [RETRY_CNT_W-1:0]                         retry_count;
-  logic                                                  retry_first;
+  logic                   retry_valid;
+  logic [     SLOT_W-1:0] retry_idx;
+  logic                   retry_pop;
+  logic                   retry_push_ready;
+  logic [RETRY_CNT_W-1:0] retry_count;
+  logic                   retry_first;
 
-  assign grp_size   = 3'd1 << i_prod_log2;
+  assign leave_req   = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
+  assign victim_gate = (looked_r >= carried_r);
+  assign retry_first = retry_valid && (victim_gate || (open_idx_r == rows_r));
+  assign row_req     = (phase_r == P_MAC) && (retry_first || (open_idx_r != rows_r));
+  assign req_valid   = leave_req || row_req;
+  assign req_retry   = !leave_req && retry_first;
+  assign req_idx     = leave_req ? leave_idx_r[SLOT_W-1:0]
+                     : retry_first ? retry_idx : open_idx_r[SLOT_W-1:0];
+  assign req_prefix  = row_req && !retry_first && (open_idx_r < carried_r);
+  assign req_take    = req_valid && req_ready;
+  assign retry_pop   = req_take && row_req && retry_first;
+
+  dsk_sched_open #(
+      .CLUSTER  (CLUSTER),
+      .ACC_LINES(ACC_LINES),
+      .OPEN_LANES    (OPEN_LANES)
+  ) u_open (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_clear       (i_flush || i_job_start),
+      .i_stop        (i_stop),
+      .i_buf_sel     (i_buf_sel),
+      .i_req_valid   (req_valid),
+      .i_req_leave   (leave_req),
+      .i_req_retry   (req_retry),
+      .i_req_prefix  (req_prefix),
+      .i_req_idx     (req_idx),
+      .o_req_ready   (req_ready),
+      .o_list_rd_en  (o_list_rd_en),
+      .o_list_rd     (o_list_rd),
+      .i_list_rd_data(i_list_rd_data),
+      .o_row_req     (o_row_req),
+      .o_row_addr    (o_row_addr),
+      .i_row_grant   (i_row_grant),
+      .i_row_okey    (i_row_okey),
+      .i_row_tail    (i_row_tail),
+      .i_issue_ok    (issue_ok),
+      .o_inflight    (inflight),
+      .o_busy        (open_busy),
+      .o_inst_next   (inst_next),
+      .o_ev_valid    (ev_valid),
+      .o_ev_leave    (ev_leave),
+      .o_ev_retry    (ev_retry),
+      .o_ev_prefix   (ev_prefix),
+      .o_ev_idx      (ev_idx),
+      .o_ev_okey     (ev_okey),
+      .o_ev_tail     (ev_tail),
+      .o_ev_hit      (ev_hit),
+      .o_ev_hit_slot (ev_hit_slot),
+      .o_ev_hit_loc  (ev_hit_loc),
+      .o_ev_room     (ev_room),
+      .o_ev_free_loc (ev_free_loc),
+      .i_ins_en      (ins_en),
+      .i_ins_loc     (ins_loc),
+      .i_ins_slot    (inst_slot),
+      .i_del_en      (del_en),
+      .i_del_loc     (del_loc),
+      .i_dir_en      (i_dir_en),
+      .i_dir_okey    (i_dir_okey),
+      .o_dir_hit     (o_dir_hit)
+  );
+
+  dsk_fifo_ram #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ACC_LINES)
+  ) u_retry (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush || i_start),
+      .i_push_valid(inst_row && !inst_ok),
+      .o_push_ready(retry_push_ready),
+      .i_push_data (ev_idx),
+      .o_pop_valid (retry_valid),
+      .i_pop_ready (retry_pop),
+      .o_pop_data  (retry_idx),
+      .o_count     (retry_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Opened rows waiting for a context
+  // ---------------------------------------------------------------------------
+  // A lookup goes ahead only with room here for every open in flight, so an
+  // install never waits. The queue is bypassed when empty.
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [ID_W-1:0]   tail;
+  } started_t;
+
+  logic                      inst_start;
+  started_t                  start_in;
+  logic                      sq_valid;
+  started_t                  sq_data;
+  logic                      sq_push;
+  logic                      sq_pop;
+  logic                      sq_ready;
+  logic    [START_CNT_W-1:0] sq_count;
+  logic                      head_valid;
+  started_t                  head;
+  logic                      rows_pending;
+
+  assign inst_start = inst_row && inst_ok;
+  assign start_in   = '{slot: inst_slot, tail: ev_tail};
+  assign head_valid = sq_valid || inst_start;
+  assign head       = sq_valid ? sq_data : start_in;
+  assign issue_ok   = can_open && ((32'(sq_count) + 32'(inflight)) < START_DEPTH);
+
+  dsk_fifo #(
+      .WIDTH($bits(started_t)),
+      .DEPTH(START_DEPTH)
+  ) u_started (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_push_valid(sq_push),
+      .o_push_ready(sq_ready),
+      .i_push_data (start_in),
+      .o_pop_valid (sq_valid),
+      .i_pop_ready (sq_pop),
+      .o_pop_data  (sq_data),
+      .o_count     (sq_count)
+  );
+
   // The retry count covers an entry still on its way through the FIFO.
-  assign all_opened = (open_idx_r == rows_r) && (retry_count == '0) && (inflight_r == '0);
+  assign rows_pending = (open_idx_r != rows_r) || (retry_count != '0) || open_busy || sq_valid;
 
-  // A context whose row has at most PREOPEN_LEFT records to come opens its
-  // next row ahead, so the rotation does not wait for the open pipeline when
-  // the row ends.
+  // ---------------------------------------------------------------------------
+  // Open contexts
+  // ---------------------------------------------------------------------------
+  ctx_state_e [OPEN_ROWS-1:0]                         ctx_state_r;
+  logic       [OPEN_ROWS-1:0][  SLOT_W-1:0]           ctx_slot_r;
+  logic       [OPEN_ROWS-1:0][    ID_W-1:0]           ctx_next_r;
+  logic       [OPEN_ROWS-1:0]                         ctx_wait_r;
+  logic       [OPEN_ROWS-1:0]                         ctx_end_r;
+  logic       [OPEN_ROWS-1:0]                         grp_full_r;
+  logic       [OPEN_ROWS-1:0]                         grp_end;
+  logic       [OPEN_ROWS-1:0][         2:0]           grp_cnt_r;
+  logic       [OPEN_ROWS-1:0][MAX_PROD-1:0]           grp_valid_r;
+  logic       [OPEN_ROWS-1:0][   VAL_W-1:0]           grp_value_r;
+  logic       [OPEN_ROWS-1:0][MAX_PROD-1:0][ID_W-1:0] grp_key_r;
+
+  // one record read ahead while the group waits for its turn
+  logic       [OPEN_ROWS-1:0]                         ahd_valid_r;
+  logic       [OPEN_ROWS-1:0]                         ahd_last_r;
+  logic       [OPEN_ROWS-1:0][    ID_W-1:0]           ahd_key_r;
+  logic       [OPEN_ROWS-1:0][   VAL_W-1:0]           ahd_value_r;
+
+  logic       [OPEN_ROWS-1:0]                         ctx_free;
+  logic       [OPEN_ROWS-1:0]                         free_grant;
+  logic                                               any_free;
+  logic       [    CTX_W-1:0]                         first_free;
+  logic       [          2:0]                         grp_size;
+  logic                                               end_load;
+  logic                                               free_load;
+  logic                                               load;
+  logic       [    CTX_W-1:0]                         load_ctx;
+
+  assign grp_size = 3'd1 << i_prod_log2;
+
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
       ctx_free[k] = (ctx_state_r[k] == C_FREE);
-      ctx_pre[k] = (ctx_state_r[k] == C_ACTIVE) && (nxt_state_r[k] == N_NONE)
-                   && (ctx_left_r[k] <= CNT_W'(PREOPEN_LEFT));
-      nxt_ready[k] = (nxt_state_r[k] == N_READY);
     end
   end
 
@@ -294,64 +407,6 @@ module dsk_sched_cluster
       .o_index(first_free),
       .o_valid(any_free)
   );
-
-  dsk_arb_fixed #(
-      .N(OPEN_ROWS)
-  ) u_first_pre (
-      .i_req  (ctx_pre),
-      .o_grant(pre_grant),
-      .o_index(first_pre),
-      .o_valid(any_pre)
-  );
-
-  dsk_arb_fixed #(
-      .N(OPEN_ROWS)
-  ) u_first_ready (
-      .i_req  (nxt_ready),
-      .o_grant(ready_grant),
-      .o_index(first_ready),
-      .o_valid(any_ready)
-  );
-
-  assign open_target = any_free ? first_free : first_pre;
-
-  dsk_fifo_ram #(
-      .WIDTH(SLOT_W),
-      .DEPTH(ACC_LINES)
-  ) u_retry (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush || i_start),
-      .i_push_valid(inst_row && !inst_ok),
-      .o_push_ready(retry_push_ready),
-      .i_push_data (i_ev_idx),
-      .o_pop_valid (retry_valid),
-      .i_pop_ready (retry_pop),
-      .o_pop_data  (retry_idx),
-      .o_count     (retry_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Open requests, at most two in flight
-  // ---------------------------------------------------------------------------
-  logic leave_req;
-  logic row_req;
-  logic row_grant;
-
-  assign leave_req = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
-  assign victim_gate = (looked_r >= carried_r);
-  assign retry_first = retry_valid && (victim_gate || (open_idx_r == rows_r));
-  assign row_req = (phase_r == P_MAC) && (any_free || any_pre) && !steal
-                   && (retry_first || (open_idx_r != rows_r));
-  assign o_open_req   = (leave_req || row_req) && can_open && (inflight_r < 2'(MAX_INFLIGHT))
-                        && !i_stop;
-  assign o_open_leave = leave_req;
-  assign o_open_idx   = leave_req ? leave_idx_r[SLOT_W-1:0]
-                      : retry_first ? retry_idx : open_idx_r[SLOT_W-1:0];
-  assign o_open_ctx = open_target;
-  assign o_open_retry = !leave_req && retry_first;
-  assign row_grant = i_open_grant && !leave_req;
-  assign retry_pop = row_grant && retry_first;
 
   // ---------------------------------------------------------------------------
   // Record reads, one port per group of contexts
@@ -392,6 +447,8 @@ module dsk_sched_cluster
     end
   end
 
+  // The walk runs from the row's latest record to the record that opened
+  // the row, which is marked in the record copy.
   for (genvar p = 0; p < int'(READ_PORTS); p++) begin : g_port
     dsk_arb_rr #(
         .N(PORT_CTX)
@@ -410,7 +467,7 @@ module dsk_sched_cluster
     assign o_rec_addr[p]   = ctx_next_r[rec_pick_idx[p]];
     assign rec_valid[p]    = rt_valid_r[p][WIN_RD_LAT-1];
     assign rec_ctx[p]      = rt_ctx_r[p][WIN_RD_LAT-1];
-    assign rec_last[p]     = (ctx_left_r[rec_ctx[p]] == CNT_W'(1));
+    assign rec_last[p]     = i_rec_first[p];
   end
 
   always_ff @(posedge i_clk) begin
@@ -448,7 +505,7 @@ module dsk_sched_cluster
 
   always_comb begin
     for (int k = 0; k < int'(OPEN_ROWS); k++) begin
-      live[k] = !ctx_free[k] || !all_opened || any_ready;
+      live[k] = !ctx_free[k] || rows_pending;
     end
     for (int j = 0; j < int'(OPEN_ROWS); j++) begin
       live_rot[j] = live[CTX_W'(rot_r+CTX_W'(j))];
@@ -469,7 +526,7 @@ module dsk_sched_cluster
   assign cand       = rot_r + cand_ofs;
   assign cand_ready = cand_any && (ctx_state_r[cand] == C_ACTIVE) && grp_full_r[cand];
   assign mac_push   = (phase_r == P_MAC) && cand_ready && !drain_valid && push_ready && !i_stop;
-  assign mac_done   = all_opened && !cand_any && !drain_valid;
+  assign mac_done   = !rows_pending && !cand_any && !drain_valid;
 
   // A record that meets its group's push starts the next group, and one
   // that finds the group full waits ahead of it.
@@ -479,10 +536,14 @@ module dsk_sched_cluster
     assign rec_slot[p]  = rec_push[p] ? 3'd0 : grp_cnt_r[rec_ctx[p]];
   end
 
-  // A free context takes a next row that waits behind another context's
-  // row, so a row never waits while a context is free.
-  assign steal    = any_free && any_ready && !(end_now_any && (cand == first_ready));
-  assign pre_take = row_grant && !any_free;
+  // A context whose last group leaves takes the next opened row in the same
+  // cycle; otherwise the first free context takes it.
+  assign end_load  = mac_push && grp_end[cand] && head_valid;
+  assign free_load = !end_load && any_free && head_valid;
+  assign load      = end_load || free_load;
+  assign load_ctx  = end_load ? cand : first_free;
+  assign sq_pop    = load && sq_valid;
+  assign sq_push   = inst_start && (sq_valid || !load);
 
   always_comb begin
     mac_op        = '0;
@@ -501,7 +562,6 @@ module dsk_sched_cluster
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ctx_state_r <= {OPEN_ROWS{C_FREE}};
-      nxt_state_r <= {OPEN_ROWS{N_NONE}};
       ctx_wait_r  <= '0;
       ctx_end_r   <= '0;
       grp_full_r  <= '0;
@@ -512,29 +572,13 @@ module dsk_sched_cluster
         rot_r <= '0;
       end
 
-      // reserve a free context or the next row of an ending one
-      if (row_grant && any_free) begin
-        ctx_state_r[first_free] <= C_OPENING;
-      end
-      if (pre_take) begin
-        nxt_state_r[first_pre] <= N_OPENING;
-      end
-
-      // emitted, and at a row end the next row moves in
+      // emitted, and at a row end the context is freed or reloaded below
       if (mac_push) begin
         grp_full_r[cand]  <= ahd_valid_r[cand] && (ahd_last_r[cand] || (grp_size == 3'd1));
         ahd_valid_r[cand] <= 1'b0;
         rot_r             <= cand + 1'b1;
         if (grp_end[cand]) begin
-          nxt_state_r[cand] <= N_NONE;
-          unique case (nxt_state_r[cand])
-            N_READY: begin
-              ctx_end_r[cand]  <= 1'b0;
-              ctx_wait_r[cand] <= 1'b0;
-            end
-            N_OPENING: ctx_state_r[cand] <= C_OPENING;
-            default:   ctx_state_r[cand] <= (pre_take && (first_pre == cand)) ? C_OPENING : C_FREE;
-          endcase
+          ctx_state_r[cand] <= C_FREE;
         end
       end
 
@@ -559,52 +603,18 @@ module dsk_sched_cluster
         end
       end
 
-      // install into the context, or into its next row while the row runs
-      if (inst_row) begin
-        if (inst_direct) begin
-          ctx_state_r[i_ev_ctx] <= inst_ok ? C_ACTIVE : C_FREE;
-          ctx_wait_r[i_ev_ctx]  <= 1'b0;
-          ctx_end_r[i_ev_ctx]   <= 1'b0;
-          grp_full_r[i_ev_ctx]  <= 1'b0;
-          ahd_valid_r[i_ev_ctx] <= 1'b0;
-          nxt_state_r[i_ev_ctx] <= N_NONE;
-        end else begin
-          nxt_state_r[i_ev_ctx] <= inst_ok ? N_READY : N_NONE;
-        end
-      end
-
-      if (steal) begin
-        ctx_state_r[first_free]  <= C_ACTIVE;
-        ctx_wait_r[first_free]   <= 1'b0;
-        ctx_end_r[first_free]    <= 1'b0;
-        grp_full_r[first_free]   <= 1'b0;
-        ahd_valid_r[first_free]  <= 1'b0;
-        nxt_state_r[first_ready] <= N_NONE;
+      // the next opened row moves in
+      if (load) begin
+        ctx_state_r[load_ctx] <= C_ACTIVE;
+        ctx_wait_r[load_ctx]  <= 1'b0;
+        ctx_end_r[load_ctx]   <= 1'b0;
+        grp_full_r[load_ctx]  <= 1'b0;
+        ahd_valid_r[load_ctx] <= 1'b0;
       end
     end
   end
 
-  // An install into the context whose row ends in the same cycle loads the
-  // context itself.
-  assign end_now_any = mac_push && grp_end[cand];
-  assign end_now     = end_now_any && (cand == i_ev_ctx);
-  assign inst_direct = (ctx_state_r[i_ev_ctx] == C_OPENING) || end_now;
-
   always_ff @(posedge i_clk) begin
-    if (inst_row && !inst_direct) begin
-      nxt_slot_r[i_ev_ctx]   <= inst_slot;
-      nxt_tail_r[i_ev_ctx]   <= i_ev_tail;
-      nxt_degree_r[i_ev_ctx] <= i_ev_degree;
-    end
-    if (inst_row && inst_direct) begin
-      ctx_slot_r[i_ev_ctx]  <= inst_slot;
-      ctx_next_r[i_ev_ctx]  <= i_ev_tail;
-      ctx_left_r[i_ev_ctx]  <= i_ev_degree;
-      grp_cnt_r[i_ev_ctx]   <= '0;
-      grp_valid_r[i_ev_ctx] <= '0;
-      grp_value_r[i_ev_ctx] <= '0;
-      grp_key_r[i_ev_ctx]   <= '0;
-    end
     // A pushed group restarts with the record read ahead, if there is one.
     if (mac_push) begin
       grp_cnt_r[cand] <= 3'(ahd_valid_r[cand]);
@@ -612,15 +622,9 @@ module dsk_sched_cluster
       grp_value_r[cand] <= ahd_valid_r[cand] ? first_value(ahd_value_r[cand]) : '0;
       grp_key_r[cand] <= '0;
       grp_key_r[cand][0] <= ahd_valid_r[cand] ? ahd_key_r[cand] : '0;
-      if (grp_end[cand] && (nxt_state_r[cand] == N_READY)) begin
-        ctx_slot_r[cand] <= nxt_slot_r[cand];
-        ctx_next_r[cand] <= nxt_tail_r[cand];
-        ctx_left_r[cand] <= nxt_degree_r[cand];
-      end
     end
     for (int p = 0; p < int'(READ_PORTS); p++) begin
       if (rec_valid[p]) begin
-        ctx_left_r[rec_ctx[p]] <= ctx_left_r[rec_ctx[p]] - 1'b1;
         ctx_next_r[rec_ctx[p]] <= i_rec_prev[p];
         if (rec_ahead[p]) begin
           ahd_key_r[rec_ctx[p]]   <= i_rec_key_id[p];
@@ -638,14 +642,13 @@ module dsk_sched_cluster
         end
       end
     end
-    if (steal) begin
-      ctx_slot_r[first_free]  <= nxt_slot_r[first_ready];
-      ctx_next_r[first_free]  <= nxt_tail_r[first_ready];
-      ctx_left_r[first_free]  <= nxt_degree_r[first_ready];
-      grp_cnt_r[first_free]   <= '0;
-      grp_valid_r[first_free] <= '0;
-      grp_value_r[first_free] <= '0;
-      grp_key_r[first_free]   <= '0;
+    if (load) begin
+      ctx_slot_r[load_ctx]  <= head.slot;
+      ctx_next_r[load_ctx]  <= head.tail;
+      grp_cnt_r[load_ctx]   <= '0;
+      grp_valid_r[load_ctx] <= '0;
+      grp_value_r[load_ctx] <= '0;
+      grp_key_r[load_ctx]   <= '0;
     end
   end
 
@@ -727,7 +730,6 @@ module dsk_sched_cluster
       leave_idx_r  <= '0;
       leave_done_r <= '0;
       open_idx_r   <= '0;
-      inflight_r   <= '0;
       win_start_r  <= 1'b0;
     end else begin
       win_start_r <= i_start;
@@ -785,26 +787,27 @@ module dsk_sched_cluster
         default: phase_r <= P_IDLE;
       endcase
 
-      if (i_open_grant && leave_req) begin
+      if (req_take && leave_req) begin
         leave_idx_r <= leave_idx_r + 1'b1;
       end
-      if (row_grant && !retry_first) begin
+      if (req_take && row_req && !retry_first) begin
         open_idx_r <= open_idx_r + 1'b1;
       end
-      if (i_ev_valid && i_ev_leave) begin
+      if (ev_valid && ev_leave) begin
         leave_done_r <= leave_done_r + 1'b1;
       end
-      if (inst_row && !i_ev_retry) begin
+      // The victim gate counts the first look-up of each list-prefix row,
+      // in whatever order the lanes deliver them.
+      if (inst_row && ev_prefix && !ev_retry) begin
         looked_r <= looked_r + 1'b1;
       end
-      inflight_r <= inflight_r + 2'(i_open_grant) - 2'(i_ev_valid);
     end
   end
 
-  // One-hot grants and record fields that only the row cache follows
+  // One-hot grants, and fields of an install that only the index follows
   /* verilator lint_off UNUSEDSIGNAL */
   logic cluster_unused;
-  assign cluster_unused = ^{free_grant, pre_grant, ready_grant, rot_grant, rec_pick};
+  assign cluster_unused = ^{free_grant, rot_grant, rec_pick};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -812,16 +815,19 @@ module dsk_sched_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (push_valid && !push_ready) |-> (drain_valid || phase_r inside {P_MARK, P_MAC, P_WEND,
                                                                      P_MARK_LAST}));
-  a_grant_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_open_grant |-> o_open_req);
+  a_req_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    req_take |-> (phase_r inside {P_LEAVE, P_MAC}));
   a_rec_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) (i_rec_grant & ~o_rec_req) == '0);
-  a_install_reserved :
+  a_start_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) sq_push |-> sq_ready);
+  a_load_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    inst_row |-> ((ctx_state_r[i_ev_ctx] == C_OPENING) || (nxt_state_r[i_ev_ctx] == N_OPENING)));
-  a_next_on_active :
+    load |-> (phase_r == P_MAC) && (ctx_free[load_ctx] || (end_load && grp_end[load_ctx])));
+  a_leave_no_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (nxt_state_r != {OPEN_ROWS{N_NONE}}) |-> (phase_r == P_MAC));
+    (ev_valid && ev_leave) |-> (phase_r == P_LEAVE));
   for (genvar p = 0; p < int'(READ_PORTS); p++) begin : g_port_check
     a_rec_waiting :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -829,14 +835,11 @@ module dsk_sched_cluster
     a_group_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rec_valid[p] |-> ((rec_slot[p] < grp_size) || rec_ahead[p]) && !ahd_valid_r[rec_ctx[p]]
-                       && (ctx_left_r[rec_ctx[p]] != '0));
+                       && !ctx_end_r[rec_ctx[p]]);
     a_ahead_behind_full :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       rec_valid[p] && rec_ahead[p] |-> grp_full_r[rec_ctx[p]] && !ctx_end_r[rec_ctx[p]]);
   end
-  a_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (inflight_r <= 2'(MAX_INFLIGHT)) && (!i_ev_valid || (inflight_r != '0)));
   a_retry_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (inst_row && !inst_ok) |-> retry_push_ready);

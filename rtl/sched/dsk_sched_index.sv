@@ -1,25 +1,23 @@
 // =============================================================================
-// dsk_sched_index.sv : resident-row key index, d-left hashed
+// dsk_sched_index.sv : one cluster's bank of the resident-row key index
 // =============================================================================
 
 module dsk_sched_index
   import dsk_pkg::*;
 #(
-    parameter  int unsigned N_CLUSTERS = 8,
-    parameter  int unsigned ACC_LINES  = 512,
-    localparam int unsigned WAYS       = 4,
-    localparam int unsigned SETS       = (N_CLUSTERS * ACC_LINES) / WAYS,
-    localparam int unsigned SET_W      = $clog2(SETS),
-    localparam int unsigned LOC_W      = 1 + SET_W + 2
+    parameter  int unsigned ACC_LINES = 512,
+    localparam int unsigned WAYS      = 4,
+    localparam int unsigned SETS      = ACC_LINES / WAYS,
+    localparam int unsigned SET_W     = $clog2(SETS),
+    localparam int unsigned LOC_W     = 1 + SET_W + 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
 
-    // lookup for the row-open pipeline, result two cycles later
+    // lookup of the cluster's open pipeline, result three cycles later
     input  logic              i_lk_en,
     input  logic [ KEY_W-1:0] i_lk_okey,
-    input  logic [  CL_W-1:0] i_lk_cluster,
     output logic              o_lk_hit,
     output logic [SLOT_W-1:0] o_lk_slot,
     output logic [ LOC_W-1:0] o_lk_loc,
@@ -30,18 +28,17 @@ module dsk_sched_index
     input logic              i_ins_en,
     input logic [ LOC_W-1:0] i_ins_loc,
     input logic [ KEY_W-1:0] i_ins_okey,
-    input logic [  CL_W-1:0] i_ins_cluster,
     input logic [SLOT_W-1:0] i_ins_slot,
 
     // delete by location, from the cluster at the install stage
     input logic             i_del_en,
     input logic [LOC_W-1:0] i_del_loc,
 
-    // resident-row directory for the partitioner
+    // resident-row directory for the partitioner, hit one cycle later and
+    // registered by the caller
     input  logic             i_dir_en,
     input  logic [KEY_W-1:0] i_dir_okey,
-    output logic             o_dir_hit,
-    output logic [ CL_W-1:0] o_dir_cluster
+    output logic             o_dir_hit
 );
 
   // ---------------------------------------------------------------------------
@@ -74,7 +71,6 @@ module dsk_sched_index
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic [KEY_W-1:0]  okey;
-    logic [CL_W-1:0]   cluster;
     logic [SLOT_W-1:0] slot;
   } entry_t;
 
@@ -98,7 +94,7 @@ module dsk_sched_index
   assign wr_nxt = '{
           ins: i_ins_en,
           ins_loc: i_ins_loc,
-          entry: '{okey: i_ins_okey, cluster: i_ins_cluster, slot: i_ins_slot},
+          entry: '{okey: i_ins_okey, slot: i_ins_slot},
           del: i_del_en,
           del_loc: i_del_loc
       };
@@ -210,11 +206,9 @@ module dsk_sched_index
   logic                                    lk_v_r1;
   logic [      1:0][SET_W-1:0]             lk_set_r1;
   logic [KEY_W-1:0]                        lk_okey_r1;
-  logic [ CL_W-1:0]                        lk_cluster_r1;
   logic                                    lk_v_r2;
   logic [      1:0][SET_W-1:0]             lk_set_r2;
   logic [KEY_W-1:0]                        lk_okey_r2;
-  logic [ CL_W-1:0]                        lk_cluster_r2;
   logic [      1:0][ WAYS-1:0]             lk_match_r2;
   logic [      1:0][ WAYS-1:0][SLOT_W-1:0] lk_slot_r2;
   logic [      1:0][ WAYS-1:0]             lk_live_r2;
@@ -232,15 +226,12 @@ module dsk_sched_index
   always_ff @(posedge i_clk) begin
     lk_set_r1     <= lk_set;
     lk_okey_r1    <= i_lk_okey;
-    lk_cluster_r1 <= i_lk_cluster;
     lk_set_r2     <= lk_set_r1;
     lk_okey_r2    <= lk_okey_r1;
-    lk_cluster_r2 <= lk_cluster_r1;
     for (int t = 0; t < 2; t++) begin
       lk_live_r2[t] <= valid_r[t][lk_set_r1[t]];
       for (int v = 0; v < int'(WAYS); v++) begin
-        lk_match_r2[t][v] <= (lk_rdata[t][v].okey == lk_okey_r1)
-                             && (lk_rdata[t][v].cluster == lk_cluster_r1);
+        lk_match_r2[t][v] <= (lk_rdata[t][v].okey == lk_okey_r1);
         lk_slot_r2[t][v] <= lk_rdata[t][v].slot;
       end
     end
@@ -261,7 +252,6 @@ module dsk_sched_index
   logic                                    lk_room_r3;
   logic [ LOC_W-1:0]                       lk_free_loc_r3;
   logic [ KEY_W-1:0]                       lk_okey_r3;
-  logic [  CL_W-1:0]                       lk_cluster_r3;
 
   logic [       1:0][WAYS-1:0]             lk_live;
   logic [       1:0][WAYS-1:0]             lk_taken;
@@ -287,8 +277,7 @@ module dsk_sched_index
         // entries written after the array read, oldest first
         for (int h = HIST - 1; h >= 0; h--) begin
           if (wr_r[h].ins && (wr_r[h].ins_loc == {1'(t), lk_set_r2[t], 2'(v)})) begin
-            lk_match[t][v] = (wr_r[h].entry.okey == lk_okey_r2)
-                             && (wr_r[h].entry.cluster == lk_cluster_r2);
+            lk_match[t][v] = (wr_r[h].entry.okey == lk_okey_r2);
             lk_slot[t][v] = wr_r[h].entry.slot;
           end
         end
@@ -361,7 +350,6 @@ module dsk_sched_index
     lk_room_r3     <= !(&pick_taken);
     lk_free_loc_r3 <= {ins_pick, lk_set_r2[ins_pick], free_way};
     lk_okey_r3     <= lk_okey_r2;
-    lk_cluster_r3  <= lk_cluster_r2;
   end
 
   // ---------------------------------------------------------------------------
@@ -376,12 +364,10 @@ module dsk_sched_index
   assign o_lk_free_loc = lk_free_loc_r3;
 
   // ---------------------------------------------------------------------------
-  // Directory: any cluster's entry for the key
+  // Directory: a valid entry of the key in this cluster's bank
   // ---------------------------------------------------------------------------
   logic [      1:0][SET_W-1:0] dir_set_r1;
   logic [KEY_W-1:0]            dir_okey_r1;
-  logic                        dir_hit_nxt;
-  logic [ CL_W-1:0]            dir_cluster_nxt;
 
   always_ff @(posedge i_clk) begin
     dir_set_r1  <= dir_set;
@@ -389,25 +375,13 @@ module dsk_sched_index
   end
 
   always_comb begin
-    dir_hit_nxt     = 1'b0;
-    dir_cluster_nxt = '0;
-    for (int t = 1; t >= 0; t--) begin
-      for (int v = int'(WAYS) - 1; v >= 0; v--) begin
+    o_dir_hit = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      for (int v = 0; v < int'(WAYS); v++) begin
         if (valid_r[t][dir_set_r1[t]][v] && (dir_rdata[t][v].okey == dir_okey_r1)) begin
-          dir_hit_nxt     = 1'b1;
-          dir_cluster_nxt = dir_rdata[t][v].cluster;
+          o_dir_hit = 1'b1;
         end
       end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_dir_hit     <= 1'b0;
-      o_dir_cluster <= '0;
-    end else begin
-      o_dir_hit     <= dir_hit_nxt;
-      o_dir_cluster <= dir_cluster_nxt;
     end
   end
 
@@ -422,8 +396,7 @@ module dsk_sched_index
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(lk_hits));
   a_ahead_other_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    (lk_v_r3 && wr_r[0].ins) |-> !((wr_r[0].entry.okey == lk_okey_r3)
-                                   && (wr_r[0].entry.cluster == lk_cluster_r3)));
+    (lk_v_r3 && wr_r[0].ins) |-> (wr_r[0].entry.okey != lk_okey_r3));
 `endif
 
 endmodule

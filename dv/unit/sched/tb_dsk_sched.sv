@@ -10,7 +10,7 @@ module tb_dsk_sched;
   parameter int unsigned ACC_LINES = 512;
 
   localparam int unsigned OPEN_ROWS = 8;
-  localparam int unsigned IDX_SETS = N_CLUSTERS * ACC_LINES / 4;
+  localparam int unsigned IDX_SETS = ACC_LINES / 4;
   localparam int unsigned SET_W = $clog2(IDX_SETS);
 
   // Schedule budget of a full window at k = 128 FP32: two compute times
@@ -69,13 +69,10 @@ module tb_dsk_sched;
   logic                                       part_valid;
   logic                                       part_ready;
   dsk_part_out_t                              part;
-  logic                                       list_rd_en;
-  dsk_list_rd_t                               list_rd;
-  logic          [      ID_W-1:0]             list_rd_data;
+  logic          [N_CLUSTERS-1:0]             list_rd_en;
+  dsk_list_rd_t  [N_CLUSTERS-1:0]             list_rd;
+  logic          [N_CLUSTERS-1:0][ID_W-1:0]   list_rd_data;
   logic                                       compute_waiting;
-  logic                                       row_rd_en;
-  dsk_win_rd_t                                row_rd;
-  dsk_row_info_t                              row_rd_data;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
   dsk_key_info_t                              key_rd_data;
@@ -123,9 +120,6 @@ module tb_dsk_sched;
       .i_res_rd_okey     (res_rd_okey),
       .o_res_rd_hit      (res_rd_hit),
       .o_res_rd_cluster  (res_rd_cluster),
-      .o_row_rd_en       (row_rd_en),
-      .o_row_rd          (row_rd),
-      .i_row_rd_data     (row_rd_data),
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (key_rd_data),
@@ -197,9 +191,8 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   // Window buffer and list port models, fixed read latency
   // ---------------------------------------------------------------------------
-  dsk_row_info_t            row_pipe       [ WIN_RD_LAT];
   dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
-  logic          [ID_W-1:0] list_pipe      [LIST_RD_LAT];
+  logic          [ID_W-1:0] list_pipe      [N_CLUSTERS] [LIST_RD_LAT];
 
   function automatic bit buf_ok(input int b, input string port);
     if (!buf_live[b] || buf_win[b] == null) begin
@@ -210,25 +203,10 @@ module tb_dsk_sched;
   endfunction
 
   always @(posedge clk) begin
-    dsk_row_info_t            ri;
     dsk_key_info_t            ki;
     logic          [ID_W-1:0] li;
     win_model                 m;
-    ri = 'x;
     ki = 'x;
-    li = 'x;
-    if (rst_n && row_rd_en && buf_ok(row_rd.buf_sel, "row")) begin
-      m = buf_win[row_rd.buf_sel];
-      if (int'(row_rd.addr) < m.nrows) begin
-        ri.okey     = m.row_okey[row_rd.addr];
-        ri.degree   = CNT_W'(m.row_degree[row_rd.addr]);
-        ri.head     = ID_W'(m.row_head[row_rd.addr]);
-        ri.carry    = m.row_carry[row_rd.addr];
-        ri.prev_row = ID_W'(m.row_prev[row_rd.addr]);
-      end else begin
-        check(1'b0, "buffer release", "row read past the window");
-      end
-    end
     if (rst_n && key_rd_en && buf_ok(key_rd.buf_sel, "key")) begin
       m = buf_win[key_rd.buf_sel];
       if (int'(key_rd.addr) < m.nkeys) begin
@@ -239,33 +217,36 @@ module tb_dsk_sched;
         check(1'b0, "key list", "key read past the window");
       end
     end
-    if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
-      m = buf_win[list_rd.buf_sel];
-      if (list_rd.leave) begin
-        if (int'(list_rd.index) < m.leave[list_rd.cluster].size()) begin
-          li = ID_W'(m.leave[list_rd.cluster][list_rd.index]);
+    for (int s = WIN_RD_LAT - 1; s > 0; s--) key_pipe[s] <= key_pipe[s-1];
+    key_pipe[0] <= ki;
+
+    // one list port per cluster, each addressing its own cluster's lists
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      li = 'x;
+      if (rst_n && list_rd_en[c] && buf_ok(list_rd[c].buf_sel, "list")) begin
+        m = buf_win[list_rd[c].buf_sel];
+        check(int'(list_rd[c].cluster) == c, "buffer release", "list port names its own cluster");
+        if (list_rd[c].leave) begin
+          if (int'(list_rd[c].index) < m.leave[c].size()) begin
+            li = ID_W'(m.leave[c][list_rd[c].index]);
+          end else begin
+            check(1'b0, "buffer release", "list read past the cluster's leaving rows");
+          end
+        end else if (int'(list_rd[c].index) < m.list[c].size()) begin
+          li = ID_W'(m.list[c][list_rd[c].index]);
         end else begin
-          check(1'b0, "buffer release", "list read past the cluster's leaving rows");
+          check(1'b0, "buffer release", "list read past the cluster's rows");
         end
-      end else if (int'(list_rd.index) < m.list[list_rd.cluster].size()) begin
-        li = ID_W'(m.list[list_rd.cluster][list_rd.index]);
-      end else begin
-        check(1'b0, "buffer release", "list read past the cluster's rows");
       end
+      for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[c][s] <= list_pipe[c][s-1];
+      list_pipe[c][0] <= li;
     end
-    for (int s = WIN_RD_LAT - 1; s > 0; s--) begin
-      row_pipe[s] <= row_pipe[s-1];
-      key_pipe[s] <= key_pipe[s-1];
-    end
-    for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[s] <= list_pipe[s-1];
-    row_pipe[0]  <= ri;
-    key_pipe[0]  <= ki;
-    list_pipe[0] <= li;
   end
 
-  assign row_rd_data  = row_pipe[WIN_RD_LAT-1];
-  assign key_rd_data  = key_pipe[WIN_RD_LAT-1];
-  assign list_rd_data = list_pipe[LIST_RD_LAT-1];
+  assign key_rd_data = key_pipe[WIN_RD_LAT-1];
+  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_list
+    assign list_rd_data[c] = list_pipe[c][LIST_RD_LAT-1];
+  end
 
   // ---------------------------------------------------------------------------
   // Window generation
@@ -1408,7 +1389,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (50) begin
       @(posedge clk);
-      if (part_ready || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
+      if (part_ready || (|list_rd_en) || key_rd_en) quiet = 1'b0;
     end
     check(quiet, "stop and flush", "no window taken and no buffer read while stopped");
     flush <= 1'b1;
@@ -1448,7 +1429,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (3) begin
       @(posedge clk);
-      if (part_ready || (|op_valid) || key_valid || release_valid || list_rd_en || row_rd_en
+      if (part_ready || (|op_valid) || key_valid || release_valid || (|list_rd_en)
           || key_rd_en || res_rd_hit) begin
         quiet = 1'b0;
       end
@@ -1553,6 +1534,7 @@ module tb_dsk_sched;
     int       t;
     int       bound;
     int       busiest;
+    int       walk;
     win_model m;
     ready_pct      = 100;
     key_ready_pct  = 100;
@@ -1582,8 +1564,12 @@ module tb_dsk_sched;
       work = (ops > m.list[c].size()) ? ops : m.list[c].size();
       if (work > busiest) busiest = work;
     end
-    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows)",
-             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest);
+    walk = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      if (wend_cycle[0][c] - accept_cycle[0] > walk) walk = wend_cycle[0][c] - accept_cycle[0];
+    end
+    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows, last WEND taken after %0d cycles, %0d keys)",
+             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest, walk, m.nkeys);
     check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
   endtask
 
