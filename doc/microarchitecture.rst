@@ -131,8 +131,9 @@ WIN_RD_LAT = 2:
 * row info by row id: output key, degree and the carry fields;
 * key info by key id: contraction key and degree.
 
-dsk_sched reads both, one row and one key per cycle. dsk_part reads
-neither, because its copy holds what it needs.
+dsk_sched reads the key info, one key per cycle, for its key list.
+Nothing in the block reads the row info, because dsk_part and dsk_sched
+take the row fields from the tap.
 
 A row carries over when its output key also appears in the window just
 before it in the same job. dsk_window looks every new output key up in
@@ -189,11 +190,14 @@ dsk_sched takes partitioned windows in order. It starts window w + 2
 only after every cluster has reported the end of window w, so at most
 two windows are on the compute side. It streams the window's keys in
 key-id order to dsk_rowcache (``dsk_win_key_t``, wpar = window bit 0).
-Each cluster has its own walker, which walks the rows of its list
-through the row chains and writes that cluster's queue. The walkers read
-dsk_sched's own copy of the window records, written from the tap and
-banked by arrival index, so every cluster walks in parallel at up to one
-nonzero per cycle per cluster. A full window at
+Each cluster has its own walker, which reads its list through its own
+list port, opens its rows through its own pipeline and bank of the
+resident-row key index, walks the rows through the row chains and writes
+that cluster's queue. The walkers read dsk_sched's own copy of the window
+records and its row table (output key and latest record of each row),
+both written from the tap and banked by arrival index or row id, so the
+clusters open up to N_CLUSTERS rows per cycle together and walk in
+parallel at up to one nonzero per cycle per cluster. A full window at
 k = 128 in FP32 must be scheduled within 448 cycles of its acceptance, so
 that fill (2,048 cycles), partition and schedule fit in two compute times
 (2 x 2,048 cycles). The

@@ -6,17 +6,24 @@ dsk_sched scheduler
 ========
 
 dsk_sched turns a partitioned window into operations in the queue of each
-cluster. Each cluster has its own walker, which follows the row chains of
-its rows at up to one nonzero per cycle, groups the nonzeros of one output
-row into MAC operations and interleaves up to eight open rows. dsk_sched
-builds its own copy of the window records from the record tap of
-dsk_window while the window fills, and the walkers read that copy, so they
-run in parallel and nothing is read from dsk_window's record arrays. dsk_sched also owns accumulator slot allocation and the
-resident rows: a finished row keeps its slot after its window and drains
-only when the slot is needed, when the row moves to another cluster, or at
-the end of the job. A key index, shared by the clusters, maps an output key
-to the cluster and slot where the row is resident, and answers the
-partitioner's directory reads.
+cluster. Each cluster has its own walker, which opens the rows of its list,
+follows their row chains at up to one nonzero per cycle, groups the
+nonzeros of one output row into MAC operations and interleaves up to eight
+open rows. Each walker reads its list through its own list port of
+dsk_part and opens rows through its own pipeline, so the clusters open up
+to N_CLUSTERS rows per cycle in total. dsk_sched builds its own copy of
+the window from the record tap of dsk_window while the window fills: a
+record copy and a row table, both banked so that every walker reads them
+in the same cycle. Nothing of a window is read from dsk_window except the
+key information of the key list.
+
+dsk_sched also owns accumulator slot allocation and the resident rows: a
+finished row keeps its slot after its window and drains only when the slot
+is needed, when the row moves to another cluster, or at the end of the
+job. The resident-row key index maps an output key to the slot where the
+row is resident. It is banked by cluster, because a walker only ever
+looks up rows on its own cluster, and a directory read for the
+partitioner probes every bank in the same cycle.
 
 Windows are scheduled one at a time, in order. The buffer of a window is
 released when every cluster has written WEND of the window and every key
@@ -39,15 +46,15 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - i_part_valid, o_part_ready, i_part
      - ready while idle and the two-window limit allows
    * - row lists
-     - o_list_rd_en, o_list_rd, i_list_rd_data
-     - one read per cycle, LIST_RD_LAT = 2, ``leave`` selects the
-       leaving list
+     - o_list_rd_en, o_list_rd, i_list_rd_data, one of each per cluster
+     - one read per cluster per cycle, LIST_RD_LAT = 2, ``leave`` selects
+       the leaving list, ``cluster`` is the port's own cluster
    * - directory
      - i_res_rd_en, i_res_rd_okey, o_res_rd_hit, o_res_rd_cluster
      - one read per cycle, result RES_RD_LAT = 2 cycles later
-   * - window buffer reads
-     - o_row_rd_*, o_key_rd_*
-     - one read per port per cycle, WIN_RD_LAT = 2
+   * - key information reads
+     - o_key_rd_en, o_key_rd, i_key_rd_data
+     - one read per cycle, WIN_RD_LAT = 2
    * - record tap
      - i_tap_valid, i_tap (``dsk_tap_t``)
      - one record per cycle as dsk_window inserts it, into the buffer that
@@ -76,9 +83,15 @@ drains already in the pipeline when ``i_stop`` rises finish within eight
 cycles. ``i_flush`` and ``i_job_start`` empty the queues, the key index,
 the resident rows and the key list and return every state machine to idle.
 
-A directory read returns the cluster of a valid index entry of the key.
-While a row moves, its key can have an entry on two clusters for a few
-cycles, and the read then names either. The result is an affinity only.
+A directory read returns the cluster of a valid index entry of the key,
+the lowest-numbered one when several banks hold the key. While a row
+moves, its key can have an entry on two clusters for a few cycles, and the
+read then names either. The result is an affinity only.
+
+The perf pulses ``o_perf_c_evict`` and ``o_perf_c_move`` are one per
+event. Several clusters can take a victim in the same cycle, so the
+events are counted in dsk_sched and leave at one pulse per cycle, a few
+cycles behind the event when they bunch.
 
 3 Window flow
 =============
@@ -86,11 +99,15 @@ cycles, and the read then names either. The result is an affinity only.
 A window is accepted when dsk_sched is idle and every cluster has taken
 WEND of the window two before it, so at most two windows are on the
 compute side. A per-cluster count of accepted windows minus WENDs taken
-enforces the limit. On acceptance the key list starts (``wpar`` is bit 0
-of the window number, ``last`` on the final key), and every cluster starts
-its section once the row cache has taken the first key. The record copy of
-the window is complete at acceptance, because the tap wrote it during the
-fill.
+enforces the limit. In the cycle of acceptance the key list starts
+(``wpar`` is bit 0 of the window number, ``last`` on the final key), and
+every cluster starts its section once the row cache has taken the first
+key. The record copy and the row table of the window are complete at
+acceptance, because the tap wrote them during the fill.
+
+The key list sends one key per cycle, so the buffer is released no
+earlier than K + 5 cycles after acceptance for a window of K keys, however
+fast the walkers finish (section 7).
 
 The operations of one cluster follow the sequence given in Doeskin-SpTC
 microarchitecture, section 6. The phases below produce it.
@@ -123,9 +140,14 @@ from the resident record, so nothing is read from a released buffer.
 4 Row opening
 =============
 
-Rows and leaving-list entries are opened through one pipeline shared by
-all clusters, one per cycle, granted in round-robin order. A cluster has
-at most two opens in flight. The table gives the stages.
+Every cluster opens its rows and leaving-list entries through its own
+pipeline (``dsk_sched_open``), at up to one entry per cycle, so the
+clusters open up to N_CLUSTERS rows per cycle together. The pipeline has
+two lanes. Each list read is given to a lane with room, alternately, and
+each lane reads the row table at the row id and then queues the row's
+output key and latest record for the index lookup. The lookups of the two
+lanes go to the cluster's own index bank one per cycle, the lanes in turn.
+The table gives the stages of an entry that meets no wait.
 
 .. list-table::
    :header-rows: 1
@@ -133,13 +155,13 @@ at most two opens in flight. The table gives the stages.
    * - Cycle
      - Action
    * - 0
-     - grant, list read at {buffer, leave, cluster, index}
+     - list read at {buffer, leave, cluster, index} on the cluster's port
    * - 2
-     - row info read and row tail read at the row id
+     - row id back, row table read requested at the row id
    * - 4
-     - key index arrays read at the output key, row info and tail taken
+     - output key and latest record back, index lookup issued
    * - 5
-     - ways compared with the key and cluster, valid bits of both sets read
+     - ways compared with the key, valid bits of both sets read
    * - 6
      - later index writes forwarded, hit and free way picked
    * - 7
@@ -148,42 +170,74 @@ at most two opens in flight. The table gives the stages.
    * - 8
      - index update written to the valid bits and both array copies
 
-A row that hits on its own cluster reuses its slot. A row that misses
-takes a never-used slot, then a returned slot, then the prefetched victim.
-When none is available the open is rejected, the context is freed and the
-list index is retried later, and ``o_perf_stall_slot`` is high for the
-cycle. A leaving-list entry that hits on its own cluster deletes its index
-entry and is queued for a DRAIN. A hit names the slot by key, so a row
-that was resident at partition time and has been evicted since opens a
-new slot (the walk confirms by key, never by a remembered slot).
+Each queue of a lane is bypassed when it is empty. A lane counts its
+entries from the list read to the lookup and takes a new one only below
+LANE_DEPTH (6), so its queues never fill. Entries of the two lanes reach
+the lookup in any order, so rows open out of list order. A lookup is
+issued only when the drain FIFO, the leaving FIFO and the queue of opened
+rows (section 5.2) have room for every lookup in flight, so an install
+never waits. At most three lookups are in flight per cluster.
+
+The row table is read at up to 2 x N_CLUSTERS addresses per cycle, one
+per lane (section 5.1). A bank grants one lane per cycle in round-robin
+order, and a lane that loses retries in the next cycle while the other
+lanes and clusters carry on. The index bank of a cluster serves that
+cluster's lookups only, so lookups need no arbitration. The directory
+reads of the partitioner use a second copy of every bank's entry arrays,
+written with the same updates, so a probe of the next window's fill
+never takes a cycle from a walk and a walk never delays a probe. The
+index is banked by cluster rather than by key hash for that reason: with
+a hash-banked index, lookups of different clusters meet on one bank and
+need a request queue per bank and an arbiter, while every lookup here
+knows its bank. Each bank keeps twice as many entries as its cluster has
+slots, so the capacity rule of section 6 holds per bank.
+
+A row that hits reuses its slot. A row that misses takes a never-used
+slot, then a returned slot, then the prefetched victim. When none is
+available the open is rejected, the list index is queued for a retry, and
+``o_perf_stall_slot`` is high for the cycle. A leaving-list entry that hits
+deletes its index entry and is queued for a DRAIN. A hit names the slot by
+key, so a row that was resident at partition time and has been evicted
+since opens a new slot (the walk confirms by key, never by a remembered
+slot).
 
 The list of a cluster starts with ``carried`` entries that may be resident
-on this cluster (carried rows and rows placed by a directory hit). No
-victim is taken on the cluster before each of those entries has been
-looked up once, so a row of the current window is never evicted ahead of
-its own open. The two opens in flight each reserve an entry of the drain
-FIFO, so a victim drain never waits at install.
+on this cluster (carried rows and rows placed by a directory hit). Each
+list read of that prefix is marked, and no victim is taken on the cluster
+before every marked entry has been looked up once, in whatever order the
+lanes deliver them, so a row of the current window is never evicted ahead
+of its own open. Retries go ahead of the next list entry once the prefix
+has been looked up, or once the list is exhausted.
 
 5 Walk, grouping and spacing
 ============================
 
-5.1 Record copy
----------------
+5.1 Record copy and row table
+-----------------------------
 
 The record copy is written from the tap, one record per cycle, and holds
 two buffers. Record i of a buffer sits in bank i mod (2 x N_CLUSTERS),
 which is its arrival index, because the cluster of a record is not known
-when the tap writes it. Each word holds the record's key id, its value
-and the previous record of its row (``row_tail`` of the tap), so every
-record is written once, in its arrival cycle, with no second write when a
-later record of the row arrives. A separate table holds, per buffer and
-row id, the latest record of the row, written on every tap record and read
-once per row open. A walker starts at the row's latest record and follows
-the previous-record links for the row's degree (from row info). The
-nonzeros of a row are therefore issued in reverse arrival order, which
-changes only the order of the row's additions.
+when the tap writes it. Each word holds the record's key id, its value,
+the previous record of its row (``row_tail`` of the tap) and a mark when
+the record opened its row (``row_link`` clear), so every record is written
+once, in its arrival cycle, with no second write when a later record of
+the row arrives.
 
-The table lists the record store at product size.
+The row table holds, per buffer and row id, the row's output key and its
+latest record. Every tap record rewrites the word of its row, so the word
+holds the latest record once the window has closed, and no read is needed
+during the fill. Row r sits in bank r mod (2 x N_CLUSTERS), for the same
+reason as the records. The row table replaces the row information port of
+dsk_window, which served one row per cycle for all clusters.
+
+A walker starts at the row's latest record and follows the
+previous-record links until it has read the marked record. The nonzeros
+of a row are therefore issued in reverse arrival order, which changes
+only the order of the row's additions. The degree of a row is not needed.
+
+The table lists the two stores. Every array is a RAM macro behind
+``dsk_ram_1r1w``.
 
 .. list-table::
    :header-rows: 1
@@ -192,29 +246,26 @@ The table lists the record store at product size.
      - Words x bits (product)
      - Bits (product)
      - Bits (2 clusters, 512 nonzeros)
-     - Wrapper
    * - record banks
-     - 16 banks x 256 x (11 + 32 + 11)
-     - 221,184
-     - 55,296
-     - ``dsk_ram_1r1w``, one per bank
-   * - row tails
-     - 2 x 2,048 x 11
-     - 45,056
-     - 11,264
-     - ``dsk_ram_1r1w``
+     - 16 banks x 256 x (11 + 32 + 11 + 1)
+     - 225,280
+     - 56,320
+   * - row table banks
+     - 16 banks x 256 x (48 + 11)
+     - 241,664
+     - 60,416
    * - total
      -
-     - 266,240
-     - 66,560
-     -
+     - 466,944
+     - 116,736
 
 Every cluster has two record read ports, one for contexts 0 to 3 and one
-for contexts 4 to 7. Each bank grants one of the 2 x N_CLUSTERS ports per
-cycle in round-robin order, and the data returns WIN_RD_LAT = 2 cycles
-after the grant. A port whose read loses the bank retries in the next
-cycle, and only that port loses the cycle, so the other port of the
-cluster and the other clusters carry on.
+for contexts 4 to 7, and two row table ports, one per lane. In each store
+a bank grants one of its 2 x N_CLUSTERS ports per cycle in round-robin
+order, and the data returns WIN_RD_LAT = 2 cycles after the grant. A port
+whose read loses the bank retries in the next cycle, and only that port
+loses the cycle, so the other port of the cluster and the other clusters
+carry on.
 
 5.2 Contexts and groups
 -----------------------
@@ -235,20 +286,18 @@ Doeskin-SpTC microarchitecture, section 6, and an unused product has its
 valid bit, key id and value field at zero. Groups never mix rows, so only
 the last group of a row can be partial.
 
-A context whose row has at most PREOPEN_LEFT (8) records still to come
-requests the cluster's next row ahead of the row end. The install places
-that row in the context's next-row register, and the context loads it in
-the cycle in which the last group of the current row is pushed, so a row
-end does not wait for the open pipeline when the next row has been
-installed by then. A free context takes a row that waits in another
-context's next-row register, so no installed row waits while a context is
-free. A free context is always preferred as the target of an open.
+An opened row (its slot and latest record) waits in a queue of six
+entries until a context takes it, and the queue is bypassed when it is
+empty. The context whose last group is pushed takes the head in the same
+cycle, so a row end does not wait for the open pipeline while opened rows
+are queued. Otherwise the lowest free context takes the head. One row
+leaves the queue per cycle.
 
 Operations are pushed in strict rotation over the eight contexts. The
 rotation waits at a context that has no complete group, and waits at a
-free context while rows remain to be opened or a next-row register is
-full. It skips a free context only once every row of the window has been
-opened and started. Two operations of one row are therefore at least eight
+free context while rows remain to be opened or opened rows are queued. It
+skips a free context only once every row of the window has been opened
+and started. Two operations of one row are therefore at least eight
 queue entries apart, so at least 8 cycles (L_ADD_MAX) apart at the
 cluster, unless fewer than eight rows of the cluster are still unfinished.
 
@@ -269,14 +318,14 @@ starts a window of parity p, so a row is a victim candidate exactly when
 it is owned, indexed and was used in neither the current window nor the
 one before it (latest window at most w - 2).
 
-The key index is d-left hashed with two sub-tables of 4-way sets, with
-N_CLUSTERS x ACC_LINES / 4 sets per sub-table, so it has twice as many
-entries as accumulator slots in total. An entry holds the output key, the
-cluster and the slot, and its valid bit is a flop. The valid bits take one
-insert and one delete per cycle. Both come from the install stage of the
-open pipeline, which serves one cluster per cycle, so the delete of the
-installing cluster (a leaving row or an indexed victim) is the only one in
-that cycle. The update is registered and written in the next cycle. A key
+The key index has one bank per cluster (section 4). A bank is d-left
+hashed with two sub-tables of 4-way sets, with ACC_LINES / 4 sets per
+sub-table, so it has twice as many entries as its cluster has slots. An
+entry holds the output key and the slot, and its valid bit is a flop. The
+valid bits of a bank take one insert and one delete per cycle. Both come
+from the install stage of the bank's own cluster, so the delete of the
+install (a leaving row or an indexed victim) is the only one in that
+cycle. The update is registered and written in the next cycle. A key
 k of KEY_W bits uses set h0(k) of sub-table 0 and h1(k) of sub-table 1,
 where fold(x) is the XOR of the SET_W-bit pieces of x (bit b of x goes to
 bit b mod SET_W) and
@@ -338,23 +387,23 @@ The tables of one cluster are listed below.
      - Words x bits (product)
      - Index
      - Content
-   * - key index, shared
-     - 2 x 4 x 1,024 x 60, two copies
+   * - key index bank
+     - 2 x 4 x 128 x 57, two copies
      - {sub-table, way, set}
-     - output key, cluster, slot
+     - output key, slot
    * - resident record
-     - ACC_LINES x 78
+     - ACC_LINES x 75
      - slot
      - output key, first window, index place, indexed
    * - latest window
      - ACC_LINES x 16
      - slot
      - latest window with operations
-   * - record copy, shared
-     - 16 banks x 256 x 54, and 4,096 x 11 row tails
-     - {buffer, index / 16}, and {buffer, row}
-     - key id, value, previous record of the row, and latest record of
-       each row (section 5.1)
+   * - record copy and row table, shared
+     - 16 banks x 256 x 55, and 16 banks x 256 x 59
+     - {buffer, index / 16}, and {buffer, row / 16}
+     - key id, value, previous record of the row, first mark, and output
+       key and latest record of each row (section 5.1)
    * - free and unindexed slots, four use classes
      - 6 x ACC_LINES x 9
      - FIFO
@@ -364,9 +413,8 @@ The tables of one cluster are listed below.
      - FIFO
      - ``dsk_op_t``
 
-The perf pulse ``o_perf_c_evict`` marks a victim taken, and
-``o_perf_c_move`` a leaving-list row drained. Installs are serialized by
-the open pipeline, so at most one of them pulses per cycle.
+The perf pulse ``o_perf_c_evict`` counts victims taken, and
+``o_perf_c_move`` leaving-list rows drained (section 2).
 
 7 Rates
 =======
@@ -376,72 +424,84 @@ schedule of a window take at most two compute times. For a full window at
 k = 128 in FP32 the compute time is 2,048 / 8 operations x 8 cycles =
 2,048 cycles, so the schedule budget is 2 x 2,048 - 2,048 (fill) -
 1,088 (partition seed) - 512 (default PART_BUDGET) = 448 cycles from
-acceptance to release. Each cluster walks at up to one nonzero per cycle,
-256 cycles for a balanced full window, and the open pipeline adds its
-latency and at most one row per cycle across the clusters.
+acceptance to release. Each cluster walks at up to one nonzero per cycle
+and opens up to one row per cycle, so a window of W nonzeros on R rows
+placed in balance takes about max(W, R) / N_CLUSTERS cycles plus the
+latency from acceptance to the first operation and from the last
+operation to release. The key list adds a second bound, K + 5 cycles for
+K keys, because the row cache takes one key per cycle and the buffer
+cannot be released before every key has been read from it.
 
-The table gives the rates measured by ``make test-sched-throughput`` (8
-clusters, 2,048-nonzero windows of 256 rows over 300 keys at c_lines = 8,
-FP32, rows placed at random with skewed degrees, queues always ready).
+The tables give the rates measured by ``make test-sched-throughput`` and
+``make test-sched-rows``. The walk time runs to the cycle in which the
+last cluster has written WEND to its queue, and the schedule time to the
+release of the buffer. The throughput test runs 8 clusters, 2,048-nonzero
+windows of 256 rows over 300 keys at c_lines = 8, FP32, rows placed at
+random with skewed degrees (the busiest cluster holds up to 1.27 times
+the mean load), and queues always ready.
 
 .. list-table::
    :header-rows: 1
 
    * - Measurement
      - Target
-     - Measured
-   * - one window, acceptance to release
+     - Schedule time
+     - Walk time
+   * - one window
      - 448 cycles
-     - 385 cycles
-   * - eight windows, 40% of rows carried, 20% recurring, 10% moved,
-       worst window
+     - 335 cycles
+     - 334 cycles
+   * - eight windows, 40% of rows carried, 20% recurring, 10% moved
      - 448 cycles
-     - 394 to 448 cycles per window
+     - 313 to 420 cycles per window, slowest 420
+     - 312 to 419 cycles
 
-Both meet the budget, the worst window with no cycle to spare. In the same test the
-busiest cluster holds up to 1.27 times the mean load, because the rows are
-placed at random. Before the two read ports and the read-ahead of section
-5, and with one record read per cluster per cycle, the figures were 464
-cycles and 442 to 529 cycles.
+Before rows opened per cluster, the figures were 385 cycles and 394 to
+448 cycles.
 
-Rows open at one per cycle for all clusters. A window of R rows therefore
-takes at least R cycles, where design review DR-19 asks for about
-max(W, R) / N_CLUSTERS cycles. ``make test-sched-rows`` measures windows
-placed in balance over the clusters against max(W, R) / N_CLUSTERS + 48
-cycles, and it fails, as the table shows. The test is listed as a known
-issue.
+``make test-sched-rows`` measures windows placed in balance over the
+clusters against max(W, R) / N_CLUSTERS + 48 cycles. The constant covers
+the fixed latency of the walk, which by the stages of sections 3 to 5 is
+about 8 cycles from acceptance to the first list read (first key taken by
+the row cache, then the LEAVE, UNIDX and MARK steps) and about 11 cycles
+from the first list read to the first MAC operation, plus the WEND after
+the last operation. In the walk times below the walk exceeds
+max(W, R) / N_CLUSTERS by 26 to 31 cycles. The schedule time of the three windows of 300 keys and of
+the window of 100 keys is set by the key list, not by the walk, and all
+four miss the target, as the table shows. The test stays a known issue.
 
 .. list-table::
    :header-rows: 1
 
    * - Window
      - Target (cycles)
-     - Measured (cycles)
-   * - k = 1 FP32, 2,048 one-nonzero rows
+     - Schedule time (cycles)
+     - Walk time (cycles)
+   * - k = 1 FP32, 2,048 one-nonzero rows, 300 keys
      - 304
-     - 2,072
-   * - k = 16 BF16, 2,048 one-nonzero rows
+     - 305
+     - 282
+   * - k = 16 BF16, 2,048 one-nonzero rows, 300 keys
      - 304
-     - 2,072
-   * - k = 128 FP32, 256 rows of 2,048 nonzeros
+     - 305
+     - 282
+   * - k = 128 FP32, 256 rows of 2,048 nonzeros, 300 keys
      - 304
-     - 342
-   * - k = 128 FP32, 256 rows of 384 nonzeros
+     - 305
+     - 287
+   * - k = 128 FP32, 256 rows of 384 nonzeros, 100 keys
      - 96
-     - 285
+     - 105
+     - 76
 
-At k = 1 and k = 16 both windows run at c_lines = 1, which is all that
-dsk_sched sees of k. Opening N_CLUSTERS rows per cycle needs N_CLUSTERS
-list reads and N_CLUSTERS row-info reads per cycle, and the list port of
-dsk_part and the row-info port of dsk_window serve one read per cycle. The
-resident-row key index banked by key hash with a queue per bank, which
-DR-19 calls for, is not built, because it cannot raise the open rate
-while those two ports serve one row per cycle.
+Before rows opened per cluster, the schedule times were 2,072, 2,072, 342
+and 285 cycles. At k = 1 and k = 16 both windows run at c_lines = 1,
+which is all that dsk_sched sees of k.
 
 A window of one row with WINDOW_NNZ nonzeros (design review DR-22) is
 walked by one context at one record every three cycles. In ``make
 test-sched`` three such windows issue every nonzero exactly once, and
-each takes 6,167 cycles from acceptance to release.
+each takes 6,165 to 6,167 cycles from acceptance to release.
 
 8 Synthesis
 ===========

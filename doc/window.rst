@@ -88,9 +88,6 @@ is low, and every valid output is low then.
    * - i_part_key_rd_en, i_part_key_rd, o_part_key_rd_data
      - in, in, out
      - N_PORTS key info read ports (``dsk_key_info_t``)
-   * - i_sched_row_rd_en, i_sched_row_rd, o_sched_row_rd_data
-     - in, in, out
-     - row info read port of dsk_sched
    * - i_sched_key_rd_en, i_sched_key_rd, o_sched_key_rd_data
      - in, in, out
      - key info read port of dsk_sched
@@ -271,12 +268,20 @@ before its epoch value comes back.
 ============
 
 Each id table of a buffer is kept in N_PORTS copies, all written by the
-fill. Part port p reads copy p and the sched port reads copy 0. The
-part ports and the sched port never address the same buffer in one
-cycle, and no port reads the buffer being filled, so reads and fill
-writes never share a RAM port. Both rules are asserted. Each port takes
-a request every cycle and returns the data WIN_RD_LAT = 2 cycles after
-the enable.
+fill. Part port p reads copy p and the sched port, which reads key info
+only, reads key copy 0. The part key ports and the sched port never
+address the same buffer in one cycle, and no port reads the buffer being
+filled, so reads and fill writes never share a RAM port. Both rules are
+asserted. Each port takes a request every cycle and returns the data
+WIN_RD_LAT = 2 cycles after the enable.
+
+dsk_sched has no row info port. It opens up to N_CLUSTERS rows per
+cycle, which one port of one row per cycle cannot serve, so it takes each
+row's output key and latest record from the tap into its own row table.
+In the product the row info arrays are therefore read by nothing: dsk_part
+builds its copy from the tap, and dsk_top ties the part ports off. The
+arrays and the part row ports remain because the window testbench reads
+every row back through them (section 12), and section 13 lists them.
 
 10 Record tap
 =============
@@ -379,7 +384,7 @@ buffer, index, row id, key id and value, the previous record of its row
 and of its key (``row_link``, ``row_tail``, ``key_link``,
 ``key_tail``), and the row's okey, carry and prev_row. A partition-side
 process then reads every row and key back through the part ports and
-hands the window to a schedule-side process, which reads it again
+hands the window to a schedule-side process, which reads every key again
 through the sched port while the next window is read through the part
 ports, and releases the buffer after a random delay. For every job the
 nonzeros rebuilt from the taps and the read-back (key of the record's
@@ -510,3 +515,9 @@ The following points are known.
 * The contraction-key table stores carry and prev_row bits that it never
   uses, about 2.5% of its width.
 * ``i_job_gen`` is not used (section 8).
+* The row info arrays (679,936 bits in the product, 169,984 in the layout
+  configuration) are read in the product by nothing, because dsk_part and
+  dsk_sched take the row fields from the tap and dsk_top ties the part
+  ports off (section 9). They stay until the testbench checks the row
+  fields from the tap alone. The key info copies other than copy 0 are
+  likewise read only by the testbench.

@@ -17,13 +17,13 @@ module dsk_sched
     input logic         i_flush,
 
     // partitioned window in, one list port per cluster
-    input  logic                                      i_part_valid,
-    output logic                                      o_part_ready,
-    input  dsk_part_out_t                             i_part,
-    output logic          [N_CLUSTERS-1:0]            o_list_rd_en,
-    output dsk_list_rd_t  [N_CLUSTERS-1:0]            o_list_rd,
+    input  logic                                     i_part_valid,
+    output logic                                     o_part_ready,
+    input  dsk_part_out_t                            i_part,
+    output logic          [N_CLUSTERS-1:0]           o_list_rd_en,
+    output dsk_list_rd_t  [N_CLUSTERS-1:0]           o_list_rd,
     input  logic          [N_CLUSTERS-1:0][ID_W-1:0] i_list_rd_data,
-    output logic                                      o_compute_waiting,
+    output logic                                     o_compute_waiting,
 
     // resident-row directory for the partitioner
     input  logic             i_res_rd_en,
@@ -246,16 +246,16 @@ module dsk_sched
     logic [ID_W-1:0]  tail;
   } row_word_t;
 
-  record_t   [READERS-1:0]            rec_word;
-  logic      [READERS-1:0]            rec_req;
-  logic      [READERS-1:0][ ID_W-1:0] rec_addr;
-  logic      [READERS-1:0][ NZ_W-1:0] rec_bank_addr;
-  logic      [READERS-1:0]            rec_grant;
-  logic      [READERS-1:0][ ID_W-1:0] rec_key_id;
-  logic      [READERS-1:0][VAL_W-1:0] rec_value;
-  logic      [READERS-1:0][ ID_W-1:0] rec_prev;
-  logic      [READERS-1:0]            rec_first;
-  record_t                            tap_record;
+  record_t [READERS-1:0]            rec_word;
+  logic    [READERS-1:0]            rec_req;
+  logic    [READERS-1:0][ ID_W-1:0] rec_addr;
+  logic    [READERS-1:0][ NZ_W-1:0] rec_bank_addr;
+  logic    [READERS-1:0]            rec_grant;
+  logic    [READERS-1:0][ ID_W-1:0] rec_key_id;
+  logic    [READERS-1:0][VAL_W-1:0] rec_value;
+  logic    [READERS-1:0][ ID_W-1:0] rec_prev;
+  logic    [READERS-1:0]            rec_first;
+  record_t                          tap_record;
 
   assign tap_record = '{
           key_id: i_tap.key_id,
@@ -300,14 +300,14 @@ module dsk_sched
   // ---------------------------------------------------------------------------
   // Every record of a row rewrites the row's word, so the word holds the
   // row's latest record once the window closes.
-  row_word_t [ROW_READERS-1:0]             row_word;
-  logic      [ROW_READERS-1:0]             row_req;
-  logic      [ROW_READERS-1:0][  ID_W-1:0] row_addr;
-  logic      [ROW_READERS-1:0][  NZ_W-1:0] row_bank_addr;
-  logic      [ROW_READERS-1:0]             row_grant;
-  logic      [ROW_READERS-1:0][ KEY_W-1:0] row_okey;
-  logic      [ROW_READERS-1:0][  ID_W-1:0] row_tail;
-  row_word_t                               tap_row;
+  row_word_t [ROW_READERS-1:0]            row_word;
+  logic      [ROW_READERS-1:0]            row_req;
+  logic      [ROW_READERS-1:0][ ID_W-1:0] row_addr;
+  logic      [ROW_READERS-1:0][ NZ_W-1:0] row_bank_addr;
+  logic      [ROW_READERS-1:0]            row_grant;
+  logic      [ROW_READERS-1:0][KEY_W-1:0] row_okey;
+  logic      [ROW_READERS-1:0][ ID_W-1:0] row_tail;
+  row_word_t                              tap_row;
 
   assign tap_row = '{okey: i_tap.okey, tail: i_tap.index};
 
@@ -344,7 +344,7 @@ module dsk_sched
   // ---------------------------------------------------------------------------
   logic [N_CLUSTERS-1:0] dir_hit;
   logic                  dir_any;
-  logic [  CL_W-1:0]     dir_cluster;
+  logic [      CL_W-1:0] dir_cluster;
 
   always_comb begin
     dir_any     = |dir_hit;
@@ -383,7 +383,7 @@ module dsk_sched
         .CLUSTER   (c),
         .OPEN_ROWS (OPEN_ROWS),
         .READ_PORTS(READ_PORTS),
-        .OPEN_LANES     (OPEN_LANES)
+        .OPEN_LANES(OPEN_LANES)
     ) u_cluster (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),

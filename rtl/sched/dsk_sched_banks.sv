@@ -37,12 +37,12 @@ module dsk_sched_banks #(
   // ---------------------------------------------------------------------------
   // Bank requests: word a of a buffer sits in bank a mod BANKS
   // ---------------------------------------------------------------------------
-  logic [READERS-1:0][ BANK_W-1:0]            req_bank;
-  logic [  BANKS-1:0][READERS-1:0]            bank_req;
-  logic [  BANKS-1:0][READERS-1:0]            bank_grant;
-  logic [  BANKS-1:0]                         bank_re;
-  logic [  BANKS-1:0][ROW_A_W-1:0]            bank_raddr;
-  logic [  BANKS-1:0][  WIDTH-1:0]            bank_rdata;
+  logic [READERS-1:0][ BANK_W-1:0] req_bank;
+  logic [  BANKS-1:0][READERS-1:0] bank_req;
+  logic [  BANKS-1:0][READERS-1:0] bank_grant;
+  logic [  BANKS-1:0]              bank_re;
+  logic [  BANKS-1:0][ROW_A_W-1:0] bank_raddr;
+  logic [  BANKS-1:0][  WIDTH-1:0] bank_rdata;
 
   always_comb begin
     for (int r = 0; r < int'(READERS); r++) begin

@@ -11,7 +11,7 @@ module dsk_sched_cluster
     parameter  int unsigned CLUSTER    = 0,
     parameter  int unsigned OPEN_ROWS  = 8,
     parameter  int unsigned READ_PORTS = 2,
-    parameter  int unsigned OPEN_LANES      = 2,
+    parameter  int unsigned OPEN_LANES = 2,
     localparam int unsigned CTX_W      = $clog2(OPEN_ROWS),
     localparam int unsigned ROWS_W     = SLOT_W + 1
 ) (
@@ -38,10 +38,10 @@ module dsk_sched_cluster
     output logic              o_done,
 
     // this cluster's list port of dsk_part, window buffer
-    input  logic                     i_buf_sel,
-    output logic                     o_list_rd_en,
-    output dsk_list_rd_t             o_list_rd,
-    input  logic          [ID_W-1:0] i_list_rd_data,
+    input  logic                    i_buf_sel,
+    output logic                    o_list_rd_en,
+    output dsk_list_rd_t            o_list_rd,
+    input  logic         [ID_W-1:0] i_list_rd_data,
 
     // row table reads, one port per lane
     output logic [OPEN_LANES-1:0]            o_row_req,
@@ -213,16 +213,16 @@ module dsk_sched_cluster
   // ---------------------------------------------------------------------------
   // Row-open pipeline and this cluster's index bank
   // ---------------------------------------------------------------------------
-  logic              req_valid;
-  logic              req_ready;
-  logic              req_take;
-  logic              req_retry;
-  logic              req_prefix;
-  logic [SLOT_W-1:0] req_idx;
-  logic              leave_req;
-  logic              row_req;
-  logic              issue_ok;
-  logic              open_busy;
+  logic                   req_valid;
+  logic                   req_ready;
+  logic                   req_take;
+  logic                   req_retry;
+  logic                   req_prefix;
+  logic [     SLOT_W-1:0] req_idx;
+  logic                   leave_req;
+  logic                   row_req;
+  logic                   issue_ok;
+  logic                   open_busy;
 
   // Rejected opens wait here. They go before the next list entry once
   // victims may be taken, and only then, so they never hold up the lookups
@@ -234,22 +234,22 @@ module dsk_sched_cluster
   logic [RETRY_CNT_W-1:0] retry_count;
   logic                   retry_first;
 
-  assign leave_req   = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
+  assign leave_req = (phase_r == P_LEAVE) && (leave_idx_r != leaving_r);
   assign victim_gate = (looked_r >= carried_r);
   assign retry_first = retry_valid && (victim_gate || (open_idx_r == rows_r));
-  assign row_req     = (phase_r == P_MAC) && (retry_first || (open_idx_r != rows_r));
-  assign req_valid   = leave_req || row_req;
-  assign req_retry   = !leave_req && retry_first;
+  assign row_req = (phase_r == P_MAC) && (retry_first || (open_idx_r != rows_r));
+  assign req_valid = leave_req || row_req;
+  assign req_retry = !leave_req && retry_first;
   assign req_idx     = leave_req ? leave_idx_r[SLOT_W-1:0]
                      : retry_first ? retry_idx : open_idx_r[SLOT_W-1:0];
-  assign req_prefix  = row_req && !retry_first && (open_idx_r < carried_r);
-  assign req_take    = req_valid && req_ready;
-  assign retry_pop   = req_take && row_req && retry_first;
+  assign req_prefix = row_req && !retry_first && (open_idx_r < carried_r);
+  assign req_take = req_valid && req_ready;
+  assign retry_pop = req_take && row_req && retry_first;
 
   dsk_sched_open #(
-      .CLUSTER  (CLUSTER),
-      .ACC_LINES(ACC_LINES),
-      .OPEN_LANES    (OPEN_LANES)
+      .CLUSTER   (CLUSTER),
+      .ACC_LINES (ACC_LINES),
+      .OPEN_LANES(OPEN_LANES)
   ) u_open (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -323,17 +323,17 @@ module dsk_sched_cluster
     logic [ID_W-1:0]   tail;
   } started_t;
 
-  logic                      inst_start;
-  started_t                  start_in;
-  logic                      sq_valid;
-  started_t                  sq_data;
-  logic                      sq_push;
-  logic                      sq_pop;
-  logic                      sq_ready;
-  logic    [START_CNT_W-1:0] sq_count;
-  logic                      head_valid;
-  started_t                  head;
-  logic                      rows_pending;
+  logic                       inst_start;
+  started_t                   start_in;
+  logic                       sq_valid;
+  started_t                   sq_data;
+  logic                       sq_push;
+  logic                       sq_pop;
+  logic                       sq_ready;
+  logic     [START_CNT_W-1:0] sq_count;
+  logic                       head_valid;
+  started_t                   head;
+  logic                       rows_pending;
 
   assign inst_start = inst_row && inst_ok;
   assign start_in   = '{slot: inst_slot, tail: ev_tail};

@@ -224,15 +224,15 @@ module dsk_sched_index
   end
 
   always_ff @(posedge i_clk) begin
-    lk_set_r1     <= lk_set;
-    lk_okey_r1    <= i_lk_okey;
-    lk_set_r2     <= lk_set_r1;
-    lk_okey_r2    <= lk_okey_r1;
+    lk_set_r1  <= lk_set;
+    lk_okey_r1 <= i_lk_okey;
+    lk_set_r2  <= lk_set_r1;
+    lk_okey_r2 <= lk_okey_r1;
     for (int t = 0; t < 2; t++) begin
       lk_live_r2[t] <= valid_r[t][lk_set_r1[t]];
       for (int v = 0; v < int'(WAYS); v++) begin
         lk_match_r2[t][v] <= (lk_rdata[t][v].okey == lk_okey_r1);
-        lk_slot_r2[t][v] <= lk_rdata[t][v].slot;
+        lk_slot_r2[t][v]  <= lk_rdata[t][v].slot;
       end
     end
   end
@@ -278,7 +278,7 @@ module dsk_sched_index
         for (int h = HIST - 1; h >= 0; h--) begin
           if (wr_r[h].ins && (wr_r[h].ins_loc == {1'(t), lk_set_r2[t], 2'(v)})) begin
             lk_match[t][v] = (wr_r[h].entry.okey == lk_okey_r2);
-            lk_slot[t][v] = wr_r[h].entry.slot;
+            lk_slot[t][v]  = wr_r[h].entry.slot;
           end
         end
 

@@ -7,7 +7,7 @@ module dsk_sched_open
 #(
     parameter  int unsigned CLUSTER    = 0,
     parameter  int unsigned ACC_LINES  = 512,
-    parameter  int unsigned OPEN_LANES      = 2,
+    parameter  int unsigned OPEN_LANES = 2,
     parameter  int unsigned LANE_DEPTH = 6,
     localparam int unsigned LOC_W      = 1 + $clog2(ACC_LINES / 4) + 2
 ) (
@@ -27,9 +27,9 @@ module dsk_sched_open
     output logic              o_req_ready,
 
     // this cluster's list port of dsk_part
-    output logic                     o_list_rd_en,
-    output dsk_list_rd_t             o_list_rd,
-    input  logic          [ID_W-1:0] i_list_rd_data,
+    output logic                    o_list_rd_en,
+    output dsk_list_rd_t            o_list_rd,
+    input  logic         [ID_W-1:0] i_list_rd_data,
 
     // row table reads, one port per lane
     output logic [OPEN_LANES-1:0]            o_row_req,
@@ -101,8 +101,8 @@ module dsk_sched_open
   // ---------------------------------------------------------------------------
   // A lane's count runs from the list read to the index lookup, so its
   // queues never fill.
-  logic [      OPEN_LANES-1:0][LANE_CNT_W-1:0] lane_cnt_r;
-  logic [      OPEN_LANES-1:0]                 lane_room;
+  logic [ OPEN_LANES-1:0][LANE_CNT_W-1:0] lane_cnt_r;
+  logic [ OPEN_LANES-1:0]                 lane_room;
   logic [     LANE_W-1:0]                 lane_next_r;
   logic [     LANE_W-1:0]                 lane_pick;
   logic                                   list_issue;
@@ -132,13 +132,13 @@ module dsk_sched_open
           idx: i_req_idx
       };
 
-  assign o_req_ready       = (|lane_room) && !i_stop;
-  assign list_issue        = i_req_valid && o_req_ready;
-  assign o_list_rd_en      = list_issue;
+  assign o_req_ready = (|lane_room) && !i_stop;
+  assign list_issue = i_req_valid && o_req_ready;
+  assign o_list_rd_en = list_issue;
   assign o_list_rd.buf_sel = i_buf_sel;
-  assign o_list_rd.leave   = i_req_leave;
+  assign o_list_rd.leave = i_req_leave;
   assign o_list_rd.cluster = CL_W'(CLUSTER);
-  assign o_list_rd.index   = i_req_idx;
+  assign o_list_rd.index = i_req_idx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -162,29 +162,29 @@ module dsk_sched_open
   // ---------------------------------------------------------------------------
   // Each queue is bypassed when empty, so an entry that wins its bank at
   // once costs no queue cycle.
-  listed_t [OPEN_LANES-1:0]                            list_in;
-  logic    [OPEN_LANES-1:0]                            list_in_valid;
-  logic    [OPEN_LANES-1:0]                            lq_valid;
-  listed_t [OPEN_LANES-1:0]                            lq_data;
-  logic    [OPEN_LANES-1:0]                            lq_push;
-  logic    [OPEN_LANES-1:0]                            lq_pop;
-  logic    [OPEN_LANES-1:0]                            lq_ready;
-  logic    [OPEN_LANES-1:0][            LANE_CNT_W-1:0] lq_count;
-  logic    [OPEN_LANES-1:0]                            row_head_valid;
-  listed_t [OPEN_LANES-1:0]                            row_head;
-  logic    [OPEN_LANES-1:0][WIN_RD_LAT-1:0]            rp_valid_r;
-  tag_t    [OPEN_LANES-1:0][WIN_RD_LAT-1:0]            rp_tag_r;
-  ready_t  [OPEN_LANES-1:0]                            ready_in;
-  logic    [OPEN_LANES-1:0]                            ready_in_valid;
-  logic    [OPEN_LANES-1:0]                            rq_valid;
-  ready_t  [OPEN_LANES-1:0]                            rq_data;
-  logic    [OPEN_LANES-1:0]                            rq_push;
-  logic    [OPEN_LANES-1:0]                            rq_pop;
-  logic    [OPEN_LANES-1:0]                            rq_ready;
-  logic    [OPEN_LANES-1:0][            LANE_CNT_W-1:0] rq_count;
-  logic    [OPEN_LANES-1:0]                            look_head_valid;
-  ready_t  [OPEN_LANES-1:0]                            look_head;
-  logic    [OPEN_LANES-1:0]                            look_take;
+  listed_t [OPEN_LANES-1:0]                 list_in;
+  logic    [OPEN_LANES-1:0]                 list_in_valid;
+  logic    [OPEN_LANES-1:0]                 lq_valid;
+  listed_t [OPEN_LANES-1:0]                 lq_data;
+  logic    [OPEN_LANES-1:0]                 lq_push;
+  logic    [OPEN_LANES-1:0]                 lq_pop;
+  logic    [OPEN_LANES-1:0]                 lq_ready;
+  logic    [OPEN_LANES-1:0][LANE_CNT_W-1:0] lq_count;
+  logic    [OPEN_LANES-1:0]                 row_head_valid;
+  listed_t [OPEN_LANES-1:0]                 row_head;
+  logic    [OPEN_LANES-1:0][WIN_RD_LAT-1:0] rp_valid_r;
+  tag_t    [OPEN_LANES-1:0][WIN_RD_LAT-1:0] rp_tag_r;
+  ready_t  [OPEN_LANES-1:0]                 ready_in;
+  logic    [OPEN_LANES-1:0]                 ready_in_valid;
+  logic    [OPEN_LANES-1:0]                 rq_valid;
+  ready_t  [OPEN_LANES-1:0]                 rq_data;
+  logic    [OPEN_LANES-1:0]                 rq_push;
+  logic    [OPEN_LANES-1:0]                 rq_pop;
+  logic    [OPEN_LANES-1:0]                 rq_ready;
+  logic    [OPEN_LANES-1:0][LANE_CNT_W-1:0] rq_count;
+  logic    [OPEN_LANES-1:0]                 look_head_valid;
+  ready_t  [OPEN_LANES-1:0]                 look_head;
+  logic    [OPEN_LANES-1:0]                 look_take;
 
   for (genvar l = 0; l < int'(OPEN_LANES); l++) begin : g_lane
     assign list_in_valid[l] = lp_valid_r[LIST_RD_LAT-1] && (lp_lane_r[LIST_RD_LAT-1] == LANE_W'(l));
@@ -226,7 +226,11 @@ module dsk_sched_open
     end
 
     assign ready_in_valid[l] = rp_valid_r[l][WIN_RD_LAT-1];
-    assign ready_in[l] = '{tag: rp_tag_r[l][WIN_RD_LAT-1], okey: i_row_okey[l], tail: i_row_tail[l]};
+    assign ready_in[l] = '{
+            tag: rp_tag_r[l][WIN_RD_LAT-1],
+            okey: i_row_okey[l],
+            tail: i_row_tail[l]
+        };
 
     assign look_head_valid[l] = rq_valid[l] || ready_in_valid[l];
     assign look_head[l] = rq_valid[l] ? rq_data[l] : ready_in[l];
@@ -253,13 +257,13 @@ module dsk_sched_open
   // ---------------------------------------------------------------------------
   // Index lookup, one per cycle, lanes in turn
   // ---------------------------------------------------------------------------
-  logic   [    LANE_W-1:0] look_next_r;
-  logic   [    LANE_W-1:0] look_lane;
-  logic                    look_any;
-  logic                    look_issue;
-  ready_t                  look_sel;
-  logic   [LOOKUP_LAT:1]   st_valid_r;
-  ready_t [LOOKUP_LAT:1]   st_r;
+  logic   [  LANE_W-1:0] look_next_r;
+  logic   [  LANE_W-1:0] look_lane;
+  logic                  look_any;
+  logic                  look_issue;
+  ready_t                look_sel;
+  logic   [LOOKUP_LAT:1] st_valid_r;
+  ready_t [LOOKUP_LAT:1] st_r;
 
   always_comb begin
     look_lane = look_next_r;
@@ -361,11 +365,9 @@ module dsk_sched_open
 `ifndef SYNTHESIS
   for (genvar l = 0; l < int'(OPEN_LANES); l++) begin : g_check
     a_list_q_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      lq_push[l] |-> lq_ready[l]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) lq_push[l] |-> lq_ready[l]);
     a_ready_q_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      rq_push[l] |-> rq_ready[l]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) rq_push[l] |-> rq_ready[l]);
     a_lane_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       lane_cnt_r[l] <= LANE_CNT_W'(LANE_DEPTH));

@@ -136,9 +136,6 @@ module dsk_top
   dsk_win_rd_t [PART_PORTS-1:0]     part_key_rd;
   dsk_key_info_t [PART_PORTS-1:0]   part_key_rd_data;
 
-  logic          sched_row_rd_en;
-  dsk_win_rd_t   sched_row_rd;
-  dsk_row_info_t sched_row_rd_data;
   logic          sched_key_rd_en;
   dsk_win_rd_t   sched_key_rd;
   dsk_key_info_t sched_key_rd_data;
@@ -148,9 +145,10 @@ module dsk_top
   logic          part_valid;
   logic          part_ready;
   dsk_part_out_t part_out;
-  logic          list_rd_en;
-  dsk_list_rd_t  list_rd;
-  logic [ID_W-1:0] list_rd_data;
+  // One list port per cluster, read by that cluster's walker
+  logic [N_CLUSTERS-1:0]           list_rd_en;
+  dsk_list_rd_t [N_CLUSTERS-1:0]   list_rd;
+  logic [N_CLUSTERS-1:0][ID_W-1:0] list_rd_data;
 
   // Resident-row directory, read by dsk_part
   logic             res_rd_en;
@@ -413,9 +411,6 @@ module dsk_top
     .i_part_key_rd_en   (part_key_rd_en),
     .i_part_key_rd      (part_key_rd),
     .o_part_key_rd_data (part_key_rd_data),
-    .i_sched_row_rd_en  (sched_row_rd_en),
-    .i_sched_row_rd     (sched_row_rd),
-    .o_sched_row_rd_data(sched_row_rd_data),
     .i_sched_key_rd_en  (sched_key_rd_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_rd_data),
@@ -449,26 +444,6 @@ module dsk_top
       end
     end
   end
-
-  // dsk_sched reads one list entry per cycle; it goes to the port of the
-  // addressed cluster, and the data comes back from that port.
-  logic [N_CLUSTERS-1:0]              part_list_rd_en;
-  dsk_list_rd_t [N_CLUSTERS-1:0]      part_list_rd;
-  logic [N_CLUSTERS-1:0][ID_W-1:0]    part_list_rd_data;
-  logic [LIST_RD_LAT-1:0][CL_W-1:0]   part_list_cluster_r;
-
-  always_comb begin
-    for (int c = 0; c < N_CLUSTERS; c++) begin
-      part_list_rd_en[c] = list_rd_en && (32'(list_rd.cluster) == c);
-      part_list_rd[c]    = list_rd;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    part_list_cluster_r <= {part_list_cluster_r[LIST_RD_LAT-2:0], list_rd.cluster};
-  end
-
-  assign list_rd_data = part_list_rd_data[part_list_cluster_r[LIST_RD_LAT-1]];
 
   // The partition status is read by the testbenches through the hierarchy.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -504,9 +479,9 @@ module dsk_top
     .o_out            (part_out),
     .o_stat           (part_stat),
     .o_phase          (part_phase),
-    .i_list_rd_en     (part_list_rd_en),
-    .i_list_rd        (part_list_rd),
-    .o_list_rd_data   (part_list_rd_data),
+    .i_list_rd_en     (list_rd_en),
+    .i_list_rd        (list_rd),
+    .o_list_rd_data   (list_rd_data),
     .i_issue_count    (part_issue_count),
     .i_compute_waiting(compute_waiting)
   );
@@ -536,9 +511,6 @@ module dsk_top
     .i_res_rd_okey     (res_rd_okey),
     .o_res_rd_hit      (res_rd_hit),
     .o_res_rd_cluster  (res_rd_cluster),
-    .o_row_rd_en       (sched_row_rd_en),
-    .o_row_rd          (sched_row_rd),
-    .i_row_rd_data     (sched_row_rd_data),
     .o_key_rd_en       (sched_key_rd_en),
     .o_key_rd          (sched_key_rd),
     .i_key_rd_data     (sched_key_rd_data),

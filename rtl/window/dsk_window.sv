@@ -46,10 +46,7 @@ module dsk_window
     input  dsk_win_rd_t   [N_PORTS-1:0] i_part_key_rd,
     output dsk_key_info_t [N_PORTS-1:0] o_part_key_rd_data,
 
-    // schedule read ports
-    input  logic          i_sched_row_rd_en,
-    input  dsk_win_rd_t   i_sched_row_rd,
-    output dsk_row_info_t o_sched_row_rd_data,
+    // schedule read port, key info only
     input  logic          i_sched_key_rd_en,
     input  dsk_win_rd_t   i_sched_key_rd,
     output dsk_key_info_t o_sched_key_rd_data,
@@ -534,9 +531,6 @@ module dsk_window
       .i_part_key_rd_en   (i_part_key_rd_en),
       .i_part_key_rd      (i_part_key_rd),
       .o_part_key_rd_data (o_part_key_rd_data),
-      .i_sched_row_rd_en  (i_sched_row_rd_en),
-      .i_sched_row_rd     (i_sched_row_rd),
-      .o_sched_row_rd_data(o_sched_row_rd_data),
       .i_sched_key_rd_en  (i_sched_key_rd_en),
       .i_sched_key_rd     (i_sched_key_rd),
       .o_sched_key_rd_data(o_sched_key_rd_data)

@@ -31,10 +31,7 @@ module dsk_window_store
     input  dsk_win_rd_t   [N_PORTS-1:0] i_part_key_rd,
     output dsk_key_info_t [N_PORTS-1:0] o_part_key_rd_data,
 
-    // schedule read ports
-    input  logic          i_sched_row_rd_en,
-    input  dsk_win_rd_t   i_sched_row_rd,
-    output dsk_row_info_t o_sched_row_rd_data,
+    // schedule read port, key info only
     input  logic          i_sched_key_rd_en,
     input  dsk_win_rd_t   i_sched_key_rd,
     output dsk_key_info_t o_sched_key_rd_data
@@ -46,7 +43,7 @@ module dsk_window_store
   // ---------------------------------------------------------------------------
   // Read selection
   // ---------------------------------------------------------------------------
-  // Part port c reads copy c and the sched port reads copy 0.
+  // Part port c reads copy c and the sched key port reads key copy 0.
   logic [1:0][N_PORTS-1:0]         row_re;
   logic [1:0][N_PORTS-1:0][AW-1:0] row_ra;
   logic [1:0][N_PORTS-1:0]         key_re;
@@ -59,10 +56,6 @@ module dsk_window_store
         row_ra[b][c] = AW'(i_part_row_rd[c].addr);
         key_re[b][c] = i_part_key_rd_en[c] && (i_part_key_rd[c].buf_sel == 1'(b));
         key_ra[b][c] = AW'(i_part_key_rd[c].addr);
-      end
-      if (i_sched_row_rd_en && (i_sched_row_rd.buf_sel == 1'(b))) begin
-        row_re[b][0] = 1'b1;
-        row_ra[b][0] = AW'(i_sched_row_rd.addr);
       end
       if (i_sched_key_rd_en && (i_sched_key_rd.buf_sel == 1'(b))) begin
         key_re[b][0] = 1'b1;
@@ -116,7 +109,6 @@ module dsk_window_store
   // ---------------------------------------------------------------------------
   logic [N_PORTS-1:0] part_row_buf_r;
   logic [N_PORTS-1:0] part_key_buf_r;
-  logic               sched_row_buf_r;
   logic               sched_key_buf_r;
 
   always_ff @(posedge i_clk) begin
@@ -124,7 +116,6 @@ module dsk_window_store
       part_row_buf_r[p] <= i_part_row_rd[p].buf_sel;
       part_key_buf_r[p] <= i_part_key_rd[p].buf_sel;
     end
-    sched_row_buf_r <= i_sched_row_rd.buf_sel;
     sched_key_buf_r <= i_sched_key_rd.buf_sel;
   end
 
@@ -133,7 +124,6 @@ module dsk_window_store
       o_part_row_rd_data[p] <= row_rdata[part_row_buf_r[p]][p];
       o_part_key_rd_data[p] <= key_rdata[part_key_buf_r[p]][p];
     end
-    o_sched_row_rd_data <= row_rdata[sched_row_buf_r][0];
     o_sched_key_rd_data <= key_rdata[sched_key_buf_r][0];
   end
 
@@ -142,10 +132,6 @@ module dsk_window_store
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
   for (genvar p = 0; p < N_PORTS; p++) begin : g_chk
-    a_row_sched :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_part_row_rd_en[p] && i_sched_row_rd_en)
-      |-> (i_part_row_rd[p].buf_sel != i_sched_row_rd.buf_sel));
     a_key_sched :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_part_key_rd_en[p] && i_sched_key_rd_en)
@@ -158,9 +144,7 @@ module dsk_window_store
   end
   a_sched_not_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_wr_valid && (i_sched_row_rd_en || i_sched_key_rd_en))
-    |-> ((!i_sched_row_rd_en || (i_sched_row_rd.buf_sel != i_wr_buf))
-         && (!i_sched_key_rd_en || (i_sched_key_rd.buf_sel != i_wr_buf))));
+    (i_wr_valid && i_sched_key_rd_en) |-> (i_sched_key_rd.buf_sel != i_wr_buf));
 `endif
 
 endmodule

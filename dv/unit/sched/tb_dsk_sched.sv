@@ -505,6 +505,7 @@ module tb_dsk_sched;
     prev = wins.exists(m.window - 1) ? wins[m.window-1] : null;
     // balanced placement takes the heaviest rows first
     for (int r = 0; r < m.nrows; r++) order.push_back(r);
+    if (place_shuffle) order.shuffle();
     if (place == PLACE_BALANCED) order.rsort(r) with (m.row_degree[r]);
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       count[c]     = 0;
@@ -1007,6 +1008,19 @@ module tb_dsk_sched;
   int limit_waits;
   int accept_cycle[int];
   int sched_cycles[int];
+
+  // Walk time, to the cycle in which the last cluster has written WEND to
+  // its queue. It is read from the hierarchy for the report only, because
+  // the queues hide it from the ports.
+  int   walk_cycles[int];
+  logic walk_done_r;
+  always @(posedge clk) begin
+    walk_done_r <= &u_dut.cl_wended;
+    if (rst_n && (&u_dut.cl_wended) && !walk_done_r && accepted > 0) begin
+      walk_cycles[accepted-1] = cycle - accept_cycle[accepted-1];
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && part_valid && !part_ready && accepted >= 2) begin
       bit held;
@@ -1084,6 +1098,7 @@ module tb_dsk_sched;
   } job_shape_t;
 
   longint kernel    [$];
+  bit     place_shuffle;
   longint force_base;
   bit     force_set;
   int     force_pct;
@@ -1114,6 +1129,7 @@ module tb_dsk_sched;
     key_window_q.delete();
     accept_cycle.delete();
     sched_cycles.delete();
+    walk_cycles.delete();
     wend_cycle.delete();
     force_used.delete();
     sb_reset();
@@ -1468,8 +1484,8 @@ module tb_dsk_sched;
       if (t > slowest) slowest = t;
     end
     worst = sched_cycles[w];
-    $display("throughput: window %0d, %0d nonzeros scheduled in %0d cycles (budget %0d), clusters done after %0d to %0d cycles (%0.2f to %0.2f nonzeros per cycle per cluster)",
-             w, nnz, sched_cycles[w], SCHED_BUDGET, fastest, slowest,
+    $display("throughput: window %0d, %0d nonzeros scheduled in %0d cycles (budget %0d, walk done after %0d), clusters done after %0d to %0d cycles (%0.2f to %0.2f nonzeros per cycle per cluster)",
+             w, nnz, sched_cycles[w], SCHED_BUDGET, walk_cycles.exists(w) ? walk_cycles[w] : -1, fastest, slowest,
              real'(nnz) / N_CLUSTERS / slowest, real'(nnz) / N_CLUSTERS / fastest);
   endtask
 
@@ -1530,7 +1546,7 @@ module tb_dsk_sched;
   localparam int unsigned ROWS_CONST = 48;
 
   task automatic rows_case(input string name, input int log2, input int lines, input int nnz,
-                           input int nrows, input int nkeys);
+                           input int nrows, input int nkeys, input bit shuffle);
     int       t;
     int       bound;
     int       busiest;
@@ -1549,7 +1565,9 @@ module tb_dsk_sched;
         move_pct: 0,
         place: PLACE_BALANCED
     };
+    place_shuffle = shuffle;
     run_job(name, log2, lines, shape);
+    place_shuffle = 1'b0;
     m       = wins[0];
     t       = sched_cycles[0];
     bound   = ((m.nnz > m.nrows) ? m.nnz : m.nrows) / int'(N_CLUSTERS) + int'(ROWS_CONST);
@@ -1564,20 +1582,21 @@ module tb_dsk_sched;
       work = (ops > m.list[c].size()) ? ops : m.list[c].size();
       if (work > busiest) busiest = work;
     end
-    walk = 0;
-    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      if (wend_cycle[0][c] - accept_cycle[0] > walk) walk = wend_cycle[0][c] - accept_cycle[0];
-    end
-    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows, last WEND taken after %0d cycles, %0d keys)",
+    walk = walk_cycles.exists(0) ? walk_cycles[0] : -1;
+    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows, walk done after %0d cycles, key list of %0d keys)",
              name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest, walk, m.nkeys);
     check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
   endtask
 
   task automatic run_rows();
-    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
-    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
-    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300);
-    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100);
+    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300, 1'b0);
+    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300, 1'b0);
+    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300, 1'b0);
+    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100, 1'b0);
+    // Rows of equal degree dealt to the clusters in random order, so the
+    // row ids of one cluster fall on the row-table banks at random
+    rows_case("k = 1, 2048 one-nonzero rows dealt at random", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300,
+              1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1593,6 +1612,7 @@ module tb_dsk_sched;
     nz_issued          = 0;
     next_okey          = 1;
     force_set          = 1'b0;
+    place_shuffle      = 1'b0;
     rst_n              = 1'b0;
     cfg                = '0;
     job_start          = 1'b0;

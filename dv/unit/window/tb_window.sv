@@ -45,9 +45,6 @@ module tb_window #(
   logic [N_PORTS-1:0]          part_key_en;
   dsk_win_rd_t [N_PORTS-1:0]   part_key_rd;
   dsk_key_info_t [N_PORTS-1:0] part_key_data;
-  logic                        sched_row_en;
-  dsk_win_rd_t                 sched_row_rd;
-  dsk_row_info_t               sched_row_data;
   logic                        sched_key_en;
   dsk_win_rd_t                 sched_key_rd;
   dsk_key_info_t               sched_key_data;
@@ -89,9 +86,6 @@ module tb_window #(
     .i_part_key_rd_en   (part_key_en),
     .i_part_key_rd      (part_key_rd),
     .o_part_key_rd_data (part_key_data),
-    .i_sched_row_rd_en  (sched_row_en),
-    .i_sched_row_rd     (sched_row_rd),
-    .o_sched_row_rd_data(sched_row_data),
     .i_sched_key_rd_en  (sched_key_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_data),
@@ -376,7 +370,7 @@ module tb_window #(
     logic [15:0] addr;
   } rd_tag_t;
 
-  localparam int unsigned N_TAGS = 2 * (N_PORTS + 1);
+  localparam int unsigned N_TAGS = 2 * N_PORTS + 1;
 
   rd_tag_t [N_TAGS-1:0] tag_now;
   rd_tag_t [N_TAGS-1:0] tag_d1;
@@ -391,8 +385,7 @@ module tb_window #(
       tag_now[2*p]   = '{part_row_en[p], 2'd0, 1'b0, 8'(p), 16'(part_row_rd[p].addr)};
       tag_now[2*p+1] = '{part_key_en[p], 2'd1, 1'b0, 8'(p), 16'(part_key_rd[p].addr)};
     end
-    tag_now[2*N_PORTS]   = '{sched_row_en, 2'd0, 1'b1, 8'd0, 16'(sched_row_rd.addr)};
-    tag_now[2*N_PORTS+1] = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
+    tag_now[2*N_PORTS]   = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
   end
 
   always @(posedge clk) begin
@@ -405,8 +398,8 @@ module tb_window #(
         case (tag_d2[t].kind)
           2'd0: begin
             dsk_row_info_t r;
-            r = tag_d2[t].sched ? sched_row_data : part_row_data[tag_d2[t].port];
-            if (!tag_d2[t].sched) got_row_okey[a] = r.okey;
+            r = part_row_data[tag_d2[t].port];
+            got_row_okey[a] = r.okey;
             check(r.okey == KEY_W'(chk.row_okey[a]) && r.degree == CNT_W'(chk.row_deg[a])
                   && r.head == ID_W'(chk.row_head[a]) && r.carry == chk.row_carry[a]
                   && (!r.carry || r.prev_row == ID_W'(chk.row_prev[a])),
@@ -455,7 +448,7 @@ module tb_window #(
   int unsigned overlap_cycles;
 
   always @(posedge clk) begin
-    if (rst_n && (part_row_en != '0 || part_key_en != '0) && (sched_row_en || sched_key_en)) begin
+    if (rst_n && (part_row_en != '0 || part_key_en != '0) && sched_key_en) begin
       overlap_cycles++;
     end
   end
@@ -474,7 +467,6 @@ module tb_window #(
   endtask
 
   task automatic idle_sched();
-    sched_row_en <= 1'b0;
     sched_key_en <= 1'b0;
   endtask
 
@@ -486,12 +478,10 @@ module tb_window #(
       got_key_ckey.delete();
     end
     total  = (w.nkeys > w.nrows) ? w.nkeys : w.nrows;
-    cycles = use_sched ? total : (total + N_PORTS - 1) / N_PORTS;
+    cycles = use_sched ? w.nkeys : (total + N_PORTS - 1) / N_PORTS;
     for (int c = 0; c < cycles; c++) begin
       @(posedge clk);
       if (use_sched) begin
-        sched_row_en <= (c < w.nrows);
-        sched_row_rd <= '{w.buf_sel, ID_W'(c)};
         sched_key_en <= (c < w.nkeys);
         sched_key_rd <= '{w.buf_sel, ID_W'(c)};
       end else begin
@@ -777,7 +767,6 @@ module tb_window #(
     failures    = 0;
     part_row_rd = '0;
     part_key_rd = '0;
-    sched_row_rd = '0;
     sched_key_rd = '0;
     idle_part();
     idle_sched();
