@@ -294,14 +294,23 @@ so.
        At k = 16 with 2,048 distinct rows the schedule alone takes 2,048
        cycles.
      - Missed target
-     - Rows open at up to N_CLUSTERS per cycle through a key index banked
-       by key hash with a request queue per bank. Not built: dsk_part now
-       has one list read port per cluster, but rows still open through one
-       pipeline, because the row-info port of dsk_window and the key index
-       serve one row per cycle.
-     - ``make test-sched-rows`` (known issue): 2,048 one-nonzero rows at
-       k = 1 and k = 16 take 2,072 cycles against a target of 304, and the
-       256-row windows take 342 and 285 cycles against 304 and 96.
+     - Rows open at up to N_CLUSTERS per cycle. Each cluster reads its own
+       list port of dsk_part, reads the row's output key and latest record
+       from dsk_sched's own row table (written from the tap, banked by row
+       id, two lanes per cluster) and looks the row up in its own bank of
+       the resident-row key index. The index is banked by cluster instead
+       of by key hash, so no bank is shared between walkers, and the
+       directory reads a second copy of each bank. dsk_window's row-info
+       port is removed. The release still waits for the key list, one key
+       per cycle, so the schedule stage is at least K + 5 cycles for K
+       keys, which the plan does not count (open).
+     - ``make test-sched-rows`` (known issue): the walks of 2,048
+       one-nonzero rows at k = 1 and k = 16 end after 282 cycles, the
+       256-row windows after 287 and 76 cycles, and 2,048 rows dealt to the
+       clusters at random after 296 cycles, against targets of 304, 304,
+       304, 96 and 304. The releases, bound by key lists of 300 and 100
+       keys, come after 305, 305, 305 and 105 cycles (earlier 2,072,
+       2,072, 342 and 285).
    * - DR-20
      - k = 128 (64 rows per cluster), four hot rows of 120 nonzeros recur
        in every window with 252 light rows. The light clusters of the
@@ -340,7 +349,9 @@ so.
      - Cannot be built
      - dsk_sched banks its record copy by arrival index (2 x N_CLUSTERS
        banks), writes each record once with the link to the previous
-       record of its row, and walks each row from its tail, with two record
-       read ports per cluster.
+       record of its row and a mark on the row's first record, and walks
+       each row from its latest record to the marked one, with two record
+       read ports per cluster. The row table of DR-19 is banked by row id
+       for the same reason.
      - Single-row windows of 2,048 nonzeros at product size in
        ``make test-sched``, each nonzero issued exactly once.

@@ -466,9 +466,18 @@ about 8 cycles from acceptance to the first list read (first key taken by
 the row cache, then the LEAVE, UNIDX and MARK steps) and about 11 cycles
 from the first list read to the first MAC operation, plus the WEND after
 the last operation. In the walk times below the walk exceeds
-max(W, R) / N_CLUSTERS by 26 to 31 cycles. The schedule time of the three windows of 300 keys and of
-the window of 100 keys is set by the key list, not by the walk, and all
-four miss the target, as the table shows. The test stays a known issue.
+max(W, R) / N_CLUSTERS by 26 to 31 cycles. The schedule time of the windows of 300 keys and of the
+window of 100 keys is set by the key list, not by the walk, and all five
+miss the target, as the table shows. The test stays a known issue.
+
+In the first four windows the rows of one cluster fall on the row-table
+banks in a regular pattern, because the balanced placement deals rows of
+equal degree to the clusters in turn. The fifth window deals them in
+random order, so the lanes of different clusters meet on the banks. Its
+walk shows what the two lanes per cluster recover. A copy of the RTL with
+one lane per cluster (OPEN_LANES = 1 in dsk_sched) walked two such windows
+in 366 and 355 cycles under ``make test-sched-rows``, before this window
+joined the test, and the first four windows in 282 to 288 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -493,6 +502,11 @@ four miss the target, as the table shows. The test stays a known issue.
      - 96
      - 105
      - 76
+   * - k = 1 FP32, 2,048 one-nonzero rows dealt to the clusters in random
+       order, 300 keys
+     - 304
+     - 305
+     - 296
 
 Before rows opened per cluster, the schedule times were 2,072, 2,072, 342
 and 285 cycles. At k = 1 and k = 16 both windows run at c_lines = 1,
@@ -506,16 +520,18 @@ each takes 6,165 to 6,167 cycles from acceptance to release.
 8 Synthesis
 ===========
 
-Every array of the record copy is a RAM macro behind ``dsk_ram_1r1w``,
-because each record is written once with its previous-record link
-(section 5.1). The link halves of the earlier copy, which took a second
-write at the previous record of the row, were 2,816-bit flop banks. The
-job constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
+Every array of the record copy and the row table is a RAM macro behind
+``dsk_ram_1r1w``, because each word is written once per tap record at one
+address (section 5.1). Each bank of the key index keeps its entries in
+sixteen arrays of 128 x 57 bits (two sub-tables of four ways, one copy for
+the lookups and one for the directory), each a RAM macro. The job
+constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
 c_rows_cap) are registered in dsk_sched.
 
-The table lists every array still in flops above 1,024 bits at product
-size, and the per-slot state of the resident rows, whose six arrays are
-each at most 1,024 bits but together hold 4,608 bits per cluster.
+No array above 1,024 bits is kept in flops. The table lists the arrays of
+1,024 bits or less that the area goal of dsk_sched names, which stay in
+flops because their ports do not fit a 1R1W RAM. They were not
+restructured in this revision.
 
 .. list-table::
    :header-rows: 1
@@ -523,18 +539,26 @@ each at most 1,024 bits but together hold 4,608 bits per cluster.
    * - Array
      - Bits (product)
      - Reason
-   * - valid bits of the key index (``dsk_sched_index``)
-     - 2 x 1,024 x 4 = 8,192
+   * - valid bits of each key index bank (``dsk_sched_index``)
+     - 2 x 128 x 4 = 1,024 per cluster, 8,192 in total
      - Read at two set addresses by the lookup and two by the directory
        in every cycle, and written by one insert and one delete at two
-       different sets in the same cycle, which no 1R1W RAM takes.
+       different sets in the same cycle. Moving the bit into the entry
+       arrays fails when an install's insert and its victim's delete fall
+       in the same way array, which no 1R1W RAM takes.
    * - per-slot state of each cluster (``dsk_sched_resident``: owned,
        used in each window parity, unindexed, queued, returns to ignore,
        use class)
-     - 8 x 4,608 = 36,864
+     - six arrays of 512 to 1,024 bits, 4,608 per cluster, 36,864 in total
      - Read at up to five slot addresses per cycle (install slot, victim,
-       class-queue head, drain engine, returned slot), and the use bits of
-       one parity are cleared at once at every window start.
+       class-queue head, drain engine, returned slot), written at up to
+       four, and the use bits of one parity are cleared at once at every
+       window start. One field alone is below the 4,096-bit threshold of
+       the RAM wrapper, so wrapping a field changes nothing.
+
+The flops that the per-cluster row opening adds are the two lane queues
+of each cluster (6 x 23 and 6 x 71 bits per lane), the queue of opened
+rows (6 x 20 bits), and the forwarding registers of each index bank.
 
 The key index lookup is split over three cycles (section 6). The valid
 bits of both sets are read into a register one cycle after the arrays,
@@ -551,13 +575,14 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-The table gives the results at the slow corner before placement. The
-product row of the tap-built record copy is of the RTL before the
-use-class victim order of section 6, which adds three slot FIFOs (RAM
-macros) and 1,024 flops of use classes per cluster and has not been
-synthesized. The other rows are of the earlier RTL, which copied the
-records through dsk_window's record port or the tap (FILL_TAP), kept the
-link banks in flops and read one record per cluster per cycle.
+The table gives the results at the slow corner before placement. None
+is of the current RTL, with rows opened per cluster, which has not been
+synthesized. The product row of the tap-built record copy is of the RTL
+before the use-class victim order of section 6, which adds three slot
+FIFOs (RAM macros) and 1,024 flops of use classes per cluster. The other
+rows are of the earlier RTL, which copied the records through dsk_window's
+record port or the tap (FILL_TAP), kept the link banks in flops and read
+one record per cluster per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -589,9 +614,14 @@ link banks in flops and read one record per cluster per cycle.
 
 In both runs the worst path starts at the input ``i_stop``, which gates
 the open requests of the clusters, and ends at the list read address
-``o_list_rd`` after the round-robin grant of the open pipeline, with
-900 ps of input and output delay (24 levels in the product run, 18 in the
-two-cluster run). The worst path between registers runs through the
+``o_list_rd`` after the round-robin grant of the shared open pipeline,
+with 900 ps of input and output delay (24 levels in the product run, 18
+in the two-cluster run). That grant no longer exists. In the current RTL
+``i_stop`` gates each cluster's list read after the lane-room check
+alone, and the paths not yet timed are the row-table bank grant (a lane
+head through a round-robin choice of 2 x N_CLUSTERS requests to the bank
+address) and the bypass of an empty lane queue from the list data to that
+grant. The worst path between registers runs through the
 install decision of a resident-row module, the slot it names and the read
 of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
 with +475 ps through 34 levels in the product run and +761 ps through 40
@@ -601,10 +631,11 @@ next-row threshold of section 5 was raised from three records to eight.
 9 Verification
 ==============
 
-The testbench (dv/unit/sched) models the window buffer, the record tap and
-dsk_part at the inputs and the clusters at the queues. The tap carries
-every record of a window in arrival order before the window is offered,
-with random values in the fields that dsk_sched does not read. The partition model
+The testbench (dv/unit/sched) models the key information of the window
+buffer, the record tap and dsk_part (with one list port per cluster) at
+the inputs and the clusters at the queues. The tap carries every record
+of a window in arrival order before the window is offered, with random
+values in the fields that dsk_sched does not read. The partition model
 reads the scheduler's directory once the buffer is free, places carried
 rows and directory hits on their cluster (a set share of them on another
 cluster, through a leaving list) and lists them first. Cluster models pop
@@ -663,7 +694,9 @@ The check groups are listed below.
      - no ready, read or directory hit during reset or stop, clean jobs
        afterwards
    * - throughput, rows
-     - the schedule times of section 7 against their targets
+     - the schedule times of section 7 against their targets, each printed
+       with its walk time, which the testbench reads from the hierarchy
+       for the report only
 
 The proof harness (formal/sched) also writes every record of an offered
 window through the tap before it hands the window over.
@@ -687,19 +720,30 @@ only during the MAC phase.
 
 The list below gives what is open in this unit.
 
-* Rows open at one per cycle for all clusters, so windows of many short
-  rows miss max(W, R) / N_CLUSTERS + 48 cycles (``make test-sched-rows``,
-  known issue, section 7). The key index is not banked by key hash, and
-  dsk_sched still reads one list entry and one row-info word per row.
-* ``make test-sched-throughput`` meets its 448-cycle budget with 2 cycles
-  to spare in its worst window (section 7).
+* The key list sends one key per cycle, and the buffer is released only
+  after the last key, so a window of K keys takes at least K + 5 cycles
+  from acceptance to release whatever its walk time. The windows of
+  ``make test-sched-rows`` (300 and 100 keys) miss max(W, R) /
+  N_CLUSTERS + 48 cycles by 1 to 9 cycles for that reason, while their
+  walks meet it (section 7), and the test is a known issue. A full window
+  at k = 128 can hold up to 512 keys (the B-row capacity), which exceeds
+  the 448-cycle budget by this bound alone. Reading two keys per cycle
+  from dsk_window (a second key port on the key info copy that no port of
+  the product reads) into a local queue would halve the bound. It is not
+  built.
+* The key index is banked by cluster, not by key hash with a request
+  queue per bank as the microarchitecture's plan states (section 4 gives
+  the reason).
 * A window of one row is walked at one record every three cycles (section
   7).
 * dsk_sched misses its area target. The product run of section 8 gives
   625,375 cells against at most 421,285 (half of 842,570), and the
-  current RTL, with the use-class victim order, was not synthesized. The
-  per-slot state and the key-index valid bits are still flops (section 8).
-  The slacks are before placement, with unbuffered high-fanout nets.
+  current RTL, with the use-class victim order and rows opened per
+  cluster, was not synthesized. The per-slot state and the key-index
+  valid bits are still flops (section 8). The per-cluster row opening
+  replicates the index forwarding logic and adds lane queues per cluster,
+  and its cell count is not known. The slacks are before placement, with
+  unbuffered high-fanout nets.
 * The unit testbench checks that every victim is legal (latest window at
   most w - 2, slot reused at once), not that it is the one the use-class
   order of section 6 names. The order is compared with the reference model

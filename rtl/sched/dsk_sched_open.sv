@@ -380,7 +380,7 @@ module dsk_sched_open
     look_issue |-> i_issue_ok && !i_stop);
   a_list_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_stop |-> !o_list_rd_en);
-  a_one_in_flight_max :
+  a_inflight_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     32'(o_inflight) <= LOOKUP_LAT);
 `endif

@@ -6,10 +6,9 @@ UNIT_TESTS += test-sched test-sched-2cl
 
 UNIT_TESTS += test-sched-throughput
 
-# Known issue: rows open at one per cycle for all clusters, because the row
-# list of dsk_part and the row information of dsk_window each serve one read
-# per cycle, so a window of many short rows takes about R cycles instead of
-# max(W, R) / N_CLUSTERS.
+# Known issue: the walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is
+# released only after the key list, one key per cycle, and the test windows
+# of 300 and 100 keys take K + 5 cycles to release.
 KNOWN_ISSUE_TESTS += test-sched-rows
 
 SCHED_BUILD := $(BUILD)/sched
