@@ -306,8 +306,8 @@ so.
        keys, which the plan does not count (open).
      - ``make test-sched-rows`` (known issue): the walks of 2,048
        one-nonzero rows at k = 1 and k = 16 end after 282 cycles, the
-       256-row windows after 287 and 76 cycles, and 2,048 rows dealt to the
-       clusters at random after 296 cycles, against targets of 304, 304,
+       256-row windows after 287 and 77 cycles, and 2,048 rows dealt to the
+       clusters at random after 294 cycles, against targets of 304, 304,
        304, 96 and 304. The releases, bound by key lists of 300 and 100
        keys, come after 305, 305, 305 and 105 cycles (earlier 2,072,
        2,072, 342 and 285).

@@ -172,7 +172,7 @@ The table gives the stages of an entry that meets no wait.
 
 Each queue of a lane is bypassed when it is empty. A lane counts its
 entries from the list read to the lookup and takes a new one only below
-LANE_DEPTH (6), so its queues never fill. Entries of the two lanes reach
+LANE_DEPTH (4), so its queues never fill. Entries of the two lanes reach
 the lookup in any order, so rows open out of list order. A lookup is
 issued only when the drain FIFO, the leaving FIFO and the queue of opened
 rows (section 5.2) have room for every lookup in flight, so an install
@@ -453,8 +453,8 @@ the mean load), and queues always ready.
      - 334 cycles
    * - eight windows, 40% of rows carried, 20% recurring, 10% moved
      - 448 cycles
-     - 313 to 420 cycles per window, slowest 420
-     - 312 to 419 cycles
+     - 313 to 425 cycles per window, slowest 425
+     - 312 to 424 cycles
 
 Before rows opened per cluster, the figures were 385 cycles and 394 to
 448 cycles.
@@ -466,9 +466,10 @@ about 8 cycles from acceptance to the first list read (first key taken by
 the row cache, then the LEAVE, UNIDX and MARK steps) and about 11 cycles
 from the first list read to the first MAC operation, plus the WEND after
 the last operation. In the walk times below the walk exceeds
-max(W, R) / N_CLUSTERS by 26 to 31 cycles. The schedule time of the windows of 300 keys and of the
-window of 100 keys is set by the key list, not by the walk, and all five
-miss the target, as the table shows. The test stays a known issue.
+max(W, R) / N_CLUSTERS by 26 to 38 cycles. The schedule time of the
+windows of 300 keys and of the window of 100 keys is set by the key list,
+not by the walk, and all five miss the target, as the table shows. The
+test stays a known issue.
 
 In the first four windows the rows of one cluster fall on the row-table
 banks in a regular pattern, because the balanced placement deals rows of
@@ -501,12 +502,12 @@ joined the test, and the first four windows in 282 to 288 cycles.
    * - k = 128 FP32, 256 rows of 384 nonzeros, 100 keys
      - 96
      - 105
-     - 76
+     - 77
    * - k = 1 FP32, 2,048 one-nonzero rows dealt to the clusters in random
        order, 300 keys
      - 304
      - 305
-     - 296
+     - 294
 
 Before rows opened per cluster, the schedule times were 2,072, 2,072, 342
 and 285 cycles. At k = 1 and k = 16 both windows run at c_lines = 1,
@@ -515,7 +516,7 @@ which is all that dsk_sched sees of k.
 A window of one row with WINDOW_NNZ nonzeros (design review DR-22) is
 walked by one context at one record every three cycles. In ``make
 test-sched`` three such windows issue every nonzero exactly once, and
-each takes 6,165 to 6,167 cycles from acceptance to release.
+each takes 6,166 to 6,167 cycles from acceptance to release.
 
 8 Synthesis
 ===========
@@ -557,7 +558,7 @@ restructured in this revision.
        the RAM wrapper, so wrapping a field changes nothing.
 
 The flops that the per-cluster row opening adds are the two lane queues
-of each cluster (6 x 23 and 6 x 71 bits per lane), the queue of opened
+of each cluster (4 x 23 and 4 x 71 bits per lane), the queue of opened
 rows (6 x 20 bits), and the forwarding registers of each index bank.
 
 The key index lookup is split over three cycles (section 6). The valid
@@ -625,8 +626,8 @@ grant. The worst path between registers runs through the
 install decision of a resident-row module, the slot it names and the read
 of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
 with +475 ps through 34 levels in the product run and +761 ps through 40
-levels in the two-cluster run, both measured on the RTL before the
-next-row threshold of section 5 was raised from three records to eight.
+levels in the two-cluster run, both measured on the RTL that still had
+next-row registers per context.
 
 9 Verification
 ==============
@@ -699,7 +700,9 @@ The check groups are listed below.
        for the report only
 
 The proof harness (formal/sched) also writes every record of an offered
-window through the tap before it hands the window over.
+window through the tap before it hands the window over. It has not been
+moved to the per-cluster list ports of section 2, and the proofs have not
+been run on this RTL.
 
 The jobs cover FP32, BF16 and INT8 grouping, rows found resident windows
 later, accumulators of 16 rows where every window evicts (a row evicted
@@ -712,8 +715,9 @@ Concurrent assertions in the RTL cover the invariants: no slot allocated
 while owned, victims of window w - 2 or older only, at most two windows on
 the compute side, one index hit per lookup, no index insert into a valid
 way, no insert and delete of one cycle on the same way, no insert by the
-lookup ahead of the same key and cluster, and next-row registers in use
-only during the MAC phase.
+lookup ahead of the same key, lane and opened-row queues never pushed
+when full, opened rows loaded only into a free or ending context during
+the MAC phase, and lookups issued only with room behind the install.
 
 10 Known issues and limits
 ==========================

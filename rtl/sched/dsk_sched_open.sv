@@ -8,7 +8,7 @@ module dsk_sched_open
     parameter  int unsigned CLUSTER    = 0,
     parameter  int unsigned ACC_LINES  = 512,
     parameter  int unsigned OPEN_LANES = 2,
-    parameter  int unsigned LANE_DEPTH = 6,
+    parameter  int unsigned LANE_DEPTH = 4,
     localparam int unsigned LOC_W      = 1 + $clog2(ACC_LINES / 4) + 2
 ) (
     input logic i_clk,

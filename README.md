@@ -136,9 +136,9 @@ known issues.
 |---|---|---|---|
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
-| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 420 over eight windows with resident rows) | `make test-sched-throughput` |
-| Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | walks 282 and 282 (2,048 one-nonzero rows at k = 1 and k = 16), 287 and 76 (256 rows of 2,048 and 384 nonzeros), 296 (2,048 rows dealt at random); releases 305, 305, 305, 105 and 305, bound by key lists of 300 and 100 keys | `make test-sched-rows` (known issue) |
-| Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,165 to 6,167 cycles | `make test-sched` |
+| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 425 over eight windows with resident rows) | `make test-sched-throughput` |
+| Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | walks 282 and 282 (2,048 one-nonzero rows at k = 1 and k = 16), 287 and 77 (256 rows of 2,048 and 384 nonzeros), 294 (2,048 rows dealt at random); releases 305, 305, 305, 105 and 305, bound by key lists of 300 and 100 keys | `make test-sched-rows` (known issue) |
+| Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,166 to 6,167 cycles | `make test-sched` |
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
@@ -265,7 +265,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). With the lane-parallel dsk_part the objective reaches 90% of the model's in 11 of 34 windows (0 flat, 3 full, 8 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.226, and 10 of 10 reuse; every full window has a row above the mean). The flat and full windows stop at their deadline after the one guaranteed round, because build, scatter, seed and leftover take 538 to 1,090 cycles before refinement starts, and are offered 867 to 1,478 cycles after they are taken against deadlines of 0 to 1,116. The reuse windows stop at PART_BUDGET after one round, because one pass over a 2,048-nonzero window takes 266 cycles. Even unbudgeted, the passes of the dsk_part notes come within 10% of the model's sequential refinement in only 18 of the 34 windows (test plan, section 6.3). These figures were measured on the RTL before the last change to the load, which places directory-hit rows on their resident cluster and cannot change a window of this sample, which has no directory hits; the sample was not rerun on the final RTL.
 - Design review DR-20 is open. The heaviest seed rows take the clusters with the least room only when they are not carried, and the six hot-row windows of the dsk_part testbench hold the balance limit in none (worst 1.508 of the mean).
 - Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone.
-- A full window at k = 128 schedules in 420 cycles at most over the eight windows of `make test-sched-throughput` (budget 448), on windows of 300 keys.
+- A full window at k = 128 schedules in 425 cycles at most over the eight windows of `make test-sched-throughput` (budget 448), on windows of 300 keys.
 - dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (1,024 bits per cluster bank, 8,192 in total) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order (three slot FIFOs in RAM and 1,024 flops per cluster) and before rows opened per cluster (replicated index forwarding and lane queues per cluster), neither of which has been synthesized.
 - The product synthesis of the lane-parallel dsk_part did not finish (mapping still ran after about 105 minutes on a loaded machine), so 3.0 ns at product size is not shown for it. The two-cluster configuration meets 3.0 ns (+893 ps), with its worst path from a lane's target through the commit stage into the load registers, which is longer at eight lanes. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL beyond a check that the harness elaborates and runs at depth 2 (in the CI run above the harness did not elaborate, which has since been fixed). The first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
