@@ -464,8 +464,10 @@ N_CLUSTERS = 8, EPOCH_W = 12). The table gives the results of that run.
      - part and sched ports reading the two buffers in the same cycles
      - pass
 
-The run totals 120,833 checks in the small build and 264,559 in the
-product build, with no failure.
+The run totals 109,829 checks in the small build and 243,292 in the
+product build, with no failure. The totals fell from 120,833 and 264,559
+when the sched row info port was removed, because the schedule-side
+process now reads the keys only.
 
 Five single-line faults were applied to copies of the RTL and run
 against the small build: ``key_tail`` of the tap taken from the row's
