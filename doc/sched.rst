@@ -318,6 +318,17 @@ starts a window of parity p, so a row is a victim candidate exactly when
 it is owned, indexed and was used in neither the current window nor the
 one before it (latest window at most w - 2).
 
+Above a C_LEVEL of 4 a window can need more slots on a cluster than the
+rows of older windows free, because the window before it holds the rest
+(dsk_part notes, section 7). When every class queue has been searched
+without a victim and the cluster has taken the WEND of window w - 1, that
+window has left the compute side on the cluster, so the search runs again
+with the rows of window w - 1 as candidates too, and such a victim drains
+with window w - 1. The relaxed search ends when the next window starts.
+Without it the walk of window w would wait for the start of window w + 1,
+which waits for the walk, and the job would hang. Rows of neither
+compute-side window still go first, as in the reference model.
+
 The key index has one bank per cluster (section 4). A bank is d-left
 hashed with two sub-tables of 4-way sets, with ACC_LINES / 4 sets per
 sub-table, so it has twice as many entries as its cluster has slots. An

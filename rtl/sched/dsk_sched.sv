@@ -395,6 +395,7 @@ module dsk_sched
         .i_c_lines        (c_lines_r),
         .i_cap            (c_rows_cap_r),
         .i_start          (cl_start_r),
+        .i_prev_left      (outstanding_r[c] == 2'd1),
         .i_window         (part_r.win.window),
         .i_rows           (part_r.rows[c]),
         .i_carried        (part_r.carried[c]),

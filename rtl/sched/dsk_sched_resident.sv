@@ -19,6 +19,7 @@ module dsk_sched_resident
 
     // window of the cluster's current section
     input logic             i_win_start,
+    input logic             i_prev_left,
     input logic [WIN_W-1:0] i_window,
 
     // install stage of this cluster's open
@@ -101,8 +102,11 @@ module dsk_sched_resident
     return (uses == 2'd3) ? 2'd3 : uses + 2'd1;
   endfunction
 
+  // With relax_r set, rows of the window before may be taken as well.
+  logic relax_r;
+
   function automatic logic evictable(input logic [SLOT_W-1:0] s);
-    return valid_r[s] && !seen_r[0][s] && !seen_r[1][s] && !unidx_r[s];
+    return valid_r[s] && !unidx_r[s] && !seen_r[cur_par][s] && (relax_r || !seen_r[!cur_par][s]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -382,7 +386,13 @@ module dsk_sched_resident
   logic                                  scan_pick;
   logic                                  pick_s1_r;
   logic [    SLOT_W-1:0]                 pick_slot_r;
+  logic                                  relax_go;
 
+  // Above C_LEVEL 4 a window can need the slots of the window before it on
+  // this cluster. Once every class is spent and that window has taken its
+  // WEND here, it has left the compute side, and the search runs again over
+  // its rows too. Rows of neither compute-side window still go first.
+  assign relax_go     = i_prev_left && !relax_r && (&spent_r) && !i_win_start;
   assign victim_stale = victim_v_r && !victim_ok;
   assign stale_push   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
                         && !queued_r[victim_slot_r]
@@ -522,6 +532,7 @@ module dsk_sched_resident
       pass_load_r  <= 1'b1;
       pass_hit_r   <= 1'b0;
       spent_r      <= '0;
+      relax_r      <= 1'b0;
       ignore_r     <= '0;
       fresh_cnt_r  <= '0;
       fresh_base_r <= '0;
@@ -612,6 +623,12 @@ module dsk_sched_resident
         spent_r      <= '0;
         pass_class_r <= '0;
         pass_load_r  <= 1'b1;
+        relax_r      <= 1'b0;
+      end else if (relax_go) begin
+        spent_r      <= '0;
+        pass_class_r <= '0;
+        pass_load_r  <= 1'b1;
+        relax_r      <= 1'b1;
       end
 
       // class queue membership
@@ -658,7 +675,8 @@ module dsk_sched_resident
   a_victim_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take_victim |-> evictable(
       victim_slot_r
-  ) && (victim_latest_r + 16'd2 <= i_window));
+  ) && ((victim_latest_r + 16'd2 <= i_window)
+      || (relax_r && i_prev_left && (victim_latest_r + 16'd1 == i_window))));
   a_reuse_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     reuse |-> valid_r[i_inst_hit_slot] && !unidx_r[i_inst_hit_slot]);
