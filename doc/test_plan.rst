@@ -1724,12 +1724,14 @@ while the order in memory is checked by the checker of section 3.
 8.3 Results
 -----------
 
-The figures below come from the ``make coverage`` step of a two-core
-``.ci/run`` of the current tree (README, section on running), which ran
-the whole ``make test`` suite on the coverage builds and judged the data
-with ``make coverage-report`` (127 coverage files).
-The table gives the line and branch points per unit, summed over the
-unit's files from the per-file figures of the report.
+The figures below come from one run of ``make coverage`` with JOBS=2,
+pinned to two cores, in a fresh clone of the tree before the latest
+dsk_part and dsk_sched changes. The ``make test`` suite passed on the
+coverage builds (140 targets pass, and the two known-issue tests fail as
+listed), and the report read 129 coverage files and passed. The table
+gives the line and branch points per unit, summed over the unit's files
+from the per-file figures of the report, with the four exclusions that
+the file held then.
 
 .. list-table::
    :header-rows: 1
@@ -1738,29 +1740,29 @@ unit's files from the per-file figures of the report.
      - Line points
      - Branch points
    * - dsk_cmd
-     - 145 of 147 (98.6%)
-     - 199 of 200 (99.5%)
+     - 147 of 147 (100%)
+     - 201 of 202 (99.5%)
    * - dsk_axi
      - 39 of 39 (100%)
      - 88 of 88 (100%)
    * - dsk_coord
-     - 55 of 56 (98.2%)
-     - 66 of 66 (100%)
+     - 53 of 53 (100%)
+     - 64 of 64 (100%)
    * - dsk_window
-     - 61 of 61 (100%)
-     - 114 of 114 (100%)
+     - 60 of 60 (100%)
+     - 100 of 100 (100%)
    * - dsk_part
-     - 175 of 180 (97.2%)
-     - 226 of 228 (99.1%)
+     - 223 of 225 (99.1%)
+     - 356 of 360 (98.9%)
    * - dsk_sched
-     - 115 of 117 (98.3%)
-     - 196 of 196 (100%)
+     - 130 of 132 (98.5%)
+     - 214 of 214 (100%)
    * - dsk_rowcache
-     - 101 of 101 (100%)
-     - 168 of 170 (98.8%)
+     - 104 of 104 (100%)
+     - 166 of 166 (100%)
    * - dsk_pe
-     - 117 of 117 (100%)
-     - 172 of 172 (100%)
+     - 121 of 121 (100%)
+     - 182 of 182 (100%)
    * - dsk_acc
      - 56 of 56 (100%)
      - 78 of 78 (100%)
@@ -1768,43 +1770,48 @@ unit's files from the per-file figures of the report.
      - 57 of 57 (100%)
      - 125 of 128 (97.7%)
    * - common blocks and ``dsk_top``
-     - 32 of 32 (100%)
-     - 67 of 68 (98.5%)
+     - 38 of 38 (100%)
+     - 70 of 70 (100%)
    * - whole RTL (target 90%)
-     - 953 of 963 (99.0%)
-     - 1,499 of 1,508 (99.4%)
+     - 1,028 of 1,032 (99.6%)
+     - 1,644 of 1,652 (99.5%)
 
-The points that this run did not reach are listed below with what
-has been done about each since. The table above was not remeasured,
-because ``make coverage`` has not been rerun on the changed tree.
+The four line points that the run missed are the ``default`` arms of the
+state cases of ``dsk_sched``, ``dsk_sched_cluster``, ``dsk_part`` and
+``dsk_part_out``. They are now excluded (section 8.1), and
+``make coverage-report`` on the same data with those four exclusions
+added gives 1,028 of 1,028 line points. The eight branch points that
+the run missed are listed below. None is excluded.
 
-* The ``default`` arms of the state cases of the single-engine
-  ``dsk_part`` (since replaced by the lane-parallel unit), ``dsk_sched``
-  and ``dsk_sched_cluster``, which only an illegal state code reaches.
-  They are not excluded, and the state cases of the lane-parallel
-  ``dsk_part`` were not examined for such arms.
-* The ``err_hit`` branch of the index-error capture of ``dsk_coord``. It
+* The ``else`` of the byte-0 strobe test in the CTRL arm of the CSR
+  write decoder of ``dsk_cmd``. No test writes CTRL with byte 0 disabled.
+* The ``if`` arms of the three early returns of the ``beats`` function of
+  ``dsk_part_build``. They run, but Verilator does not count a block
+  that ends in an early ``return`` (section 8.1), and this function
+  still has four.
+* The saturation of ``elapsed_r`` in ``dsk_part``, which no window keeps
+  open long enough to reach.
+* The disabled branch of the three ``i_en`` stages of ``dsk_wb_fadd``.
+
+The holes of earlier runs are closed as follows, each seen in the data of
+this run.
+
+* The ``take_fetch_fallback`` cause of ``dsk_cmd`` is taken once by
+  ``make test-cmd``, with a descriptor beat that carries ``err`` while
+  the master sends no report.
+* The three arms of ``row_ready`` in ``dsk_rowcache_port`` and the pointer
+  wrap of ``ptr_inc`` in ``dsk_fifo``, which earlier ended in early
+  returns that Verilator did not count, are reached since both functions
+  have one ``return``.
+* The ``err_hit`` branch of the index-error capture of ``dsk_coord``
   cannot be reached, because a nonzero reaches the key-forming check no
   earlier than one cycle after the arrival check has reported its index
   (dsk_coord notes, section 5). The branch was removed, the key-forming
-  check still drops the nonzero, and ``a_range_on_arrival`` asserts
-  that ``err_hit`` comes only after the report. ``make test-coord``
-  passes with it.
-* The ``take_fetch_fallback`` cause of ``dsk_cmd``, which the testbench
-  of dsk_cmd now reaches with a descriptor beat that carries ``err``
-  while the master sends no report. On a coverage build
-  (``make test-cmd COVERAGE=1``) the branch is taken once and every line
-  and branch point of ``rtl/cmd/dsk_cmd.sv`` is reached.
-* The disabled branch of the three ``i_en`` stages of ``dsk_wb_fadd``.
-* Two early returns of a function of ``dsk_rowcache_port`` and the
-  pointer wrap return of ``dsk_fifo``. These blocks ran, but Verilator
-  does not count a block that ends in an early ``return`` (section 8.1).
-  Both functions now have one ``return``, and on coverage builds
-  ``make test-rowcache`` reaches each of the three arms of ``row_ready``
-  and ``make test-coord`` the pointer wrap of ``dsk_fifo``.
+  check still drops the nonzero, and ``a_range_on_arrival`` asserts that
+  ``err_hit`` comes only after the report.
 
-Of the 73 cover properties, 70 were reached in that run. The other three
-missed for the reasons below, and each has been fixed.
+All 73 cover points were reached. An earlier run missed three of them
+for the reasons below, and each has been fixed.
 
 .. list-table::
    :header-rows: 1
