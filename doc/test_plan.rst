@@ -1591,9 +1591,25 @@ The table lists the exclusions.
      - ``default`` arm of the ``state_r`` case of the job sequence
      - every state of ``job_state_e`` has its own arm and reset sets
        ``J_IDLE``, so only an illegal code would take it
+   * - ``rtl/sched/dsk_sched.sv``
+     - ``default`` arm of the ``state_r`` case
+     - ``state_r`` has one bit and an arm for each of ``T_IDLE`` and
+       ``T_BUSY``, so no code takes it
+   * - ``rtl/sched/dsk_sched_cluster.sv``
+     - ``default`` arm of the ``phase_r`` case
+     - every state of ``phase_e`` has its own arm and reset sets
+       ``P_IDLE``, so only an illegal code would take it
+   * - ``rtl/part/dsk_part.sv``
+     - ``default`` arm of the ``phase_r`` case
+     - every state of ``dsk_part_phase_e`` has its own arm and reset sets
+       ``PH_IDLE``, so only an illegal code would take it
+   * - ``rtl/part/dsk_part_out.sv``
+     - ``default`` arm of the ``state_r`` case
+     - ``state_r`` has two bits and an arm for each of its four codes, so
+       no code takes it
 
-No other unit outside dsk_part and dsk_sched has a state case with a
-``default`` arm that only an illegal code reaches. The other ``default``
+No other state case of the RTL has a ``default`` arm that only an
+illegal code reaches. The other ``default``
 arms (format, request kind, decoder multiplier operands) are taken by
 legal codes. In a simulation the ``default`` arm of a state case is
 counted when the register starts at a random illegal code before reset,
