@@ -2493,10 +2493,13 @@ an error.
 The simulation times of the first table are wall-clock times on one
 core while a synthesis run shared the same four cores.
 
-The table lists the top-level runs with the dsk_cmd netlist on the
-current RTL, made in the same fresh clone. Building the testbench took
-3,322 s with two compile jobs under that load (979 s with four compile
-jobs on a quieter machine before).
+The table lists the top-level runs with the dsk_cmd netlist on the tree
+before the latest dsk_part and dsk_sched changes, made in a fresh clone
+with the netlist of ``make synth-dsk_cmd SYNTH_CONFIG=layout`` from the
+same clone (42,460 cells, +776 ps). ``make gls-reset-dsk_cmd`` passed on
+that netlist too (165 s of simulation). Other jobs kept the eight cores
+at a load average of 13 to 27, and building the testbench took 2,213 s
+with two compile jobs.
 
 .. list-table::
    :header-rows: 1
@@ -2508,13 +2511,13 @@ jobs on a quieter machine before).
    * - ``make gls-top``
      - fp32_order2_c0_k1_cin
      - passes, 39 C elements checked
-     - 18 s
+     - 20 s
    * - ``make gls-top GLS_TOP_CASE=NAME`` for each case of
        ``gen_cases.py --list --ci --small``
      - 23 of the 23 listed
      - 23 pass
-     - 11 s to 249 s
+     - 11 s to 89 s, 730 s in all
    * - ``make gls-top-cases``
      - 11 hand-written, 6 of them expected to fail
      - 11 pass (the six xfail cases end in their expected TB FAIL reason)
-     - 903 s for all 11
+     - 584 s for all 11
