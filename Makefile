@@ -64,12 +64,12 @@ TOP_TESTS  :=
 KNOWN_ISSUE_TESTS :=
 
 # Targets that start first in their pool of make test, longest first as
-# measured by make test on two cores. The rest follow in list order, and
+# measured by make coverage on two cores. The rest follow in list order, and
 # the known-issue tests come last, so test-part-uc3 finds the objects of
 # test-part, which builds the same testbench, in the compiler cache.
-SLOW_TESTS := tb-build tb-build-small test-sched test-window test-pe-cluster \
-              test-part-2cl test-pe-lane test-rowcache test-sched-2cl \
-              tb-case-xfail_watchdog
+SLOW_TESTS := tb-build tb-build-small test-sched test-part test-pe-cluster \
+              test-sched-2cl test-window test-pe-lane test-rowcache test-acc \
+              test-wb test-part-2cl tb-case-xfail_watchdog
 
 .PHONY: all lint test elab coverage formal mutants synth pnr clean
 
