@@ -79,7 +79,8 @@ so.
        through per-cluster event queues. Victims come from a queue in death
        order.
      - dsk_window unit test with keys repeated at every distance from 1 to 8;
-       dsk_rowcache unit test with use count-down from every cluster at once.
+       dsk_rowcache unit test with use count-down from every cluster at once;
+       top-level case keys_repeat_distance.
    * - DR-05
      - A dot2 or dot4 group padded with a zero value multiplies 0 by an
        infinite B element, so 2 x inf + 0 x inf gives NaN where the reference
@@ -259,7 +260,8 @@ so.
        row room, c_rows_cap minus the rows of the previous window on that
        cluster.
      - dsk_part unit test group "light rows with a few heavy ones" and the
-       room check in every window.
+       room check in every window; top-level cases rows_light_k128 and
+       hot_rows_k128.
    * - DR-17
      - At k = 1 (R = 512) two compute-side windows of 2,048 distinct rows fill
        every slot, and a resident-row index with one entry per slot has a
@@ -310,7 +312,9 @@ so.
        clusters at random after 294 cycles, against targets of 304, 304,
        304, 96 and 304. The releases, bound by key lists of 300 and 100
        keys, come after 305, 305, 305 and 105 cycles (earlier 2,072,
-       2,072, 342 and 285).
+       2,072, 342 and 285). Top-level cases rows_one_nnz_k1,
+       rows_one_nnz_k16, rows_one_nnz_int8_k1 and rows_one_nnz_bf16_k16
+       check the results of consecutive full windows of one-nonzero rows.
    * - DR-20
      - k = 128 (64 rows per cluster), four hot rows of 120 nonzeros recur
        in every window with 252 light rows. The light clusters of the
@@ -328,7 +332,8 @@ so.
      - dsk_part unit windows hot_rows_0 to hot_rows_5, placed exactly as
        the testbench reference in ``make test-part``. Their balance is
        judged in ``make test-part-uc3``: 6 of 6 within 1.15 x mean, worst
-       1.117.
+       1.117. Top-level cases hot_rows_k128 and hot_rows_k128_slowmem
+       check the results of six such windows.
    * - DR-21
      - Window N closes at 1,024 nonzeros and N + 1 at 384. A deadline taken
        from N's own size holds the lanes until about 770 cycles after N + 1
@@ -346,7 +351,8 @@ so.
        long_short_3 and last_of_job in ``make test-part``: long_short_0 and
        long_short_1 hand the lanes over with stop code 4 and the short
        window still gets five seed levels and seven passes, and last_of_job
-       ends on no gain after 14 passes.
+       ends on no gain after 14 passes. Top-level cases long_short_k128 and
+       long_short_k128_slowmem check the results of such a job.
    * - DR-22
      - The schedule record copy was to be banked by cluster, but a record's
        cluster is unknown when the tap writes it, and 2,048 nonzeros on one
@@ -359,4 +365,6 @@ so.
        read ports per cluster. The row table of DR-19 is banked by row id
        for the same reason.
      - Single-row windows of 2,048 nonzeros at product size in
-       ``make test-sched``, each nonzero issued exactly once.
+       ``make test-sched``, each nonzero issued exactly once; top-level
+       cases onerow_window_nnz_k16, onerow_window_nnz_bf16_k20 and
+       onerow_window_nnz_int8_k512.

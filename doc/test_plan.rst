@@ -1843,14 +1843,18 @@ them.
      - ``resident_moved_row`` (C_MOVE reported)
    * - carried and resident rows moved in most windows, C_MOVE required
        where the model predicts the placement (decision 17)
+     - ``cp_row_moved``
      - ``move_*`` (section 5.6)
    * - row moved back to the cluster it left one window before
+     - ``cp_row_moved``
      - ``move_fp32_k511_ccap_bounce_*``, ``move_fp32_k511_ccap_slowmem_seed1``
    * - moves in windows closing on C-row and B-row capacity in one job,
        and moves with evictions
+     - ``cp_row_moved``
      - ``move_fp32_k511_mixed_lowbal_*``, ``move_fp32_k497_ccap_evict_*``
    * - PART_MOVE_COST 0 with low and high LAMBDA_B, a low PART_CAP, and
        PART_BUDGET 0 and at its reset value
+     - ``cp_row_moved``
      - ``move_*`` (section 5.6)
    * - k = 1 with two compute-side windows of distinct rows in every slot
      - ``cp_k1_two_windows``
