@@ -1218,9 +1218,8 @@ builds whose CI subset holds the case.
        level
    * - abort_win_ctrl_level8
      - no
-     - ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at
-       the reset level. The case relies on the job still running at the
-       abort, which holds while level 8 does not complete (section 9)
+     - ABORT of a k = 512 job at C_LEVEL 8 once the job reads B, then a
+       job at the reset level
    * - ring_head_moves
      - product
      - RING_HEAD written from 1 to 3 while job 0 reads B, so jobs 1 and 2
@@ -2397,20 +2396,7 @@ The items below are not covered yet or are known issues.
   during a job, RING_HEAD written during a job, reset during the INIT
   sweep and an error during the status write of an aborted job are
   exercised by the cases of section 5.9.
-* Cases of section 5.9 that fail and run as known issues
-  (``TOP_KNOWN_ISSUES`` in ``dv/tb/top.mk``): at any C_LEVEL from 5 to
-  8, and at 0 and 9, which act as 8, a job at k = 512 writes no merge
-  and does not complete in the product build (win_ctrl_levels,
-  win_ctrl_level0 and win_ctrl_level5 to win_ctrl_level8), and fails
-  the issue bound of the scheduler checker in the two-cluster build. A
-  job at k = 128 and C_LEVEL 8 behaves the same (win_ctrl_level8_k128).
-  Every failing case of this item runs as a known issue in both builds.
-  Levels 1 and 4 pass in both builds. An ABORT of the stuck job ends it,
-  and the next job matches the model in the product build
-  (abort_win_ctrl_level8); the two-cluster build stops earlier on the
-  issue bound. rows_one_nnz_k1 fails the issue
-  bound in the two-cluster build (window open 1,562 cycles against a
-  limit of 1,561) and passes in the product build. PART register writes during a job and PART_CTRL.YIELD
+* PART register writes during a job and PART_CTRL.YIELD
   are exercised by move_fp32_k511_ccap_regwrites_* and
   move_fp32_k511_ccap_yield_seed1 (section 5.6), where the window that
   each write reaches first and the refinement cycles that YIELD removes

@@ -92,12 +92,7 @@ endif
 
 # Cases that fail on a listed known issue run after the suite and do not
 # fail it.
-TOP_KNOWN_ISSUES  := top-win_ctrl_levels top-small-win_ctrl_levels top-small-rows_one_nnz_k1 \
-                     top-win_ctrl_level8 top-small-win_ctrl_level8 top-small-win_ctrl_level0 \
-                     top-small-win_ctrl_level5 top-small-win_ctrl_level6 top-small-win_ctrl_level7 \
-                     top-small-abort_win_ctrl_level8 top-small-win_ctrl_level8_k128 \
-                     top-win_ctrl_level0 top-win_ctrl_level5 top-win_ctrl_level6 top-win_ctrl_level7 \
-                     top-win_ctrl_level8_k128
+TOP_KNOWN_ISSUES  :=
 TOP_TESTS         := $(filter-out $(TOP_KNOWN_ISSUES),$(TOP_TESTS))
 KNOWN_ISSUE_TESTS += $(TOP_KNOWN_ISSUES)
 

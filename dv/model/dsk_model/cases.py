@@ -1181,7 +1181,7 @@ def case_win_ctrl_level(level, k=512):
 
 
 def case_abort_level8(b):
-    """ABORT 20,000 cycles into a k = 512 job at C_LEVEL 8, then a job at the reset level."""
+    """ABORT of a k = 512 job at C_LEVEL 8 once it reads B, then a job at the reset level."""
     k = 512
     rows = 2 * b.cfg.n_clusters * b.cfg.c_rows_cap(k) + 3
     bad = level_job(b, k, rows)
@@ -1194,7 +1194,7 @@ def case_abort_level8(b):
     b.csr_wr(CSR_WIN_CTRL, 8)
     b.start_ring()
     b.csr_wr(CSR_RING_HEAD, 2)
-    b.line("wait 20000")
+    b.line("wait_rd %016x %016x 1 %d" % (bad.b_base, bad.b_end(), max_cycles([bad], b.cfg)))
     b.line("abort")
     b.expect_error(jb.CAUSE_ABORT, 0, [bad], err_addr=0, tail=1)
     b.csr_wr(CSR_WIN_CTRL, 4)
