@@ -27,7 +27,14 @@ module fv_wb
     input logic [TAG_W-1:0]      i_rd_rsp_tag,
     input logic                  i_wr_req_ready,
     input logic                  i_wr_dat_ready,
-    input logic                  i_wr_rsp_valid
+    input logic                  i_wr_rsp_valid,
+
+    // memory latencies of the latency task, taken in the first cycle
+    input logic [      1:0]      i_lat_rd_req,
+    input logic [ENTRIES-1:0][1:0] i_lat_rd_rsp,
+    input logic [      1:0]      i_lat_wr_req,
+    input logic [      1:0]      i_lat_wr_dat,
+    input logic [      1:0]      i_lat_wr_rsp
 );
 
   // Keys 1 and 2 share order bucket 1, key 0 has bucket 0.
@@ -40,6 +47,7 @@ module fv_wb
   localparam int unsigned WQ_DEPTH = 4;
   localparam int unsigned WQ_PTR_W = $clog2(WQ_DEPTH);
   localparam logic [ADDR_W-1:0] C_STRIDE = ADDR_W'(64);
+  localparam int unsigned DRAIN_CYCLES = 10;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -287,6 +295,80 @@ module fv_wb
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Memory responder of the latency task
+  // ---------------------------------------------------------------------------
+  // Each request waits its channel's latency for READY, each C read tag is
+  // answered its own latency after its request, so reads can return out of
+  // order, and write responses follow the previous one or their beat by
+  // their latency.
+  logic [        1:0]      lat_rd_req_r;
+  logic [ENTRIES-1:0][1:0] lat_rd_rsp_r;
+  logic [        1:0]      lat_wr_req_r;
+  logic [        1:0]      lat_wr_dat_r;
+  logic [        1:0]      lat_wr_rsp_r;
+  logic [        1:0]      rd_wait_r;
+  logic [        1:0]      wr_wait_r;
+  logic [        1:0]      wd_wait_r;
+  logic [        1:0]      wrsp_wait_r;
+  logic [ENTRIES-1:0][1:0] rd_age_r;
+  logic [ENTRIES-1:0]      rd_due;
+  logic                    rd_due_any;
+  logic [   ENT_W-1:0]     rd_due_tag;
+  logic                    wrsp_due;
+  logic [        5:0]      cycle_r;
+
+  always_comb begin
+    rd_due_any = 1'b0;
+    rd_due_tag = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      rd_due[e] = rd_out_r[e] && (rd_age_r[e] >= lat_rd_rsp_r[e]);
+      if (rd_due[e]) begin
+        rd_due_any = 1'b1;
+        rd_due_tag = ENT_W'(e);
+      end
+    end
+  end
+
+  assign wrsp_due = (wq_count_r != '0) && (wd_count_r < wq_count_r) && (wrsp_wait_r >= lat_wr_rsp_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!started_r) begin
+      lat_rd_req_r <= i_lat_rd_req;
+      lat_rd_rsp_r <= i_lat_rd_rsp;
+      lat_wr_req_r <= i_lat_wr_req;
+      lat_wr_dat_r <= i_lat_wr_dat;
+      lat_wr_rsp_r <= i_lat_wr_rsp;
+    end
+    if (!i_rst_n) begin
+      cycle_r     <= '0;
+      rd_wait_r   <= '0;
+      wr_wait_r   <= '0;
+      wd_wait_r   <= '0;
+      wrsp_wait_r <= '0;
+      rd_age_r    <= '0;
+    end else begin
+      if (cycle_r != '1) begin
+        cycle_r <= cycle_r + 1'b1;
+      end
+      rd_wait_r <= (rd_req_valid && !i_rd_req_ready) ? rd_wait_r + 1'b1 : '0;
+      wr_wait_r <= (wr_req_valid && !i_wr_req_ready) ? wr_wait_r + 1'b1 : '0;
+      wd_wait_r <= ((wd_count_r != '0) && !i_wr_dat_ready) ? wd_wait_r + 1'b1 : '0;
+      if (wrsp_fire || !((wq_count_r != '0) && (wd_count_r < wq_count_r))) begin
+        wrsp_wait_r <= '0;
+      end else if (wrsp_wait_r != '1) begin
+        wrsp_wait_r <= wrsp_wait_r + 1'b1;
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (rd_fire && (rd_req.tag == TAG_W'(e))) begin
+          rd_age_r[e] <= '0;
+        end else if (rd_out_r[e] && (rd_age_r[e] != '1)) begin
+          rd_age_r[e] <= rd_age_r[e] + 1'b1;
+        end
+      end
+    end
+  end
+
 `ifdef FORMAL
   // ---------------------------------------------------------------------------
   // Environment
@@ -331,7 +413,25 @@ module fv_wb
     assume (!i_wr_rsp_valid || ((wq_count_r != '0) && (wd_count_r < wq_count_r)));
     assume (!i_wr_dat_ready || (wd_count_r != '0));
 
-`ifdef FV_DIRECTED
+`ifdef FV_LATENCY
+    // drains are offered in the first cycles only, so that the search past
+    // them runs over the latencies
+    if (32'(cycle_r) >= DRAIN_CYCLES) begin
+      assume (!i_drain_valid || dr_wait_r);
+    end
+    // latencies of 0 or 2 cycles
+    assume (!lat_rd_req_r[0] && !lat_wr_req_r[0] && !lat_wr_dat_r[0] && !lat_wr_rsp_r[0]);
+    for (int e = 0; e < ENTRIES; e++) begin
+      assume (!lat_rd_rsp_r[e][0]);
+    end
+    assume (i_rd_req_ready == (rd_wait_r >= lat_rd_req_r));
+    assume (i_rd_rsp_valid == rd_due_any);
+    assume (i_rd_rsp_tag == TAG_W'(rd_due_tag));
+    assume (i_wr_req_ready == ((wr_wait_r >= lat_wr_req_r)
+                               && (wq_count_r < (WQ_PTR_W + 1)'(WQ_DEPTH))));
+    assume (i_wr_dat_ready == ((wd_count_r != '0) && (wd_wait_r >= lat_wr_dat_r)));
+    assume (i_wr_rsp_valid == wrsp_due);
+`elsif FV_DIRECTED
     // The cover task answers every request at once, so that its search
     // runs over the drain stream only.
     assume (i_rd_req_ready);
@@ -378,6 +478,15 @@ module fv_wb
   cover property (@(posedge i_clk) i_rst_n && wd_fire && ($countones(pending_r[wd_key]) > 1));
   c_second_read :
   cover property (@(posedge i_clk) i_rst_n && rd_fire && (writes_r[rd_key] != '0));
+`ifdef FV_LATENCY
+  // the write of a second merge of a row, and reads answered out of order
+  c_second_write :
+  cover property (@(posedge i_clk) i_rst_n && wd_fire && (writes_r[wd_key] != '0));
+  c_read_overtaken :
+  cover property (@(posedge i_clk)
+    i_rst_n && i_rd_rsp_valid && rd_out_r[!rd_due_tag]
+    && (rd_age_r[!rd_due_tag] > rd_age_r[rd_due_tag]));
+`endif
 `else
   // two merges of one row in memory, the second taken while the first was
   // in flight, for a moved row and for a row evicted and used again
