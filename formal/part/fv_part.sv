@@ -393,6 +393,25 @@ module fv_part
       assume (i_rst_n);
     end
 
+    // Refinement is left out. With PART_BUDGET at zero a window goes from
+    // its leftover pass straight to its output, so the first list read
+    // comes about 68 cycles after reset rather than past 130.
+    assume (i_regs.budget == '0);
+
+`ifdef FV_SHORT
+    // The cover tasks only show that the triggers lie within the depth, so
+    // they search short windows under the reset weights.
+    assume (i_regs.alpha == PART_ALPHA_RST);
+    assume (i_regs.lambda_cut == PART_LCUT_RST);
+    assume (i_regs.lambda_bal == PART_LBAL_RST);
+    assume (i_regs.cap == PART_CAP_RST);
+    assume (i_regs.move_cost == PART_MOVE_RST);
+    assume (i_out_ready);
+    if (fill_start) begin
+      assume (i_win.nnz <= CNT_W'(2));
+    end
+`endif
+
     // the window fits the clusters and alternates buffers
     assume ((i_cap != '0) && (i_cap <= (SLOT_W + 1)'(WINDOW_NNZ)));
     assume ((i_c_lines != '0) && (i_c_lines <= LPR_W'(32)));

@@ -11,31 +11,34 @@ carry
 
 [options]
 count: mode bmc
-count: depth 24
+count: depth 65
 count_reach: mode cover
-count_reach: depth 24
+count_reach: depth 65
+count_reach: skip 64
 owner: mode bmc
-owner: depth 27
+owner: depth 68
 reach: mode cover
-reach: depth 27
+reach: depth 68
+reach: skip 64
 carry: mode cover
-carry: depth 45
+carry: depth 136
+carry: skip 124
 ~carry: timeout 2700
 carry: timeout 7200
 
 [engines]
-count: smtbmc yices
-count_reach: smtbmc yices
-owner: smtbmc yices
-reach: smtbmc yices
-carry: btor btormc
+count: abc bmc3
+count_reach: smtbmc --syn --nomem yices
+owner: abc bmc3
+reach: smtbmc --syn --nomem yices
+carry: smtbmc --syn --nomem yices
 
 [script]
 count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 owner: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-carry: read_slang -D FORMAL -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+reach: read_slang -D FORMAL -D FV_SHORT -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+carry: read_slang -D FORMAL -D FV_SHORT -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 
 [files]
