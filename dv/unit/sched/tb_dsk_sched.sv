@@ -10,7 +10,7 @@ module tb_dsk_sched;
   parameter int unsigned ACC_LINES = 512;
 
   localparam int unsigned OPEN_ROWS = 8;
-  localparam int unsigned IDX_SETS = N_CLUSTERS * ACC_LINES / 4;
+  localparam int unsigned IDX_SETS = ACC_LINES / 4;
   localparam int unsigned SET_W = $clog2(IDX_SETS);
 
   // Schedule budget of a full window at k = 128 FP32: two compute times
@@ -69,13 +69,10 @@ module tb_dsk_sched;
   logic                                       part_valid;
   logic                                       part_ready;
   dsk_part_out_t                              part;
-  logic                                       list_rd_en;
-  dsk_list_rd_t                               list_rd;
-  logic          [      ID_W-1:0]             list_rd_data;
+  logic          [N_CLUSTERS-1:0]             list_rd_en;
+  dsk_list_rd_t  [N_CLUSTERS-1:0]             list_rd;
+  logic          [N_CLUSTERS-1:0][ID_W-1:0]   list_rd_data;
   logic                                       compute_waiting;
-  logic                                       row_rd_en;
-  dsk_win_rd_t                                row_rd;
-  dsk_row_info_t                              row_rd_data;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
   dsk_key_info_t                              key_rd_data;
@@ -123,9 +120,6 @@ module tb_dsk_sched;
       .i_res_rd_okey     (res_rd_okey),
       .o_res_rd_hit      (res_rd_hit),
       .o_res_rd_cluster  (res_rd_cluster),
-      .o_row_rd_en       (row_rd_en),
-      .o_row_rd          (row_rd),
-      .i_row_rd_data     (row_rd_data),
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (key_rd_data),
@@ -197,9 +191,8 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   // Window buffer and list port models, fixed read latency
   // ---------------------------------------------------------------------------
-  dsk_row_info_t            row_pipe       [ WIN_RD_LAT];
   dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
-  logic          [ID_W-1:0] list_pipe      [LIST_RD_LAT];
+  logic          [ID_W-1:0] list_pipe      [N_CLUSTERS] [LIST_RD_LAT];
 
   function automatic bit buf_ok(input int b, input string port);
     if (!buf_live[b] || buf_win[b] == null) begin
@@ -210,25 +203,10 @@ module tb_dsk_sched;
   endfunction
 
   always @(posedge clk) begin
-    dsk_row_info_t            ri;
     dsk_key_info_t            ki;
     logic          [ID_W-1:0] li;
     win_model                 m;
-    ri = 'x;
     ki = 'x;
-    li = 'x;
-    if (rst_n && row_rd_en && buf_ok(row_rd.buf_sel, "row")) begin
-      m = buf_win[row_rd.buf_sel];
-      if (int'(row_rd.addr) < m.nrows) begin
-        ri.okey     = m.row_okey[row_rd.addr];
-        ri.degree   = CNT_W'(m.row_degree[row_rd.addr]);
-        ri.head     = ID_W'(m.row_head[row_rd.addr]);
-        ri.carry    = m.row_carry[row_rd.addr];
-        ri.prev_row = ID_W'(m.row_prev[row_rd.addr]);
-      end else begin
-        check(1'b0, "buffer release", "row read past the window");
-      end
-    end
     if (rst_n && key_rd_en && buf_ok(key_rd.buf_sel, "key")) begin
       m = buf_win[key_rd.buf_sel];
       if (int'(key_rd.addr) < m.nkeys) begin
@@ -239,33 +217,36 @@ module tb_dsk_sched;
         check(1'b0, "key list", "key read past the window");
       end
     end
-    if (rst_n && list_rd_en && buf_ok(list_rd.buf_sel, "list")) begin
-      m = buf_win[list_rd.buf_sel];
-      if (list_rd.leave) begin
-        if (int'(list_rd.index) < m.leave[list_rd.cluster].size()) begin
-          li = ID_W'(m.leave[list_rd.cluster][list_rd.index]);
+    for (int s = WIN_RD_LAT - 1; s > 0; s--) key_pipe[s] <= key_pipe[s-1];
+    key_pipe[0] <= ki;
+
+    // one list port per cluster, each addressing its own cluster's lists
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      li = 'x;
+      if (rst_n && list_rd_en[c] && buf_ok(list_rd[c].buf_sel, "list")) begin
+        m = buf_win[list_rd[c].buf_sel];
+        check(int'(list_rd[c].cluster) == c, "buffer release", "list port names its own cluster");
+        if (list_rd[c].leave) begin
+          if (int'(list_rd[c].index) < m.leave[c].size()) begin
+            li = ID_W'(m.leave[c][list_rd[c].index]);
+          end else begin
+            check(1'b0, "buffer release", "list read past the cluster's leaving rows");
+          end
+        end else if (int'(list_rd[c].index) < m.list[c].size()) begin
+          li = ID_W'(m.list[c][list_rd[c].index]);
         end else begin
-          check(1'b0, "buffer release", "list read past the cluster's leaving rows");
+          check(1'b0, "buffer release", "list read past the cluster's rows");
         end
-      end else if (int'(list_rd.index) < m.list[list_rd.cluster].size()) begin
-        li = ID_W'(m.list[list_rd.cluster][list_rd.index]);
-      end else begin
-        check(1'b0, "buffer release", "list read past the cluster's rows");
       end
+      for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[c][s] <= list_pipe[c][s-1];
+      list_pipe[c][0] <= li;
     end
-    for (int s = WIN_RD_LAT - 1; s > 0; s--) begin
-      row_pipe[s] <= row_pipe[s-1];
-      key_pipe[s] <= key_pipe[s-1];
-    end
-    for (int s = LIST_RD_LAT - 1; s > 0; s--) list_pipe[s] <= list_pipe[s-1];
-    row_pipe[0]  <= ri;
-    key_pipe[0]  <= ki;
-    list_pipe[0] <= li;
   end
 
-  assign row_rd_data  = row_pipe[WIN_RD_LAT-1];
-  assign key_rd_data  = key_pipe[WIN_RD_LAT-1];
-  assign list_rd_data = list_pipe[LIST_RD_LAT-1];
+  assign key_rd_data = key_pipe[WIN_RD_LAT-1];
+  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_list
+    assign list_rd_data[c] = list_pipe[c][LIST_RD_LAT-1];
+  end
 
   // ---------------------------------------------------------------------------
   // Window generation
@@ -524,6 +505,7 @@ module tb_dsk_sched;
     prev = wins.exists(m.window - 1) ? wins[m.window-1] : null;
     // balanced placement takes the heaviest rows first
     for (int r = 0; r < m.nrows; r++) order.push_back(r);
+    if (place_shuffle) order.shuffle();
     if (place == PLACE_BALANCED) order.rsort(r) with (m.row_degree[r]);
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
       count[c]     = 0;
@@ -1026,6 +1008,19 @@ module tb_dsk_sched;
   int limit_waits;
   int accept_cycle[int];
   int sched_cycles[int];
+
+  // Walk time, to the cycle in which the last cluster has written WEND to
+  // its queue. It is read from the hierarchy for the report only, because
+  // the queues hide it from the ports.
+  int   walk_cycles[int];
+  logic walk_done_r;
+  always @(posedge clk) begin
+    walk_done_r <= &u_dut.cl_wended;
+    if (rst_n && (&u_dut.cl_wended) && !walk_done_r && accepted > 0) begin
+      walk_cycles[accepted-1] = cycle - accept_cycle[accepted-1];
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && part_valid && !part_ready && accepted >= 2) begin
       bit held;
@@ -1103,6 +1098,7 @@ module tb_dsk_sched;
   } job_shape_t;
 
   longint kernel    [$];
+  bit     place_shuffle;
   longint force_base;
   bit     force_set;
   int     force_pct;
@@ -1133,6 +1129,7 @@ module tb_dsk_sched;
     key_window_q.delete();
     accept_cycle.delete();
     sched_cycles.delete();
+    walk_cycles.delete();
     wend_cycle.delete();
     force_used.delete();
     sb_reset();
@@ -1408,7 +1405,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (50) begin
       @(posedge clk);
-      if (part_ready || list_rd_en || row_rd_en || key_rd_en) quiet = 1'b0;
+      if (part_ready || (|list_rd_en) || key_rd_en) quiet = 1'b0;
     end
     check(quiet, "stop and flush", "no window taken and no buffer read while stopped");
     flush <= 1'b1;
@@ -1448,7 +1445,7 @@ module tb_dsk_sched;
     quiet = 1'b1;
     repeat (3) begin
       @(posedge clk);
-      if (part_ready || (|op_valid) || key_valid || release_valid || list_rd_en || row_rd_en
+      if (part_ready || (|op_valid) || key_valid || release_valid || (|list_rd_en)
           || key_rd_en || res_rd_hit) begin
         quiet = 1'b0;
       end
@@ -1487,8 +1484,8 @@ module tb_dsk_sched;
       if (t > slowest) slowest = t;
     end
     worst = sched_cycles[w];
-    $display("throughput: window %0d, %0d nonzeros scheduled in %0d cycles (budget %0d), clusters done after %0d to %0d cycles (%0.2f to %0.2f nonzeros per cycle per cluster)",
-             w, nnz, sched_cycles[w], SCHED_BUDGET, fastest, slowest,
+    $display("throughput: window %0d, %0d nonzeros scheduled in %0d cycles (budget %0d, walk done after %0d), clusters done after %0d to %0d cycles (%0.2f to %0.2f nonzeros per cycle per cluster)",
+             w, nnz, sched_cycles[w], SCHED_BUDGET, walk_cycles.exists(w) ? walk_cycles[w] : -1, fastest, slowest,
              real'(nnz) / N_CLUSTERS / slowest, real'(nnz) / N_CLUSTERS / fastest);
   endtask
 
@@ -1549,10 +1546,11 @@ module tb_dsk_sched;
   localparam int unsigned ROWS_CONST = 48;
 
   task automatic rows_case(input string name, input int log2, input int lines, input int nnz,
-                           input int nrows, input int nkeys);
+                           input int nrows, input int nkeys, input bit shuffle);
     int       t;
     int       bound;
     int       busiest;
+    int       walk;
     win_model m;
     ready_pct      = 100;
     key_ready_pct  = 100;
@@ -1567,7 +1565,9 @@ module tb_dsk_sched;
         move_pct: 0,
         place: PLACE_BALANCED
     };
+    place_shuffle = shuffle;
     run_job(name, log2, lines, shape);
+    place_shuffle = 1'b0;
     m       = wins[0];
     t       = sched_cycles[0];
     bound   = ((m.nnz > m.nrows) ? m.nnz : m.nrows) / int'(N_CLUSTERS) + int'(ROWS_CONST);
@@ -1582,16 +1582,21 @@ module tb_dsk_sched;
       work = (ops > m.list[c].size()) ? ops : m.list[c].size();
       if (work > busiest) busiest = work;
     end
-    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows)",
-             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest);
+    walk = walk_cycles.exists(0) ? walk_cycles[0] : -1;
+    $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows, walk done after %0d cycles, key list of %0d keys)",
+             name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest, walk, m.nkeys);
     check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
   endtask
 
   task automatic run_rows();
-    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
-    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300);
-    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300);
-    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100);
+    rows_case("k = 1, 2048 one-nonzero rows", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300, 1'b0);
+    rows_case("k = 16 BF16, 2048 one-nonzero rows", 1, 1, WINDOW_NNZ, WINDOW_NNZ, 300, 1'b0);
+    rows_case("k = 128, 256 rows of 2048 nonzeros", 0, 8, WINDOW_NNZ, 256, 300, 1'b0);
+    rows_case("k = 128, 256 rows of 384 nonzeros", 0, 8, 384, 256, 100, 1'b0);
+    // Rows of equal degree dealt to the clusters in random order, so the
+    // row ids of one cluster fall on the row-table banks at random
+    rows_case("k = 1, 2048 one-nonzero rows dealt at random", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300,
+              1'b1);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1607,6 +1612,7 @@ module tb_dsk_sched;
     nz_issued          = 0;
     next_okey          = 1;
     force_set          = 1'b0;
+    place_shuffle      = 1'b0;
     rst_n              = 1'b0;
     cfg                = '0;
     job_start          = 1'b0;
