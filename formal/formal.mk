@@ -3,12 +3,16 @@
 # =============================================================================
 
 FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
-                 wb:order wb:mem \
+                 wb:order wb:mem wb:latency \
                  part:count part:owner part:carry \
                  sched:once sched:bound sched:cover \
                  coord:idle coord:cover
 FORMAL_RUNS   := $(subst :,-,$(FORMAL_PROOFS))
 FORMAL_JOBS   ?= 1
+
+# make formal starts the long proofs first and part:carry last
+FORMAL_LONG  := part-count part-owner sched-once sched-bound wb-latency wb-order sched-cover
+FORMAL_ORDER := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG) part-carry,$(FORMAL_RUNS)) part-carry
 
 # -----------------------------------------------------------------------------
 # Reach tasks
@@ -23,6 +27,7 @@ FORMAL_REACH_axi-write   := write_reach
 FORMAL_REACH_axi-reset   := reset_reach
 FORMAL_REACH_wb-order    := cover
 FORMAL_REACH_wb-mem      := mem_reach
+FORMAL_REACH_wb-latency  := latency_reach
 FORMAL_REACH_part-count  := count_reach
 FORMAL_REACH_part-owner  := reach
 FORMAL_REACH_sched-once  := reach
@@ -45,7 +50,7 @@ FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
 FORMAL_CI_DEPTH_wb-mem      := 24
 
-FORMAL_CI_SKIP := part:count part:owner part:carry sched:once sched:bound
+FORMAL_CI_SKIP := wb:latency part:count part:owner part:carry sched:once sched:bound
 
 # longest first, so that two jobs finish close together
 FORMAL_CI_LONG := wb-order part-count sched-cover
@@ -128,7 +133,7 @@ endef
 formal:
 	@rm -f $(BUILD)/formal/*.result; \
 	$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) FORMAL_CI=0 \
-	  $(addprefix formal-,$(FORMAL_RUNS)) 2> /dev/null; \
+	  $(addprefix formal-,$(FORMAL_ORDER)) 2> /dev/null; \
 	$(MAKE) --no-print-directory FORMAL_CI=0 formal-summary NAME=formal RUNS="$(FORMAL_RUNS)"
 
 formal-ci:

@@ -11,14 +11,14 @@ carry
 
 [options]
 count: mode bmc
-count: depth 65
+count: depth 68
 count_reach: mode cover
-count_reach: depth 65
+count_reach: depth 68
 count_reach: skip 64
 owner: mode bmc
-owner: depth 68
+owner: depth 70
 reach: mode cover
-reach: depth 68
+reach: depth 70
 reach: skip 64
 carry: mode cover
 carry: depth 136

@@ -80,13 +80,10 @@ module fv_sched
   dsk_job_cfg_t                               cfg;
   dsk_part_out_t                              part;
   logic                                       part_ready;
-  logic                                       list_rd_en;
-  dsk_list_rd_t                               list_rd;
-  logic          [      ID_W-1:0]             list_rd_data;
+  logic          [N_CLUSTERS-1:0]             list_rd_en;
+  dsk_list_rd_t  [N_CLUSTERS-1:0]             list_rd;
+  logic          [N_CLUSTERS-1:0][ID_W-1:0]   list_rd_data;
   logic                                       compute_waiting;
-  logic                                       row_rd_en;
-  dsk_win_rd_t                                row_rd;
-  dsk_row_info_t                              row_rd_data;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
   logic                                       dut_part_valid;
@@ -140,9 +137,6 @@ module fv_sched
       .i_res_rd_okey     ('0),
       .o_res_rd_hit      (res_rd_hit),
       .o_res_rd_cluster  (res_rd_cluster),
-      .o_row_rd_en       (row_rd_en),
-      .o_row_rd          (row_rd),
-      .i_row_rd_data     (row_rd_data),
       .o_key_rd_en       (key_rd_en),
       .o_key_rd          (key_rd),
       .i_key_rd_data     (i_key_rd_data),
@@ -256,44 +250,27 @@ module fv_sched
   end
 
   // ---------------------------------------------------------------------------
-  // Window buffer and list reads, two cycles of latency
+  // Row lists, one read port per cluster, two cycles of latency
   // ---------------------------------------------------------------------------
-  dsk_list_rd_t [      2:1] lq_r;
-  dsk_win_rd_t  [      2:1] rq_r;
-  logic                     lb;
-  logic                     rb;
-  logic         [ROW_W-1:0] rrow;
+  dsk_list_rd_t [N_CLUSTERS-1:0][2:1] lq_r;
 
   always_ff @(posedge i_clk) begin
-    lq_r <= {lq_r[1], list_rd};
-    rq_r <= {rq_r[1], row_rd};
-  end
-
-  assign lb   = lq_r[2].buf_sel;
-  assign rb   = rq_r[2].buf_sel;
-  assign rrow = rq_r[2].addr[ROW_W-1:0];
-
-  always_comb begin
-    list_rd_data = '0;
-    for (int r = 0; r < WINDOW_NNZ; r++) begin
-      if ((r < 32'(nrows_r[lb])) && (row_cl_r[lb][r] == CLI_W'(lq_r[2].cluster)) && (list_pos(
-              row_cl_r[lb], carry_r[lb], nrows_r[lb], ROW_W'(r)
-          ) == (ROW_W + 1)'(lq_r[2].index))) begin
-        list_rd_data = ID_W'(r);
-      end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      lq_r[c] <= {lq_r[c][1], list_rd[c]};
     end
   end
 
   always_comb begin
-    row_rd_data          = '0;
-    row_rd_data.okey     = KEY_W'(rrow);
-    row_rd_data.carry    = carry_r[rb][rrow];
-    row_rd_data.prev_row = ID_W'(prev_row_r[rb][rrow]);
-    row_rd_data.head     = '0;
-    for (int n = WINDOW_NNZ - 1; n >= 0; n--) begin
-      if ((n < 32'(nnz_r[rb])) && (rec_row_r[rb][n] == rrow)) begin
-        row_rd_data.head   = ID_W'(n);
-        row_rd_data.degree = row_rd_data.degree + 1'b1;
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      logic lb;
+      lb              = lq_r[c][2].buf_sel;
+      list_rd_data[c] = '0;
+      for (int r = 0; r < WINDOW_NNZ; r++) begin
+        if ((r < 32'(nrows_r[lb])) && (row_cl_r[lb][r] == CLI_W'(c)) && (list_pos(
+                row_cl_r[lb], carry_r[lb], nrows_r[lb], ROW_W'(r)
+            ) == (ROW_W + 1)'(lq_r[c][2].index))) begin
+          list_rd_data[c] = ID_W'(r);
+        end
       end
     end
   end
@@ -594,6 +571,40 @@ module fv_sched
 
   c_limit_out :
   cover property (@(posedge i_clk) i_rst_n && counting_r && (span_r == span_limit_r + 1));
+
+  // The limit of a window of two or more nonzeros, and the limit of a
+  // window offered while the one before it is open, run out.
+  logic [1:0]       spans_r;
+  logic [1:0][31:0] span_age_r;
+  logic [1:0]       span_multi_r;
+  logic [1:0]       span_inherit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spans_r <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (spans_r[b]) begin
+          span_age_r[b] <= span_age_r[b] + 1;
+        end
+      end
+      if (dut_part_valid && !offered_r[cur_buf]) begin
+        spans_r[cur_buf]        <= 1'b1;
+        span_age_r[cur_buf]     <= 1;
+        span_multi_r[cur_buf]   <= (i_nnz > (ROW_W + 1)'(1));
+        span_inherit_r[cur_buf] <= (carry_over != '0);
+      end
+    end
+  end
+
+  c_limit_out_multi :
+  cover property (@(posedge i_clk)
+    i_rst_n && ((spans_r[0] && span_multi_r[0] && (span_age_r[0] == limit_r[0] + 1))
+                || (spans_r[1] && span_multi_r[1] && (span_age_r[1] == limit_r[1] + 1))));
+  c_limit_out_inherit :
+  cover property (@(posedge i_clk)
+    i_rst_n && ((spans_r[0] && span_inherit_r[0] && (span_age_r[0] == limit_r[0] + 1))
+                || (spans_r[1] && span_inherit_r[1] && (span_age_r[1] == limit_r[1] + 1))));
 `else
   // reachability of the end of a first window on both clusters
   c_wend_both :

@@ -13,13 +13,15 @@ bound_reach
 once: mode bmc
 once: depth 30
 bound: mode bmc
-bound: depth 32
+bound: depth 60
 cover: mode cover
 cover: depth 32
 reach: mode cover
 reach: depth 30
+reach: skip 24
 bound_reach: mode cover
-bound_reach: depth 32
+bound_reach: depth 60
+bound_reach: skip 28
 once: timeout 4800
 bound: timeout 4800
 cover: timeout 1500
@@ -27,19 +29,31 @@ reach: timeout 4800
 bound_reach: timeout 4800
 
 [engines]
-once: btor btormc
-bound: btor btormc
+once: abc bmc3
+bound: abc bmc3
 cover: btor btormc
-reach: btor btormc
-bound_reach: btor btormc
+reach: smtbmc yices
+bound_reach: smtbmc yices
 
 [script]
-once: read_slang -D FORMAL -D FV_ONCE_ONE dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-bound: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_index.sv dsk_sched_mirror.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+once: read_slang -D FORMAL -D FV_ONCE_ONE dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
+once: flatten
+once: memory_map
+once: opt -fast
+once: techmap
+once: opt -fast
+once: setundef -anyseq
+bound: flatten
+bound: memory_map
+bound: opt -fast
+bound: techmap
+bound: opt -fast
+bound: setundef -anyseq
 
 [files]
 rtl/pkg/dsk_pkg.sv
@@ -53,8 +67,9 @@ rtl/common/fakeregfile_128x64.sv
 rtl/common/fakeregfile_64x64.sv
 rtl/common/fakeregfile_32x46.sv
 rtl/sched/dsk_sched_keys.sv
+rtl/sched/dsk_sched_banks.sv
 rtl/sched/dsk_sched_index.sv
-rtl/sched/dsk_sched_mirror.sv
+rtl/sched/dsk_sched_open.sv
 rtl/sched/dsk_sched_resident.sv
 rtl/sched/dsk_sched_cluster.sv
 rtl/sched/dsk_sched.sv

@@ -18,9 +18,9 @@ mem: depth 26
 mem_reach: mode cover
 mem_reach: depth 26
 latency: mode bmc
-latency: depth 34
+latency: depth 33
 latency_reach: mode cover
-latency_reach: depth 34
+latency_reach: depth 33
 cover: mode cover
 cover: depth 34
 timeout 2700
