@@ -11,9 +11,9 @@ carry
 
 [options]
 count: mode bmc
-count: depth 68
+count: depth 69
 count_reach: mode cover
-count_reach: depth 68
+count_reach: depth 69
 count_reach: skip 64
 owner: mode bmc
 owner: depth 70
