@@ -16,15 +16,23 @@ the traffic it has seen and states each property as an immediate
 assertion or as a clocked ``assert property`` of one expression, the
 forms that Yosys accepts. Yosys reads the design with ``read_slang``.
 Every task starts from an arbitrary register state with reset asserted
-in the first cycle. Most tasks are bounded model checks or bounded cover
-searches with the ``smtbmc`` engine and the Yices solver, and each states
-its depth. The
-dsk_sched tasks, the cover tasks of dsk_coord and part:carry use the
-``btormc`` model checker of Boolector. It reached the scheduler's cover
-in 7 to 9 minutes, where ``smtbmc`` had run into its 45-minute limit.
-``btormc`` checks every assertion on its own at every step, so
-sched:once states its rules as one assertion (``FV_ONCE_ONE``).
-coord:idle is an unbounded proof with the PDR engine of ABC.
+in the first cycle. Every bounded task states its depth. A depth of N
+checks the assertions in cycles 0 to N - 1 after reset.
+
+The engines are chosen per task. The proofs of dsk_axi and dsk_wb and
+the cover tasks of those units use the ``smtbmc`` engine with the Yices
+solver. The bounded proofs of dsk_part and dsk_sched use the ``bmc3``
+engine of ABC on the bit-level model, which checked dsk_part to depth 70
+in 571 s under load, where ``smtbmc`` stalled for more than 5 minutes
+at a single step in the sixties. Before ABC the dsk_sched
+script maps memories and cells and replaces undefined bits by free
+inputs (``setundef -anyseq``), because the AIGER model takes no
+undefined bits. This only adds behaviour. The reach tasks of dsk_part
+use ``smtbmc`` on a gate-level model with its memories mapped to
+registers (``--syn --nomem``), and those of dsk_sched use ``smtbmc``
+on the word-level model. sched:cover and coord:cover use the
+``btormc`` model checker of Boolector, and coord:idle is an unbounded
+proof with the PDR engine of ABC.
 
 A bounded proof can pass only because its depth ends before anything
 that an assertion checks has happened. Every bounded proof therefore
@@ -36,22 +44,27 @@ passes a cover task only when every cover is reached. The proof passes
 only when both pass, and its result line names the reach task and its
 status. No result is read from a log.
 
+A reach task only has to show that its covers can be reached within the
+depth, so it may search a narrower input space than its proof. The
+reach tasks of dsk_part fix the PART registers other than PART_BUDGET
+at their reset values and the window at one or two nonzeros
+(``FV_SHORT``), and the reach tasks of dsk_part and dsk_sched start
+their search at a later step with the sby option ``skip``, because no
+cover lies before it and the solver spends most of its time there. A
+step given for such a task is the first step at or after the skip at
+which the cover was reached, and the cover can lie earlier.
+
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every
 task at its full depth in ``$(BUILD)/formal``, ``FORMAL_JOBS`` at a
-time (one by default). Each task prints one line with its mode, depth,
-status and wall time as it ends, and a summary lists every task in order.
-The target fails when any task does not pass or leaves no status that
-can be read. ``make formal-<unit>-<task>`` (for example
-``make formal-sched-bound``) runs one task with its reach task. A task
-that times out or ends undecided counts as failed. ``make formal-ci``
-runs the tasks of section 6 at their CI depths for CI.
-
-The results in section 3 that no later run replaced are from one run
-of ``make formal FORMAL_JOBS=2`` on four cores of a shared eight-core
-machine under a load of up to 18, so the wall times are long. wb:order
-at the same depth took 757 s there and 208 s in an earlier CI run on
-two idle cores. The whole run took 72 minutes.
+time (one by default), the longest first and part:carry last. Each
+task prints one line with its mode, depth, status and wall time as it
+ends, and a summary lists every task in order. The target fails when
+any task does not pass or leaves no status that can be read.
+``make formal-<unit>-<task>`` (for example ``make formal-sched-bound``)
+runs one task with its reach task. A task that times out or ends
+undecided counts as failed. ``make formal-ci`` runs the tasks of
+section 6 at their CI depths for CI.
 
 2 Configurations
 ================
@@ -77,8 +90,9 @@ The table gives the parameters of each harness.
        bytes, i_job_start = 0, i_stop = 0, i_flush = 0
    * - fv_part
      - dsk_part
-     - N_CLUSTERS = 2, WINDOW_NNZ = 16, N_PORTS = 2
-     - k = 4, i_stop = 0, i_flush = 0, i_job_start = 0
+     - N_CLUSTERS = 2, WINDOW_NNZ = 16
+     - k = 4, PART_BUDGET = 0, i_issue_count = 0, i_stop = 0,
+       i_flush = 0, i_job_start = 0
    * - fv_sched
      - dsk_sched
      - N_CLUSTERS = 2, WINDOW_NNZ = 16, ACC_LINES = 8
@@ -97,18 +111,19 @@ merge buffer has eight banks. The wb harness reads C as zero, so each
 INT32 merge writes its partial back unchanged, and the partial carries
 its first window in word 0. Its script maps the design to single-bit
 cells before the proof, which removes the 15 data lanes that no
-property reads.
+property reads. The fv_part harness holds PART_BUDGET at zero, so a
+window goes from its leftover pass to its output without refinement
+(section 5).
 
 3 Properties and results
 ========================
 
-The table lists every task with its property, depth and the result as
-run. A depth of N checks the assertions in the first N cycles from
-reset. ``make formal`` passed all 14 tasks of that time on the RTL
-before the record copy of dsk_part and the three-stage key index of
-dsk_sched. On the current RTL the tasks were rerun one by one, and each
-row gives the run of the task as it now stands, or says that it was not
-rerun.
+The table lists every task with its property, depth and the result of
+one run of ``make formal FORMAL_JOBS=2`` on the current RTL (the
+per-cluster row opening of dsk_sched and the DR-20 seed of dsk_part).
+The run was made on a shared eight-core machine under a load of 12 to
+24, so the wall times are several times those of an idle machine. A
+time includes the task's reach task. The run was stopped after 67 minutes. A task that had not finished is marked so with the time it ran, and a task that had not started gives its last earlier result, where the RTL of its unit has not changed since.
 
 .. list-table::
    :header-rows: 1
@@ -127,7 +142,7 @@ rerun.
      - a_ar_hold, a_ar_page, a_ar_len, a_ar_size, a_ar_id_free
      - smtbmc yices
      - 16
-     - PASS (358 s)
+     - Not run in this run. Earlier run PASS (358 s), on RTL of dsk_axi unchanged since.
    * - axi:write
      - AWVALID and WVALID stay high with a stable payload until READY.
        Every write burst stays in one 4 KiB page with AWLEN 0 to 63,
@@ -137,21 +152,21 @@ rerun.
        a_w_after_aw, a_w_last
      - smtbmc yices
      - 13
-     - PASS (652 s)
+     - Not run in this run. Earlier run PASS (652 s), on RTL of dsk_axi unchanged since.
    * - axi:reset
      - Every VALID and READY output of the AXI4 master is low while
        i_rst_n is low, from the first cycle of reset.
      - a_reset_quiet
      - smtbmc yices
      - 4
-     - PASS (10 s)
+     - Not run in this run. Earlier run PASS (10 s), on RTL of dsk_axi unchanged since.
    * - axi:cover
      - A multi-beat read is issued at a page base, and a read burst and
        a multi-beat write burst end.
      - c_ar_page_base, c_r_last, c_w_last
      - smtbmc yices
      - 16
-     - PASS, reached at steps 5, 6 and 7 (22 s)
+     - Not run in this run. Earlier run PASS, reached at steps 5, 6 and 7 (22 s).
    * - wb:order
      - Merges of one output row reach memory in the order of their
        partials' first windows, each with its own data. The C read and
@@ -162,7 +177,7 @@ rerun.
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
      - 33
-     - PASS (757 s)
+     - Not run in this run. Earlier run PASS (757 s), on RTL of dsk_wb unchanged since.
    * - wb:mem
      - The properties of wb:order with the memory free as in section 4:
        C reads answered in any order after any delay, and random
@@ -170,7 +185,16 @@ rerun.
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
      - 26
-     - PASS (179 s)
+     - Not run in this run. Earlier run PASS (179 s), on RTL of dsk_wb unchanged since.
+   * - wb:latency
+     - The properties of wb:order under the latency responder of
+       section 4, which answers every channel after a latency of 0 or 2
+       cycles chosen per run, with C reads that can return out of
+       order. Drains are offered in the first ten cycles.
+     - a_write_order, a_read_after_write, a_window_order
+     - smtbmc yices
+     - 33
+     - Not run in this run. Run alone with ``sby`` at depth 34: PASS (665 s). Its reach task was run only before the latencies were restricted to 0 or 2 (latencies 0 to 3 then), where latency_reach at depth 34 passed with c_second_write at step 32 (332 s).
    * - wb:cover
      - A row taken, a first C read, a first merge write, and a second
        merge write of one row: taken while the first merge was in
@@ -182,49 +206,37 @@ rerun.
        c_second_overlap, c_second_moved, c_second_recur
      - smtbmc yices
      - 33
-     - PASS, all reached, the second writes at step 32 (55 s at
-       depth 34)
+     - Run as the reach task of wb:order.
    * - part:count
      - The cluster row counts add up to the window's row count, and
        every list entry is a row of its window.
      - a_row_count, a_entry_row
-     - smtbmc yices
-     - 24
-     - PASS at the CI depth (1,948 s with its reach task, under a
-       machine load of about 25). The same assertions passed at depth
-       24 in 225 s as part of the earlier part:owner.
+     - abc bmc3
+     - 69
+     - UNREACHED (1,984 s) at the earlier depth of 68. The proof passed (316 s), and count_reach reached c_out_offered at step 67 but not c_list_live, which lies at step 68 (part:owner reach). The depth is now 69 and was not rerun.
    * - part:owner
      - The properties of part:count, and no row sits at two row-list
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
-     - smtbmc yices
-     - 27
-     - PASS (2,559 s). This run and the run of its reach covers were made
-       from copies of the harness before its covers were regrouped,
-       with the same assertions and covers.
+     - abc bmc3
+     - 70
+     - UNREACHED (3,273 s). The proof passed (571 s). The reach task reached c_out_offered at step 67 and c_list_live at step 68, and hit its time-out of 2,700 s while it searched step 69 for c_list_pair, so the trigger of a_one_owner is not shown within the depth.
    * - part:carry
      - A carried row is read back while the previous window's owner of
        its row is known.
      - c_carry_checked
-     - btor btormc
-     - 45
-     - PASS, reached at ``btormc`` bound 41, that is cycle 40
-       (``make formal-part-carry``, 4,521 s under a machine load of
-       about 25). An earlier run with a time-out of 2,700 s stopped at
-       bound 40, and the task's time-out is now 7,200 s.
+     - smtbmc yices, gate level
+     - 136
+     - Not run. It was last in the run, which was stopped before it started. The cover needs two windows, the second offered past step 130.
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
        issued twice. When a cluster's WEND leaves its queue, every
        nonzero of that cluster's rows in the window has issued.
-     - a_issue_once, the conjunction of a_mac_valid_0/1,
-       a_mac_once_0/1, a_mac_once_x and a_wend_all_0/1
-     - btor btormc
+     - a_issue_once, the conjunction of the rules
+     - abc bmc3
      - 30
-     - Not completed. A run under a machine load of about 25 found no
-       counterexample through bound 25 (cycles 0 to 24) and was
-       stopped after 75 minutes in bound 26. So no run has yet checked
-       a MAC operation of the current RTL (section 7).
+     - Not finished. The proof passed (450 s). Its reach task ran 1,550 s and was stopped while it searched step 26, with no cover reached in steps 24 and 25 (steps 0 to 23 skipped).
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -232,53 +244,43 @@ rerun.
        to dsk_sched, plus what is left of the limit of the window
        before it if that window is still open at the offer.
      - a_issue_bound
-     - btor btormc
-     - 32
-     - PASS (1,082 s) before the reach task was added, and not rerun.
-       The reach task reaches the end of the first limit at bound 31.
-       The depth checks the limit of a first window of one nonzero
-       only (section 5).
+     - abc bmc3
+     - 60
+     - Not finished. ABC had checked frames 0 to 37 when the run was stopped after 732 s, with no counterexample. The reach task did not run.
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - btor btormc
      - 32
-     - PASS, reached at step 29 (720 s)
+     - Not run in this run. Earlier run on the dsk_sched before the per-cluster row opening PASS, reached at step 29 (720 s).
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.
      - a_idle_quiet
      - abc pdr
      - unbounded
-     - PASS (2 s)
+     - Not run in this run. Earlier run PASS (2 s).
    * - coord:cover
      - An element is offered after a job start.
      - c_elem_after_flush
      - btor btormc
      - 24
-     - PASS, reached at step 6 (2 s)
+     - Not run in this run. Earlier run PASS, reached at step 6 (2 s).
 
 The issue bound of sched:bound is not a figure of the requirements. It
-is read off the c_wend_both trace of sched:cover, in which a window of
-one nonzero on cluster 1 is offered and taken in cycle 1 after reset.
-On the RTL before the three-stage key index, cluster 0, which owns no
-row, popped its WEND in cycle 15 and cluster 1 popped its WEND in cycle
-26, so the window's last WEND left 25 cycles after the offer. The bound
-is 25 + 3 x nnz, which left a margin of three cycles for a one-nonzero
-window. The key index adds one cycle to the open pipeline, and
-c_wend_both is now reached one step later (step 29), so the margin is
-two cycles. The three cycles per nonzero
-are carried over from the earlier walk, where each nonzero of a row
-waited for its record read, and no run has measured them on the current
-scheduler. dsk_sched accepts a window only when it is idle (dsk_sched
+was read off the c_wend_both trace of sched:cover on an earlier
+dsk_sched, where a one-nonzero window offered in cycle 1 had its last
+WEND 25 cycles later. Three cycles per nonzero is the spacing of the
+MAC operations of one row in the simulation of section 5, which gives
+the figures of the current dsk_sched. dsk_sched accepts a window only when it is idle (dsk_sched
 scheduler, section 3), so a window offered while the one before it is
 open waits for it, and its limit carries over what is left of the
 earlier window's limit. The limit of a window is therefore at most the
 sum of the bounds of the windows open at its offer. An offer of window
 w + 2 is counted from the end of window w, because both use the same
-buffer. sched:bound checks a_issue_bound alone (``FV_BOUND_ONLY``),
-because ``btormc`` checks every assertion separately at every step and
-the properties of sched:once are proved by that task.
+buffer. sched:once states its rules as one assertion (``FV_ONCE_ONE``)
+and sched:bound checks a_issue_bound alone (``FV_BOUND_ONLY``), so that
+each proof reads one property.
 
 4 Environment and omissions
 ===========================
@@ -321,6 +323,13 @@ its environment and what it leaves out.
        allowed. C reads return zero, one beat, no error. C writes are
        answered in order, each after its data beat. wb:order and
        wb:cover also fix the memory timing as stated in section 3.
+       wb:latency answers from a responder with latencies that are free
+       constants of the run, each 0 or 2 cycles: one for READY of C
+       reads, one per read tag for its response (so reads can return
+       out of order), one each for READY of write requests and write
+       data, and one for each write response after the one before it
+       or after its beat. Its drains are offered in the first ten
+       cycles only.
      - Read errors (a poisoned merge is dropped without a write
        response, which the reference record cannot see), final marks
        and job completion, the FP32 adder, byte strobes, lanes other
@@ -334,9 +343,12 @@ its environment and what it leaves out.
        ids. A carried row names a distinct row of the window before. Row,
        key and record reads return two cycles after the read, and the
        directory answers any hit and cluster. c_rows_cap (1 to 16),
-       c_lines (1 to 32) and the PART registers are free constants.
-     - Leaving lists (list reads are assumed to name row lists), the
-       objective and balance targets, and o_out.carried.
+       c_lines (1 to 32) and the PART registers other than PART_BUDGET
+       are free constants, and PART_BUDGET is zero.
+     - Refinement passes (PART_BUDGET above zero), compute backlog
+       (i_issue_count is zero), leaving lists (list reads are assumed
+       to name row lists), the objective and balance targets, and
+       o_out.carried.
    * - fv_sched
      - The window is built from free per-nonzero row numbers and
        per-row clusters, with carried rows first in each cluster's list
@@ -344,9 +356,10 @@ its environment and what it leaves out.
        recur across windows and stay resident. Every row has at least
        one nonzero, a cluster holds at most four rows (ACC_LINES / 2, so
        two consecutive windows fit), and a carried row names a distinct
-       row of the window before on the same cluster. Window and list
-       reads return two cycles after the read, and the records
-       of each window arrive on the tap before the window is offered. WEND and slot
+       row of the window before on the same cluster. List reads on the
+       port of each cluster return two cycles after the read, and the
+       records of each window arrive on the tap before the window is
+       offered. WEND and slot
        frees follow the queue pops in the same cycle. No window is
        offered after a last one.
      - Dot2 and dot4 grouping, key ids and the row-cache key stream,
@@ -365,18 +378,17 @@ its environment and what it leaves out.
 
 A bounded proof says nothing about behaviour that first appears after
 its depth. The table gives, for each bounded proof, its reach task, the
-covers of that task and the first step at which each was reached. A step
-of N is the cycle N after reset in ``smtbmc`` traces. In ``btormc``
-traces a clocked assertion or cover is reported one step after the cycle
-whose values it samples, so a task of depth N sees the harness state of
-cycles 0 to N - 2 there.
+covers of that task and the step at which each was reached. A step of
+N is the cycle N after reset in ``smtbmc`` traces. In ``btormc`` traces
+a clocked cover is reported one step after the cycle whose values it
+samples.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
      - Reach task and covers
-     - First reached
+     - Reached
    * - axi:read
      - read_reach: a held ARVALID of a multi-beat read (c_ar_held), a
        read issued while another ID owes beats (c_ar_while_owed), and a
@@ -400,73 +412,93 @@ cycles 0 to N - 2 there.
        read of a second merge of a row (c_second_read), with the memory
        free
      - steps 11, 19 and 23
+   * - wb:latency
+     - latency_reach: the covers of mem_reach, a C read answered while
+       an older read is still open (c_read_overtaken), and the write of
+       a second merge of a row (c_second_write), under the latency
+       responder
+     - steps 11, 12, 19 and 23, and c_second_write at step 32, in a run with latencies of 0 to 3 cycles before the restriction to 0 or 2 (section 3)
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
        of a finished window read (c_list_live)
-     - steps 21 and 22
+     - c_out_offered at step 67 (steps 64 to 66 searched without it). c_list_live was not reached by step 67, and the reach task of part:owner reached it at step 68.
    * - part:owner
      - reach: the covers of count_reach, and a second list position of a
        window read while another one is kept (c_list_pair)
-     - steps 21 and 22 (from count_reach), c_list_pair at step 26
+     - c_out_offered at step 67, c_list_live at step 68, c_list_pair not reached (time-out while searching step 69)
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
        window with a nonzero already issued (c_mac_again), and a WEND
        of a cluster that owns a nonzero of its window (c_wend_owner_0,
        c_wend_owner_1)
-     - Not completed. The first MAC operation is reached at ``btormc``
-       bound 26 (a cover run of an earlier harness copy). The reach
-       task reached no cover through bound 25 and hit its time-out of
-       4,800 s on the loaded machine.
+     - Not finished. No cover in steps 24 and 25, stopped in step 26 after 1,550 s.
    * - sched:bound
-     - bound_reach: the cycle in which the limit of window 0 runs out,
-       whether or not the window has ended (c_limit_out)
-     - ``btormc`` bound 31, that is cycle 30. The run hit its time-out
-       of 1,500 s while it wrote the trace, and the time-out is now
-       4,800 s.
+     - bound_reach: the cycle in which the limit of the first window
+       runs out (c_limit_out), the limit of a window of two or more
+       nonzeros runs out (c_limit_out_multi), and the limit of a
+       window offered while the window before it is open runs out
+       (c_limit_out_inherit), each whether or not the window has ended
+     - Not run.
 
 The AXI proofs see whole multi-beat bursts on both channels from step 9.
 The wb properties can fail only once a later merge of a row is waiting
 for an earlier one. Under free memory timing that state is reached at
 step 11, and the C read of a second merge at step 23, so wb:mem at its
-CI depth of 24 checks both. The write of a second merge (step 32 under
-the timing of wb:cover) lies beyond wb:mem at any depth that was run.
-With the memory free, steps 23, 24 and 25 of wb:mem took about 13, 44
-and 84 s in the run of section 3, doubling at each step, so a run to
-step 32 was not attempted, and the write of a second merge is checked
-only under the memory timing of wb:order. A copy of dsk_wb in which
-every row starts its merge at once, without its ticket, fails
-a_read_after_write at step 13 under the memory timing of wb:cover.
+CI depth of 24 checks both. The write of a second merge lies at step 32
+with every request answered at once, and with the memory free the solver
+time of wb:mem doubled at each step past 23, so no run of wb:mem reaches
+it. wb:latency therefore keeps the memory timing free only in its
+choice of latencies and offers its drains in the first ten cycles, so
+that the search past them runs over the latencies alone. It reaches the
+write of a second merge at step 32 and checks it at depth 33, with C
+reads that return out of order and with backpressure on every request
+channel. Late drains are checked by wb:mem to depth 26 and by wb:order
+to depth 33. A copy of dsk_wb in which every row starts its merge at
+once, without its ticket, fails a_read_after_write at step 13 under the
+memory timing of wb:cover.
 
-A window of dsk_part at this size takes the deadline's shortcut (T of 8
-to a few hundred cycles cuts the seed early), so the part proofs cover
-the load, leftover and list passes more than the seed and refinement.
-The first window is offered at step 21 and a second list position is
-read at step 26, because two rows take longer to place than one. So
-a_one_owner needs part:owner at depth 27, and part:count at depth 24
-checks the other two assertions on the first window's lists.
+A window of dsk_part passes through the build, the scatter, the seed
+rows, a seed key pass and a seed row pass, the leftover pass and the
+output sweeps before it is offered, and every pass over the edges has
+a fixed pipeline length. In a Verilator simulation of fv_part (its
+simulation branch, not a make target) with a window of one nonzero and
+PART_BUDGET of zero, the window was taken in cycle 6, the phases took
+8, 7, 8, 13, 13, 5 and 7 cycles, and the result was offered in cycle
+68. With PART_BUDGET at its earlier reset value of 512 and YIELD
+asserted, one refinement round of two 13-cycle passes ran before the
+output and the offer moved to cycle 94, and without YIELD refinement
+runs until its deadline or its gain stops. That is why the first list
+read lay past 130 cycles with the PART registers free. The harness
+holds PART_BUDGET at zero, which the PART registers allow, and the
+triggers then lie within a depth that ABC reaches. In the proofs the
+first window is offered at step 67 and its first list read lies at step
+68, which sets the depths of part:count (69) and part:owner (70, one
+step more for a second list position). Refinement moves are not checked
+by any proof (section 7). With a window of 16 nonzeros the
+same simulation offered its result 83 cycles after the take, so
+part:count and part:owner check windows of a few nonzeros only.
 
-The first MAC operation of dsk_sched leaves its queue at ``btormc``
-bound 26, that is in cycle 25 after reset. A window offered in cycle 1
-is taken in cycle 1, its first key leaves in cycle 6, the clusters start
-in cycle 7, the first list read is in cycle 11 and its row read in cycle
-13, and the first MAC operation follows the key index, the resident
-directory and the record read. No harness input shortens this path: the
-offer is in the first cycle after reset, and the read latencies are
-those of the window buffer. sched:once at its earlier depth of 25 had
-therefore checked no MAC operation at all on the current RTL, and its
-depth is now 30.
+The first MAC operation of dsk_sched leaves its queue in cycle 25 after
+reset. A window offered in cycle 2 is taken at once, and the first MAC
+operation follows the list read, the row table read, the resident
+directory and the record read. In the simulation of fv_sched with the
+per-cluster row opening, a one-nonzero window offered in cycle 2 had
+its last WEND in cycle 27, and a window of 16 nonzeros of one row,
+offered in cycle 17, issued a MAC operation every third cycle from
+cycle 40 and had its last WEND in cycle 87, 70 cycles after its offer,
+against a limit of 25 + 3 x 16 = 73.
 
-sched:bound at depth 32 can fail only for a first window of one
-nonzero offered in cycle 1, whose limit of 28 cycles runs out in cycle
-30. The bound that it checks is therefore 28 cycles from the offer to
-the last WEND for that window, and nothing of the per-nonzero term or of
-second windows. A depth of 38 would reach first windows of up to three
-nonzeros (limits of 31 and 34 cycles), and the limit of a second window
-runs out in cycle 55 at the earliest. A copy of the harness with a base
-of 20 cycles instead of 25 fails at step 26, so a_issue_bound is not
-vacuous. The simulation form of section 9 checks the whole limit, with
-its per-nonzero term, on every window of every top-level case.
+A run of sched:bound to depth 60 would check the full limit of first
+windows whose limit runs out by cycle 59, which is every first window of up to eight
+nonzeros, and the inherited limit of a one-nonzero second window
+offered while the first is open (offered in cycle 4, limit 54, run out
+in cycle 58). Longer windows and later windows are checked only up to
+cycle 59. No run of sched:bound at depth 60 has finished (section 3).
+The issue bound is not a figure of the requirements. It is
+the bound that dsk_sched keeps at the formal size with every consumer
+ready, and the simulation form of section 9 checks it with its
+per-nonzero term on every window of every top-level case.
 
 coord:idle is unbounded. coord:cover reaches c_elem_after_flush at step
 6, so the stream can offer an element six cycles after reset, and
@@ -484,36 +516,35 @@ each task it copies the ``.sby`` file into the build folder with the CI
 depth in place of the full depth and a solver time-out of 1,500 s. The CI
 depths are set in ``formal/formal.mk``.
 
-Five tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
-``make formal`` only, because no depth that reaches their triggers fits
-the time of a CI run:
+Six tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
+``make formal`` only, because with their reach tasks they take longer
+than a CI run allows at a depth that reaches their triggers (times of
+section 3):
 
-- part:count and part:owner. The depths of section 5 were found on the
-  single-engine dsk_part. The lane-parallel dsk_part takes roughly 130
-  cycles from a window's hand-over to its first list read at the formal
-  size, because every pass over edges has a fixed pipeline length, so
-  no depth that a bounded proof can reach triggers their assertions.
-  Neither task has been run on that RTL, and the ownership rules are
-  checked there only in simulation (the dsk_part unit testbench checks
-  every row of every window against its reference).
-- part:carry, whose cover is reached in cycle 40 after a search of
-  75 minutes.
-- sched:once. The first MAC operation leaves its queue in cycle 25 and
-  the WEND of an owning cluster later, so the proof needs depth 30.
-- sched:bound. The first limit runs out in cycle 30, which needs depth
-  32, where the proof took 1,082 s.
+- wb:latency, whose second merge write lies at step 32.
+- part:count and part:owner, whose first list read lies at step 64.
+  The gate-level model of their reach tasks alone takes several minutes
+  to build.
+- part:carry, whose cover needs two windows and a depth of 136.
+- sched:once, whose first MAC operation leaves its queue in cycle 25.
+- sched:bound, which runs to depth 60 to reach second windows and the
+  per-nonzero term of the limit.
 
-So issue-once and the issue bound are proved by ``make formal`` only,
-and in CI they are checked by the simulation forms of section 9, which
-run in every top-level case.
+So ownership, issue-once and the issue bound are proved by
+``make formal`` only, and in CI they are checked by the simulation
+forms of section 9, which run in every top-level case, and by the
+dsk_part unit testbench.
 
 The table gives each task's CI depth beside its full depth, and the
 result and time of its CI-style single run
 (``make formal-<unit>-<task> FORMAL_CI=1``, reach task included). The
-runs were made one at a time on the current RTL while the shared
-eight-core machine ran at a load of 20 to 27, so the times are several
-times those of an idle machine. The tasks marked "not rerun" are
-unchanged and give the earlier CI run of 530 s on two cores.
+runs were made one at a time on the RTL before the per-cluster row
+opening of dsk_sched, while the shared eight-core machine ran at a load
+of 20 to 27, so the times are several times those of an idle machine.
+The tasks marked "not rerun" give the earlier CI run of 530 s on two
+cores. ``make formal-ci`` has not been run on the current RTL. Of its
+tasks only sched:cover reads a changed unit, and its full-depth run is
+in section 3.
 
 .. list-table::
    :header-rows: 1
@@ -554,12 +585,6 @@ unchanged and give the earlier CI run of 530 s on two cores.
      - 24
      - PASS (223 s)
      - mem_reach, all three covers by step 23
-   * - part:count
-     - 24
-     - 24
-     - TIMEOUT at the CI time-out of 600 s. Rerun with a time-out of
-       3,000 s: PASS (1,948 s, of which the reach task 890 s)
-     - count_reach as in section 5
    * - sched:cover
      - 32
      - 32
@@ -580,8 +605,8 @@ unchanged and give the earlier CI run of 530 s on two cores.
 7 Findings
 ==========
 
-The table lists the proofs that do not pass or that passed without
-checking anything, each reduced to its shortest case.
+The table lists what the proofs do not check at their depths and the
+cases found on the way, each reduced to its shortest case.
 
 .. list-table::
    :header-rows: 1
@@ -589,35 +614,54 @@ checking anything, each reduced to its shortest case.
    * - Task
      - Case
      - Cause
+   * - part:count at depth 68
+     - The proof passed, and its reach task failed: the first window is
+       offered at step 67 and its first list read lies at step 68.
+     - Depth. part:count now runs at depth 69, which was not rerun.
+   * - part:owner at depth 70
+     - The proof passed, and its reach task reached the first list read
+       at step 68 but hit its time-out of 2,700 s on step 69, so no run
+       has shown a second list position read within the depth.
+     - Solver time of the gate-level reach search past step 64, about
+       5 to 6 minutes a step under the load of the run.
+   * - part:count, part:owner
+     - No refinement move is checked. With PART_BUDGET above zero every
+       refinement round adds two passes of at least 13 cycles before
+       the output (section 5).
+     - The harness holds PART_BUDGET at zero. Moves are checked in
+       simulation only (the dsk_part unit testbench checks every row of
+       every window against its reference).
+   * - part:count, part:owner
+     - Windows of many nonzeros are offered after the depth (a window of
+       16 nonzeros 83 cycles after its take).
+     - Bounded depth. The proofs check windows of a few nonzeros.
+   * - wb:mem
+     - Reaches the C read of a second merge of a row (step 23) but not
+       its write (step 32).
+     - Solver time doubles with each step past 23 under free memory
+       timing. wb:latency checks the second write under fixed
+       latencies.
+   * - sched:once
+     - The proof passed at depth 30, but its reach task did not finish,
+       so no run has shown a MAC operation of the per-cluster dsk_sched
+       within the depth. The simulation of section 5 issues the first
+       MAC operation in cycle 25.
+     - Solver time of the word-level cover search on step 25.
+   * - sched:bound at depth 60
+     - Not finished, and its reach task not run.
+     - Time. The earlier depth of 32 checked only the limit of a
+       one-nonzero first window.
    * - sched:bound
-     - Passes at depth 32, where only a one-nonzero first window
-       offered in cycle 1 can run out of its limit. The per-nonzero
-       term of the limit and every second window are not checked.
-     - A run at depth 38 found no counterexample in steps 0 to 31 and
-       was stopped after 14 minutes in step 32. Steps 27 to 31 took
-       about 110 to 250 s each.
-   * - sched:bound, limit counted from the first offer alone
-     - Failed at step 32 of a depth-38 run. Window 0 (one nonzero) is
-       taken in cycle 1, and window 1 (one nonzero) is offered in
-       cycle 2 but accepted only in cycle 26, when dsk_sched goes idle
-       after window 0. Its 28-cycle limit ran out in cycle 31, before
-       its WENDs. The same form had passed at depth 32.
-     - The property, not the RTL: acceptance waits for an idle
-       dsk_sched by design. The limit now carries over the open
-       window's remaining limit.
-   * - sched:once at depth 25
-     - Passed on the current RTL, but its first MAC operation leaves
-       its queue in cycle 25, so the depth of 25 (cycles 0 to 24)
-       checked no MAC operation and no WEND of a cluster that owns a
-       nonzero.
-     - The three-stage key index added a cycle to the path that the
-       depth had been set for. The reach task now fails such a depth.
-   * - part:owner at depth 24, part:cover
-     - a_one_owner was never triggered, because a second list position
-       of a window is first read at step 26. part:cover passed in CI
-       on a reading of its log.
-     - part:count at depth 24 and part:owner at depth 27 with reach
-       tasks, section 3.
+     - The limit of first windows of nine or more nonzeros and of every
+       window after the second runs out after the depth.
+     - Bounded depth. The simulation form checks every window of the
+       top-level cases.
+   * - reach tasks of dsk_part, in the first harness of this RTL
+     - ``smtbmc`` with the Yices solver on the word-level model stayed
+       for more than 5 minutes on step 62, and for more than 4 minutes
+       on step 64 with the window held to two nonzeros.
+     - Solver. The reach tasks now use a gate-level model and start at
+       step 64.
 
 
 8 Mutant equivalence proofs
@@ -665,8 +709,9 @@ run.
      - dsk_sched_cluster, 8 clusters, 2,048 nonzeros, 512 lines,
        8 open rows
      - ``make equiv-M17``
-     - PASS (345 s), rerun on the cluster that walks the record copy
-       built from the tap
+     - PASS (345 s) on the cluster that walked the record copy built
+       from the tap. Not rerun on the per-cluster row opening, which
+       rewrote dsk_sched_cluster and moved the drawn line.
    * - M27
      - dsk_acc_cluster, 4 banks of 128 lines, 12 write-back entries,
        cluster 0
@@ -981,8 +1026,9 @@ e4m3_order4_c013_k20_zero with the same assertions. The rest of the
 top-level suite and the product build (eight clusters, 2,048 nonzeros)
 were not run with the checkers. The least slack of 87 counted cycles
 (resident_evict_return_k512) is the closest any window came to its
-limit, so the limit of 25 + 3 x nnz, whose per-nonzero term no proof
-checks, held with room in every window of these cases.
+limit, so the limit of 25 + 3 x nnz held with room in every window of
+these cases. These cases were run on the dsk_sched before its
+per-cluster row opening and were not rerun with the checkers since.
 
 9.4 Proved rules and RTL assertions
 -----------------------------------
