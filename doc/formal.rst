@@ -236,7 +236,7 @@ time includes the task's reach task. The run was stopped after 67 minutes. A tas
      - a_issue_once, the conjunction of the rules
      - abc bmc3
      - 30
-     - Not finished. The proof passed (450 s). Its reach task ran 1,550 s and was stopped while it searched step 26, with no cover reached in steps 24 and 25 (steps 0 to 23 skipped).
+     - Not finished. The proof passed (450 s). Its reach task ran 1,571 s and was stopped while it searched step 26, with no cover reached in steps 24 and 25 (steps 0 to 23 skipped).
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -432,7 +432,7 @@ samples.
        window with a nonzero already issued (c_mac_again), and a WEND
        of a cluster that owns a nonzero of its window (c_wend_owner_0,
        c_wend_owner_1)
-     - Not finished. No cover in steps 24 and 25, stopped in step 26 after 1,550 s.
+     - Not finished. No cover in steps 24 and 25, stopped in step 26 after 1,571 s.
    * - sched:bound
      - bound_reach: the cycle in which the limit of the first window
        runs out (c_limit_out), the limit of a window of two or more
