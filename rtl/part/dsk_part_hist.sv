@@ -4,6 +4,7 @@
 
 module dsk_part_hist
   import dsk_pkg::*;
+  import dsk_part_pkg::*;
 #(
     parameter  int unsigned N_CLUSTERS = 8,
     localparam int unsigned CLI_W      = $clog2(N_CLUSTERS)
@@ -30,21 +31,30 @@ module dsk_part_hist
   logic [    N-1:0][CNT_W-1:0] carry_hist_r;
   logic [CNT_W-1:0]            carry_degree_r;
 
+  // Lane l counts the lanes up to it that hold its vertex, per label, with
+  // one-hot vectors summed by trees instead of a chain of increments.
+  logic [    N-1:0][    N-1:0] same;
+
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      for (int q = 0; q < int'(N); q++) begin
+        same[l][q] = (q <= l) && i_valid[q] && (i_vertex[q] == i_vertex[l]);
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
       logic from_carry;
       from_carry  = carry_valid_r && (carry_vertex_r == i_vertex[l]);
-      o_degree[l] = from_carry ? carry_degree_r : '0;
+      o_degree[l] = (from_carry ? carry_degree_r : '0) + CNT_W'(count_ones(TREE_N'(same[l])));
       for (int j = 0; j < int'(N); j++) begin
-        o_hist[l][j] = from_carry ? carry_hist_r[j] : '0;
-      end
-      for (int q = 0; q <= l; q++) begin
-        if (i_valid[q] && (i_vertex[q] == i_vertex[l])) begin
-          o_degree[l] = o_degree[l] + 1'b1;
-          if (i_label_valid[q]) begin
-            o_hist[l][i_label[q]] = o_hist[l][i_label[q]] + 1'b1;
-          end
+        logic [N-1:0] with_label;
+        for (int q = 0; q < int'(N); q++) begin
+          with_label[q] = same[l][q] && i_label_valid[q] && (32'(i_label[q]) == j);
         end
+        o_hist[l][j] = (from_carry ? carry_hist_r[j] : '0) +
+            CNT_W'(count_ones(TREE_N'(with_label)));
       end
     end
   end

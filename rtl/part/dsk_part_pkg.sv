@@ -128,4 +128,35 @@ package dsk_part_pkg;
     dsk_part_stop_e    stop;
   } dsk_part_stat_t;
 
+  // ---------------------------------------------------------------------------
+  // Balanced trees over lanes
+  // ---------------------------------------------------------------------------
+  // Sums are formed pairwise so that eight lanes take three adder levels
+  // rather than a chain of seven. Unused inputs are zero.
+  localparam int unsigned TREE_N = 16;
+
+  function automatic logic [4:0] count_ones(input logic [TREE_N-1:0] bits);
+    logic [TREE_N-1:0][4:0] node;
+    for (int i = 0; i < int'(TREE_N); i++) begin
+      node[i] = 5'(bits[i]);
+    end
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        node[i] = node[i] + node[i+span];
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic logic [CAP_W-1:0] sum_tree(input logic [TREE_N-1:0][CAP_W-1:0] term);
+    logic [TREE_N-1:0][CAP_W-1:0] node;
+    node = term;
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        node[i] = node[i] + node[i+span];
+      end
+    end
+    return node[0];
+  endfunction
+
 endpackage
