@@ -223,49 +223,74 @@ module dsk_part_build
   logic                                    carried;
 
   // A directory hit is placed on its cluster when it fits, counted with
-  // the earlier hits of the word on that cluster.
+  // the earlier hits of the word on that cluster. The counts are one-hot
+  // vectors per cluster, checked against the free room of every cluster.
   localparam int unsigned CLI_W = (N > 1) ? $clog2(N) : 1;
 
   logic [N-1:0][ROOM_W-1:0] used_add;
+  logic [N-1:0]             carried_lane;
+  logic [N-1:0]             want_lane;
+  logic [N-1:0]             hit_lane;
+  logic [N-1:0][     N-1:0] want_on;
+  logic [N-1:0][     N-1:0] fits_on;
+  logic [N-1:0][  ROOM_W:0] free_room;
 
   always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      carried_lane[s] = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
+      want_lane[s]    = hold_in_r[s] && !carried_lane[s] && hold_row_r[s].hit;
+      for (int c = 0; c < int'(N); c++) begin
+        want_on[c][s] = want_lane[s] && (CLI_W'(hold_row_r[s].cluster) == CLI_W'(c));
+      end
+    end
+    for (int c = 0; c < int'(N); c++) begin
+      free_room[c] = (ROOM_W + 1)'(i_room[c]) - (ROOM_W + 1)'(i_used[c]);
+      for (int s = 0; s < int'(N); s++) begin
+        logic [N-1:0] earlier;
+        for (int q = 0; q < int'(N); q++) begin
+          earlier[q] = (q <= s) && want_on[c][q];
+        end
+        fits_on[c][s] = !free_room[c][ROOM_W] &&
+            (32'(count_ones(TREE_N'(earlier))) <= 32'(free_room[c]));
+      end
+    end
+    for (int s = 0; s < int'(N); s++) begin
+      hit_lane[s] = want_lane[s] && fits_on[CLI_W'(hold_row_r[s].cluster)][s];
+    end
+  end
+
+  // placement and row starts
+  always_comb begin
     place_word = '0;
-    load_add   = '0;
-    rows_add   = '0;
-    used_add   = '0;
     row_sum    = row_base_r;
     for (int s = 0; s < int'(N); s++) begin
-      logic            hit;
-      logic [ROOM_W:0] wanted;
-      carried = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
-      hit     = hold_in_r[s] && !carried && hold_row_r[s].hit;
-      wanted  = (ROOM_W + 1)'(i_used[CLI_W'(hold_row_r[s].cluster)]);
-      for (int q = 0; q <= s; q++) begin
-        if (hold_in_r[q] && !(i_has_prev && hold_row_r[q].carry) && hold_row_r[q].hit
-            && (CLI_W'(hold_row_r[q].cluster) == CLI_W'(hold_row_r[s].cluster))) begin
-          wanted = wanted + 1'b1;
-        end
-      end
-      hit                     = hit && (32'(wanted) <= 32'(i_room[CLI_W'(hold_row_r[s].cluster)]));
-      place_word[s].carried   = carried;
-      place_word[s].placed    = carried || hit;
-      place_word[s].cluster   = carried ? hold_aff_r[s] : (hit ? hold_row_r[s].cluster : '0);
+      carried = carried_lane[s];
+      place_word[s].carried = carried;
+      place_word[s].placed = carried || hit_lane[s];
+      place_word[s].cluster = carried ? hold_aff_r[s] : (hit_lane[s] ? hold_row_r[s].cluster : '0);
       place_word[s].aff_valid = hold_in_r[s] && (carried || hold_row_r[s].hit);
-      place_word[s].aff       = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
-      row_start[s]            = ID_W'(row_sum);
+      place_word[s].aff = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
+      row_start[s] = ID_W'(row_sum);
       if (hold_in_r[s]) begin
         row_sum = row_sum + hold_row_r[s].degree;
       end
-      if (carried) begin
-        load_add[hold_aff_r[s]] = load_add[hold_aff_r[s]] + hold_row_r[s].degree;
-        rows_add[hold_aff_r[s]] = rows_add[hold_aff_r[s]] + 1'b1;
+    end
+  end
+
+  // cluster sums by tree
+  always_comb begin
+    for (int c = 0; c < int'(N); c++) begin
+      logic [TREE_N-1:0][CAP_W-1:0] degree_on;
+      logic [     N-1:0]            row_on;
+      degree_on = '0;
+      for (int s = 0; s < int'(N); s++) begin
+        row_on[s] = (carried_lane[s] && (32'(hold_aff_r[s]) == c))
+                    || (hit_lane[s] && want_on[c][s]);
+        degree_on[s] = row_on[s] ? CAP_W'(hold_row_r[s].degree) : '0;
       end
-      if (hit) begin
-        load_add[CLI_W'(hold_row_r[s].cluster)] = load_add[CLI_W'(hold_row_r[s].cluster)]
-                                                  + hold_row_r[s].degree;
-        rows_add[CLI_W'(hold_row_r[s].cluster)] = rows_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
-        used_add[CLI_W'(hold_row_r[s].cluster)] = used_add[CLI_W'(hold_row_r[s].cluster)] + 1'b1;
-      end
+      load_add[c] = LOAD_W'(sum_tree(degree_on));
+      rows_add[c] = ROOM_W'(count_ones(TREE_N'(row_on)));
+      used_add[c] = ROOM_W'(count_ones(TREE_N'(hit_lane & want_on[c])));
     end
   end
 
