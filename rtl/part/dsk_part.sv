@@ -220,14 +220,14 @@ module dsk_part
       rows_r <= '0;
       used_r <= '0;
     end else begin
+      // The pass changes arrive last, so they are added after the others.
       for (int c = 0; c < int'(N); c++) begin
-        load_r[c] <= load_r[c] + build_load_add[c] + seed_load_add[c] + pass_load_add[c]
-                     + left_load_add[c] - pass_load_sub[c] - seed_load_sub[c];
-        rows_r[c] <= rows_r[c] + build_rows_add[c] + seed_rows_add[c] + pass_rows_add[c]
-                     + left_rows_add[c] - pass_rows_sub[c] - seed_rows_sub[c];
-        used_r[c] <= used_r[c] + build_used_add[c] + seed_rows_add[c] + pass_used_add[c]
-                     + left_rows_add[c]
-                     - pass_used_sub[c] - seed_used_sub[c];
+        load_r[c] <= ((load_r[c] + build_load_add[c]) + (seed_load_add[c] + left_load_add[c])
+                      - seed_load_sub[c]) + (pass_load_add[c] - pass_load_sub[c]);
+        rows_r[c] <= ((rows_r[c] + build_rows_add[c]) + (seed_rows_add[c] + left_rows_add[c])
+                      - seed_rows_sub[c]) + (pass_rows_add[c] - pass_rows_sub[c]);
+        used_r[c] <= ((used_r[c] + build_used_add[c]) + (seed_rows_add[c] + left_rows_add[c])
+                      - seed_used_sub[c]) + (pass_used_add[c] - pass_used_sub[c]);
       end
     end
     placed = '0;

@@ -293,58 +293,67 @@ module dsk_part_pass
   assign c_place      = place_q_r[WAIT-1];
   assign c_home       = home_q_r[WAIT-1];
 
+  // The batch rule adds, for each lane, the earlier candidates of the batch
+  // on its target to the exact state. The per-cluster prefix sums hold no
+  // state, so only one add and a compare follow the state registers.
+  logic [N-1:0]                   active;
+  logic [N-1:0][N-1:0]            to_on;
+  logic [N-1:0][N-1:0]            from_on;
+  logic [N-1:0]                   use_to;
+  logic [N-1:0]                   use_from;
+  logic [N-1:0][N-1:0][CAP_W-1:0] prefix_load;
+  logic [N-1:0][N-1:0][ ROOM_W:0] prefix_used;
+  logic [N-1:0][N-1:0]            fits_load;
+  logic [N-1:0][N-1:0]            fits_used;
+  logic [N-1:0][N-1:0][CAP_W-1:0] lane_load;
+
   always_comb begin
-    o_load_add = '0;
-    o_load_sub = '0;
-    o_rows_add = '0;
-    o_rows_sub = '0;
-    o_used_add = '0;
-    o_used_sub = '0;
-    o_commits  = '0;
-    accept     = '0;
-    new_place  = c_place;
-    new_home   = c_home;
     for (int k = 0; k < int'(N); k++) begin
-      logic        [CAP_W-1:0] sum_load;
-      logic        [ ROOM_W:0] sum_used;
-      logic                    use_to;
-      logic                    use_from;
-      logic signed [  CAP_W:0] exact_delta;
-      sum_load = CAP_W'(i_load[target[k]]);
-      sum_used = (ROOM_W + 1)'(i_used[target[k]]);
-      for (int q = 0; q <= k; q++) begin
-        if (c_end[q] && cand[q] && (target[q] == target[k])) begin
-          sum_load = sum_load + CAP_W'(c_degree[q]);
-          sum_used = sum_used + (ROOM_W + 1)'(!(c_place[q].carried
-                                               && (CLI_W'(c_place[q].aff) == target[q])));
-        end
+      active[k]   = c_end[k] && cand[k];
+      use_to[k]   = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
+      use_from[k] = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
+      for (int c = 0; c < int'(N); c++) begin
+        to_on[c][k]   = active[k] && (32'(target[k]) == c);
+        from_on[c][k] = c_place[k].placed && (CLI_W'(c_place[k].cluster) == CLI_W'(c));
       end
-      use_to = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
-      use_from = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
+    end
+    for (int c = 0; c < int'(N); c++) begin
+      for (int k = 0; k < int'(N); k++) begin
+        logic [TREE_N-1:0][CAP_W-1:0] degree_before;
+        logic [     N-1:0]            used_before;
+        degree_before = '0;
+        for (int q = 0; q < int'(N); q++) begin
+          degree_before[q] = ((q <= k) && to_on[c][q]) ? CAP_W'(c_degree[q]) : '0;
+          used_before[q]   = (q <= k) && to_on[c][q] && use_to[q];
+        end
+        prefix_load[c][k] = sum_tree(degree_before);
+        prefix_used[c][k] = (ROOM_W + 1)'(count_ones(TREE_N'(used_before)));
+        lane_load[c][k]   = CAP_W'(i_load[c]) + prefix_load[c][k];
+        fits_load[c][k]   = lane_load[c][k] <= i_limit;
+        fits_used[c][k]   = 32'((ROOM_W + 1)'(i_used[c]) + prefix_used[c][k]) <= 32'(i_room[c]);
+      end
+    end
+  end
+
+  always_comb begin
+    o_commits = '0;
+    accept    = '0;
+    new_place = c_place;
+    new_home  = c_home;
+    for (int k = 0; k < int'(N); k++) begin
+      logic signed [CAP_W:0] exact_delta;
       // A refinement move also needs its target's exact lead over the source
       // to be no larger than the lagged one, so its exact gain is no smaller.
-      exact_delta = $signed({1'b0, sum_load}) -
+      exact_delta = $signed({1'b0, lane_load[target[k]][k]}) -
           $signed((CAP_W + 1)'(i_load[CLI_W'(c_place[k].cluster)]));
       if (row_kind_r) begin
-        accept[k] = c_end[k] && cand[k] && (sum_load <= i_limit)
-                    && (32'(sum_used) <= 32'(i_room[target[k]]))
+        accept[k] = active[k] && fits_load[target[k]][k] && fits_used[target[k]][k]
                     && (!refine_r || (exact_delta <= (CAP_W + 1)'($signed(lag_delta[k]))));
       end else begin
-        accept[k] = c_end[k] && cand[k];
+        accept[k] = active[k];
       end
       if (accept[k]) begin
-        o_commits = o_commits + 1'b1;
         if (row_kind_r) begin
-          o_load_add[target[k]] = o_load_add[target[k]] + c_degree[k];
-          o_rows_add[target[k]] = o_rows_add[target[k]] + 1'b1;
-          o_used_add[target[k]] = o_used_add[target[k]] + ROOM_W'(use_to);
-          if (c_place[k].placed) begin
-            o_load_sub[CLI_W'(c_place[k].cluster)] = o_load_sub[CLI_W'(c_place[k].cluster)]
-                                                     + c_degree[k];
-            o_rows_sub[CLI_W'(c_place[k].cluster)] = o_rows_sub[CLI_W'(c_place[k].cluster)] + 1'b1;
-            o_used_sub[CLI_W'(c_place[k].cluster)] = o_used_sub[CLI_W'(c_place[k].cluster)]
-                                                     + ROOM_W'(use_from);
-          end
           new_place[k].placed  = 1'b1;
           new_place[k].cluster = CL_W'(target[k]);
         end else begin
@@ -352,6 +361,31 @@ module dsk_part_pass
           new_home[k].cluster = CL_W'(target[k]);
         end
       end
+    end
+    o_commits = (CLI_W + 1)'(count_ones(TREE_N'(accept)));
+  end
+
+  // cluster changes by tree
+  always_comb begin
+    for (int c = 0; c < int'(N); c++) begin
+      logic [TREE_N-1:0][CAP_W-1:0] degree_to;
+      logic [TREE_N-1:0][CAP_W-1:0] degree_from;
+      logic [     N-1:0]            move_to;
+      logic [     N-1:0]            move_from;
+      degree_to   = '0;
+      degree_from = '0;
+      for (int k = 0; k < int'(N); k++) begin
+        move_to[k]     = row_kind_r && accept[k] && to_on[c][k];
+        move_from[k]   = row_kind_r && accept[k] && from_on[c][k];
+        degree_to[k]   = move_to[k] ? CAP_W'(c_degree[k]) : '0;
+        degree_from[k] = move_from[k] ? CAP_W'(c_degree[k]) : '0;
+      end
+      o_load_add[c] = LOAD_W'(sum_tree(degree_to));
+      o_load_sub[c] = LOAD_W'(sum_tree(degree_from));
+      o_rows_add[c] = ROOM_W'(count_ones(TREE_N'(move_to)));
+      o_rows_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from)));
+      o_used_add[c] = ROOM_W'(count_ones(TREE_N'(move_to & use_to)));
+      o_used_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from & use_from)));
     end
   end
 
