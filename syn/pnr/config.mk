@@ -47,6 +47,9 @@ PARAMS_dsk_top      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_window_table = SETS $(shell expr $(WINDOW) / 4) EPOCH_W 12 PREV_LOOKUP 1
 PARAMS_dsk_axi_rd       = N_IDS 64 ROW_MIN_IDS 32
 PARAMS_dsk_acc_cluster  = CLUSTER 0 BANKS 4 BANK_LINES 128
+PARAMS_dsk_part_build   = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_pass    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_hist    = N_CLUSTERS $(CLUSTERS)
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 
 # Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
