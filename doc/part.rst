@@ -691,8 +691,12 @@ unless a case writes them.
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
        0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - not run on the present RTL. An earlier run on the lane-parallel
-       RTL did not finish technology mapping in 90 minutes
+     - not run on the present RTL. On the RTL before the one-hot counts
+       and cluster trees of the load, the batch rule and the histogram,
+       worst setup slack -1,307 ps with 673 failing endpoints
+   * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - worst setup slack +374 ps, no failing endpoint
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
      - not run on the present RTL. On the RTL before the scatter lane
