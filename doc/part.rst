@@ -697,6 +697,10 @@ unless a case writes them.
    * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - worst setup slack +374 ps, no failing endpoint
+   * - ``make synth-dsk_part_build`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - worst setup slack +348 ps, no failing endpoint (worst path from
+       i_nkeys through the key prefix sum)
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
      - not run on the present RTL. On the RTL before the scatter lane
