@@ -132,8 +132,10 @@ package dsk_part_pkg;
   // Balanced trees over lanes
   // ---------------------------------------------------------------------------
   // Sums are formed pairwise so that eight lanes take three adder levels
-  // rather than a chain of seven. Unused inputs are zero.
-  localparam int unsigned TREE_N = 16;
+  // rather than a chain of seven. Unused inputs are zero. The width is the
+  // most clusters that CL_W allows, which keeps the product dsk_part_pass
+  // within the loop-unroll limit of the synthesis front end.
+  localparam int unsigned TREE_N = 1 << CL_W;
 
   function automatic logic [4:0] count_ones(input logic [TREE_N-1:0] bits);
     logic [TREE_N-1:0][4:0] node;
