@@ -267,7 +267,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - Design review DR-19 is open. Rows open through one pipeline at one per cycle for all clusters, because dsk_window's row-info port and the resident-row key index serve one row per cycle, so windows of many short rows schedule at one row per cycle (`make test-sched-rows`, run as a known issue: 2,048 one-nonzero rows at k = 1 and k = 16 take 2,072 cycles against 304, and 256-row windows take 342 and 285 cycles against 304 and 96).
 - A full window at k = 128 schedules in 448 cycles at most (`make test-sched-throughput`), with no margin: the slowest of eight windows with resident rows takes exactly 448.
 - dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (8,192 bits) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order, which adds three slot FIFOs (RAM) and 1,024 flops per cluster.
-- 3.0 ns at product size is not shown for dsk_part. Its last product run (`make synth-dsk_part`), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints, worst from the room used through the row load of dsk_part_build, then the load, room and row registers through the batch rule of dsk_part_pass, the histogram and the move counters. On the present RTL dsk_part_hist (`make synth-dsk_part_hist`, +374 ps) and dsk_part_build (`make synth-dsk_part_build`, +348 ps) meet 3.0 ns timed alone. dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers, has not been timed on it (`make synth-dsk_part_pass` stops in the flow's slang elaboration, cause not found), and the whole unit has not been rerun. The two-cluster configuration meets 3.0 ns (+893 ps) on earlier RTL. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- 3.0 ns at product size is not shown for dsk_part. Its last product run (`make synth-dsk_part`), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints, worst from the room used through the row load of dsk_part_build, then the load, room and row registers through the batch rule of dsk_part_pass, the histogram and the move counters. On the present RTL dsk_part_hist (`make synth-dsk_part_hist`, +374 ps) and dsk_part_build (`make synth-dsk_part_build`, +348 ps) meet 3.0 ns timed alone. dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers, has not been timed on it, and the whole unit has not been rerun. The two-cluster configuration meets 3.0 ns (+893 ps) on earlier RTL. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL beyond a check that the harness elaborates and runs at depth 2 (in the CI run above the harness did not elaborate, which has since been fixed). The first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
