@@ -229,7 +229,7 @@ those of the product rows above.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current |
 | dsk_coord | 97,641 | 19,618 | 84 | +641 ps | before the err_hit branch was removed |
 | dsk_window | 52,938 | 42,180 | 128 | +1,239 ps | current |
-| dsk_part | 125,488 | 33,619 | 60 | +893 ps | current |
+| dsk_part | 125,488 | 33,619 | 60 | +893 ps | before the one-hot load counts and cluster trees |
 | dsk_sched | 211,907 | 60,235 | 120 | +553 ps | before the record copy from the tap |
 | dsk_rowcache | 115,384 | 167,168 | 272 | +514 ps | two key banks per cluster, before the tag-set rules |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
@@ -267,7 +267,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone.
 - A full window at k = 128 schedules in 425 cycles at most over the eight windows of `make test-sched-throughput` (budget 448), on windows of 300 keys.
 - dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (1,024 bits per cluster bank, 8,192 in total) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order (three slot FIFOs in RAM and 1,024 flops per cluster) and before rows opened per cluster (replicated index forwarding and lane queues per cluster), neither of which has been synthesized.
-- The product synthesis of the lane-parallel dsk_part did not finish (mapping still ran after about 105 minutes on a loaded machine), so 3.0 ns at product size is not shown for it. The two-cluster configuration meets 3.0 ns (+893 ps), with its worst path from a lane's target through the commit stage into the load registers, which is longer at eight lanes. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- 3.0 ns at product size is not shown for dsk_part. Its last product run (`make synth-dsk_part`), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints, worst from the room used through the row load of dsk_part_build, then the load, room and row registers through the batch rule of dsk_part_pass, the histogram and the move counters. On the present RTL dsk_part_hist (`make synth-dsk_part_hist`, +374 ps) and dsk_part_build (`make synth-dsk_part_build`, +348 ps) meet 3.0 ns timed alone. dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers, has not been timed on it, and the whole unit has not been rerun. The two-cluster configuration meets 3.0 ns (+893 ps) on earlier RTL. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL beyond a check that the harness elaborates and runs at depth 2 (in the CI run above the harness did not elaborate, which has since been fixed). The first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
