@@ -318,9 +318,11 @@ starts a window of parity p, so a row is a victim candidate exactly when
 it is owned, indexed and was used in neither the current window nor the
 one before it (latest window at most w - 2).
 
-Above a C_LEVEL of 4 a window can need more slots on a cluster than the
-rows of older windows free, because the window before it holds the rest
-(dsk_part notes, section 7). When every class queue has been searched
+When the window's C-row level is above half the cluster's rows
+(2 x c_rows_level > c_rows_cap, which a C_LEVEL above 4 can give), a
+window can need more slots on a cluster than the rows of older windows
+free, because the window before it holds the rest (dsk_part notes,
+section 7). At such a level, when every class queue has been searched
 without a victim and the cluster has taken the WEND of window w - 1, that
 window has left the compute side on the cluster, so the search runs again
 with the rows of window w - 1 as candidates too, and such a victim drains

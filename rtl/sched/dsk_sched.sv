@@ -191,6 +191,7 @@ module dsk_sched
   logic [      1:0] val_bytes_log2_r;
   logic [LPR_W-1:0] c_lines_r;
   logic [ SLOT_W:0] c_rows_cap_r;
+  logic             over_half_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -198,11 +199,24 @@ module dsk_sched
       val_bytes_log2_r <= '0;
       c_lines_r        <= '0;
       c_rows_cap_r     <= '0;
+      over_half_r      <= 1'b0;
     end else begin
       prod_log2_r      <= i_cfg.prod_log2;
       val_bytes_log2_r <= i_cfg.val_bytes_log2;
       c_lines_r        <= i_cfg.c_lines;
       c_rows_cap_r     <= i_cfg.c_rows_cap;
+      over_half_r      <= ({i_cfg.c_rows_level, 1'b0} > {1'b0, i_cfg.c_rows_cap});
+    end
+  end
+
+  // Two windows can need more slots than a cluster has only when the level
+  // is above half the rows, and only then may a walk take the rows of the
+  // window before once that window has left the cluster.
+  logic [N_CLUSTERS-1:0] relax_ok;
+
+  always_comb begin
+    for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+      relax_ok[c] = over_half_r && (outstanding_r[c] == 2'd1);
     end
   end
 
@@ -395,7 +409,7 @@ module dsk_sched
         .i_c_lines        (c_lines_r),
         .i_cap            (c_rows_cap_r),
         .i_start          (cl_start_r),
-        .i_prev_left      (outstanding_r[c] == 2'd1),
+        .i_relax_ok       (relax_ok[c]),
         .i_window         (part_r.win.window),
         .i_rows           (part_r.rows[c]),
         .i_carried        (part_r.carried[c]),

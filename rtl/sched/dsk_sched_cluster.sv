@@ -29,7 +29,7 @@ module dsk_sched_cluster
 
     // window start
     input  logic              i_start,
-    input  logic              i_prev_left,
+    input  logic              i_relax_ok,
     input  logic [ WIN_W-1:0] i_window,
     input  logic [ROWS_W-1:0] i_rows,
     input  logic [ROWS_W-1:0] i_carried,
@@ -177,7 +177,7 @@ module dsk_sched_cluster
       .i_c_lines        (i_c_lines),
       .i_cap            (i_cap),
       .i_win_start      (win_start_r),
-      .i_prev_left      (i_prev_left),
+      .i_relax_ok       (i_relax_ok),
       .i_window         (window_r),
       .i_inst_next      (inst_next),
       .i_inflight       (inflight),

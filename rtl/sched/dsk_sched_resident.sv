@@ -19,7 +19,7 @@ module dsk_sched_resident
 
     // window of the cluster's current section
     input logic             i_win_start,
-    input logic             i_prev_left,
+    input logic             i_relax_ok,
     input logic [WIN_W-1:0] i_window,
 
     // install stage of this cluster's open
@@ -392,7 +392,7 @@ module dsk_sched_resident
   // this cluster. Once every class is spent and that window has taken its
   // WEND here, it has left the compute side, and the search runs again over
   // its rows too. Rows of neither compute-side window still go first.
-  assign relax_go     = i_prev_left && !relax_r && (&spent_r) && !i_win_start;
+  assign relax_go     = i_relax_ok && !relax_r && (&spent_r) && !i_win_start;
   assign victim_stale = victim_v_r && !victim_ok;
   assign stale_push   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
                         && !queued_r[victim_slot_r]
@@ -676,7 +676,7 @@ module dsk_sched_resident
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take_victim |-> evictable(
       victim_slot_r
   ) && ((victim_latest_r + 16'd2 <= i_window)
-      || (relax_r && i_prev_left && (victim_latest_r + 16'd1 == i_window))));
+      || (relax_r && i_relax_ok && (victim_latest_r + 16'd1 == i_window))));
   a_reuse_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     reuse |-> valid_r[i_inst_hit_slot] && !unidx_r[i_inst_hit_slot]);

@@ -142,15 +142,15 @@ known issues.
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 windows placed (117 played, two end in reset and stop sweeps) | `make test-part` |
-| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 11 of 34 windows (was 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
-| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies, worst 1.226 | `make test-part-uc3` (known issue) |
+| dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 directed windows (117 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly | `make test-part` |
+| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
+| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 23 of 23 generated (21 in the CI run of the next section and the other two on the current model's prediction of moved rows) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.6% of line points (1,028 of 1,032) and 99.5% of branch points (1,644 of 1,652), 4 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | current RTL: dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_acc, dsk_wb. Earlier RTL: dsk_rowcache, dsk_pe_cluster, dsk_sched (known issues) | `make gls-reset-UNIT` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | 23 of 23 generated CI cases and 11 of 11 hand-written cases, on the tree before the lane-parallel dsk_part and tap-only dsk_sched | `make gls-top`, `make gls-top-cases` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before its row-info port left), dsk_part (before the seed, scatter and timing changes), dsk_sched (before rows opened per cluster). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -199,9 +199,10 @@ at the slow corner (SS, 0.63 V, 100 C). The slacks are before placement,
 without wire parasitics or buffering of high-fanout nets. RAM wrappers
 above 4,096 bits are tiled from the platform's fakeram (one port) and
 fakeregfile (one read, one write) macros, which count as macros and not
-as cells. dsk_sched is mapped module by module with the flow's area
-script and dsk_acc cluster by cluster (`syn/pnr/config.mk`), because flat
-runs of both had not finished in 30 minutes. The RTL column says whether
+as cells. dsk_sched and dsk_part are mapped module by module with the
+flow's area script and dsk_acc cluster by cluster (`syn/pnr/config.mk`),
+because flat runs of them had not finished in 30 minutes (dsk_part in
+105 minutes). The product run of dsk_part took 50 minutes. The RTL column says whether
 a row is of the current RTL or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
@@ -210,11 +211,11 @@ a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
 | dsk_window | 93,960 | 151,340 | 512 | +686 ps | current | `make synth-dsk_window` |
-| dsk_part | not finished | | | | lane-parallel (known issue) | `make synth-dsk_part` |
+| dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
 | dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
-| dsk_pe_cluster (one of 8, with its 16 lanes) | 263,963 | 34,538 | 0 | +750 ps | before the per-line drain wait | `make synth-dsk_pe_cluster` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | 264,545 | 34,569 | 0 | +753 ps | current | `make synth-dsk_pe_cluster` |
 | dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs | `make synth-dsk_acc` |
 | dsk_wb | 154,966 | 34,495 | 64 | +636 ps | current | `make synth-dsk_wb` |
 
@@ -225,13 +226,13 @@ those of the product rows above.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL |
 |---|---:|---:|---:|---:|---|
-| dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current |
-| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current |
-| dsk_coord | 97,641 | 19,618 | 84 | +641 ps | before the err_hit branch was removed |
-| dsk_window | 52,938 | 42,180 | 128 | +1,239 ps | current |
-| dsk_part | 125,488 | 33,619 | 60 | +893 ps | before the one-hot load counts and cluster trees |
-| dsk_sched | 211,907 | 60,235 | 120 | +553 ps | before the record copy from the tap |
-| dsk_rowcache | 115,384 | 167,168 | 272 | +514 ps | two key banks per cluster, before the tag-set rules |
+| dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current apart from the PART_BUDGET reset value |
+| dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
+| dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
+| dsk_window | 53,789 | 42,183 | 128 | +1,419 ps | before the row-info port for dsk_sched left |
+| dsk_part | 125,488 | 33,619 | 60 | +893 ps | before this revision's seed, scatter and timing changes |
+| dsk_sched | 180,866 | 64,034 | 152 | +519 ps | before rows opened per cluster |
+| dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
 | dsk_wb | 154,228 | 34,429 | 64 | +555 ps | current |
