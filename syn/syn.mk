@@ -92,7 +92,13 @@ VVP       ?= vvp
 GLS_RESET_CYCLES ?= 16
 GLS_CHECK_CYCLES ?= 4500
 
+# GLS_FROM=pnr checks the routed netlist of make pnr-UNIT instead.
+GLS_FROM ?= synth
+ifeq ($(GLS_FROM),pnr)
+gls_netlist = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base/6_final.v
+else
 gls_netlist = $(GLS_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+endif
 
 # Units run JOBS at a time, one Icarus process each. Each unit's output is
 # kept in its own file and printed in list order at the end.
@@ -114,7 +120,7 @@ gls-reset-%:
 	@command -v $(IVERILOG) > /dev/null && command -v $(VVP) > /dev/null || \
 	  { echo "FAIL $*: $(IVERILOG) or $(VVP) not found"; exit 1; }
 	@[ -f $(call gls_netlist,$*) ] || \
-	  { echo "FAIL $*: no netlist, run make synth-$* SYNTH_CONFIG=layout"; exit 1; }
+	  { echo "FAIL $*: no netlist $(call gls_netlist,$*)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)/$*
 	@$(PYTHON) syn/gls/gls_reset_tb.py --reset-cycles $(GLS_RESET_CYCLES) \
 	  --check-cycles $(GLS_CHECK_CYCLES) $* $(call gls_netlist,$*) $(GLS_BUILD)/$*/tb_gls_reset.sv

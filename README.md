@@ -87,31 +87,30 @@ failed check that its testbench prints, unless that pattern also appears
 in the log of the unmutated test. A wall-clock time-out is no kill.
 `make formal-ci` runs the proofs listed in the formal proofs document,
 section 6, at their CI depths, two at a time, each with the cover task
-that shows its assertions' triggers reached. It leaves out part:count,
-part:owner, part:carry, sched:once and sched:bound, whose triggers lie
-past any depth that fits a CI run, and prints that list.
+that shows its assertions' triggers reached. It leaves out wb:latency,
+part:count, part:owner, part:carry, sched:once and sched:bound, whose
+triggers lie past any depth that fits a CI run, and prints that list.
+The test inputs that the project writes itself (the hand-written
+top-level cases) are kept in `dv/tests/cases`; no file is taken from
+elsewhere, so there is no `dv/tests/fixtures`.
 
-The CI time on two cores was measured by running the steps of `.ci/run`
-in a fresh clone of the merged tree under `taskset -c 0,1` with an empty
-HOME, while a layout run, a synthesis and top-level simulations used the
-other six cores. The tools and Python packages were already installed, so
-nothing was installed. The steps were run one after the other without
-stopping at a failure, so that every step was timed. The tree measured
-differs from the current one only in the model's prediction of moved
-rows, the mutant table (M18 out, M39 in), the formal CI settings, the
-dsk_part proof harness and documents. Its two moved-row cases that
-failed on the old prediction pass on the current tree, as do the five
-moved-row and resident-row cases of the product CI subset (`make
-top-NAME`, `make top-small-NAME`), and `make formal-ci` now leaves
-part:count out and allows 1,500 s per proof.
+The CI time on two cores was measured by running `.ci/run` in a fresh
+clone under `taskset -c 0,1` with an empty HOME, while a layout run,
+syntheses and top-level simulations used the other six cores. The tools
+and Python packages were already installed, so nothing was installed.
+The tree measured differs from the current one in the level gate of
+dsk_sched's relaxed victim search (known issues), in `GLS_FROM` of the
+gate-level rules and in documents. After the gate, `make test-sched`,
+lint and the C_LEVEL, one-nonzero-row and throughput cases were rerun and
+pass.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 191 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 2,154 s | 140 targets pass, the two known-issue tests fail as listed, the two moved-row cases above fail, coverage report passes |
-| `make mutants` (30 mutants) | 1,221 s | 24 killed, the 5 listed survivors reported, M18 failed because its line is gone from the reworked dsk_sched. M18 has since left the table, and M39, drawn in its place by the same script and seed, is killed by `make test-sched` in a copy |
-| `make formal-ci` | 501 s | 9 of 10 proofs pass with their reach tasks; part:count, now left out of CI, did not elaborate (a harness error, since fixed) |
-| whole run | 4,067 s (67.8 minutes) | over the 60-minute limit for two cores (known issue) |
+| `make lint` and `make elab` | 194 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 2,752 s | 165 targets pass, the two known-issue tests fail as listed, coverage report passes |
+| `make mutants` (30 mutants) | 1,217 s | 25 killed, the 5 listed survivors reported |
+| `make formal-ci` | 493 s | 9 of 9 proofs pass with their reach tasks |
+| whole run | 4,660 s (77.7 minutes) | passes, over the 60-minute limit for two cores (known issue) |
 
 The table lists the other targets, which CI does not run.
 
@@ -124,7 +123,7 @@ The table lists the other targets, which CI does not run.
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
-| `make gls-reset`, `make gls-top`, `make gls-top-cases` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one), and top-level cases with the dsk_cmd netlist in the two-cluster testbench in Verilator (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones) |
+| `make gls-reset`, `make gls-top`, `make gls-top-cases` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases with the dsk_cmd netlist in the two-cluster testbench in Verilator (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones) |
 
 ## Measured results
 
@@ -145,11 +144,11 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 directed windows (117 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly | `make test-part` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, both builds | all pass | product build: 79 of 79 generated (64 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 23 of 23 generated (21 in the CI run of the next section and the other two on the current model's prediction of moved rows) and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.6% of line points (1,028 of 1,032) and 99.5% of branch points (1,644 of 1,652), 4 exclusions | `make coverage` |
+| Top-level CI cases against the reference model, both builds | all pass | product build: 93 of 93 generated (78 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 34 of 34 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 100% of line points (1,076 of 1,076) and 99.5% of branch points (1,658 of 1,666), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before its row-info port left), dsk_part (before the seed, scatter and timing changes), dsk_sched (before rows opened per cluster). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before its row-info port left), dsk_part (before the seed, scatter and timing changes), dsk_sched (before the level gate of the relaxed victim search). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -163,34 +162,31 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.486 | 0.304 | 0.754 |
+| MAC busy (target at least 0.65) | 0.472 | 0.292 | 0.857 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.981 | 0.893 | 0.286 |
-| B rows fetched over window keys (target at most 1.15) | 0.287 | 0.245 | 0.023 |
-| B rows fetched, hardware / model | 12,953 / 13,139 | 12,666 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 29,728 / 31,480 | 53,058 / 53,817 | 1,167 / 1,790 |
-| C evictions / moves, hardware | 29,133 / 83 | 52,481 / 65 | 0 / 911 |
+| Read port, beats per cycle | 0.978 | 0.882 | 0.323 |
+| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.245 | 0.023 |
+| B rows fetched, hardware / model | 12,976 / 13,139 | 12,658 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 30,947 / 31,480 | 54,902 / 53,817 | 1,088 / 1,790 |
+| C evictions / moves, hardware | 29,770 / 667 | 53,569 / 821 | 0 / 832 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
-| Idle, waiting for a window | 0.002 | 0.001 | 0.118 |
-| Idle, imbalance at a window's tail | 0.014 | 0.080 | 0.068 |
-| Idle, waiting for a B line | 0.155 | 0.102 | 0.051 |
-| Idle, accumulator hold or same-line distance | 0.011 | 0.009 | 0.000 |
-| Idle, drain or merge back-pressure | 0.072 | 0.122 | 0.009 |
-| Idle, beat waiting for its line's drain (IDLE_SLOT) | 0.261 | 0.383 | 0.000 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.023 |
+| Idle, imbalance at a window's tail | 0.014 | 0.076 | 0.052 |
+| Idle, waiting for a B line | 0.127 | 0.087 | 0.059 |
+| Idle, accumulator hold or same-line distance | 0.011 | 0.008 | 0.000 |
+| Idle, drain or merge back-pressure | 0.093 | 0.134 | 0.010 |
+| Idle, beat waiting for its line's drain (IDLE_SLOT) | 0.282 | 0.402 | 0.000 |
 
 Every element of the three tensors matches the reference model. Against
-the figures before this revision (0.435, 0.280 and 0.834), the full and
-flat tensors gain from the row-cache tag-set rules, which removed B-row
-fetches that the lost tags caused (16,091 to 12,953 on the full tensor),
-and from the per-line drain wait, which replaced a hold of the whole
-operation until the slot came back. The reuse tensor falls to 0.754,
-because its clusters now wait for a window in 11.8% of cluster-cycles
-(0.2% before). The lane-parallel dsk_part moves 911 rows of it, which
-balances the tails (6.8% against 14.3%), but takes longer per window
-than the single-engine unit did in these windows. The share of its
-phases in that wait was not measured. The full tensor's MAC busy lies
-above the model's ceiling because the hardware merges 5.6% fewer rows
-than the model, whose partition differs from the hardware's.
+the figures of the previous revision (0.486, 0.304 and 0.754), the reuse
+tensor gains because its clusters wait for a window in 2.3% of
+cluster-cycles instead of 11.8%: dsk_part's scatter and seed are shorter
+and PART_BUDGET resets to 0x2000, so the deadline and not the budget ends
+refinement. The full and flat tensors lose a little, because the seed
+now moves carried rows to the clusters with the least room (design
+review DR-20), which roughly doubles the moved rows and their extra
+merges. C merges are within 2% of the model on the full and flat
+tensors, and B-row fetches within 1.3% on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -231,11 +227,11 @@ those of the product rows above.
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 53,789 | 42,183 | 128 | +1,419 ps | before the row-info port for dsk_sched left |
 | dsk_part | 125,488 | 33,619 | 60 | +893 ps | before this revision's seed, scatter and timing changes |
-| dsk_sched | 180,866 | 64,034 | 152 | +519 ps | before rows opened per cluster |
+| dsk_sched | 195,112 | 65,847 | 152 | +299 ps | before the level gate of the relaxed victim search |
 | dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
-| dsk_wb | 154,228 | 34,429 | 64 | +555 ps | current |
+| dsk_wb | 153,515 | 34,387 | 64 | +512 ps | current |
 
 `make pnr` lays out the two-cluster configuration by unit, and a unit
 above about 70,000 cells by its submodules, from `syn/pnr/config.mk` and
@@ -247,10 +243,11 @@ layout configuration, with its layout figures or the reason it has none.
 |---|---|---|
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
-| dsk_window_table (output-key hash table of dsk_window) | not finished (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min (9.8 GB peak of its own), and the rerun from global routing was still in detailed routing (second pass, about 6,000 violations, 15 GB) when these figures were taken. After global routing the WC setup slack was -7 ps (TNS -11 ps), which the flow's repair did not remove | `make pnr-dsk_window_table` |
-| dsk_window (52,938 cells) | not laid out, not reached | `make pnr-dsk_window` |
-| dsk_part (125,288 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started | `make pnr-dsk_part` |
-| dsk_axi_rd, dsk_axi_wr (dsk_axi, 93,576 cells) | not laid out, queued after dsk_window_table | `make pnr-dsk_axi_rd` |
+| dsk_window_table (output-key hash table of dsk_window) | missed after two attempts (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
+| dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
+| dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time | `make pnr-dsk_axi_wr` |
+| dsk_window (53,789 cells) | not laid out, not reached | `make pnr-dsk_window` |
+| dsk_part (125,488 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started; above 70,000 cells it is to be laid out by its submodules, which have no layout configuration yet | `make pnr-dsk_part` |
 | dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
 | dsk_coord, dsk_sched, dsk_rowcache, dsk_wb, dsk_pe_cluster | not laid out, not reached; their submodules have no layout configuration yet | |
 
@@ -258,32 +255,30 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.486) and perf_zipf_flat_200k (0.304), and meets it on perf_zipf_reuse_200k (0.754). On the first two the read port is 98% and 89% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
-- On the full and flat tensors a beat on a drained slot waits in the cluster until its line has been read out for the drain, which costs 26% and 38% of cluster-cycles (IDLE_SLOT). The drains wait on the merge path, which shares the read port, and a copy of the RTL with a 16-line drain output buffer measured no change (full tensor, MAC busy 0.459).
-- On perf_zipf_reuse_200k, 6.8% of cluster-cycles are lost to imbalance at a window's tail.
-- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,167, and the model moves 1,534 rows where the hardware moves 911. The difference is rows that the model's unbudgeted partition moves, while dsk_part refines each reuse window for one round at the reset PART_BUDGET of 512 cycles. On perf_zipf_full_200k the hardware makes 5.6% fewer C merges than the model (29,728 against 31,480) for the same reason in the other direction, so the model's ceiling there (0.477) lies below the measured MAC busy (0.486). B-row fetches are within 1.5% of the model on all three tensors.
-- MAC busy on perf_zipf_reuse_200k fell from 0.834 to 0.754 with the lane-parallel dsk_part, because the clusters wait for a window in 11.8% of cluster-cycles (0.2% before). Which partition phase delays the windows was not measured.
-- The partition targets of use case 3 are missed (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). With the lane-parallel dsk_part the objective reaches 90% of the model's in 11 of 34 windows (0 flat, 3 full, 8 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.226, and 10 of 10 reuse; every full window has a row above the mean). The flat and full windows stop at their deadline after the one guaranteed round, because build, scatter, seed and leftover take 538 to 1,090 cycles before refinement starts, and are offered 867 to 1,478 cycles after they are taken against deadlines of 0 to 1,116. The reuse windows stop at PART_BUDGET after one round, because one pass over a 2,048-nonzero window takes 266 cycles. Even unbudgeted, the passes of the dsk_part notes come within 10% of the model's sequential refinement in only 18 of the 34 windows (test plan, section 6.3). These figures were measured on the RTL before the last change to the load, which places directory-hit rows on their resident cluster and cannot change a window of this sample, which has no directory hits; the sample was not rerun on the final RTL.
-- Design review DR-20 is open. The heaviest seed rows take the clusters with the least room only when they are not carried, and the six hot-row windows of the dsk_part testbench hold the balance limit in none (worst 1.508 of the mean).
-- Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone.
-- A full window at k = 128 schedules in 425 cycles at most over the eight windows of `make test-sched-throughput` (budget 448), on windows of 300 keys.
-- dsk_sched synthesizes to 625,375 cells at product size against a goal of half its former 842,570. The valid bits of the key index (1,024 bits per cluster bank, 8,192 in total) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops, and the synthesis is of the RTL before the use-class victim order (three slot FIFOs in RAM and 1,024 flops per cluster) and before rows opened per cluster (replicated index forwarding and lane queues per cluster), neither of which has been synthesized.
-- 3.0 ns at product size is not shown for dsk_part. Its last product run (`make synth-dsk_part`), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints, worst from the room used through the row load of dsk_part_build, then the load, room and row registers through the batch rule of dsk_part_pass, the histogram and the move counters. On the present RTL dsk_part_hist (`make synth-dsk_part_hist`, +374 ps) and dsk_part_build (`make synth-dsk_part_build`, +348 ps) meet 3.0 ns timed alone. dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers, has not been timed on it, and the whole unit has not been rerun. The two-cluster configuration meets 3.0 ns (+893 ps) on earlier RTL. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
-- dsk_part's formal proofs (part:count, part:owner, part:carry) have not been run on the lane-parallel RTL beyond a check that the harness elaborates and runs at depth 2 (in the CI run above the harness did not elaborate, which has since been fixed). The first list read comes about 130 cycles after a window's hand-over at the formal size, past any reachable depth. They are out of `make formal-ci`, and the ownership rules of that RTL are checked in simulation only.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.472) and perf_zipf_flat_200k (0.292), and meets it on perf_zipf_reuse_200k (0.857). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
+- On the full and flat tensors a beat on a drained slot waits in the cluster until its line has been read out for the drain, which costs 28% and 40% of cluster-cycles (IDLE_SLOT). The drains wait on the merge path, which shares the read port, and a copy of the RTL with a 16-line drain output buffer measured no change on the full tensor in the previous revision. The head-of-line part of this wait was not removed.
+- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,088, and the model moves 1,534 rows where the hardware moves 832; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 667 and 821 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
+- The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
+- 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone; the eight windows of 300 keys of `make test-sched-throughput` take at most 425 cycles.
+- dsk_window keeps its row-info arrays and the copies of its row and key tables behind dsk_part's two read ports, although dsk_top ties those ports off and nothing in the product reads them (679,936 bits of row information at product size). The window testbench reads the window back through these ports. They are dead area to be removed, with the testbench moved to the tap and the scheduler's key port.
+- dsk_sched synthesized to 625,375 cells at product size on the RTL before the use-class victim order and before rows opened per cluster, against a goal of half its former 842,570; the present RTL was synthesized only in the two-cluster configuration (195,112 cells, +299 ps). The valid bits of the key index (1,024 bits per cluster bank) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops.
+- The relaxed victim search of dsk_sched (dsk_sched notes, section 6), which takes rows of the window before once it has left the cluster, fired the key index's one-hit assertion (a_lk_one_hit) on perf_zipf_flat_200k at cycle 1,150,325 when it was enabled at every level, with no relaxed victim taken before the failure. The cause was not found. The search is therefore enabled only when the C-row level is above half a cluster's rows, where the C_LEVEL cases need it and pass in both builds; no long run at such a level was made.
+- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:owner passed at depth 70, but its reach task timed out before showing a second list position. part:count ended UNREACHED at depth 68 and now runs at depth 69, not rerun. part:carry (depth 136) was not run.
+- sched:once passed at depth 30, but its reach task did not finish. sched:bound at depth 60 did not finish. `make formal` was stopped after 67 minutes on the final proof harnesses, so its other tasks were not rerun there (doc/formal.rst gives each task's last result). `make formal-ci` leaves out wb:latency, part:count, part:owner, part:carry, sched:once and sched:bound. wb:mem reaches the C read of a second merge of a row but not its write; wb:latency (fixed per-run memory latencies) passed at depth 34 and its reach task reached that write when latencies of 0 to 3 were allowed, and has not been rerun with the committed latencies of 0 or 2.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
-- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. dsk_rowcache's layout-configuration figures are of the RTL before its tag-set rules, which add per-way tag-write registers and were not synthesized, and dsk_pe_cluster and dsk_acc were not synthesized after the per-line drain wait.
+- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_cmd, dsk_coord, dsk_rowcache and dsk_acc are of earlier RTL.
 - The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
-- `make pnr` has finished two units, dsk_pe_lane and dsk_cmd, on earlier RTL (measured results). Of the layout plan by unit and submodule, the output-key hash table of dsk_window (dsk_window_table) did not finish: its first run was stopped by the memory limit in detailed routing, its rerun was still routing when these figures were taken, and after global routing it missed setup at the slow corner by 7 ps. dsk_part stopped in global routing on congestion at 45% utilization on its single-engine RTL, and no other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for dsk_pe_lane and dsk_cmd only.
-- `make gls-reset` has not been run as one target on the current tree. Its per-unit targets pass on the current RTL for dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_acc and dsk_wb, and on earlier RTL for dsk_rowcache (before the tag-set rules), dsk_pe_cluster (before the per-line drain wait) and dsk_sched (before its record copy from the tap). dsk_pe_lane has no reset and no control output and is checked inside dsk_pe_cluster.
-- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. `make gls-top`, the 23 two-cluster CI cases and the 11 hand-written cases passed with the dsk_cmd netlist of the tree before the lane-parallel dsk_part and the tap-only dsk_sched were merged, and were not rerun. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
+- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). No other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for these three only.
+- `make gls-reset` has not been run as one target. Each unit's target passes, on the RTL the measured results give.
+- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-- The default arms of the dsk_sched state cases are not excluded from coverage, and the state cases of the lane-parallel dsk_part were not examined for arms that only an illegal code reaches.
-- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the current dsk_sched_cluster (345 s).
-- All formal proofs but coord:idle are bounded, and each bounded proof runs a reach task that fails it when its depth misses the triggers of its assertions. sched:once needs depth 30, where no run has finished (no counterexample through bound 25 after 75 minutes). sched:bound at depth 32 checks only the 28-cycle limit of a one-nonzero first window. Neither was rerun on the tap-only dsk_sched, and `make formal-ci` leaves out part:count, part:owner, part:carry, sched:once and sched:bound. In CI, issue-once and the issue bound are checked by their simulation forms in every top-level case. wb:mem reaches the C read of a second merge of a row (step 23) but not its write (step 32).
-- The two-core CI run measured 67.8 minutes against its limit of 60 (`make coverage` 2,154 s and `make mutants` 1,221 s, against 1,474 s and 698 s on the tree before). Other jobs loaded the remaining six cores more heavily than in the earlier measurement, and the new dsk_sched and dsk_part unit tests are longer (one mutant run of `make test-sched` took 440 s). How much each accounts for was not measured.
+- Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
+- The two-core CI run measured 77.7 minutes against its limit of 60 (`make coverage` 2,752 s, `make mutants` 1,217 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 11 two-cluster and 14 product top-level cases. How much the load on the other cores slowed the two pinned cores was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
