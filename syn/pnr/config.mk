@@ -117,6 +117,11 @@ UTIL_dsk_acc_cluster  = 30
 UTIL_dsk_rowcache = 30
 UTIL_dsk_acc      = 30
 UTIL_dsk_pe_cluster = 30
+# dsk_part stopped in global routing on congestion at 45%; its submodules
+# start lower.
+UTIL_dsk_part_pass  = 35
+UTIL_dsk_part_build = 35
+UTIL_dsk_part_hist  = 35
 export CORE_UTILIZATION  = $(or $(UTIL_$(DSK_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
