@@ -36,18 +36,12 @@ module fv_part
 
   localparam int unsigned CLI_W = $clog2(N_CLUSTERS);
   localparam int unsigned ROWS_W = SLOT_W + 1;
-  localparam int unsigned N_PORTS = 2;
 
   // ---------------------------------------------------------------------------
   // Design under test
   // ---------------------------------------------------------------------------
   dsk_job_cfg_t                cfg;
   logic                        win_ready;
-  logic          [N_PORTS-1:0] row_rd_en;
-  dsk_win_rd_t   [N_PORTS-1:0] row_rd;
-  dsk_row_info_t [N_PORTS-1:0] row_rd_data;
-  logic          [N_PORTS-1:0] key_rd_en;
-  dsk_win_rd_t   [N_PORTS-1:0] key_rd;
   logic                        win_valid;
   dsk_win_info_t               win;
   logic                        tap_valid;
@@ -65,7 +59,6 @@ module fv_part
   logic          [   SLOT_W:0] cap_r;
   logic          [  LPR_W-1:0] c_lines_r;
   dsk_part_regs_t              regs_r;
-  dsk_key_info_t [N_PORTS-1:0] key_rd_data;
   logic                        res_rd_en;
   logic          [  KEY_W-1:0] res_rd_okey;
 
@@ -83,11 +76,6 @@ module fv_part
   dsk_list_rd_t [N_CLUSTERS-1:0]           list_rd;
   logic     [N_CLUSTERS-1:0][ID_W-1:0]     list_rd_port;
   logic     [LIST_RD_LAT-1:0][CL_W-1:0]    list_cluster_r;
-
-  assign row_rd_en = '0;
-  assign row_rd    = '0;
-  assign key_rd_en = '0;
-  assign key_rd    = '0;
 
 
   always_ff @(posedge i_clk) begin
@@ -175,44 +163,12 @@ module fv_part
   logic        [      1:0][     CNT_W-1:0]            nrows_r;
   logic        [      1:0]                            filled_r;
   logic                                               next_buf_r;
-  logic        [      2:1]                            rd_valid_r;
-  dsk_win_rd_t [      2:1]                            rd_addr_r;
-  dsk_win_rd_t [N_PORTS-1:0][2:1]                     key_addr_r;
-  logic                                               rd_buf;
-  logic        [ROW_W-1:0]                            rd_row;
 
   assign fill_start = i_rst_n && i_fill && !filling_r && !full_r[fill_buf_r]
                       && !busy_r[fill_buf_r];
   assign win_valid  = i_win_valid && full_r[next_buf_r];
   assign win        = info_r[next_buf_r];
   assign win_take   = win_valid && win_ready;
-  assign rd_buf   = rd_addr_r[2].buf_sel;
-  assign rd_row   = rd_addr_r[2].addr[ROW_W-1:0];
-
-  // Degree, chain head and chain links follow from the nonzeros' ids.
-  function automatic logic [CNT_W-1:0] count_of(input logic b, input logic is_key,
-                                               input logic [ROW_W-1:0] id);
-    logic [CNT_W-1:0] n;
-    n = '0;
-    for (int i = 0; i < WINDOW_NNZ; i++) begin
-      if ((CNT_W'(i) < nnz_r[b]) && ((is_key ? key_of_r[b][i] : row_of_r[b][i]) == id)) begin
-        n = n + 1'b1;
-      end
-    end
-    return n;
-  endfunction
-
-  function automatic logic [ID_W-1:0] head_of(input logic b, input logic is_key,
-                                             input logic [ROW_W-1:0] id);
-    logic [ID_W-1:0] h;
-    h = '0;
-    for (int i = WINDOW_NNZ - 1; i >= 0; i--) begin
-      if ((CNT_W'(i) < nnz_r[b]) && ((is_key ? key_of_r[b][i] : row_of_r[b][i]) == id)) begin
-        h = ID_W'(i);
-      end
-    end
-    return h;
-  endfunction
 
   // index of the last earlier nonzero of the same row or key
   function automatic logic [ID_W:0] tail_of(input logic b, input logic is_key,
@@ -245,31 +201,8 @@ module fv_part
     tap_key_tail = key_tail[ID_W-1:0];
   end
 
-  // reads return WIN_RD_LAT cycles after the read
-  always_comb begin
-    row_rd_data             = '0;
-    row_rd_data[0].okey     = KEY_W'(rd_row);
-    row_rd_data[0].degree   = count_of(rd_buf, 1'b0, rd_row);
-    row_rd_data[0].head     = head_of(rd_buf, 1'b0, rd_row);
-    row_rd_data[0].carry    = carry_r[rd_buf][rd_row];
-    row_rd_data[0].prev_row = ID_W'(prev_row_r[rd_buf][rd_row]);
-    for (int p = 0; p < N_PORTS; p++) begin
-      key_rd_data[p]        = '0;
-      key_rd_data[p].degree = count_of(key_addr_r[p][2].buf_sel, 1'b1,
-                                       key_addr_r[p][2].addr[ROW_W-1:0]);
-      key_rd_data[p].head   = head_of(key_addr_r[p][2].buf_sel, 1'b1,
-                                      key_addr_r[p][2].addr[ROW_W-1:0]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     started_r    <= 1'b1;
-    rd_addr_r[1] <= row_rd[0];
-    rd_addr_r[2] <= rd_addr_r[1];
-    for (int p = 0; p < N_PORTS; p++) begin
-      key_addr_r[p][1] <= key_rd[p];
-      key_addr_r[p][2] <= key_addr_r[p][1];
-    end
     if (fill_start) begin
       carry_r[fill_buf_r]    <= i_carry;
       prev_row_r[fill_buf_r] <= i_prev_row;
@@ -280,7 +213,6 @@ module fv_part
       info_r[fill_buf_r]     <= i_win;
     end
     if (!i_rst_n) begin
-      rd_valid_r   <= '0;
       filled_r     <= '0;
       next_buf_r   <= 1'b0;
       filling_r    <= 1'b0;
@@ -289,7 +221,6 @@ module fv_part
       full_r       <= '0;
       busy_r       <= '0;
     end else begin
-      rd_valid_r <= {rd_valid_r[1], row_rd_en[0]};
       if (fill_start) begin
         filling_r            <= 1'b1;
         fill_index_r         <= '0;

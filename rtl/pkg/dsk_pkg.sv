@@ -286,17 +286,8 @@ package dsk_pkg;
   } dsk_win_info_t;
 
   typedef struct packed {
-    logic [KEY_W-1:0] okey;
-    logic [CNT_W-1:0] degree;
-    logic [ID_W-1:0]  head;
-    logic             carry;
-    logic [ID_W-1:0]  prev_row;
-  } dsk_row_info_t;
-
-  typedef struct packed {
     logic [KEY_W-1:0] ckey;
     logic [CNT_W-1:0] degree;
-    logic [ID_W-1:0]  head;
   } dsk_key_info_t;
 
   typedef struct packed {

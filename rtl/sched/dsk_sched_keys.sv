@@ -112,12 +112,6 @@ module dsk_sched_keys
 
   assign o_busy = (next_r != nkeys_r) || (|tag_valid_r) || o_key_valid;
 
-  // Key head and chain are read by the row cache only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic key_info_unused;
-  assign key_info_unused = ^i_key_rd_data.head;
-  /* verilator lint_on UNUSEDSIGNAL */
-
 `ifndef SYNTHESIS
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

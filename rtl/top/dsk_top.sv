@@ -71,9 +71,8 @@ module dsk_top
   output logic                o_irq
 );
 
-  localparam int unsigned PART_PORTS = 2;
-  localparam int unsigned RC_LINES   = RC_BANKS * RC_BANK_LINES;
-  localparam int unsigned ACC_LINES  = ACC_BANKS * ACC_BANK_LINES;
+  localparam int unsigned RC_LINES  = RC_BANKS * RC_BANK_LINES;
+  localparam int unsigned ACC_LINES = ACC_BANKS * ACC_BANK_LINES;
 
   // ---------------------------------------------------------------------------
   // Job control
@@ -128,13 +127,6 @@ module dsk_top
   dsk_win_info_t win;
   logic          release_valid;
   logic          release_buf;
-
-  logic [PART_PORTS-1:0]            part_row_rd_en;
-  dsk_win_rd_t [PART_PORTS-1:0]     part_row_rd;
-  dsk_row_info_t [PART_PORTS-1:0]   part_row_rd_data;
-  logic [PART_PORTS-1:0]            part_key_rd_en;
-  dsk_win_rd_t [PART_PORTS-1:0]     part_key_rd;
-  dsk_key_info_t [PART_PORTS-1:0]   part_key_rd_data;
 
   logic          sched_key_rd_en;
   dsk_win_rd_t   sched_key_rd;
@@ -386,8 +378,7 @@ module dsk_top
   // ---------------------------------------------------------------------------
   dsk_window #(
     .N_CLUSTERS(N_CLUSTERS),
-    .WINDOW_NNZ(WINDOW_NNZ),
-    .N_PORTS   (PART_PORTS)
+    .WINDOW_NNZ(WINDOW_NNZ)
   ) u_window (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -405,12 +396,6 @@ module dsk_top
     .o_win              (win),
     .i_release_valid    (release_valid),
     .i_release_buf      (release_buf),
-    .i_part_row_rd_en   (part_row_rd_en),
-    .i_part_row_rd      (part_row_rd),
-    .o_part_row_rd_data (part_row_rd_data),
-    .i_part_key_rd_en   (part_key_rd_en),
-    .i_part_key_rd      (part_key_rd),
-    .o_part_key_rd_data (part_key_rd_data),
     .i_sched_key_rd_en  (sched_key_rd_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_rd_data),
@@ -425,12 +410,6 @@ module dsk_top
   // ---------------------------------------------------------------------------
   // Partitioner
   // ---------------------------------------------------------------------------
-  // dsk_part builds its copy from the tap, so its window read ports are idle.
-  assign part_row_rd_en = '0;
-  assign part_row_rd    = '0;
-  assign part_key_rd_en = '0;
-  assign part_key_rd    = '0;
-
   // Valid products handed to each cluster, for the partitioner's backlog
   logic [N_CLUSTERS-1:0][2:0] part_issue_count;
 
@@ -449,10 +428,7 @@ module dsk_top
   /* verilator lint_off UNUSEDSIGNAL */
   dsk_part_pkg::dsk_part_stat_t  part_stat;
   dsk_part_pkg::dsk_part_phase_e part_phase;
-  logic                          unused_part_rd;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_part_rd = ^{part_row_rd_data, part_key_rd_data};
 
   dsk_part #(
     .N_CLUSTERS(N_CLUSTERS),

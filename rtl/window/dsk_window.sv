@@ -8,7 +8,6 @@ module dsk_window
 #(
     parameter int unsigned N_CLUSTERS = 8,
     parameter int unsigned WINDOW_NNZ = 2048,
-    parameter int unsigned N_PORTS    = 2,
     parameter int unsigned EPOCH_W    = 12
 ) (
     input  logic                     i_clk,
@@ -37,14 +36,6 @@ module dsk_window
     // buffer release after scheduling
     input logic i_release_valid,
     input logic i_release_buf,
-
-    // partition read ports
-    input  logic          [N_PORTS-1:0] i_part_row_rd_en,
-    input  dsk_win_rd_t   [N_PORTS-1:0] i_part_row_rd,
-    output dsk_row_info_t [N_PORTS-1:0] o_part_row_rd_data,
-    input  logic          [N_PORTS-1:0] i_part_key_rd_en,
-    input  dsk_win_rd_t   [N_PORTS-1:0] i_part_key_rd,
-    output dsk_key_info_t [N_PORTS-1:0] o_part_key_rd_data,
 
     // schedule read port, key info only
     input  logic          i_sched_key_rd_en,
@@ -451,13 +442,13 @@ module dsk_window
   );
 
   // ---------------------------------------------------------------------------
-  // Stage F: id table writes and record tap
+  // Stage F: key info write and record tap
   // ---------------------------------------------------------------------------
   logic                      f_valid_r;
   logic                      f_buf_r;
   logic          [ ID_W-1:0] f_index_r;
   logic          [VAL_W-1:0] f_value_r;
-  // The tail stays in the key table, and keys carry no carry fields.
+  // The tails stay in the tables, rows have no degree and keys no carry.
   /* verilator lint_off UNUSEDSIGNAL */
   dsk_win_ent_t              f_row_r;
   dsk_win_ent_t              f_key_r;
@@ -466,7 +457,6 @@ module dsk_window
   logic                      f_key_hit_r;
   logic          [ ID_W-1:0] f_row_tail_r;
   logic          [ ID_W-1:0] f_key_tail_r;
-  dsk_row_info_t             f_row_info;
   dsk_key_info_t             f_key_info;
 
   always_ff @(posedge i_clk) begin
@@ -489,48 +479,33 @@ module dsk_window
     f_key_tail_r <= ck_old_tail;
   end
 
-  assign f_row_info.okey     = f_row_r.key;
-  assign f_row_info.degree   = f_row_r.degree;
-  assign f_row_info.head     = f_row_r.head;
-  assign f_row_info.carry    = f_row_r.carry;
-  assign f_row_info.prev_row = f_row_r.prev_row;
-  assign f_key_info.ckey     = f_key_r.key;
-  assign f_key_info.degree   = f_key_r.degree;
-  assign f_key_info.head     = f_key_r.head;
+  assign f_key_info.ckey   = f_key_r.key;
+  assign f_key_info.degree = f_key_r.degree;
 
   // record tap
-  assign o_tap_valid         = i_rst_n && f_valid_r;
-  assign o_tap.buf_sel       = f_buf_r;
-  assign o_tap.index         = f_index_r;
-  assign o_tap.row_id        = f_row_r.id;
-  assign o_tap.key_id        = f_key_r.id;
-  assign o_tap.value         = f_value_r;
-  assign o_tap.row_link      = f_row_hit_r;
-  assign o_tap.row_tail      = f_row_tail_r;
-  assign o_tap.key_link      = f_key_hit_r;
-  assign o_tap.key_tail      = f_key_tail_r;
-  assign o_tap.okey          = f_row_r.key;
-  assign o_tap.carry         = f_row_r.carry;
-  assign o_tap.prev_row      = f_row_r.prev_row;
+  assign o_tap_valid       = i_rst_n && f_valid_r;
+  assign o_tap.buf_sel     = f_buf_r;
+  assign o_tap.index       = f_index_r;
+  assign o_tap.row_id      = f_row_r.id;
+  assign o_tap.key_id      = f_key_r.id;
+  assign o_tap.value       = f_value_r;
+  assign o_tap.row_link    = f_row_hit_r;
+  assign o_tap.row_tail    = f_row_tail_r;
+  assign o_tap.key_link    = f_key_hit_r;
+  assign o_tap.key_tail    = f_key_tail_r;
+  assign o_tap.okey        = f_row_r.key;
+  assign o_tap.carry       = f_row_r.carry;
+  assign o_tap.prev_row    = f_row_r.prev_row;
 
   dsk_window_store #(
-      .WINDOW_NNZ(WINDOW_NNZ),
-      .N_PORTS   (N_PORTS)
+      .WINDOW_NNZ(WINDOW_NNZ)
   ) u_store (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_wr_valid         (f_valid_r),
       .i_wr_buf           (f_buf_r),
-      .i_wr_row_id        (f_row_r.id),
       .i_wr_key_id        (f_key_r.id),
-      .i_wr_row           (f_row_info),
       .i_wr_key           (f_key_info),
-      .i_part_row_rd_en   (i_part_row_rd_en),
-      .i_part_row_rd      (i_part_row_rd),
-      .o_part_row_rd_data (o_part_row_rd_data),
-      .i_part_key_rd_en   (i_part_key_rd_en),
-      .i_part_key_rd      (i_part_key_rd),
-      .o_part_key_rd_data (o_part_key_rd_data),
       .i_sched_key_rd_en  (i_sched_key_rd_en),
       .i_sched_key_rd     (i_sched_key_rd),
       .o_sched_key_rd_data(o_sched_key_rd_data)

@@ -10,11 +10,10 @@ package dsk_window_pkg;
   localparam int unsigned HASH_ROT = 5;
   localparam int unsigned HASH_SHR = 3;
 
-  // Hash-table payload of one key: its id, chain ends and degree
+  // Hash-table payload of one key: its id, chain tail, degree and carry
   typedef struct packed {
     logic [KEY_W-1:0] key;
     logic [ID_W-1:0]  id;
-    logic [ID_W-1:0]  head;
     logic [ID_W-1:0]  tail;
     logic [CNT_W-1:0] degree;
     logic             carry;

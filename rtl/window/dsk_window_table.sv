@@ -48,7 +48,91 @@ module dsk_window_table
 
   typedef slot_t [WAYS-1:0] set_t;
 
-  localparam int unsigned SET_BITS = $bits(set_t);
+  // The RAM keeps only the fields that are read: the degree in the
+  // contraction-key table, for the key port, and the carry fields in the
+  // output-key table, for the tap.
+  typedef struct packed {
+    logic               valid;
+    logic [EPOCH_W-1:0] epoch;
+    logic [KEY_W-1:0]   key;
+    logic [ID_W-1:0]    id;
+    logic [ID_W-1:0]    tail;
+    logic [CNT_W-1:0]   degree;
+  } key_slot_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [EPOCH_W-1:0] epoch;
+    logic [KEY_W-1:0]   key;
+    logic [ID_W-1:0]    id;
+    logic [ID_W-1:0]    tail;
+    logic               carry;
+    logic [ID_W-1:0]    prev_row;
+  } row_slot_t;
+
+  localparam int unsigned KEY_SLOT_W = $bits(key_slot_t);
+  localparam int unsigned ROW_SLOT_W = $bits(row_slot_t);
+  localparam int unsigned STORE_W = PREV_LOOKUP ? ROW_SLOT_W : KEY_SLOT_W;
+  localparam int unsigned SET_BITS = WAYS * STORE_W;
+
+  typedef logic [WAYS-1:0][STORE_W-1:0] stored_set_t;
+
+  // set to its stored form
+  function automatic stored_set_t store_set(input set_t set);
+    stored_set_t stored;
+    key_slot_t   key_slot;
+    row_slot_t   row_slot;
+    for (int w = 0; w < WAYS; w++) begin
+      key_slot = '{
+          valid: set[w].valid,
+          epoch: set[w].epoch,
+          key: set[w].ent.key,
+          id: set[w].ent.id,
+          tail: set[w].ent.tail,
+          degree: set[w].ent.degree
+      };
+      row_slot = '{
+          valid: set[w].valid,
+          epoch: set[w].epoch,
+          key: set[w].ent.key,
+          id: set[w].ent.id,
+          tail: set[w].ent.tail,
+          carry: set[w].ent.carry,
+          prev_row: set[w].ent.prev_row
+      };
+      stored[w] = PREV_LOOKUP ? STORE_W'(row_slot) : STORE_W'(key_slot);
+    end
+    return stored;
+  endfunction
+
+  // stored form back to a set, the fields not kept read as zero
+  function automatic set_t load_set(input stored_set_t stored);
+    set_t      set;
+    key_slot_t key_slot;
+    row_slot_t row_slot;
+    set = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      key_slot = key_slot_t'(KEY_SLOT_W'(stored[w]));
+      row_slot = row_slot_t'(ROW_SLOT_W'(stored[w]));
+      if (PREV_LOOKUP) begin
+        set[w].valid        = row_slot.valid;
+        set[w].epoch        = row_slot.epoch;
+        set[w].ent.key      = row_slot.key;
+        set[w].ent.id       = row_slot.id;
+        set[w].ent.tail     = row_slot.tail;
+        set[w].ent.carry    = row_slot.carry;
+        set[w].ent.prev_row = row_slot.prev_row;
+      end else begin
+        set[w].valid      = key_slot.valid;
+        set[w].epoch      = key_slot.epoch;
+        set[w].ent.key    = key_slot.key;
+        set[w].ent.id     = key_slot.id;
+        set[w].ent.tail   = key_slot.tail;
+        set[w].ent.degree = key_slot.degree;
+      end
+    end
+    return set;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
@@ -120,15 +204,16 @@ module dsk_window_table
 
   for (genvar b = 0; b < 2; b++) begin : g_buf
     for (genvar s = 0; s < SUBS; s++) begin : g_sub
-      logic             we;
-      logic [SET_W-1:0] waddr;
-      set_t             wdata;
-      logic             fill_we;
+      logic                    we;
+      logic        [SET_W-1:0] waddr;
+      stored_set_t             wdata;
+      stored_set_t             rdata;
+      logic                    fill_we;
 
       assign fill_we = wr_valid && (e_buf_r == 1'(b)) && (wr_sub == 1'(s));
       assign we      = fill_we || i_scrub_en[b];
       assign waddr   = fill_we ? wr_idx : i_scrub_addr[b];
-      assign wdata   = fill_we ? wr_set : '0;
+      assign wdata   = fill_we ? store_set(wr_set) : '0;
 
       dsk_ram_1r1w #(
           .WIDTH(SET_BITS),
@@ -137,11 +222,13 @@ module dsk_window_table
           .i_clk  (i_clk),
           .i_re   (b_valid_r),
           .i_raddr(b_idx_r[s]),
-          .o_rdata(rd_set[b][s]),
+          .o_rdata(rdata),
           .i_we   (we),
           .i_waddr(waddr),
           .i_wdata(wdata)
       );
+
+      assign rd_set[b][s] = load_set(rdata);
     end
   end
 
@@ -310,7 +397,6 @@ module dsk_window_table
     end else begin
       new_ent.key      = e_key_r;
       new_ent.id       = i_e_new_id;
-      new_ent.head     = i_e_index;
       new_ent.tail     = i_e_index;
       new_ent.degree   = CNT_W'(1);
       new_ent.carry    = e_prev_hit_r;
@@ -364,9 +450,11 @@ module dsk_window_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_valid |-> !i_scrub_en[e_buf_r]);
   a_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) e_valid_r |-> $onehot0(e_match_r));
-  a_degree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_e_commit && hit) |-> (cur_slot.ent.degree != '1));
+  if (!PREV_LOOKUP) begin : g_degree_chk
+    a_degree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_e_commit && hit) |-> (cur_slot.ent.degree != '1));
+  end
 `endif
 
 endmodule

@@ -48,7 +48,6 @@ module tb_dsk_sched;
     bit     nz_seen            [];
     longint key_ckey           [];
     int     key_degree         [];
-    int     key_head           [];
     int     nz_lookup[longint];
     int     row_home           [];
     int     list               [N_CLUSTERS] [$];
@@ -212,7 +211,6 @@ module tb_dsk_sched;
       if (int'(key_rd.addr) < m.nkeys) begin
         ki.ckey   = m.key_ckey[key_rd.addr];
         ki.degree = CNT_W'(m.key_degree[key_rd.addr]);
-        ki.head   = ID_W'(m.key_head[key_rd.addr]);
       end else begin
         check(1'b0, "key list", "key read past the window");
       end
@@ -384,7 +382,6 @@ module tb_dsk_sched;
     m.nz_seen     = new[nnz];
     m.key_ckey    = new[nkeys];
     m.key_degree  = new[nkeys];
-    m.key_head    = new[nkeys];
     serial        = new[nkeys];
     last_in_row   = new[nrows];
     last_in_key   = new[nkeys];
@@ -416,8 +413,7 @@ module tb_dsk_sched;
       m.key_degree[k]++;
       if (last_in_row[r] < 0) m.row_head[r] = i;
       else m.nz_row_next[last_in_row[r]] = i;
-      if (last_in_key[k] < 0) m.key_head[k] = i;
-      else m.nz_key_next[last_in_key[k]] = i;
+      if (last_in_key[k] >= 0) m.nz_key_next[last_in_key[k]] = i;
       last_in_row[r]   = i;
       last_in_key[k]   = i;
       m.nz_row_end[i]  = 1'b0;

@@ -5,7 +5,6 @@
 module tb_window #(
   parameter int unsigned N_CLUSTERS = 8,
   parameter int unsigned WINDOW_NNZ = 2048,
-  parameter int unsigned N_PORTS    = 2,
   parameter int unsigned EPOCH_W    = 12,
   parameter bit          PRODUCT    = 1'b1
 );
@@ -39,12 +38,6 @@ module tb_window #(
   dsk_win_info_t               win;
   logic                        release_valid;
   logic                        release_buf;
-  logic [N_PORTS-1:0]          part_row_en;
-  dsk_win_rd_t [N_PORTS-1:0]   part_row_rd;
-  dsk_row_info_t [N_PORTS-1:0] part_row_data;
-  logic [N_PORTS-1:0]          part_key_en;
-  dsk_win_rd_t [N_PORTS-1:0]   part_key_rd;
-  dsk_key_info_t [N_PORTS-1:0] part_key_data;
   logic                        sched_key_en;
   dsk_win_rd_t                 sched_key_rd;
   dsk_key_info_t               sched_key_data;
@@ -61,7 +54,6 @@ module tb_window #(
   dsk_window #(
     .N_CLUSTERS(N_CLUSTERS),
     .WINDOW_NNZ(WINDOW_NNZ),
-    .N_PORTS   (N_PORTS),
     .EPOCH_W   (EPOCH_W)
   ) u_dut (
     .i_clk              (clk),
@@ -80,12 +72,6 @@ module tb_window #(
     .o_win              (win),
     .i_release_valid    (release_valid),
     .i_release_buf      (release_buf),
-    .i_part_row_rd_en   (part_row_en),
-    .i_part_row_rd      (part_row_rd),
-    .o_part_row_rd_data (part_row_data),
-    .i_part_key_rd_en   (part_key_en),
-    .i_part_key_rd      (part_key_rd),
-    .o_part_key_rd_data (part_key_data),
     .i_sched_key_rd_en  (sched_key_en),
     .i_sched_key_rd     (sched_key_rd),
     .o_sched_key_rd_data(sched_key_data),
@@ -172,6 +158,9 @@ module tb_window #(
     int unsigned     key_tail[$];
     int unsigned     c_occ[2][];
     int unsigned     o_occ[2][];
+    dsk_tap_t        taps[$];
+    longint unsigned tap_okey[$];
+    int unsigned     tap_key_deg[$];
 
     function new(int unsigned w);
       window   = w;
@@ -287,7 +276,6 @@ module tb_window #(
   // Record tap, kept per buffer until the window is taken
   // ---------------------------------------------------------------------------
   dsk_tap_t tap_q[2][$];
-  dsk_tap_t win_taps[$];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -300,10 +288,10 @@ module tb_window #(
 
   // Every committed record once, in index order, with the previous record
   // of its row and of its key and the fields of its row. The taps of the
-  // window are left in win_taps.
+  // window are kept with its model.
   task automatic check_taps(input win_model m);
     dsk_tap_t t;
-    win_taps.delete();
+    m.taps.delete();
     check(tap_q[m.buf_sel].size() == m.rec_row.size(),
           $sformatf("window %0d: %0d taps for %0d records", m.window, tap_q[m.buf_sel].size(),
                     m.rec_row.size()));
@@ -311,7 +299,7 @@ module tb_window #(
       int unsigned r;
       t = tap_q[m.buf_sel].pop_front();
       r = m.rec_row[n];
-      win_taps.push_back(t);
+      m.taps.push_back(t);
       check(t.buf_sel == 1'(m.buf_sel) && t.index == ID_W'(n)
             && t.row_id == ID_W'(r) && t.key_id == ID_W'(m.rec_key[n]) && t.value == m.rec_val[n],
             $sformatf("window %0d tap %0d: buf %0d index %0d row %0d key %0d value %h, expected %0d %0d %h",
@@ -331,6 +319,78 @@ module tb_window #(
                       m.row_okey[r], m.row_carry[r], m.row_prev[r]));
     end
     tap_q[m.buf_sel].delete();
+  endtask
+
+  // The window's rows and key degrees rebuilt from its taps alone: ids in
+  // order of first record, each row's fields from its first record and
+  // equal on every later one. Every row and key is then compared with the
+  // model.
+  task automatic check_rebuild(input win_model m);
+    longint unsigned okey[$];
+    bit              carry[$];
+    int unsigned     prev[$];
+    int unsigned     row_deg[$];
+    int unsigned     row_head[$];
+    int unsigned     key_deg[$];
+    int unsigned     key_head[$];
+    foreach (m.taps[n]) begin
+      dsk_tap_t    t;
+      int unsigned r;
+      int unsigned k;
+      t = m.taps[n];
+      r = t.row_id;
+      k = t.key_id;
+      if (!t.row_link) begin
+        check(r == okey.size(), $sformatf("window %0d tap %0d: row %0d opens after %0d rows",
+                                          m.window, n, r, okey.size()));
+        okey.push_back(t.okey);
+        carry.push_back(t.carry);
+        prev.push_back(t.prev_row);
+        row_deg.push_back(0);
+        row_head.push_back(n);
+      end
+      if (!t.key_link) begin
+        check(k == key_deg.size(), $sformatf("window %0d tap %0d: key %0d opens after %0d keys",
+                                             m.window, n, k, key_deg.size()));
+        key_deg.push_back(0);
+        key_head.push_back(n);
+      end
+      if (r < okey.size()) begin
+        row_deg[r]++;
+        check(t.okey == okey[r] && t.carry == carry[r] && (!t.carry || t.prev_row == prev[r]),
+              $sformatf("window %0d tap %0d: okey %h carry %0d prev %0d, row %0d opened with %h %0d %0d",
+                        m.window, n, t.okey, t.carry, t.prev_row, r, okey[r], carry[r], prev[r]));
+      end else begin
+        check(1'b0, $sformatf("window %0d tap %0d: row %0d not opened", m.window, n, r));
+      end
+      if (k < key_deg.size()) begin
+        key_deg[k]++;
+      end else begin
+        check(1'b0, $sformatf("window %0d tap %0d: key %0d not opened", m.window, n, k));
+      end
+    end
+    check(okey.size() == m.row_okey.size() && key_deg.size() == m.key_ckey.size(),
+          $sformatf("window %0d: %0d rows and %0d keys on the tap, expected %0d %0d", m.window,
+                    okey.size(), key_deg.size(), m.row_okey.size(), m.key_ckey.size()));
+    foreach (okey[r]) begin
+      if (r < m.row_okey.size()) begin
+        check(okey[r] == KEY_W'(m.row_okey[r]) && row_deg[r] == m.row_deg[r]
+              && row_head[r] == m.row_head[r] && carry[r] == m.row_carry[r]
+              && (!carry[r] || prev[r] == m.row_prev[r]),
+              $sformatf("w%0d row %0d: okey %h deg %0d head %0d carry %0d prev %0d, expected %h %0d %0d %0d %0d",
+                        m.window, r, okey[r], row_deg[r], row_head[r], carry[r], prev[r],
+                        m.row_okey[r], m.row_deg[r], m.row_head[r], m.row_carry[r], m.row_prev[r]));
+      end
+    end
+    foreach (key_deg[k]) begin
+      if (k < m.key_ckey.size()) begin
+        check(key_deg[k] == m.key_deg[k] && key_head[k] == m.key_head[k],
+              $sformatf("w%0d key %0d: deg %0d head %0d on the tap, expected %0d %0d",
+                        m.window, k, key_deg[k], key_head[k], m.key_deg[k], m.key_head[k]));
+      end
+    end
+    m.tap_okey    = okey;
+    m.tap_key_deg = key_deg;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -360,72 +420,38 @@ module tb_window #(
   end
 
   // ---------------------------------------------------------------------------
-  // Read-port sampler, data checked two cycles after the enable
+  // Key-port sampler, data checked two cycles after the enable
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic        valid;
-    logic [1:0]  kind;
-    logic        sched;
-    logic [7:0]  port;
     logic [15:0] addr;
   } rd_tag_t;
 
-  localparam int unsigned N_TAGS = 2 * N_PORTS + 1;
-
-  rd_tag_t [N_TAGS-1:0] tag_now;
-  rd_tag_t [N_TAGS-1:0] tag_d1;
-  rd_tag_t [N_TAGS-1:0] tag_d2;
-  win_model             chk_part;
-  win_model             chk_sched;
-  longint unsigned      got_row_okey[int unsigned];
-  longint unsigned      got_key_ckey[int unsigned];
-
-  always_comb begin
-    for (int p = 0; p < N_PORTS; p++) begin
-      tag_now[2*p]   = '{part_row_en[p], 2'd0, 1'b0, 8'(p), 16'(part_row_rd[p].addr)};
-      tag_now[2*p+1] = '{part_key_en[p], 2'd1, 1'b0, 8'(p), 16'(part_key_rd[p].addr)};
-    end
-    tag_now[2*N_PORTS]   = '{sched_key_en, 2'd1, 1'b1, 8'd0, 16'(sched_key_rd.addr)};
-  end
+  rd_tag_t         tag_d1;
+  rd_tag_t         tag_d2;
+  win_model        chk_sched;
+  longint unsigned got_key_ckey[int unsigned];
 
   always @(posedge clk) begin
-    for (int t = 0; t < N_TAGS; t++) begin
-      win_model chk;
-      chk = tag_d2[t].sched ? chk_sched : chk_part;
-      if (tag_d2[t].valid && chk != null) begin
-        int unsigned a;
-        a = tag_d2[t].addr;
-        case (tag_d2[t].kind)
-          2'd0: begin
-            dsk_row_info_t r;
-            r = part_row_data[tag_d2[t].port];
-            got_row_okey[a] = r.okey;
-            check(r.okey == KEY_W'(chk.row_okey[a]) && r.degree == CNT_W'(chk.row_deg[a])
-                  && r.head == ID_W'(chk.row_head[a]) && r.carry == chk.row_carry[a]
-                  && (!r.carry || r.prev_row == ID_W'(chk.row_prev[a])),
-                  $sformatf("w%0d row %0d: okey %h deg %0d head %0d carry %0d prev %0d, expected %h %0d %0d %0d %0d",
-                            chk.window, a, r.okey, r.degree, r.head, r.carry, r.prev_row,
-                            chk.row_okey[a], chk.row_deg[a], chk.row_head[a], chk.row_carry[a], chk.row_prev[a]));
-          end
-          default: begin
-            dsk_key_info_t k;
-            k = tag_d2[t].sched ? sched_key_data : part_key_data[tag_d2[t].port];
-            if (!tag_d2[t].sched) got_key_ckey[a] = k.ckey;
-            check(k.ckey == KEY_W'(chk.key_ckey[a]) && k.degree == CNT_W'(chk.key_deg[a])
-                  && k.head == ID_W'(chk.key_head[a]),
-                  $sformatf("w%0d key %0d: ckey %h deg %0d head %0d, expected %h %0d %0d",
-                            chk.window, a, k.ckey, k.degree, k.head,
-                            chk.key_ckey[a], chk.key_deg[a], chk.key_head[a]));
-          end
-        endcase
-      end
+    if (tag_d2.valid && chk_sched != null) begin
+      int unsigned   a;
+      dsk_key_info_t k;
+      a = tag_d2.addr;
+      k = sched_key_data;
+      got_key_ckey[a] = k.ckey;
+      check(a < chk_sched.key_ckey.size() && k.ckey == KEY_W'(chk_sched.key_ckey[a])
+            && k.degree == CNT_W'(chk_sched.key_deg[a])
+            && k.degree == CNT_W'(chk_sched.tap_key_deg[a]),
+            $sformatf("w%0d key %0d: ckey %h deg %0d, expected %h %0d (%0d on the tap)",
+                      chk_sched.window, a, k.ckey, k.degree, chk_sched.key_ckey[a],
+                      chk_sched.key_deg[a], chk_sched.tap_key_deg[a]));
     end
     tag_d2 <= tag_d1;
-    tag_d1 <= tag_now;
+    tag_d1 <= '{sched_key_en, 16'(sched_key_rd.addr)};
   end
 
   // ---------------------------------------------------------------------------
-  // Consumer: take each window, read it back, release it
+  // Consumer: take each window, read its keys, release it
   // ---------------------------------------------------------------------------
   int unsigned     release_min;
   int unsigned     release_max;
@@ -444,12 +470,13 @@ module tb_window #(
     return busy_part || busy_sched || (sched_q.size() != 0);
   endfunction
 
-  // cycles in which both sides read, each from its own buffer
+  // cycles in which the key port reads one buffer while the other fills
   int unsigned overlap_cycles;
 
   always @(posedge clk) begin
-    if (rst_n && (part_row_en != '0 || part_key_en != '0) && sched_key_en) begin
+    if (rst_n && sched_key_en && tap_valid) begin
       overlap_cycles++;
+      check(tap.buf_sel != sched_key_rd.buf_sel, "key port reads the buffer being filled");
     end
   end
 
@@ -461,47 +488,24 @@ module tb_window #(
     end
   end
 
-  task automatic idle_part();
-    part_row_en <= '0;
-    part_key_en <= '0;
-  endtask
-
   task automatic idle_sched();
     sched_key_en <= 1'b0;
   endtask
 
-  task automatic read_back(input dsk_win_info_t w, input bit use_sched);
-    int unsigned total;
-    int unsigned cycles;
-    if (!use_sched) begin
-      got_row_okey.delete();
-      got_key_ckey.delete();
-    end
-    total  = (w.nkeys > w.nrows) ? w.nkeys : w.nrows;
-    cycles = use_sched ? w.nkeys : (total + N_PORTS - 1) / N_PORTS;
-    for (int c = 0; c < cycles; c++) begin
+  task automatic read_keys(input dsk_win_info_t w);
+    got_key_ckey.delete();
+    for (int c = 0; c < w.nkeys; c++) begin
       @(posedge clk);
-      if (use_sched) begin
-        sched_key_en <= (c < w.nkeys);
-        sched_key_rd <= '{w.buf_sel, ID_W'(c)};
-      end else begin
-        for (int p = 0; p < N_PORTS; p++) begin
-          int unsigned a;
-          a = c * N_PORTS + p;
-          part_row_en[p] <= (a < w.nrows);
-          part_row_rd[p] <= '{w.buf_sel, ID_W'(a)};
-          part_key_en[p] <= (a < w.nkeys);
-          part_key_rd[p] <= '{w.buf_sel, ID_W'(a)};
-        end
-      end
+      sched_key_en <= 1'b1;
+      sched_key_rd <= '{w.buf_sel, ID_W'(c)};
     end
     @(posedge clk);
-    if (use_sched) idle_sched();
-    else idle_part();
+    idle_sched();
     repeat (4) @(posedge clk);
   endtask
 
-  // Partition side: takes the window and reads it through the part ports.
+  // Partition side: takes the window, checks its taps and rebuilds its
+  // rows and key degrees from them.
   initial begin
     forever begin
       win_model m;
@@ -532,35 +536,22 @@ module tb_window #(
       end
       m = expect_q.pop_front();
       check_taps(m);
+      check_rebuild(m);
       check(w.buf_sel == 1'(m.buf_sel) && w.window == WIN_W'(m.window) && w.nnz == CNT_W'(m.rec_row.size())
             && w.nrows == CNT_W'(m.row_okey.size()) && w.nkeys == CNT_W'(m.key_ckey.size())
             && w.cause == dsk_close_e'(m.cause) && w.last == m.last && w.has_prev == m.has_prev,
             $sformatf("window %0d info: buf %0d nnz %0d rows %0d keys %0d cause %0d last %0d prev %0d, expected w%0d %0d %0d %0d %0d %0d %0d",
                       w.window, w.buf_sel, w.nnz, w.nrows, w.nkeys, w.cause, w.last, w.has_prev,
                       m.window, m.rec_row.size(), m.row_okey.size(), m.key_ckey.size(), m.cause, m.last, m.has_prev));
-      if (readback) begin
-        chk_part = m;
-        read_back(w, 1'b0);
-        // nonzeros rebuilt from the taps and the id tables read back
-        foreach (win_taps[n]) begin
-          dsk_nz_t s;
-          s.ckey  = got_key_ckey.exists(win_taps[n].key_id) ? KEY_W'(got_key_ckey[win_taps[n].key_id]) : '1;
-          s.okey  = got_row_okey.exists(win_taps[n].row_id) ? KEY_W'(got_row_okey[win_taps[n].row_id]) : '1;
-          s.value = win_taps[n].value;
-          s.seq   = 0;
-          s.last  = 1'b0;
-          seen_q.push_back(s);
-        end
-        chk_part = null;
-      end
       sched_q.push_back(w);
       sched_model_q.push_back(m);
       busy_part = 1'b0;
     end
   end
 
-  // Schedule side: reads the window again through the sched port while
-  // the partition side works on the next one, then releases the buffer.
+  // Schedule side: reads every key through the key port while the next
+  // window fills, rebuilds the window's nonzeros from the taps, the rows
+  // and the keys read, then releases the buffer.
   initial begin
     forever begin
       win_model m;
@@ -580,8 +571,19 @@ module tb_window #(
       m = sched_model_q.pop_front();
       if (readback) begin
         chk_sched = m;
-        read_back(w, 1'b1);
+        read_keys(w);
         chk_sched = null;
+        foreach (m.taps[n]) begin
+          dsk_nz_t     e;
+          int unsigned r;
+          r       = m.taps[n].row_id;
+          e.ckey  = got_key_ckey.exists(m.taps[n].key_id) ? KEY_W'(got_key_ckey[m.taps[n].key_id]) : '1;
+          e.okey  = (r < m.tap_okey.size()) ? KEY_W'(m.tap_okey[r]) : '1;
+          e.value = m.taps[n].value;
+          e.seq   = 0;
+          e.last  = 1'b0;
+          seen_q.push_back(e);
+        end
       end
       delay = $urandom_range(release_max, release_min);
       repeat (delay) @(posedge clk);
@@ -765,10 +767,7 @@ module tb_window #(
     seq_base    = 0;
     checks      = 0;
     failures    = 0;
-    part_row_rd = '0;
-    part_key_rd = '0;
     sched_key_rd = '0;
-    idle_part();
     idle_sched();
 
     group_begin();
@@ -1135,9 +1134,9 @@ module tb_window #(
     end
 
     group_begin();
-    check(overlap_cycles > 0, "part and sched ports read in the same cycles");
-    $display("     %0d cycles with part and sched reads on the two buffers at once", overlap_cycles);
-    group_end("part and sched reads at once");
+    check(overlap_cycles > 0, "key port reads while the other buffer fills");
+    $display("     %0d cycles with key reads of one buffer and fill of the other", overlap_cycles);
+    group_end("key reads during the fill of the other buffer");
 
     $display("tb_window: %0d checks, %0d failures", checks, failures);
     if (failures != 0) $fatal(1, "tb_window failed");
