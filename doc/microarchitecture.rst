@@ -125,15 +125,10 @@ committed to a window appear, once each and in index order. dsk_part and
 dsk_sched each build their own copy of the window from the tap, laid out
 for the way that unit reads it.
 
-The id tables of the buffer are read through fixed-latency ports with
-WIN_RD_LAT = 2:
-
-* row info by row id: output key, degree and the carry fields;
-* key info by key id: contraction key and degree.
-
-dsk_sched reads the key info, one key per cycle, for its key list.
-Nothing in the block reads the row info, because dsk_part and dsk_sched
-take the row fields from the tap.
+The buffer also keeps a key info table by key id (contraction key and
+degree), which dsk_sched reads through a fixed-latency port with
+WIN_RD_LAT = 2, one key per cycle, for its key list. No row array is
+kept, because dsk_part and dsk_sched take the row fields from the tap.
 
 A row carries over when its output key also appears in the window just
 before it in the same job. dsk_window looks every new output key up in

@@ -13,16 +13,17 @@ nonzero to the previous record of its row and of its key. Windows are
 numbered from 0 at each job start, and window w always uses buffer
 w mod 2, so ``buf_sel`` equals the window's wpar.
 
-A buffer holds its own pair of key tables and the row info and key info
-arrays (the id tables). Records are not stored. Each record leaves on
-the record tap in the cycle in which it is committed (section 10), and
-dsk_part and dsk_sched build their own copies of the window from the
+A buffer holds its own pair of key tables and a key info table. Records
+and rows are not stored. Each record leaves on the record tap in the
+cycle in which it is committed (section 10), with the fields of its row,
+and dsk_part and dsk_sched build their own copies of the window from the
 tap, each laid out for the way that unit reads it. While one buffer
-fills, the id tables of the other are read through fixed-latency ports.
-The fill takes one nonzero per cycle. Each window close costs about six
-cycles, because the nonzeros already in the lookup pipeline are replayed
-into the next window. The fill test measured 0.998 nonzeros per cycle
-over four windows of 2,048 nonzeros (section 12).
+fills, dsk_sched reads the key info of the other through a
+fixed-latency port (section 9). The fill takes one nonzero per cycle.
+Each window close costs about six cycles, because the nonzeros already
+in the lookup pipeline are replayed into the next window. The fill test
+measured 0.998 nonzeros per cycle over four windows of 2,048 nonzeros
+(section 12).
 
 2 Parameters
 ============
@@ -41,9 +42,6 @@ The table lists the parameters.
    * - WINDOW_NNZ
      - 2048
      - nonzeros per window, a power of two, at least 16
-   * - N_PORTS
-     - 2
-     - part read ports per id table, each served by its own copy
    * - EPOCH_W
      - 12
      - epoch width, 2^EPOCH_W must be at least WINDOW_NNZ / 4
@@ -82,15 +80,9 @@ is low, and every valid output is low then.
    * - i_release_valid, i_release_buf
      - in
      - buffer released after scheduling
-   * - i_part_row_rd_en, i_part_row_rd, o_part_row_rd_data
-     - in, in, out
-     - N_PORTS row info read ports (``dsk_row_info_t``)
-   * - i_part_key_rd_en, i_part_key_rd, o_part_key_rd_data
-     - in, in, out
-     - N_PORTS key info read ports (``dsk_key_info_t``)
    * - i_sched_key_rd_en, i_sched_key_rd, o_sched_key_rd_data
      - in, in, out
-     - key info read port of dsk_sched
+     - key info read port of dsk_sched (``dsk_key_info_t``, section 9)
    * - o_tap_valid, o_tap
      - out
      - record tap (``dsk_tap_t``), one record per cycle, no ready
@@ -126,7 +118,7 @@ gives the stages.
    * - E
      - hit or insertion, close decision, set written back
    * - F
-     - row info and key info written, record presented on the tap
+     - key info written, record presented on the tap
 
 The RAM returns the old contents when it is written in the cycle of the
 read, so stage C replaces a set read in cycle t by the write of cycle t
@@ -141,8 +133,10 @@ repeated at any distance gets the id it was given first.
 Each buffer has a contraction-key table and an output-key table. A table
 is d-left with two 1R1W sub-tables of WINDOW_NNZ / 4 sets of four ways,
 2 x WINDOW_NNZ slots in all. A slot holds a valid bit, the epoch, the
-key, its id, the head and tail of its chain and its degree. Output-key
-slots also hold the carry flag and the previous-window row id.
+key, its id and the tail of its chain. Contraction-key slots also hold
+the key's degree, and output-key slots hold the carry flag and the
+previous-window row id instead. A row's degree is not kept, because
+nothing reads it from dsk_window.
 
 The set index has S = log2(WINDOW_NNZ / 4) bits. With fold(x) the S-bit
 value whose bit i is the XOR of all bits b of x with b mod S = i, the
@@ -247,8 +241,8 @@ including the first of a job, so it also separates jobs, and the job
 generation is not needed. The epochs are reset by ``i_rst_n`` and kept
 across ``i_flush``.
 
-The id tables carry no tag. Row info entry r is written by every record
-of row r, and a window's readers address only the rows and keys that its
+The key info table carries no tag. Entry k is written by every record
+of key k, and dsk_sched addresses only the keys that the window's
 ``dsk_win_info_t`` counts, so a stale entry is never read.
 
 A scrubber per buffer writes zero to one set of each sub-table per cycle
@@ -264,24 +258,20 @@ there are 2^EPOCH_W FREE periods of at least one cycle, so the scrubber
 writes at least WINDOW_NNZ / 4 consecutive sets and the slot is cleared
 before its epoch value comes back.
 
-9 Read ports
-============
+9 Key port
+==========
 
-Each id table of a buffer is kept in N_PORTS copies, all written by the
-fill. Part port p reads copy p and the sched port, which reads key info
-only, reads key copy 0. The part key ports and the sched port never
-address the same buffer in one cycle, and no port reads the buffer being
-filled, so reads and fill writes never share a RAM port. Both rules are
-asserted. Each port takes a request every cycle and returns the data
-WIN_RD_LAT = 2 cycles after the enable.
+Each buffer has one key info table, written by the fill at the record's
+key id with the key's ckey and its degree so far, so the entry holds the
+final degree once the window has closed. dsk_sched reads it by key id
+for its key list (``dsk_key_info_t``: ckey and degree). The port never
+reads the buffer being filled, so reads and fill writes never share a
+RAM port, and the rule is asserted. The port takes a request every cycle
+and returns the data WIN_RD_LAT = 2 cycles after the enable.
 
-dsk_sched has no row info port. It opens up to N_CLUSTERS rows per
-cycle, which one port of one row per cycle cannot serve, so it takes each
-row's output key and latest record from the tap into its own row table.
-In the product the row info arrays are therefore read by nothing: dsk_part
-builds its copy from the tap, and dsk_top ties the part ports off. The
-arrays and the part row ports remain because the window testbench reads
-every row back through them (section 12), and section 13 lists them.
+There is no row port. dsk_part and dsk_sched take the row fields they
+use (output key, carry, prev_row) from the tap, and dsk_part counts row
+and key degrees there, so dsk_window keeps no row array.
 
 10 Record tap
 =============
@@ -334,9 +324,13 @@ issue.
 
 Every array sits behind ``dsk_ram_1r1w`` and is above the wrapper's
 4,096-bit threshold in both configurations, so all of them are RAM
-macros. The table gives the arrays with N_PORTS = 2 and EPOCH_W = 12, in
-the product (WINDOW_NNZ = 2048) and in the layout configuration
-(WINDOW_NNZ = 512).
+macros. Each array is kept because a unit of the product reads it: the
+key-table sets are read by every lookup of the fill (stage B), and the
+output-key sets of the other buffer also by the carry lookup of section
+7, while the key info table is read by dsk_sched for its key list. The
+table gives the arrays with EPOCH_W = 12, in the product (N_CLUSTERS = 8,
+WINDOW_NNZ = 2048) and in the layout configuration (N_CLUSTERS = 2,
+WINDOW_NNZ = 512). N_CLUSTERS does not change the storage.
 
 .. list-table::
    :header-rows: 1
@@ -346,26 +340,38 @@ the product (WINDOW_NNZ = 2048) and in the layout configuration
      - Depth x width, product
      - Bits, product
      - Bits, layout
-   * - key-table sub-table
-     - 2 buffers x 2 tables x 2
-     - 512 x 472
-     - 1,933,312
-     - 483,328
-   * - row info
-     - 2 buffers x N_PORTS
-     - 2048 x 83
-     - 679,936
-     - 169,984
-   * - key info
-     - 2 buffers x N_PORTS
-     - 2048 x 71
-     - 581,632
-     - 145,408
+   * - contraction-key sub-table (95-bit slot: valid, epoch, key, id,
+       tail, degree)
+     - 2 buffers x 2
+     - 512 x 380
+     - 778,240
+     - 194,560
+   * - output-key sub-table (95-bit slot: valid, epoch, key, id, tail,
+       carry, prev_row)
+     - 2 buffers x 2
+     - 512 x 380
+     - 778,240
+     - 194,560
+   * - key info (ckey, degree)
+     - 2 buffers
+     - 2048 x 60
+     - 245,760
+     - 61,440
    * - total
      -
      -
-     - 3,194,880
-     - 798,720
+     - 1,802,240
+     - 450,560
+
+In a slot, the key is compared by the lookup, the id and the tail leave
+on the tap (``row_id`` or ``key_id``, ``row_tail`` or ``key_tail``), and
+the valid bit and the epoch serve the invalidation of section 8. The
+degree is kept in the contraction-key slot because each hit adds one to
+it and the key info entry takes its value from there. The carry fields
+are kept in the output-key slot because every record of a row carries
+them on the tap. The key info table repeats the ckey and degree of the
+contraction-key slots by key id, because dsk_sched reads the keys in id
+order and a hash table cannot be read by id.
 
 The replay buffer is kept in flops. It holds 8 nonzeros of 161 bits,
 of which the 129 bits other than the sequence number are read, because
@@ -382,14 +388,19 @@ specification, including the hash functions of section 5. When a window
 is taken, every tap record of its buffer is compared with the model:
 buffer, index, row id, key id and value, the previous record of its row
 and of its key (``row_link``, ``row_tail``, ``key_link``,
-``key_tail``), and the row's okey, carry and prev_row. A partition-side
-process then reads every row and key back through the part ports and
-hands the window to a schedule-side process, which reads every key again
-through the sched port while the next window is read through the part
-ports, and releases the buffer after a random delay. For every job the
-nonzeros rebuilt from the taps and the read-back (key of the record's
-key id, output key of its row id, value) must equal the input stream,
-so no nonzero is lost or duplicated across a window boundary.
+``key_tail``), and the row's okey, carry and prev_row. The window's rows
+and key degrees are then rebuilt from its taps alone. A row or key id
+opens on the record whose link bit is clear and must be the next id in
+order, and every later record of a row must repeat the okey, carry and
+prev_row of the row's first record. Each rebuilt row (okey, degree, first
+record, carry, prev_row) and each rebuilt key (degree, first record) is
+compared with the model. A schedule-side process then reads every key
+through the key port while the next window fills, compares its ckey and
+degree with the model and with the degree counted from the taps, and
+releases the buffer after a random delay. For every job the nonzeros
+rebuilt from the taps (ckey read for the record's key id, okey of the
+rebuilt row, value) must equal the input stream, so no nonzero is lost
+or duplicated across a window boundary.
 
 ``make test-window`` runs a small build (WINDOW_NNZ = 32,
 N_CLUSTERS = 2, EPOCH_W = 5) and a product build (WINDOW_NNZ = 2048,
@@ -421,6 +432,10 @@ N_CLUSTERS = 8, EPOCH_W = 12). The table gives the results of that run.
      - pass
    * - both
      - every tap record of every window against the model
+     - pass
+   * - both
+     - every row and key degree of every window rebuilt from the taps,
+       and every key read through the key port, against the model
      - pass
    * - small
      - hash-set overflow by colliding contraction keys and by colliding
@@ -461,23 +476,25 @@ N_CLUSTERS = 8, EPOCH_W = 12). The table gives the results of that run.
      - fill rate, four 2,048-nonzero windows, prompt release
      - 0.998 nonzeros per cycle, pass
    * - both
-     - part and sched ports reading the two buffers in the same cycles
-     - pass
+     - key port reading one buffer in the cycles in which the other fills
+     - pass, 6,145 cycles (small) and 17,881 cycles (product)
 
-The run totals 109,829 checks in the small build and 243,292 in the
-product build, with no failure. The totals fell from 120,833 and 264,559
-when the sched row info port was removed, because the schedule-side
-process now reads the keys only.
+The run totals 157,212 checks in the small build and 375,785 in the
+product build, with no failure.
 
-Five single-line faults were applied to copies of the RTL and run
-against the small build: ``key_tail`` of the tap taken from the row's
-tail, ``key_link`` from the row hit, ``okey`` from the key's entry,
-``carry`` of the tap forced to zero, and the scrubber stopped after the
-init sweep. Each one failed the run. Six earlier faults (no stage C
-forwarding, no D-to-E set update, no same-key compare in D, carry forced
-to zero in the table, ties of the insertion rule sent to sub-table 1,
-and the scrubber fault) failed the run on the RTL that still had the
-record arrays, and were not run again.
+Six single-line faults were applied to copies of this RTL and run
+against the small build, and each one failed the run: the key info
+degree written one high, the key port returning buffer 0 whatever buffer
+was read, the carry flag dropped from the stored output-key slot, the
+degree dropped from the stored contraction-key slot, ``okey`` of the tap
+taken from the key's entry, and the key info ckey taken from the row's
+entry. Mutants M10, M11 and M12 of ``dv/mutants/mutants.tsv`` also fail
+the run. Earlier faults (``key_tail`` of the tap taken from the row's
+tail, ``key_link`` from the row hit, carry of the tap forced to zero, no
+stage C forwarding, no D-to-E set update, no same-key compare in D, ties
+of the insertion rule sent to sub-table 1, and the scrubber stopped after
+the init sweep) failed the run on RTL that still had the part read
+ports, and were not run again.
 
 13 Limitations
 ==============
@@ -488,10 +505,11 @@ The following points are known.
   been run on this RTL. Stage E holds the way selection, the entry
   update, the set write and the close decision in one cycle. The table
   gives the synthesis results (ASAP7 RVT slow corner, unplaced, no
-  wires). In the product the worst paths end at the write address of
-  the output-key sub-tables (stage E, 25 logic levels). In the layout
-  configuration they run from ``i_flush`` to the write enables of the
-  contraction-key sub-tables.
+  wires). In both configurations the worst paths run from ``i_flush`` to
+  the write address of the contraction-key sub-tables (11 logic levels
+  in the product, 9 in the layout configuration). The layout netlist
+  leaves reset with every control output known
+  (``make gls-reset-dsk_window``).
 
   .. list-table::
      :header-rows: 1
@@ -502,24 +520,16 @@ The following points are known.
        - Macros
        - Worst setup slack
      * - ``make synth-dsk_window``
-       - 93,960
-       - 151,340
-       - 512
-       - +686 ps
+       - 63,819
+       - 69,182
+       - 224
+       - +878 ps
      * - ``make synth-dsk_window SYNTH_CONFIG=layout``
-       - 52,938
-       - 42,180
-       - 128
-       - +1,239 ps
+       - 41,272
+       - 20,971
+       - 56
+       - +1,554 ps
 * The window number is WIN_W = 16 bits and wraps in jobs of more than
   65,536 windows. Carry-over does not depend on it, but no test reaches
   the wrap.
-* The contraction-key table stores carry and prev_row bits that it never
-  uses, about 2.5% of its width.
 * ``i_job_gen`` is not used (section 8).
-* The row info arrays (679,936 bits in the product, 169,984 in the layout
-  configuration) are read in the product by nothing, because dsk_part and
-  dsk_sched take the row fields from the tap and dsk_top ties the part
-  ports off (section 9). They stay until the testbench checks the row
-  fields from the tap alone. The key info copies other than copy 0 are
-  likewise read only by the testbench.

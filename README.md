@@ -148,7 +148,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 100% of line points (1,076 of 1,076) and 99.5% of branch points (1,658 of 1,666), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before its row-info port left), dsk_part (before the seed, scatter and timing changes), dsk_sched (before the level gate of the relaxed victim search). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_part (before the seed, scatter and timing changes), dsk_sched (before the level gate of the relaxed victim search). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -206,7 +206,7 @@ a row is of the current RTL or of which earlier state.
 | dsk_cmd | 42,001 | 5,786 | 0 | +880 ps | before the IDLE_SLOT counter | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
-| dsk_window | 93,960 | 151,340 | 512 | +686 ps | current | `make synth-dsk_window` |
+| dsk_window | 63,819 | 69,182 | 224 | +878 ps | current | `make synth-dsk_window` |
 | dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
 | dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
@@ -225,7 +225,7 @@ those of the product rows above.
 | dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current apart from the PART_BUDGET reset value |
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
-| dsk_window | 53,789 | 42,183 | 128 | +1,419 ps | before the row-info port for dsk_sched left |
+| dsk_window | 41,272 | 20,971 | 56 | +1,554 ps | current |
 | dsk_part | 125,488 | 33,619 | 60 | +893 ps | before this revision's seed, scatter and timing changes |
 | dsk_sched | 195,112 | 65,847 | 152 | +299 ps | before the level gate of the relaxed victim search |
 | dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | current |
@@ -243,10 +243,10 @@ layout configuration, with its layout figures or the reason it has none.
 |---|---|---|
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
-| dsk_window_table (output-key hash table of dsk_window) | missed after two attempts (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
+| dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
 | dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time | `make pnr-dsk_axi_wr` |
-| dsk_window (53,789 cells) | not laid out, not reached | `make pnr-dsk_window` |
+| dsk_window (41,272 cells) | not laid out, not reached | `make pnr-dsk_window` |
 | dsk_part (125,488 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started; above 70,000 cells it is to be laid out by its submodules, which have no layout configuration yet | `make pnr-dsk_part` |
 | dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
 | dsk_coord, dsk_sched, dsk_rowcache, dsk_wb, dsk_pe_cluster | not laid out, not reached; their submodules have no layout configuration yet | |
@@ -261,7 +261,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone; the eight windows of 300 keys of `make test-sched-throughput` take at most 425 cycles.
-- dsk_window keeps its row-info arrays and the copies of its row and key tables behind dsk_part's two read ports, although dsk_top ties those ports off and nothing in the product reads them (679,936 bits of row information at product size). The window testbench reads the window back through these ports. They are dead area to be removed, with the testbench moved to the tap and the scheduler's key port.
 - dsk_sched synthesized to 625,375 cells at product size on the RTL before the use-class victim order and before rows opened per cluster, against a goal of half its former 842,570; the present RTL was synthesized only in the two-cluster configuration (195,112 cells, +299 ps). The valid bits of the key index (1,024 bits per cluster bank) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6), which takes rows of the window before once it has left the cluster, fired the key index's one-hit assertion (a_lk_one_hit) on perf_zipf_flat_200k at cycle 1,150,325 when it was enabled at every level, with no relaxed victim taken before the failure. The cause was not found. The search is therefore enabled only when the C-row level is above half a cluster's rows, where the C_LEVEL cases need it and pass in both builds; no long run at such a level was made.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:owner passed at depth 70, but its reach task timed out before showing a second list position. part:count ended UNREACHED at depth 68 and now runs at depth 69, not rerun. part:carry (depth 136) was not run.
