@@ -307,6 +307,25 @@ module tb_top #(
       .i_stall_slot (o_perf_stall_slot)
   );
 
+  // Head-of-line slot waits, reported at the end of the run
+  bind dsk_pe_cluster tb_hol_check #(
+      .ENTRY_W   (ISSUE_OP_W),
+      .OPQ_DEPTH (OPQ_DEPTH),
+      .PEND_DEPTH(PEND_DEPTH)
+  ) u_hol_check (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_stop      (i_stop),
+      .i_slot_stall(slot_stall),
+      .i_stall_slot(ctl_slot_r[READ_STAGE]),
+      .i_opq_mem   (u_opq.mem_r),
+      .i_opq_rd_ptr(u_opq.rd_ptr_r),
+      .i_opq_count (opq_count),
+      .i_pend_valid(pend_valid_r),
+      .i_pend_slot (pend_slot_r)
+  );
+
   bind dsk_coord tb_coord_check u_coord_check (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
