@@ -367,9 +367,10 @@ table lists the counters.
      - partial rows drained because their row moved to another cluster
    * - 25
      - IDLE_SLOT
-     - cluster-cycles in which the MAC operation at the head waits for
-       the read-out of a DRAIN of its own slot, with the operations
-       behind it
+     - cluster-cycles in which a cluster has nothing else to run while
+       a MAC operation waits for the read-out of a DRAIN of its own slot
+       (a beat held in the lanes for the drain, or only parked
+       operations and WEND left)
 
 MAC busy is LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS). Counters 18 to 22
 and 25 count only cycles from the first MAC issue to the last C write

@@ -209,6 +209,102 @@ adder pipeline, the issue stage loses no cycle for a row-cache response
 that arrives up to 6 cycles after the request is accepted, in every
 format. dsk_rowcache answers a hit in 5 cycles.
 
+5.1 Parking queue
+-----------------
+
+A slot is owed from the cycle its DRAIN enters the operation buffer
+until dsk_acc returns it (i_slot_free_valid). An accepted operation that
+must wait for an owed slot, or must stay behind one that does, enters an
+8-entry parking queue (``dsk_pe_park``) instead of the operation buffer,
+and the row requests of a parked MAC operation are formed only when it
+leaves the parking queue. Owed slots are kept as one flag per
+accumulator line address, set by the DRAIN and cleared by the slot
+return. The table gives the rule for each kind of operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Parked when
+   * - MAC
+     - its slot is owed, or a parked MAC or DRAIN has its slot
+   * - DRAIN
+     - its slot is owed, a parked MAC or DRAIN has its slot, or a DRAIN or
+       MARK is parked
+   * - MARK
+     - a DRAIN or MARK is parked
+   * - WEND
+     - any operation is parked
+
+The head of the parking queue moves to the operation buffer and the
+request queue once its slot is no longer owed, or at once for a MARK or
+WEND, when both have room and stop is low. o_op_ready is low in that
+cycle and while the parking queue is full, so the operation buffer takes
+one operation per cycle and ready still follows only flops.
+
+Operations on other slots therefore reach the lanes while a drain is
+read out. The rule keeps the operations of one slot in queue order and
+the DRAINs and MARKs of the cluster in queue order, so dsk_acc sees the
+same drain sequence and the window order of the merges is unchanged. At
+most one DRAIN per slot is owed. A WEND leaves behind every operation
+that was accepted before it. Operations accepted after a parked WEND may
+issue ahead of it, because the WEND only has to follow the operations of
+its own window. A parked MAC operation re-enters behind the operations
+buffered meanwhile, so it starts after the whole drain of its slot
+instead of following the drain line by line.
+
+The top-level testbench counts, in each cluster, the cycles in which a
+beat waits in r5 for the drain of its slot and, of those, the cycles in
+which a MAC operation on another slot with no drain owed sits in the
+operation buffer (``tb_hol_check``, printed as ``HOL CHECK`` at the end
+of a run). The table gives both as shares of ACTIVE x N_CLUSTERS, with
+MAC busy and IDLE_SLOT, for the RTL without the parking queue and with
+it (``make top-perf_zipf_full_200k``, ``make top-perf_zipf_flat_200k``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full, without
+     - Full, with
+     - Flat, without
+     - Flat, with
+   * - beat waiting in r5 for its slot's drain
+     - 0.282
+     - 0.000
+     - 0.402
+     - 0.000
+   * - of which another slot's MAC operation was waiting behind it
+     - 0.276
+     - 0.000
+     - 0.389
+     - 0.000
+   * - IDLE_SLOT
+     - 0.282
+     - 0.013
+     - 0.402
+     - 0.028
+   * - IDLE_DRAIN
+     - 0.093
+     - 0.342
+     - 0.134
+     - 0.484
+   * - MAC busy
+     - 0.472
+     - 0.473
+     - 0.292
+     - 0.294
+   * - read port, beats per cycle
+     - 0.978
+     - 0.978
+     - 0.882
+     - 0.882
+
+MAC busy does not move, because the read port limits both tensors. The
+cluster-cycles that IDLE_SLOT loses reappear in IDLE_DRAIN, where a
+DRAIN at the head waits on the drain path and the merges behind it,
+which share the read port.
+
 6 Accumulator forwarding
 ========================
 
@@ -273,9 +369,11 @@ A DRAIN that leaves also enters a 4-entry list of drains awaiting
 read-out, which dsk_acc empties in order with its slot return
 (i_slot_free_valid, two cycles after the last line of the drain was
 read). A DRAIN waits while the list is full or already holds its slot.
-A MAC operation on a slot in that list is issued at once, and each of its
-beats waits in r5 until dsk_acc has read that line for the drain, so an
-operation that reuses a drained slot adds into zeros line by line.
+Work on a slot in that list is parked (section 5.1), so a MAC operation
+normally reaches the issue stage only after the slot has returned. The
+read stage still guards the slot: a beat on a listed slot waits in r5
+until dsk_acc has read that line for the drain, so an operation that
+reuses a drained slot adds into zeros line by line.
 dsk_acc gives the progress of the DRAIN it is reading
 (i_drain_busy, i_drain_slot and i_drain_done, the lines read so far). A
 line of a listed slot may be read once it lies below i_drain_done of
@@ -335,11 +433,12 @@ the states and the conditions at the head of the operation buffer.
        or on stop
    * - CL_SLOT
      - a beat waits in r5 for the read-out of a DRAIN of its slot, whatever
-       the head holds
+       the head holds, or the buffer is empty or a WEND leaves while
+       operations are parked (section 5.1)
    * - CL_DRAIN
      - a DRAIN or MARK is at the head, waiting or leaving
    * - CL_EMPTY
-     - the buffer is empty, or a WEND leaves
+     - the buffer is empty, or a WEND leaves, and no operation is parked
 
 9 Verification
 ==============
@@ -376,13 +475,16 @@ latest run.
        operations, invalid products pointing at rows of infinities,
        random hold, drain backpressure, a stop in mid-job and, in 6% of
        operations, a victim DRAIN in mid-window whose slot the next MAC
-       operation reuses at once. 12 jobs run without random delays and a
+       operation reuses at once. Every valid product of a MAC operation on
+       a slot drained earlier in the job reads a row of its own. 12 jobs run without random delays and a
        row-cache response 5 cycles after acceptance. Two jobs are cut by
        a reset and two by stop and flush, each followed by a normal job.
        One job holds each cluster state in turn (section 8). 42 jobs
        sweep back-to-back operations of one line each on 1 to 7 rows in
        turn in every format at k = 16.
-       The test checks every row-cache request, every drained line and
+       The test checks every row-cache request (in queue order, except
+       that those of a MAC operation on a drained slot may come later, and
+       the requests of one operation back to back), every drained line and
        its first window against the model, that no write to a slot is
        owed when its DRAIN is offered, that no read or write touches a
        slot between its DRAIN and its slot return, that no line is read
@@ -392,8 +494,8 @@ latest run.
        sweep, that nothing is offered or taken in reset, that an
        operation is taken in the first cycle after reset, and that
        nothing is offered after a flush
-     - 40,007 checks in 117 jobs, no error; reads at distances 5, 6
-       and 7 from the previous read of the line: 6,719, 1,487 and 1,778
+     - 40,063 checks in 117 jobs, no error; reads at distances 5, 6
+       and 7 from the previous read of the line: 7,021, 1,510 and 1,950
 
 The sweep takes its expected read span from a timing model in
 ``gen_cluster.py`` in which a beat reads no earlier than one cycle after

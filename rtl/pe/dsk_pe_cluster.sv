@@ -63,20 +63,7 @@ module dsk_pe_cluster
   localparam int unsigned OPQ_CNT_W = $clog2(OPQ_DEPTH + 1);
   localparam int unsigned PEND_DEPTH = 4;
   localparam int unsigned PEND_PTR_W = $clog2(PEND_DEPTH);
-  localparam int unsigned BEAT_W = LPR_W + 2;
-
-  typedef struct packed {
-    dsk_op_kind_e        kind;
-    logic [SLOT_W-1:0]   slot;
-    logic [MAX_PROD-1:0] valid;
-    logic [PROD_W:0]     n_valid;
-    logic [BEAT_W-1:0]   length;
-    logic [VAL_W-1:0]    value;
-    logic [KEY_W-1:0]    okey;
-    logic [WIN_W-1:0]    window;
-    logic [WIN_W-1:0]    first_window;
-    logic                last;
-  } issue_op_t;
+  localparam int unsigned PARK_DEPTH = 8;
 
   localparam int unsigned ISSUE_OP_W = $bits(issue_op_t);
 
@@ -128,6 +115,12 @@ module dsk_pe_cluster
   issue_op_t                             op_entry;
   logic                                  op_accept;
   logic                                  opq_push_ready;
+  logic                                  park_ready;
+  logic                                  queue_push;
+  logic                                  queue_ready;
+  issue_op_t                             queue_op;
+  fetch_job_t                            queue_job;
+  logic                                  parked;
 
   fetch_job_t                            fetch_job;
   logic                                  fetch_push;
@@ -162,11 +155,39 @@ module dsk_pe_cluster
 
   // Ready and every valid output are gated by the reset, because the flops
   // behind them clear only at the first edge of a synchronous reset. Ready
-  // depends only on the queue counts, so no row-cache or accumulator input
-  // reaches it.
-  assign o_op_ready = i_rst_n && !i_stop && opq_push_ready && fetch_ready;
+  // depends only on the queue counts and the parking queue's release, so no
+  // row-cache or accumulator input reaches it.
+  assign o_op_ready = i_rst_n && !i_stop && opq_push_ready && fetch_ready && park_ready;
   assign op_accept  = i_op_valid && o_op_ready;
-  assign fetch_push = op_accept && (i_op.kind == OP_MAC) && (op_n_valid != '0);
+  assign fetch_push = queue_push && (queue_op.kind == OP_MAC) && (queue_op.n_valid != '0);
+
+  // ===========================================================================
+  // Parking queue
+  // ===========================================================================
+  // Work on a slot whose DRAIN has not been read out yet waits here, so the
+  // operations on other slots reach the lanes meanwhile. The row requests
+  // of a parked MAC are formed when it leaves the parking queue.
+  dsk_pe_park #(
+      .PARK_DEPTH(PARK_DEPTH)
+  ) u_park (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_stop           (i_stop),
+      .i_in_valid       (op_accept),
+      .o_in_ready       (park_ready),
+      .i_in_op          (op_entry),
+      .i_in_job         (fetch_job),
+      .o_out_valid      (queue_push),
+      .i_out_ready      (queue_ready),
+      .o_out_op         (queue_op),
+      .o_out_job        (queue_job),
+      .i_slot_free_valid(i_slot_free_valid),
+      .i_slot_free      (i_slot_free),
+      .o_parked         (parked)
+  );
+
+  assign queue_ready = opq_push_ready && fetch_ready;
 
   // ===========================================================================
   // Row-cache requests
@@ -202,7 +223,7 @@ module dsk_pe_cluster
       .i_flush     (i_flush),
       .i_push_valid(fetch_push),
       .o_push_ready(fetch_ready),
-      .i_push_data (fetch_job),
+      .i_push_data (queue_job),
       .o_pop_valid (jobq_valid),
       .i_pop_ready (gen_start),
       .o_pop_data  (jobq_data),
@@ -340,9 +361,9 @@ module dsk_pe_cluster
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_flush     (i_flush),
-      .i_push_valid(op_accept),
+      .i_push_valid(queue_push),
       .o_push_ready(opq_push_ready),
-      .i_push_data (op_entry),
+      .i_push_data (queue_op),
       .o_pop_valid (opq_valid),
       .i_pop_ready (opq_pop),
       .o_pop_data  (opq_data),
@@ -702,6 +723,8 @@ module dsk_pe_cluster
       cl_state = CL_SLOT;
     end else if (head_drain) begin
       cl_state = CL_DRAIN;
+    end else if (parked) begin
+      cl_state = CL_SLOT;
     end
   end
 

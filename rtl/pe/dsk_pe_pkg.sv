@@ -46,6 +46,24 @@ package dsk_pe_pkg;
     logic [MAX_PROD-1:0]           mask;
   } fetch_job_t;
 
+  // Beats of one MAC operation: up to MAX_PROD products of LPR_W lines
+  localparam int unsigned BEAT_W = LPR_W + 2;
+
+  // One entry of the cluster's operation buffer. The kind and slot lead,
+  // because the top-level testbench reads both from the buffer's top bits.
+  typedef struct packed {
+    dsk_op_kind_e        kind;
+    logic [SLOT_W-1:0]   slot;
+    logic [MAX_PROD-1:0] valid;
+    logic [PROD_W:0]     n_valid;
+    logic [BEAT_W-1:0]   length;
+    logic [VAL_W-1:0]    value;
+    logic [KEY_W-1:0]    okey;
+    logic [WIN_W-1:0]    window;
+    logic [WIN_W-1:0]    first_window;
+    logic                last;
+  } issue_op_t;
+
   // Special-value summary that rides beside a partial result
   typedef struct packed {
     logic nan;
