@@ -86,10 +86,16 @@ def make_job(rng, fmt, k, out, mode=0, ideal_ops=48, distance=0):
     ideal = mode == 1
 
     # B rows: key 0 of each parity holds infinities, padding beyond k is 0xFF
+    # Keys from n_keys on are read only by operations on a slot that was
+    # drained before, which may leave the parking queue after the operations
+    # behind them. Each such product takes the next of these keys, so the
+    # test can tell their row requests apart.
     n_keys = 12
+    n_reused_keys = 128
+    reused_serial = [0]
     rows = {}
     for wpar in range(2):
-        for key in range(n_keys):
+        for key in range(n_keys + n_reused_keys):
             elements = []
             for f in range(b_lines * per_line):
                 if f >= k:
@@ -142,7 +148,10 @@ def make_job(rng, fmt, k, out, mode=0, ideal_ops=48, distance=0):
             row_first[slot] = window
             okey_serial[0] += 1
 
+        drained = set()
+
         def drain_row(slot, window):
+            drained.add(slot)
             ops.append(f'O {cluster} {OP_DRAIN} {window & 1} {window:x} {slot:x} 0 0 0 0 0 0 '
                        f'{row_okey[slot]:x} 0 {row_first[slot]:x}')
             for line in range(c_lines):
@@ -212,6 +221,9 @@ def make_job(rng, fmt, k, out, mode=0, ideal_ops=48, distance=0):
                         keys[p] = 0
                     if (valid >> p) & 1 and keys[p] == 0 and rng.random() < 0.8:
                         keys[p] = 1 + rng.randrange(n_keys - 1)
+                    if (valid >> p) & 1 and slot in drained:
+                        keys[p] = n_keys + reused_serial[0] % n_reused_keys
+                        reused_serial[0] += 1
                 value = 0
                 for p in range(n_prod):
                     value |= rand_element(rng, fmt) << (bits * p)

@@ -31,6 +31,8 @@ module tb_pe_cluster;
     int     slot;
   } free_rec_t;
 
+  typedef int int_queue_t[$];
+
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
@@ -106,6 +108,12 @@ module tb_pe_cluster;
   op_rec_t          drains_q      [N_CL] [        $];
   logic     [511:0] lines_q       [N_CL] [        $];
   req_rec_t         reqs_q        [N_CL] [        $];
+  int               group_len     [N_CL] [        $];
+  bit               group_reused  [N_CL] [        $];
+  bit               group_taken   [N_CL] [        $];
+  bit               drained       [N_CL] [ACC_LINES];
+  int               candidates    [N_CL] [        $];
+  int               open_pos      [N_CL];
   rsp_rec_t         rsp_q         [N_CL] [        $];
   logic     [511:0] acc_mem       [N_CL] [ACC_LINES];
   int               inflight      [N_CL] [ACC_LINES];
@@ -150,6 +158,82 @@ module tb_pe_cluster;
   // jobs without random delays
   function automatic bit ideal_mode();
     return (mode == 1) || (mode >= 4);
+  endfunction
+
+  // row requests of a MAC operation
+  function automatic int request_count(input dsk_op_t mac);
+    return $countones(mac.valid & ((1 << (1 << int'(cfg.prod_log2))) - 1)) * int'(cfg.b_lines);
+  endfunction
+
+  // first request of group g in the cluster's request list
+  function automatic int group_start(input int c, input int g);
+    int start;
+    start = 0;
+    for (int i = 0; i < g; i++) begin
+      start += group_len[c][i];
+    end
+    return start;
+  endfunction
+
+  function automatic bit same_request(input req_rec_t want, input dsk_rc_req_t got);
+    return want.wpar === got.wpar && want.key_id === got.key_id && want.line === got.line &&
+        want.last_use === got.last_use;
+  endfunction
+
+  // pending operations whose next request is this one
+  function automatic int_queue_t fitting(input int c, input dsk_rc_req_t got);
+    int fits[$];
+    if (candidates[c].size() == 0) begin
+      bit strict_seen;
+      open_pos[c] = 0;
+      strict_seen = 1'b0;
+      for (int g = 0; g < group_len[c].size(); g++) begin
+        if (((group_reused[c][g] && group_taken[c][g]) || !strict_seen) &&
+            same_request(reqs_q[c][group_start(c, g)], got)) begin
+          fits.push_back(g);
+        end
+        strict_seen = strict_seen || !group_reused[c][g];
+      end
+    end else begin
+      foreach (candidates[c][i]) begin
+        int g;
+        g = candidates[c][i];
+        if (group_len[c][g] > open_pos[c] &&
+            same_request(reqs_q[c][group_start(c, g)+open_pos[c]], got)) begin
+          fits.push_back(g);
+        end
+      end
+    end
+    return fits;
+  endfunction
+
+  // Retire a candidate whose requests have all been seen. One in queue
+  // order goes first, because a reused-slot operation with the same
+  // requests stays a candidate for later requests and the other does not.
+  function automatic bit take_complete(input int c);
+    int done;
+    done = -1;
+    foreach (candidates[c][i]) begin
+      int g;
+      g = candidates[c][i];
+      if (group_len[c][g] == open_pos[c] &&
+          (done < 0 || (group_reused[c][done] && !group_reused[c][g]))) begin
+        done = g;
+      end
+    end
+    if (done >= 0) begin
+      int start;
+      start = group_start(c, done);
+      for (int n = 0; n < open_pos[c]; n++) begin
+        reqs_q[c].delete(start);
+      end
+      group_len[c].delete(done);
+      group_reused[c].delete(done);
+      group_taken[c].delete(done);
+    end
+    candidates[c].delete();
+    open_pos[c] = 0;
+    return done >= 0;
   endfunction
 
   function automatic int row_index(input logic wpar, input int key, input int line);
@@ -225,6 +309,14 @@ module tb_pe_cluster;
             fail($sformatf("cluster %0d took an operation under stop", c));
           end
           void'(ops_q[c].pop_front());
+          if (op[c].kind == OP_MAC && request_count(op[c]) > 0) begin
+            foreach (group_taken[c][g]) begin
+              if (!group_taken[c][g]) begin
+                group_taken[c][g] = 1'b1;
+                break;
+              end
+            end
+          end
           op_valid[c] <= 1'b0;
           taken = 1'b1;
         end
@@ -237,27 +329,53 @@ module tb_pe_cluster;
 
         // row cache: in-order responses after a random latency
         if (rc_req_valid[c] && rc_req_ready[c]) begin
-          req_rec_t want;
           rsp_rec_t rsp;
           checks++;
-          if (reqs_q[c].size() == 0) begin
-            fail($sformatf("cluster %0d unexpected row request", c));
-          end else begin
-            want = reqs_q[c].pop_front();
-            if (want.wpar !== rc_req[c].wpar || want.key_id !== rc_req[c].key_id ||
-                want.line !== rc_req[c].line || want.last_use !== rc_req[c].last_use) begin
+          // Only a MAC operation on a slot that was drained earlier in the
+          // job can be parked, and once taken it may form its requests after
+          // the ones behind it. The other operations request in queue order. The
+          // requests of one operation come together and in order, so the
+          // operations that fit the requests so far stay candidates, and a
+          // complete one is taken once no longer one fits.
+          begin
+            int fits[$];
+            fits = fitting(c, rc_req[c]);
+            if (fits.size() == 0 && candidates[c].size() != 0) begin
+              if (!take_complete(c)) begin
+                fail($sformatf("cluster %0d requests of one operation interrupted", c));
+              end
+              fits = fitting(c, rc_req[c]);
+            end
+            if (fits.size() == 0) begin
+              string pending;
+              pending = "";
+              for (int g = 0; g < group_len[c].size(); g++) begin
+                req_rec_t first;
+                first = reqs_q[c][group_start(c, g)];
+                if (g < 4 || same_request(first, rc_req[c])) begin
+                  pending = {pending, $sformatf(" %0d:%0d/%0h/%0d/%0d x%0d%s%s", g, first.wpar,
+                                                first.key_id, first.line, first.last_use,
+                                                group_len[c][g], group_reused[c][g] ? "r" : "",
+                                                group_taken[c][g] ? "t" : "")};
+                end
+              end
               fail($sformatf(
-                   "cluster %0d request %0d/%0h/%0d/%0d, expected %0d/%0h/%0d/%0d",
-                   c,
-                   rc_req[c].wpar,
-                   rc_req[c].key_id,
-                   rc_req[c].line,
-                   rc_req[c].last_use,
-                   want.wpar,
-                   want.key_id,
-                   want.line,
-                   want.last_use
-                   ));
+                   "cluster %0d request %0d/%0h/%0d/%0d fits no pending operation at its line %0d, pending%s",
+                   c, rc_req[c].wpar, rc_req[c].key_id, rc_req[c].line, rc_req[c].last_use,
+                   open_pos[c], pending));
+            end else begin
+              bit longer;
+              candidates[c] = fits;
+              open_pos[c]++;
+              longer = 1'b0;
+              foreach (fits[i]) begin
+                if (group_len[c][fits[i]] > open_pos[c]) begin
+                  longer = 1'b1;
+                end
+              end
+              if (!longer) begin
+                void'(take_complete(c));
+              end
             end
           end
           rsp.due = cycle + (ideal_mode() ? longint'(ideal_latency) : longint'($urandom_range(6, 1)));
@@ -437,7 +555,8 @@ module tb_pe_cluster;
     expect_state("accumulator hold", 0, CL_HOLD);
     hold_force = 1'b0;
     free_block = 1'b1;
-    // The operation first runs up to the read stage, where it waits
+    // The operation on the reused slot parks, and the window's WEND and
+    // final drains park behind it.
     repeat (15) @(posedge clk);
     expect_state("operation on a slot still draining", 0, CL_SLOT);
     drain_block = 1'b1;
@@ -469,6 +588,16 @@ module tb_pe_cluster;
     req_rec_t req;
     found = 1'b0;
     want_lanes = 0;
+    for (int c = 0; c < N_CL; c++) begin
+      for (int l = 0; l < ACC_LINES; l++) begin
+        drained[c][l] = 1'b0;
+      end
+      reqs_q[c].delete();
+      group_len[c].delete();
+      group_reused[c].delete();
+      group_taken[c].delete();
+      candidates[c].delete();
+    end
     while (!$feof(
         fd
     )) begin
@@ -527,6 +656,18 @@ module tb_pe_cluster;
         rec.op.last   = a9[0];
         rec.op.first_window = WIN_W'(a10);
         ops_q[cl].push_back(rec);
+        if (rec.op.kind == OP_DRAIN) begin
+          drained[cl][rec.op.slot] = 1'b1;
+        end
+        if (rec.op.kind == OP_MAC) begin
+          int n_req;
+          n_req = request_count(rec.op);
+          if (n_req > 0) begin
+            group_len[cl].push_back(n_req);
+            group_reused[cl].push_back(drained[cl][rec.op.slot]);
+            group_taken[cl].push_back(1'b0);
+          end
+        end
         if (rec.op.kind == OP_DRAIN || rec.op.kind == OP_MARK) begin
           drains_q[cl].push_back(rec);
         end
@@ -631,6 +772,7 @@ module tb_pe_cluster;
           state_count[c][st] = 0;
         end
         free_q[c].delete();
+        candidates[c].delete();
         wends_seen[c]  = 0;
         drain_seen[c]  = 1'b0;
         last_due[c]    = 0;
@@ -682,6 +824,10 @@ module tb_pe_cluster;
           drains_q[c].delete();
           lines_q[c].delete();
           reqs_q[c].delete();
+          group_len[c].delete();
+          group_reused[c].delete();
+          group_taken[c].delete();
+          candidates[c].delete();
           rsp_q[c].delete();
           free_q[c].delete();
         end
@@ -711,6 +857,10 @@ module tb_pe_cluster;
           drains_q[c].delete();
           lines_q[c].delete();
           reqs_q[c].delete();
+          group_len[c].delete();
+          group_reused[c].delete();
+          group_taken[c].delete();
+          candidates[c].delete();
           rsp_q[c].delete();
           free_q[c].delete();
         end
@@ -736,6 +886,9 @@ module tb_pe_cluster;
       end
       for (int c = 0; c < N_CL; c++) begin
         checks += 3;
+        if (candidates[c].size() != 0 && !take_complete(c)) begin
+          fail($sformatf("cluster %0d left an operation with part of its requests", c));
+        end
         if (reqs_q[c].size() != 0) begin
           fail($sformatf("cluster %0d left %0d row requests unsent", c, reqs_q[c].size()));
         end
