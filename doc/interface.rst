@@ -367,10 +367,10 @@ table lists the counters.
      - partial rows drained because their row moved to another cluster
    * - 25
      - IDLE_SLOT
-     - cluster-cycles in which a cluster has nothing else to run while
-       a MAC operation waits for the read-out of a DRAIN of its own slot
-       (a beat held in the lanes for the drain, or only parked
-       operations and WEND left)
+     - cluster-cycles in which a cluster waits for the read-out of a
+       DRAIN of a slot that its next operations use: a beat held in the
+       lanes for the drain, or an operation buffer that holds nothing but
+       a WEND while operations are parked
 
 MAC busy is LANE_BUSY / (ACTIVE x 16 x N_CLUSTERS). Counters 18 to 22
 and 25 count only cycles from the first MAC issue to the last C write
