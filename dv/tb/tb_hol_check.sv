@@ -27,8 +27,8 @@ module tb_hol_check
 
     // operation queue storage
     input logic [OPQ_DEPTH-1:0][ENTRY_W-1:0] i_opq_mem,
-    input logic [ OPQ_PTR_W-1:0]              i_opq_rd_ptr,
-    input logic [ OPQ_CNT_W-1:0]              i_opq_count,
+    input logic [OPQ_PTR_W-1:0]              i_opq_rd_ptr,
+    input logic [OPQ_CNT_W-1:0]              i_opq_count,
 
     // drains taken and not yet read out
     input logic [PEND_DEPTH-1:0]             i_pend_valid,
@@ -73,9 +73,9 @@ module tb_hol_check
       logic [        1:0] kind;
       logic [ SLOT_W-1:0] slot;
       logic               behind_drain;
-      entry = i_opq_mem[(int'(i_opq_rd_ptr) + n) % OPQ_DEPTH];
-      kind  = entry[KIND_LSB+:2];
-      slot  = entry[SLOT_LSB+:SLOT_W];
+      entry = i_opq_mem[(int'(i_opq_rd_ptr)+n)%OPQ_DEPTH];
+      kind = entry[KIND_LSB+:2];
+      slot = entry[SLOT_LSB+:SLOT_W];
       behind_drain = 1'b0;
       if (n < int'(i_opq_count)) begin
         for (int m = 0; m < n; m++) begin
@@ -83,8 +83,9 @@ module tb_hol_check
             behind_drain = 1'b1;
           end
         end
-        if ((kind == 2'(OP_MAC)) && (slot != i_stall_slot) && !slot_pending(slot)
-            && !behind_drain) begin
+        if ((kind == 2'(OP_MAC)) && (slot != i_stall_slot) && !slot_pending(
+                slot
+            ) && !behind_drain) begin
           bypass = 1'b1;
         end
         drain_seen[n] = (kind == 2'(OP_DRAIN));
