@@ -311,12 +311,21 @@ then a victim. A victim's slot goes to the new row at once, and dsk_acc's
 later return of that slot is dropped through a per-slot count of returns
 to ignore.
 
-The per-slot state of a cluster is held in flops: owned, used in a window
-of each parity, unindexed, queued for the victim search, the count of
-returns to ignore, and the use class. The use bit of parity p is cleared when the cluster
-starts a window of parity p, so a row is a victim candidate exactly when
-it is owned, indexed and was used in neither the current window nor the
-one before it (latest window at most w - 2).
+Each slot has a use word in RAM, which holds whether the slot is queued
+for the victim search, its use class and the latest window in which its
+row had operations, and three fields in flops: owned, unindexed, and the
+count of returns to ignore. A row is a victim candidate exactly when it is
+owned, indexed and its latest window is neither the current window w nor
+w - 1 (latest window at most w - 2).
+
+The use word has one read port and one write port. The install of a
+reused row or of a returned slot reads the word in the install cycle and
+writes it in the next, and the slot joins the FIFO of its class in that
+next cycle. A never-used slot is in no FIFO, and a victim's word is held
+in the victim register. The other writers are the search, which clears
+the queued mark of a slot that it drops or takes, and a stale victim that
+goes back to its FIFO. They write only in cycles without an install
+write, and every read forwards the write of the cycle before.
 
 When the window's C-row level is above half the cluster's rows
 (2 x c_rows_level > c_rows_cap, which a C_LEVEL above 4 can give), a
@@ -379,6 +388,15 @@ the search starts again at the lowest class. The victim register is
 checked again at use, and a row that has been used since goes to the tail
 of the FIFO of its class. No RAM is searched.
 
+The use word of a popped slot is read in the cycle of the pop, and the
+slot is judged in the next cycle, so a victim is held two cycles after
+its pop, as when the state was read in the pop cycle. No slot is popped in
+an install cycle, because the class push of that install takes the FIFO
+port in the next cycle, nor in a cycle in which the slot judged takes a
+victim. The read port goes to an install first, then to the drain engine,
+then to the search. The victim register follows installs into its slot,
+so its use word is always current.
+
 A class whose whole pass found no victim is skipped until the next window
 starts or a slot other than a new row joins it, because until then none
 of its slots can become a victim. Without that rule the search popped
@@ -408,10 +426,10 @@ The tables of one cluster are listed below.
      - ACC_LINES x 75
      - slot
      - output key, first window, index place, indexed
-   * - latest window
-     - ACC_LINES x 16
+   * - use word
+     - ACC_LINES x 19
      - slot
-     - latest window with operations
+     - queued mark, use class, latest window with operations
    * - record copy and row table, shared
      - 16 banks x 256 x 55, and 16 banks x 256 x 59
      - {buffer, index / 16}, and {buffer, row / 16}

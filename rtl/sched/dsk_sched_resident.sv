@@ -79,6 +79,13 @@ module dsk_sched_resident
     logic             indexed;
   } info_t;
 
+  // class-queue membership, use class and latest window of a slot
+  typedef struct packed {
+    logic             queued;
+    logic [1:0]       uses;
+    logic [WIN_W-1:0] latest;
+  } use_t;
+
   typedef enum logic [1:0] {
     SRC_LEAVE,
     SRC_UNIDX,
@@ -88,15 +95,12 @@ module dsk_sched_resident
   // ---------------------------------------------------------------------------
   // Per-slot state
   // ---------------------------------------------------------------------------
-  logic [ACC_LINES-1:0]                valid_r;
-  logic [          1:0][ACC_LINES-1:0] seen_r;
-  logic [ACC_LINES-1:0]                unidx_r;
-  logic [ACC_LINES-1:0]                queued_r;
-  logic [ACC_LINES-1:0][          1:0] ignore_r;
-  logic [ACC_LINES-1:0][          1:0] uses_r;
-  logic                                cur_par;
-
-  assign cur_par = i_window[0];
+  // Queue membership, use class and latest window sit in RAM (the use word
+  // below). A row was used in window x exactly when its latest window is x,
+  // so no per-window use bits are kept.
+  logic [ACC_LINES-1:0]      valid_r;
+  logic [ACC_LINES-1:0]      unidx_r;
+  logic [ACC_LINES-1:0][1:0] ignore_r;
 
   function automatic logic [1:0] uses_up(input logic [1:0] uses);
     return (uses == 2'd3) ? 2'd3 : uses + 2'd1;
@@ -105,8 +109,9 @@ module dsk_sched_resident
   // With relax_r set, rows of the window before may be taken as well.
   logic relax_r;
 
-  function automatic logic evictable(input logic [SLOT_W-1:0] s);
-    return valid_r[s] && !unidx_r[s] && !seen_r[cur_par][s] && (relax_r || !seen_r[!cur_par][s]);
+  function automatic logic evictable(input logic [SLOT_W-1:0] s, input logic [WIN_W-1:0] latest);
+    return valid_r[s] && !unidx_r[s] && (latest != i_window)
+           && (relax_r || (latest != WIN_W'(i_window - 1'b1)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -144,28 +149,27 @@ module dsk_sched_resident
   // dropped here.
   assign free_push = i_slot_free_valid && (ignore_r[i_slot_free] == 2'd0);
 
+  // The victim register follows later installs into its own slot, so its
+  // use word is always current.
   logic               victim_v_r;
   logic  [SLOT_W-1:0] victim_slot_r;
   info_t              victim_info_r;
-  logic  [ WIN_W-1:0] victim_latest_r;
+  use_t               victim_word_r;
+  use_t               victim_word;
   logic               victim_ok;
   logic               victim_use;
-
-  assign victim_ok  = victim_v_r && evictable(victim_slot_r);
-  assign victim_use = victim_ok && i_victim_gate;
 
   // ---------------------------------------------------------------------------
   // Install
   // ---------------------------------------------------------------------------
-  logic              alloc;
-  logic              take_fresh;
-  logic              take_free;
-  logic              take_victim;
-  logic              reuse;
-  logic              leave_hit;
-  logic              touch;
-  logic [SLOT_W-1:0] touch_slot;
-  logic              clock_push_inst;
+  logic               alloc;
+  logic               take_fresh;
+  logic               take_free;
+  logic               take_victim;
+  logic               reuse;
+  logic               leave_hit;
+  logic               touch;
+  logic  [SLOT_W-1:0] touch_slot;
 
   always_comb begin
     take_fresh  = 1'b0;
@@ -192,31 +196,106 @@ module dsk_sched_resident
     end
   end
 
-  assign reuse           = i_inst_valid && !i_inst_leave && i_inst_hit;
-  assign alloc           = take_fresh || take_free || take_victim;
-  assign leave_hit       = i_inst_valid && i_inst_leave && i_inst_hit;
-  assign touch           = reuse || alloc;
-  assign touch_slot      = o_inst_slot;
-  assign free_pop        = take_free;
-  assign o_stall_slot    = i_inst_valid && !i_inst_leave && !o_inst_ok;
-  assign o_evict         = take_victim;
-  assign o_move          = leave_hit;
+  assign reuse        = i_inst_valid && !i_inst_leave && i_inst_hit;
+  assign alloc        = take_fresh || take_free || take_victim;
+  assign leave_hit    = i_inst_valid && i_inst_leave && i_inst_hit;
+  assign touch        = reuse || alloc;
+  assign touch_slot   = o_inst_slot;
+  assign free_pop     = take_free;
+  assign o_stall_slot = i_inst_valid && !i_inst_leave && !o_inst_ok;
+  assign o_evict      = take_victim;
+  assign o_move       = leave_hit;
 
-  assign o_ins_en        = alloc && i_inst_room;
-  assign o_ins_loc       = i_inst_free_loc;
-  assign o_del_en        = leave_hit || (take_victim && victim_info_r.indexed);
-  assign o_del_loc       = leave_hit ? i_inst_hit_loc : victim_info_r.loc;
-
-  assign clock_push_inst = touch && !queued_r[touch_slot] && (reuse || i_inst_room);
+  assign o_ins_en     = alloc && i_inst_room;
+  assign o_ins_loc    = i_inst_free_loc;
+  assign o_del_en     = leave_hit || (take_victim && victim_info_r.indexed);
+  assign o_del_loc    = leave_hit ? i_inst_hit_loc : victim_info_r.loc;
 
   // ---------------------------------------------------------------------------
-  // Row records: key, first window and index place; latest window
+  // Use word of an install, written one cycle later
   // ---------------------------------------------------------------------------
-  logic               rd_en;
-  logic  [SLOT_W-1:0] rd_slot;
-  info_t              rd_info;
-  logic  [ WIN_W-1:0] rd_latest;
-  info_t              wr_info;
+  // The word of a reused row or of a returned slot is read in the install
+  // cycle, so the install writes it, and the slot joins its class queue, in
+  // the next cycle (pend). A never-used slot is in no queue, and a victim's
+  // word is in the victim register. The word is written by one source per
+  // cycle (pend, stage B of the search or a stale victim), and every read
+  // forwards the write of the cycle before.
+  logic              pend_v_r;
+  logic [SLOT_W-1:0] pend_slot_r;
+  logic              pend_reuse_r;
+  logic              pend_read_r;
+  logic              pend_queued_r;
+  logic              pend_room_r;
+  logic [ WIN_W-1:0] pend_window_r;
+  use_t              pend_old;
+  logic              pend_queued;
+  use_t              pend_word;
+  logic              pend_push;
+  logic              last_v_r;
+  logic [SLOT_W-1:0] last_slot_r;
+  use_t              last_word_r;
+  logic              word_we;
+  logic [SLOT_W-1:0] word_waddr;
+  use_t              word_wdata;
+  logic              rd_en;
+  logic [SLOT_W-1:0] rd_slot;
+  use_t              use_rdata;
+  logic              inst_read;
+
+  assign inst_read = reuse || take_free;
+  assign pend_old = (last_v_r && (last_slot_r == pend_slot_r)) ? last_word_r : use_rdata;
+  assign pend_queued = pend_read_r ? pend_old.queued : pend_queued_r;
+  assign pend_push = pend_v_r && !pend_queued && (pend_reuse_r || pend_room_r);
+  assign pend_word = '{
+          queued: pend_queued || pend_push,
+          uses: pend_reuse_r ? uses_up(pend_old.uses) : 2'd0,
+          latest: pend_window_r
+      };
+
+  assign victim_word = (pend_v_r && (pend_slot_r == victim_slot_r)) ? pend_word : victim_word_r;
+  assign victim_ok = victim_v_r && evictable(victim_slot_r, victim_word.latest);
+  assign victim_use = victim_ok && i_victim_gate;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pend_v_r <= 1'b0;
+      last_v_r <= 1'b0;
+    end else begin
+      pend_v_r <= touch;
+      last_v_r <= word_we;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pend_slot_r   <= touch_slot;
+    pend_reuse_r  <= reuse;
+    pend_read_r   <= inst_read;
+    pend_queued_r <= take_victim && victim_word.queued;
+    pend_room_r   <= i_inst_room;
+    pend_window_r <= i_window;
+    last_slot_r   <= word_waddr;
+    last_word_r   <= word_wdata;
+  end
+
+  // Read by the install, else by the drain engine, else by the victim search
+  dsk_ram_1r1w #(
+      .WIDTH($bits(use_t)),
+      .DEPTH(ACC_LINES)
+  ) u_use (
+      .i_clk  (i_clk),
+      .i_re   (rd_en),
+      .i_raddr(rd_slot),
+      .o_rdata(use_rdata),
+      .i_we   (word_we),
+      .i_waddr(word_waddr),
+      .i_wdata(word_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Row records: key, first window and index place
+  // ---------------------------------------------------------------------------
+  info_t rd_info;
+  info_t wr_info;
 
   assign wr_info = '{
           okey: i_inst_okey,
@@ -236,19 +315,6 @@ module dsk_sched_resident
       .i_we   (alloc),
       .i_waddr(touch_slot),
       .i_wdata(wr_info)
-  );
-
-  dsk_ram_1r1w #(
-      .WIDTH(WIN_W),
-      .DEPTH(ACC_LINES)
-  ) u_latest (
-      .i_clk  (i_clk),
-      .i_re   (rd_en),
-      .i_raddr(rd_slot),
-      .o_rdata(rd_latest),
-      .i_we   (touch),
-      .i_waddr(touch_slot),
-      .i_wdata(i_window)
   );
 
   // ---------------------------------------------------------------------------
@@ -341,9 +407,10 @@ module dsk_sched_resident
   end
 
   // The engine stays off the cycle before an install, whose victim drain
-  // takes the output push that cycle.
-  assign eng_issue = eng_any && eng_room && !i_inst_next
-                     && !((eng_src == SRC_FLUSH) && !valid_r[eng_slot]);
+  // takes the output push that cycle, and off an install that reads the use
+  // word.
+  assign eng_issue = eng_any && eng_room && !i_inst_next && !inst_read
+                     && !((eng_src == SRC_FLUSH) && !valid_r[scan_r[SLOT_W-1:0]]);
   assign leave_pop = eng_issue && (eng_src == SRC_LEAVE);
   assign unidx_pop = eng_issue && (eng_src == SRC_UNIDX);
 
@@ -356,6 +423,13 @@ module dsk_sched_resident
   // victim. A class whose whole pass found no victim is skipped until the
   // next window starts or a slot other than a new row joins it, because
   // until then it cannot offer a victim.
+  //
+  // A popped slot's use word is read in its pop cycle and the slot is
+  // judged in the next (stage B), so a victim is held two cycles after its
+  // pop as before. No slot is popped in an install cycle, because the
+  // install's class push takes the queue port in the next cycle, and none
+  // while stage B takes a victim. A rejected install does not hold the
+  // search, or rows waiting for a victim would keep it from finding one.
   localparam int unsigned CLASSES = 4;
 
   logic [   CLASSES-1:0]                 class_valid;
@@ -376,31 +450,32 @@ module dsk_sched_resident
   logic [    SLOT_W-1:0]                 clock_push_slot;
   logic [           1:0]                 clock_push_class;
   logic                                  clock_push_ready;
-  logic                                  move_up;
   logic                                  victim_stale;
+  logic                                  stale_want;
   logic                                  stale_push;
   logic                                  stale_done;
   logic                                  scan_act;
-  logic                                  scan_drop;
-  logic                                  scan_keep;
-  logic                                  scan_pick;
-  logic                                  pick_s1_r;
-  logic [    SLOT_W-1:0]                 pick_slot_r;
+  logic                                  b_v_r;
+  logic [    SLOT_W-1:0]                 b_slot_r;
+  logic [           1:0]                 b_class_r;
+  use_t                                  b_word;
+  logic                                  b_drop;
+  logic                                  b_keep;
+  logic                                  b_pick;
   logic                                  relax_go;
 
   // Above C_LEVEL 4 a window can need the slots of the window before it on
   // this cluster. Once every class is spent and that window has taken its
   // WEND here, it has left the compute side, and the search runs again over
   // its rows too. Rows of neither compute-side window still go first.
-  assign relax_go     = i_relax_ok && !relax_r && (&spent_r) && !i_win_start;
+  assign relax_go = i_relax_ok && !relax_r && (&spent_r) && !i_win_start;
   assign victim_stale = victim_v_r && !victim_ok;
-  assign stale_push   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
-                        && !queued_r[victim_slot_r]
-                        && !(clock_push_inst && (touch_slot == victim_slot_r));
-  assign stale_done = victim_stale && (!stale_push || !clock_push_inst);
+  assign stale_want   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
+                        && !victim_word.queued;
+  assign stale_push = stale_want && !pend_v_r;
+  assign stale_done = victim_stale && (!stale_want || !pend_v_r);
   assign clock_valid = class_valid[pass_class_r] && !pass_load_r && (pass_left_r != '0);
   assign clock_slot = class_slot[pass_class_r];
-  assign move_up = (uses_r[clock_slot] > pass_class_r);
 
   always_comb begin
     first_live = '0;
@@ -410,27 +485,30 @@ module dsk_sched_resident
       end
     end
   end
-  assign scan_act  = clock_valid && !victim_v_r && !pick_s1_r && !clock_push_inst && !eng_issue;
-  assign scan_drop = scan_act && (!valid_r[clock_slot] || unidx_r[clock_slot]);
-  assign scan_pick = scan_act && evictable(clock_slot) && !move_up;
-  assign scan_keep = scan_act && !scan_drop && !scan_pick;
+  // stage B: the use word read at the pop, with the write since forwarded
+  assign b_word   = (last_v_r && (last_slot_r == b_slot_r)) ? last_word_r : use_rdata;
+  assign b_drop   = b_v_r && (!valid_r[b_slot_r] || unidx_r[b_slot_r]);
+  assign b_pick   = b_v_r && evictable(b_slot_r, b_word.latest) && (b_word.uses <= b_class_r);
+  assign b_keep   = b_v_r && !b_drop && !b_pick;
+
+  assign scan_act = clock_valid && !victim_v_r && !b_pick && !touch && !eng_issue;
 
   // A row that opens goes to class 0, and a resident row that is used
   // again goes to its raised class.
   always_comb begin
     clock_push       = 1'b0;
-    clock_push_slot  = touch_slot;
-    clock_push_class = reuse ? uses_up(uses_r[touch_slot]) : 2'd0;
-    if (clock_push_inst) begin
+    clock_push_slot  = pend_slot_r;
+    clock_push_class = pend_word.uses;
+    if (pend_push) begin
       clock_push = 1'b1;
-    end else if (scan_keep) begin
+    end else if (b_keep) begin
       clock_push       = 1'b1;
-      clock_push_slot  = clock_slot;
-      clock_push_class = uses_r[clock_slot];
+      clock_push_slot  = b_slot_r;
+      clock_push_class = b_word.uses;
     end else if (stale_push) begin
       clock_push       = 1'b1;
       clock_push_slot  = victim_slot_r;
-      clock_push_class = uses_r[victim_slot_r];
+      clock_push_class = victim_word.uses;
     end
   end
 
@@ -457,8 +535,25 @@ module dsk_sched_resident
 
   assign clock_push_ready = class_push_ready[clock_push_class];
 
-  assign rd_en = eng_issue || scan_pick;
-  assign rd_slot = eng_issue ? eng_slot : clock_slot;
+  assign rd_en = inst_read || eng_issue || scan_act;
+  assign rd_slot = reuse ? i_inst_hit_slot : take_free ? free_slot : eng_issue ? eng_slot : clock_slot;
+
+  // one write of the use word per cycle
+  always_comb begin
+    word_we    = pend_v_r || b_drop || b_pick || stale_push;
+    word_waddr = victim_slot_r;
+    word_wdata = victim_word;
+    if (pend_v_r) begin
+      word_waddr = pend_slot_r;
+      word_wdata = pend_word;
+    end else if (b_v_r) begin
+      word_waddr        = b_slot_r;
+      word_wdata        = b_word;
+      word_wdata.queued = 1'b0;
+    end else begin
+      word_wdata.queued = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Output FIFO of drain operations
@@ -471,15 +566,15 @@ module dsk_sched_resident
       out_push            = 1'b1;
       out_op.slot         = victim_slot_r;
       out_op.okey         = victim_info_r.okey;
-      out_op.window       = victim_latest_r;
-      out_op.wpar         = victim_latest_r[0];
+      out_op.window       = victim_word.latest;
+      out_op.wpar         = victim_word.latest[0];
       out_op.first_window = victim_info_r.first;
     end else if (eng_s1_r) begin
       out_push            = 1'b1;
       out_op.slot         = eng_slot_r;
       out_op.okey         = rd_info.okey;
-      out_op.window       = rd_latest;
-      out_op.wpar         = rd_latest[0];
+      out_op.window       = use_rdata.latest;
+      out_op.wpar         = use_rdata.latest[0];
       out_op.first_window = rd_info.first;
     end
   end
@@ -508,25 +603,20 @@ module dsk_sched_resident
   // ---------------------------------------------------------------------------
   // State updates
   // ---------------------------------------------------------------------------
+  // returns to ignore: one more per victim, one less per dropped return
   logic [ACC_LINES-1:0][1:0] ignore_nxt;
 
   always_comb begin
-    ignore_nxt = ignore_r;
-    if (take_victim) begin
-      ignore_nxt[victim_slot_r] = ignore_nxt[victim_slot_r] + 2'd1;
-    end
-    if (i_slot_free_valid && (ignore_r[i_slot_free] != 2'd0)) begin
-      ignore_nxt[i_slot_free] = ignore_nxt[i_slot_free] - 2'd1;
+    for (int s = 0; s < int'(ACC_LINES); s++) begin
+      ignore_nxt[s] = ignore_r[s] + 2'(take_victim && (victim_slot_r == SLOT_W'(s)))
+                      - 2'(i_slot_free_valid && (i_slot_free == SLOT_W'(s)) && (ignore_r[s] != 2'd0));
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       valid_r      <= '0;
-      seen_r       <= '0;
       unidx_r      <= '0;
-      queued_r     <= '0;
-      uses_r       <= '0;
       pass_class_r <= '0;
       pass_left_r  <= '0;
       pass_load_r  <= 1'b1;
@@ -538,22 +628,17 @@ module dsk_sched_resident
       fresh_base_r <= '0;
       victim_v_r   <= 1'b0;
       eng_s1_r     <= 1'b0;
-      pick_s1_r    <= 1'b0;
+      b_v_r        <= 1'b0;
       scan_r       <= '0;
     end else begin
-      eng_s1_r  <= eng_issue;
-      pick_s1_r <= scan_pick;
-
-      if (i_win_start) begin
-        seen_r[i_window[0]] <= '0;
-      end
+      eng_s1_r <= eng_issue;
+      b_v_r    <= scan_act;
 
       ignore_r <= ignore_nxt;
 
       // install
       if (touch) begin
-        valid_r[touch_slot]         <= 1'b1;
-        seen_r[cur_par][touch_slot] <= 1'b1;
+        valid_r[touch_slot] <= 1'b1;
       end
       if (alloc) begin
         unidx_r[touch_slot] <= !i_inst_room;
@@ -583,14 +668,6 @@ module dsk_sched_resident
         scan_r <= '0;
       end
 
-      // use class: 0 when a row opens, raised once per later window in
-      // which the row is used
-      if (alloc) begin
-        uses_r[touch_slot] <= 2'd0;
-      end else if (reuse) begin
-        uses_r[touch_slot] <= uses_up(uses_r[touch_slot]);
-      end
-
       // search passes over the class queues
       if (take_victim) begin
         pass_class_r <= first_live;
@@ -599,7 +676,7 @@ module dsk_sched_resident
         pass_left_r <= spent_r[pass_class_r] ? '0 : class_count[pass_class_r];
         pass_hit_r  <= 1'b0;
         pass_load_r <= 1'b0;
-      end else if (pass_left_r == '0) begin
+      end else if ((pass_left_r == '0) && !b_v_r) begin
         if (!pass_hit_r) begin
           spent_r[pass_class_r] <= 1'b1;
         end
@@ -608,12 +685,12 @@ module dsk_sched_resident
       end else if (scan_act) begin
         pass_left_r <= pass_left_r - 1'b1;
       end
-      if (scan_pick) begin
+      if (b_pick) begin
         pass_hit_r <= 1'b1;
       end
       // A row that moves up to a class may be a victim there.
       for (int q = 0; q < int'(CLASSES); q++) begin
-        if (class_push[q] && !(clock_push_inst && alloc)) begin
+        if (class_push[q] && !(pend_push && !pend_reuse_r)) begin
           spent_r[q] <= 1'b0;
         end
       end
@@ -631,16 +708,8 @@ module dsk_sched_resident
         relax_r      <= 1'b1;
       end
 
-      // class queue membership
-      if (scan_drop || scan_pick) begin
-        queued_r[clock_slot] <= 1'b0;
-      end
-      if (clock_push) begin
-        queued_r[clock_push_slot] <= 1'b1;
-      end
-
       // victim register
-      if (pick_s1_r) begin
+      if (b_pick) begin
         victim_v_r <= 1'b1;
       end else if (stale_done) begin
         victim_v_r <= 1'b0;
@@ -652,20 +721,25 @@ module dsk_sched_resident
     if (eng_issue) begin
       eng_slot_r <= eng_slot;
     end
-    if (scan_pick) begin
-      pick_slot_r <= clock_slot;
+    if (scan_act) begin
+      b_slot_r  <= clock_slot;
+      b_class_r <= pass_class_r;
     end
-    if (pick_s1_r) begin
-      victim_slot_r   <= pick_slot_r;
-      victim_info_r   <= rd_info;
-      victim_latest_r <= rd_latest;
+    if (b_pick) begin
+      victim_slot_r        <= b_slot_r;
+      victim_info_r        <= rd_info;
+      victim_word_r        <= b_word;
+      victim_word_r.queued <= 1'b0;
+    end else begin
+      victim_word_r <= victim_word;
     end
   end
 
-  // FIFO levels kept for the assertions
+  // FIFO levels kept for the assertions, and the old window of a word that
+  // an install rewrites
   /* verilator lint_off UNUSEDSIGNAL */
   logic resident_unused;
-  assign resident_unused = ^{free_count, unidx_count};
+  assign resident_unused = ^{free_count, unidx_count, pend_old.latest};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -674,9 +748,9 @@ module dsk_sched_resident
     (take_fresh || take_free) |-> !valid_r[touch_slot]);
   a_victim_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take_victim |-> evictable(
-      victim_slot_r
-  ) && ((victim_latest_r + 16'd2 <= i_window)
-      || (relax_r && i_relax_ok && (victim_latest_r + 16'd1 == i_window))));
+      victim_slot_r, victim_word.latest
+  ) && ((victim_word.latest + 16'd2 <= i_window) ||
+        (relax_r && i_relax_ok && (victim_word.latest + 16'd1 == i_window))));
   a_reuse_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     reuse |-> valid_r[i_inst_hit_slot] && !unidx_r[i_inst_hit_slot]);
@@ -700,6 +774,19 @@ module dsk_sched_resident
   a_victim_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     take_victim |-> victim_info_r.indexed);
+  a_stage_b_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    b_v_r |-> !victim_v_r && !pend_v_r);
+  a_one_word_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
+      {pend_v_r, b_drop || b_pick, stale_push}
+  ));
+  a_push_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (b_keep |-> b_word.queued) and (stale_push |-> !victim_word.queued));
+  a_drain_word_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    eng_issue |-> !(pend_v_r && (pend_slot_r == eng_slot)));
 `endif
 
 endmodule

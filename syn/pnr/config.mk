@@ -50,6 +50,7 @@ PARAMS_dsk_acc_cluster  = CLUSTER 0 BANKS 4 BANK_LINES 128
 PARAMS_dsk_part_build   = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_part_pass    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_part_hist    = N_CLUSTERS $(CLUSTERS)
+PARAMS_dsk_sched_resident = ACC_LINES 512 LOC_W 10
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 
 # Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
