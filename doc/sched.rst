@@ -560,10 +560,14 @@ the lookups and one for the directory), each a RAM macro. The job
 constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
 c_rows_cap) are registered in dsk_sched.
 
-No array above 1,024 bits is kept in flops. The table lists the arrays of
-1,024 bits or less that the area goal of dsk_sched names, which stay in
-flops because their ports do not fit a 1R1W RAM. They were not
-restructured in this revision.
+The use word of each cluster (section 6) is a RAM macro of ACC_LINES x 19
+bits behind ``dsk_ram_1r1w``. It holds the three per-slot fields that have
+one writer per cycle (queued mark, use class, latest window). The use bits
+of the two window parities that the earlier RTL kept are replaced by the
+compare of the latest window with the current window.
+
+No array above 1,024 bits per cluster is kept in flops. The table lists
+the arrays of 512 bits or more that stay in flops, with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -574,19 +578,24 @@ restructured in this revision.
    * - valid bits of each key index bank (``dsk_sched_index``)
      - 2 x 128 x 4 = 1,024 per cluster, 8,192 in total
      - Read at two set addresses by the lookup and two by the directory
-       in every cycle, and written by one insert and one delete at two
-       different sets in the same cycle. Moving the bit into the entry
-       arrays fails when an install's insert and its victim's delete fall
-       in the same way array, which no 1R1W RAM takes.
-   * - per-slot state of each cluster (``dsk_sched_resident``: owned,
-       used in each window parity, unindexed, queued, returns to ignore,
-       use class)
-     - six arrays of 512 to 1,024 bits, 4,608 per cluster, 36,864 in total
-     - Read at up to five slot addresses per cycle (install slot, victim,
-       class-queue head, drain engine, returned slot), written at up to
-       four, and the use bits of one parity are cleared at once at every
-       window start. One field alone is below the 4,096-bit threshold of
-       the RAM wrapper, so wrapping a field changes nothing.
+       in every cycle, written by one insert and one delete at two
+       different sets in the same cycle, and cleared at once at a job
+       start or flush. Moving the bit into the entry arrays fails when an
+       install's insert and its victim's delete fall in the same way
+       array, which no 1R1W RAM takes, and needs a generation tag for the
+       clear. Neither is built.
+   * - returns to ignore of each slot (``dsk_sched_resident``)
+     - 512 x 2 = 1,024 per cluster, 8,192 in total
+     - Raised at the victim's slot by an install and lowered at the slot
+       that dsk_acc returns in the same cycle. A return has no ready and
+       is judged in its own cycle.
+   * - owned and unindexed marks of each slot (``dsk_sched_resident``)
+     - 2 x 512 = 1,024 per cluster, 8,192 in total
+     - Set by an install and cleared by a leaving row or the drain
+       engine in the same cycle, and read at the slot judged by the
+       victim search, the victim and the final flush scan in the same
+       cycle. One field alone is below the 4,096-bit threshold of the RAM
+       wrapper.
 
 The flops that the per-cluster row opening adds are the two lane queues
 of each cluster (4 x 23 and 4 x 71 bits per lane), the queue of opened
