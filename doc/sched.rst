@@ -616,9 +616,17 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-The table gives the results at the slow corner before placement. None
-is of the current RTL, with rows opened per cluster, which has not been
-synthesized. The product row of the tap-built record copy is of the RTL
+The table gives the results at the slow corner before placement. No
+product figure of the whole unit exists for the RTL with rows opened per
+cluster, before or after the use word of section 6: a run of ``make
+synth-dsk_sched`` on the RTL before the use word was stopped after 105
+minutes, while ABC was mapping the second of the eight resident-row
+modules. The resident-row module was then synthesized alone at product
+parameters (``make synth-dsk_sched_resident``, with SYNTH_HIERARCHICAL=1
+and ABC_AREA=1 in the environment, as the unit is mapped), once with the
+per-slot state in flops and once with the use word. Its slack is from
+the slow-corner budgets of the SDC on its own ports, which within the
+unit are register paths. The product row of the tap-built record copy is of the RTL
 before the use-class victim order of section 6, which adds three slot
 FIFOs (RAM macros) and 1,024 flops of use classes per cluster. The other
 rows are of the earlier RTL, which copied the records through dsk_window's
@@ -652,8 +660,29 @@ one record per cluster per cycle.
      - 512
      - +384 ps (no failing endpoint)
      - ``make synth-dsk_sched``
+   * - one resident-row module, product, per-slot state in flops
+     - 60,910
+     - 17,124
+     - 36
+     - -227 ps (512 failing endpoints)
+     - ``make synth-dsk_sched_resident``
+   * - one resident-row module, product, use word in RAM
+     - 30,845
+     - 13,704
+     - 36
+     - +350 ps (no failing endpoint)
+     - ``make synth-dsk_sched_resident``
 
-In both runs the worst path starts at the input ``i_stop``, which gates
+The use word removes 30,065 cells from each resident-row module (55,878
+to 25,784 in the module's own logic, the rest being its FIFOs and RAM
+wrappers), about 240,500 over the eight clusters. In the module run with
+the per-slot state in flops the worst path ran from ``i_window`` through
+the install decision and the victim-queue bit of the install slot to the
+victim-queue bits (48 levels). With the use word it runs from
+``i_window`` through the victim's latest-window compare to
+``o_inst_slot`` (23 levels).
+
+In both unit runs of the earlier RTL the worst path starts at the input ``i_stop``, which gates
 the open requests of the clusters, and ends at the list read address
 ``o_list_rd`` after the round-robin grant of the shared open pipeline,
 with 900 ps of input and output delay (24 levels in the product run, 18
@@ -780,14 +809,15 @@ The list below gives what is open in this unit.
   the reason).
 * A window of one row is walked at one record every three cycles (section
   7).
-* dsk_sched misses its area target. The product run of section 8 gives
-  625,375 cells against at most 421,285 (half of 842,570), and the
-  current RTL, with the use-class victim order and rows opened per
-  cluster, was not synthesized. The per-slot state and the key-index
-  valid bits are still flops (section 8). The per-cluster row opening
-  replicates the index forwarding logic and adds lane queues per cluster,
-  and its cell count is not known. The slacks are before placement, with
-  unbuffered high-fanout nets.
+* dsk_sched is not shown to meet its area target of at most 421,285
+  cells (half of 842,570). The last product run of the whole unit
+  (625,375 cells) is of older RTL, and no product run of the RTL with rows
+  opened per cluster has finished (section 8). With the use word in RAM
+  one resident-row module takes 30,845 cells, so the eight take about
+  247,000. The owned, unindexed and returns-to-ignore fields (2,048 bits
+  per cluster) and the key-index valid bits (1,024 per cluster) are still
+  flops. The slacks are before placement, with unbuffered high-fanout
+  nets.
 * The unit testbench checks that every victim is legal (latest window at
   most w - 2, slot reused at once), not that it is the one the use-class
   order of section 6 names. The order is compared with the reference model
