@@ -311,12 +311,21 @@ then a victim. A victim's slot goes to the new row at once, and dsk_acc's
 later return of that slot is dropped through a per-slot count of returns
 to ignore.
 
-The per-slot state of a cluster is held in flops: owned, used in a window
-of each parity, unindexed, queued for the victim search, the count of
-returns to ignore, and the use class. The use bit of parity p is cleared when the cluster
-starts a window of parity p, so a row is a victim candidate exactly when
-it is owned, indexed and was used in neither the current window nor the
-one before it (latest window at most w - 2).
+Each slot has a use word in RAM, which holds whether the slot is queued
+for the victim search, its use class and the latest window in which its
+row had operations, and three fields in flops: owned, unindexed, and the
+count of returns to ignore. A row is a victim candidate exactly when it is
+owned, indexed and its latest window is neither the current window w nor
+w - 1 (latest window at most w - 2).
+
+The use word has one read port and one write port. The install of a
+reused row or of a returned slot reads the word in the install cycle and
+writes it in the next, and the slot joins the FIFO of its class in that
+next cycle. A never-used slot is in no FIFO, and a victim's word is held
+in the victim register. The other writers are the search, which clears
+the queued mark of a slot that it drops or takes, and a stale victim that
+goes back to its FIFO. They write only in cycles without an install
+write, and every read forwards the write of the cycle before.
 
 When the window's C-row level is above half the cluster's rows
 (2 x c_rows_level > c_rows_cap, which a C_LEVEL above 4 can give), a
@@ -379,6 +388,15 @@ the search starts again at the lowest class. The victim register is
 checked again at use, and a row that has been used since goes to the tail
 of the FIFO of its class. No RAM is searched.
 
+The use word of a popped slot is read in the cycle of the pop, and the
+slot is judged in the next cycle, so a victim is held two cycles after
+its pop, as when the state was read in the pop cycle. No slot is popped in
+an install cycle, because the class push of that install takes the FIFO
+port in the next cycle, nor in a cycle in which the slot judged takes a
+victim. The read port goes to an install first, then to the drain engine,
+then to the search. The victim register follows installs into its slot,
+so its use word is always current.
+
 A class whose whole pass found no victim is skipped until the next window
 starts or a slot other than a new row joins it, because until then none
 of its slots can become a victim. Without that rule the search popped
@@ -408,10 +426,10 @@ The tables of one cluster are listed below.
      - ACC_LINES x 75
      - slot
      - output key, first window, index place, indexed
-   * - latest window
-     - ACC_LINES x 16
+   * - use word
+     - ACC_LINES x 19
      - slot
-     - latest window with operations
+     - queued mark, use class, latest window with operations
    * - record copy and row table, shared
      - 16 banks x 256 x 55, and 16 banks x 256 x 59
      - {buffer, index / 16}, and {buffer, row / 16}
@@ -542,10 +560,14 @@ the lookups and one for the directory), each a RAM macro. The job
 constants that the clusters read (prod_log2, val_bytes_log2, c_lines,
 c_rows_cap) are registered in dsk_sched.
 
-No array above 1,024 bits is kept in flops. The table lists the arrays of
-1,024 bits or less that the area goal of dsk_sched names, which stay in
-flops because their ports do not fit a 1R1W RAM. They were not
-restructured in this revision.
+The use word of each cluster (section 6) is a RAM macro of ACC_LINES x 19
+bits behind ``dsk_ram_1r1w``. It holds the three per-slot fields that have
+one writer per cycle (queued mark, use class, latest window). The use bits
+of the two window parities that the earlier RTL kept are replaced by the
+compare of the latest window with the current window.
+
+No array above 1,024 bits per cluster is kept in flops. The table lists
+the arrays of 512 bits or more that stay in flops, with their reason.
 
 .. list-table::
    :header-rows: 1
@@ -556,19 +578,24 @@ restructured in this revision.
    * - valid bits of each key index bank (``dsk_sched_index``)
      - 2 x 128 x 4 = 1,024 per cluster, 8,192 in total
      - Read at two set addresses by the lookup and two by the directory
-       in every cycle, and written by one insert and one delete at two
-       different sets in the same cycle. Moving the bit into the entry
-       arrays fails when an install's insert and its victim's delete fall
-       in the same way array, which no 1R1W RAM takes.
-   * - per-slot state of each cluster (``dsk_sched_resident``: owned,
-       used in each window parity, unindexed, queued, returns to ignore,
-       use class)
-     - six arrays of 512 to 1,024 bits, 4,608 per cluster, 36,864 in total
-     - Read at up to five slot addresses per cycle (install slot, victim,
-       class-queue head, drain engine, returned slot), written at up to
-       four, and the use bits of one parity are cleared at once at every
-       window start. One field alone is below the 4,096-bit threshold of
-       the RAM wrapper, so wrapping a field changes nothing.
+       in every cycle, written by one insert and one delete at two
+       different sets in the same cycle, and cleared at once at a job
+       start or flush. Moving the bit into the entry arrays fails when an
+       install's insert and its victim's delete fall in the same way
+       array, which no 1R1W RAM takes, and needs a generation tag for the
+       clear. Neither is built.
+   * - returns to ignore of each slot (``dsk_sched_resident``)
+     - 512 x 2 = 1,024 per cluster, 8,192 in total
+     - Raised at the victim's slot by an install and lowered at the slot
+       that dsk_acc returns in the same cycle. A return has no ready and
+       is judged in its own cycle.
+   * - owned and unindexed marks of each slot (``dsk_sched_resident``)
+     - 2 x 512 = 1,024 per cluster, 8,192 in total
+     - Set by an install and cleared by a leaving row or the drain
+       engine in the same cycle, and read at the slot judged by the
+       victim search, the victim and the final flush scan in the same
+       cycle. One field alone is below the 4,096-bit threshold of the RAM
+       wrapper.
 
 The flops that the per-cluster row opening adds are the two lane queues
 of each cluster (4 x 23 and 4 x 71 bits per lane), the queue of opened
@@ -589,9 +616,17 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-The table gives the results at the slow corner before placement. None
-is of the current RTL, with rows opened per cluster, which has not been
-synthesized. The product row of the tap-built record copy is of the RTL
+The table gives the results at the slow corner before placement. No
+product figure of the whole unit exists for the RTL with rows opened per
+cluster, before or after the use word of section 6: a run of ``make
+synth-dsk_sched`` on the RTL before the use word was stopped after 105
+minutes, while ABC was mapping the second of the eight resident-row
+modules. The resident-row module was then synthesized alone at product
+parameters (``make synth-dsk_sched_resident``, with SYNTH_HIERARCHICAL=1
+and ABC_AREA=1 in the environment, as the unit is mapped), once with the
+per-slot state in flops and once with the use word. Its slack is from
+the slow-corner budgets of the SDC on its own ports, which within the
+unit are register paths. The product row of the tap-built record copy is of the RTL
 before the use-class victim order of section 6, which adds three slot
 FIFOs (RAM macros) and 1,024 flops of use classes per cluster. The other
 rows are of the earlier RTL, which copied the records through dsk_window's
@@ -625,8 +660,29 @@ one record per cluster per cycle.
      - 512
      - +384 ps (no failing endpoint)
      - ``make synth-dsk_sched``
+   * - one resident-row module, product, per-slot state in flops
+     - 60,910
+     - 17,124
+     - 36
+     - -227 ps (512 failing endpoints)
+     - ``make synth-dsk_sched_resident``
+   * - one resident-row module, product, use word in RAM
+     - 30,845
+     - 13,704
+     - 36
+     - +350 ps (no failing endpoint)
+     - ``make synth-dsk_sched_resident``
 
-In both runs the worst path starts at the input ``i_stop``, which gates
+The use word removes 30,065 cells from each resident-row module (55,878
+to 25,784 in the module's own logic, the rest being its FIFOs and RAM
+wrappers), about 240,500 over the eight clusters. In the module run with
+the per-slot state in flops the worst path ran from ``i_window`` through
+the install decision and the victim-queue bit of the install slot to the
+victim-queue bits (48 levels). With the use word it runs from
+``i_window`` through the victim's latest-window compare to
+``o_inst_slot`` (23 levels).
+
+In both unit runs of the earlier RTL the worst path starts at the input ``i_stop``, which gates
 the open requests of the clusters, and ends at the list read address
 ``o_list_rd`` after the round-robin grant of the shared open pipeline,
 with 900 ps of input and output delay (24 levels in the product run, 18
@@ -753,14 +809,15 @@ The list below gives what is open in this unit.
   the reason).
 * A window of one row is walked at one record every three cycles (section
   7).
-* dsk_sched misses its area target. The product run of section 8 gives
-  625,375 cells against at most 421,285 (half of 842,570), and the
-  current RTL, with the use-class victim order and rows opened per
-  cluster, was not synthesized. The per-slot state and the key-index
-  valid bits are still flops (section 8). The per-cluster row opening
-  replicates the index forwarding logic and adds lane queues per cluster,
-  and its cell count is not known. The slacks are before placement, with
-  unbuffered high-fanout nets.
+* dsk_sched is not shown to meet its area target of at most 421,285
+  cells (half of 842,570). The last product run of the whole unit
+  (625,375 cells) is of older RTL, and no product run of the RTL with rows
+  opened per cluster has finished (section 8). With the use word in RAM
+  one resident-row module takes 30,845 cells, so the eight take about
+  247,000. The owned, unindexed and returns-to-ignore fields (2,048 bits
+  per cluster) and the key-index valid bits (1,024 per cluster) are still
+  flops. The slacks are before placement, with unbuffered high-fanout
+  nets.
 * The unit testbench checks that every victim is legal (latest window at
   most w - 2, slot reused at once), not that it is the one the use-class
   order of section 6 names. The order is compared with the reference model
