@@ -359,9 +359,27 @@ against the written entry, and a valid-bit update in cycles 5 and 6 sets
 or clears the bit. The lookup one stage ahead makes its install decision
 in the same cycle as this pick, so the free way that it was offered counts
 as taken, whether or not it inserts. Its delete is known only at the
-install, where a hit on the way that it deletes becomes a miss. Back-to-
-back lookups of one key therefore see each other's updates, and a row
-whose set is full only because of the reserved way opens unindexed.
+install, where a hit on the way that it deletes becomes a miss. A row
+whose set is full only because of the reserved way opens unindexed. The
+insert of the lookup directly ahead is not seen, so two lookups of one key
+must never be adjacent. A row is listed once per cluster and window and a
+retry is queued only at its install, which keeps such lookups apart, and
+an assertion (a_ahead_other_key) checks it.
+
+The ways read by the arrays stay on their outputs until the next lookup,
+while the key and the valid bits of the compare and pick stages follow
+the lookup port in every cycle. Between lookups the stages therefore
+compare an old read with the key that the port holds, and can show two
+hits for a key whose stale copy lies in a way that another key has taken
+since. Their results are used only for a lookup, so the one-hit assertion
+(a_lk_one_hit) is checked only in the cycles of a lookup.
+
+``make test-sched-index`` runs one bank against a model of its entries.
+It first builds that case and holds the key on the port for twelve idle
+cycles, then runs 20,000 random cycles of lookups and idle cycles with
+inserts, deletes on hits, victim deletes (often of the entry that a
+lookup behind is about to hit) and full sets. Every lookup result is
+compared with the model.
 
 The victim order is a use-class order per cluster, the order that the
 reference model measures as its ``ring`` policy. Every slot has a 2-bit use

@@ -392,8 +392,12 @@ module dsk_sched_index
   a_ins_del_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (wr_r[0].ins && wr_r[0].del) |-> (wr_r[0].ins_loc != wr_r[0].del_loc));
+  // Between lookups the ways hold the data of the last read while the key
+  // and the valid bits follow the port, so only a lookup's hits are checked.
   a_lk_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(lk_hits));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) lk_v_r2 |-> $onehot0(
+      lk_hits
+  ));
   a_ahead_other_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (lk_v_r3 && wr_r[0].ins) |-> (wr_r[0].entry.okey != lk_okey_r3));

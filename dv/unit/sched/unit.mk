@@ -4,7 +4,7 @@
 
 UNIT_TESTS += test-sched test-sched-2cl
 
-UNIT_TESTS += test-sched-throughput
+UNIT_TESTS += test-sched-throughput test-sched-index
 
 # Known issue: the walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is
 # released only after the key list, one key per cycle, and the test windows
@@ -15,7 +15,7 @@ SCHED_BUILD := $(BUILD)/sched
 SCHED_SRCS  := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \
                $(shell cat rtl/sched/dsk_sched.f) dv/unit/sched/tb_dsk_sched.sv
 
-.PHONY: test-sched test-sched-2cl test-sched-throughput test-sched-rows
+.PHONY: test-sched test-sched-2cl test-sched-throughput test-sched-rows test-sched-index
 $(SCHED_BUILD)/cl8/tb_dsk_sched: $(SCHED_SRCS)
 	mkdir -p $(SCHED_BUILD)/cl8
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dsk_sched -Mdir $(SCHED_BUILD)/cl8 \
@@ -40,3 +40,15 @@ test-sched-throughput: $(SCHED_BUILD)/cl8/tb_dsk_sched
 # Schedule time of windows of many rows (design review DR-19)
 test-sched-rows: $(SCHED_BUILD)/cl8/tb_dsk_sched
 	$(SCHED_BUILD)/cl8/tb_dsk_sched $(VSIM_RUN) +rows
+
+# Key index bank alone, against a model of its entries
+SCHED_INDEX_SRCS := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \
+                    rtl/sched/dsk_sched_index.sv dv/unit/sched/tb_dsk_sched_index.sv
+
+$(SCHED_BUILD)/index/tb_dsk_sched_index: $(SCHED_INDEX_SRCS)
+	mkdir -p $(SCHED_BUILD)/index
+	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dsk_sched_index -Mdir $(SCHED_BUILD)/index \
+	  -o tb_dsk_sched_index $(SCHED_INDEX_SRCS)
+
+test-sched-index: $(SCHED_BUILD)/index/tb_dsk_sched_index
+	$(SCHED_BUILD)/index/tb_dsk_sched_index $(VSIM_RUN)
