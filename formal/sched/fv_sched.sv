@@ -25,7 +25,7 @@ module fv_sched
     input logic          [WINDOW_NNZ-1:0][CLI_W-1:0] i_row_cluster,
     input logic          [WINDOW_NNZ-1:0]            i_carry,
     input logic          [WINDOW_NNZ-1:0][ROW_W-1:0] i_prev_row,
-    input dsk_key_info_t                             i_key_rd_data,
+    input dsk_key_info_t [KEY_LANES-1:0]             i_key_rd_data,
 
     // free consumer stimulus
     input logic                  i_key_ready,

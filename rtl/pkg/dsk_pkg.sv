@@ -344,12 +344,22 @@ package dsk_pkg;
   // ---------------------------------------------------------------------------
   // dsk_sched to dsk_rowcache: keys of a window entering the compute side
   // ---------------------------------------------------------------------------
+  // A beat carries KEY_LANES consecutive key ids from an even key_id, lane l
+  // holding key_id + l. Lane 0 is valid on every beat, and a window of an
+  // odd key count ends on a beat with lane 1 clear.
+  localparam int unsigned KEY_LANES = 2;
+
   typedef struct packed {
-    logic             wpar;
-    logic [ID_W-1:0]  key_id;
+    logic             valid;
     logic [KEY_W-1:0] ckey;
     logic [CNT_W-1:0] degree;
-    logic             last;
+  } dsk_key_lane_t;
+
+  typedef struct packed {
+    logic                          wpar;
+    logic [ID_W-1:0]               key_id;
+    dsk_key_lane_t [KEY_LANES-1:0] lane;
+    logic                          last;
   } dsk_win_key_t;
 
   // ---------------------------------------------------------------------------

@@ -24,7 +24,7 @@ module dsk_rowcache
     input  logic                     i_flush,
     output logic                     o_init_done,
 
-    // keys of a window entering the compute side
+    // keys of a window entering the compute side, KEY_LANES per beat
     input  logic         i_key_valid,
     output logic         o_key_ready,
     input  dsk_win_key_t i_key,
@@ -121,23 +121,26 @@ module dsk_rowcache
   // ---------------------------------------------------------------------------
   // Window tables
   // ---------------------------------------------------------------------------
-  logic [1:0]            live_r;
-  logic [1:0]            complete_r;
-  logic [1:0][CNT_W-1:0] loaded_r;
-  logic [1:0][CNT_W-1:0] assigned_r;
-  logic [1:0][CNT_W-1:0] released_r;
-  logic [1:0]            done;
-  logic [1:0]            table_free;
-  logic [1:0]            all_assigned;
-  logic [1:0]            open;
-  logic                  key_continue;
-  logic                  key_start;
-  logic                  key_accept;
-  logic                  aq_ready;
-  logic                  set_valid;
-  logic                  set_wpar;
-  logic                  release_valid;
-  logic                  release_wpar;
+  logic [          1:0]            live_r;
+  logic [          1:0]            complete_r;
+  logic [          1:0][CNT_W-1:0] loaded_r;
+  logic [          1:0][CNT_W-1:0] assigned_r;
+  logic [          1:0][CNT_W-1:0] released_r;
+  logic [          1:0]            done;
+  logic [          1:0]            table_free;
+  logic [          1:0]            all_assigned;
+  logic [          1:0]            open;
+  logic                            key_continue;
+  logic                            key_start;
+  logic                            key_accept;
+  logic [    CNT_W-1:0]            key_count;
+  logic [KEY_LANES-1:0]            lane_valid;
+  logic [KEY_LANES-1:0][KEY_W-1:0] lane_ckey;
+  logic [KEY_LANES-1:0][CNT_W-1:0] lane_degree;
+  logic                            set_valid;
+  logic                            set_wpar;
+  logic                            release_valid;
+  logic                            release_wpar;
 
   for (genvar p = 0; p < 2; p++) begin : g_table
     assign done[p]         = complete_r[p] && (released_r[p] == loaded_r[p]);
@@ -146,16 +149,26 @@ module dsk_rowcache
     assign open[p]         = live_r[p] && !done[p];
   end
 
-  // A new window starts only when the other window has a slot for every
-  // row, so the oldest window never waits on a younger one.
+  // A window's keys are taken as soon as its table is free. Allocation
+  // order is kept by the walk, not by the intake.
   assign key_continue = live_r[i_key.wpar] && !complete_r[i_key.wpar];
-  assign key_start = table_free[i_key.wpar] && all_assigned[!i_key.wpar];
+  assign key_start = table_free[i_key.wpar];
   // No key is taken around a job start, so a reused generation is swept
   // and the previous job drained before the first tag lookup of the job.
-  assign o_key_ready  = i_rst_n && init_done_r && !sweep_r && aq_ready
+  assign o_key_ready  = i_rst_n && init_done_r && !sweep_r
                         && !i_job_start && !job_start_d_r && !start_pending_r
                         && (key_continue || key_start);
   assign key_accept = i_key_valid && o_key_ready;
+
+  always_comb begin
+    key_count = '0;
+    for (int l = 0; l < int'(KEY_LANES); l++) begin
+      lane_valid[l]  = i_key.lane[l].valid;
+      lane_ckey[l]   = i_key.lane[l].ckey;
+      lane_degree[l] = i_key.lane[l].degree;
+      key_count      = key_count + CNT_W'(i_key.lane[l].valid);
+    end
+  end
 
   // Job-scoped state is cleared once the last window of the previous job
   // has released every row, so no late death reaches the new job.
@@ -183,9 +196,9 @@ module dsk_rowcache
         live_r[i_key.wpar]     <= 1'b1;
         complete_r[i_key.wpar] <= i_key.last;
         if (key_continue) begin
-          loaded_r[i_key.wpar] <= loaded_r[i_key.wpar] + 1'b1;
+          loaded_r[i_key.wpar] <= loaded_r[i_key.wpar] + key_count;
         end else begin
-          loaded_r[i_key.wpar]   <= CNT_W'(1);
+          loaded_r[i_key.wpar]   <= key_count;
           assigned_r[i_key.wpar] <= '0;
           released_r[i_key.wpar] <= '0;
         end
@@ -200,35 +213,31 @@ module dsk_rowcache
   end
 
   // ---------------------------------------------------------------------------
-  // Keys waiting for a slot
+  // Key copies and allocation walk
   // ---------------------------------------------------------------------------
-  rc_assign_t aq_in;
   logic       aq_valid;
   rc_assign_t aq_head;
   logic       aq_pop;
 
-  assign aq_in.wpar   = i_key.wpar;
-  assign aq_in.key_id = i_key.key_id;
-  assign aq_in.ckey   = i_key.ckey;
-
-  // only the empty and full flags are used
-  /* verilator lint_off PINCONNECTEMPTY */
-  dsk_fifo #(
-      .WIDTH($bits(rc_assign_t)),
-      .DEPTH(4)
-  ) u_assign_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (clear),
-      .i_push_valid(key_accept),
-      .o_push_ready(aq_ready),
-      .i_push_data (aq_in),
-      .o_pop_valid (aq_valid),
-      .i_pop_ready (aq_pop),
-      .o_pop_data  (aq_head),
-      .o_count     ()
+  dsk_rowcache_walk #(
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_walk (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_clear          (clear),
+      .i_load_valid     (key_accept),
+      .i_load_start     (!key_continue),
+      .i_load_wpar      (i_key.wpar),
+      .i_load_key_id    (i_key.key_id),
+      .i_load_lane_valid(lane_valid),
+      .i_load_ckey      (lane_ckey),
+      .i_live           (live_r),
+      .i_loaded         (loaded_r),
+      .i_all_assigned   (all_assigned),
+      .o_asg_valid      (aq_valid),
+      .i_asg_ready      (aq_pop),
+      .o_asg            (aq_head)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // MSHRs
@@ -438,10 +447,10 @@ module dsk_rowcache
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_load_valid (key_accept),
+      .i_load_valid (key_accept ? lane_valid : '0),
       .i_load_wpar  (i_key.wpar),
       .i_load_key_id(i_key.key_id),
-      .i_load_degree(i_key.degree),
+      .i_load_degree(lane_degree),
       .i_set_valid  (set_valid),
       .i_set_wpar   (set_wpar),
       .i_set_key_id (set_key_id),
@@ -490,8 +499,23 @@ module dsk_rowcache
   a_key_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (key_accept && !key_continue) |-> (i_key.key_id == '0));
-  a_key_degree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_accept |-> (i_key.degree != '0));
+  a_key_lane0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_accept |-> i_key.lane[0].valid);
+  a_key_short_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (key_accept && !i_key.lane[KEY_LANES-1].valid) |-> i_key.last);
+  a_key_window_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (key_accept && key_continue)
+    |-> (32'(loaded_r[i_key.wpar]) + 32'(key_count) <= WINDOW_NNZ));
+  for (genvar l = 0; l < KEY_LANES; l++) begin : g_lane_chk
+    a_key_degree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (key_accept && i_key.lane[l].valid) |-> (i_key.lane[l].degree != '0));
+  end
+  a_assigned_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (assigned_r[0] <= loaded_r[0]) && (assigned_r[1] <= loaded_r[1]));
   a_key_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_key_valid && !o_key_ready) |=> i_key_valid);

@@ -19,11 +19,11 @@ module dsk_rowcache_keys
     input logic i_rst_n,
     input logic i_flush,
 
-    // key list
-    input logic             i_load_valid,
-    input logic             i_load_wpar,
-    input logic [ ID_W-1:0] i_load_key_id,
-    input logic [CNT_W-1:0] i_load_degree,
+    // key list, KEY_LANES consecutive ids from an even i_load_key_id
+    input logic [KEY_LANES-1:0]            i_load_valid,
+    input logic                            i_load_wpar,
+    input logic [     ID_W-1:0]            i_load_key_id,
+    input logic [KEY_LANES-1:0][CNT_W-1:0] i_load_degree,
 
     // slot assignment
     input logic                    i_set_valid,
@@ -71,24 +71,32 @@ module dsk_rowcache_keys
   logic         [KEY_BANKS-1:0]                 death_pop;
 
   // ---------------------------------------------------------------------------
-  // Key list load, two cycles late
+  // Key list load, two cycles late, one pipe per lane
   // ---------------------------------------------------------------------------
   // Degree and count of a key share one RAM word, so the load and the count
   // write-back contend for one write port. The load is delayed two cycles
-  // and a bank takes no event in the cycle before a load writes it.
-  logic                                         ld1_valid_r;
-  logic         [     KB_W-1:0]                 ld1_bank_r;
-  logic         [  ENTRY_W-1:0]                 ld1_entry_r;
-  logic         [    CNT_W-1:0]                 ld1_degree_r;
-  logic                                         ld2_valid_r;
-  logic         [     KB_W-1:0]                 ld2_bank_r;
-  logic         [  ENTRY_W-1:0]                 ld2_entry_r;
-  logic         [    CNT_W-1:0]                 ld2_degree_r;
+  // and a bank takes no event in the cycle before a load writes it. The
+  // lanes of a beat hold consecutive ids, so they load different banks.
+  logic         [KEY_LANES-1:0]                 ld1_valid_r;
+  logic         [KEY_LANES-1:0][      KB_W-1:0] ld1_bank_r;
+  logic         [KEY_LANES-1:0][   ENTRY_W-1:0] ld1_entry_r;
+  logic         [KEY_LANES-1:0][     CNT_W-1:0] ld1_degree_r;
+  logic         [KEY_LANES-1:0]                 ld2_valid_r;
+  logic         [KEY_LANES-1:0][      KB_W-1:0] ld2_bank_r;
+  logic         [KEY_LANES-1:0][   ENTRY_W-1:0] ld2_entry_r;
+  logic         [KEY_LANES-1:0][     CNT_W-1:0] ld2_degree_r;
+  logic         [KEY_LANES-1:0][      ID_W-1:0] load_id;
+
+  always_comb begin
+    for (int l = 0; l < int'(KEY_LANES); l++) begin
+      load_id[l] = i_load_key_id | ID_W'(l);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      ld1_valid_r <= 1'b0;
-      ld2_valid_r <= 1'b0;
+      ld1_valid_r <= '0;
+      ld2_valid_r <= '0;
     end else begin
       ld1_valid_r <= i_load_valid;
       ld2_valid_r <= ld1_valid_r;
@@ -96,15 +104,17 @@ module dsk_rowcache_keys
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_load_valid) begin
-      ld1_bank_r   <= i_load_key_id[KB_W-1:0];
-      ld1_entry_r  <= entry(i_load_wpar, i_load_key_id);
-      ld1_degree_r <= i_load_degree;
-    end
-    if (ld1_valid_r) begin
-      ld2_bank_r   <= ld1_bank_r;
-      ld2_entry_r  <= ld1_entry_r;
-      ld2_degree_r <= ld1_degree_r;
+    for (int l = 0; l < int'(KEY_LANES); l++) begin
+      if (i_load_valid[l]) begin
+        ld1_bank_r[l]   <= load_id[l][KB_W-1:0];
+        ld1_entry_r[l]  <= entry(i_load_wpar, load_id[l]);
+        ld1_degree_r[l] <= i_load_degree[l];
+      end
+      if (ld1_valid_r[l]) begin
+        ld2_bank_r[l]   <= ld1_bank_r[l];
+        ld2_entry_r[l]  <= ld1_entry_r[l];
+        ld2_degree_r[l] <= ld1_degree_r[l];
+      end
     end
   end
 
@@ -197,8 +207,26 @@ module dsk_rowcache_keys
     logic      [    DCNT_W-1:0] dfifo_count;
     rc_death_t                  death_in;
 
-    assign load_next = ld1_valid_r && (ld1_bank_r == KB_W'(b));
-    assign load_here = ld2_valid_r && (ld2_bank_r == KB_W'(b));
+    logic      [ KEY_LANES-1:0] load_next_lane;
+    logic      [ KEY_LANES-1:0] load_here_lane;
+    logic      [   ENTRY_W-1:0] load_entry;
+    logic      [     CNT_W-1:0] load_degree;
+
+    always_comb begin
+      load_entry  = '0;
+      load_degree = '0;
+      for (int l = 0; l < int'(KEY_LANES); l++) begin
+        load_next_lane[l] = ld1_valid_r[l] && (ld1_bank_r[l] == KB_W'(b));
+        load_here_lane[l] = ld2_valid_r[l] && (ld2_bank_r[l] == KB_W'(b));
+        if (load_here_lane[l]) begin
+          load_entry  = ld2_entry_r[l];
+          load_degree = ld2_degree_r[l];
+        end
+      end
+    end
+
+    assign load_next = |load_next_lane;
+    assign load_here = |load_here_lane;
 
     for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_ereq
       assign ereq_bank[c] = i_evt_valid[c] && eroom && !load_next
@@ -270,8 +298,8 @@ module dsk_rowcache_keys
         cnt_waddr = i_sweep_index;
         use_wdata = '0;
       end else if (load_here) begin
-        cnt_waddr = ld2_entry_r;
-        use_wdata = {ld2_degree_r, cnt_wdata};
+        cnt_waddr = load_entry;
+        use_wdata = {load_degree, cnt_wdata};
       end else begin
         cnt_waddr = e1_entry_r;
         use_wdata = {degree, cnt_wdata};
@@ -320,6 +348,8 @@ module dsk_rowcache_keys
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_valid |-> !e1_valid_r);
     a_load_alone :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) load_here |-> !e1_valid_r);
+    a_load_one_lane :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(load_here_lane));
 `endif
 
   end : g_bank
@@ -378,6 +408,11 @@ module dsk_rowcache_keys
     assert (PER_WINDOW * KEY_BANKS == WINDOW_NNZ)
     else $error("dsk_rowcache_keys: WINDOW_NNZ must be a multiple of the key banks");
   end
+  a_load_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|i_load_valid) |-> (i_load_key_id[$clog2(
+      KEY_LANES
+  )-1:0] == '0));
   for (genvar c = 0; c < N_CLUSTERS; c++) begin : g_check
     logic [KEY_BANKS-1:0] xgrant_cluster;
     for (genvar b = 0; b < KEY_BANKS; b++) begin : g_bank_bit

@@ -32,11 +32,11 @@ module dsk_sched
     output logic [ CL_W-1:0] o_res_rd_cluster,
 
     // window key reads and release
-    output logic          o_key_rd_en,
-    output dsk_win_rd_t   o_key_rd,
-    input  dsk_key_info_t i_key_rd_data,
-    output logic          o_release_valid,
-    output logic          o_release_buf,
+    output logic                          o_key_rd_en,
+    output dsk_win_rd_t                   o_key_rd,
+    input  dsk_key_info_t [KEY_LANES-1:0] i_key_rd_data,
+    output logic                          o_release_valid,
+    output logic                          o_release_buf,
 
     // record tap of the window fill
     input logic     i_tap_valid,

@@ -19,12 +19,12 @@ module dsk_sched_keys
     input  logic [CNT_W-1:0] i_nkeys,
     output logic             o_busy,
 
-    // key info reads
-    output logic          o_key_rd_en,
-    output dsk_win_rd_t   o_key_rd,
-    input  dsk_key_info_t i_key_rd_data,
+    // key info reads, KEY_LANES consecutive ids per read
+    output logic                          o_key_rd_en,
+    output dsk_win_rd_t                   o_key_rd,
+    input  dsk_key_info_t [KEY_LANES-1:0] i_key_rd_data,
 
-    // key stream
+    // key stream, KEY_LANES keys per beat
     output logic         o_key_valid,
     input  logic         i_key_ready,
     output dsk_win_key_t o_key
@@ -32,6 +32,7 @@ module dsk_sched_keys
 
   localparam int unsigned OUT_DEPTH = 4;
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned LANE_W = $clog2(KEY_LANES);
 
   logic         [     CNT_W-1:0]           next_r;
   logic         [     CNT_W-1:0]           nkeys_r;
@@ -44,6 +45,7 @@ module dsk_sched_keys
   logic                                    out_push_ready;
   dsk_win_key_t                            key_word;
   logic         [           2:0]           inflight;
+  logic         [     CNT_W-1:0]           beat_end;
 
   // Reads are issued only with room for their data in the output FIFO.
   always_comb begin
@@ -53,7 +55,7 @@ module dsk_sched_keys
     end
   end
 
-  assign issue = (next_r != nkeys_r) && !i_stop && ((32'(out_count) + 32'(inflight)) < OUT_DEPTH);
+  assign issue = (next_r < nkeys_r) && !i_stop && ((32'(out_count) + 32'(inflight)) < OUT_DEPTH);
 
   assign o_key_rd_en = issue;
   assign o_key_rd.buf_sel = buf_r;
@@ -71,7 +73,7 @@ module dsk_sched_keys
         next_r  <= '0;
         nkeys_r <= i_nkeys;
       end else if (issue) begin
-        next_r <= next_r + 1'b1;
+        next_r <= next_r + CNT_W'(KEY_LANES);
       end
     end
   end
@@ -84,13 +86,19 @@ module dsk_sched_keys
     end
   end
 
+  // beat assembly
+  assign beat_end = CNT_W'(tag_id_r[WIN_RD_LAT-1]) + CNT_W'(KEY_LANES);
+
   always_comb begin
     key_word        = '0;
     key_word.wpar   = wpar_r;
     key_word.key_id = tag_id_r[WIN_RD_LAT-1];
-    key_word.ckey   = i_key_rd_data.ckey;
-    key_word.degree = i_key_rd_data.degree;
-    key_word.last   = (CNT_W'(tag_id_r[WIN_RD_LAT-1]) == (nkeys_r - 1'b1));
+    for (int l = 0; l < int'(KEY_LANES); l++) begin
+      key_word.lane[l].valid  = ((CNT_W'(tag_id_r[WIN_RD_LAT-1]) + CNT_W'(l)) < nkeys_r);
+      key_word.lane[l].ckey   = i_key_rd_data[l].ckey;
+      key_word.lane[l].degree = i_key_rd_data[l].degree;
+    end
+    key_word.last = (beat_end >= nkeys_r);
   end
 
   // output
@@ -110,15 +118,24 @@ module dsk_sched_keys
       .o_count     (out_count)
   );
 
-  assign o_busy = (next_r != nkeys_r) || (|tag_valid_r) || o_key_valid;
+  assign o_busy = (next_r < nkeys_r) || (|tag_valid_r) || o_key_valid;
 
   // Key head and chain are read by the row cache only
   /* verilator lint_off UNUSEDSIGNAL */
   logic key_info_unused;
-  assign key_info_unused = ^i_key_rd_data.head;
+  always_comb begin
+    key_info_unused = 1'b0;
+    for (int l = 0; l < int'(KEY_LANES); l++) begin
+      key_info_unused = key_info_unused ^ (^i_key_rd_data[l].head);
+    end
+  end
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (KEY_LANES == (1 << LANE_W))
+    else $error("dsk_sched_keys: KEY_LANES must be a power of two");
+  end
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     tag_valid_r[WIN_RD_LAT-1] |-> out_push_ready);
@@ -127,6 +144,15 @@ module dsk_sched_keys
   a_key_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_start |-> (32'(i_nkeys) <= WINDOW_NNZ));
+  a_read_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_key_rd_en |-> (o_key_rd.addr[LANE_W-1:0] == '0));
+  a_beat_lane0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_key_valid |-> o_key.lane[0].valid);
+  a_beat_short_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_key_valid && !o_key.lane[KEY_LANES-1].valid) |-> o_key.last);
   a_key_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_key_valid && !i_key_ready) |=> (o_key_valid && $stable(

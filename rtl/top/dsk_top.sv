@@ -138,7 +138,7 @@ module dsk_top
 
   logic          sched_key_rd_en;
   dsk_win_rd_t   sched_key_rd;
-  dsk_key_info_t sched_key_rd_data;
+  dsk_key_info_t [KEY_LANES-1:0] sched_key_rd_data;
   logic             tap_valid;
   dsk_tap_t         tap;
 

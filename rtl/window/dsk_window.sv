@@ -46,10 +46,10 @@ module dsk_window
     input  dsk_win_rd_t   [N_PORTS-1:0] i_part_key_rd,
     output dsk_key_info_t [N_PORTS-1:0] o_part_key_rd_data,
 
-    // schedule read port, key info only
-    input  logic          i_sched_key_rd_en,
-    input  dsk_win_rd_t   i_sched_key_rd,
-    output dsk_key_info_t o_sched_key_rd_data,
+    // schedule read port, KEY_LANES consecutive keys from an even id
+    input  logic                          i_sched_key_rd_en,
+    input  dsk_win_rd_t                   i_sched_key_rd,
+    output dsk_key_info_t [KEY_LANES-1:0] o_sched_key_rd_data,
 
     // records of the fill, one per cycle
     output logic     o_tap_valid,

@@ -298,10 +298,12 @@ module tb_rowcache;
   bit run_go;
   bit run_abort;
   bit cluster_done[N_CLUSTERS];
+  // With hold_requests set, the clusters send nothing, so no row dies
+  bit hold_requests;
 
   task automatic cluster_run(input int c);
     for (int w = 0; w < n_windows; w++) begin
-      while (!win_open[w]) begin
+      while (!win_open[w] || hold_requests) begin
         if (run_abort) return;
         @(negedge clk);
       end
@@ -359,19 +361,30 @@ module tb_rowcache;
     return 1'b1;
   endfunction
 
-  bit key_busy;
+  bit              key_busy;
+  longint unsigned intake_first [MAXW];
+  longint unsigned intake_last  [MAXW];
+  int unsigned     intake_fetches[MAXW];
+  int unsigned     intake_assigned[MAXW];
 
+  // KEY_LANES keys per beat from an even id, a short last beat for odd counts
   task automatic keys_run();
     @(negedge clk);
     for (int w = 0; w < n_windows; w++) begin
-      for (int k = 0; k < win_keys[w]; k++) begin
+      for (int k = 0; k < win_keys[w]; k += KEY_LANES) begin
         key_busy   = 1'b1;
         key_valid  = 1'b1;
+        key        = '0;
         key.wpar   = w[0];
         key.key_id = ID_W'(k);
-        key.ckey   = KEY_W'(win_ckey[w][k]);
-        key.degree = CNT_W'(win_degree[w][k]);
-        key.last   = (k == win_keys[w] - 1);
+        for (int l = 0; l < KEY_LANES; l++) begin
+          if (k + l < win_keys[w]) begin
+            key.lane[l].valid  = 1'b1;
+            key.lane[l].ckey   = KEY_W'(win_ckey[w][k+l]);
+            key.lane[l].degree = CNT_W'(win_degree[w][k+l]);
+          end
+        end
+        key.last = (k + KEY_LANES >= win_keys[w]);
         #1;
         while (!key_ready) begin
           @(negedge clk);
@@ -381,6 +394,12 @@ module tb_rowcache;
         key_valid = 1'b0;
         key_busy  = 1'b0;
         if (run_abort) return;
+        if (k == 0) intake_first[w] = cycle;
+        if (key.last) begin
+          intake_last[w]     = cycle;
+          intake_fetches[w]  = fetches;
+          intake_assigned[w] = int'(u_dut.assigned_r[w%2]);
+        end
         if (k == 0) begin
           win_open[w] = 1'b1;
           // the table of this parity frees only after every last use of w - 2

@@ -55,6 +55,7 @@ initial begin
   early_keys    = 1'b0;
   stall_pct     = 0;
   fetch_in_stop = 1'b0;
+  hold_requests = 1'b0;
   memory_profile(200, 240, 90, 100);
   set_job(128, 4, 64'h1000_0000, 512);
 
@@ -396,6 +397,55 @@ initial begin
   end_group($sformatf(
             "one cluster on resident rows: 256 hits in %0d cycles", last_rsp[2] - first_rsp[2] + 1),
             fail_before);
+
+  // -------------------------------------------------------------------------
+  // Key intake while allocation has no free slot
+  // -------------------------------------------------------------------------
+  // At k = 512 FP32 a row takes 32 lines, so window 0's 128 rows fill the
+  // cache. The clusters hold their requests until both key lists are in, so
+  // no row of window 0 dies and window 1 finds no slot, yet its 128 keys
+  // must be taken at KEY_LANES per cycle.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  epoch++;
+  set_job(512, 4, 64'hC000_0000, 2048);
+  clear_plan();
+  random_keys(0, 128, 64'h10_0000, 1, 3);
+  random_keys(1, 128, 64'h10_0000, 1, 3);
+  for (int k = 0; k < 128; k++) win_ckey[1][k] = win_ckey[1][k] + 64'h10_0000;
+  for (int w = 0; w < 2; w++) plan_window(w, 0);
+  hold_requests = 1'b1;
+  fork
+    run_job("stalled allocation", 400000, 0);
+    begin
+      @(negedge clk);
+      while (!(win_open[1] && !key_busy)) @(negedge clk);
+      // window 0's fetches drain through the MSHRs, then window 1 still waits
+      for (int i = 0; (i < 20000) && (fetches < 128); i++) @(negedge clk);
+      repeat (200) @(negedge clk);
+      check(fetches == 128, $sformatf(
+            "stalled allocation: %0d fetches with the cache full of window 0, 128 expected",
+            fetches));
+      check(u_dut.assigned_r[1] == '0, "stalled allocation: window 1 has no slot before any use");
+      hold_requests = 1'b0;
+    end
+  join
+  check(intake_assigned[1] == 0, $sformatf(
+        "stalled allocation: window 1 intake ended with %0d rows assigned, 0 expected",
+        intake_assigned[1]));
+  check(intake_last[1] - intake_first[1] + 1 <= 128 / KEY_LANES + 2, $sformatf(
+        "stalled allocation: 128 keys of window 1 taken in %0d cycles",
+        intake_last[1] - intake_first[1] + 1));
+  check(intake_first[1] - intake_last[0] <= 2, $sformatf(
+        "stalled allocation: window 1 intake starts %0d cycles after window 0",
+        intake_first[1] - intake_last[0]));
+  check(fetches == 256, $sformatf("stalled allocation: %0d fetches, 256 expected", fetches));
+  check(max_fetch_per_key() == 1, "stalled allocation: each row fetched once");
+  end_group($sformatf(
+            "key intake with no free slot: 128 keys in %0d cycles, %0d rows assigned at its end",
+            intake_last[1] - intake_first[1] + 1, intake_assigned[1]), fail_before);
 
   // -------------------------------------------------------------------------
   // Random traffic

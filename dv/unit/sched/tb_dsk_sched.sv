@@ -75,7 +75,7 @@ module tb_dsk_sched;
   logic                                       compute_waiting;
   logic                                       key_rd_en;
   dsk_win_rd_t                                key_rd;
-  dsk_key_info_t                              key_rd_data;
+  dsk_key_info_t [KEY_LANES-1:0]              key_rd_data;
   logic                                       release_valid;
   logic                                       release_buf;
   logic                                       key_valid;
@@ -191,7 +191,7 @@ module tb_dsk_sched;
   // ---------------------------------------------------------------------------
   // Window buffer and list port models, fixed read latency
   // ---------------------------------------------------------------------------
-  dsk_key_info_t            key_pipe       [ WIN_RD_LAT];
+  dsk_key_info_t [KEY_LANES-1:0] key_pipe[WIN_RD_LAT];
   logic          [ID_W-1:0] list_pipe      [N_CLUSTERS] [LIST_RD_LAT];
 
   function automatic bit buf_ok(input int b, input string port);
@@ -203,16 +203,25 @@ module tb_dsk_sched;
   endfunction
 
   always @(posedge clk) begin
-    dsk_key_info_t            ki;
-    logic          [ID_W-1:0] li;
-    win_model                 m;
+    dsk_key_info_t [KEY_LANES-1:0]            ki;
+    logic          [      ID_W-1:0]            li;
+    win_model                                  m;
     ki = 'x;
+    // KEY_LANES consecutive ids from an even address, the ids past the
+    // window's last key read as unknown
     if (rst_n && key_rd_en && buf_ok(key_rd.buf_sel, "key")) begin
       m = buf_win[key_rd.buf_sel];
+      check(int'(key_rd.addr) % int'(KEY_LANES) == 0, "key list", "key pair read from an even id");
       if (int'(key_rd.addr) < m.nkeys) begin
-        ki.ckey   = m.key_ckey[key_rd.addr];
-        ki.degree = CNT_W'(m.key_degree[key_rd.addr]);
-        ki.head   = ID_W'(m.key_head[key_rd.addr]);
+        for (int l = 0; l < int'(KEY_LANES); l++) begin
+          int a;
+          a = int'(key_rd.addr) + l;
+          if (a < m.nkeys) begin
+            ki[l].ckey   = m.key_ckey[a];
+            ki[l].degree = CNT_W'(m.key_degree[a]);
+            ki[l].head   = ID_W'(m.key_head[a]);
+          end
+        end
       end else begin
         check(1'b0, "key list", "key read past the window");
       end
@@ -981,10 +990,18 @@ module tb_dsk_sched;
           m = wins[key_window_q[0]];
           check(int'(key.key_id) == key_next, "key list", "keys in key-id order");
           check(key.wpar == m.window[0], "key list", "key window parity");
-          check(key.ckey == m.key_ckey[key_next] && int'(key.degree) == m.key_degree[key_next],
-                "key list", "key and degree");
-          check(key.last == (key_next == m.nkeys - 1), "key list", "last on the final key");
-          key_next++;
+          for (int l = 0; l < int'(KEY_LANES); l++) begin
+            if (key_next < m.nkeys) begin
+              check(key.lane[l].valid, "key list", "lane valid while keys are left");
+              check(key.lane[l].ckey == m.key_ckey[key_next]
+                    && int'(key.lane[l].degree) == m.key_degree[key_next],
+                    "key list", "key and degree");
+              key_next++;
+            end else begin
+              check(!key.lane[l].valid, "key list", "lane clear past the final key");
+            end
+          end
+          check(key.last == (key_next == m.nkeys), "key list", "last on the final beat");
           if (key_next == m.nkeys) begin
             void'(key_window_q.pop_front());
             key_next = 0;
@@ -1546,7 +1563,8 @@ module tb_dsk_sched;
   localparam int unsigned ROWS_CONST = 48;
 
   task automatic rows_case(input string name, input int log2, input int lines, input int nnz,
-                           input int nrows, input int nkeys, input bit shuffle);
+                           input int nrows, input int nkeys, input bit shuffle,
+                           input int release_limit = 0);
     int       t;
     int       bound;
     int       busiest;
@@ -1586,6 +1604,12 @@ module tb_dsk_sched;
     $display("rows: %s, %0d nonzeros on %0d rows scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d, busiest cluster %0d operations or rows, walk done after %0d cycles, key list of %0d keys)",
              name, m.nnz, m.nrows, t, ROWS_CONST, bound, busiest, walk, m.nkeys);
     check(t <= bound, "rows", $sformatf("%s within max(W, R) / N_CLUSTERS + %0d", name, ROWS_CONST));
+    check(m.nkeys == nkeys, "rows", $sformatf("%s keeps its %0d keys", name, nkeys));
+    if (release_limit > 0) begin
+      $display("rows: %s, released after %0d cycles (limit %0d)", name, t, release_limit);
+      check(t <= release_limit, "rows", $sformatf("%s released within %0d cycles", name,
+                                                  release_limit));
+    end
   endtask
 
   task automatic run_rows();
@@ -1597,6 +1621,9 @@ module tb_dsk_sched;
     // row ids of one cluster fall on the row-table banks at random
     rows_case("k = 1, 2048 one-nonzero rows dealt at random", 0, 1, WINDOW_NNZ, WINDOW_NNZ, 300,
               1'b1);
+    // A full window of four nonzeros per key, against the schedule budget
+    rows_case("k = 128, 256 rows of 2048 nonzeros on 512 keys", 0, 8, WINDOW_NNZ, 256, 512, 1'b0,
+              int'(SCHED_BUDGET));
   endtask
 
   // ---------------------------------------------------------------------------

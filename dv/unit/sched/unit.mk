@@ -4,12 +4,7 @@
 
 UNIT_TESTS += test-sched test-sched-2cl
 
-UNIT_TESTS += test-sched-throughput
-
-# Known issue: the walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is
-# released only after the key list, one key per cycle, and the test windows
-# of 300 and 100 keys take K + 5 cycles to release.
-KNOWN_ISSUE_TESTS += test-sched-rows
+UNIT_TESTS += test-sched-throughput test-sched-rows
 
 SCHED_BUILD := $(BUILD)/sched
 SCHED_SRCS  := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \

@@ -47,7 +47,7 @@ module tb_window #(
   dsk_key_info_t [N_PORTS-1:0] part_key_data;
   logic                        sched_key_en;
   dsk_win_rd_t                 sched_key_rd;
-  dsk_key_info_t               sched_key_data;
+  dsk_key_info_t [KEY_LANES-1:0] sched_key_data;
   logic                        tap_valid;
   dsk_tap_t                    tap;
   logic                        perf_close;
@@ -408,14 +408,21 @@ module tb_window #(
                             chk.row_okey[a], chk.row_deg[a], chk.row_head[a], chk.row_carry[a], chk.row_prev[a]));
           end
           default: begin
-            dsk_key_info_t k;
-            k = tag_d2[t].sched ? sched_key_data : part_key_data[tag_d2[t].port];
-            if (!tag_d2[t].sched) got_key_ckey[a] = k.ckey;
-            check(k.ckey == KEY_W'(chk.key_ckey[a]) && k.degree == CNT_W'(chk.key_deg[a])
-                  && k.head == ID_W'(chk.key_head[a]),
-                  $sformatf("w%0d key %0d: ckey %h deg %0d head %0d, expected %h %0d %0d",
-                            chk.window, a, k.ckey, k.degree, k.head,
-                            chk.key_ckey[a], chk.key_deg[a], chk.key_head[a]));
+            // the sched port returns KEY_LANES consecutive keys from an even id
+            for (int l = 0; l < (tag_d2[t].sched ? int'(KEY_LANES) : 1); l++) begin
+              dsk_key_info_t k;
+              int unsigned   ka;
+              ka = a + l;
+              k  = tag_d2[t].sched ? sched_key_data[l] : part_key_data[tag_d2[t].port];
+              if (!tag_d2[t].sched) got_key_ckey[ka] = k.ckey;
+              if (ka < chk.key_ckey.size()) begin
+                check(k.ckey == KEY_W'(chk.key_ckey[ka]) && k.degree == CNT_W'(chk.key_deg[ka])
+                      && k.head == ID_W'(chk.key_head[ka]),
+                      $sformatf("w%0d key %0d: ckey %h deg %0d head %0d, expected %h %0d %0d",
+                                chk.window, ka, k.ckey, k.degree, k.head,
+                                chk.key_ckey[ka], chk.key_deg[ka], chk.key_head[ka]));
+              end
+            end
           end
         endcase
       end
@@ -478,12 +485,12 @@ module tb_window #(
       got_key_ckey.delete();
     end
     total  = (w.nkeys > w.nrows) ? w.nkeys : w.nrows;
-    cycles = use_sched ? w.nkeys : (total + N_PORTS - 1) / N_PORTS;
+    cycles = use_sched ? (w.nkeys + KEY_LANES - 1) / KEY_LANES : (total + N_PORTS - 1) / N_PORTS;
     for (int c = 0; c < cycles; c++) begin
       @(posedge clk);
       if (use_sched) begin
-        sched_key_en <= (c < w.nkeys);
-        sched_key_rd <= '{w.buf_sel, ID_W'(c)};
+        sched_key_en <= (c * KEY_LANES < w.nkeys);
+        sched_key_rd <= '{w.buf_sel, ID_W'(c * KEY_LANES)};
       end else begin
         for (int p = 0; p < N_PORTS; p++) begin
           int unsigned a;
