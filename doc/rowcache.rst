@@ -13,11 +13,13 @@ a slot of ``b_lines`` consecutive lines, and a slot is named by its base
 line, so no multiply is needed to address it. A job has
 floor(lines / b_lines) slots.
 
-The unit is built from five parts. The slot manager
+The unit is built from six parts. The slot manager
 (``dsk_rowcache_slots``) owns the tag table, the slot state and the
-victim queue, and assigns a slot to every key of a window. The key
-tables (``dsk_rowcache_keys``) hold, per compute-side window, the slot
-and the use count of every key id. Each cluster has a front end
+victim queue, and assigns a slot to every key of a window. The key walk
+(``dsk_rowcache_walk``) keeps the unit's own copy of each compute-side
+window's key list and hands the keys to the slot manager in allocation
+order. The key tables (``dsk_rowcache_keys``) hold, per compute-side
+window, the slot and the use count of every key id. Each cluster has a front end
 (``dsk_rowcache_port``) with its request queue, its translated queue and
 its event queue. The data banks and the response registers are in
 ``dsk_rowcache_data``, and row fetch addresses are formed in
@@ -53,6 +55,10 @@ The table lists the parameters and the arrays that depend on them.
    * - Slot state
      - 4096 entries
      - 1R1W, indexed by base line
+   * - Key copies
+     - 2 banks x WINDOW_NNZ x 48 bits
+     - one bank per key-id parity, both window parities in each, 1R1W
+       (section 4.1)
    * - Key tables
      - 16 banks x 2 x WINDOW_NNZ / 16
      - 2 x N_CLUSTERS banks, per bank a slot array and a use array
@@ -79,7 +85,7 @@ ready output is low while ``i_rst_n`` is low.
    * - o_init_done
      - the sweep after reset is complete
    * - i_key_valid, o_key_ready, i_key
-     - key list of a window entering the compute side
+     - key list of a window entering the compute side, two keys per beat
    * - i_req_valid, o_req_ready, i_req
      - one request per cluster: wpar, key id, line, last_use
    * - o_rsp_valid, o_rsp_data
@@ -94,20 +100,33 @@ ready output is low while ``i_rst_n`` is low.
 4 Key lists and window tables
 =============================
 
-Each parity (wpar 0 and 1) has one window table. Keys arrive in key-id
-order from 0, and the first key of a window is accepted only when the
-table of its parity is free and the other window already has a slot for
-every one of its rows. A table is free when its key list is complete and
-every row of the window has died, which happens only after every use of
-every row has been counted. While a window is loading, its keys keep
-being accepted one per cycle.
+Each parity (wpar 0 and 1) has one window table. A beat of the key
+stream carries two consecutive key ids from an even ``key_id``, with a
+valid bit per key, and a window of an odd key count ends with lane 1
+clear. Keys arrive in key-id order from 0. The first beat of a window
+is accepted when the table of its parity is free, and the rest follow at
+one beat per cycle, so intake never waits on slot assignment. A table
+is free when its key list is complete and every row of the window has
+died, which happens only after every use of every row has been counted.
+Every accepted key is written to the key copy of section 4.1 and its
+degree to the use array of section 7.
+
+The key walk reads the key copy in key-id order, one key per cycle, into
+a four-entry queue that feeds the slot manager. It reads only ids below
+the window's load count, so a key is read no earlier than the cycle after
+its write. The walk serves the older of the two windows first. The
+younger window's walk starts only when the older window has a slot for
+every one of its rows. The older window is decided when a window's first
+beat is accepted: the other window is older if it is still live and not
+yet fully assigned.
 
 Slots are therefore assigned to the oldest window first, in key-id
 order, and a younger window starts to assign only when the oldest has a
 slot for each row. The oldest window never waits on a younger window's
 claim, so the case of alternating row sets at full capacity cannot
 deadlock. A younger window whose rows do not fit beside the oldest
-window's live rows waits for their deaths.
+window's live rows waits for their deaths, and its key list is already
+in the key copy while it waits.
 
 The architecture also allows the oldest window to evict a row that a
 younger window has claimed. That rule is not built and is not needed:
@@ -115,6 +134,31 @@ a younger window claims nothing until the oldest window holds a slot
 for every row, and the oldest window's own rows die as it computes. The
 victim order of section 5 only chooses among dead rows, so it does not
 change this argument.
+
+4.1 Key copy storage
+--------------------
+
+The key copy holds the 48-bit contraction key of every key id of both
+compute-side windows. It is split into two banks by key-id parity, so
+that both keys of a beat are written in one cycle, and each bank holds
+WINDOW_NNZ entries (key id / 2 of both window parities). The walk reads
+one bank per cycle. The table gives the storage added by the copy. Both
+banks are above the 4,096-bit threshold of ``dsk_ram_1r1w`` and are
+tiled from fakeregfile macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Product (8 clusters, 2,048 nonzeros)
+     - Layout (2 clusters, 512 nonzeros)
+   * - Key copy
+     - 2 banks x 2,048 x 48 (196,608 bits)
+     - 2 banks x 512 x 48 (49,152 bits)
+
+No array of the unit was removed. The four-entry assign queue stays
+between the walk and the slot manager, and the second lane of the key
+list load adds two pipeline registers of 24 bits per lane.
 
 5 Slot assignment
 =================
@@ -303,7 +347,9 @@ bank's use array is large enough for a RAM macro. The key list load
 and the count write-back then share the write port. A load is written
 two cycles after the key is accepted, with a count of zero, and a bank
 takes no event in the cycle before a load writes it, so the two writes
-never meet. The delay is harmless because a key's first event follows
+never meet. The load has one pipeline per lane of the key stream. The
+two keys of a beat have consecutive ids and so fall in different key
+banks, and a bank takes at most one load per cycle. The delay is harmless because a key's first event follows
 its slot assignment by many more cycles.
 
 7.1 Key table storage
@@ -483,6 +529,13 @@ checked. The table lists the test groups.
    * - One cluster on resident rows
      - 256 hits on rows of one line from one cluster without stalls are
        answered in at most 258 cycles
+   * - Key intake with no free slot
+     - k = 512 FP32, window 0 fills all 128 slots and the clusters hold
+       their requests, so window 1 finds no slot. The 128 keys of window
+       1 must still be taken in at most 66 cycles, starting at most 2
+       cycles after window 0's last beat, with no row of window 1
+       assigned and no fetch beyond window 0's 128. The clusters are
+       then released and every row is fetched once
    * - Random traffic
      - three jobs of four windows with disjoint keys, random stalls,
        200 to 260 cycle memory, fetches equal the window keys
@@ -505,9 +558,11 @@ seed and with further seeds (``+verilator+seed+N``).
    * - Run
      - Result
    * - Default seed
-     - 299,740 checks, 0 failures, all thirteen groups pass
+     - 316,098 checks, 0 failures, all fourteen groups pass
    * - Eight clusters on resident rows
      - 512 lines to cluster 0 in 512 cycles (1.0 per cycle)
+   * - Key intake with no free slot
+     - 128 keys in 64 cycles, no row of the window assigned
    * - Hot key bank
      - 672 lines to cluster 0 in 672 cycles (1.0 per cycle). With one
        translation per line the same group took 1,106 cycles (0.61)

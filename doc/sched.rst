@@ -54,7 +54,8 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - one read per cycle, result RES_RD_LAT = 2 cycles later
    * - key information reads
      - o_key_rd_en, o_key_rd, i_key_rd_data
-     - one read per cycle, WIN_RD_LAT = 2
+     - one read per cycle of KEY_LANES = 2 consecutive keys from an even
+       id, WIN_RD_LAT = 2
    * - record tap
      - i_tap_valid, i_tap (``dsk_tap_t``)
      - one record per cycle as dsk_window inserts it, into the buffer that
@@ -64,7 +65,8 @@ The table lists the port groups. Types are those of ``dsk_pkg``.
      - one-cycle pulse per window
    * - keys
      - o_key_valid, i_key_ready, o_key
-     - every key of the window in key-id order
+     - every key of the window in key-id order, two per beat with a valid
+       bit per key (``dsk_win_key_t``)
    * - queues
      - o_op_valid, i_op_ready, o_op
      - one valid/ready stream per cluster
@@ -100,14 +102,18 @@ A window is accepted when dsk_sched is idle and every cluster has taken
 WEND of the window two before it, so at most two windows are on the
 compute side. A per-cluster count of accepted windows minus WENDs taken
 enforces the limit. In the cycle of acceptance the key list starts
-(``wpar`` is bit 0 of the window number, ``last`` on the final key), and
+(``wpar`` is bit 0 of the window number, ``last`` on the final beat), and
 every cluster starts its section once the row cache has taken the first
-key. The record copy and the row table of the window are complete at
+beat. The record copy and the row table of the window are complete at
 acceptance, because the tap wrote them during the fill.
 
-The key list sends one key per cycle, so the buffer is released no
-earlier than K + 5 cycles after acceptance for a window of K keys, however
-fast the walkers finish (section 7).
+The key list reads two consecutive keys per cycle from dsk_window and
+sends them as one beat, lane 0 holding the even key id and lane 1 the
+next. A window of an odd key count ends on a beat with lane 1 clear. The
+row cache takes a beat per cycle whenever the table of the window's parity
+is free, whatever its slot allocation is doing, so the key list of K keys
+ends about K / 2 + 5 cycles after acceptance. The buffer is released when
+the walk and the key list are both done.
 
 The operations of one cluster follow the sequence given in Doeskin-SpTC
 microarchitecture, section 6. The phases below produce it.
@@ -441,9 +447,11 @@ acceptance to release. Each cluster walks at up to one nonzero per cycle
 and opens up to one row per cycle, so a window of W nonzeros on R rows
 placed in balance takes about max(W, R) / N_CLUSTERS cycles plus the
 latency from acceptance to the first operation and from the last
-operation to release. The key list adds a second bound, K + 5 cycles for
-K keys, because the row cache takes one key per cycle and the buffer
-cannot be released before every key has been read from it.
+operation to release. The key list adds a second bound, about K / 2 + 5
+cycles for K keys, because the buffer cannot be released before every
+key has been read from it. For the 512 keys that a full window at
+k = 128 can hold (the B-row capacity) that is 261 cycles, inside the
+448-cycle budget.
 
 The tables give the rates measured by ``make test-sched-throughput`` and
 ``make test-sched-rows``. The walk time runs to the cycle in which the
@@ -479,10 +487,11 @@ about 8 cycles from acceptance to the first list read (first key taken by
 the row cache, then the LEAVE, UNIDX and MARK steps) and about 11 cycles
 from the first list read to the first MAC operation, plus the WEND after
 the last operation. In the walk times below the walk exceeds
-max(W, R) / N_CLUSTERS by 26 to 38 cycles. The schedule time of the
-windows of 300 keys and of the window of 100 keys is set by the key list,
-not by the walk, and all five miss the target, as the table shows. The
-test stays a known issue.
+max(W, R) / N_CLUSTERS by 26 to 38 cycles, and the release follows the
+walk by one cycle, because the key lists of 100 to 512 keys end well
+before the walks. The sixth window holds 512 keys, the most that a full
+window at k = 128 can hold, and its release is also checked against the
+448-cycle schedule budget.
 
 In the first four windows the rows of one cluster fall on the row-table
 banks in a regular pattern, because the balanced placement deals rows of
@@ -502,25 +511,33 @@ joined the test, and the first four windows in 282 to 288 cycles.
      - Walk time (cycles)
    * - k = 1 FP32, 2,048 one-nonzero rows, 300 keys
      - 304
-     - 305
+     - 283
      - 282
    * - k = 16 BF16, 2,048 one-nonzero rows, 300 keys
      - 304
-     - 305
+     - 283
      - 282
    * - k = 128 FP32, 256 rows of 2,048 nonzeros, 300 keys
      - 304
-     - 305
+     - 288
      - 287
    * - k = 128 FP32, 256 rows of 384 nonzeros, 100 keys
      - 96
-     - 105
+     - 78
      - 77
    * - k = 1 FP32, 2,048 one-nonzero rows dealt to the clusters in random
        order, 300 keys
      - 304
-     - 305
+     - 295
      - 294
+   * - k = 128 FP32, 256 rows of 2,048 nonzeros, 512 keys
+     - 304 and 448
+     - 288
+     - 287
+
+With one key per cycle on the key list the first five windows were
+released after 305, 305, 305, 105 and 305 cycles, bound by their key
+lists.
 
 Before rows opened per cluster, the schedule times were 2,072, 2,072, 342
 and 285 cycles. At k = 1 and k = 16 both windows run at c_lines = 1,
@@ -702,8 +719,10 @@ The check groups are listed below.
      - window w + 2 accepted only after every cluster took WEND(w), and a
        slow-cluster job in which the limit holds a window back
    * - key list, buffer release
-     - keys in order with degree and parity, released buffers never read,
-       releases in window order after the window's keys
+     - keys in order with degree and parity, two per beat with lane 1
+       clear only on the final beat, key reads from even ids, released
+       buffers never read, releases in window order after the window's
+       keys
    * - reset, stop and flush
      - no ready, read or directory hit during reset or stop, clean jobs
        afterwards
@@ -737,17 +756,6 @@ the MAC phase, and lookups issued only with room behind the install.
 
 The list below gives what is open in this unit.
 
-* The key list sends one key per cycle, and the buffer is released only
-  after the last key, so a window of K keys takes at least K + 5 cycles
-  from acceptance to release whatever its walk time. The windows of
-  ``make test-sched-rows`` (300 and 100 keys) miss max(W, R) /
-  N_CLUSTERS + 48 cycles by 1 to 9 cycles for that reason, while their
-  walks meet it (section 7), and the test is a known issue. A full window
-  at k = 128 can hold up to 512 keys (the B-row capacity), which exceeds
-  the 448-cycle budget by this bound alone. Reading two keys per cycle
-  from dsk_window (a second key port on the key info copy that no port of
-  the product reads) into a local queue would halve the bound. It is not
-  built.
 * The key index is banked by cluster, not by key hash with a request
   queue per bank as the microarchitecture's plan states (section 4 gives
   the reason).

@@ -90,7 +90,8 @@ is low, and every valid output is low then.
      - N_PORTS key info read ports (``dsk_key_info_t``)
    * - i_sched_key_rd_en, i_sched_key_rd, o_sched_key_rd_data
      - in, in, out
-     - key info read port of dsk_sched
+     - key info read port of dsk_sched, two consecutive keys from an even
+       id per read
    * - o_tap_valid, o_tap
      - out
      - record tap (``dsk_tap_t``), one record per cycle, no ready
@@ -274,6 +275,13 @@ address the same buffer in one cycle, and no port reads the buffer being
 filled, so reads and fill writes never share a RAM port. Both rules are
 asserted. Each port takes a request every cycle and returns the data
 WIN_RD_LAT = 2 cycles after the enable.
+
+Each key table is split into two banks by key-id parity, WINDOW_NNZ / 2
+entries each, so the banks hold the same bits as one table. The sched
+port addresses an even key id and reads both banks at one address, which
+returns KEY_LANES = 2 consecutive keys per read. Lane 1 of a read whose
+id is the window's last key holds no key. A part key port reads the bank
+of its key id.
 
 dsk_sched has no row info port. It opens up to N_CLUSTERS rows per
 cycle, which one port of one row per cycle cannot serve, so it takes each
