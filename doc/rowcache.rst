@@ -578,9 +578,13 @@ Several one-line faults were applied to copies of the RTL and run
 against the same test. Removing the count forwarding, the slot-state
 check of a tag hit, the direct pass of fill data, the priority of fill
 writes in the banks, the death at exactly the degree, or the sweep on a
-reused generation each made the test fail. Removing the rule that a new
-window waits until the other window has a slot for every row did not,
-because keys are assigned in the order they are accepted, so the rule
-only delays the key list. The slot manager of a single victim queue in
+reused generation each made the test fail. With the key walk of section
+4, two further faults were run on copies. A walk that lets either window
+go whenever it has keys left (the older-first rule removed, and the
+assertion that at most one window can walk disabled) deadlocks the
+capacity group, which the testbench's cycle watchdog stops. Key intake
+that again waits until the other window has a slot for every row fails
+the key-intake group, whose window 1 intake then started 3,446 cycles
+after the last beat of window 0. The slot manager of a single victim queue in
 death order, applied to a copy, fails the victim-order group with 248
 fetches and each of the eight hot rows fetched twice.
