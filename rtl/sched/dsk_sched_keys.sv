@@ -120,17 +120,6 @@ module dsk_sched_keys
 
   assign o_busy = (next_r < nkeys_r) || (|tag_valid_r) || o_key_valid;
 
-  // Key head and chain are read by the row cache only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic key_info_unused;
-  always_comb begin
-    key_info_unused = 1'b0;
-    for (int l = 0; l < int'(KEY_LANES); l++) begin
-      key_info_unused = key_info_unused ^ (^i_key_rd_data[l].head);
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
 `ifndef SYNTHESIS
   initial begin
     assert (KEY_LANES == (1 << LANE_W))
