@@ -82,7 +82,8 @@ is low, and every valid output is low then.
      - buffer released after scheduling
    * - i_sched_key_rd_en, i_sched_key_rd, o_sched_key_rd_data
      - in, in, out
-     - key info read port of dsk_sched (``dsk_key_info_t``, section 9)
+     - key info read port of dsk_sched, two consecutive keys from an even
+       id per read (``dsk_key_info_t``, section 9)
    * - o_tap_valid, o_tap
      - out
      - record tap (``dsk_tap_t``), one record per cycle, no ready
@@ -269,6 +270,12 @@ reads the buffer being filled, so reads and fill writes never share a
 RAM port, and the rule is asserted. The port takes a request every cycle
 and returns the data WIN_RD_LAT = 2 cycles after the enable.
 
+Each key info table is split into two banks by key-id parity, WINDOW_NNZ / 2
+entries each, so the banks hold the same bits as one table. The port
+addresses an even key id and reads both banks at one address, which
+returns KEY_LANES = 2 consecutive keys per read. Lane 1 of a read whose
+id is the window's last key holds no key.
+
 There is no row port. dsk_part and dsk_sched take the row fields they
 use (output key, carry, prev_row) from the tap, and dsk_part counts row
 and key degrees there, so dsk_window keeps no row array.
@@ -353,8 +360,8 @@ WINDOW_NNZ = 512). N_CLUSTERS does not change the storage.
      - 778,240
      - 194,560
    * - key info (ckey, degree)
-     - 2 buffers
-     - 2048 x 60
+     - 2 buffers x 2 banks
+     - 1024 x 60
      - 245,760
      - 61,440
    * - total

@@ -40,7 +40,7 @@ module tb_window #(
   logic                        release_buf;
   logic                        sched_key_en;
   dsk_win_rd_t                 sched_key_rd;
-  dsk_key_info_t               sched_key_data;
+  dsk_key_info_t [KEY_LANES-1:0] sched_key_data;
   logic                        tap_valid;
   dsk_tap_t                    tap;
   logic                        perf_close;
@@ -434,17 +434,22 @@ module tb_window #(
 
   always @(posedge clk) begin
     if (tag_d2.valid && chk_sched != null) begin
-      int unsigned   a;
-      dsk_key_info_t k;
-      a = tag_d2.addr;
-      k = sched_key_data;
-      got_key_ckey[a] = k.ckey;
-      check(a < chk_sched.key_ckey.size() && k.ckey == KEY_W'(chk_sched.key_ckey[a])
-            && k.degree == CNT_W'(chk_sched.key_deg[a])
-            && k.degree == CNT_W'(chk_sched.tap_key_deg[a]),
-            $sformatf("w%0d key %0d: ckey %h deg %0d, expected %h %0d (%0d on the tap)",
-                      chk_sched.window, a, k.ckey, k.degree, chk_sched.key_ckey[a],
-                      chk_sched.key_deg[a], chk_sched.tap_key_deg[a]));
+      // KEY_LANES consecutive keys from an even id, lane 0 always a key
+      for (int l = 0; l < int'(KEY_LANES); l++) begin
+        int unsigned   a;
+        dsk_key_info_t k;
+        a = tag_d2.addr + l;
+        k = sched_key_data[l];
+        if ((l == 0) || (a < chk_sched.key_ckey.size())) begin
+          got_key_ckey[a] = k.ckey;
+          check(a < chk_sched.key_ckey.size() && k.ckey == KEY_W'(chk_sched.key_ckey[a])
+                && k.degree == CNT_W'(chk_sched.key_deg[a])
+                && k.degree == CNT_W'(chk_sched.tap_key_deg[a]),
+                $sformatf("w%0d key %0d: ckey %h deg %0d, expected %h %0d (%0d on the tap)",
+                          chk_sched.window, a, k.ckey, k.degree, chk_sched.key_ckey[a],
+                          chk_sched.key_deg[a], chk_sched.tap_key_deg[a]));
+        end
+      end
     end
     tag_d2 <= tag_d1;
     tag_d1 <= '{sched_key_en, 16'(sched_key_rd.addr)};
@@ -494,7 +499,7 @@ module tb_window #(
 
   task automatic read_keys(input dsk_win_info_t w);
     got_key_ckey.delete();
-    for (int c = 0; c < w.nkeys; c++) begin
+    for (int c = 0; c < w.nkeys; c += KEY_LANES) begin
       @(posedge clk);
       sched_key_en <= 1'b1;
       sched_key_rd <= '{w.buf_sel, ID_W'(c)};
