@@ -303,16 +303,17 @@ so.
        the resident-row key index. The index is banked by cluster instead
        of by key hash, so no bank is shared between walkers, and the
        directory reads a second copy of each bank. dsk_window's row-info
-       port is removed. The release still waits for the key list, one key
-       per cycle, so the schedule stage is at least K + 5 cycles for K
-       keys, which the plan does not count (open).
-     - ``make test-sched-rows`` (known issue): the walks of 2,048
-       one-nonzero rows at k = 1 and k = 16 end after 282 cycles, the
-       256-row windows after 287 and 77 cycles, and 2,048 rows dealt to the
-       clusters at random after 294 cycles, against targets of 304, 304,
-       304, 96 and 304. The releases, bound by key lists of 300 and 100
-       keys, come after 305, 305, 305 and 105 cycles (earlier 2,072,
-       2,072, 342 and 285). Top-level cases rows_one_nnz_k1,
+       port is removed. The key list reads two keys per cycle and the row
+       cache keeps its own copy of it, so the release no longer waits on
+       slot allocation and the key list of K keys ends after about
+       K / 2 + 5 cycles.
+     - ``make test-sched-rows``: windows of 2,048 one-nonzero rows at
+       k = 1 and k = 16 are released after 283 cycles, the 256-row windows
+       after 288 and 78 cycles, 2,048 rows dealt to the clusters at random
+       after 295 cycles and a window of 512 keys at k = 128 after 288,
+       against targets of 304, 304, 304, 96, 304 and 304 (earlier 305,
+       305, 305, 105 and 305, bound by the key list at one key per
+       cycle). Top-level cases rows_one_nnz_k1,
        rows_one_nnz_k16, rows_one_nnz_int8_k1 and rows_one_nnz_bf16_k16
        check the results of consecutive full windows of one-nonzero rows.
    * - DR-20

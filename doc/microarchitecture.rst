@@ -127,7 +127,7 @@ for the way that unit reads it.
 
 The buffer also keeps a key info table by key id (contraction key and
 degree), which dsk_sched reads through a fixed-latency port with
-WIN_RD_LAT = 2, one key per cycle, for its key list. No row array is
+WIN_RD_LAT = 2, two consecutive keys per cycle, for its key list. No row array is
 kept, because dsk_part and dsk_sched take the row fields from the tap.
 
 A row carries over when its output key also appears in the window just

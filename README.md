@@ -136,7 +136,7 @@ known issues.
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
 | Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 425 over eight windows with resident rows) | `make test-sched-throughput` |
-| Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | walks 282 and 282 (2,048 one-nonzero rows at k = 1 and k = 16), 287 and 77 (256 rows of 2,048 and 384 nonzeros), 294 (2,048 rows dealt at random); releases 305, 305, 305, 105 and 305, bound by key lists of 300 and 100 keys | `make test-sched-rows` (known issue) |
+| Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | releases after 283 and 283 cycles (2,048 one-nonzero rows at k = 1 and k = 16), 288 and 78 (256 rows of 2,048 and 384 nonzeros) and 295 (2,048 rows dealt at random); a window of 512 keys at k = 128 in 288 against 304 and the 448-cycle schedule budget | `make test-sched-rows` |
 | Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,166 to 6,167 cycles | `make test-sched` |
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
@@ -256,13 +256,12 @@ layout configuration, with its layout figures or the reason it has none.
 Each line names an unmet target, a missing feature or a failing check.
 
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.472) and perf_zipf_flat_200k (0.292), and meets it on perf_zipf_reuse_200k (0.857). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
-- On the full and flat tensors a beat on a drained slot waits in the cluster until its line has been read out for the drain, which costs 28% and 40% of cluster-cycles (IDLE_SLOT). The drains wait on the merge path, which shares the read port, and a copy of the RTL with a 16-line drain output buffer measured no change on the full tensor in the previous revision. The head-of-line part of this wait was not removed.
+- On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.013 and 0.028. MAC busy did not change (0.4726 and 0.2935), because those cycles reappear as IDLE_DRAIN (0.342 and 0.484) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,088, and the model moves 1,534 rows where the hardware moves 832; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 667 and 821 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
-- Design review DR-19: rows open at up to N_CLUSTERS per cycle (each cluster reads its own list port, a row table that dsk_sched builds from the tap, and its own bank of the resident-row key index, which is banked by cluster instead of by key hash). The walks meet max(W, R) / N_CLUSTERS + 48, but the buffer is released only after the key list, which sends one key per cycle, so a window of K keys takes at least K + 5 cycles to release. `make test-sched-rows` stays a known issue for that reason (releases 305 against 304 for 300 keys, 105 against 96 for 100 keys). A full window at k = 128 may hold up to 512 keys, beyond the 448-cycle schedule budget by this bound alone; the eight windows of 300 keys of `make test-sched-throughput` take at most 425 cycles.
-- dsk_sched synthesized to 625,375 cells at product size on the RTL before the use-class victim order and before rows opened per cluster, against a goal of half its former 842,570; the present RTL was synthesized only in the two-cluster configuration (195,112 cells, +299 ps). The valid bits of the key index (1,024 bits per cluster bank) and the per-slot resident state (4,608 bits per cluster, no array above 1,024 bits) stay in flops.
-- The relaxed victim search of dsk_sched (dsk_sched notes, section 6), which takes rows of the window before once it has left the cluster, fired the key index's one-hit assertion (a_lk_one_hit) on perf_zipf_flat_200k at cycle 1,150,325 when it was enabled at every level, with no relaxed victim taken before the failure. The cause was not found. The search is therefore enabled only when the C-row level is above half a cluster's rows, where the C_LEVEL cases need it and pass in both builds; no long run at such a level was made.
+- dsk_sched is not shown to meet its area goal of 421,285 cells (half of its former 842,570) at product size. No product run of the whole unit on the present RTL finished: a run of the RTL before this revision's resident-row change was still in ABC after 105 minutes and was stopped. The resident-row module, which held most of the unit's cells, was synthesized alone at product size (`make synth-dsk_sched_resident`, mapped module by module with the area script as the unit is): 60,910 cells and -227 ps before its use class, queued mark and latest window moved into one RAM word per slot, 30,845 cells and +350 ps after, so the eight copies come to about 247,000 cells by arithmetic, not by a run. The last whole-unit product figure, 625,375 cells, is of older RTL. The key-index valid bits (1,024 per cluster) and the owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops.
+- The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:owner passed at depth 70, but its reach task timed out before showing a second list position. part:count ended UNREACHED at depth 68 and now runs at depth 69, not rerun. part:carry (depth 136) was not run.
 - sched:once passed at depth 30, but its reach task did not finish. sched:bound at depth 60 did not finish. `make formal` was stopped after 67 minutes on the final proof harnesses, so its other tasks were not rerun there (doc/formal.rst gives each task's last result). `make formal-ci` leaves out wb:latency, part:count, part:owner, part:carry, sched:once and sched:bound. wb:mem reaches the C read of a second merge of a row but not its write; wb:latency (fixed per-run memory latencies) passed at depth 34 and its reach task reached that write when latencies of 0 to 3 were allowed, and has not been rerun with the committed latencies of 0 or 2.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
