@@ -48,11 +48,14 @@ A reach task only has to show that its covers can be reached within the
 depth, so it may search a narrower input space than its proof. The
 reach tasks of dsk_part fix the PART registers other than PART_BUDGET
 at their reset values and the window at one or two nonzeros
-(``FV_SHORT``), and the reach tasks of dsk_part and dsk_sched start
-their search at a later step with the sby option ``skip``, because no
-cover lies before it and the solver spends most of its time there. A
-step given for such a task is the first step at or after the skip at
-which the cover was reached, and the cover can lie earlier.
+(``FV_SHORT``). The reach task of part:owner (owner_reach) narrows this
+further to windows of exactly two nonzeros in two rows, c_lines of 1,
+a list read in every cycle and the first live read kept (``FV_PAIR``).
+The reach tasks of dsk_part and dsk_sched start their search at a later
+step with the sby option ``skip``, because no cover lies before it and
+the solver spends most of its time there. A step given for such a task
+is the first step at or after the skip at which the cover was reached,
+and the cover can lie earlier.
 
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every

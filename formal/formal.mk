@@ -5,13 +5,13 @@
 FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
                  wb:order wb:mem wb:latency \
                  part:count part:owner part:carry \
-                 sched:once sched:bound sched:cover \
+                 sched:once sched:bound sched:second sched:cover \
                  coord:idle coord:cover
 FORMAL_RUNS   := $(subst :,-,$(FORMAL_PROOFS))
 FORMAL_JOBS   ?= 1
 
 # make formal starts the long proofs first and part:carry last
-FORMAL_LONG  := part-count part-owner sched-once sched-bound wb-latency wb-order sched-cover
+FORMAL_LONG  := part-count part-owner sched-once sched-bound sched-second wb-latency wb-order sched-cover
 FORMAL_ORDER := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG) part-carry,$(FORMAL_RUNS)) part-carry
 
 # -----------------------------------------------------------------------------
@@ -29,9 +29,10 @@ FORMAL_REACH_wb-order    := cover
 FORMAL_REACH_wb-mem      := mem_reach
 FORMAL_REACH_wb-latency  := latency_reach
 FORMAL_REACH_part-count  := count_reach
-FORMAL_REACH_part-owner  := reach
+FORMAL_REACH_part-owner  := owner_reach
 FORMAL_REACH_sched-once  := reach
 FORMAL_REACH_sched-bound := bound_reach
+FORMAL_REACH_sched-second := second_reach
 
 # -----------------------------------------------------------------------------
 # CI depths
@@ -39,21 +40,19 @@ FORMAL_REACH_sched-bound := bound_reach
 # make formal-ci runs every proof in FORMAL_CI_RUNS at the depth below instead
 # of the depth of its .sby file, two at a time, with a shorter solver
 # time-out. A proof left out here keeps its full depth. The proofs in
-# FORMAL_CI_SKIP take too long for CI at a depth that reaches their
-# triggers and run in make formal only. The time-out leaves room for
-# part:count and wb:order on a loaded two-core machine, where they ran past
-# 600 s.
+# FORMAL_CI_SKIP take too long for a CI run of ten minutes on two cores at a
+# depth that reaches their triggers and run in make formal only.
 FORMAL_CI_JOBS    ?= 2
-FORMAL_CI_TIMEOUT ?= 1500
+FORMAL_CI_TIMEOUT ?= 600
 
 FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12
 FORMAL_CI_DEPTH_wb-mem      := 24
 
-FORMAL_CI_SKIP := wb:latency part:count part:owner part:carry sched:once sched:bound
+FORMAL_CI_SKIP := wb:order wb:latency part:count part:owner part:carry sched:once sched:bound sched:second
 
 # longest first, so that two jobs finish close together
-FORMAL_CI_LONG := wb-order part-count sched-cover
+FORMAL_CI_LONG := sched-cover axi-write axi-read wb-mem
 FORMAL_CI_RUNS := $(filter-out $(subst :,-,$(FORMAL_CI_SKIP)), \
                     $(FORMAL_CI_LONG) $(filter-out $(FORMAL_CI_LONG),$(FORMAL_RUNS)))
 
@@ -177,3 +176,23 @@ $(addprefix equiv-,$(EQUIV_MUTANTS)): equiv-%:
 	[ -n "$$result" ] || result=ERROR; \
 	printf 'equiv %-4s %-8s %6d s\n' "$*" "$$result" "$$(( $$(date +%s) - start ))"; \
 	[ "$$result" = PASS ]
+
+# -----------------------------------------------------------------------------
+# Planted faults: make formal-fault-row_uncounted
+# -----------------------------------------------------------------------------
+# Each fault of formal/faults.tsv is applied to a copy of rtl/ and formal/ in
+# its own folder, and its proof runs at the task's full depth. The target
+# passes only when the fault's assertion fails with a counterexample.
+FAULT_BUILD := $(BUILD)/formal-fault
+FAULTS      := $(shell awk -F '\t' '!/^#/ && NF > 1 && $$1 != "id" { print $$1 }' formal/faults.tsv)
+
+.PHONY: formal-faults $(addprefix formal-fault-,$(FAULTS))
+formal-faults:
+	@failed=0; \
+	for fault in $(FAULTS); do \
+	  $(PYTHON) formal/fault.py $$fault $(FAULT_BUILD) || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ] || { echo "formal-faults: $$failed of $(words $(FAULTS)) faults not caught"; exit 1; }
+
+$(addprefix formal-fault-,$(FAULTS)): formal-fault-%:
+	@$(PYTHON) formal/fault.py $* $(FAULT_BUILD)

@@ -412,6 +412,15 @@ module fv_part
     end
 `endif
 
+`ifdef FV_PAIR
+    // two rows, a list read in every cycle, and the first live one kept
+    if (fill_start) begin
+      assume ((i_win.nnz == CNT_W'(2)) && (i_win.nrows == CNT_W'(2)));
+    end
+    assume (i_c_lines == LPR_W'(1));
+    assume (i_list_rd_en && i_keep);
+`endif
+
     // the window fits the clusters and alternates buffers
     assume ((i_cap != '0) && (i_cap <= (SLOT_W + 1)'(WINDOW_NNZ)));
     assume ((i_c_lines != '0) && (i_c_lines <= LPR_W'(32)));
@@ -490,19 +499,20 @@ module fv_part
   // Covers
   // ---------------------------------------------------------------------------
 `ifdef FV_REACH
-  // Triggers of the properties: an offer, a list read, and a second list
-  // position of a buffer read while another one is kept. part:count leaves
-  // out a_one_owner and its trigger, which lie past its depth.
+  // Triggers of the count properties: an offer and a list read
   c_out_offered :
   cover property (@(posedge i_clk) i_rst_n && out_valid);
   c_list_live :
   cover property (@(posedge i_clk) lr_live);
-`ifndef FV_COUNT_ONLY
+`endif
+
+`ifdef FV_PAIR
+  // A second list position can first be read one step after the first live
+  // read, and it implies the offer and that read, so it is covered alone.
   c_list_pair :
   cover property (@(posedge i_clk)
     lr_live && kept_r[lr_buf]
     && ((kept_cluster_r[lr_buf] != lr_cluster) || (kept_index_r[lr_buf] != lr_addr_r[2].index)));
-`endif
 `endif
 
 `ifdef FV_CARRY

@@ -6,7 +6,7 @@
 count
 count_reach
 owner
-reach
+owner_reach
 carry
 
 [options]
@@ -14,30 +14,33 @@ count: mode bmc
 count: depth 69
 count_reach: mode cover
 count_reach: depth 69
-count_reach: skip 64
+count_reach: skip 68
 owner: mode bmc
 owner: depth 70
-reach: mode cover
-reach: depth 70
-reach: skip 64
+owner_reach: mode cover
+owner_reach: depth 70
+owner_reach: skip 69
 carry: mode cover
 carry: depth 136
 carry: skip 124
-~carry: timeout 2700
+count: timeout 2700
+count_reach: timeout 2700
+owner: timeout 2700
+owner_reach: timeout 2400
 carry: timeout 7200
 
 [engines]
 count: abc bmc3
 count_reach: smtbmc --syn --nomem yices
 owner: abc bmc3
-reach: smtbmc --syn --nomem yices
+owner_reach: smtbmc --syn --nomem yices
 carry: smtbmc --syn --nomem yices
 
 [script]
 count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 owner: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-reach: read_slang -D FORMAL -D FV_SHORT -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+owner_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PAIR dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 carry: read_slang -D FORMAL -D FV_SHORT -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 

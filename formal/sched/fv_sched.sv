@@ -470,6 +470,21 @@ module fv_sched
         assume (rows_on(i_row_cluster, i_carry, i_nrows, c, 1'b0) <= ROWS_W'(ACC_LINES / 2));
       end
     end
+
+`ifdef FV_SECOND
+    // A first window of one nonzero, so that the second one is taken early
+    // enough to end within the depth, and no third window.
+    if (i_part_valid && (win_count_r == '0)) begin
+      assume (i_nnz == (ROW_W + 1)'(1));
+      assume (!i_last);
+    end
+    if (i_part_valid && (win_count_r == WIN_W'(1))) begin
+      assume (i_nnz <= (ROW_W + 1)'(2));
+    end
+    if (win_count_r > WIN_W'(1)) begin
+      assume (!i_part_valid);
+    end
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -605,6 +620,10 @@ module fv_sched
   cover property (@(posedge i_clk)
     i_rst_n && ((spans_r[0] && span_inherit_r[0] && (span_age_r[0] == limit_r[0] + 1))
                 || (spans_r[1] && span_inherit_r[1] && (span_age_r[1] == limit_r[1] + 1))));
+`elsif FV_SECOND_REACH
+  // the second window ends on both clusters
+  c_wend_second :
+  cover property (@(posedge i_clk) i_rst_n && offered_r[1] && (&wend_seen_r[1]));
 `else
   // reachability of the end of a first window on both clusters
   c_wend_both :

@@ -5,15 +5,19 @@
 [tasks]
 once
 bound
+second
 cover
 reach
 bound_reach
+second_reach
 
 [options]
 once: mode bmc
 once: depth 30
 bound: mode bmc
 bound: depth 60
+second: mode bmc
+second: depth 60
 cover: mode cover
 cover: depth 32
 reach: mode cover
@@ -22,25 +26,34 @@ reach: skip 24
 bound_reach: mode cover
 bound_reach: depth 60
 bound_reach: skip 28
+second_reach: mode cover
+second_reach: depth 60
+second_reach: skip 48
 once: timeout 4800
 bound: timeout 4800
+second: timeout 4800
 cover: timeout 1500
 reach: timeout 4800
 bound_reach: timeout 4800
+second_reach: timeout 4800
 
 [engines]
 once: abc bmc3
 bound: abc bmc3
+second: abc bmc3
 cover: btor btormc
-reach: smtbmc yices
-bound_reach: smtbmc yices
+reach: btor btormc
+bound_reach: btor btormc
+second_reach: btor btormc
 
 [script]
 once: read_slang -D FORMAL -D FV_ONCE_ONE dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 bound: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+second: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY -D FV_SECOND dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+second_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_SECOND -D FV_SECOND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 once: flatten
 once: memory_map
@@ -54,6 +67,12 @@ bound: opt -fast
 bound: techmap
 bound: opt -fast
 bound: setundef -anyseq
+second: flatten
+second: memory_map
+second: opt -fast
+second: techmap
+second: opt -fast
+second: setundef -anyseq
 
 [files]
 rtl/pkg/dsk_pkg.sv
