@@ -197,7 +197,7 @@ time includes the task's reach task. The run was stopped after 67 minutes. A tas
      - a_write_order, a_read_after_write, a_window_order
      - smtbmc yices
      - 33
-     - Not run in this run. Run alone with ``sby`` at depth 34: PASS (665 s). Its reach task was run only before the latencies were restricted to 0 or 2 (latencies 0 to 3 then), where latency_reach at depth 34 passed with c_second_write at step 32 (332 s).
+     - Not run in this run. Run alone with ``sby`` at depth 34: PASS (665 s). Its reach task latency_reach, run alone with ``sby`` at depth 33 under the latencies of 0 or 2 cycles: PASS, every cover reached by step 32 (232 s).
    * - wb:cover
      - A row taken, a first C read, a first merge write, and a second
        merge write of one row: taken while the first merge was in
@@ -420,7 +420,7 @@ samples.
        an older read is still open (c_read_overtaken), and the write of
        a second merge of a row (c_second_write), under the latency
        responder
-     - steps 11, 12, 19 and 23, and c_second_write at step 32, in a run with latencies of 0 to 3 cycles before the restriction to 0 or 2 (section 3)
+     - c_held_behind_merge at step 11, c_read_overtaken at step 12, c_write_with_later at step 19, c_second_read at step 23 and c_second_write at step 32, with latencies of 0 or 2 cycles
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
        of a finished window read (c_list_live)
@@ -519,19 +519,25 @@ each task it copies the ``.sby`` file into the build folder with the CI
 depth in place of the full depth and a solver time-out of 1,500 s. The CI
 depths are set in ``formal/formal.mk``.
 
-Six tasks are left out of CI (``FORMAL_CI_SKIP``) and run in
-``make formal`` only, because with their reach tasks they take longer
-than a CI run allows at a depth that reaches their triggers (times of
-section 3):
+A CI run must end within 10 minutes on two cores. Eight tasks are
+left out of CI (``FORMAL_CI_SKIP``) and run in ``make formal`` only,
+because with their reach tasks they take longer than that at a depth
+that reaches their triggers (times of section 3):
 
+- wb:order, whose second merge writes lie at step 32. It ran 416 s in
+  the last CI run of the main tree and timed out at 1,500 s in another.
+  In CI the order properties are checked by wb:mem at depth 24.
 - wb:latency, whose second merge write lies at step 32.
-- part:count and part:owner, whose first list read lies at step 64.
-  The gate-level model of their reach tasks alone takes several minutes
-  to build.
+- part:count and part:owner, whose first list read lies at step 68.
+  The gate-level model of their reach tasks alone took 21 to 30 minutes
+  to build under load.
 - part:carry, whose cover needs two windows and a depth of 136.
 - sched:once, whose first MAC operation leaves its queue in cycle 25.
-- sched:bound, which runs to depth 60 to reach second windows and the
-  per-nonzero term of the limit.
+- sched:bound and sched:second, which run to depth 60 to reach second
+  windows and the per-nonzero term of the limit.
+
+The solver time-out of a CI run is 600 s, so that a task that runs away
+fails within the time of a CI run rather than running on.
 
 So ownership, issue-once and the issue bound are proved by
 ``make formal`` only, and in CI they are checked by the simulation
@@ -1109,3 +1115,24 @@ states a part of the rule.
      - tb_coord_check sva_idle_quiet
      - same rule on the output of dsk_coord rather than on each
        coordinate stream
+
+10 Planted faults under the proofs
+==================================
+
+A bounded proof that cannot fail says nothing, so each assertion of the
+dsk_part and dsk_sched harnesses is paired with one planted fault that
+should make its proof fail. The faults are kept in
+``formal/faults.tsv`` as the original text and the faulty text of one
+line of the RTL. ``formal/fault.py`` copies ``rtl/`` and ``formal/``
+into ``$(BUILD)/formal-fault/<fault>``, applies the fault to the copy
+(it stops when the original text is not found exactly once) and runs
+the fault's task from the copy at the task's full depth, with the
+task's own engine. ``make formal-fault-<fault>`` runs one fault and
+``make formal-faults`` runs them all, one at a time. A fault counts as
+caught only when sby ends with FAIL and names the fault's assertion in
+a counterexample. The product tree is never changed.
+
+The assertions of the RTL modules are not part of the proof models
+(only the harness assertions are read into them), so a fault is caught
+by the harness or not at all.
+

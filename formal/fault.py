@@ -50,6 +50,11 @@ def make_copy(fault, tree):
         raise SystemExit(f"fault {fault['id']}: {fault['file']} holds the original text {count} times, not once")
     target.write_text(text.replace(old, new))
 
+    # ABC's counterexample is replayed by simulation rather than by smtbmc,
+    # which stalled for more than ten minutes on a trace of 68 steps.
+    for sby in (tree / "formal").glob("*/*.sby"):
+        sby.write_text(sby.read_text().replace("[options]\n", "[options]\nvcd_sim on\n", 1))
+
 
 # -----------------------------------------------------------------------------
 # Result of the sby run

@@ -26,14 +26,14 @@ carry: skip 124
 count: timeout 2700
 count_reach: timeout 2700
 owner: timeout 2700
-owner_reach: timeout 2400
+owner_reach: timeout 3000
 carry: timeout 7200
 
 [engines]
 count: abc bmc3
 count_reach: smtbmc --syn --nomem yices
 owner: abc bmc3
-owner_reach: smtbmc --syn --nomem yices
+owner_reach: smtbmc --syn --nomem --nopresat --nounroll yices
 carry: smtbmc --syn --nomem yices
 
 [script]
