@@ -29,8 +29,12 @@ script maps memories and cells and replaces undefined bits by free
 inputs (``setundef -anyseq``), because the AIGER model takes no
 undefined bits. This only adds behaviour. The reach tasks of dsk_part
 use ``smtbmc`` on a gate-level model with its memories mapped to
-registers (``--syn --nomem``), and those of dsk_sched use ``smtbmc``
-on the word-level model. sched:cover and coord:cover use the
+registers (``--syn --nomem``), with the unrolling left to the solver
+and without the check that the assumptions hold at each step
+(``--nounroll --nopresat``). Unrolled in smtbmc, each skipped step took
+20 to 60 s under load, and without it owner_reach passed its 69
+skipped steps in 23 s. The reach tasks of dsk_sched use ``btormc`` on
+the word-level model. sched:cover and coord:cover use the
 ``btormc`` model checker of Boolector, and coord:idle is an unbounded
 proof with the PDR engine of ABC.
 
@@ -121,12 +125,18 @@ window goes from its leftover pass to its output without refinement
 3 Properties and results
 ========================
 
-The table lists every task with its property, depth and the result of
-one run of ``make formal FORMAL_JOBS=2`` on the current RTL (the
-per-cluster row opening of dsk_sched and the DR-20 seed of dsk_part).
-The run was made on a shared eight-core machine under a load of 12 to
-24, so the wall times are several times those of an idle machine. A
-time includes the task's reach task. The run was stopped after 67 minutes. A task that had not finished is marked so with the time it ran, and a task that had not started gives its last earlier result, where the RTL of its unit has not changed since.
+The table lists every task with its property, depth and its latest
+result. The dsk_axi, wb:order, wb:mem and coord results are of one
+earlier run of ``make formal FORMAL_JOBS=2`` or of the CI run of
+section 6, on RTL of those units unchanged since. The dsk_part, dsk_sched
+and wb:latency results were run task by task, at most two at a time,
+with ``make formal-<unit>-<task>`` or with ``sby`` on the task alone, as
+each row says. The dsk_part rows are of the dsk_part with the DR-20 seed
+rule, and the dsk_sched rows name their RTL. Every run was made on a
+shared eight-core machine under a load of 20 to 31, so the wall times
+are several times those of an idle machine (one reach task of dsk_part
+had 495 s of processor time in 2,701 s of wall time). A time includes
+the task's reach task where both ran.
 
 .. list-table::
    :header-rows: 1
@@ -216,21 +226,44 @@ time includes the task's reach task. The run was stopped after 67 minutes. A tas
      - a_row_count, a_entry_row
      - abc bmc3
      - 69
-     - UNREACHED (1,984 s) at the earlier depth of 68. The proof passed (316 s), and count_reach reached c_out_offered at step 67 but not c_list_live, which lies at step 68 (part:owner reach). The depth is now 69 and was not rerun.
+     - Proof PASS at depth 69 (``make formal-part-count``, about
+       560 s). Its reach task did not run in that target because of a
+       syntax error in the time-out lines of ``part.sby``, since
+       fixed. count_reach run alone with ``sby`` (skip 68, unrolled
+       in smtbmc with presat checks, as it then was): TIMEOUT at its
+       limit of 2,700 s, with the gate-level model built after 30
+       minutes and the skipped steps passed up to step 38, so no cover
+       was searched. count_reach now runs like owner_reach (section 5)
+       and was not rerun.
    * - part:owner
      - The properties of part:count, and no row sits at two row-list
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
      - 70
-     - UNREACHED (3,273 s). The proof passed (571 s). The reach task reached c_out_offered at step 67 and c_list_live at step 68, and hit its time-out of 2,700 s while it searched step 69 for c_list_pair, so the trigger of a_one_owner is not shown within the depth.
+     - Proof not rerun (earlier PASS, 571 s, on the same dsk_part).
+       Its reach task owner_reach, run alone with ``sby`` at depth 70:
+       FAIL, c_list_pair unreached (2,616 s). The gate-level model took
+       28 minutes to build, the 69 skipped steps 23 s, and the search of
+       step 69, the last step of the depth, ended unsatisfiable after
+       14.5 minutes. So no window of the owner_reach environment has a
+       second list position read at step 69, and the trigger of
+       a_one_owner is not shown within the depth (section 7).
    * - part:carry
      - A carried row is read back while the previous window's owner of
        its row is known.
      - c_carry_checked
      - smtbmc yices, gate level
      - 136
-     - Not run. It was last in the run, which was stopped before it started. The cover needs two windows, the second offered past step 130.
+     - Stopped, not reached. ``make formal-part-carry`` ran 1,698 s.
+       The gate-level model took 21 minutes to build, and smtbmc then
+       took 19 to 60 s for each step that it skips, so it had passed
+       step 19 of the 124 that it skips before its search. At that
+       rate the search itself would have begun after the 2-hour limit,
+       and the run was stopped to free its core for the other tasks.
+       The cover needs two windows, the second offered past step 130.
+       The task now runs without unrolling in smtbmc, as owner_reach
+       does, and has not been run so.
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -239,7 +272,12 @@ time includes the task's reach task. The run was stopped after 67 minutes. A tas
      - a_issue_once, the conjunction of the rules
      - abc bmc3
      - 30
-     - Not finished. The proof passed (450 s). Its reach task ran 1,571 s and was stopped while it searched step 26, with no cover reached in steps 24 and 25 (steps 0 to 23 skipped).
+     - UNREACHED as the target counts it, not finished.
+       ``make formal-sched-once`` on dsk_sched of main 6d7350a (main
+       had no new commit at the merge of 16:30 UTC): proof PASS (992 s).
+       Its reach task, now with ``btormc`` from step 24, had shown five
+       of its six covers unreachable at step 24 when it was stopped
+       after 472 s to free its core for the CI run.
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -249,7 +287,21 @@ time includes the task's reach task. The run was stopped after 67 minutes. A tas
      - a_issue_bound
      - abc bmc3
      - 60
-     - Not finished. ABC had checked frames 0 to 37 when the run was stopped after 732 s, with no counterexample. The reach task did not run.
+     - Not finished and not rerun. An earlier run on the same
+       dsk_sched had checked frames 0 to 37 when it was stopped after
+       732 s, with no counterexample.
+   * - sched:second
+     - The rule of sched:bound for a first window of one nonzero, a
+       second window of one or two nonzeros and no third window
+       (``FV_SECOND``), so that the second window is taken near step
+       28 and its limit can run out within the depth. Its reach task
+       second_reach covers the end of the second window on both
+       clusters (c_wend_second).
+     - a_issue_bound
+     - abc bmc3
+     - 60
+     - Not run. The task and its reach task were written and parse in
+       Yosys, and neither has been run.
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
@@ -423,19 +475,26 @@ samples.
      - c_held_behind_merge at step 11, c_read_overtaken at step 12, c_write_with_later at step 19, c_second_read at step 23 and c_second_write at step 32, with latencies of 0 or 2 cycles
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
-       of a finished window read (c_list_live)
-     - c_out_offered at step 67 (steps 64 to 66 searched without it). c_list_live was not reached by step 67, and the reach task of part:owner reached it at step 68.
+       of a finished window read (c_list_live), searched from step 68
+     - Not shown on this run, which timed out before its search
+       (section 3). In earlier runs of the same dsk_part, c_out_offered
+       was reached at step 67 and c_list_live at step 68.
    * - part:owner
-     - reach: the covers of count_reach, and a second list position of a
-       window read while another one is kept (c_list_pair)
-     - c_out_offered at step 67, c_list_live at step 68, c_list_pair not reached (time-out while searching step 69)
+     - owner_reach: a second list position of a window read while
+       another one is kept (c_list_pair), searched at step 69 only. A
+       live read needs an offered window, and a second position needs a
+       live read kept one step or more before, so this cover alone stands
+       for all three triggers.
+     - Not reached. Step 69 is unsatisfiable for it (section 3).
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
        window with a nonzero already issued (c_mac_again), and a WEND
        of a cluster that owns a nonzero of its window (c_wend_owner_0,
        c_wend_owner_1)
-     - Not finished. No cover in steps 24 and 25, stopped in step 26 after 1,571 s.
+     - Not finished. With ``smtbmc`` no cover in steps 24 and 25,
+       stopped in step 26 after 1,571 s (earlier run). With ``btormc``
+       five covers unreachable at step 24, stopped after 472 s.
    * - sched:bound
      - bound_reach: the cycle in which the limit of the first window
        runs out (c_limit_out), the limit of a window of two or more
@@ -476,8 +535,13 @@ read lay past 130 cycles with the PART registers free. The harness
 holds PART_BUDGET at zero, which the PART registers allow, and the
 triggers then lie within a depth that ABC reaches. In the proofs the
 first window is offered at step 67 and its first list read lies at step
-68, which sets the depths of part:count (69) and part:owner (70, one
-step more for a second list position). Refinement moves are not checked
+68, which set the depths of part:count (69) and part:owner (70, one
+step more for a second list position). Those steps were found with
+windows of one or two nonzeros. A second list position needs a window
+of two rows, and owner_reach showed that no such window has a second
+position read at step 69, so a_one_owner is not shown to be checked at
+depth 70. The depth at which a two-row window first has a second
+position read has not been found. Refinement moves are not checked
 by any proof (section 7). With a window of 16 nonzeros the
 same simulation offered its result 83 cycles after the take, so
 part:count and part:owner check windows of a few nonzeros only.
@@ -536,8 +600,9 @@ that reaches their triggers (times of section 3):
 - sched:bound and sched:second, which run to depth 60 to reach second
   windows and the per-nonzero term of the limit.
 
-The solver time-out of a CI run is 600 s, so that a task that runs away
-fails within the time of a CI run rather than running on.
+The solver time-out of a CI task stays at 1,500 s, above the 10
+minutes of the whole run, because sched:cover alone has taken from 200
+to 1,436 s depending on the load of the machine.
 
 So ownership, issue-once and the issue bound are proved by
 ``make formal`` only, and in CI they are checked by the simulation
@@ -623,16 +688,35 @@ cases found on the way, each reduced to its shortest case.
    * - Task
      - Case
      - Cause
-   * - part:count at depth 68
-     - The proof passed, and its reach task failed: the first window is
-       offered at step 67 and its first list read lies at step 68.
-     - Depth. part:count now runs at depth 69, which was not rerun.
    * - part:owner at depth 70
-     - The proof passed, and its reach task reached the first list read
-       at step 68 but hit its time-out of 2,700 s on step 69, so no run
-       has shown a second list position read within the depth.
-     - Solver time of the gate-level reach search past step 64, about
-       5 to 6 minutes a step under the load of the run.
+     - owner_reach decided that no two-row window of its environment
+       has a second list position read at step 69, the last step of
+       the depth. The trigger of a_one_owner is therefore not shown
+       within the depth, and the planted fault of a_one_owner
+       (section 10) was not run.
+     - Depth. The steps 67 and 68 that set the depth were found with
+       windows of one nonzero. The first step of c_list_pair has not
+       been found, and part:owner needs a depth past it together with
+       a reach run at that depth.
+   * - part:count at depth 69
+     - The proof passed. Its reach task timed out at 2,700 s before its
+       search began, so this RTL has no run that shows the offer and
+       the first list read within the depth. Earlier runs on the same
+       dsk_part reached them at steps 67 and 68.
+     - Solver time under load. The gate-level model took 30 minutes to
+       build and the skipped steps 20 to 30 s each. count_reach now
+       runs as owner_reach does and was not rerun.
+   * - part:carry
+     - Not reached. The run was stopped after 28 minutes at step 19 of
+       its 124 skipped steps.
+     - Solver time. Not rerun with ``--nounroll``.
+   * - proofs of dsk_part and dsk_sched with ``abc bmc3``
+     - When ABC finds a counterexample, sby replays it with smtbmc on
+       the word-level model to write a trace, and that replay stalled
+       for more than 8 minutes at step 68 of a planted fault.
+     - The fault copies replay traces by simulation (``vcd_sim on``).
+       The ``.sby`` files of the product keep the smtbmc replay, so a
+       failing proof of dsk_part can take long to report its step.
    * - part:count, part:owner
      - No refinement move is checked. With PART_BUDGET above zero every
        refinement round adds two passes of at least 13 cycles before
@@ -651,15 +735,25 @@ cases found on the way, each reduced to its shortest case.
        timing. wb:latency checks the second write under fixed
        latencies.
    * - sched:once
-     - The proof passed at depth 30, but its reach task did not finish,
-       so no run has shown a MAC operation of the per-cluster dsk_sched
-       within the depth. The simulation of section 5 issues the first
-       MAC operation in cycle 25.
-     - Solver time of the word-level cover search on step 25.
-   * - sched:bound at depth 60
-     - Not finished, and its reach task not run.
+     - The proof passed at depth 30, but its reach task did not finish
+       with either ``smtbmc`` or ``btormc``, so no run has shown a MAC
+       operation of the per-cluster dsk_sched within the depth. The
+       simulation of section 5 issues the first MAC operation in
+       cycle 25.
+     - Solver time of the cover search from step 24. ``btormc`` checks
+       each cover on its own at each step and took 16 s to 2.5 minutes
+       per cover at step 24.
+   * - sched:bound at depth 60, sched:second
+     - sched:bound has not finished, sched:second and both reach tasks
+       have not run, so no proof checks a second window or the
+       per-nonzero term of the limit.
      - Time. The earlier depth of 32 checked only the limit of a
        one-nonzero first window.
+   * - planted faults
+     - Of the seven faults of section 10, the two of part:count were
+       run and caught. The faults of a_one_owner, a_issue_once and
+       a_issue_bound were not run.
+     - Time under load.
    * - sched:bound
      - The limit of first windows of nine or more nonzeros and of every
        window after the second runs out after the depth.
@@ -1136,3 +1230,67 @@ The assertions of the RTL modules are not part of the proof models
 (only the harness assertions are read into them), so a fault is caught
 by the harness or not at all.
 
+
+The table gives each fault, its task and the result as run. The faults
+were run on copies of the RTL of section 3, one at a time, under the
+load stated there. A step is the step of the failing assertion in the
+counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Change (file, new line)
+     - Task and assertion
+     - Result as run
+   * - row_uncounted
+     - ``rtl/part/dsk_part_out.sv``, the list counter skips the entry of
+       row 0 (``if (list_we[c] && (list_row[c] != '0)) begin``), so the
+       next row of that cluster overwrites it and the cluster's count
+       is one short
+     - part:count, a_row_count
+     - Caught. FAIL, a_row_count at step 67, the offer of the first
+       window (909 s).
+   * - row_id_plus
+     - ``rtl/part/dsk_part_out.sv``, every list entry names the next
+       row (``list_row[c] = ID_W'(32'(word_r) * N + s + 1);``)
+     - part:count, a_entry_row
+     - Caught. FAIL, a_entry_row at step 68, the first list read (1,471
+       s to ABC's counterexample). This run was made before the fault
+       copies replayed traces by simulation, and the smtbmc replay of
+       sby was stopped after 8 minutes. The trace was then replayed with
+       the ``sim`` command of Yosys on the run's own model, which named
+       a_entry_row at step 68.
+   * - row_id_word
+     - ``rtl/part/dsk_part_out.sv``, every row of a placement word is
+       listed as the word's first row (``list_row[c] =
+       ID_W'(32'(word_r) * N);``), so in a window of two rows row 0
+       sits at two list positions
+     - part:owner, a_one_owner
+     - Not run. owner_reach showed no second list position read at
+       step 69 (section 7), so this fault is not expected to be caught
+       at depth 70.
+   * - mac_window
+     - ``rtl/sched/dsk_sched_cluster.sv``, MAC operations carry the
+       next window number (``mac_op.window = window_r + 1'b1;``)
+     - sched:once, a_issue_once (a MAC names a valid nonzero of its
+       window)
+     - Not run.
+   * - walk_stuck
+     - ``rtl/sched/dsk_sched_cluster.sv``, the record walk of a row
+       does not advance (``ctx_next_r[rec_ctx[p]] <=
+       ctx_next_r[rec_ctx[p]];``), so the latest record of a row of
+       two nonzeros issues again
+     - sched:once, a_issue_once (no nonzero issues twice)
+     - Not run.
+   * - wend_early
+     - ``rtl/sched/dsk_sched_cluster.sv``, the MAC phase ends while
+       open rows still hold groups (``assign mac_done =
+       !rows_pending && !drain_valid;``)
+     - sched:once, a_issue_once (every nonzero has issued at the WEND)
+     - Not run.
+   * - wend_held
+     - ``rtl/sched/dsk_sched_cluster.sv``, the WEND is never pushed
+       (``push_valid = 1'b0;`` in the P_WEND arm)
+     - sched:bound, a_issue_bound
+     - Not run.

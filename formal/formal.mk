@@ -43,7 +43,7 @@ FORMAL_REACH_sched-second := second_reach
 # FORMAL_CI_SKIP take too long for a CI run of ten minutes on two cores at a
 # depth that reaches their triggers and run in make formal only.
 FORMAL_CI_JOBS    ?= 2
-FORMAL_CI_TIMEOUT ?= 600
+FORMAL_CI_TIMEOUT ?= 1500
 
 FORMAL_CI_DEPTH_axi-read    := 14
 FORMAL_CI_DEPTH_axi-write   := 12

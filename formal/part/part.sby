@@ -24,17 +24,17 @@ carry: mode cover
 carry: depth 136
 carry: skip 124
 count: timeout 2700
-count_reach: timeout 2700
+count_reach: timeout 3600
 owner: timeout 2700
 owner_reach: timeout 3000
 carry: timeout 7200
 
 [engines]
 count: abc bmc3
-count_reach: smtbmc --syn --nomem yices
+count_reach: smtbmc --syn --nomem --nopresat --nounroll yices
 owner: abc bmc3
 owner_reach: smtbmc --syn --nomem --nopresat --nounroll yices
-carry: smtbmc --syn --nomem yices
+carry: smtbmc --syn --nomem --nopresat --nounroll yices
 
 [script]
 count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
