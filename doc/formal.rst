@@ -132,11 +132,12 @@ section 6, on RTL of those units unchanged since. The dsk_part, dsk_sched
 and wb:latency results were run task by task, at most two at a time,
 with ``make formal-<unit>-<task>`` or with ``sby`` on the task alone, as
 each row says. The dsk_part rows are of the dsk_part with the DR-20 seed
-rule, and the dsk_sched rows name their RTL. Every run was made on a
-shared eight-core machine under a load of 20 to 31, so the wall times
+rule, and the dsk_sched rows name their RTL. These runs were made on
+a shared eight-core machine under a load of 20 to 31, so the wall times
 are several times those of an idle machine (one reach task of dsk_part
-had 495 s of processor time in 2,701 s of wall time). A time includes
-the task's reach task where both ran.
+had 495 s of processor time in 2,701 s of wall time). The earlier runs
+saw a load of 12 to 27. A time includes the task's reach task where
+both ran.
 
 .. list-table::
    :header-rows: 1
@@ -610,15 +611,12 @@ forms of section 9, which run in every top-level case, and by the
 dsk_part unit testbench.
 
 The table gives each task's CI depth beside its full depth, and the
-result and time of its CI-style single run
-(``make formal-<unit>-<task> FORMAL_CI=1``, reach task included). The
-runs were made one at a time on the RTL before the per-cluster row
-opening of dsk_sched, while the shared eight-core machine ran at a load
-of 20 to 27, so the times are several times those of an idle machine.
-The tasks marked "not rerun" give the earlier CI run of 530 s on two
-cores. ``make formal-ci`` has not been run on the current RTL. Of its
-tasks only sched:cover reads a changed unit, and its full-depth run is
-in section 3.
+result and time of one run of ``make formal-ci`` with two jobs on the
+current RTL (dsk_sched of main 6d7350a). The shared eight-core machine
+ran at a load of 13 to 30 during the run. The run passed, 8 of 8 tasks,
+and took 1,154 s of wall time, so it does not meet the 10 minutes of a
+CI run. sched:cover alone took 1,154 s (504 s of processor time) on one
+core while the other seven tasks took 1,004 s on the other.
 
 .. list-table::
    :header-rows: 1
@@ -628,53 +626,46 @@ in section 3.
      - CI depth
      - CI result
      - Reach at the CI depth
-   * - axi:read
-     - 16
-     - 14
-     - PASS (455 s)
-     - read_reach as in section 5
-   * - axi:write
-     - 13
-     - 12
-     - PASS (672 s)
-     - write_reach as in section 5
-   * - axi:reset
-     - 4
-     - 4
-     - PASS (101 s)
-     - reset_reach as in section 5
-   * - axi:cover
-     - 16
-     - 16
-     - not rerun, PASS (18 s)
-     - As ``make formal``.
-   * - wb:order
-     - 33
-     - 33
-     - TIMEOUT at the CI time-out of 600 s. Rerun with a time-out of
-       3,000 s: PASS (1,232 s, of which the reach task 35 s)
-     - wb:cover as its reach task, the second writes at step 32
-   * - wb:mem
-     - 26
-     - 24
-     - PASS (223 s)
-     - mem_reach, all three covers by step 23
    * - sched:cover
      - 32
      - 32
-     - not rerun, PASS (200 s)
-     - As ``make formal``. The harness text changed only in branches
-       that this task does not compile.
+     - PASS (1,154 s)
+     - Its own cover, c_wend_both
+   * - axi:write
+     - 13
+     - 12
+     - PASS (472 s)
+     - write_reach PASS
+   * - axi:read
+     - 16
+     - 14
+     - PASS (247 s)
+     - read_reach PASS
+   * - wb:mem
+     - 26
+     - 24
+     - PASS (181 s)
+     - mem_reach PASS
+   * - axi:reset
+     - 4
+     - 4
+     - PASS (50 s)
+     - reset_reach PASS
+   * - axi:cover
+     - 16
+     - 16
+     - PASS (50 s)
+     - Its own covers
    * - coord:idle
      - unbounded
      - unbounded
-     - not rerun, PASS (1 s)
-     - As ``make formal``.
+     - PASS (2 s)
+     - None needed
    * - coord:cover
      - 24
      - 24
-     - not rerun, PASS (1 s)
-     - As ``make formal``.
+     - PASS (2 s)
+     - Its own cover
 
 7 Findings
 ==========
@@ -744,9 +735,10 @@ cases found on the way, each reduced to its shortest case.
        each cover on its own at each step and took 16 s to 2.5 minutes
        per cover at step 24.
    * - sched:bound at depth 60, sched:second
-     - sched:bound has not finished, sched:second and both reach tasks
-       have not run, so no proof checks a second window or the
-       per-nonzero term of the limit.
+     - sched:bound has not finished, and sched:second and both reach
+       tasks have not run, so no proof checks a second window or the
+       per-nonzero term of the limit. The only finished check of the
+       limit is that of an earlier run at depth 32.
      - Time. The earlier depth of 32 checked only the limit of a
        one-nonzero first window.
    * - planted faults
@@ -763,8 +755,9 @@ cases found on the way, each reduced to its shortest case.
      - ``smtbmc`` with the Yices solver on the word-level model stayed
        for more than 5 minutes on step 62, and for more than 4 minutes
        on step 64 with the window held to two nonzeros.
-     - Solver. The reach tasks now use a gate-level model and start at
-       step 64.
+     - Solver. The reach tasks now use a gate-level model and start
+       their search at step 68 (count_reach), 69 (owner_reach) and 124
+       (carry).
 
 
 8 Mutant equivalence proofs
