@@ -605,8 +605,8 @@ The solver time-out of a CI task stays at 1,500 s, above the 10
 minutes of the whole run, because sched:cover alone has taken from 200
 to 1,436 s depending on the load of the machine.
 
-So ownership, issue-once and the issue bound are proved by
-``make formal`` only, and in CI they are checked by the simulation
+So ownership, issue-once and the issue bound are checked by
+``make formal`` only (with the gaps of section 7), and in CI they are checked by the simulation
 forms of section 9, which run in every top-level case, and by the
 dsk_part unit testbench.
 
@@ -630,7 +630,7 @@ core while the other seven tasks took 1,004 s on the other.
      - 32
      - 32
      - PASS (1,154 s)
-     - Its own cover, c_wend_both
+     - Its own cover, c_wend_both, reached at bound 29 of ``btormc``
    * - axi:write
      - 13
      - 12
