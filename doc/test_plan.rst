@@ -108,12 +108,14 @@ The window model follows the microarchitecture specification, section
 4.2. A window closes when it holds WINDOW_NNZ nonzeros, when the next
 nonzero would bring its distinct B rows above floor(4096 / ceil(k x bytes
 / 64)) or its distinct C rows above N_CLUSTERS x floor(R x C_LEVEL / 8)
-with R = floor(512 / ceil(k / 16)) and C_LEVEL at its reset value of 4,
-or after the final nonzero. The nonzero that causes an early close
+with R = floor(512 / ceil(k / 16)) and C_LEVEL the value the job starts
+with (4 unless the case writes WIN_CTRL, 0 and values above 8 taken as
+8), or after the final nonzero. The nonzero that causes an early close
 opens the next window. A row carries over when its output key occurs in
-the window just before. A window that closes on a full hash set cannot
-be predicted, because the hash function is the implementation's own, so
-the model leaves that cause out (section 4, decision 5).
+the window just before. The model leaves a close on a full hash set out
+(section 4, decision 5). The cases of section 5.10 instead replay the
+d-left insertion of the window notes (section 5) on every window of
+their jobs and are built so that no key meets two full sets.
 
 The model gives per window the nonzero count, distinct keys, distinct
 rows, carried rows and close cause, and per job the sum of window
@@ -1280,6 +1282,107 @@ builds whose CI subset holds the case.
        during the table sweep, and a job on the same keys and rows in
        BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
        with reads in the first cycle after each reset
+
+5.10 Long jobs, wide key lists and errors at a buffer release
+--------------------------------------------------------------
+
+These cases run jobs of many windows in the three situations below, and
+check them on C contents and counters against the model. They are
+defined in ``dv/model/dsk_model/long_jobs.py``.
+
+* C-row level above half a cluster's rows. WIN_CTRL is written before
+  the ring starts, and every window closes exactly at the level. Half of
+  each window's rows recur in every window, a quarter alternate between
+  two sets, so they return two windows later, and a quarter are new.
+  Keys form one group per cluster, and in every window a quarter of the
+  recurring rows take 85 percent of their nonzeros from another group,
+  so the partitioner has rows to move. The merges of 24 rows are traced
+  (section 3). WINDOWS, WIN_KEYS and the close counters follow the
+  model at the job's level, and MERGES - C_EVICT - C_MOVE and C_MOVE
+  are bounded as in section 5.6, with no move required.
+* Wide key lists. Every window is full and holds 0.9 x WINDOW_NNZ
+  distinct keys that no other window holds, on rows of one to three
+  nonzeros, so the key list of a window is several times longer than its
+  walk. In the product build two such windows at k = 1 or k = 16 take
+  3,686 of the 4,096 row-cache slots, so from the third window on every
+  key takes a victim, and in keys_wide_fp32_k1_w8 every nonzero has a key
+  of its own, so two windows take all 4,096 and each window's key list
+  waits for the deaths of the window two before. Because every key is new to its
+  window, B_ROWS must equal WIN_KEYS, and the script reads WINDOWS,
+  WIN_KEYS, the close counters, CLOSE_HASH = 0, B_ROWS, B_LINES and
+  LANE_BUSY (FP32) for their exact values after each job.
+* Errors at a buffer release. The job is the wide-key job at k = 16
+  over six windows, and the point is the AR request of the B row of
+  the last key of window 2, which the row cache fetches as the key list
+  of that window ends, when dsk_sched releases the buffer and window 4
+  starts to fill it. Each case checks the four outcomes of use case 4
+  as the phase cases of section 5.4 do (``expect_stop 2000`` with
+  LANE_BUSY unchanged from 2,100 cycles after the trigger, every AXI
+  transaction complete, the cause in STATUS and ERR_CAUSE, and a good
+  job after RESUME or from a second ring that matches the model).
+
+The table lists the cases. Sizes scale with the configuration, so the
+same name builds the same situation in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Content
+   * - level8_fp32_k512_w24
+     - no
+     - 24 windows at C_LEVEL 8, FP32, k = 512 (16 rows per cluster,
+       every slot of a cluster in each window), random memory
+   * - level6_int8_k256_w16
+     - no
+     - 16 windows at C_LEVEL 6, INT8, k = 256 (24 of 32 rows per cluster)
+   * - level5_fp32_k128_slowmem_w12
+     - no
+     - 12 windows at C_LEVEL 5, FP32, k = 128 (40 of 64 rows per
+       cluster), memory latency 200 to 400 cycles, 50 percent
+       backpressure and reordering, so drains queue behind merges
+   * - level7_fp32_k384_slowmem_w32
+     - no
+     - 32 windows at C_LEVEL 7, FP32, k = 384 (18 of 21 rows per
+       cluster), slow memory as above
+   * - level8_int8_k512_slowmem_w10
+     - no
+     - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
+   * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
+     - no
+     - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16
+       at k = 16, rows drawn from a pool of three windows of rows, random
+       memory
+   * - keys_wide_fp32_k16_slowmem
+     - no
+     - six wide-key windows, FP32 at k = 16, slow memory as above, so the
+       key list waits on the MSHRs
+   * - keys_wide_ring_k512
+     - no
+     - five jobs in one ring: wide-key jobs of three windows (FP32 at
+       k = 16, INT8 at k = 1, BF16 at k = 16) between jobs of four
+       windows at k = 512 (FP32 and BF16) that each hold exactly the
+       B-row capacity in new keys and close on it, every row new in its
+       window, counters read after every job
+   * - release_slverr_rd_row
+     - no
+     - SLVERR on the B row of the release point, the trigger its error
+       response, ``expect_armed`` at its AR request
+   * - release_abort
+     - no
+     - ABORT at the AR request of the release point
+   * - release_reset
+     - no
+     - reset for 16 cycles at the AR request of the release point, reads
+       of ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
+       after reset, then a good job from a second ring
+   * - release_abort_level8
+     - no
+     - ABORT of a 12-window job at C_LEVEL 8, FP32, k = 512, behind the
+       slow memory, when the value line of the first nonzero of window 6
+       arrives (the coordinate stream then waits for the buffer that
+       window 4 holds), then a job at the reset level after RESUME
 
 6 Throughput tensors
 ====================

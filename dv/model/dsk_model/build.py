@@ -410,9 +410,14 @@ class CaseBuild:
         return record
 
 
+def effective_level(c_level):
+    """C_LEVEL as the block uses it: 0 and values above 8 act as 8."""
+    return 8 if c_level == 0 or c_level > 8 else c_level
+
+
 def job_windows(job, cfg):
-    """Windows of a job at the reset C-row level."""
-    return tm.level_windows(job, cfg, tm.C_LEVEL_RESET)
+    """Windows of a job at the C-row level it starts with."""
+    return tm.level_windows(job, cfg, effective_level(job.c_level))
 
 
 def job_status_record(job):

@@ -9,6 +9,7 @@ import numpy as np
 
 from . import formats as fm
 from . import job as jb
+from . import long_jobs
 from . import moves
 from . import phases
 from . import resident
@@ -925,6 +926,9 @@ def registry():
         add(name, build, name in moves.MOVE_CI, group, note, name in moves.MOVE_SMALL_CI)
 
     for name, build, ci, small_ci, group, note in review_cases():
+        add(name, build, ci, group, note, small_ci)
+
+    for name, build, ci, small_ci, group, note in long_jobs.long_cases():
         add(name, build, ci, group, note, small_ci)
 
     add("perf_zipf_full_600", case_perf("full", ZIPF_NNZ_CI, False), True, "perf",

@@ -120,6 +120,8 @@ class Job:
         self.status_values = [status_done()]
         self.c_check = "exact"
         self.bad_nnz = None
+        # WIN_CTRL.C_LEVEL in force when the job starts
+        self.c_level = 4
 
     @property
     def nnz(self):
