@@ -1349,6 +1349,17 @@ same name builds the same situation in both builds.
    * - level8_int8_k512_slowmem_w10
      - no
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
+   * - level8_fp32_k512_slowmem_w40
+     - no
+     - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
+       moved to another key group in every window, slow memory as above
+   * - level8_fp32_k128_w16
+     - no
+     - 16 windows at C_LEVEL 8, FP32, k = 128 (64 rows per cluster)
+   * - level15_fp32_k256_w20
+     - no
+     - 20 windows with C_LEVEL written as 15, which acts as 8, FP32,
+       k = 256 (32 rows per cluster)
    * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
      - no
      - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16
@@ -1380,9 +1391,9 @@ same name builds the same situation in both builds.
    * - release_abort_level8
      - no
      - ABORT of a 12-window job at C_LEVEL 8, FP32, k = 512, behind the
-       slow memory, when the value line of the first nonzero of window 6
-       arrives (the coordinate stream then waits for the buffer that
-       window 4 holds), then a job at the reset level after RESUME
+       slow memory, at the AR request of the B row of the last key of
+       window 6 (each window of this job takes its key groups from keys
+       of its own), then a job at the reset level after RESUME
 
 6 Throughput tensors
 ====================

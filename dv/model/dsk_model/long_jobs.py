@@ -140,7 +140,8 @@ def expect_window_counters(b, job, disjoint_keys):
 # -----------------------------------------------------------------------------
 # Long jobs at a high C-row level
 # -----------------------------------------------------------------------------
-def level_stream(b, k, c_level, windows, shift=0.25, own=0.85, keys_per_group=4):
+def level_stream(b, k, c_level, windows, shift=0.25, own=0.85, keys_per_group=4,
+                 fresh_keys=False):
     """Row and key numbers of windows that close exactly at the C-row level.
 
     Half of each window's rows recur in every window, a quarter alternate
@@ -148,7 +149,9 @@ def level_stream(b, k, c_level, windows, shift=0.25, own=0.85, keys_per_group=4)
     or after an eviction, and the rest are new in each window. Every window
     opens on a new row, which closes the window before on C rows. Keys form
     one group per cluster, and each window moves a share of the recurring
-    rows to another group, which gives the partitioner moves to make.
+    rows to another group, which gives the partitioner moves to make. With
+    fresh_keys every window takes its groups from keys of its own, so each
+    window fetches all of its B rows.
     """
     cfg = b.cfg
     rng = b.rng
@@ -163,7 +166,8 @@ def level_stream(b, k, c_level, windows, shift=0.25, own=0.85, keys_per_group=4)
     sets = [steady + np.arange(alternate), steady + alternate + np.arange(alternate)]
     next_row = steady + 2 * alternate
     groups = steady_rows % clusters
-    key_count = clusters * keys_per_group
+    group_keys = clusters * keys_per_group
+    key_count = group_keys * (windows if fresh_keys else 1)
     okeys = []
     ckeys = []
     for number in range(windows):
@@ -174,15 +178,16 @@ def level_stream(b, k, c_level, windows, shift=0.25, own=0.85, keys_per_group=4)
         next_row += fresh
         members = np.concatenate([steady_rows, sets[number % 2], new])
         group_of = np.concatenate([groups, rng.integers(0, clusters, alternate + fresh)])
+        base = number * group_keys if fresh_keys else 0
         rows = []
         picks = []
         for row, group in zip(members, group_of):
             degree = int(rng.integers(1, degree_max + 1))
             for _ in range(degree):
                 if rng.random() < own:
-                    key = group * keys_per_group + int(rng.integers(0, keys_per_group))
+                    key = base + group * keys_per_group + int(rng.integers(0, keys_per_group))
                 else:
-                    key = int(rng.integers(0, key_count))
+                    key = base + int(rng.integers(0, group_keys))
                 rows.append(int(row))
                 picks.append(key)
         order = rng.permutation(len(rows))
@@ -367,17 +372,16 @@ def case_wide_ring(b):
 RELEASE_WINDOW = 2
 
 
-def release_point(b, job):
-    """B line fetched for the last key of window RELEASE_WINDOW.
+def release_point(b, job, window=RELEASE_WINDOW):
+    """B line fetched for the last key of a window.
 
-    Keys enter the row cache in key-id order and every key of this job is
+    Keys enter the row cache in key-id order and every key of these jobs is
     new to its window, so the fetch of the window's last key comes as its
     key list ends, which is when dsk_sched releases the buffer. The buffer
-    is then refilled by window RELEASE_WINDOW + 2 while window
-    RELEASE_WINDOW + 1 computes.
+    is then refilled by the window two later while the next one computes.
     """
     windows = job_windows(job, b.cfg)
-    last_key = windows[RELEASE_WINDOW].key_keys[-1]
+    last_key = windows[window].key_keys[-1]
     low = job.b_addr(last_key)
     return low, low + LINE_BYTES
 
@@ -468,11 +472,11 @@ def case_release_reset(b):
 
 
 def case_release_abort_level(b):
-    """ABORT at C_LEVEL 8 once the long job's last window has been read,
+    """ABORT of a long job at C_LEVEL 8 as the key list of window 6 ends,
     then a job at the reset level after RESUME."""
     from .cases import plain_job, wait_init
     b.new_ring()
-    job, _ = level_job(b, "fp32", 512, 8, 12)
+    job, _ = level_job(b, "fp32", 512, 8, 12, fresh_keys=True)
     job.fail(jb.CAUSE_ABORT, 0)
     b.add_job(job)
     good = b.add_job(plain_job(b, "fp32", 128, 150))
@@ -483,11 +487,8 @@ def case_release_abort_level(b):
     ring = b.rings["ring"]["base"]
     b.line("arm abort %016x %016x" % (ring, ring + 64 * jb.DESC_BYTES))
     b.csr_wr(CSR_RING_HEAD, 2)
-    # Window 6 opens on a new row, whose first C read is a merge after it
-    windows = job_windows(job, b.cfg)
-    line = job.val_base + windows[6].start * job.fmt.nbytes
-    line -= line % LINE_BYTES
-    b.line("wait_beat %016x %016x 1 %d" % (line, line + LINE_BYTES, max_cycles([job], b.cfg)))
+    low, high = release_point(b, job, 6)
+    b.line("wait_rd %016x %016x 1 %d" % (low, high, max_cycles([job], b.cfg)))
     b.line("abort")
     measure_stop(b)
     b.expect_error(jb.CAUSE_ABORT, 0, [job], err_addr=0, tail=1)
@@ -511,6 +512,14 @@ LONG_CASES = {
     "level8_int8_k512_slowmem_w10": (case_level("int8", 512, 8, 10, SLOW_MEMORY), False, False,
                                      "level", "10 windows at C_LEVEL 8, INT8 at k = 512, "
                                      "slow memory"),
+    "level8_fp32_k512_slowmem_w40": (case_level("fp32", 512, 8, 40, SLOW_MEMORY, shift=0.5),
+                                     False, False, "level",
+                                     "40 windows at C_LEVEL 8, k = 512, half the recurring "
+                                     "rows moved per window, slow memory"),
+    "level8_fp32_k128_w16": (case_level("fp32", 128, 8, 16), False, False, "level",
+                             "16 windows at C_LEVEL 8, k = 128"),
+    "level15_fp32_k256_w20": (case_level("fp32", 256, 15, 20), False, False, "level",
+                              "20 windows at C_LEVEL 15 (acts as 8), k = 256"),
     "keys_wide_fp32_k1_w8": (case_wide("fp32", 1, 8, key_share=1.0), False, False, "keys",
                              "8 full windows, every nonzero on a key of its own, FP32 at k = 1"),
     "keys_wide_bf16_k16_w8": (case_wide("bf16", 16, 8), False, False, "keys",
