@@ -1360,6 +1360,15 @@ same name builds the same situation in both builds.
      - no
      - 20 windows with C_LEVEL written as 15, which acts as 8, FP32,
        k = 256 (32 rows per cluster)
+   * - level8_fp32_k512_wrdelay_w16
+     - no
+     - 16 windows at C_LEVEL 8, FP32, k = 512, slow memory as above and
+       every C write response 1,500 cycles late, so each merge of a row
+       waits for the response of the one before and drains back up
+   * - level6_int8_k128_wrdelay_w20
+     - no
+     - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
+       write response 800 cycles late
    * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
      - no
      - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16
@@ -1388,12 +1397,18 @@ same name builds the same situation in both builds.
      - reset for 16 cycles at the AR request of the release point, reads
        of ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
        after reset, then a good job from a second ring
-   * - release_abort_level8
+   * - release_abort_level8, release_slverr_rd_row_level8
      - no
-     - ABORT of a 12-window job at C_LEVEL 8, FP32, k = 512, behind the
-       slow memory, at the AR request of the B row of the last key of
-       window 6 (each window of this job takes its key groups from keys
-       of its own), then a job at the reset level after RESUME
+     - ABORT, or SLVERR on the row, in a 12-window job at C_LEVEL 8, FP32,
+       k = 512, behind the slow memory, at the AR request of the B row of
+       the last key of window 6 (each window of this job takes its key
+       groups from keys of its own), then a job at the reset level after
+       RESUME
+   * - release_reset_level8
+     - no
+     - reset at the same point, reads from the first cycle after reset
+       including WIN_CTRL at its reset value 4, then an INT8 job at k = 128
+       from a second ring
 
 6 Throughput tensors
 ====================

@@ -224,8 +224,13 @@ def level_job(b, fmt, k, c_level, windows, **options):
     return job, traced_keys
 
 
-def case_level(fmt, k, c_level, windows, memory=None, **options):
-    """One long job at a C_LEVEL above 4, every merge of 24 rows traced."""
+def case_level(fmt, k, c_level, windows, memory=None, write_delay=0, **options):
+    """One long job at a C_LEVEL above 4, every merge of 24 rows traced.
+
+    With write_delay every C write response comes that many cycles late, so
+    the merges of a row, each waiting for the response of the one before,
+    and the drains behind them back up.
+    """
     def build(b):
         job, traced = level_job(b, fmt, k, c_level, windows, **options)
         b.new_ring()
@@ -236,6 +241,8 @@ def case_level(fmt, k, c_level, windows, memory=None, **options):
             b.random_mem_cfg()
         else:
             b.mem_cfg(*memory)
+        if write_delay:
+            b.line("wr_delay %016x %016x %d" % (job.c_base, job.c_end(), write_delay))
         b.trace_order(job, traced)
         b.start_ring()
         b.run_jobs(1, [job])
@@ -471,29 +478,85 @@ def case_release_reset(b):
     b.finish()
 
 
-def case_release_abort_level(b):
-    """ABORT of a long job at C_LEVEL 8 as the key list of window 6 ends,
-    then a job at the reset level after RESUME."""
+LEVEL_RELEASE_WINDOW = 6
+
+
+def level_release_job(b):
+    """Twelve windows at C_LEVEL 8, FP32, k = 512, each on keys of its own."""
+    job, _ = level_job(b, "fp32", 512, 8, 12, fresh_keys=True)
+    return job
+
+
+def case_release_level(kind):
+    """ABORT, or SLVERR on the row stream, in a long job at C_LEVEL 8 as the
+    key list of window 6 ends, then a job at the reset level after RESUME."""
+    def build(b):
+        from .cases import plain_job, wait_init
+        b.new_ring()
+        job = level_release_job(b)
+        b.add_job(job)
+        good = b.add_job(plain_job(b, "fp32", 128, 150))
+        low, high = release_point(b, job, LEVEL_RELEASE_WINDOW)
+        limit = max_cycles([job], b.cfg)
+        b.csr_wr(CSR_WIN_CTRL, 8)
+        b.mem_cfg(*SLOW_MEMORY)
+        b.start_ring()
+        wait_init(b)
+        ring = b.rings["ring"]["base"]
+        b.line("arm %s %016x %016x" % (kind, ring, ring + 64 * jb.DESC_BYTES))
+        if kind == "error":
+            job.fail(jb.CAUSE_RDERR, 2)
+            b.line("err_rd %016x %016x 2" % (low, high))
+        else:
+            job.fail(jb.CAUSE_ABORT, 0)
+        b.csr_wr(CSR_RING_HEAD, 2)
+        b.line("wait_rd %016x %016x 1 %d" % (low, high, limit))
+        if kind == "error":
+            b.line("expect_armed")
+        else:
+            b.line("abort")
+        measure_stop(b)
+        if kind == "error":
+            b.expect_error(jb.CAUSE_RDERR, 2, [job], resp=2, tail=1,
+                           addr_window=(low - 64 * LINE_BYTES, high))
+        else:
+            b.expect_error(jb.CAUSE_ABORT, 0, [job], err_addr=0, tail=1)
+        b.csr_wr(CSR_WIN_CTRL, 4)
+        next_job(b, good)
+    return build
+
+
+def case_release_reset_level(b):
+    """Reset in a long job at C_LEVEL 8 as the key list of window 6 ends.
+
+    Reset returns WIN_CTRL to 4, so the good job from the second ring runs
+    at the reset level.
+    """
     from .cases import plain_job, wait_init
     b.new_ring()
-    job, _ = level_job(b, "fp32", 512, 8, 12, fresh_keys=True)
-    job.fail(jb.CAUSE_ABORT, 0)
+    b.new_ring("second", high=True)
+    job = level_release_job(b)
+    job.c_check = "loose"
+    job.status_values = [job.status_init, jb.status_done()]
     b.add_job(job)
-    good = b.add_job(plain_job(b, "fp32", 128, 150))
+    good = b.add_job(plain_job(b, "int8", 128, 150), ring="second")
+    low, high = release_point(b, job, LEVEL_RELEASE_WINDOW)
     b.csr_wr(CSR_WIN_CTRL, 8)
     b.mem_cfg(*SLOW_MEMORY)
     b.start_ring()
     wait_init(b)
-    ring = b.rings["ring"]["base"]
-    b.line("arm abort %016x %016x" % (ring, ring + 64 * jb.DESC_BYTES))
-    b.csr_wr(CSR_RING_HEAD, 2)
-    low, high = release_point(b, job, 6)
+    b.csr_wr(CSR_RING_HEAD, 1)
     b.line("wait_rd %016x %016x 1 %d" % (low, high, max_cycles([job], b.cfg)))
-    b.line("abort")
-    measure_stop(b)
-    b.expect_error(jb.CAUSE_ABORT, 0, [job], err_addr=0, tail=1)
-    b.csr_wr(CSR_WIN_CTRL, 4)
-    next_job(b, good)
+    b.line("reset 16")
+    b.csr_rd(CSR_ID, 0x44534B54)
+    b.csr_rd(CSR_STATUS, 0, 0x3)
+    b.csr_rd(CSR_RING_TAIL, 0, 0x3F)
+    b.csr_rd(CSR_WIN_CTRL, 4, 0xF)
+    b.csr_rd(CSR_IRQ_STATUS, 0, 0x3)
+    b.start_ring("second")
+    b.run_jobs(1, [good])
+    b.read_counters(good)
+    b.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -520,6 +583,13 @@ LONG_CASES = {
                              "16 windows at C_LEVEL 8, k = 128"),
     "level15_fp32_k256_w20": (case_level("fp32", 256, 15, 20), False, False, "level",
                               "20 windows at C_LEVEL 15 (acts as 8), k = 256"),
+    "level8_fp32_k512_wrdelay_w16": (case_level("fp32", 512, 8, 16, SLOW_MEMORY, 1500),
+                                     False, False, "level",
+                                     "16 windows at C_LEVEL 8, k = 512, C write responses "
+                                     "1,500 cycles late"),
+    "level6_int8_k128_wrdelay_w20": (case_level("int8", 128, 6, 20, None, 800), False, False,
+                                     "level", "20 windows at C_LEVEL 6, INT8 at k = 128, C "
+                                     "write responses 800 cycles late"),
     "keys_wide_fp32_k1_w8": (case_wide("fp32", 1, 8, key_share=1.0), False, False, "keys",
                              "8 full windows, every nonzero on a key of its own, FP32 at k = 1"),
     "keys_wide_bf16_k16_w8": (case_wide("bf16", 16, 8), False, False, "keys",
@@ -535,8 +605,13 @@ LONG_CASES = {
                       "abort as a window's key list ends"),
     "release_reset": (case_release_reset, False, False, "reset",
                       "reset as a window's key list ends"),
-    "release_abort_level8": (case_release_abort_level, False, False, "error",
-                             "abort in a long job at C_LEVEL 8, slow memory"),
+    "release_abort_level8": (case_release_level("abort"), False, False, "error",
+                             "abort in a long job at C_LEVEL 8 as a key list ends"),
+    "release_slverr_rd_row_level8": (case_release_level("error"), False, False, "error",
+                                     "row-read SLVERR in a long job at C_LEVEL 8 as a key "
+                                     "list ends"),
+    "release_reset_level8": (case_release_reset_level, False, False, "reset",
+                             "reset in a long job at C_LEVEL 8 as a key list ends"),
 }
 
 
