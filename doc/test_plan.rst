@@ -1369,6 +1369,14 @@ same name builds the same situation in both builds.
      - no
      - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
        write response 800 cycles late
+   * - zipf_flat_level8_k128, zipf_full_level6_k128
+     - no
+     - the first 24,000 nonzeros (6,000 in the two-cluster build) of the
+       flat and full throughput tensors of section 6 at C_LEVEL 8 and 6,
+       random memory: windows close on C rows at irregular sizes, hot rows
+       recur and cold rows are evicted. The hash sets are not replayed, so
+       a close on a full set leaves the window counters uncompared
+       (decision 5)
    * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
      - no
      - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16

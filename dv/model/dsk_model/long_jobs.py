@@ -252,6 +252,33 @@ def case_level(fmt, k, c_level, windows, memory=None, write_delay=0, **options):
     return build
 
 
+def case_zipf_level(tensor, c_level, nnz):
+    """A reduced throughput tensor at a high C_LEVEL, random memory.
+
+    Rows and keys follow the Zipf indices of the tensor, so windows close
+    on C rows at irregular sizes and hot rows recur in most windows while
+    cold rows are evicted. The hash sets are not replayed here, and a
+    window that closes on one leaves the window counters uncompared
+    (section 4, decision 5 of the test plan).
+    """
+    def build(b):
+        from .cases import fill_operands, place, scaled, zipf_job
+        job = zipf_job(b.rng, tensor, scaled(b.cfg, nnz), cin=True)
+        fill_operands(job, b.rng, sample_rows=16)
+        place(job, b.layout)
+        job.c_level = c_level
+        b.new_ring()
+        b.add_job(job)
+        b.csr_wr(CSR_WIN_CTRL, c_level)
+        b.random_mem_cfg()
+        b.start_ring()
+        b.run_jobs(1, [job])
+        b.read_counters(job)
+        move_bounds(b, job)
+        b.finish()
+    return build
+
+
 # -----------------------------------------------------------------------------
 # Wide key lists
 # -----------------------------------------------------------------------------
@@ -590,6 +617,12 @@ LONG_CASES = {
     "level6_int8_k128_wrdelay_w20": (case_level("int8", 128, 6, 20, None, 800), False, False,
                                      "level", "20 windows at C_LEVEL 6, INT8 at k = 128, C "
                                      "write responses 800 cycles late"),
+    "zipf_flat_level8_k128": (case_zipf_level("flat", 8, 24000), False, False, "level",
+                              "flat Zipf tensor, 24,000 nonzeros (6,000 in two clusters) "
+                              "at C_LEVEL 8"),
+    "zipf_full_level6_k128": (case_zipf_level("full", 6, 24000), False, False, "level",
+                              "full Zipf tensor, 24,000 nonzeros (6,000 in two clusters) "
+                              "at C_LEVEL 6"),
     "keys_wide_fp32_k1_w8": (case_wide("fp32", 1, 8, key_share=1.0), False, False, "keys",
                              "8 full windows, every nonzero on a key of its own, FP32 at k = 1"),
     "keys_wide_bf16_k16_w8": (case_wide("bf16", 16, 8), False, False, "keys",
