@@ -986,16 +986,16 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 34 cases) holds the CI sets of the
+subset (``--list --ci --small``, 37 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
 move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
-and the eleven cases of section 5.9 marked for it. The matrix jobs fit one window in
-both builds. The window, residency and phase cases take their sizes
+and the cases of sections 5.9 (eleven) and 5.10 (three) marked for it.
+The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 78 of the 295 cases, with
+The CI subset of the product build holds 78 of the 317 cases, with
 53,863 nonzeros in total and at most 5,270 in one case
 (index_err_phase_compute). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
@@ -1347,7 +1347,7 @@ same name builds the same situation in both builds.
      - 32 windows at C_LEVEL 7, FP32, k = 384 (18 of 21 rows per
        cluster), slow memory as above
    * - level8_int8_k512_slowmem_w10
-     - no
+     - two-cluster
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
    * - level8_fp32_k512_slowmem_w40
      - no
@@ -1378,7 +1378,7 @@ same name builds the same situation in both builds.
        a close on a full set leaves the window counters uncompared
        (decision 5)
    * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
-     - no
+     - two-cluster (keys_wide_fp32_k1_w8)
      - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16
        at k = 16, rows drawn from a pool of three windows of rows, random
        memory
@@ -1406,7 +1406,7 @@ same name builds the same situation in both builds.
        of ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
        after reset, then a good job from a second ring
    * - release_abort_level8, release_slverr_rd_row_level8
-     - no
+     - two-cluster (release_abort_level8)
      - ABORT, or SLVERR on the row, in a 12-window job at C_LEVEL 8, FP32,
        k = 512, behind the slow memory, at the AR request of the B row of
        the last key of window 6 (each window of this job takes its key

@@ -599,7 +599,7 @@ LONG_CASES = {
                                      "level", "12 windows at C_LEVEL 5, k = 128, slow memory"),
     "level7_fp32_k384_slowmem_w32": (case_level("fp32", 384, 7, 32, SLOW_MEMORY), False, False,
                                      "level", "32 windows at C_LEVEL 7, k = 384, slow memory"),
-    "level8_int8_k512_slowmem_w10": (case_level("int8", 512, 8, 10, SLOW_MEMORY), False, False,
+    "level8_int8_k512_slowmem_w10": (case_level("int8", 512, 8, 10, SLOW_MEMORY), False, True,
                                      "level", "10 windows at C_LEVEL 8, INT8 at k = 512, "
                                      "slow memory"),
     "level8_fp32_k512_slowmem_w40": (case_level("fp32", 512, 8, 40, SLOW_MEMORY, shift=0.5),
@@ -623,7 +623,7 @@ LONG_CASES = {
     "zipf_full_level6_k128": (case_zipf_level("full", 6, 24000), False, False, "level",
                               "full Zipf tensor, 24,000 nonzeros (6,000 in two clusters) "
                               "at C_LEVEL 6"),
-    "keys_wide_fp32_k1_w8": (case_wide("fp32", 1, 8, key_share=1.0), False, False, "keys",
+    "keys_wide_fp32_k1_w8": (case_wide("fp32", 1, 8, key_share=1.0), False, True, "keys",
                              "8 full windows, every nonzero on a key of its own, FP32 at k = 1"),
     "keys_wide_bf16_k16_w8": (case_wide("bf16", 16, 8), False, False, "keys",
                               "8 full windows of 90% distinct keys, BF16 at k = 16"),
@@ -638,7 +638,7 @@ LONG_CASES = {
                       "abort as a window's key list ends"),
     "release_reset": (case_release_reset, False, False, "reset",
                       "reset as a window's key list ends"),
-    "release_abort_level8": (case_release_level("abort"), False, False, "error",
+    "release_abort_level8": (case_release_level("abort"), False, True, "error",
                              "abort in a long job at C_LEVEL 8 as a key list ends"),
     "release_slverr_rd_row_level8": (case_release_level("error"), False, False, "error",
                                      "row-read SLVERR in a long job at C_LEVEL 8 as a key "
