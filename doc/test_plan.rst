@@ -995,7 +995,7 @@ and the cases of sections 5.9 (eleven) and 5.10 (three) marked for it.
 The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 78 of the 317 cases, with
+The CI subset of the product build holds 78 of the 319 cases, with
 53,863 nonzeros in total and at most 5,270 in one case
 (index_err_phase_compute). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
@@ -1369,6 +1369,14 @@ same name builds the same situation in both builds.
      - no
      - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
        write response 800 cycles late
+   * - level8_fp32_k64_w12
+     - no
+     - 12 windows at C_LEVEL 8, FP32, k = 64 (128 rows per cluster, 1,024
+       rows per product window), rows of one or two nonzeros, so slots
+       and not the walk limit each window
+   * - level7_int8_k200_w20
+     - no
+     - 20 windows at C_LEVEL 7, INT8, k = 200 (34 of 39 rows per cluster)
    * - zipf_flat_level8_k128, zipf_full_level6_k128
      - no
      - the first 24,000 nonzeros (6,000 in the two-cluster build) of the

@@ -617,6 +617,12 @@ LONG_CASES = {
     "level6_int8_k128_wrdelay_w20": (case_level("int8", 128, 6, 20, None, 800), False, False,
                                      "level", "20 windows at C_LEVEL 6, INT8 at k = 128, C "
                                      "write responses 800 cycles late"),
+    "level8_fp32_k64_w12": (case_level("fp32", 64, 8, 12), False, False, "level",
+                            "12 windows at C_LEVEL 8, k = 64 (128 rows per cluster), rows "
+                            "of one or two nonzeros"),
+    "level7_int8_k200_w20": (case_level("int8", 200, 7, 20), False, False, "level",
+                             "20 windows at C_LEVEL 7, INT8 at k = 200 (34 of 39 rows per "
+                             "cluster)"),
     "zipf_flat_level8_k128": (case_zipf_level("flat", 8, 24000), False, False, "level",
                               "flat Zipf tensor, 24,000 nonzeros (6,000 in two clusters) "
                               "at C_LEVEL 8"),
