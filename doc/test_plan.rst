@@ -986,18 +986,18 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 37 cases) holds the CI sets of the
+subset (``--list --ci --small``, 39 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
 move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
-and the cases of sections 5.9 (eleven) and 5.10 (three) marked for it.
+and the cases of sections 5.9 (eleven) and 5.10 (five) marked for it.
 The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 78 of the 319 cases, with
-53,863 nonzeros in total and at most 5,270 in one case
-(index_err_phase_compute). Its moved-row cases are
+The CI subset of the product build holds 81 of the 319 cases, with
+98,426 nonzeros in total and at most 18,372 in one case
+(level8_fp32_k64_w12, a known issue that stops at its first assertion). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
 make target each when run alone. The moved-row cases of the two-cluster
@@ -1322,7 +1322,10 @@ defined in ``dv/model/dsk_model/long_jobs.py``.
   job after RESUME or from a second ring that matches the model).
 
 The table lists the cases. Sizes scale with the configuration, so the
-same name builds the same situation in both builds.
+same name builds the same situation in both builds. A case that fails is
+kept in the CI subset of its build and listed in ``TOP_KNOWN_ISSUES``
+(``dv/tb/top.mk``), so it runs and is reported without failing the
+suite.
 
 .. list-table::
    :header-rows: 1
@@ -1350,7 +1353,7 @@ same name builds the same situation in both builds.
      - two-cluster
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
    * - level8_fp32_k512_slowmem_w40
-     - no
+     - product (known issue)
      - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
        moved to another key group in every window, slow memory as above
    * - level8_fp32_k128_w16
@@ -1370,12 +1373,12 @@ same name builds the same situation in both builds.
      - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
        write response 800 cycles late
    * - level8_fp32_k64_w12
-     - no
+     - both (known issue)
      - 12 windows at C_LEVEL 8, FP32, k = 64 (128 rows per cluster, 1,024
        rows per product window), rows of one or two nonzeros, so slots
        and not the walk limit each window
    * - level7_int8_k200_w20
-     - no
+     - both (known issue in the product build)
      - 20 windows at C_LEVEL 7, INT8, k = 200 (34 of 39 rows per cluster)
    * - zipf_flat_level8_k128, zipf_full_level6_k128
      - no

@@ -603,7 +603,7 @@ LONG_CASES = {
                                      "level", "10 windows at C_LEVEL 8, INT8 at k = 512, "
                                      "slow memory"),
     "level8_fp32_k512_slowmem_w40": (case_level("fp32", 512, 8, 40, SLOW_MEMORY, shift=0.5),
-                                     False, False, "level",
+                                     True, False, "level",
                                      "40 windows at C_LEVEL 8, k = 512, half the recurring "
                                      "rows moved per window, slow memory"),
     "level8_fp32_k128_w16": (case_level("fp32", 128, 8, 16), False, False, "level",
@@ -617,10 +617,10 @@ LONG_CASES = {
     "level6_int8_k128_wrdelay_w20": (case_level("int8", 128, 6, 20, None, 800), False, False,
                                      "level", "20 windows at C_LEVEL 6, INT8 at k = 128, C "
                                      "write responses 800 cycles late"),
-    "level8_fp32_k64_w12": (case_level("fp32", 64, 8, 12), False, False, "level",
+    "level8_fp32_k64_w12": (case_level("fp32", 64, 8, 12), True, True, "level",
                             "12 windows at C_LEVEL 8, k = 64 (128 rows per cluster), rows "
                             "of one or two nonzeros"),
-    "level7_int8_k200_w20": (case_level("int8", 200, 7, 20), False, False, "level",
+    "level7_int8_k200_w20": (case_level("int8", 200, 7, 20), True, True, "level",
                              "20 windows at C_LEVEL 7, INT8 at k = 200 (34 of 39 rows per "
                              "cluster)"),
     "zipf_flat_level8_k128": (case_zipf_level("flat", 8, 24000), False, False, "level",
