@@ -995,7 +995,7 @@ and the cases of sections 5.9 (eleven) and 5.10 (five) marked for it.
 The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 81 of the 319 cases, with
+The CI subset of the product build holds 81 of the 320 cases, with
 98,426 nonzeros in total and at most 18,372 in one case
 (level8_fp32_k64_w12, a known issue that stops at its first assertion). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
@@ -1377,6 +1377,10 @@ suite.
      - 12 windows at C_LEVEL 8, FP32, k = 64 (128 rows per cluster, 1,024
        rows per product window), rows of one or two nonzeros, so slots
        and not the walk limit each window
+   * - level5_fp32_k64_w12
+     - no
+     - the same at C_LEVEL 5 (80 rows per cluster, 640 rows per product
+       window)
    * - level7_int8_k200_w20
      - both (known issue in the product build)
      - 20 windows at C_LEVEL 7, INT8, k = 200 (34 of 39 rows per cluster)

@@ -620,6 +620,9 @@ LONG_CASES = {
     "level8_fp32_k64_w12": (case_level("fp32", 64, 8, 12), True, True, "level",
                             "12 windows at C_LEVEL 8, k = 64 (128 rows per cluster), rows "
                             "of one or two nonzeros"),
+    "level5_fp32_k64_w12": (case_level("fp32", 64, 5, 12), False, False, "level",
+                            "12 windows at C_LEVEL 5, k = 64 (80 of 128 rows per cluster), "
+                            "rows of one or two nonzeros"),
     "level7_int8_k200_w20": (case_level("int8", 200, 7, 20), True, True, "level",
                              "20 windows at C_LEVEL 7, INT8 at k = 200 (34 of 39 rows per "
                              "cluster)"),
