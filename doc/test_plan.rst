@@ -2230,6 +2230,17 @@ revision. The table gives the results.
      - C and counters pass. MAC busy misses 0.65 on the full and flat
        tensors and meets it on the reuse tensor (table below). B reads
        meet 1.15 on all three. Known issue.
+   * - section 5.10 (25 cases, ``make top-NAME`` and ``make
+       top-small-NAME``)
+     - both
+     - 24 pass in the two-cluster build and 22 in the product build.
+       level8_fp32_k64_w12 (both builds), level7_int8_k200_w20 and
+       level8_fp32_k512_slowmem_w40 (product build) stop on the key index
+       assertion ``a_lk_one_hit`` of dsk_sched at cycles 23,797 (two
+       clusters), 72,153, 30,239 and 274,875. Known issue. The same
+       nonzero stream as the two-cluster level8_fp32_k64_w12 with WIN_CTRL
+       written as 4 or 6 instead of 8 runs to the end with every C element
+       correct
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
