@@ -986,12 +986,12 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 39 cases) holds the CI sets of the
+subset (``--list --ci --small``, 41 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
 move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
-and the cases of sections 5.9 (eleven) and 5.10 (five) marked for it.
+and the cases of sections 5.9 (eleven) and 5.10 (seven) marked for it.
 The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
@@ -1334,7 +1334,7 @@ suite.
      - CI
      - Content
    * - level8_fp32_k512_w24
-     - no
+     - two-cluster (known issue)
      - 24 windows at C_LEVEL 8, FP32, k = 512 (16 rows per cluster,
        every slot of a cluster in each window), random memory
    * - level6_int8_k256_w16
@@ -1353,7 +1353,7 @@ suite.
      - two-cluster
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
    * - level8_fp32_k512_slowmem_w40
-     - product (known issue)
+     - both (known issue)
      - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
        moved to another key group in every window, slow memory as above
    * - level8_fp32_k128_w16
@@ -2241,6 +2241,13 @@ revision. The table gives the results.
        nonzero stream as the two-cluster level8_fp32_k64_w12 with WIN_CTRL
        written as 4 or 6 instead of 8 runs to the end with every C element
        correct
+   * - section 5.10 after the pe_cluster parking queue and the single
+       key table of dsk_window
+     - two-cluster
+     - level8_fp32_k512_w24 and level8_fp32_k512_slowmem_w40, which passed
+       before, now also stop on ``a_lk_one_hit`` (cycles 73,011 and
+       84,771), and level8_fp32_k64_w12 still does (cycle 23,797). Known
+       issue
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).

@@ -591,7 +591,7 @@ def case_release_reset_level(b):
 # -----------------------------------------------------------------------------
 # name: (build, product CI, two-cluster CI, group, note)
 LONG_CASES = {
-    "level8_fp32_k512_w24": (case_level("fp32", 512, 8, 24), False, False, "level",
+    "level8_fp32_k512_w24": (case_level("fp32", 512, 8, 24), False, True, "level",
                              "24 windows at C_LEVEL 8, k = 512, recurring and moved rows"),
     "level6_int8_k256_w16": (case_level("int8", 256, 6, 16), False, False, "level",
                              "16 windows at C_LEVEL 6, INT8 at k = 256"),
@@ -603,7 +603,7 @@ LONG_CASES = {
                                      "level", "10 windows at C_LEVEL 8, INT8 at k = 512, "
                                      "slow memory"),
     "level8_fp32_k512_slowmem_w40": (case_level("fp32", 512, 8, 40, SLOW_MEMORY, shift=0.5),
-                                     True, False, "level",
+                                     True, True, "level",
                                      "40 windows at C_LEVEL 8, k = 512, half the recurring "
                                      "rows moved per window, slow memory"),
     "level8_fp32_k128_w16": (case_level("fp32", 128, 8, 16), False, False, "level",
