@@ -2244,10 +2244,11 @@ revision. The table gives the results.
    * - section 5.10 after the pe_cluster parking queue and the single
        key table of dsk_window
      - two-cluster
-     - level8_fp32_k512_w24 and level8_fp32_k512_slowmem_w40, which passed
-       before, now also stop on ``a_lk_one_hit`` (cycles 73,011 and
-       84,771), and level8_fp32_k64_w12 still does (cycle 23,797). Known
-       issue
+     - 22 of 25 pass. level8_fp32_k512_w24 and
+       level8_fp32_k512_slowmem_w40, which passed before, now also stop
+       on ``a_lk_one_hit`` (cycles 73,011 and 84,771), and
+       level8_fp32_k64_w12 still does (cycle 23,797). Known issue. The
+       product build of this tree was not rerun on these cases
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
