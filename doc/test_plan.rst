@@ -1373,7 +1373,7 @@ suite.
      - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
        write response 800 cycles late
    * - level8_fp32_k64_w12
-     - both (known issue)
+     - both (known issue in the two-cluster build)
      - 12 windows at C_LEVEL 8, FP32, k = 64 (128 rows per cluster, 1,024
        rows per product window), rows of one or two nonzeros, so slots
        and not the walk limit each window
@@ -1382,7 +1382,7 @@ suite.
      - the same at C_LEVEL 5 (80 rows per cluster, 640 rows per product
        window)
    * - level7_int8_k200_w20
-     - both (known issue in the product build)
+     - both
      - 20 windows at C_LEVEL 7, INT8, k = 200 (34 of 39 rows per cluster)
    * - zipf_flat_level8_k128, zipf_full_level6_k128
      - no
@@ -2247,8 +2247,13 @@ revision. The table gives the results.
      - 22 of 25 pass. level8_fp32_k512_w24 and
        level8_fp32_k512_slowmem_w40, which passed before, now also stop
        on ``a_lk_one_hit`` (cycles 73,011 and 84,771), and
-       level8_fp32_k64_w12 still does (cycle 23,797). Known issue. The
-       product build of this tree was not rerun on these cases
+       level8_fp32_k64_w12 still does (cycle 23,797). Known issue
+   * - section 5.10 after the same merge
+     - product
+     - level8_fp32_k64_w12 and level7_int8_k200_w20, which stopped on
+       ``a_lk_one_hit`` before, and release_abort and
+       release_slverr_rd_row pass. The other cases were not rerun on this
+       tree
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
