@@ -997,7 +997,7 @@ from the configuration, so they close windows the same way in both.
 
 The CI subset of the product build holds 81 of the 320 cases, with
 98,426 nonzeros in total and at most 18,372 in one case
-(level8_fp32_k64_w12, a known issue that stops at its first assertion). Its moved-row cases are
+(level8_fp32_k64_w12). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
 make target each when run alone. The moved-row cases of the two-cluster
