@@ -1353,7 +1353,7 @@ suite.
      - two-cluster
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
    * - level8_fp32_k512_slowmem_w40
-     - both (known issue)
+     - both (known issue in the two-cluster build)
      - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
        moved to another key group in every window, slow memory as above
    * - level8_fp32_k128_w16
@@ -2250,10 +2250,11 @@ revision. The table gives the results.
        level8_fp32_k64_w12 still does (cycle 23,797). Known issue
    * - section 5.10 after the same merge
      - product
-     - level8_fp32_k64_w12 and level7_int8_k200_w20, which stopped on
-       ``a_lk_one_hit`` before, and release_abort and
-       release_slverr_rd_row pass. The other cases were not rerun on this
-       tree
+     - level8_fp32_k64_w12, level7_int8_k200_w20 and
+       level8_fp32_k512_slowmem_w40, which stopped on ``a_lk_one_hit``
+       before, and level8_fp32_k512_w24, release_abort and
+       release_slverr_rd_row pass. The other 19 cases were not rerun on
+       this tree
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
