@@ -108,12 +108,14 @@ The window model follows the microarchitecture specification, section
 4.2. A window closes when it holds WINDOW_NNZ nonzeros, when the next
 nonzero would bring its distinct B rows above floor(4096 / ceil(k x bytes
 / 64)) or its distinct C rows above N_CLUSTERS x floor(R x C_LEVEL / 8)
-with R = floor(512 / ceil(k / 16)) and C_LEVEL at its reset value of 4,
-or after the final nonzero. The nonzero that causes an early close
+with R = floor(512 / ceil(k / 16)) and C_LEVEL the value the job starts
+with (4 unless the case writes WIN_CTRL, 0 and values above 8 taken as
+8), or after the final nonzero. The nonzero that causes an early close
 opens the next window. A row carries over when its output key occurs in
-the window just before. A window that closes on a full hash set cannot
-be predicted, because the hash function is the implementation's own, so
-the model leaves that cause out (section 4, decision 5).
+the window just before. The model leaves a close on a full hash set out
+(section 4, decision 5). The cases of section 5.10 instead replay the
+d-left insertion of the window notes (section 5) on every window of
+their jobs and are built so that no key meets two full sets.
 
 The model gives per window the nonzero count, distinct keys, distinct
 rows, carried rows and close cause, and per job the sum of window
@@ -984,18 +986,18 @@ read those counts.
 
 ``gen_cases.py --small`` builds every case for the build with
 N_CLUSTERS = 2 and WINDOW_NNZ = 512 (``make top-small-NAME``). Its CI
-subset (``--list --ci --small``, 34 cases) holds the CI sets of the
+subset (``--list --ci --small``, 41 cases) holds the CI sets of the
 matrix (every format, orders 2 to 6, every k including 1 and 512),
 fp32_order3_c1_k1_guard, both capacity closes, fp32_order3_c1_k512_recur,
 the three residency cases above, and move_fp32_k511_ccap_lowbal_seed1,
 move_fp32_k511_mixed_lowbal_seed1 and move_fp32_k511_ccap_bounce_seed1,
-and the eleven cases of section 5.9 marked for it. The matrix jobs fit one window in
-both builds. The window, residency and phase cases take their sizes
+and the cases of sections 5.9 (eleven) and 5.10 (seven) marked for it.
+The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 78 of the 295 cases, with
-53,863 nonzeros in total and at most 5,270 in one case
-(index_err_phase_compute). Its moved-row cases are
+The CI subset of the product build holds 81 of the 320 cases, with
+98,426 nonzeros in total and at most 18,372 in one case
+(level8_fp32_k64_w12). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
 make target each when run alone. The moved-row cases of the two-cluster
@@ -1280,6 +1282,156 @@ builds whose CI subset holds the case.
        during the table sweep, and a job on the same keys and rows in
        BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
        with reads in the first cycle after each reset
+
+5.10 Long jobs, wide key lists and errors at a buffer release
+--------------------------------------------------------------
+
+These cases run jobs of many windows in the three situations below, and
+check them on C contents and counters against the model. They are
+defined in ``dv/model/dsk_model/long_jobs.py``.
+
+* C-row level above half a cluster's rows. WIN_CTRL is written before
+  the ring starts, and every window closes exactly at the level. Half of
+  each window's rows recur in every window, a quarter alternate between
+  two sets, so they return two windows later, and a quarter are new.
+  Keys form one group per cluster, and in every window a quarter of the
+  recurring rows take 85 percent of their nonzeros from another group,
+  so the partitioner has rows to move. The merges of 24 rows are traced
+  (section 3). WINDOWS, WIN_KEYS and the close counters follow the
+  model at the job's level, and MERGES - C_EVICT - C_MOVE and C_MOVE
+  are bounded as in section 5.6, with no move required.
+* Wide key lists. Every window is full and holds 0.9 x WINDOW_NNZ
+  distinct keys that no other window holds, on rows of one to three
+  nonzeros, so the key list of a window is several times longer than its
+  walk. In the product build two such windows at k = 1 or k = 16 take
+  3,686 of the 4,096 row-cache slots, so from the third window on every
+  key takes a victim, and in keys_wide_fp32_k1_w8 every nonzero has a key
+  of its own, so two windows take all 4,096 and each window's key list
+  waits for the deaths of the window two before. Because every key is new to its
+  window, B_ROWS must equal WIN_KEYS, and the script reads WINDOWS,
+  WIN_KEYS, the close counters, CLOSE_HASH = 0, B_ROWS, B_LINES and
+  LANE_BUSY (FP32) for their exact values after each job.
+* Errors at a buffer release. The job is the wide-key job at k = 16
+  over six windows, and the point is the AR request of the B row of
+  the last key of window 2, which the row cache fetches as the key list
+  of that window ends, when dsk_sched releases the buffer and window 4
+  starts to fill it. Each case checks the four outcomes of use case 4
+  as the phase cases of section 5.4 do (``expect_stop 2000`` with
+  LANE_BUSY unchanged from 2,100 cycles after the trigger, every AXI
+  transaction complete, the cause in STATUS and ERR_CAUSE, and a good
+  job after RESUME or from a second ring that matches the model).
+
+The table lists the cases. Sizes scale with the configuration, so the
+same name builds the same situation in both builds. A case that fails is
+kept in the CI subset of its build and listed in ``TOP_KNOWN_ISSUES``
+(``dv/tb/top.mk``), so it runs and is reported without failing the
+suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI
+     - Content
+   * - level8_fp32_k512_w24
+     - two-cluster (known issue)
+     - 24 windows at C_LEVEL 8, FP32, k = 512 (16 rows per cluster,
+       every slot of a cluster in each window), random memory
+   * - level6_int8_k256_w16
+     - no
+     - 16 windows at C_LEVEL 6, INT8, k = 256 (24 of 32 rows per cluster)
+   * - level5_fp32_k128_slowmem_w12
+     - no
+     - 12 windows at C_LEVEL 5, FP32, k = 128 (40 of 64 rows per
+       cluster), memory latency 200 to 400 cycles, 50 percent
+       backpressure and reordering, so drains queue behind merges
+   * - level7_fp32_k384_slowmem_w32
+     - no
+     - 32 windows at C_LEVEL 7, FP32, k = 384 (18 of 21 rows per
+       cluster), slow memory as above
+   * - level8_int8_k512_slowmem_w10
+     - two-cluster
+     - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
+   * - level8_fp32_k512_slowmem_w40
+     - both (known issue in the two-cluster build)
+     - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
+       moved to another key group in every window, slow memory as above
+   * - level8_fp32_k128_w16
+     - no
+     - 16 windows at C_LEVEL 8, FP32, k = 128 (64 rows per cluster)
+   * - level15_fp32_k256_w20
+     - no
+     - 20 windows with C_LEVEL written as 15, which acts as 8, FP32,
+       k = 256 (32 rows per cluster)
+   * - level8_fp32_k512_wrdelay_w16
+     - no
+     - 16 windows at C_LEVEL 8, FP32, k = 512, slow memory as above and
+       every C write response 1,500 cycles late, so each merge of a row
+       waits for the response of the one before and drains back up
+   * - level6_int8_k128_wrdelay_w20
+     - no
+     - 20 windows at C_LEVEL 6, INT8, k = 128, random memory with every C
+       write response 800 cycles late
+   * - level8_fp32_k64_w12
+     - both (known issue in the two-cluster build)
+     - 12 windows at C_LEVEL 8, FP32, k = 64 (128 rows per cluster, 1,024
+       rows per product window), rows of one or two nonzeros, so slots
+       and not the walk limit each window
+   * - level5_fp32_k64_w12
+     - no
+     - the same at C_LEVEL 5 (80 rows per cluster, 640 rows per product
+       window)
+   * - level7_int8_k200_w20
+     - both
+     - 20 windows at C_LEVEL 7, INT8, k = 200 (34 of 39 rows per cluster)
+   * - zipf_flat_level8_k128, zipf_full_level6_k128
+     - no
+     - the first 24,000 nonzeros (6,000 in the two-cluster build) of the
+       flat and full throughput tensors of section 6 at C_LEVEL 8 and 6,
+       random memory: windows close on C rows at irregular sizes, hot rows
+       recur and cold rows are evicted. The hash sets are not replayed, so
+       a close on a full set leaves the window counters uncompared
+       (decision 5)
+   * - keys_wide_fp32_k1_w8, keys_wide_bf16_k16_w8
+     - two-cluster (keys_wide_fp32_k1_w8)
+     - eight wide-key windows, FP32 at k = 1 (a key per nonzero) and BF16
+       at k = 16, rows drawn from a pool of three windows of rows, random
+       memory
+   * - keys_wide_fp32_k16_slowmem
+     - no
+     - six wide-key windows, FP32 at k = 16, slow memory as above, so the
+       key list waits on the MSHRs
+   * - keys_wide_ring_k512
+     - no
+     - five jobs in one ring: wide-key jobs of three windows (FP32 at
+       k = 16, INT8 at k = 1, BF16 at k = 16) between jobs of four
+       windows at k = 512 (FP32 and BF16) that each hold exactly the
+       B-row capacity in new keys and close on it, every row new in its
+       window, counters read after every job
+   * - release_slverr_rd_row
+     - no
+     - SLVERR on the B row of the release point, the trigger its error
+       response, ``expect_armed`` at its AR request
+   * - release_abort
+     - no
+     - ABORT at the AR request of the release point
+   * - release_reset
+     - no
+     - reset for 16 cycles at the AR request of the release point, reads
+       of ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
+       after reset, then a good job from a second ring
+   * - release_abort_level8, release_slverr_rd_row_level8
+     - two-cluster (release_abort_level8)
+     - ABORT, or SLVERR on the row, in a 12-window job at C_LEVEL 8, FP32,
+       k = 512, behind the slow memory, at the AR request of the B row of
+       the last key of window 6 (each window of this job takes its key
+       groups from keys of its own), then a job at the reset level after
+       RESUME
+   * - release_reset_level8
+     - no
+     - reset at the same point, reads from the first cycle after reset
+       including WIN_CTRL at its reset value 4, then an INT8 job at k = 128
+       from a second ring
 
 6 Throughput tensors
 ====================
@@ -2078,6 +2230,31 @@ revision. The table gives the results.
      - C and counters pass. MAC busy misses 0.65 on the full and flat
        tensors and meets it on the reuse tensor (table below). B reads
        meet 1.15 on all three. Known issue.
+   * - section 5.10 (25 cases, ``make top-NAME`` and ``make
+       top-small-NAME``)
+     - both
+     - 24 pass in the two-cluster build and 22 in the product build.
+       level8_fp32_k64_w12 (both builds), level7_int8_k200_w20 and
+       level8_fp32_k512_slowmem_w40 (product build) stop on the key index
+       assertion ``a_lk_one_hit`` of dsk_sched at cycles 23,797 (two
+       clusters), 72,153, 30,239 and 274,875. Known issue. The same
+       nonzero stream as the two-cluster level8_fp32_k64_w12 with WIN_CTRL
+       written as 4 or 6 instead of 8 runs to the end with every C element
+       correct
+   * - section 5.10 after the pe_cluster parking queue and the single
+       key table of dsk_window
+     - two-cluster
+     - 22 of 25 pass. level8_fp32_k512_w24 and
+       level8_fp32_k512_slowmem_w40, which passed before, now also stop
+       on ``a_lk_one_hit`` (cycles 73,011 and 84,771), and
+       level8_fp32_k64_w12 still does (cycle 23,797). Known issue
+   * - section 5.10 after the same merge
+     - product
+     - level8_fp32_k64_w12, level7_int8_k200_w20 and
+       level8_fp32_k512_slowmem_w40, which stopped on ``a_lk_one_hit``
+       before, and level8_fp32_k512_w24, release_abort and
+       release_slverr_rd_row pass. The other 19 cases were not rerun on
+       this tree
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).
