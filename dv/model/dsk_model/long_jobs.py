@@ -603,7 +603,7 @@ LONG_CASES = {
                                      "level", "10 windows at C_LEVEL 8, INT8 at k = 512, "
                                      "slow memory"),
     "level8_fp32_k512_slowmem_w40": (case_level("fp32", 512, 8, 40, SLOW_MEMORY, shift=0.5),
-                                     True, True, "level",
+                                     False, True, "level",
                                      "40 windows at C_LEVEL 8, k = 512, half the recurring "
                                      "rows moved per window, slow memory"),
     "level8_fp32_k128_w16": (case_level("fp32", 128, 8, 16), False, False, "level",
