@@ -87,9 +87,11 @@ failed check that its testbench prints, unless that pattern also appears
 in the log of the unmutated test. A wall-clock time-out is no kill.
 `make formal-ci` runs the proofs listed in the formal proofs document,
 section 6, at their CI depths, two at a time, each with the cover task
-that shows its assertions' triggers reached. It leaves out wb:latency,
-part:count, part:owner, part:carry, sched:once and sched:bound, whose
-triggers lie past any depth that fits a CI run, and prints that list.
+that shows its assertions' triggers reached. It leaves out wb:order,
+wb:latency, part:count, part:owner, part:carry, sched:once, sched:bound
+and sched:second, which take too long for a CI run at a depth that
+reaches their triggers, and prints that list. wb:mem checks the same
+merge-order assertions as wb:order in CI.
 The test inputs that the project writes itself (the hand-written
 top-level cases) are kept in `dv/tests/cases`; no file is taken from
 elsewhere, so there is no `dv/tests/fixtures`.
@@ -262,8 +264,8 @@ Each line names an unmet target, a missing feature or a failing check.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_sched is not shown to meet its area goal of 421,285 cells (half of its former 842,570) at product size. No product run of the whole unit on the present RTL finished: a run of the RTL before this revision's resident-row change was still in ABC after 105 minutes and was stopped. The resident-row module, which held most of the unit's cells, was synthesized alone at product size (`make synth-dsk_sched_resident`, mapped module by module with the area script as the unit is): 60,910 cells and -227 ps before its use class, queued mark and latest window moved into one RAM word per slot, 30,845 cells and +350 ps after, so the eight copies come to about 247,000 cells by arithmetic, not by a run. The last whole-unit product figure, 625,375 cells, is of older RTL. The key-index valid bits (1,024 per cluster) and the owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
-- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:owner passed at depth 70, but its reach task timed out before showing a second list position. part:count ended UNREACHED at depth 68 and now runs at depth 69, not rerun. part:carry (depth 136) was not run.
-- sched:once passed at depth 30, but its reach task did not finish. sched:bound at depth 60 did not finish. `make formal` was stopped after 67 minutes on the final proof harnesses, so its other tasks were not rerun there (doc/formal.rst gives each task's last result). `make formal-ci` leaves out wb:latency, part:count, part:owner, part:carry, sched:once and sched:bound. wb:mem reaches the C read of a second merge of a row but not its write; wb:latency (fixed per-run memory latencies) passed at depth 34 and its reach task reached that write when latencies of 0 to 3 were allowed, and has not been rerun with the committed latencies of 0 or 2.
+- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:count passed as a proof at depth 69, but its reach task timed out after 2,700 s before it searched a step. part:owner passed at depth 70 on the same RTL, and its reach task (owner_reach, two nonzeros in two rows) was decided by sby: no second list position is read by step 69, so a_one_owner's trigger is not shown within the depth, and the depth at which it first appears is unknown. part:carry (depth 136) was stopped after 28 minutes, still skipping steps, so c_carry_checked is not reached. Planted faults in copies were caught by part:count for a_row_count (step 67) and a_entry_row (step 68); the other five faults of `formal/faults.tsv` (a_one_owner and the sched rules) were not run (`make formal-fault-ID`).
+- sched:once passed as a proof at depth 30 on the dsk_sched before this revision's key list, resident-row and index changes; its reach task was stopped after 472 s with five of six covers not reachable at step 24. sched:bound and the new sched:second (a short first window so that a second window's WEND falls within the depth) were not run, so no proof checks a second window or the per-nonzero term of the issue bound. `make formal` as one target was not run on the final RTL (the formal proofs document, section 3, gives each task's last result and RTL). wb:latency's reach task passed with the committed latencies of 0 or 2 (second write of a row at step 32). `make formal-ci` took 1,154 s on the loaded machine, above its ten-minute aim, with sched:cover the longest task.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
