@@ -137,7 +137,7 @@ known issues.
 |---|---|---|---|
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
-| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 425 over eight windows with resident rows) | `make test-sched-throughput` |
+| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 406 over eight windows with resident rows) | `make test-sched-throughput` |
 | Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | releases after 283 and 283 cycles (2,048 one-nonzero rows at k = 1 and k = 16), 288 and 78 (256 rows of 2,048 and 384 nonzeros) and 295 (2,048 rows dealt at random); a window of 512 keys at k = 128 in 288 against 304 and the 448-cycle schedule budget | `make test-sched-rows` |
 | Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,166 to 6,167 cycles | `make test-sched` |
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
