@@ -995,8 +995,8 @@ and the cases of sections 5.9 (eleven) and 5.10 (seven) marked for it.
 The matrix jobs fit one window in both builds. The window, residency and phase cases take their sizes
 from the configuration, so they close windows the same way in both.
 
-The CI subset of the product build holds 81 of the 320 cases, with
-98,426 nonzeros in total and at most 18,372 in one case
+The CI subset of the product build holds 80 of the 320 cases, with
+85,697 nonzeros in total and at most 18,372 in one case
 (level8_fp32_k64_w12). Its moved-row cases are
 move_fp32_k511_ccap_lowbal_seed1, move_fp32_k511_bcap_lowbal_seed2 and
 move_fp32_k511_ccap_budget0_seed1, which take 23, 30 and 12 seconds of
@@ -1353,7 +1353,7 @@ suite.
      - two-cluster
      - 10 windows at C_LEVEL 8, INT8, k = 512, slow memory as above
    * - level8_fp32_k512_slowmem_w40
-     - both (known issue in the two-cluster build)
+     - two-cluster
      - 40 windows at C_LEVEL 8, FP32, k = 512, half of the recurring rows
        moved to another key group in every window, slow memory as above
    * - level8_fp32_k128_w16
@@ -2233,28 +2233,16 @@ revision. The table gives the results.
    * - section 5.10 (25 cases, ``make top-NAME`` and ``make
        top-small-NAME``)
      - both
-     - 24 pass in the two-cluster build and 22 in the product build.
-       level8_fp32_k64_w12 (both builds), level7_int8_k200_w20 and
-       level8_fp32_k512_slowmem_w40 (product build) stop on the key index
-       assertion ``a_lk_one_hit`` of dsk_sched at cycles 23,797 (two
-       clusters), 72,153, 30,239 and 274,875. Known issue. The same
-       nonzero stream as the two-cluster level8_fp32_k64_w12 with WIN_CTRL
-       written as 4 or 6 instead of 8 runs to the end with every C element
-       correct
-   * - section 5.10 after the pe_cluster parking queue and the single
-       key table of dsk_window
-     - two-cluster
-     - 22 of 25 pass. level8_fp32_k512_w24 and
-       level8_fp32_k512_slowmem_w40, which passed before, now also stop
-       on ``a_lk_one_hit`` (cycles 73,011 and 84,771), and
-       level8_fp32_k64_w12 still does (cycle 23,797). Known issue
-   * - section 5.10 after the same merge
-     - product
-     - level8_fp32_k64_w12, level7_int8_k200_w20 and
-       level8_fp32_k512_slowmem_w40, which stopped on ``a_lk_one_hit``
-       before, and level8_fp32_k512_w24, release_abort and
-       release_slverr_rd_row pass. The other 19 cases were not rerun on
-       this tree
+     - Written from the specification. On the tree before the key index
+       fix, level8_fp32_k64_w12 (both builds), level8_fp32_k512_w24 and
+       level8_fp32_k512_slowmem_w40 (two clusters), and
+       level7_int8_k200_w20 (product) stopped on the key index assertion
+       ``a_lk_one_hit`` of dsk_sched, which then also held in cycles with
+       no lookup. With the assertion held in lookup cycles, the three
+       two-cluster cases pass (``make top-small-NAME``), and the CI subsets
+       run the cases marked for them. The other cases were last run on the
+       tree before that fix (24 of 25 two-cluster and 22 of 25 product
+       cases passed, the misses on that assertion)
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers).

@@ -94,10 +94,6 @@ endif
 # fail it.
 TOP_KNOWN_ISSUES  :=
 
-# dsk_sched key index one-hit assertion (a_lk_one_hit) above C_LEVEL 4,
-# where the relaxed victim search runs
-TOP_KNOWN_ISSUES  += top-small-level8_fp32_k64_w12 top-small-level8_fp32_k512_w24 \
-                     top-small-level8_fp32_k512_slowmem_w40
 TOP_TESTS         := $(filter-out $(TOP_KNOWN_ISSUES),$(TOP_TESTS))
 KNOWN_ISSUE_TESTS += $(TOP_KNOWN_ISSUES)
 
