@@ -164,31 +164,30 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.472 | 0.292 | 0.857 |
+| MAC busy (target at least 0.65) | 0.472 | 0.293 | 0.855 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.978 | 0.882 | 0.323 |
-| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.245 | 0.023 |
-| B rows fetched, hardware / model | 12,976 / 13,139 | 12,658 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 30,947 / 31,480 | 54,902 / 53,817 | 1,088 / 1,790 |
-| C evictions / moves, hardware | 29,770 / 667 | 53,569 / 821 | 0 / 832 |
+| Read port, beats per cycle | 0.976 | 0.882 | 0.323 |
+| B rows fetched over window keys (target at most 1.15) | 0.289 | 0.246 | 0.023 |
+| B rows fetched, hardware / model | 13,015 / 13,139 | 12,673 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 30,898 / 31,480 | 54,707 / 53,817 | 1,106 / 1,790 |
+| C evictions / moves, hardware | 29,685 / 703 | 53,327 / 868 | 0 / 850 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
-| Idle, waiting for a window | 0.002 | 0.001 | 0.023 |
-| Idle, imbalance at a window's tail | 0.014 | 0.076 | 0.052 |
-| Idle, waiting for a B line | 0.127 | 0.087 | 0.059 |
-| Idle, accumulator hold or same-line distance | 0.011 | 0.008 | 0.000 |
-| Idle, drain or merge back-pressure | 0.093 | 0.134 | 0.010 |
-| Idle, beat waiting for its line's drain (IDLE_SLOT) | 0.282 | 0.402 | 0.000 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.025 |
+| Idle, imbalance at a window's tail | 0.017 | 0.088 | 0.052 |
+| Idle, waiting for a B line | 0.141 | 0.096 | 0.059 |
+| Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
+| Idle, drain or merge back-pressure | 0.347 | 0.488 | 0.010 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.028 | 0.000 |
 
 Every element of the three tensors matches the reference model. Against
-the figures of the previous revision (0.486, 0.304 and 0.754), the reuse
-tensor gains because its clusters wait for a window in 2.3% of
-cluster-cycles instead of 11.8%: dsk_part's scatter and seed are shorter
-and PART_BUDGET resets to 0x2000, so the deadline and not the budget ends
-refinement. The full and flat tensors lose a little, because the seed
-now moves carried rows to the clusters with the least room (design
-review DR-20), which roughly doubles the moved rows and their extra
-merges. C merges are within 2% of the model on the full and flat
-tensors, and B-row fetches within 1.3% on all three.
+the previous revision (0.472, 0.292 and 0.857), MAC busy is unchanged
+within 0.002. The parking queue of each cluster lets operations on other
+slots pass an operation whose slot is still draining, so IDLE_SLOT fell
+from 0.282 and 0.402 on the full and flat tensors, but the same cycles
+now appear as drain back-pressure, because the drains wait on the merge
+path and the read port is 98% and 88% busy. C merges are within 2% of
+the model on the full and flat tensors, and B-row fetches within 1% on
+all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -257,9 +256,9 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.472) and perf_zipf_flat_200k (0.292), and meets it on perf_zipf_reuse_200k (0.857). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.472) and perf_zipf_flat_200k (0.293), and meets it on perf_zipf_reuse_200k (0.855). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.013 and 0.028. MAC busy did not change (0.4726 and 0.2935), because those cycles reappear as IDLE_DRAIN (0.342 and 0.484) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
-- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,088, and the model moves 1,534 rows where the hardware moves 832; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 667 and 821 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
+- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 703 and 868 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_sched is not shown to meet its area goal of 421,285 cells (half of its former 842,570) at product size. No product run of the whole unit on the present RTL finished: a run of the RTL before this revision's resident-row change was still in ABC after 105 minutes and was stopped. The resident-row module, which held most of the unit's cells, was synthesized alone at product size (`make synth-dsk_sched_resident`, mapped module by module with the area script as the unit is): 60,910 cells and -227 ps before its use class, queued mark and latest window moved into one RAM word per slot, 30,845 cells and +350 ps after, so the eight copies come to about 247,000 cells by arithmetic, not by a run. The last whole-unit product figure, 625,375 cells, is of older RTL. The key-index valid bits (1,024 per cluster) and the owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops.
