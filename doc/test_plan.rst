@@ -2245,7 +2245,9 @@ revision. The table gives the results.
        cases passed, the misses on that assertion)
 
 The table lists the figures of the throughput tensors (``make
-top-perf_zipf_*_200k``, product build, reset registers).
+top-perf_zipf_*_200k``, product build, reset registers) on the RTL with
+the parking queue of each cluster, the two-key key list and the
+use-class victim orders.
 
 .. list-table::
    :header-rows: 1
@@ -2255,49 +2257,42 @@ top-perf_zipf_*_200k``, product build, reset registers).
      - flat
      - reuse
    * - MAC busy (target 0.65)
-     - 0.460
-     - 0.289
-     - 0.834
-   * - Model ceiling, C victims in dsk_sched's ring order (clock order)
-     - 0.477 (0.469)
-     - 0.336 (0.325)
+     - 0.472
+     - 0.293
+     - 0.855
+   * - Model read-port ceiling
+     - 0.477
+     - 0.336
      - 1.0
    * - B_ROWS over window keys (target 1.15)
      - 0.289
-     - 0.245
+     - 0.246
      - 0.023
    * - B_ROWS, model B fetches
-     - 13,027, 13,139
-     - 12,660, 12,684
+     - 13,015, 13,139
+     - 12,673, 12,684
      - 512, 512
    * - Read port, beats per cycle
-     - 0.975
-     - 0.886
-     - 0.286
+     - 0.976
+     - 0.882
+     - 0.323
    * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN, SLOT
-     - 0.002, 0.047, 0.078, 0.010, 0.088, 0.316
-     - 0.001, 0.090, 0.068, 0.008, 0.127, 0.416
-     - 0.002, 0.143, 0.016, 0.000, 0.006, 0.000
+     - 0.002, 0.017, 0.141, 0.009, 0.347, 0.014
+     - 0.001, 0.088, 0.096, 0.006, 0.488, 0.028
+     - 0.025, 0.052, 0.059, 0.000, 0.010, 0.000
    * - MERGES, C_EVICT, C_MOVE
-     - 32,189, 31,739, 0
-     - 56,170, 55,658, 0
-     - 256, 0, 0
-   * - Model merges, evictions, moves in the ring order
+     - 30,898, 29,685, 703
+     - 54,707, 53,327, 868
+     - 1,106, 0, 850
+   * - Model merges, evictions, moves
      - 31,480, 30,676, 335
      - 53,817, 52,903, 402
      - 1,790, 0, 1,534
-   * - Model merges, evictions, moves in the clock order
-     - 32,355, 31,561, 332
-     - 56,348, 55,476, 360
-     - 1,790, 0, 1,534
 
-The RTL of this table evicts C rows in the clock order of the dsk_sched
-notes, section 6, so its merges are compared with the clock row of the
-model: 0.5% and 0.3% below it on the full and flat tensors. The ring
-order, which the model takes as its reset policy, is not in this RTL.
-On the reuse tensor no row is evicted, and the model's 1,534 further
-merges are moved rows, which the hardware does not move because dsk_part
-gets no refinement cycles there (known issues).
+C merges are 1.8% below and 1.7% above the model on the full and flat
+tensors. On the reuse tensor no row is evicted, and the difference in
+merges is the difference in moved rows, because the hardware's
+refinement stops at each window's deadline (known issues).
 
 The table below was measured with the earlier rule of decision 17,
 which judged windows by a cycle estimate of the sequential placer, and
