@@ -150,7 +150,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 100% of line points (1,076 of 1,076) and 99.5% of branch points (1,658 of 1,666), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_axi, dsk_coord, dsk_rowcache, dsk_pe_cluster, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_part (before the seed, scatter and timing changes), dsk_sched (before the level gate of the relaxed victim search). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_part, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before the key table was banked by key-id parity), dsk_rowcache (before its own key copy), dsk_sched (before the level gate, the two-key key list and the resident-row use word), dsk_pe_cluster (before the parking queue). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -207,12 +207,12 @@ a row is of the current RTL or of which earlier state.
 | dsk_cmd | 42,001 | 5,786 | 0 | +880 ps | before the IDLE_SLOT counter | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
-| dsk_window | 63,819 | 69,182 | 224 | +878 ps | current | `make synth-dsk_window` |
+| dsk_window | 63,819 | 69,182 | 224 | +878 ps | before the key table was banked by key-id parity | `make synth-dsk_window` |
 | dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
-| dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order | `make synth-dsk_sched` |
+| dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order and the per-cluster row opening (known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
-| dsk_pe_cluster (one of 8, with its 16 lanes) | 264,545 | 34,569 | 0 | +753 ps | current | `make synth-dsk_pe_cluster` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | 264,545 | 34,569 | 0 | +753 ps | before the parking queue | `make synth-dsk_pe_cluster` |
 | dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs | `make synth-dsk_acc` |
 | dsk_wb | 154,966 | 34,495 | 64 | +636 ps | current | `make synth-dsk_wb` |
 
@@ -226,10 +226,10 @@ those of the product rows above.
 | dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current apart from the PART_BUDGET reset value |
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
-| dsk_window | 41,272 | 20,971 | 56 | +1,554 ps | current |
-| dsk_part | 125,488 | 33,619 | 60 | +893 ps | before this revision's seed, scatter and timing changes |
-| dsk_sched | 195,112 | 65,847 | 152 | +299 ps | before the level gate of the relaxed victim search |
-| dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | current |
+| dsk_window | 41,272 | 20,971 | 56 | +1,554 ps | before the key table was banked by key-id parity |
+| dsk_part | 136,078 | 34,791 | 60 | +999 ps | current |
+| dsk_sched | 195,112 | 65,847 | 152 | +299 ps | before the level gate, the two-key key list and the resident-row use word |
+| dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | before its own key copy |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
 | dsk_wb | 153,515 | 34,387 | 64 | +512 ps | current |
