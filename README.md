@@ -150,7 +150,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 100% of line points (1,076 of 1,076) and 99.5% of branch points (1,658 of 1,666), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_part, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before the key table was banked by key-id parity), dsk_rowcache (before its own key copy), dsk_sched (before the level gate, the two-key key list and the resident-row use word), dsk_pe_cluster (before the parking queue). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_part, dsk_sched, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before the key table was banked by key-id parity), dsk_rowcache (before its own key copy), dsk_pe_cluster (before the parking queue). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -228,7 +228,7 @@ those of the product rows above.
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,272 | 20,971 | 56 | +1,554 ps | before the key table was banked by key-id parity |
 | dsk_part | 136,078 | 34,791 | 60 | +999 ps | current |
-| dsk_sched | 195,112 | 65,847 | 152 | +299 ps | before the level gate, the two-key key list and the resident-row use word |
+| dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
 | dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | before its own key copy |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
@@ -248,7 +248,8 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
 | dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time | `make pnr-dsk_axi_wr` |
 | dsk_window (41,272 cells) | not laid out, not reached | `make pnr-dsk_window` |
-| dsk_part (125,488 cells) | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization, and the lane-parallel unit was not started; above 70,000 cells it is to be laid out by its submodules, which have no layout configuration yet | `make pnr-dsk_part` |
+| dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesizes at +999 ps in this configuration. Registering the load sum at the submodule boundary is the RTL fix, not yet made | `make pnr-dsk_part_pass` |
+| dsk_part (136,078 cells), its other submodules | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization; above 70,000 cells the unit is laid out by its submodules, of which dsk_part_build and dsk_part_hist have a layout configuration and were not reached | `make pnr-dsk_part_build`, `make pnr-dsk_part_hist` |
 | dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
 | dsk_coord, dsk_sched, dsk_rowcache, dsk_wb, dsk_pe_cluster | not laid out, not reached; their submodules have no layout configuration yet | |
 
@@ -271,7 +272,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_cmd, dsk_coord, dsk_rowcache and dsk_acc are of earlier RTL.
 - The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
-- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). No other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for these three only.
+- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass routed with 0 DRC violations and missed WC setup by 370 ps on a path from an input to an output port (measured results), at its first attempt. No other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for these four only.
 - `make gls-reset` has not been run as one target. Each unit's target passes, on the RTL the measured results give.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
