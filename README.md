@@ -146,11 +146,11 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 directed windows (117 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly | `make test-part` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, both builds | all pass | product build: 93 of 93 generated (78 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 34 of 34 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 100% of line points (1,076 of 1,076) and 99.5% of branch points (1,658 of 1,666), 8 exclusions | `make coverage` |
+| Top-level CI cases against the reference model, both builds | all pass | product build: 95 of 95 generated (80 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_part, dsk_sched, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_window (before the key table was banked by key-id parity), dsk_rowcache (before its own key copy), dsk_pe_cluster (before the parking queue). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_pe_cluster (before the parking queue). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -226,10 +226,10 @@ those of the product rows above.
 | dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current apart from the PART_BUDGET reset value |
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
-| dsk_window | 41,272 | 20,971 | 56 | +1,554 ps | before the key table was banked by key-id parity |
+| dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
 | dsk_part | 136,078 | 34,791 | 60 | +999 ps | current |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
-| dsk_rowcache | 115,796 | 167,222 | 272 | +368 ps | before its own key copy |
+| dsk_rowcache | 117,435 | 169,588 | 280 | +306 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
 | dsk_wb | 153,515 | 34,387 | 64 | +512 ps | current |
