@@ -247,7 +247,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
 | dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time | `make pnr-dsk_axi_wr` |
-| dsk_window (41,272 cells) | not laid out, not reached | `make pnr-dsk_window` |
+| dsk_window (41,431 cells) | not laid out, not reached | `make pnr-dsk_window` |
 | dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesizes at +999 ps in this configuration. Registering the load sum at the submodule boundary is the RTL fix, not yet made. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`) | `make pnr-dsk_part_pass` |
 | dsk_part (136,078 cells), its other submodules | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization; above 70,000 cells the unit is laid out by its submodules, of which dsk_part_build and dsk_part_hist have a layout configuration and were not reached | `make pnr-dsk_part_build`, `make pnr-dsk_part_hist` |
 | dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
