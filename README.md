@@ -100,19 +100,15 @@ The CI time on two cores was measured by running `.ci/run` in a fresh
 clone under `taskset -c 0,1` with an empty HOME, while a layout run,
 syntheses and top-level simulations used the other six cores. The tools
 and Python packages were already installed, so nothing was installed.
-The tree measured differs from the current one in the level gate of
-dsk_sched's relaxed victim search (known issues), in `GLS_FROM` of the
-gate-level rules and in documents. After the gate, `make test-sched`,
-lint and the C_LEVEL, one-nonzero-row and throughput cases were rerun and
-pass.
+The tree measured differs from the current one in documents only.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 194 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 2,752 s | 165 targets pass, the two known-issue tests fail as listed, coverage report passes |
-| `make mutants` (30 mutants) | 1,217 s | 25 killed, the 5 listed survivors reported |
-| `make formal-ci` | 493 s | 9 of 9 proofs pass with their reach tasks |
-| whole run | 4,660 s (77.7 minutes) | passes, over the 60-minute limit for two cores (known issue) |
+| `make lint` and `make elab` | 207 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 3,111 s | 176 targets pass, the known-issue test test-part-uc3 fails as listed, coverage report passes |
+| `make mutants` (30 mutants) | 977 s | 25 killed, the 5 listed survivors reported |
+| `make formal-ci` | 408 s | 8 of 8 proofs pass with their reach tasks |
+| whole run | 4,708 s (78.5 minutes) | passes, over the 60-minute limit for two cores (known issue) |
 
 The table lists the other targets, which CI does not run.
 
@@ -265,7 +261,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_sched is not shown to meet its area goal of 421,285 cells (half of its former 842,570) at product size. No product run of the whole unit on the present RTL finished: a run of the RTL before this revision's resident-row change was still in ABC after 105 minutes and was stopped. The resident-row module, which held most of the unit's cells, was synthesized alone at product size (`make synth-dsk_sched_resident`, mapped module by module with the area script as the unit is): 60,910 cells and -227 ps before its use class, queued mark and latest window moved into one RAM word per slot, 30,845 cells and +350 ps after, so the eight copies come to about 247,000 cells by arithmetic, not by a run. The last whole-unit product figure, 625,375 cells, is of older RTL. The key-index valid bits (1,024 per cluster) and the owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:count passed as a proof at depth 69, but its reach task timed out after 2,700 s before it searched a step. part:owner passed at depth 70 on the same RTL, and its reach task (owner_reach, two nonzeros in two rows) was decided by sby: no second list position is read by step 69, so a_one_owner's trigger is not shown within the depth, and the depth at which it first appears is unknown. part:carry (depth 136) was stopped after 28 minutes, still skipping steps, so c_carry_checked is not reached. Planted faults in copies were caught by part:count for a_row_count (step 67) and a_entry_row (step 68); the other five faults of `formal/faults.tsv` (a_one_owner and the sched rules) were not run (`make formal-fault-ID`).
-- sched:once passed as a proof at depth 30 on the dsk_sched before this revision's key list, resident-row and index changes; its reach task was stopped after 472 s with five of six covers not reachable at step 24. sched:bound and the new sched:second (a short first window so that a second window's WEND falls within the depth) were not run, so no proof checks a second window or the per-nonzero term of the issue bound. `make formal` as one target was not run on the final RTL (the formal proofs document, section 3, gives each task's last result and RTL). wb:latency's reach task passed with the committed latencies of 0 or 2 (second write of a row at step 32). `make formal-ci` took 1,154 s on the loaded machine, above its ten-minute aim, with sched:cover the longest task.
+- sched:once passed as a proof at depth 30 on the dsk_sched before this revision's key list, resident-row and index changes; its reach task was stopped after 472 s with five of six covers not reachable at step 24. sched:bound and the new sched:second (a short first window so that a second window's WEND falls within the depth) were not run, so no proof checks a second window or the per-nonzero term of the issue bound. `make formal` as one target was not run on the final RTL (the formal proofs document, section 3, gives each task's last result and RTL). wb:latency's reach task passed with the committed latencies of 0 or 2 (second write of a row at step 32). `make formal-ci` took 408 s in the two-core CI run and 1,154 s in an earlier run on the loaded machine, with sched:cover the longest task.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
@@ -278,7 +274,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
-- The two-core CI run measured 77.7 minutes against its limit of 60 (`make coverage` 2,752 s, `make mutants` 1,217 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 11 two-cluster and 14 product top-level cases. How much the load on the other cores slowed the two pinned cores was not measured.
+- The two-core CI run measured 78.5 minutes against its limit of 60 (`make coverage` 3,111 s, `make mutants` 977 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 7 two-cluster and 2 product top-level cases and one unit test. How much the load on the other cores slowed the two pinned cores was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
