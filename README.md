@@ -146,7 +146,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_axi, dsk_coord, dsk_acc, dsk_wb, and dsk_cmd apart from the PART_BUDGET reset value. Earlier RTL: dsk_pe_cluster (before the parking queue). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_axi, dsk_coord, dsk_acc, dsk_wb and dsk_cmd. Earlier RTL: dsk_pe_cluster (before the parking queue). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -219,7 +219,7 @@ those of the product rows above.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL |
 |---|---:|---:|---:|---:|---|
-| dsk_cmd | 42,460 | 5,872 | 0 | +776 ps | current apart from the PART_BUDGET reset value |
+| dsk_cmd | 42,713 | 5,917 | 0 | +901 ps | current |
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
