@@ -162,8 +162,8 @@ and whether the 1.15 target applies (no row above the mean).
 The case folder follows the top-level test file format shared with the
 testbench: ``mem.hex``, ``script.txt`` and the files the checker needs.
 The hand-written cases, the only test inputs that the repository keeps,
-are written by the project and sit in ``dv/tests/cases``, and no file is
-taken from elsewhere, so there is no ``dv/tests/fixtures`` folder.
+are written by the project and sit in ``tests/cases``, and no file is
+taken from elsewhere, so there is no ``tests/fixtures`` folder.
 Every script starts with ``mem mem.hex``. Scripts read every counter
 (LO then HI) with mask 0 after the last job, so the log holds a
 ``CSR OFS DATA`` line for each.
@@ -2610,7 +2610,7 @@ and its 16 copies are inside the dsk_pe_cluster netlist.
 with the dsk_cmd netlist in place of its RTL, runs one generated case
 (``GLS_TOP_CASE``, fp32_order2_c0_k1_cin unless set) and checks it with
 the model's checker. ``make gls-top-cases`` runs the hand-written cases
-of ``dv/tests/cases`` on the same build, with the pass rule of the RTL
+of ``tests/cases`` on the same build, with the pass rule of the RTL
 runs. Among them, csr_reset_values reads the CSR reset values and
 csr_first_cycle makes CSR accesses in the first cycle after each of
 several resets. dsk_cmd is used because it is small and every job

@@ -197,7 +197,7 @@ RUN_LINE = re.compile(r"\+verilator\+rand\+reset|^\S*python3? dv/")
 def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
-    for item in ["rtl", "dv", "scripts", "Makefile"]:
+    for item in ["rtl", "dv", "tests", "scripts", "Makefile"]:
         if os.path.isdir(item):
             shutil.copytree(item, os.path.join(work, item))
         else:

@@ -172,7 +172,7 @@ gls-top: gls-top-build
 	  { tail -n 5 $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; exit 1; }
 	$(PYTHON) $(TOP_CHECK) $(GLS_TOP)/cases/$(GLS_TOP_CASE)
 
-# Hand-written cases of dv/tests/cases on the same build, with the pass rule
+# Hand-written cases of tests/cases on the same build, with the pass rule
 # of the RTL runs
 gls-top-cases: gls-top-build
 	@failed=""; \

@@ -10,7 +10,7 @@ TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_ch
 TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_mem_selftest.sv
 TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
-TB_CASE_DIR   := dv/tests/cases
+TB_CASE_DIR   := tests/cases
 TB_CASES      := $(notdir $(wildcard $(TB_CASE_DIR)/*))
 TOP_GEN       := dv/model/gen_cases.py
 TOP_CHECK     := dv/model/check.py

@@ -42,7 +42,8 @@ job at run time.
 | Folder | Contents |
 |---|---|
 | rtl/ | SystemVerilog RTL, one folder per unit, file lists `rtl/dsk_top.f` and `rtl/<unit>/<unit>.f` |
-| dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), mutant table (`dv/mutants`), test inputs (`dv/tests`) |
+| dv/ | unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), reference model (`dv/model`), mutant table (`dv/mutants`) |
+| tests/ | test inputs that the project writes (`tests/cases`) |
 | doc/ | interface specification, microarchitecture, unit notes, test plan, design review |
 | sw/ | register header for software |
 | syn/ | Yosys elaboration script, synthesis and layout flow configuration, SDC and report scripts |
@@ -93,8 +94,8 @@ and sched:second, which take too long for a CI run at a depth that
 reaches their triggers, and prints that list. wb:mem checks the same
 merge-order assertions as wb:order in CI.
 The test inputs that the project writes itself (the hand-written
-top-level cases) are kept in `dv/tests/cases`; no file is taken from
-elsewhere, so there is no `dv/tests/fixtures`.
+top-level cases) are kept in `tests/cases`; no file is taken from
+elsewhere, so there is no `tests/fixtures`.
 
 The CI time on two cores was measured by running `.ci/run` in a fresh
 clone under `taskset -c 0,1` with an empty HOME, while a layout run,
