@@ -260,6 +260,9 @@ The table lists the commands.
        STATUS.BUSY is 0, fail after MAXCYC (decimal) cycles
    * - ``wait CYC``
      - wait CYC (decimal) cycles
+   * - ``watchdog CYC``
+     - fail when a wait sees no AXI or CSR activity for CYC (decimal)
+       cycles; 200,000 until set
    * - ``dump ADDR BYTES FILE``
      - write whole lines of [ADDR, ADDR + BYTES) to FILE in the
        ``mem.hex`` format

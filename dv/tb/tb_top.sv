@@ -345,6 +345,7 @@ module tb_top #(
   bit              rst_held = 1'b0;
   bit              script_done = 1'b0;
   bit              finishing = 1'b0;
+  longint unsigned watchdog_cycles = WATCHDOG_CYCLES;
 
   // CSR reads made by wait_done polling do not count as activity
   always @(posedge clk) begin
@@ -362,8 +363,8 @@ module tb_top #(
         last_activity = cycle;
     end
     if (!wait_pending) last_activity = cycle;
-    if (cycle - last_activity >= WATCHDOG_CYCLES)
-      tb_fail($sformatf("watchdog: no AXI or CSR activity for %0d cycles", WATCHDOG_CYCLES));
+    if (cycle - last_activity >= watchdog_cycles)
+      tb_fail($sformatf("watchdog: no AXI or CSR activity for %0d cycles", watchdog_cycles));
     if (!rst_n && rst_held && irq) tb_fail("o_irq high in reset");
     rst_held <= !rst_n;
   end
@@ -745,9 +746,11 @@ module tb_top #(
           script_error("csr_rd_err takes OFS in hex");
         else csr_read(hex[0], RESP_SLVERR, cmd, data, ok);
       end
-      "wait_irq", "wait_done", "wait", "reset", "expect_quiet": begin
+      "wait_irq", "wait_done", "wait", "reset", "expect_quiet", "watchdog": begin
         if (fields.size() != 2 || !parse_dec(fields[1], dec[0]))
           script_error($sformatf("%s takes a decimal cycle count", cmd));
+        else if (cmd == "watchdog" && dec[0] == 0) script_error("watchdog needs at least one cycle");
+        else if (cmd == "watchdog") watchdog_cycles = dec[0];
         else if (cmd == "wait_irq") do_wait_irq(dec[0]);
         else if (cmd == "wait_done") do_wait_done(dec[0]);
         else if (cmd == "wait") wait_cycles(dec[0]);
