@@ -69,7 +69,7 @@ KNOWN_ISSUE_TESTS :=
 # test-part, which builds the same testbench, in the compiler cache.
 SLOW_TESTS := tb-build tb-build-small test-sched test-part test-pe-cluster \
               test-sched-2cl test-window test-pe-lane test-rowcache test-acc \
-              test-wb test-part-2cl tb-case-xfail_watchdog
+              test-wb test-part-2cl
 
 .PHONY: all lint test elab coverage formal mutants synth pnr clean
 
