@@ -78,7 +78,7 @@ synth-%:
 # gls-reset : reset exit of each layout-configuration netlist in Icarus
 # -----------------------------------------------------------------------------
 # Reads the netlists that make synth-UNIT SYNTH_CONFIG=layout leaves in the
-# build folder. dsk_pe_lane has no reset and no control output, and its logic
+# build folder, and runs that synthesis first where a netlist is missing. dsk_pe_lane has no reset and no control output, and its logic
 # is checked as part of the dsk_pe_cluster netlist.
 GLS_UNITS ?= dsk_cmd dsk_part dsk_window dsk_axi dsk_coord dsk_wb dsk_acc \
              dsk_pe_cluster dsk_sched dsk_rowcache
@@ -119,6 +119,11 @@ gls-reset:
 gls-reset-%:
 	@command -v $(IVERILOG) > /dev/null && command -v $(VVP) > /dev/null || \
 	  { echo "FAIL $*: $(IVERILOG) or $(VVP) not found"; exit 1; }
+	@if [ ! -f $(call gls_netlist,$*) ] && [ "$(GLS_FROM)" = synth ]; then \
+	  echo "gls-reset-$*: no netlist, running make synth-$* SYNTH_CONFIG=layout"; \
+	  $(MAKE) --no-print-directory synth-$* SYNTH_CONFIG=layout > /dev/null || \
+	    { echo "FAIL $*: make synth-$* SYNTH_CONFIG=layout failed"; exit 1; }; \
+	fi
 	@[ -f $(call gls_netlist,$*) ] || \
 	  { echo "FAIL $*: no netlist $(call gls_netlist,$*)"; exit 1; }
 	@mkdir -p $(GLS_BUILD)/$*
@@ -149,8 +154,10 @@ GLS_TOP_RTL  := $(filter-out rtl/cmd/%,$(RTL_FILES)) syn/gls/dsk_cmd_gate.sv
 gls-top-build: $(GLS_TOP)/obj/Vtb_top
 
 $(GLS_TOP)/dsk_cmd_netlist.v: $(wildcard $(call gls_netlist,dsk_cmd))
+	@[ -f $(call gls_netlist,dsk_cmd) ] || [ "$(GLS_FROM)" != synth ] || \
+	  $(MAKE) --no-print-directory synth-dsk_cmd SYNTH_CONFIG=layout > /dev/null
 	@[ -f $(call gls_netlist,dsk_cmd) ] || \
-	  { echo "FAIL dsk_cmd: no netlist, run make synth-dsk_cmd SYNTH_CONFIG=layout"; exit 1; }
+	  { echo "FAIL dsk_cmd: no netlist $(call gls_netlist,dsk_cmd)"; exit 1; }
 	mkdir -p $(GLS_TOP)
 	sed 's/^module dsk_cmd(/module dsk_cmd_netlist(/' $(call gls_netlist,dsk_cmd) > $@
 	grep -q '^module dsk_cmd_netlist(' $@
