@@ -122,7 +122,7 @@ The table lists the other targets, which CI does not run.
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
-| `make gls-reset`, `make gls-top`, `make gls-top-cases` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases with the dsk_cmd netlist in the two-cluster testbench in Verilator (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones) |
+| `make gls-reset`, `make gls-top`, `make gls-top-cases` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`, which they run first where a netlist is missing: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases with the dsk_cmd netlist in the two-cluster testbench in Verilator (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones) |
 
 ## Measured results
 
