@@ -77,11 +77,14 @@ The unit is built from the modules in the table below.
        start tables and run arrays
    * - dsk_part_pass
      - edge passes: run reads, label lookups, segmented histograms, gain
-       pipeline, batch commit, replicated placement and home tables
+       pipeline, batch rule with its own copy of the loads and room,
+       word assembly
    * - dsk_part_hist
      - segmented histogram of one group of N run entries
-   * - dsk_part_commit
-     - batch rule, loads and room, word assembly
+   * - dsk_part_gain
+     - gain pipeline of one lane (five stages)
+   * - dsk_part_tables
+     - replicated placement and home tables
    * - dsk_part_out
      - leftover pass, output sweeps, lists and assignment table
    * - dsk_part_pkg
@@ -429,7 +432,48 @@ The third condition keeps a run of batches that saw the same lagged
 loads from moving rows onto one cluster past the point where the moves
 stop gaining, which would otherwise make refinement oscillate.
 
-8.4 Widths
+Lane k forms one prefix sum, over the candidates up to k that share its
+target, and compares it with the headroom of that target. No batch is
+held back, so a pass commits a group of N run entries in every cycle.
+
+8.4 State at the boundary of dsk_part_pass
+------------------------------------------
+
+dsk_part_pass is laid out alone with the port budgets of the other
+units, so no path may run from one of its inputs to one of its outputs.
+The batch rule therefore reads its own copy of the cluster state, not
+the load and room inputs. In every cycle the copy is loaded from the
+inputs (L_j and U_j as dsk_part holds them) plus the changes that the
+batch rule sends out in that cycle. dsk_part adds the same changes to its
+registers at the same clock edge, so it sees every move exactly once,
+and the next batch is decided against the state after every earlier
+batch, the pending one included. The copy is kept in the form that the
+rule compares, as the table below shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Value after the clock edge
+     - Used by
+   * - load_now_r[j]
+     - L_j
+     - lead condition of refinement
+   * - load_left_r[j]
+     - LIMIT - L_j
+     - limit condition
+   * - room_left_r[j]
+     - ROOM_j - U_j
+     - room condition
+
+Only the pass changes L_j and U_j while it runs, which dsk_part asserts.
+Between passes the copy follows dsk_part one cycle late, and the first
+batch of a pass commits nine cycles after its start. The gain pipeline
+takes the lagged state, LIMIT and ROOM_j from the inputs into its first
+register stage. The table reads of a pass are addressed by dsk_part from
+the run entries, and the done output is formed from registers only.
+
+8.5 Widths
 ----------
 
 The table gives the width of each signed term. H, G, D and L are 12-bit

@@ -410,6 +410,20 @@ module dsk_part
 
   assign run_rd_data = row_pass_r ? row_run_rd_data : key_run_rd_data;
 
+  // The lanes' table reads are addressed by the words of their run entries,
+  // the entry's own vertex and its neighbour.
+  always_comb begin
+    for (int l = 0; l < int'(N); l++) begin
+      if (row_pass_r) begin
+        pass_place_raddr[l] = WADDR_W'(run_rd_data[l].vertex >> NB);
+        pass_home_raddr[l]  = WADDR_W'(run_rd_data[l].other >> NB);
+      end else begin
+        pass_place_raddr[l] = WADDR_W'(run_rd_data[l].other >> NB);
+        pass_home_raddr[l]  = WADDR_W'(run_rd_data[l].vertex >> NB);
+      end
+    end
+  end
+
   dsk_part_pass #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
@@ -441,10 +455,8 @@ module dsk_part
       .o_run_rd_addr(run_rd_addr),
       .i_run_rd_data(run_rd_data),
       .o_place_re   (pass_place_re),
-      .o_place_raddr(pass_place_raddr),
       .i_place_rdata(place_rdata),
       .o_home_re    (pass_home_re),
-      .o_home_raddr (pass_home_raddr),
       .i_home_rdata (home_rdata),
       .o_place_we   (pass_place_we),
       .o_home_we    (pass_home_we),
@@ -985,6 +997,13 @@ module dsk_part
   // ---------------------------------------------------------------------------
   a_pass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pass_start |-> !pass_busy);
+  // dsk_part_pass keeps its own copy of the loads and room used, which
+  // follows only its own changes while it runs.
+  a_pass_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    pass_busy |-> ((build_load_add == '0) && (build_used_add == '0) && (seed_load_add == '0)
+                   && (seed_load_sub == '0) && (seed_rows_add == '0) && (seed_used_sub == '0)
+                   && (left_load_add == '0) && (left_rows_add == '0)));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(

@@ -48,10 +48,8 @@ module dsk_part_pass
 
     // tables
     output logic            [N_CLUSTERS-1:0]                 o_place_re,
-    output logic            [N_CLUSTERS-1:0][   WADDR_W-1:0] o_place_raddr,
     input  dsk_part_place_t [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_place_rdata,
     output logic            [N_CLUSTERS-1:0]                 o_home_re,
-    output logic            [N_CLUSTERS-1:0][   WADDR_W-1:0] o_home_raddr,
     input  dsk_part_home_t  [N_CLUSTERS-1:0][N_CLUSTERS-1:0] i_home_rdata,
     output logic                                             o_place_we,
     output logic                                             o_home_we,
@@ -122,6 +120,8 @@ module dsk_part_pass
   // ---------------------------------------------------------------------------
   // Stage 1: run entries, label and own-vertex reads
   // ---------------------------------------------------------------------------
+  // dsk_part addresses the table reads straight from the run entries, so
+  // that the run read data does not pass through this module to an output.
   logic  [CNT_W-1:0]         group1_r;
   lane_t [    N-1:0]         lane1;
   lane_t [    N-1:0]         lane2_r;
@@ -134,13 +134,6 @@ module dsk_part_pass
       lane1[l].vertex = i_run_rd_data[l].vertex;
       o_place_re[l]   = pipe_r[0];
       o_home_re[l]    = pipe_r[0];
-      if (row_kind_r) begin
-        o_place_raddr[l] = WADDR_W'(i_run_rd_data[l].vertex >> NB);
-        o_home_raddr[l]  = WADDR_W'(i_run_rd_data[l].other >> NB);
-      end else begin
-        o_place_raddr[l] = WADDR_W'(i_run_rd_data[l].other >> NB);
-        o_home_raddr[l]  = WADDR_W'(i_run_rd_data[l].vertex >> NB);
-      end
     end
   end
 
@@ -293,65 +286,94 @@ module dsk_part_pass
   assign c_place      = place_q_r[WAIT-1];
   assign c_home       = home_q_r[WAIT-1];
 
-  // The batch rule adds, for each lane, the earlier candidates of the batch
-  // on its target to the exact state. The per-cluster prefix sums hold no
-  // state, so only one add and a compare follow the state registers.
-  logic [N-1:0]                   active;
-  logic [N-1:0][N-1:0]            to_on;
-  logic [N-1:0][N-1:0]            from_on;
-  logic [N-1:0]                   use_to;
-  logic [N-1:0]                   use_from;
-  logic [N-1:0][N-1:0][CAP_W-1:0] prefix_load;
-  logic [N-1:0][N-1:0][ ROOM_W:0] prefix_used;
-  logic [N-1:0][N-1:0]            fits_load;
-  logic [N-1:0][N-1:0]            fits_used;
-  logic [N-1:0][N-1:0][CAP_W-1:0] lane_load;
+  // cluster state after the previous batch
+  logic        [N-1:0][LOAD_W-1:0] load_add;
+  logic        [N-1:0][LOAD_W-1:0] load_sub;
+  logic        [N-1:0][ROOM_W-1:0] used_add;
+  logic        [N-1:0][ROOM_W-1:0] used_sub;
+  logic        [N-1:0][LOAD_W-1:0] load_now_r;
+  logic signed [N-1:0][ CAP_W+1:0] load_left_r;
+  logic signed [N-1:0][ROOM_W+1:0] room_left_r;
+
+  // dsk_part adds this cycle's changes to its loads and room used at the
+  // clock edge. The copies take the same changes in the same edge, so the
+  // next batch sees every move before it and the rule reads no input port.
+  // The headroom to the limit and to the room is kept rather than the sum,
+  // which leaves one compare per lane after the prefix trees.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < int'(N); c++) begin
+      logic signed [ CAP_W+1:0] load_change;
+      logic signed [ROOM_W+1:0] used_change;
+      load_change = $signed((CAP_W + 2)'(load_add[c])) - $signed((CAP_W + 2)'(load_sub[c]));
+      used_change = $signed((ROOM_W + 2)'(used_add[c])) - $signed((ROOM_W + 2)'(used_sub[c]));
+      load_now_r[c] <= i_load[c] + load_add[c] - load_sub[c];
+      load_left_r[c] <= ($signed(
+          (CAP_W + 2)'(i_limit)
+      ) - $signed(
+          (CAP_W + 2)'(i_load[c])
+      )) - load_change;
+      room_left_r[c] <= ($signed(
+          (ROOM_W + 2)'(i_room[c])
+      ) - $signed(
+          (ROOM_W + 2)'(i_used[c])
+      )) - used_change;
+    end
+  end
+
+  // Each lane adds the earlier candidates of the batch on its own target.
+  // A rejected candidate still counts, so a batch never takes a cluster
+  // past its limit or its room in total.
+  logic [N-1:0]            active;
+  logic [N-1:0][CLI_W-1:0] source;
+  logic [N-1:0]            use_to;
+  logic [N-1:0]            use_from;
 
   always_comb begin
     for (int k = 0; k < int'(N); k++) begin
       active[k]   = c_end[k] && cand[k];
+      source[k]   = CLI_W'(c_place[k].cluster);
       use_to[k]   = !(c_place[k].carried && (CLI_W'(c_place[k].aff) == target[k]));
       use_from[k] = !(c_place[k].carried && (c_place[k].aff == c_place[k].cluster));
-      for (int c = 0; c < int'(N); c++) begin
-        to_on[c][k]   = active[k] && (32'(target[k]) == c);
-        from_on[c][k] = c_place[k].placed && (CLI_W'(c_place[k].cluster) == CLI_W'(c));
-      end
     end
-    for (int c = 0; c < int'(N); c++) begin
-      for (int k = 0; k < int'(N); k++) begin
-        logic [TREE_N-1:0][CAP_W-1:0] degree_before;
-        logic [     N-1:0]            used_before;
-        degree_before = '0;
-        for (int q = 0; q < int'(N); q++) begin
-          degree_before[q] = ((q <= k) && to_on[c][q]) ? CAP_W'(c_degree[q]) : '0;
-          used_before[q]   = (q <= k) && to_on[c][q] && use_to[q];
-        end
-        prefix_load[c][k] = sum_tree(degree_before);
-        prefix_used[c][k] = (ROOM_W + 1)'(count_ones(TREE_N'(used_before)));
-        lane_load[c][k]   = CAP_W'(i_load[c]) + prefix_load[c][k];
-        fits_load[c][k]   = lane_load[c][k] <= i_limit;
-        fits_used[c][k]   = 32'((ROOM_W + 1)'(i_used[c]) + prefix_used[c][k]) <= 32'(i_room[c]);
+  end
+
+  always_comb begin
+    for (int k = 0; k < int'(N); k++) begin
+      logic        [TREE_N-1:0][CAP_W-1:0] degree_before;
+      logic        [     N-1:0]            used_before;
+      logic        [ CAP_W-1:0]            prefix_load;
+      logic        [       4:0]            prefix_used;
+      logic signed [ CAP_W+1:0]            lead_left;
+      logic                                fits;
+      logic                                lead_ok;
+      degree_before = '0;
+      for (int q = 0; q < int'(N); q++) begin
+        logic same;
+        same             = (q <= k) && active[q] && (target[q] == target[k]);
+        degree_before[q] = same ? CAP_W'(c_degree[q]) : '0;
+        used_before[q]   = same && use_to[q];
+      end
+      prefix_load = sum_tree(degree_before);
+      prefix_used = count_ones(TREE_N'(used_before));
+      fits = ($signed((CAP_W + 2)'(prefix_load)) <= $signed(load_left_r[target[k]])) &&
+          ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left_r[target[k]]));
+      // A refinement move also needs its target's exact lead over the source
+      // to be no larger than the lagged one, so its exact gain is no smaller.
+      lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now_r[target[k]]))
+          + $signed((CAP_W + 2)'(load_now_r[source[k]]));
+      lead_ok = $signed((CAP_W + 2)'(prefix_load)) <= lead_left;
+      if (row_kind_r) begin
+        accept[k] = active[k] && fits && (!refine_r || lead_ok);
+      end else begin
+        accept[k] = active[k];
       end
     end
   end
 
   always_comb begin
-    o_commits = '0;
-    accept    = '0;
     new_place = c_place;
     new_home  = c_home;
     for (int k = 0; k < int'(N); k++) begin
-      logic signed [CAP_W:0] exact_delta;
-      // A refinement move also needs its target's exact lead over the source
-      // to be no larger than the lagged one, so its exact gain is no smaller.
-      exact_delta = $signed({1'b0, lane_load[target[k]][k]}) -
-          $signed((CAP_W + 1)'(i_load[CLI_W'(c_place[k].cluster)]));
-      if (row_kind_r) begin
-        accept[k] = active[k] && fits_load[target[k]][k] && fits_used[target[k]][k]
-                    && (!refine_r || (exact_delta <= (CAP_W + 1)'($signed(lag_delta[k]))));
-      end else begin
-        accept[k] = active[k];
-      end
       if (accept[k]) begin
         if (row_kind_r) begin
           new_place[k].placed  = 1'b1;
@@ -375,19 +397,24 @@ module dsk_part_pass
       degree_to   = '0;
       degree_from = '0;
       for (int k = 0; k < int'(N); k++) begin
-        move_to[k]     = row_kind_r && accept[k] && to_on[c][k];
-        move_from[k]   = row_kind_r && accept[k] && from_on[c][k];
+        move_to[k]     = row_kind_r && accept[k] && (32'(target[k]) == c);
+        move_from[k]   = row_kind_r && accept[k] && c_place[k].placed && (32'(source[k]) == c);
         degree_to[k]   = move_to[k] ? CAP_W'(c_degree[k]) : '0;
         degree_from[k] = move_from[k] ? CAP_W'(c_degree[k]) : '0;
       end
-      o_load_add[c] = LOAD_W'(sum_tree(degree_to));
-      o_load_sub[c] = LOAD_W'(sum_tree(degree_from));
+      load_add[c]   = LOAD_W'(sum_tree(degree_to));
+      load_sub[c]   = LOAD_W'(sum_tree(degree_from));
+      used_add[c]   = ROOM_W'(count_ones(TREE_N'(move_to & use_to)));
+      used_sub[c]   = ROOM_W'(count_ones(TREE_N'(move_from & use_from)));
       o_rows_add[c] = ROOM_W'(count_ones(TREE_N'(move_to)));
       o_rows_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from)));
-      o_used_add[c] = ROOM_W'(count_ones(TREE_N'(move_to & use_to)));
-      o_used_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from & use_from)));
     end
   end
+
+  assign o_load_add = load_add;
+  assign o_load_sub = load_sub;
+  assign o_used_add = used_add;
+  assign o_used_sub = used_sub;
 
   // ---------------------------------------------------------------------------
   // Word assembly: a batch holds consecutive vertices, so at most one word
@@ -492,7 +519,7 @@ module dsk_part_pass
     end
   end
 
-  assign o_done = busy_r && !o_busy && !i_start;
+  assign o_done = busy_r && !o_busy;
 
 `ifndef SYNTHESIS
   // ---------------------------------------------------------------------------
@@ -506,6 +533,8 @@ module dsk_part_pass
   a_single_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     flush_wr_r |-> !(commit_valid && complete));
+  a_start_after_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> !busy_r);
 `endif
 
 endmodule
