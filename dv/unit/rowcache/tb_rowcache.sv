@@ -5,21 +5,25 @@
 // The testbench processes sample and drive on the falling edge with
 // blocking assignments, away from the clock edge the design uses.
 /* verilator lint_off BLKSEQ */
-module tb_rowcache;
+module tb_rowcache #(
+    parameter int unsigned N_CLUSTERS = 8,
+    parameter int unsigned WINDOW_NNZ = 2048
+);
 
   import dsk_pkg::*;
+  import dsk_rowcache_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  localparam int unsigned N_CLUSTERS = 8;
-  localparam int unsigned WINDOW_NNZ = 2048;
   localparam int unsigned BANKS = 16;
   localparam int unsigned BANK_LINES = 256;
   localparam int unsigned MSHRS = 32;
   localparam int unsigned RC_LINES = BANKS * BANK_LINES;
-  localparam int unsigned MAXW = 8;
-  localparam int unsigned MAXK = 2048;
+  localparam int unsigned KEY_BANKS = rc_key_banks(N_CLUSTERS);
+  localparam int unsigned TAG_SETS = RC_LINES / RC_TAG_WAYS;
+  localparam int unsigned MAXW = 16;
+  localparam int unsigned MAXK = WINDOW_NNZ;
   localparam int unsigned INIT_LIMIT = 4200;
 
   typedef struct {
@@ -252,6 +256,71 @@ module tb_rowcache;
   end
 
   // ---------------------------------------------------------------------------
+  // Key-bank and slot monitors
+  // ---------------------------------------------------------------------------
+  // Banks 2c and 2c+1 hold the even and odd key ids that a key beat writes
+  // together. The counts show that a test reached the traffic it names. They
+  // are sampled after the falling-edge drivers have settled.
+  int unsigned pair_xlat_cycles;
+  int unsigned pair_evt_cycles;
+  int unsigned pair_load_cycles;
+  int unsigned all_evt_cycles;
+  int unsigned asg_key_id       [$];
+  int unsigned asg_wpar         [$];
+  int unsigned asg_base         [$];
+
+  function automatic bit evt_waits(input int unsigned bank);
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      if (u_dut.evt_valid[c] && (32'(u_dut.evt[c].key_id) % KEY_BANKS == bank)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic reset_monitors();
+    pair_xlat_cycles = 0;
+    pair_evt_cycles  = 0;
+    pair_load_cycles = 0;
+    all_evt_cycles   = 0;
+    asg_key_id.delete();
+    asg_wpar.delete();
+    asg_base.delete();
+  endtask
+
+  always @(negedge clk) begin
+    #2;
+    if (rst_n) begin
+      bit same;
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        if ((u_dut.u_keys.xgrant[2*c] != '0) && (u_dut.u_keys.xgrant[2*c+1] != '0)) begin
+          pair_xlat_cycles++;
+        end
+        if ((u_dut.u_keys.egrant[2*c] != '0) && (u_dut.u_keys.egrant[2*c+1] != '0)) begin
+          pair_evt_cycles++;
+        end
+      end
+      // a key beat one cycle from its write, with an event of the same banks
+      if ((u_dut.u_keys.ld1_valid_r == '1)
+          && (evt_waits(32'(u_dut.u_keys.ld1_bank_r[0]))
+              || evt_waits(32'(u_dut.u_keys.ld1_bank_r[1])))) begin
+        pair_load_cycles++;
+      end
+      same = (u_dut.evt_valid == '1);
+      for (int c = 1; c < N_CLUSTERS; c++) begin
+        if ((u_dut.evt[c].wpar != u_dut.evt[0].wpar)
+            || (u_dut.evt[c].key_id != u_dut.evt[0].key_id)) begin
+          same = 1'b0;
+        end
+      end
+      if (same) all_evt_cycles++;
+      if (u_dut.set_valid) begin
+        asg_key_id.push_back(32'(u_dut.set_key_id));
+        asg_wpar.push_back(32'(u_dut.set_wpar));
+        asg_base.push_back(32'(u_dut.set_slot.base));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Cluster models
   // ---------------------------------------------------------------------------
   logic            [LINE_W-1:0] expect_q     [N_CLUSTERS] [$];
@@ -298,12 +367,14 @@ module tb_rowcache;
   bit run_go;
   bit run_abort;
   bit cluster_done[N_CLUSTERS];
-  // With hold_requests set, the clusters send nothing, so no row dies
-  bit hold_requests;
+  // With hold_requests set, the clusters send nothing, so no row dies.
+  // No cluster starts window hold_window or later.
+  bit          hold_requests;
+  int unsigned hold_window;
 
   task automatic cluster_run(input int c);
     for (int w = 0; w < n_windows; w++) begin
-      while (!win_open[w] || hold_requests) begin
+      while (!win_open[w] || hold_requests || (w >= hold_window)) begin
         if (run_abort) return;
         @(negedge clk);
       end
@@ -506,10 +577,14 @@ module tb_rowcache;
       expect_tag_q[c].delete();
     end
     for (int w = 0; w < MAXW; w++) begin
-      win_open[w]      = 1'b0;
-      first_rsp[w]     = 0;
-      last_rsp[w]      = 0;
-      win_last_left[w] = 0;
+      win_open[w]        = 1'b0;
+      first_rsp[w]       = 0;
+      last_rsp[w]        = 0;
+      win_last_left[w]   = 0;
+      intake_first[w]    = 0;
+      intake_last[w]     = 0;
+      intake_fetches[w]  = 0;
+      intake_assigned[w] = 0;
     end
   endtask
 
@@ -519,6 +594,7 @@ module tb_rowcache;
                          input longint unsigned abort_after);
     longint unsigned start;
     reset_counts();
+    check_plan(name);
     for (int w = 0; w < n_windows; w++) begin
       for (int c = 0; c < N_CLUSTERS; c++) begin
         foreach (plan[c][w][i]) begin
@@ -568,6 +644,34 @@ module tb_rowcache;
     check(perf_rows == fetches, $sformatf("%s: row fetch counter", name));
     check(perf_lines == fetches * job_lines, $sformatf("%s: line fetch counter", name));
     check(mem_q.size() == 0, $sformatf("%s: no fetch left in memory", name));
+  endtask
+
+  // A window that dsk_window could close: at most WINDOW_NNZ nonzeros and
+  // no more distinct keys than the job has slots, every key used.
+  task automatic check_plan(input string name);
+    for (int w = 0; w < n_windows; w++) begin
+      int unsigned nnz;
+      int unsigned uses[];
+      nnz  = 0;
+      uses = new[win_keys[w]];
+      for (int k = 0; k < win_keys[w]; k++) nnz += win_degree[w][k];
+      for (int c = 0; c < N_CLUSTERS; c++) begin
+        foreach (plan[c][w][i]) begin
+          if (plan[c][w][i].last_use) uses[plan[c][w][i].key_id]++;
+        end
+      end
+      if ((win_keys[w] == 0) || (win_keys[w] > WINDOW_NNZ) || (nnz > WINDOW_NNZ)
+          || (win_keys[w] > RC_LINES / job_lines)) begin
+        $fatal(1, "%s: window %0d of %0d keys and %0d nonzeros is not a window", name, w,
+               win_keys[w], nnz);
+      end
+      for (int k = 0; k < win_keys[w]; k++) begin
+        if (uses[k] != win_degree[w][k]) begin
+          $fatal(1, "%s: window %0d key %0d has %0d last uses for degree %0d", name, w, k, uses[k],
+                 win_degree[w][k]);
+        end
+      end
+    end
   endtask
 
   // name the row line that a wrong response holds

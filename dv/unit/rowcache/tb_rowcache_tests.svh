@@ -36,9 +36,13 @@ endtask
 int unsigned fail_before;
 int unsigned hot_lines;
 int unsigned hot_cycles;
+int unsigned hot_degree;
+real         hot_demand;
 int unsigned init_cycles;
 
 initial begin
+  $display("tb_rowcache: N_CLUSTERS %0d, WINDOW_NNZ %0d, %0d key banks", N_CLUSTERS, WINDOW_NNZ,
+           KEY_BANKS);
   rst_n         = 1'b0;
   job_start     = 1'b0;
   job_gen       = '0;
@@ -56,6 +60,7 @@ initial begin
   stall_pct     = 0;
   fetch_in_stop = 1'b0;
   hold_requests = 1'b0;
+  hold_window   = MAXW;
   memory_profile(200, 240, 90, 100);
   set_job(128, 4, 64'h1000_0000, 512);
 
@@ -66,7 +71,7 @@ initial begin
   fail_before = failures;
   set_job(128, 4, 64'h1000_0000, 512);
   clear_plan();
-  random_keys(0, 40, 64'h1_0000_0000, 8, 16);
+  random_keys(0, 40, 64'h1_0000_0000, N_CLUSTERS, 2 * N_CLUSTERS);
   plan_window(0, 1);
   do_reset(6);
   early_keys = 1'b1;
@@ -78,8 +83,9 @@ initial begin
   check(init_cycles <= INIT_LIMIT, $sformatf("init sweep took %0d cycles", init_cycles));
   check(fetches == 40, $sformatf("shared: %0d fetches for 40 rows", fetches));
   check(max_fetch_per_key() == 1, "shared: each row fetched once");
-  end_group($sformatf("reset and shared rows: init in %0d cycles, one fetch per row", init_cycles),
-            fail_before);
+  end_group($sformatf(
+            "reset and shared rows: init in %0d cycles, one fetch per row of %0d clusters",
+            init_cycles, N_CLUSTERS), fail_before);
 
   // -------------------------------------------------------------------------
   // Rows shared by consecutive windows
@@ -204,6 +210,7 @@ initial begin
   epoch++;
   lockstep  = 1'b1;
   stall_pct = 0;
+  reset_monitors();
   set_job(512, 4, 64'h5000_0000, 2048);
   clear_plan();
   for (int w = 0; w < 4; w++) begin
@@ -230,8 +237,11 @@ initial begin
   run_job("lockstep-1", 400000, 0);
   check(fetches == distinct_in_job(), $sformatf(
         "lockstep-1: %0d fetches, %0d expected", fetches, distinct_in_job()));
+  check(all_evt_cycles > 0,
+        "use counting: a cycle with the last use of one row from every cluster");
   lockstep = 1'b0;
-  end_group("use counting: last uses of all clusters in one cycle", fail_before);
+  end_group($sformatf("use counting: last uses of all %0d clusters in one cycle (%0d cycles)",
+                      N_CLUSTERS, all_evt_cycles), fail_before);
 
   // -------------------------------------------------------------------------
   // Back-to-back jobs sharing keys, generation reuse
@@ -303,7 +313,7 @@ initial begin
   end_group("generation wrap: a key of job 0 reused 256 jobs later", fail_before);
 
   // -------------------------------------------------------------------------
-  // Eight clusters on resident rows of eight lines
+  // Every cluster on resident rows of eight lines
   // -------------------------------------------------------------------------
   // Every cluster reads every row of window 2 in its own random order, with
   // no stall. The figure is the lines per cycle that cluster 0 receives.
@@ -322,32 +332,36 @@ initial begin
     end
     plan_window(w, 1);
   end
-  run_job("eight clusters", 400000, 0);
-  check(fetches == 64, $sformatf("eight clusters: %0d fetches, 64 expected", fetches));
-  $display("     eight clusters on resident rows: 512 lines to cluster 0 in %0d cycles",
-           last_rsp[2] - first_rsp[2] + 1);
-  end_group($sformatf("eight clusters on resident rows: 512 lines in %0d cycles",
-                      last_rsp[2] - first_rsp[2] + 1), fail_before);
+  run_job("all clusters", 400000, 0);
+  check(fetches == 64, $sformatf("all clusters: %0d fetches, 64 expected", fetches));
+  end_group($sformatf("%0d clusters on resident rows: 512 lines to cluster 0 in %0d cycles",
+                      N_CLUSTERS, last_rsp[2] - first_rsp[2] + 1), fail_before);
 
   // -------------------------------------------------------------------------
-  // Eight clusters on hot keys of one key bank
+  // Every cluster on hot keys of one key bank
   // -------------------------------------------------------------------------
-  // Key ids 0, 16, 32 and 48 share key bank 0 and carry 29% of the reads of
-  // window 2, as the hottest keys of a Zipf tensor do. One translation per
-  // line would need 2.3 bank-0 translations per cycle and hold every
-  // cluster near 0.44 lines per cycle. Cluster 0 must see at least 0.85.
+  // Key ids 0, KEY_BANKS, 2 KEY_BANKS and 3 KEY_BANKS share key bank 0, and
+  // the other 60 keys have one use per cluster. The hot keys take the share
+  // of window 2's reads at which one translation per line would ask bank 0
+  // for 2.3 translations per cycle (29% at eight clusters, as the hottest
+  // keys of a Zipf tensor do), or for 1.5 where the clusters are too few
+  // for that (75% at two). The bank serves one. Cluster 0 must see at least
+  // 0.85 lines per cycle.
   begin_group();
   fail_before = failures;
   memory_profile(200, 240, 100, 100);
   stall_pct = 0;
   epoch++;
   set_job(128, 4, 64'hBC00_0000, 512);
+  hot_demand = (2.3 < 0.75 * N_CLUSTERS) ? 2.3 : 0.75 * N_CLUSTERS;
+  hot_degree = int'(15.0 * N_CLUSTERS * hot_demand / (N_CLUSTERS - hot_demand));
   clear_plan();
   for (int w = 0; w < 3; w++) begin
     win_keys[w] = 64;
     for (int k = 0; k < 64; k++) begin
       win_ckey[w][k]   = 64'(k * 7 + 13);
-      win_degree[w][k] = (w == 0) ? 1 : ((k % 16 == 0) ? 6 * N_CLUSTERS : N_CLUSTERS);
+      win_degree[w][k] = (w == 0) ? 1 :
+          (((k % KEY_BANKS == 0) && (k < 4 * KEY_BANKS)) ? hot_degree : N_CLUSTERS);
     end
     plan_window(w, 1);
   end
@@ -358,8 +372,8 @@ initial begin
   check(hot_cycles * 85 <= hot_lines * 100, $sformatf(
         "hot key bank: %0d lines to cluster 0 in %0d cycles, below 0.85 per cycle", hot_lines,
         hot_cycles));
-  end_group($sformatf("hot key bank: %0d lines to cluster 0 in %0d cycles", hot_lines, hot_cycles),
-            fail_before);
+  end_group($sformatf("hot key bank: degree %0d, %0d lines to cluster 0 in %0d cycles", hot_degree,
+                      hot_lines, hot_cycles), fail_before);
 
   // -------------------------------------------------------------------------
   // One cluster on resident rows : one response per cycle
@@ -448,6 +462,215 @@ initial begin
             intake_last[1] - intake_first[1] + 1, intake_assigned[1]), fail_before);
 
   // -------------------------------------------------------------------------
+  // Both key-id parities in the two key banks of one cluster
+  // -------------------------------------------------------------------------
+  // Rows of one line, so every read is a last use. Window 1 reuses the
+  // rows of window 0, and cluster c reads only the keys of bank c, then of
+  // bank c + N_CLUSTERS, in lockstep. Clusters 2c and 2c+1 therefore
+  // translate and count an even and an odd key id in banks 2c and 2c+1 in
+  // the same cycles. Window 2, a full window of new keys, is loaded while
+  // they do, and its key beats write the same bank pairs.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  lockstep  = 1'b1;
+  epoch++;
+  set_job(16, 4, 64'hD000_0000, 64);
+  clear_plan();
+  begin
+    int unsigned n;
+    int unsigned per_bank;
+    int unsigned degree;
+    n        = 8 * KEY_BANKS;
+    per_bank = n / KEY_BANKS;
+    degree   = WINDOW_NNZ / n;
+    for (int w = 0; w < 2; w++) begin
+      win_keys[w] = n;
+      for (int k = 0; k < n; k++) begin
+        win_ckey[w][k]   = 64'(k * 11 + 3);
+        win_degree[w][k] = (w == 0) ? 1 : degree;
+      end
+    end
+    for (int k = 0; k < n; k++) begin
+      tb_req_t r;
+      r.key_id   = k;
+      r.line     = 0;
+      r.last_use = 1'b1;
+      plan[k%N_CLUSTERS][0].push_back(r);
+    end
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int u = 0; u < degree; u++) begin
+          for (int j = 0; j < per_bank; j++) begin
+            tb_req_t r;
+            r.key_id   = c + half * N_CLUSTERS + j * KEY_BANKS;
+            r.line     = 0;
+            r.last_use = 1'b1;
+            plan[c][1].push_back(r);
+          end
+        end
+      end
+    end
+    random_keys(2, WINDOW_NNZ, 64'h1_0000_0000, 1, 1);
+    for (int k = 0; k < WINDOW_NNZ; k++) win_ckey[2][k] = win_ckey[2][k] * 16 + 1;
+    plan_window(2, 0);
+    reset_monitors();
+    run_job("bank pair", 400000, 0);
+    check(fetches == n + WINDOW_NNZ, $sformatf(
+          "bank pair: %0d fetches, %0d expected", fetches, n + WINDOW_NNZ));
+    check(max_fetch_per_key() == 1, "bank pair: each row fetched once");
+    check(pair_xlat_cycles > 0, "bank pair: even and odd ids translated in one bank pair at once");
+    check(pair_evt_cycles > 0, "bank pair: even and odd ids counted in one bank pair at once");
+    check(pair_load_cycles > 0, "bank pair: key beat written to a bank pair with an event waiting");
+    end_group($sformatf({"bank pair: %0d and %0d cycles of paired translations and counts, ",
+                         "%0d key beats against waiting events, window 1 in %0d cycles"},
+                        pair_xlat_cycles, pair_evt_cycles, pair_load_cycles,
+                        last_rsp[1] - first_rsp[1] + 1), fail_before);
+  end
+  lockstep = 1'b0;
+
+  // -------------------------------------------------------------------------
+  // Full windows taken while allocation stalls
+  // -------------------------------------------------------------------------
+  // Rows of RC_LINES / WINDOW_NNZ lines, so a full window of distinct keys
+  // fills the cache. The clusters hold their requests, window 0 allocates
+  // behind the MSHRs, and window 1 must still be taken at KEY_LANES keys per
+  // cycle with no slot. No row of window 1 is read before every key of
+  // window 1 has a slot, so window 2 finds all of them again with the key
+  // table of window 0. Key g of the job is (s ^ j) + TAG_SETS j with s = g mod
+  // TAG_SETS and j = g / TAG_SETS + 1, which folds to tag set s, so no set
+  // ever holds more than four keys and every row keeps a tag.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  epoch++;
+  set_job(16 * RC_LINES / WINDOW_NNZ, 4, 64'hE000_0000, 64 * RC_LINES / WINDOW_NNZ);
+  clear_plan();
+  for (int w = 0; w < 2; w++) begin
+    win_keys[w] = WINDOW_NNZ;
+    for (int k = 0; k < WINDOW_NNZ; k++) begin
+      automatic int unsigned g = w * WINDOW_NNZ + k;
+      win_ckey[w][k]   = 64'(((g % TAG_SETS) ^ (g / TAG_SETS + 1)) + TAG_SETS * (g / TAG_SETS + 1));
+      win_degree[w][k] = 1;
+    end
+  end
+  copy_window(2, 1);
+  for (int w = 0; w < 3; w++) plan_window(w, 0);
+  hold_requests = 1'b1;
+  fork
+    run_job("full windows", 1000000, 0);
+    begin
+      @(negedge clk);
+      while (intake_last[1] == 0) @(negedge clk);
+      check(fetches < WINDOW_NNZ, $sformatf(
+            "full windows: window 1 taken while window 0 allocates (%0d fetches)", fetches));
+      for (int i = 0; (i < 40000) && (fetches < WINDOW_NNZ); i++) @(negedge clk);
+      repeat (200) @(negedge clk);
+      check(fetches == WINDOW_NNZ, $sformatf(
+            "full windows: %0d fetches with the cache full of window 0, %0d expected", fetches,
+            WINDOW_NNZ));
+      check(u_dut.assigned_r[1] == '0, "full windows: window 1 has no slot before any use");
+      hold_window   = 1;
+      hold_requests = 1'b0;
+      while (u_dut.assigned_r[1] != CNT_W'(WINDOW_NNZ)) @(negedge clk);
+      hold_window = MAXW;
+    end
+  join
+  check(intake_assigned[1] == 0, $sformatf(
+        "full windows: window 1 intake ended with %0d rows assigned, 0 expected",
+        intake_assigned[1]));
+  check(intake_last[1] - intake_first[1] + 1 <= WINDOW_NNZ / KEY_LANES + 2, $sformatf(
+        "full windows: %0d keys of window 1 taken in %0d cycles", WINDOW_NNZ,
+        intake_last[1] - intake_first[1] + 1));
+  check(intake_first[1] - intake_last[0] <= 2, $sformatf(
+        "full windows: window 1 intake starts %0d cycles after window 0",
+        intake_first[1] - intake_last[0]));
+  check(fetches == 2 * WINDOW_NNZ, $sformatf(
+        "full windows: %0d fetches, %0d expected", fetches, 2 * WINDOW_NNZ));
+  check(max_fetch_per_key() == 1, "full windows: each row fetched once");
+  end_group($sformatf(
+            "full windows with no free slot: %0d keys in %0d cycles, %0d rows assigned at its end",
+            WINDOW_NNZ, intake_last[1] - intake_first[1] + 1, intake_assigned[1]), fail_before);
+
+  // -------------------------------------------------------------------------
+  // Slot release and reuse in one key bank
+  // -------------------------------------------------------------------------
+  // At k = 512 FP32 (128 slots) windows 0 and 1 hold 127 rows A, used by
+  // both, so they leave in class 1. Windows 2 to 13 have one new key X each,
+  // id 0 of key bank 0, read by every cluster. Every X row dies in class 0
+  // and is released through bank 0, the next window of its parity reloads
+  // the same bank entry, and each X takes a checked victim: the one unused
+  // slot, a dead X row or, with no class-0 row ready, a row A.
+  begin_group();
+  fail_before = failures;
+  memory_profile(200, 240, 100, 100);
+  stall_pct = 0;
+  lockstep  = 1'b1;
+  epoch++;
+  set_job(512, 4, 64'hF000_0000, 2048);
+  clear_plan();
+  for (int w = 0; w < 14; w++) begin
+    win_keys[w] = (w < 2) ? 127 : 1;
+    for (int k = 0; k < win_keys[w]; k++) begin
+      win_ckey[w][k]   = (w < 2) ? 64'(k * 3 + 1) : 64'(16'h4000 + w);
+      win_degree[w][k] = (w < 2) ? 1 : 2 * N_CLUSTERS;
+    end
+    plan_window(w, 1);
+  end
+  reset_monitors();
+  hold_requests = 1'b1;
+  fork
+    run_job("one bank", 400000, 0);
+    begin
+      // every row A is claimed by window 1 before any of them dies
+      @(negedge clk);
+      while (u_dut.assigned_r[1] != CNT_W'(127)) @(negedge clk);
+      hold_requests = 1'b0;
+    end
+  join
+  begin
+    int unsigned x_base[$];
+    int unsigned a_bases[int unsigned];
+    int unsigned reused;
+    int unsigned from_a;
+    for (int i = 0; i < asg_base.size(); i++) begin
+      if (i < 127) a_bases[asg_base[i]] = 1;
+      if (i >= 254) x_base.push_back(asg_base[i]);
+    end
+    check(asg_base.size() == 254 + 12, $sformatf(
+          "one bank: %0d slot assignments, 266 expected", asg_base.size()));
+    for (int i = 127; (i < 254) && (i < asg_base.size()); i++) begin
+      check(a_bases.exists(asg_base[i]), $sformatf("one bank: window 1 row %0d hit", i - 127));
+    end
+    for (int i = 0; i < x_base.size(); i++) begin
+      check(asg_key_id[254+i] == 0 && asg_wpar[254+i] == i % 2, $sformatf(
+            "one bank: window %0d assigned key 0", i + 2));
+    end
+    check((x_base.size() > 0) && !a_bases.exists(x_base[0]),
+          "one bank: window 2 takes the unused slot");
+    reused = 0;
+    from_a = 0;
+    for (int i = 1; i < x_base.size(); i++) begin
+      bit seen;
+      seen = 1'b0;
+      for (int j = 0; j < i - 1; j++) if (x_base[j] == x_base[i]) seen = 1'b1;
+      if (seen) reused++;
+      if (a_bases.exists(x_base[i])) from_a++;
+      // the row of the window before is still being read
+      check(x_base[i] != x_base[i-1], $sformatf(
+            "one bank: window %0d slot differs from window %0d", i + 2, i + 1));
+    end
+    check(fetches == 127 + 12, $sformatf("one bank: %0d fetches, 139 expected", fetches));
+    check(max_fetch_per_key() == 1, "one bank: each row fetched once");
+    check(reused > 0, "one bank: a slot released by one window taken by a later one");
+    end_group($sformatf({"slot release and reuse in key bank 0: 12 windows, %0d slots of earlier ",
+                         "windows retaken, %0d taken from rows A"}, reused, from_a), fail_before);
+  end
+  lockstep = 1'b0;
+
+  // -------------------------------------------------------------------------
   // Random traffic
   // -------------------------------------------------------------------------
   begin_group();
@@ -469,7 +692,7 @@ initial begin
       for (int w = 0; w < 4; w++) begin
         int unsigned n;
         n = $urandom_range(60, (cap / 2 < 300) ? cap / 2 : 300);
-        random_keys(w, n, 64'h1000_0000_0000, 1, 8);
+        random_keys(w, n, 64'h1000_0000_0000, 1, (WINDOW_NNZ / n < 8) ? WINDOW_NNZ / n : 8);
         for (int k = 0; k < n; k++) begin
           win_ckey[w][k] = win_ckey[w][k] / 4 * 4 + 64'(w);
         end
@@ -480,7 +703,8 @@ initial begin
             "random-%0d: %0d fetches for %0d window keys", j, fetches, keys_over_windows()));
     end
   end
-  end_group("random traffic: 8 clusters, stalls, 200-cycle memory", fail_before);
+  end_group($sformatf("random traffic: %0d clusters, stalls, 200-cycle memory", N_CLUSTERS),
+            fail_before);
 
   // -------------------------------------------------------------------------
   // Reset in mid-traffic
