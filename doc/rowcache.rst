@@ -468,6 +468,12 @@ The figures below follow from the structure and are not measured.
    * - Victim queues
      - four RAM FIFOs of 4096 entries, four times the single queue they
        replace, because each can hold every slot
+   * - Use counts during a key list load
+     - a key beat blocks the events of its two banks for a cycle, so while
+       the next window's keys arrive at one beat per cycle a bank takes
+       events in one cycle of two at two clusters (four banks) and in
+       seven of eight in the product. A cluster whose last uses all fall
+       in one bank is held to that rate (section 12.2, bank pair group)
    * - Timing
      - every write to a tiled RAM of the slot manager and the key tables
        comes from a register, because its pins load every tile. The
@@ -477,14 +483,50 @@ The figures below follow from the structure and are not measured.
 12 Verification
 ===============
 
-The testbench (``dv/unit/rowcache``) drives eight cluster models, a key
-list driver and a memory model. The memory returns a hash of address
-and a data epoch for each line, with random latency, random request
-backpressure and beats of all requests returned in random order.
+The testbench (``dv/unit/rowcache``) drives one cluster model per
+cluster, a key list driver and a memory model. The memory returns a hash
+of address and a data epoch for each line, with random latency, random
+request backpressure and beats of all requests returned in random order.
 Expected lines come from that hash at the address given by the job's B
 base, stride and key, never from the design. Every response is compared
 in request order, and fetch addresses, lengths, tags and counters are
-checked. The table lists the test groups.
+checked. In every group the first key of window w + 2 is checked to be
+accepted only after the last use of window w has been answered.
+
+Before a job starts, the testbench checks that each planned window is one
+that dsk_window could close: at most WINDOW_NNZ nonzeros, at most
+floor(lines / b_lines) keys, and exactly ``degree`` last uses per key. A
+plan that breaks this stops the run as a testbench error.
+
+12.1 Configurations
+-------------------
+
+The testbench takes N_CLUSTERS and WINDOW_NNZ as parameters and derives
+the number of key banks, the window size limits and every group's
+cluster-dependent figures from them. The table lists the two builds. Both
+run every group of section 12.2, and both are part of ``make test`` and
+``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - N_CLUSTERS
+     - WINDOW_NNZ
+     - Key banks
+   * - ``make test-rowcache``
+     - 8
+     - 2,048
+     - 16
+   * - ``make test-rowcache-2cl`` (layout configuration)
+     - 2
+     - 512
+     - 4
+
+12.2 Test groups
+----------------
+
+The table lists the test groups. N is N_CLUSTERS.
 
 .. list-table::
    :header-rows: 1
@@ -493,20 +535,13 @@ checked. The table lists the test groups.
      - Checks
    * - Reset and shared rows
      - keys offered from the first cycle after reset wait for the
-       sweep, the sweep ends within 4,200 cycles, and 40 rows used by all
-       eight clusters at once are fetched once each
+       sweep, the sweep ends within 4,200 cycles, and 40 rows with N to
+       2N uses each, spread over every cluster, are fetched once each
    * - Window reuse
      - five windows drawn from 100 keys fetch each key once
    * - Capacity
      - k = 512 FP32 (128 slots), windows with alternating sets of 128
        rows, no deadlock, each row fetched at most once per window
-   * - Use counting
-     - all eight clusters in lockstep send the last use of one row in
-       the same cycle, at 32 lines and at one line per row
-   * - Eight clusters on resident rows
-     - k = 128 FP32, every cluster reads all 64 rows of a window in its
-       own random order with no stall, lines per cycle measured at
-       cluster 0
    * - Victim order
      - at k = 512 FP32, eight rows used in two windows die before 56
        rows used in one. A later window that opens 56 new rows and then
@@ -516,16 +551,28 @@ checked. The table lists the test groups.
      - six keys of one tag set at k = 128 FP32. Four are used in windows
        0 to 3, then windows 4 and 5 look up the other two first and the
        four again. The job must fetch 8 rows and each of the four once
+   * - Use counting
+     - every cluster in lockstep sends the last use of one row in the
+       same cycle, at 32 lines and at one line per row. The group fails
+       unless at least one cycle has the events of one row from every
+       cluster at the key banks
    * - Back-to-back jobs
      - jobs with different k, format and B base share keys, and the last
        one reuses the first job's generation with new B data
    * - Generation wrap
      - a key of job 0 placed where its tag and slot survive is reused 256
        jobs later under the same generation value
+   * - Every cluster on resident rows
+     - k = 128 FP32, every cluster reads all 64 rows of a window in its
+       own random order with no stall, lines per cycle measured at
+       cluster 0
    * - Hot key bank
-     - k = 128 FP32, key ids 0, 16, 32 and 48 (one key bank) carry 29%
-       of the reads of eight clusters, and cluster 0 receives at least
-       0.85 lines per cycle
+     - k = 128 FP32, four hot keys of key bank 0 (ids 0, 1, 2 and 3 times
+       the key banks). Their degree gives them the share of the reads at
+       which one translation per line would ask bank 0 for 2.3
+       translations per cycle (degree 48, 29%, at eight clusters) or 1.5
+       where the clusters are too few for 2.3 (degree 90, 75%, at two).
+       Cluster 0 must receive at least 0.85 lines per cycle
    * - One cluster on resident rows
      - 256 hits on rows of one line from one cluster without stalls are
        answered in at most 258 cycles
@@ -536,9 +583,35 @@ checked. The table lists the test groups.
        cycles after window 0's last beat, with no row of window 1
        assigned and no fetch beyond window 0's 128. The clusters are
        then released and every row is fetched once
+   * - Bank pair
+     - rows of one line. Cluster c reads only the keys of bank c, then of
+       bank c + N, in lockstep, so clusters 2c and 2c + 1 translate and
+       count an even and an odd key id in the two banks of one key beat
+       in the same cycles. A full window of new keys is loaded meanwhile.
+       The group fails unless paired translations, paired counts and a
+       key beat written to a bank pair with an event waiting were all
+       seen, and each row must be fetched once
+   * - Full windows with no free slot
+     - rows of lines / WINDOW_NNZ lines (8 at two clusters, 2 in the
+       product), so a full window of distinct keys fills the cache.
+       Window 1's WINDOW_NNZ keys must be taken in at most
+       WINDOW_NNZ / 2 + 2 cycles, starting at most 2 cycles after window
+       0's last beat, while window 0 still waits for MSHRs, with no row of
+       window 1 assigned. Window 2 repeats window 1's keys after every
+       one of them has a slot, and must fetch nothing. The keys are
+       chosen so that no tag set ever holds more than four
+   * - Slot release and reuse in one key bank
+     - k = 512 FP32. Windows 0 and 1 hold 127 rows (class 1), then twelve
+       windows have one new key each, key id 0 of key bank 0, read by
+       every cluster. Every death and every key table reload of these
+       windows is in bank 0. Window 2 must take the unused slot, no
+       window may take the slot of the window before it, a slot released
+       by one window must be taken by a later one, and each row is
+       fetched once
    * - Random traffic
-     - three jobs of four windows with disjoint keys, random stalls,
-       200 to 260 cycle memory, fetches equal the window keys
+     - three jobs of four windows with disjoint keys, at most WINDOW_NNZ
+       nonzeros per window, random stalls, 200 to 260 cycle memory,
+       fetches equal the window keys
    * - Reset in traffic
      - reset in mid-job, then the same keys and generation with new B
        data
@@ -546,33 +619,64 @@ checked. The table lists the test groups.
      - stop and flush in mid-job, no fetch raised while stopped, then a
        clean job
 
-In every group the first key of window w + 2 is checked to be accepted
-only after the last use of window w has been answered.
+12.3 Results
+------------
 
-The table gives the results of ``make test-rowcache`` with the default
-seed and with further seeds (``+verilator+seed+N``).
+The table gives the results of both targets with the default seed. Run
+times are wall-clock on a loaded eight-core machine with two build jobs,
+compile included.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Result
-   * - Default seed
-     - 316,098 checks, 0 failures, all fourteen groups pass
-   * - Eight clusters on resident rows
-     - 512 lines to cluster 0 in 512 cycles (1.0 per cycle)
-   * - Key intake with no free slot
-     - 128 keys in 64 cycles, no row of the window assigned
-   * - Hot key bank
-     - 672 lines to cluster 0 in 672 cycles (1.0 per cycle). With one
-       translation per line the same group took 1,106 cycles (0.61)
-   * - Seeds 1 to 3
-     - pass with the victim classes, before the eight-cluster group was
-       added (seeds 4 to 40 passed only before the victim classes)
+   * - Figure
+     - ``make test-rowcache``
+     - ``make test-rowcache-2cl``
+   * - Checks, failures
+     - 359,603, 0 (all 18 groups pass)
+     - 201,653, 0 (all 18 groups pass)
+   * - Run time (build, simulation)
+     - 76 s (49 s, 26 s)
+     - 98 s (60 s, 37 s)
    * - Sweep after reset
      - 1,024 cycles
+     - 1,024 cycles
+   * - Every cluster on resident rows, cluster 0
+     - 512 lines in 512 cycles
+     - 512 lines in 512 cycles
+   * - Hot key bank, cluster 0
+     - 672 lines in 672 cycles
+     - 1,920 lines in 1,920 cycles
    * - One cluster on resident rows
      - 256 hits in 256 cycles
+     - 256 hits in 256 cycles
+   * - Key intake with no free slot
+     - 128 keys in 64 cycles, no row assigned
+     - 128 keys in 64 cycles, no row assigned
+   * - Full windows with no free slot
+     - 2,048 keys in 1,024 cycles, no row assigned
+     - 512 keys in 256 cycles, no row assigned
+   * - Bank pair, cycles of paired translations, paired counts, key beats
+       against waiting events
+     - 973, 972, 184
+     - 248, 258, 132
+   * - Bank pair, 256 reads of cluster 0 in window 1
+     - 370 cycles
+     - 383 cycles (256 without the load of the next window)
+   * - Slot release and reuse, X slots retaken from earlier windows, taken
+       from the 127 rows
+     - 10, 6
+     - 10, 6
+   * - Seeds 1 to 8 (``+verilator+seed+N``)
+     - pass
+     - pass
+
+The bank pair figure at two clusters shows the limit of section 11: while
+the next window's keys are loaded, the bank that holds all of a cluster's
+last uses takes an event only every other cycle, and the event queue of
+the cluster fills. The same group without the next window's load takes
+256 cycles. The figure was taken from a copy of the testbench that leaves
+out the next window, and no make target produces it.
 
 Several one-line faults were applied to copies of the RTL and run
 against the same test. Removing the count forwarding, the slot-state
@@ -588,3 +692,26 @@ the key-intake group, whose window 1 intake then started 3,446 cycles
 after the last beat of window 0. The slot manager of a single victim queue in
 death order, applied to a copy, fails the victim-order group with 248
 fetches and each of the eight hot rows fetched twice.
+
+Five faults of the key banks and ports were run on copies against
+``make test-rowcache-2cl``, and each failed it. The table lists them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault in the copy
+     - Result at two clusters
+   * - key table entry indexed by key id >> 4 instead of the bank bits
+     - wrong response data in the first group
+   * - both lanes of a key beat loaded into lane 0's bank
+     - ``a_load_one_lane`` fails
+   * - events taken in the cycle before a load writes their bank
+     - ``a_load_alone`` fails
+   * - translation reuse removed
+     - hot key bank fails, 1,920 lines in 2,740 cycles (0.70 per cycle)
+   * - translation reuse kept when its window table closes
+     - wrong response data and ``a_release_claimed`` fails
+
+At eight clusters, removing the translation reuse took the hot key bank
+group to 1,106 cycles (0.61 lines per cycle) when that fault was run
+before this revision.

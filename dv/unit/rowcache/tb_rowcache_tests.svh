@@ -546,13 +546,15 @@ initial begin
   memory_profile(200, 240, 100, 100);
   stall_pct = 0;
   epoch++;
-  set_job(16 * RC_LINES / WINDOW_NNZ, 4, 64'hE000_0000, 64 * RC_LINES / WINDOW_NNZ);
+  set_job(16 * RC_LINES / WINDOW_NNZ, 4, 64'hE000_0000, 64'(64 * RC_LINES / WINDOW_NNZ));
   clear_plan();
   for (int w = 0; w < 2; w++) begin
     win_keys[w] = WINDOW_NNZ;
     for (int k = 0; k < WINDOW_NNZ; k++) begin
       automatic int unsigned g = w * WINDOW_NNZ + k;
-      win_ckey[w][k]   = 64'(((g % TAG_SETS) ^ (g / TAG_SETS + 1)) + TAG_SETS * (g / TAG_SETS + 1));
+      automatic int unsigned j = g / TAG_SETS + 1;
+      automatic int unsigned ckey = ((g % TAG_SETS) ^ j) + TAG_SETS * j;
+      win_ckey[w][k]   = 64'(ckey);
       win_degree[w][k] = 1;
     end
   end
@@ -581,7 +583,7 @@ initial begin
   check(intake_assigned[1] == 0, $sformatf(
         "full windows: window 1 intake ended with %0d rows assigned, 0 expected",
         intake_assigned[1]));
-  check(intake_last[1] - intake_first[1] + 1 <= WINDOW_NNZ / KEY_LANES + 2, $sformatf(
+  check(intake_last[1] - intake_first[1] + 1 <= 64'(WINDOW_NNZ / KEY_LANES + 2), $sformatf(
         "full windows: %0d keys of window 1 taken in %0d cycles", WINDOW_NNZ,
         intake_last[1] - intake_first[1] + 1));
   check(intake_first[1] - intake_last[0] <= 2, $sformatf(
