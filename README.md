@@ -268,7 +268,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_cmd, dsk_coord, dsk_rowcache and dsk_acc are of earlier RTL.
-- The dsk_rowcache unit testbench runs the eight-cluster configuration only, so the two-cluster key banks (two per cluster) are exercised by the two-cluster top-level cases alone.
+- At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 383 cycles; 256 cycles without the load, measured on a copy of the testbench, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass routed with 0 DRC violations and missed WC setup by 370 ps on a path from an input to an output port (measured results), at its first attempt. No other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for these four only.
 - `make gls-reset` has not been run as one target. Each unit's target passes, on the RTL the measured results give.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
