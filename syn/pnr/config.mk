@@ -43,32 +43,56 @@ PARAMS_dsk_wb       = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_top      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 
 # Submodules laid out alone take the parameters of their instance in the
-# configuration (dsk_window_table as the output-key table, the larger one)
-PARAMS_dsk_window_table = SETS $(shell expr $(WINDOW) / 4) EPOCH_W 12 PREV_LOOKUP 1
-PARAMS_dsk_axi_rd       = N_IDS 64 ROW_MIN_IDS 32
-PARAMS_dsk_acc_cluster  = CLUSTER 0 BANKS 4 BANK_LINES 128
-PARAMS_dsk_part_build   = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
-PARAMS_dsk_part_pass    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
-PARAMS_dsk_part_hist    = N_CLUSTERS $(CLUSTERS)
+# configuration (dsk_window_table as the output-key table, the larger one,
+# dsk_sched_banks as the row table, the wider one, and a per-cluster
+# submodule as cluster 0). dsk_axi_wr, dsk_coord_mul, dsk_coord_sum and
+# dsk_wb_fadd take their defaults there, and dsk_pe_lane and dsk_pe_cluster
+# have no parameter, so they need no line.
+PARAMS_dsk_window_table   = SETS $(shell expr $(WINDOW) / 4) EPOCH_W 12 PREV_LOOKUP 1
+PARAMS_dsk_axi_rd         = N_IDS 64 ROW_MIN_IDS 32
+PARAMS_dsk_coord_stream   = BEATS 32 REQ_BEATS 8
+PARAMS_dsk_part_build     = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_pass      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_hist      = N_CLUSTERS $(CLUSTERS)
+PARAMS_dsk_part_fill      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_out       = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_tables    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_sched_keys     = WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_sched_banks    = WIDTH 59 WINDOW_NNZ $(WINDOW) BANKS $(shell expr 2 \* $(CLUSTERS)) \
+                            READERS $(shell expr 2 \* $(CLUSTERS))
+PARAMS_dsk_sched_cluster  = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW) ACC_LINES 512 \
+                            CLUSTER 0 OPEN_ROWS 8 READ_PORTS 2 OPEN_LANES 2
 PARAMS_dsk_sched_resident = ACC_LINES 512 LOC_W 10
+PARAMS_dsk_rowcache_data  = N_CLUSTERS $(CLUSTERS) BANKS 16 BANK_LINES 256
+PARAMS_dsk_rowcache_keys  = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_rowcache_slots = RC_LINES 4096 MSHRS 32
+PARAMS_dsk_rowcache_port  = MSHRS 32
+PARAMS_dsk_rowcache_fetch = MSHRS 32
+PARAMS_dsk_rowcache_walk  = WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_acc_cluster    = CLUSTER 0 BANKS 4 BANK_LINES 128
+PARAMS_dsk_wb_order       = ENTRIES 64 BUCKETS 256 MAX_ROWS 128
+PARAMS_dsk_wb_addr        = ENT_W 6
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 
 # Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
 # so the unit is mapped module by module (modules under the platform's keep
 # size are still flattened). Each resident-row module then took about 13
 # minutes under the speed script, so the unit is mapped with the area script.
+# dsk_sched_cluster, laid out alone, is mapped as its unit is.
 # dsk_acc is eight copies of one cluster, and ABC maps each cluster alone.
-HIER_dsk_sched = 1
-AREA_dsk_sched = 1
-HIER_dsk_acc   = 1
-KEEP_dsk_acc   = 10000
+HIER_dsk_sched         = 1
+AREA_dsk_sched         = 1
+HIER_dsk_sched_cluster = 1
+AREA_dsk_sched_cluster = 1
+HIER_dsk_acc           = 1
+KEEP_dsk_acc           = 10000
 
 # At product size the flat dsk_part was still in ABC after 105 minutes, so
 # it is mapped module by module with the area script as dsk_sched is. The
 # two-cluster unit maps flat in a few minutes and keeps the speed script.
 ifeq ($(DSK_CONFIG),product)
-HIER_dsk_part = 1
-AREA_dsk_part = 1
+HIER_dsk_part          = 1
+AREA_dsk_part          = 1
 endif
 export SYNTH_HIERARCHICAL      ?= $(or $(HIER_$(DSK_UNIT)),0)
 export ABC_AREA                ?= $(or $(AREA_$(DSK_UNIT)),0)
