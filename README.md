@@ -239,16 +239,43 @@ layout configuration, with its layout figures or the reason it has none.
 
 | Unit or submodule | Layout | Make target |
 |---|---|---|
-| dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
-| dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
+| dsk_axi (95,056 cells) | laid out by its two submodules, not whole. dsk_axi_rd (36,168 cells) and dsk_axi_wr (57,046) hold 93,214 cells in their own runs, 98% of the unit, and all 10 of its macros | `make synth-dsk_axi SYNTH_CONFIG=layout` |
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
-| dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time | `make pnr-dsk_axi_wr` |
-| dsk_window (41,431 cells) | not laid out, not reached | `make pnr-dsk_window` |
+| dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make synth-dsk_axi_wr SYNTH_CONFIG=layout`, `make pnr-dsk_axi_wr` |
+| dsk_coord (97,776 cells) | laid out by its submodules, not whole. Seven array streams, six key products and two key sums hold 90,902 cells in their own runs, 93% of the unit, and all 84 of its macros. The range check, key pipeline and output queue of dsk_coord itself are in no submodule | `make synth-dsk_coord SYNTH_CONFIG=layout` |
+| dsk_coord_stream (one of seven array streams of dsk_coord) | not laid out, not reached. Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make synth-dsk_coord_stream SYNTH_CONFIG=layout`, `make pnr-dsk_coord_stream` |
+| dsk_coord_mul (one of six key products of dsk_coord) | not laid out, not reached. Synthesis: 6,293 cells, worst setup slack +961 ps | `make synth-dsk_coord_mul SYNTH_CONFIG=layout`, `make pnr-dsk_coord_mul` |
+| dsk_coord_sum (one of two key sums of dsk_coord) | not laid out, not reached. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make synth-dsk_coord_sum SYNTH_CONFIG=layout`, `make pnr-dsk_coord_sum` |
+| dsk_window (41,431 cells) | not laid out, not reached. Synthesis: 56 macros, worst setup slack +1,430 ps | `make synth-dsk_window SYNTH_CONFIG=layout`, `make pnr-dsk_window` |
+| dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
+| dsk_part (136,078 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs, 92% of the unit, and all 60 of its macros. The phase control, seeding and the load, room and row registers of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
+| dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out, its run unfinished. Synthesis: 58,545 cells, 8 macros, worst setup slack +591 ps | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
 | dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesizes at +999 ps in this configuration. Registering the load sum at the submodule boundary is the RTL fix, not yet made. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`) | `make pnr-dsk_part_pass` |
-| dsk_part (136,078 cells), its other submodules | not laid out: the single-engine unit stopped in global routing on congestion at 45% utilization; above 70,000 cells the unit is laid out by its submodules, of which dsk_part_build and dsk_part_hist have a layout configuration and were not reached | `make pnr-dsk_part_build`, `make pnr-dsk_part_hist` |
-| dsk_acc_cluster (dsk_acc per cluster, about 85,000 cells) | not laid out, not reached | `make pnr-dsk_acc_cluster` |
-| dsk_coord, dsk_sched, dsk_rowcache, dsk_wb, dsk_pe_cluster | not laid out, not reached; their submodules have no layout configuration yet | |
+| dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
+| dsk_part_out (leftover pass and output sweeps of dsk_part) | not laid out, not reached. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make synth-dsk_part_out SYNTH_CONFIG=layout`, `make pnr-dsk_part_out` |
+| dsk_part_fill (window copy of dsk_part) | not laid out, not reached. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make synth-dsk_part_fill SYNTH_CONFIG=layout`, `make pnr-dsk_part_fill` |
+| dsk_part_tables (placement and home tables of dsk_part) | not laid out, not reached. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make synth-dsk_part_tables SYNTH_CONFIG=layout`, `make pnr-dsk_part_tables` |
+| dsk_sched (137,454 cells) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 136,393 cells in their own runs, 99% of the unit, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
+| dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 63,992 cells, 68 macros, worst setup slack +837 ps, mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
+| dsk_sched_keys (window key list of dsk_sched) | not laid out, not reached. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make synth-dsk_sched_keys SYNTH_CONFIG=layout`, `make pnr-dsk_sched_keys` |
+| dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | not laid out, not reached. Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make synth-dsk_sched_banks SYNTH_CONFIG=layout`, `make pnr-dsk_sched_banks` |
+| dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 25,880 cells, 36 macros, worst setup slack +86 ps. It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
+| dsk_rowcache (117,435 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
+| dsk_rowcache_data (data banks and crossbar of dsk_rowcache) | not laid out, not reached. Synthesis: 37,236 cells, 32 macros, worst setup slack +768 ps | `make synth-dsk_rowcache_data SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_data` |
+| dsk_rowcache_fetch (row fetch address pipeline of dsk_rowcache) | not laid out, not reached. Synthesis: 22,984 cells, worst setup slack +515 ps | `make synth-dsk_rowcache_fetch SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_fetch` |
+| dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | not laid out, not reached. Synthesis: 18,527 cells, 224 macros, worst setup slack -586 ps (3 failing endpoints). The worst path runs from the input i_asg to the output o_asg_ready through a net of fanout 69 that is not yet buffered, and two more end at o_mshr_take and o_fetch_valid. The port budgets of `syn/dsk.sdc` leave a port-to-port path 1.2 ns, and inside dsk_rowcache these paths run between registers | `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_slots` |
+| dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | not laid out, not reached. Synthesis: 8,995 cells, worst setup slack +702 ps | `make synth-dsk_rowcache_port SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_port` |
+| dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
+| dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
+| dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
+| dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 41,000 cells (264,545 for the cluster with its lanes, less 16 lanes of 13,971, on the RTL before the parking queue), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +753 ps on that RTL | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
+| dsk_acc (173,429 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
+| dsk_acc_cluster (dsk_acc per cluster) | not laid out, not reached. Synthesis: 84,389 cells, 32 macros, worst setup slack +744 ps. It is above 70,000 cells and has no submodule to split it by, because its logic other than the output queue (69,814 cells in the dsk_acc run) is in the one module | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_acc_cluster` |
+| dsk_wb (153,515 cells) | laid out by its submodules, not whole. The merge order, 16 adder lanes and address pipeline hold 96,103 cells in their own runs, 63% of the unit. The rest, about 57,000 cells and all 64 macros, is logic of dsk_wb itself (the merge-buffer banks and their ports, the read-add pipeline and the queues), which no submodule holds, so it has no layout configuration | `make synth-dsk_wb SYNTH_CONFIG=layout` |
+| dsk_wb_order (same-key merge order of dsk_wb) | not laid out, not reached. Synthesis: 44,012 cells, worst setup slack +833 ps | `make synth-dsk_wb_order SYNTH_CONFIG=layout`, `make pnr-dsk_wb_order` |
+| dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | not laid out, not reached. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make synth-dsk_wb_fadd SYNTH_CONFIG=layout`, `make pnr-dsk_wb_fadd` |
+| dsk_wb_addr (C row address pipeline of dsk_wb) | not laid out, not reached. Synthesis: 12,251 cells, worst setup slack +807 ps | `make synth-dsk_wb_addr SYNTH_CONFIG=layout`, `make pnr-dsk_wb_addr` |
 
 ## Known issues
 
