@@ -250,7 +250,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_window (41,431 cells) | not laid out, not reached. Synthesis: 56 macros, worst setup slack +1,430 ps | `make synth-dsk_window SYNTH_CONFIG=layout`, `make pnr-dsk_window` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_part (136,078 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs, 92% of the unit, and all 60 of its macros. The phase control, seeding and the load, room and row registers of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
-| dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out, its run unfinished. Synthesis: 58,545 cells, 8 macros, worst setup slack +591 ps | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
+| dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out: its run was stopped in global placement after one hour, to give the one layout slot to the second attempt at dsk_part_pass. Synthesis: 58,545 cells, 8 macros, worst setup slack +591 ps | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
 | dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesizes at +999 ps in this configuration. Registering the load sum at the submodule boundary is the RTL fix, not yet made. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`) | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | not laid out, not reached. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make synth-dsk_part_out SYNTH_CONFIG=layout`, `make pnr-dsk_part_out` |
