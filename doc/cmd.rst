@@ -342,7 +342,45 @@ repair with wire-load parasitics, no placement and an ideal clock. At
 3.0 ns the worst path arrived at 2.00 ns. ``make synth`` and
 ``make pnr`` were not run.
 
-8 Limitations
+8 Storage
+=========
+
+dsk_cmd has no RAM. Two register groups hold more than 1,024 bits, and
+the table lists them. Neither depends on N_CLUSTERS or WINDOW_NNZ, so
+both have the same size in the product (8 clusters, 2,048 nonzeros) and
+in the layout configuration (2 clusters, 512 nonzeros).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - counters (``count_r``), 26 x 64
+     - ``dsk_cmd_count``
+     - 1,664
+     - 1,664
+     - Every counter can advance in the same cycle through its own
+       adder, the six span counters are copied into theirs in one cycle
+       at each merge write, and all of them clear together when a job
+       leaves IDLE. A RAM would take one update per cycle.
+   * - job configuration (``cfg_r``, ``dsk_job_cfg_t``)
+     - ``dsk_cmd``
+     - 1,351
+     - 1,351
+     - A single register rather than an array. It drives ``o_cfg``,
+       which every unit reads whole in every cycle of the job.
+
+The netlist of ``make synth-dsk_cmd SYNTH_CONFIG=layout`` holds 1,664
+flops for the counters and 1,344 for the job configuration, whose
+descriptor address has its low seven bits at zero. The largest groups
+of 1,024 bits or less are the descriptor register (``desc_r``, 1,024 bits,
+968 flops in that netlist) and the capture registers of the counter
+high words (``high_r``, 26 x 32 bits).
+
+9 Limitations
 =============
 
 * The idle counters rely on ``cl_state`` from dsk_pe, and C_EVICT and
