@@ -271,7 +271,74 @@ repair with wire-load parasitics, no placement and an ideal clock. At
 the whole unit at 1.83 ns, with the data buffers synthesized as flops.
 ``make synth`` and ``make pnr`` were not run.
 
-8 Limitations
+8 Storage
+=========
+
+The merge data buffer (128 x 577 bits) is the only array of the unit in
+RAM macros. Seven arrays and register groups of more than 1,024 bits are
+kept in flops, and the table lists them. The parameters of dsk_axi do
+not change with the configuration, so the product (8 clusters, 2,048
+nonzeros) and the layout configuration (2 clusters, 512 nonzeros) have
+the same sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - burst address table (``u_addr``), 64 x 64
+     - ``dsk_axi_rd``
+     - 4,096
+     - 4,096
+     - ``dsk_ram_1r1w`` keeps arrays of up to 4,096 bits in flops, and
+       this one has exactly 4,096.
+   * - ID table (``tab_*``), 64 x 30
+     - ``dsk_axi_rd``
+     - 1,920
+     - 1,920
+     - In one cycle the count of the responding ID is read, incremented
+       and written, the issuing ID is written, and the partner fields of
+       both are written at two more IDs. Reset clears the count, open and
+       linked fields of every ID at once.
+   * - merge data output stage (``u_dat.u_out``), 4 x 577
+     - ``dsk_axi_wbuf``
+     - 2,308
+     - 2,308
+     - A ``dsk_fifo`` behind the RAM, whose head is the next W beat. It
+       holds the lines read ahead of the RAM latency, at most three of
+       its four entries.
+   * - status data buffer (``u_dat.u_ram``), 2 x 577
+     - ``dsk_axi_wbuf``
+     - 1,154
+     - 1,154
+     - Below the 4,096-bit threshold of ``dsk_ram_1r1w``.
+   * - status data output stage (``u_dat.u_out``), 4 x 577
+     - ``dsk_axi_wbuf``
+     - 2,308
+     - 2,308
+     - As the merge data output stage.
+   * - merge response queue (``u_out``), 32 x 73
+     - ``dsk_axi_wr``
+     - 2,336
+     - 2,336
+     - A ``dsk_fifo`` below the threshold, whose head is read in the
+       cycle after each B handshake of the merge stream.
+   * - W skid buffer (``u_w``), 2 x 577
+     - ``dsk_axi_wr``
+     - 1,154
+     - 1,154
+     - WDATA comes from its output register, and the second entry takes
+       the beat sent in a cycle where WREADY is low.
+
+In the netlist that ``make pnr-dsk_axi_rd`` synthesizes, the burst
+address table is 4,096 flops and the ID table 1,920. No netlist of the
+write side was read, so the sizes of the other five rows are those of
+the RTL.
+
+9 Limitations
 =============
 
 * The common ``dsk_skid`` and ``dsk_fifo`` hold assertions are disabled
