@@ -221,7 +221,36 @@ product at weight 2^32 from the upper index half dropped, the carry
 between the two halves of the key sum dropped, and the range check
 changed from at-or-above the extent to above it.
 
-7 Limitations
+7 Storage
+=========
+
+The read-ahead buffers of the seven arrays (32 x 512 bits each) are RAM
+macros behind ``dsk_ram_1r1w``. One array of more than 1,024 bits is kept
+in flops, and the table gives it. The parameters of dsk_coord do not
+change with the configuration, so its size is the same in the product
+(8 clusters, 2,048 nonzeros) and in the layout configuration (2
+clusters, 512 nonzeros).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - output queue (``u_out``), 16 x ``dsk_nz_t`` (161 bits)
+     - ``dsk_coord``
+     - 2,576
+     - 2,576
+     - A ``dsk_fifo``, whose head drives ``o_nz`` directly. At 2,576
+       bits it is below the 4,096-bit threshold of the RAM wrappers.
+
+The next largest groups are the element queues of the streams (4 x 33
+bits each, 924 bits over the seven arrays). These sizes are those of the
+RTL, because no netlist of the present RTL was read for this section.
+
+8 Limitations
 =============
 
 The following points are known and not covered by the unit test.
