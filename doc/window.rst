@@ -380,10 +380,32 @@ them on the tap. The key info table repeats the ckey and degree of the
 contraction-key slots by key id, because dsk_sched reads the keys in id
 order and a hash table cannot be read by id.
 
-The replay buffer is kept in flops. It holds 8 nonzeros of 161 bits,
-of which the 129 bits other than the sequence number are read, because
-it is read at two addresses in one cycle (issue and commit) and the
-commit read is combinational.
+The replay buffer is the only array of more than 1,024 bits in flops,
+and the table gives its size, which is the same in both configurations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - replay buffer (``rb_mem_r``), 8 x ``dsk_nz_t`` (161 bits)
+     - ``dsk_window``
+     - 1,288
+     - 1,288
+     - Read at two addresses in every cycle, the keys at the issue
+       pointer and the value at the commit pointer, and the commit read
+       is combinational. It is also below the 4,096-bit threshold of
+       ``dsk_ram_1r1w``.
+
+Only 129 bits of an entry are read, because the sequence number is not
+used, and the netlist of ``make synth-dsk_window SYNTH_CONFIG=layout``
+holds 1,032 flops for the buffer (8 x 129). The other flops of the unit
+are pipeline registers, the largest being the two sets held for a lookup
+at each of stages D and E of a key table (856 bits in the RTL, 760 flops
+in that netlist).
 
 12 Verification
 ===============
