@@ -650,6 +650,55 @@ are consecutive, so at most one word completes per cycle. A start table
 is written by the prefix pass one entry per bank per cycle and read at
 random by the scatter lanes, so it is banked rather than built of words.
 
+12.1 Arrays in flops
+--------------------
+
+The table lists every array and register group of more than 1,024 bits
+that is kept in flops, in the product (N = 8, WINDOW_NNZ = 2,048) and in
+the layout configuration (N = 2, WINDOW_NNZ = 512). WINDOW_NNZ / N is
+256 in both, so a bank or replica keeps its depth and the number of
+banks follows N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - row and key start tables, N banks of 256 x 11 each
+     - ``dsk_part_scatter``
+     - 2 x 8 x 2,816 = 45,056
+     - 2 x 2 x 2,816 = 11,264
+     - Each bank takes its own random read in every scatter cycle, so
+       the banks cannot share a tile, and a bank of 2,816 bits is below
+       the 4,096-bit threshold of ``dsk_ram_1r1w``.
+   * - assignment table, N banks of 512 x 3
+     - ``dsk_part_out``
+     - 8 x 1,536 = 12,288
+     - 2 x 1,536 = 3,072
+     - One random read per bank per cycle in the build, and a bank of
+       1,536 bits is below the threshold.
+   * - home replicas, N copies of 256 x 4N
+     - ``dsk_part_tables``
+     - none (8 x 8,192 in RAM macros)
+     - 2 x 2,048 = 4,096
+     - A replica of 2,048 bits is below the threshold at the layout size.
+   * - scatter lane queues, N lanes x 4 x 33 per scatter
+     - ``dsk_part_scatter``
+     - 2 x 1,056 = 2,112
+     - 2 x 264 = 528
+     - Each lane has its own queue of 132 bits, pushed and popped in the
+       same cycle, and the heads of all lanes are read at once to grant
+       the start-table banks.
+
+The netlist of ``make synth-dsk_part SYNTH_CONFIG=layout`` holds 2,304
+flops per start-table bank (9,216 in all), 1,536 per assignment bank and
+2,048 for both home replicas, because synthesis merges the identical
+flops of the two copies. The scatter pending slots (528 bits per
+scatter at N = 8) are the largest group of 1,024 bits or less.
+
 13 Verification
 ===============
 
