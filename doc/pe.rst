@@ -305,6 +305,68 @@ cluster-cycles that IDLE_SLOT loses reappear in IDLE_DRAIN, where a
 DRAIN at the head waits on the drain path and the merges behind it,
 which share the read port.
 
+5.2 Storage
+-----------
+
+dsk_pe has no RAM. Each cluster keeps five arrays or register groups of
+more than 1,024 bits in flops, and the lanes keep none. The table lists
+them with their size per cluster and in total, in the product (8
+clusters) and in the layout configuration (2 clusters).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits per cluster
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - B line buffer (``b_mem_r``), RC_CREDITS x 512
+     - ``dsk_pe_cluster``
+     - 4,096
+     - 32,768
+     - 8,192
+     - Written by row-cache responses, which cannot be refused. A line
+       is copied to the staging registers in the cycle it is selected,
+       and its entry is free again in that cycle. At exactly 4,096 bits
+       a RAM wrapper would keep it in flops too.
+   * - staging registers (``next_line_r``), 4 x 512
+     - ``dsk_pe_cluster``
+     - 2,048
+     - 16,384
+     - 4,096
+     - One line per product, written by the product tag of each line and
+       copied whole into the line registers when a group starts.
+   * - line registers (``cur_line_r``), 4 x 512
+     - ``dsk_pe_cluster``
+     - 2,048
+     - 16,384
+     - 4,096
+     - Read whole in every cycle, because each lane takes its word, its
+       two halfwords or its four bytes from all four lines.
+   * - operation buffer (``u_opq``), 16 x ``issue_op_t`` (139 bits)
+     - ``dsk_pe_cluster``
+     - 2,224
+     - 17,792
+     - 4,448
+     - A ``dsk_fifo`` below the 4,096-bit threshold of the RAM wrappers,
+       whose head the issue stage decodes in every cycle.
+   * - parking queue (``park_op_r``, ``park_job_r``), 8 x (139 + 49)
+     - ``dsk_pe_park``
+     - 1,504
+     - 12,032
+     - 3,008
+     - The kind and slot of every entry are compared with the arriving
+       operation in every cycle, and the head leaves in the cycle it is
+       released.
+
+The owed flags of the parking queue (one per accumulator line, 512 bits
+per cluster) are the largest other group. The pipeline registers of the
+lanes hold one beat per stage and are not counted as arrays. The sizes
+are those of the RTL, because no netlist of the present RTL was read for
+this section.
+
 6 Accumulator forwarding
 ========================
 
