@@ -262,7 +262,54 @@ entry has its zero flag set, that no write meets a drain read of its
 line, that a row drains behind its own cluster's MARK(f - 1), and the
 handshake rules.
 
-8 Known limitations
+8 Storage
+=========
+
+The banks of every cluster (4 x 128 x 512 bits) are RAM macros behind
+``dsk_ram_1rw``. Three arrays of more than 1,024 bits per cluster are
+kept in flops, and one more is shared by the clusters. The table lists
+them with their size per cluster and in total, in the product (8
+clusters) and in the layout configuration (2 clusters).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits per cluster
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - write-back buffer (``wbb_data_r``, ``wbb_line_r``), 12 x (512 + 9)
+     - ``dsk_acc_cluster``
+     - 6,252
+     - 50,016
+     - 12,504
+     - Every entry is compared with the line of the write, the lane read
+       and the drain read in every cycle, three entries are read in the
+       same cycle (the retiring one, the lane read and the drain read),
+       and a write goes to any entry.
+   * - output buffer (``u_out``), 4 x ``dsk_drain_t`` (602 bits)
+     - ``dsk_acc_cluster``
+     - 2,408
+     - 19,264
+     - 4,816
+     - A ``dsk_fifo`` below the 4,096-bit threshold of the RAM wrappers,
+       whose head the output arbiter reads in the cycle it decides.
+   * - output skid (``u_skid``), 2 x 602
+     - ``dsk_acc``
+     - shared
+     - 1,204
+     - 1,204
+     - ``o_wb`` comes from its output register, and the second entry
+       takes the line sent in a cycle where ``i_wb_ready`` is low.
+
+In the netlist of ``make synth-dsk_acc SYNTH_CONFIG=layout`` a cluster
+holds 6,144 flops of buffer data and 84 of line tags, its output buffer
+2,408, and the output skid 1,204. The zero flags (512 bits per cluster)
+are the largest other group.
+
+9 Known limitations
 ===================
 
 * The hold margin is sized for the worst case, in which the drain engine
