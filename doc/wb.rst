@@ -311,8 +311,67 @@ memory (one beat per cycle, eight beats per row) is 0.125. Rows are no
 longer held for window marks, so the rows in flight are those that the
 memory latency needs at this rate, well below the 64 entries.
 
-9 Known limitations
-===================
+9 Storage
+=========
+
+The merge buffer (eight banks of 64 x 512 bits) is built of RAM macros
+behind ``dsk_ram_1r1w``. Five arrays and register groups of more than
+1,024 bits are kept in flops, and the table lists them. N_CLUSTERS does
+not change them, so the product (8 clusters, 2,048 nonzeros) and the
+layout configuration (2 clusters, 512 nonzeros) have the same sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Module
+     - Bits, product
+     - Bits, layout
+     - Reason for flops
+   * - row address table (``addr_r``), ENTRIES x 64
+     - ``dsk_wb``
+     - 4,096
+     - 4,096
+     - Read at two entries in every cycle, the start entry for the C read
+       and the head of the done queue for the write. At exactly 4,096
+       bits a RAM wrapper would keep it in flops too.
+   * - write data queue (``u_out``), 4 x ``dsk_wdat_t`` (577 bits)
+     - ``dsk_wb``
+     - 2,308
+     - 2,308
+     - A ``dsk_fifo`` below the 4,096-bit threshold of the RAM wrappers,
+       whose head drives ``o_wr_dat``.
+   * - bucket heads (``head_r``), ORDER_BUCKETS x 8
+     - ``dsk_wb_order``
+     - 2,048
+     - 2,048
+     - Read at two buckets in every cycle (that of the arriving row and
+       that of the retiring merge) and written at one. Reset and flush
+       clear every head at once.
+   * - bucket tails (``tail_r``), ORDER_BUCKETS x 8
+     - ``dsk_wb_order``
+     - 2,048
+     - 2,048
+     - Read, advanced and written at the bucket of the arriving row in
+       the cycle the row is taken. Reset and flush clear every tail at
+       once.
+   * - input skid (``u_in``), 2 x ``dsk_drain_t`` (602 bits)
+     - ``dsk_wb``
+     - 1,204
+     - 1,204
+     - ``o_drain_ready`` comes from a register, and the second entry
+       takes the line sent in the cycle the unit stops taking lines.
+
+The netlist of ``make synth-dsk_wb SYNTH_CONFIG=layout`` holds 4,096,
+2,116, 2,048, 2,048 and 1,136 flops for these rows. The write data queue
+keeps one flop per word for its strobes. The input skid drops the two
+window fields, which the unit does not read, and the cluster bits that
+two clusters leave unused. The largest group of 1,024 bits or less is
+the bucket and ticket of every entry (64 x 16 bits), which is compared
+with the new head whenever a merge retires.
+
+10 Known limitations
+====================
 
 * The merge buffer is shared in whole entries of c_lines lines, and at
   most 64 rows are held at once, so rows of one line (k at most 16) use
