@@ -371,7 +371,7 @@ in the layout configuration (2 clusters, 512 nonzeros).
      - 1,351
      - 1,351
      - A single register rather than an array. It drives ``o_cfg``,
-       which every unit reads whole in every cycle of the job.
+       whose fields the units read directly in every cycle of the job.
 
 The netlist of ``make synth-dsk_cmd SYNTH_CONFIG=layout`` holds 1,664
 flops for the counters and 1,344 for the job configuration, whose
