@@ -363,9 +363,10 @@ clusters) and in the layout configuration (2 clusters).
 
 The owed flags of the parking queue (one per accumulator line, 512 bits
 per cluster) are the largest other group. The pipeline registers of the
-lanes hold one beat per stage and are not counted as arrays. The sizes
-are those of the RTL, because no netlist of the present RTL was read for
-this section.
+lanes hold one beat per stage and are not counted as arrays. The netlist
+of ``make synth-dsk_pe_cluster``, which takes no configuration
+parameter, holds 4,096, 2,048, 2,048, 2,224 and 1,472 flops for these
+rows in one cluster.
 
 6 Accumulator forwarding
 ========================
