@@ -209,7 +209,7 @@ a row is of the current RTL or of which earlier state.
 | dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order and the per-cluster row opening (known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
-| dsk_pe_cluster (one of 8, with its 16 lanes) | 264,545 | 34,569 | 0 | +753 ps | before the parking queue | `make synth-dsk_pe_cluster` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
 | dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs | `make synth-dsk_acc` |
 | dsk_wb | 154,966 | 34,495 | 64 | +636 ps | current | `make synth-dsk_wb` |
 
@@ -269,7 +269,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
-| dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 41,000 cells (264,545 for the cluster with its lanes, less 16 lanes of 13,971, on the RTL before the parking queue), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +753 ps on that RTL | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
+| dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
 | dsk_acc (173,429 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
 | dsk_acc_cluster (dsk_acc per cluster) | not laid out, not reached. Synthesis: 84,389 cells, 32 macros, worst setup slack +744 ps. It is above 70,000 cells and has no submodule to split it by, because its logic other than the output queue (69,814 cells in the dsk_acc run) is in the one module | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_acc_cluster` |
 | dsk_wb (153,515 cells) | laid out by its submodules, not whole. The merge order, 16 adder lanes and address pipeline hold 96,103 cells in their own runs, 63% of the unit. The rest, about 57,000 cells and all 64 macros, is logic of dsk_wb itself (the merge-buffer banks and their ports, the read-add pipeline and the queues), which no submodule holds, so it has no layout configuration | `make synth-dsk_wb SYNTH_CONFIG=layout` |
