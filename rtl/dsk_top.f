@@ -62,6 +62,7 @@ rtl/pe/dsk_pe_lane.sv
 rtl/pe/dsk_pe_park.sv
 rtl/pe/dsk_pe_cluster.sv
 rtl/pe/dsk_pe.sv
+rtl/acc/dsk_acc_wbb.sv
 rtl/acc/dsk_acc_cluster.sv
 rtl/acc/dsk_acc.sv
 rtl/wb/dsk_wb_fadd.sv

@@ -1,2 +1,3 @@
+rtl/acc/dsk_acc_wbb.sv
 rtl/acc/dsk_acc_cluster.sv
 rtl/acc/dsk_acc.sv

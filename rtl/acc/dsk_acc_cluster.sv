@@ -45,7 +45,6 @@ module dsk_acc_cluster
   localparam int unsigned LINES = BANKS * BANK_LINES;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
   localparam int unsigned INDEX_W = (BANK_LINES > 1) ? $clog2(BANK_LINES) : 1;
-  localparam int unsigned WBB_W = (WBB_DEPTH > 1) ? $clog2(WBB_DEPTH) : 1;
   localparam int unsigned WBB_CNT_W = $clog2(WBB_DEPTH + 1);
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned DRAIN_W = $bits(dsk_drain_t);
@@ -71,30 +70,20 @@ module dsk_acc_cluster
   logic           [     LINES-1:0]              zero_r;
   logic           [     LINES-1:0]              zero_nxt;
 
-  logic           [ WBB_DEPTH-1:0]              wbb_valid_r;
-  logic           [ WBB_DEPTH-1:0]              wbb_valid_nxt;
-  logic           [ WBB_DEPTH-1:0][ SLOT_W-1:0] wbb_line_r;
-  logic           [ WBB_DEPTH-1:0][ LINE_W-1:0] wbb_data_r;
-  logic           [ WBB_DEPTH-1:0]              wbb_wr_hit;
-  logic           [ WBB_DEPTH-1:0]              wbb_rd_hit;
-  logic           [ WBB_DEPTH-1:0]              wbb_dr_hit;
-  logic           [ WBB_DEPTH-1:0]              wbb_retire;
-  logic                                         wbb_retire_any;
-  logic           [     WBB_W-1:0]              wbb_retire_idx;
-  logic           [ WBB_DEPTH-1:0]              wbb_alloc;
-  logic                                         wbb_free_any;
-  logic           [     WBB_W-1:0]              wbb_free_idx;
-  logic           [ WBB_CNT_W-1:0]              wbb_count_nxt;
+  logic                                         wbb_rd_hit;
+  logic           [    LINE_W-1:0]              wbb_rd_data;
+  logic                                         wbb_dr_hit;
+  logic           [    LINE_W-1:0]              wbb_dr_data;
+  logic           [ WBB_CNT_W-1:0]              wbb_count;
 
   logic           [    BANK_W-1:0]              rd_bank;
   logic           [    BANK_W-1:0]              dr_bank;
   logic           [    BANK_W-1:0]              wr_bank;
-  logic           [ WBB_DEPTH-1:0][ BANK_W-1:0] wbb_bank;
   logic           [     BANKS-1:0]              rd_bank_busy;
   logic           [     BANKS-1:0]              dr_bank_busy;
   logic           [     BANKS-1:0]              ret_bank_busy;
   logic                                         wr_direct;
-  logic                                         wr_buffer;
+  logic           [    SLOT_W-1:0]              retire_line;
   logic           [   INDEX_W-1:0]              retire_index;
   logic           [    LINE_W-1:0]              retire_data;
 
@@ -112,14 +101,14 @@ module dsk_acc_cluster
   logic                                         dr_final;
 
   logic                                         r1_valid_r;
-  logic           [    SLOT_W-1:0]              r1_line_r;
   logic           [    BANK_W-1:0]              r1_bank_r;
   logic                                         r1_zero_r;
   logic           [    LINE_W-1:0]              rd_data_r;
 
   logic                                         d1_valid_r;
+  logic                                         d1_load;
+  logic                                         d1_drain;
   logic                                         d1_mark_r;
-  logic           [    SLOT_W-1:0]              d1_line_r;
   logic           [    BANK_W-1:0]              d1_bank_r;
   logic                                         d1_zero_r;
   logic                                         d1_final_r;
@@ -167,6 +156,7 @@ module dsk_acc_cluster
   assign mk_issue   = req_valid && req.mark && dr_room;
   assign dr_final   = (idx_r == i_c_lines - LPR_W'(1));
   assign req_pop    = mk_issue || (dr_issue && dr_final);
+  assign d1_load    = dr_issue || mk_issue;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -184,12 +174,6 @@ module dsk_acc_cluster
   assign wr_bank = BANK_W'(i_wr.line);
 
   always_comb begin
-    for (int i = 0; i < WBB_DEPTH; i++) begin
-      wbb_bank[i] = BANK_W'(wbb_line_r[i]);
-    end
-  end
-
-  always_comb begin
     rd_bank_busy = '0;
     dr_bank_busy = '0;
     if (i_rd_valid) begin
@@ -199,56 +183,6 @@ module dsk_acc_cluster
       dr_bank_busy[dr_bank] = 1'b1;
     end
   end
-
-  // oldest-index entry whose bank is idle
-  always_comb begin
-    wbb_retire_any = 1'b0;
-    wbb_retire_idx = '0;
-    for (int i = WBB_DEPTH - 1; i >= 0; i--) begin
-      if (wbb_valid_r[i] && !rd_bank_busy[wbb_bank[i]] && !dr_bank_busy[wbb_bank[i]]) begin
-        wbb_retire_any = 1'b1;
-        wbb_retire_idx = WBB_W'(i);
-      end
-    end
-    wbb_retire = '0;
-    ret_bank_busy = '0;
-    if (wbb_retire_any) begin
-      wbb_retire[wbb_retire_idx] = 1'b1;
-      ret_bank_busy[wbb_bank[wbb_retire_idx]] = 1'b1;
-    end
-  end
-
-  // write hits merge into their entry, else go straight to an idle bank
-  always_comb begin
-    for (int i = 0; i < WBB_DEPTH; i++) begin
-      wbb_wr_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == i_wr.line);
-    end
-  end
-
-  assign wr_direct = i_wr_valid && !(|wbb_wr_hit) && !rd_bank_busy[wr_bank]
-                     && !dr_bank_busy[wr_bank] && !ret_bank_busy[wr_bank];
-  assign wr_buffer = i_wr_valid && !(|wbb_wr_hit) && !wr_direct;
-
-  always_comb begin
-    wbb_free_any = 1'b0;
-    wbb_free_idx = '0;
-    for (int i = WBB_DEPTH - 1; i >= 0; i--) begin
-      if (!wbb_valid_r[i]) begin
-        wbb_free_any = 1'b1;
-        wbb_free_idx = WBB_W'(i);
-      end
-    end
-    wbb_alloc = '0;
-    if (wr_buffer) begin
-      wbb_alloc[wbb_free_idx] = 1'b1;
-    end
-  end
-
-  // One retiring entry is selected for all banks, and a bank that does not
-  // retire writes the direct data, so the write data needs no per-bank
-  // selection among the buffer entries.
-  assign retire_index = index_of(wbb_line_r[wbb_retire_idx]);
-  assign retire_data  = wbb_data_r[wbb_retire_idx];
 
   always_comb begin
     bank_en   = '0;
@@ -291,42 +225,34 @@ module dsk_acc_cluster
   // ---------------------------------------------------------------------------
   // Write-back buffer
   // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int i = 0; i < WBB_DEPTH; i++) begin
-      wbb_rd_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == r1_line_r);
-      wbb_dr_hit[i] = wbb_valid_r[i] && (wbb_line_r[i] == d1_line_r);
-    end
-  end
+  dsk_acc_wbb #(
+      .BANKS    (BANKS),
+      .WBB_DEPTH(WBB_DEPTH)
+  ) u_wbb (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_wr_valid    (i_wr_valid),
+      .i_wr          (i_wr),
+      .o_wr_direct   (wr_direct),
+      .i_rd_bank_busy(rd_bank_busy),
+      .i_dr_bank_busy(dr_bank_busy),
+      .o_retire_bank (ret_bank_busy),
+      .o_retire_line (retire_line),
+      .o_retire_data (retire_data),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd_line     (i_rd_line),
+      .o_rd_hit      (wbb_rd_hit),
+      .o_rd_data     (wbb_rd_data),
+      .i_dr_valid    (d1_load),
+      .i_dr_line     (dr_line),
+      .i_dr_drop     (d1_drain),
+      .o_dr_hit      (wbb_dr_hit),
+      .o_dr_data     (wbb_dr_data),
+      .o_count       (wbb_count)
+  );
 
-  // A drained line is set to zero, so its entry is dropped once the drain
-  // read has taken the data. Otherwise the entry would shadow the flag.
-  always_comb begin
-    wbb_valid_nxt = (wbb_valid_r & ~wbb_retire) | wbb_alloc | (wbb_wr_hit & {WBB_DEPTH{i_wr_valid}});
-    if (d1_valid_r && !d1_mark_r) begin
-      wbb_valid_nxt = wbb_valid_nxt & ~wbb_dr_hit;
-    end
-    wbb_count_nxt = '0;
-    for (int i = 0; i < WBB_DEPTH; i++) begin
-      wbb_count_nxt = wbb_count_nxt + WBB_CNT_W'(wbb_valid_nxt[i]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      wbb_valid_r <= '0;
-    end else begin
-      wbb_valid_r <= wbb_valid_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < WBB_DEPTH; i++) begin
-      if (wbb_alloc[i] || (i_wr_valid && wbb_wr_hit[i])) begin
-        wbb_line_r[i] <= i_wr.line;
-        wbb_data_r[i] <= i_wr.data;
-      end
-    end
-  end
+  assign retire_index = index_of(retire_line);
 
   // ---------------------------------------------------------------------------
   // Zero flags
@@ -362,7 +288,6 @@ module dsk_acc_cluster
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      r1_line_r <= i_rd_line;
       r1_bank_r <= rd_bank;
       r1_zero_r <= zero_r[i_rd_line];
     end
@@ -370,12 +295,8 @@ module dsk_acc_cluster
 
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
-      if (|wbb_rd_hit) begin
-        for (int i = 0; i < WBB_DEPTH; i++) begin
-          if (wbb_rd_hit[i]) begin
-            rd_data_r <= wbb_data_r[i];
-          end
-        end
+      if (wbb_rd_hit) begin
+        rd_data_r <= wbb_rd_data;
       end else if (r1_zero_r) begin
         rd_data_r <= '0;
       end else begin
@@ -400,7 +321,6 @@ module dsk_acc_cluster
   always_ff @(posedge i_clk) begin
     if (dr_issue || mk_issue) begin
       d1_mark_r   <= req.mark;
-      d1_line_r   <= dr_line;
       d1_bank_r   <= dr_bank;
       d1_zero_r   <= zero_r[dr_line];
       d1_final_r  <= dr_final;
@@ -413,6 +333,8 @@ module dsk_acc_cluster
     end
   end
 
+  assign d1_drain = d1_valid_r && !d1_mark_r;
+
   always_comb begin
     out_push              = '0;
     out_push.mark         = d1_mark_r;
@@ -424,12 +346,8 @@ module dsk_acc_cluster
     out_push.last         = d1_last_r;
     if (d1_mark_r) begin
       out_push.data = '0;
-    end else if (|wbb_dr_hit) begin
-      for (int i = 0; i < WBB_DEPTH; i++) begin
-        if (wbb_dr_hit[i]) begin
-          out_push.data = wbb_data_r[i];
-        end
-      end
+    end else if (wbb_dr_hit) begin
+      out_push.data = wbb_dr_data;
     end else if (d1_zero_r) begin
       out_push.data = '0;
     end else begin
@@ -464,7 +382,7 @@ module dsk_acc_cluster
       hold_r            <= 1'b0;
     end else begin
       slot_free_valid_r <= d1_valid_r && !d1_mark_r && d1_final_r;
-      hold_r            <= (wbb_count_nxt > WBB_CNT_W'(HOLD_LEVEL)) || dr_blocked;
+      hold_r            <= (wbb_count > WBB_CNT_W'(HOLD_LEVEL)) || dr_blocked;
     end
   end
 
@@ -495,19 +413,13 @@ module dsk_acc_cluster
   end
   a_hold_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_hold |-> !i_rd_valid);
-  a_wbb_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) wr_buffer |-> wbb_free_any);
-  a_wr_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_wr_hit));
-  a_rd_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_rd_hit));
-  a_dr_hit_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(wbb_dr_hit));
+  // The flags are kept here and the entries in the buffer, so the check
+  // reads the entries through the instance.
   for (genvar i = 0; i < WBB_DEPTH; i++) begin : g_wbb_assert
     a_wbb_not_zero :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (wbb_valid_r[i] && !(d1_valid_r && !d1_mark_r && (wbb_line_r[i] == d1_line_r)))
-      |-> !zero_r[wbb_line_r[i]]);
+      (u_wbb.wbb_valid_r[i] && !(d1_drain && u_wbb.wbb_dr_hit[i]))
+      |-> !zero_r[u_wbb.wbb_line_r[i]]);
   end
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

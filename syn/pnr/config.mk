@@ -70,6 +70,7 @@ PARAMS_dsk_rowcache_port  = MSHRS 32
 PARAMS_dsk_rowcache_fetch = MSHRS 32
 PARAMS_dsk_rowcache_walk  = WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_acc_cluster    = CLUSTER 0 BANKS 4 BANK_LINES 128
+PARAMS_dsk_acc_wbb        = BANKS 4 WBB_DEPTH 12
 PARAMS_dsk_wb_order       = ENTRIES 64 BUCKETS 256 MAX_ROWS 128
 PARAMS_dsk_wb_addr        = ENT_W 6
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
