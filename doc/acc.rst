@@ -29,6 +29,43 @@ bank, and a bank that does not retire takes the direct write data.
 In the random tests of section 7 ``o_hold`` was high in at most 0.4% of
 cluster-cycles, apart from the tests that place every row in one bank.
 
+1.1 Structure
+-------------
+
+The unit is built from three modules, listed in the table below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Contents
+   * - ``dsk_acc``
+     - 1
+     - output arbiter with the first-window rule, mark counts, output skid
+   * - ``dsk_acc_cluster``
+     - N_CLUSTERS
+     - bank ports and banks, zero flags, lane and drain read pipelines,
+       drain engine, output buffer, hold and slot return
+   * - ``dsk_acc_wbb``
+     - one per cluster
+     - write-back buffer entries, retirement, allocation and forwarding
+
+The write-back buffer takes the banks that the lane read and the drain
+read use in the cycle and returns in the same cycle the retiring entry
+(its bank, line and data), whether the lane write goes straight to its
+bank, and the number of entries held after the cycle, from which
+``dsk_acc_cluster`` raises hold. These paths cross the module boundary
+without a register, because a register there would delay retirement and
+direct writes by a cycle. Synthesized alone in the layout configuration
+(``make synth-dsk_acc_wbb SYNTH_CONFIG=layout``), the slowest of them,
+from the drain read's bank to the entry count, meets the 1.2 ns that the
+port budgets leave a path between two ports with 143 ps to spare. The
+line registers of the lane and drain reads are kept inside
+``dsk_acc_wbb``, so the forwarded data of the next cycle leaves the
+module from its own registers. ``dsk_acc_cluster`` chooses among the
+forwarded data, the zero flag and the bank output.
+
 2 Parameters
 ============
 
