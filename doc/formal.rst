@@ -809,10 +809,13 @@ run.
        from the tap. Not rerun on the per-cluster row opening, which
        rewrote dsk_sched_cluster and moved the drawn line.
    * - M27
-     - dsk_acc_cluster, 4 banks of 128 lines, 12 write-back entries,
-       cluster 0
+     - dsk_acc_wbb (the write-back buffer of dsk_acc_cluster, which
+       holds the drawn line), 4 banks, 12 write-back entries
      - ``make equiv-M27``
-     - PASS, 1,301 partitions (1,519 s)
+     - PASS (1,209 s, on a loaded machine), run on a copy of the tree
+       before the last edit of this table. The earlier proof on
+       dsk_acc_cluster before the buffer became its own module passed
+       with 1,301 partitions (1,519 s)
 
 Earlier configurations of M17 and M27 flattened the module with its
 submodules and did not finish in 25 minutes.
