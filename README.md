@@ -271,7 +271,8 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
 | dsk_acc (173,429 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
-| dsk_acc_cluster (dsk_acc per cluster) | not laid out, not reached. Synthesis: 84,389 cells, 32 macros, worst setup slack +744 ps. It is above 70,000 cells and has no submodule to split it by, because its logic other than the output queue (69,814 cells in the dsk_acc run) is in the one module | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_acc_cluster` |
+| dsk_acc_cluster (dsk_acc per cluster, 83,195 cells) | laid out by its submodule, not whole. dsk_acc_wbb holds 47,896 cells in its own run, 58% of the cluster. The banks and their ports, zero flags, read pipelines, drain engine and output queue of dsk_acc_cluster itself (about 35,300 cells by subtraction, and all 32 macros) are in no submodule. Synthesis: 32 macros, worst setup slack +704 ps | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout` |
+| dsk_acc_wbb (write-back buffer of dsk_acc_cluster) | not laid out, not reached. Synthesis: 47,896 cells, 0 macros, worst setup slack +143 ps, on the path between two ports from i_dr_bank_busy to o_count, within the 1.2 ns that the port budgets leave it | `make synth-dsk_acc_wbb SYNTH_CONFIG=layout`, `make pnr-dsk_acc_wbb` |
 | dsk_wb (153,515 cells) | laid out by its submodules, not whole. The merge order, 16 adder lanes and address pipeline hold 96,103 cells in their own runs, 63% of the unit. The rest, about 57,000 cells and all 64 macros, is logic of dsk_wb itself (the merge-buffer banks and their ports, the read-add pipeline and the queues), which no submodule holds, so it has no layout configuration | `make synth-dsk_wb SYNTH_CONFIG=layout` |
 | dsk_wb_order (same-key merge order of dsk_wb) | not laid out, not reached. Synthesis: 44,012 cells, worst setup slack +833 ps | `make synth-dsk_wb_order SYNTH_CONFIG=layout`, `make pnr-dsk_wb_order` |
 | dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | not laid out, not reached. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make synth-dsk_wb_fadd SYNTH_CONFIG=layout`, `make pnr-dsk_wb_fadd` |
