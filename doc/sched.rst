@@ -651,12 +651,11 @@ flat unit and then the resident-row modules under the speed script did not
 map in the time available. The slack under the area script has not been
 compared with the speed script on this unit.
 
-The table gives the results at the slow corner before placement. No
-product figure of the whole unit exists for the RTL with rows opened per
-cluster, before or after the use word of section 6: a run of ``make
-synth-dsk_sched`` on the RTL before the use word was stopped after 105
-minutes, while ABC was mapping the second of the eight resident-row
-modules. The resident-row module was then synthesized alone at product
+The table gives the results at the slow corner before placement. A run
+of ``make synth-dsk_sched`` on the RTL before the use word of section 6
+was stopped after 105 minutes, while ABC was mapping the second of the
+eight resident-row modules. On the present RTL the same run finished in
+1 h 44 min on a loaded machine. The resident-row module was also synthesized alone at product
 parameters (``make synth-dsk_sched_resident``, with SYNTH_HIERARCHICAL=1
 and ABC_AREA=1 in the environment, as the unit is mapped), once with the
 per-slot state in flops and once with the use word. Its slack is from
@@ -695,6 +694,12 @@ one record per cluster per cycle.
      - 512
      - +384 ps (no failing endpoint)
      - ``make synth-dsk_sched``
+   * - product, present RTL
+     - 593,060
+     - 240,577
+     - 608
+     - +1,025 ps (no failing endpoint)
+     - ``make synth-dsk_sched``
    * - one resident-row module, product, per-slot state in flops
      - 60,910
      - 17,124
@@ -716,6 +721,14 @@ the install decision and the victim-queue bit of the install slot to the
 victim-queue bits (48 levels). With the use word it runs from
 ``i_window`` through the victim's latest-window compare to
 ``o_inst_slot`` (23 levels).
+
+In the product run of the present RTL each cluster holds about 65,000
+cells: the resident-row module about 25,500 in its own logic, the key
+index about 13,600, the cluster's control about 11,500 and its FIFOs
+about 8,000. The record and row banks hold 69,792 cells. The unit misses
+its area goal of 421,285 cells (half of the 842,570 of the first row).
+The worst path runs from the tap input to the write data of the record
+banks (2 levels), so the slack says little about the logic inside.
 
 In both unit runs of the earlier RTL the worst path starts at the input ``i_stop``, which gates
 the open requests of the clusters, and ends at the list read address

@@ -206,7 +206,7 @@ a row is of the current RTL or of which earlier state.
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
 | dsk_window | 63,819 | 69,182 | 224 | +878 ps | before the key table was banked by key-id parity | `make synth-dsk_window` |
 | dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
-| dsk_sched | 625,375 | 216,757 | 512 | +384 ps | before the use-class victim order and the per-cluster row opening (known issue) | `make synth-dsk_sched` |
+| dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
@@ -287,7 +287,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 703 and 868 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
-- dsk_sched is not shown to meet its area goal of 421,285 cells (half of its former 842,570) at product size. No product run of the whole unit on the present RTL finished: a run of the RTL before this revision's resident-row change was still in ABC after 105 minutes and was stopped. The resident-row module, which held most of the unit's cells, was synthesized alone at product size (`make synth-dsk_sched_resident`, mapped module by module with the area script as the unit is): 60,910 cells and -227 ps before its use class, queued mark and latest window moved into one RAM word per slot, 30,845 cells and +350 ps after, so the eight copies come to about 247,000 cells by arithmetic, not by a run. The last whole-unit product figure, 625,375 cells, is of older RTL. The key-index valid bits (1,024 per cluster) and the owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops.
+- dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:count passed as a proof at depth 69, but its reach task timed out after 2,700 s before it searched a step. part:owner passed at depth 70 on the same RTL, and its reach task (owner_reach, two nonzeros in two rows) was decided by sby: no second list position is read by step 69, so a_one_owner's trigger is not shown within the depth, and the depth at which it first appears is unknown. part:carry (depth 136) was stopped after 28 minutes, still skipping steps, so c_carry_checked is not reached. Planted faults in copies were caught by part:count for a_row_count (step 67) and a_entry_row (step 68); the other five faults of `formal/faults.tsv` (a_one_owner and the sched rules) were not run (`make formal-fault-ID`).
 - sched:once passed as a proof at depth 30 on the dsk_sched before this revision's key list, resident-row and index changes; its reach task was stopped after 472 s with five of six covers not reachable at step 24. sched:bound and the new sched:second (a short first window so that a second window's WEND falls within the depth) were not run, so no proof checks a second window or the per-nonzero term of the issue bound. `make formal` as one target was not run on the final RTL (the formal proofs document, section 3, gives each task's last result and RTL). wb:latency's reach task passed with the committed latencies of 0 or 2 (second write of a row at step 32). `make formal-ci` took 408 s in the two-core CI run and 1,154 s in an earlier run on the loaded machine, with sched:cover the longest task.
