@@ -727,8 +727,8 @@ cells: the resident-row module about 25,500 in its own logic, the key
 index about 13,600, the cluster's control about 11,500 and its FIFOs
 about 8,000. The record and row banks hold 69,792 cells. The unit misses
 its area goal of 421,285 cells (half of the 842,570 of the first row).
-The worst path runs from the tap input to the write data of the record
-banks (2 levels), so the slack says little about the logic inside.
+The worst path runs from the tap input, whose budget is 900 ps, to the
+write data of the record banks (2 levels).
 
 In both unit runs of the earlier RTL the worst path starts at the input ``i_stop``, which gates
 the open requests of the clusters, and ends at the list read address
