@@ -246,11 +246,13 @@ module dsk_rowcache
   logic      [     MSHRS-1:0][   RC_LINE_W-1:0] mshr_base_r;
   logic      [     MSHRS-1:0][RC_MAX_BEATS-1:0] mshr_beats_r;
   logic      [     MSHRS-1:0][       LPR_W-1:0] mshr_count_r;
-  logic                                         mshr_avail;
+  logic      [     MSHRS-1:0]                   mshr_busy;
   logic      [MSHR_IDX_W-1:0]                   mshr_id;
+  logic      [    MCNT_W-1:0]                   mshr_used_r;
   logic      [    MCNT_W-1:0]                   mshr_used;
   logic      [    MCNT_W-1:0]                   mshr_free;
   logic                                         mshr_take;
+  logic      [MSHR_IDX_W-1:0]                   take_id;
   logic                                         fetch_valid;
   rc_fetch_t                                    fetch;
   logic      [ RC_LINE_W-1:0]                   fetch_base;
@@ -262,23 +264,41 @@ module dsk_rowcache
   logic      [ RC_LINE_W-1:0]                   fill_line;
   logic                                         fill_done;
 
-  assign mshr_free = MCNT_W'(MSHRS) - mshr_used;
   assign fill_mshr = fill_tag_r;
   assign fill_line = mshr_base_r[fill_mshr] + RC_LINE_W'(fill_beat_r);
   assign fill_done = fill_valid_r && ((mshr_count_r[fill_mshr] + 1'b1) == i_cfg.b_lines);
+  assign take_id   = MSHR_IDX_W'(fetch.mshr);
 
-  dsk_freelist #(
-      .N(MSHRS)
-  ) u_mshr_ids (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n && !i_flush),
-      .o_avail  (mshr_avail),
-      .o_id     (mshr_id),
-      .i_take   (mshr_take),
-      .i_free   (fill_done),
-      .i_free_id(fill_mshr),
-      .o_used   (mshr_used)
-  );
+  // The slot manager decides on a miss a cycle before its take arrives
+  // here, so the MSHR on the take port is offered to no other miss and is
+  // already left out of the free count.
+  always_comb begin
+    mshr_busy = mshr_active_r;
+    if (mshr_take) begin
+      mshr_busy[take_id] = 1'b1;
+    end
+  end
+
+  // lowest free MSHR
+  always_comb begin
+    mshr_id = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (!mshr_busy[i]) begin
+        mshr_id = MSHR_IDX_W'(i);
+      end
+    end
+  end
+
+  assign mshr_used = mshr_used_r + MCNT_W'(mshr_take);
+  assign mshr_free = MCNT_W'(MSHRS) - mshr_used;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      mshr_used_r <= '0;
+    end else begin
+      mshr_used_r <= mshr_used_r + MCNT_W'(mshr_take) - MCNT_W'(fill_done);
+    end
+  end
 
   // Fill beats are registered on arrival. Err is reported by dsk_axi and the
   // beat count marks the last beat, so neither is kept.
@@ -303,7 +323,7 @@ module dsk_rowcache
       mshr_active_r <= '0;
     end else begin
       if (mshr_take) begin
-        mshr_active_r[mshr_id] <= 1'b1;
+        mshr_active_r[take_id] <= 1'b1;
       end
       if (fill_done) begin
         mshr_active_r[fill_mshr] <= 1'b0;
@@ -313,9 +333,9 @@ module dsk_rowcache
 
   always_ff @(posedge i_clk) begin
     if (mshr_take) begin
-      mshr_base_r[mshr_id]  <= fetch_base;
-      mshr_beats_r[mshr_id] <= '0;
-      mshr_count_r[mshr_id] <= '0;
+      mshr_base_r[take_id]  <= fetch_base;
+      mshr_beats_r[take_id] <= '0;
+      mshr_count_r[take_id] <= '0;
     end
     if (fill_valid_r) begin
       mshr_beats_r[fill_mshr][fill_beat_r] <= 1'b1;
@@ -519,8 +539,12 @@ module dsk_rowcache
   a_key_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_key_valid && !o_key_ready) |=> i_key_valid);
-  a_mshr_avail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_take |-> mshr_avail);
+  a_take_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_take |-> !mshr_active_r[take_id]);
+  logic [MCNT_W-1:0] mshr_active_count;
+  assign mshr_active_count = MCNT_W'($countones(mshr_active_r));
+  a_mshr_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mshr_used_r == mshr_active_count);
   a_fill_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_valid_r |-> mshr_active_r[fill_mshr]);
@@ -534,7 +558,8 @@ module dsk_rowcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_rsp_valid |-> (32'(i_rd_rsp.tag) < MSHRS));
   a_idle_at_clear :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_clear |-> (mshr_active_r == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_clear |-> (mshr_active_r == '0) && !mshr_take);
   a_no_key_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !key_accept);
 `endif

@@ -69,6 +69,68 @@ module dsk_rowcache_slots
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Intake registers
+  // ---------------------------------------------------------------------------
+  // Keys wait in a two-entry skid and are judged at its head, so the ready
+  // seen by the walk is a register and never depends on the key offered.
+  typedef struct packed {
+    rc_assign_t       asg;
+    logic [SET_W-1:0] set;
+  } asg_entry_t;
+
+  asg_entry_t asg_in;
+  asg_entry_t asg_head;
+  logic       asg_valid;
+  logic       pick_assign;
+
+  assign asg_in.asg = i_asg;
+  assign asg_in.set = set_of(i_asg.ckey);
+
+  dsk_skid #(
+      .WIDTH($bits(asg_entry_t))
+  ) u_asg_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_clear),
+      .i_valid(i_asg_valid),
+      .o_ready(o_asg_ready),
+      .i_data (asg_in),
+      .o_valid(asg_valid),
+      .i_ready(pick_assign),
+      .o_data (asg_head)
+  );
+
+  // A registered death is always picked in the next cycle, because deaths
+  // go first, so the death port takes one death per cycle without a skid.
+  logic      death_ready_r;
+  logic      death_valid_r;
+  rc_death_t death_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      death_ready_r <= 1'b0;
+    end else begin
+      death_ready_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      death_valid_r <= 1'b0;
+    end else begin
+      death_valid_r <= i_death_valid && death_ready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_death_valid) begin
+      death_r <= i_death;
+    end
+  end
+
+  assign o_death_ready = death_ready_r;
+
+  // ---------------------------------------------------------------------------
   // Free slots : never used in this job, or checked victims
   // ---------------------------------------------------------------------------
   logic [  FILL_W-1:0]                fresh_base_r;
@@ -211,7 +273,6 @@ module dsk_rowcache_slots
   logic                                  need_victim;
   logic                                  admit;
   logic                                  pick_release;
-  logic                                  pick_assign;
   logic                                  pick_check;
 
   assign assigns_in_flight = 2'(b_valid_r && (b_kind_r == SOP_ASSIGN))
@@ -223,7 +284,7 @@ module dsk_rowcache_slots
 
   // A key of a set that an assignment in flight may still write waits, so it
   // sees that tag and never takes the same free way.
-  assign asg_set = set_of(i_asg.ckey);
+  assign asg_set = asg_head.set;
   assign same_set_in_flight =
       (b_valid_r && (b_kind_r == SOP_ASSIGN) && (b_set_r == asg_set))
       || (r_valid_r && (r_kind_r == SOP_ASSIGN) && (r_set_r == asg_set))
@@ -237,16 +298,14 @@ module dsk_rowcache_slots
   // Rows of the lowest class are checked ahead of need. Higher classes are
   // checked only for a waiting key, so that a row of a lower class that dies
   // in the meantime is taken first.
-  assign need_victim = i_asg_valid && (victims <= 4'(assigns_in_flight));
-  assign pick_release = i_death_valid;
-  assign pick_assign = !pick_release && i_asg_valid && admit;
+  assign need_victim = asg_valid && (victims <= 4'(assigns_in_flight));
+  assign pick_release = death_valid_r;
+  assign pick_assign = !pick_release && asg_valid && admit;
   assign pick_check   = !pick_release && !pick_assign
                         && (vq_held[0] || ((vq_held != '0) && need_victim))
                         && vq_valid[vq_class]
                         && ((vr_count + checks_in_flight) < 3'(VR_DEPTH));
 
-  assign o_death_ready = pick_release;
-  assign o_asg_ready = pick_assign;
   assign vq_pop = pick_check;
 
   always_ff @(posedge i_clk) begin
@@ -260,13 +319,13 @@ module dsk_rowcache_slots
   always_ff @(posedge i_clk) begin
     if (pick_release) begin
       b_kind_r <= SOP_RELEASE;
-      b_wpar_r <= i_death.wpar;
-      b_slot_r <= i_death.base;
+      b_wpar_r <= death_r.wpar;
+      b_slot_r <= death_r.base;
     end else if (pick_assign) begin
       b_kind_r   <= SOP_ASSIGN;
-      b_wpar_r   <= i_asg.wpar;
-      b_key_id_r <= i_asg.key_id;
-      b_ckey_r   <= i_asg.ckey;
+      b_wpar_r   <= asg_head.asg.wpar;
+      b_key_id_r <= asg_head.asg.key_id;
+      b_ckey_r   <= asg_head.asg.ckey;
       b_set_r    <= asg_set;
     end else if (pick_check) begin
       b_kind_r  <= SOP_CHECK;
@@ -296,7 +355,7 @@ module dsk_rowcache_slots
         .DEPTH(TAG_SETS)
     ) u_tag_ram (
         .i_clk  (i_clk),
-        .i_re   (i_asg_valid),
+        .i_re   (asg_valid),
         .i_raddr(asg_set),
         .o_rdata(tag_rdata[w]),
         .i_we   (tagw_way_we_r[w]),
@@ -662,15 +721,40 @@ module dsk_rowcache_slots
     end
   end
 
+  // The MSHR take and the fetch leave from registers, with the slot
+  // reference. Until the take lands, the MSHR on o_fetch is counted as
+  // taken by the allocator in dsk_rowcache.
+  logic                      miss;
+  logic                      miss_r;
+  rc_fetch_t                 fetch_r;
+  logic      [RC_LINE_W-1:0] fetch_base_r;
+
+  assign miss = c_assign && !hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      miss_r <= 1'b0;
+    end else begin
+      miss_r <= miss;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (miss) begin
+      fetch_r.mshr <= i_mshr_id;
+      fetch_r.ckey <= c_ckey_r;
+      fetch_base_r <= victim;
+    end
+  end
+
   assign o_set_valid     = set_valid_r;
   assign o_set_wpar      = set_wpar_r;
   assign o_set_key_id    = set_key_id_r;
   assign o_set_slot      = set_slot_r;
-  assign o_mshr_take     = c_assign && !hit;
-  assign o_fetch_valid   = c_assign && !hit;
-  assign o_fetch.mshr    = i_mshr_id;
-  assign o_fetch.ckey    = c_ckey_r;
-  assign o_fetch_base    = victim;
+  assign o_mshr_take     = miss_r;
+  assign o_fetch_valid   = miss_r;
+  assign o_fetch         = fetch_r;
+  assign o_fetch_base    = fetch_base_r;
   assign o_release_valid = c_release;
   assign o_release_wpar  = c_wpar_r;
 
@@ -695,6 +779,10 @@ module dsk_rowcache_slots
       && !(r_valid_r && (r_kind_r == SOP_ASSIGN)) && !c_assign);
   a_vr_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_check |-> (vr_match == '0));
+  a_fetch_with_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    miss_r |-> set_valid_r && set_slot_r.pend && (set_slot_r.mshr == fetch_r.mshr)
+      && (set_slot_r.base == fetch_base_r));
   a_tag_writes_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tag_we && inv_write) |-> ((repl_way != vr_first_way) || (vr_first_set == c_set_r)));
