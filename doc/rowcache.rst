@@ -174,6 +174,37 @@ table write and the tag write are registered in the same way, so a
 key's slot reaches its read ports one cycle after the decision, and a
 key whose tag write is still in its register counts as in the pipeline.
 
+Every output of the slot manager comes from a register, and no input
+reaches an output in the same cycle. This is needed because the slot
+manager is laid out as a submodule with the unit port budgets (30% of
+the period at every port), and neither the tag set check of an offered
+key nor the hit compare behind the slot state forwarding fits them. The
+table lists the port registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Register
+     - Added latency
+   * - Keys from the walk
+     - two-entry skid, with the tag set folded on entry. The pick judges
+       the key at its head, and the ready is the skid's own register
+     - one cycle from the walk queue to the pick
+   * - Row deaths
+     - one register. A registered death is always picked in the next
+       cycle, because deaths go first, so the port is ready in every
+       cycle after reset
+     - one cycle from the death queue to the pick
+   * - MSHR take and row fetch
+     - one register after the decision, in the same cycle as the slot
+       reference to the key tables
+     - one cycle from the decision to the fetch pipeline
+
+Keys, deaths and fetches still pass at one per cycle, so no rate of the
+unit changes. Each assignment, row death and fetch is one cycle later,
+which is small against a memory latency of about 200 cycles.
+
 Assignment reads the tag set of the key (an XOR fold of the 48-bit key),
 compares the four ways against the key and the job generation, and reads
 the slot state of the matching slot. The hit is confirmed only when the
@@ -397,7 +428,10 @@ group holds 1,024 bits or less, the largest being the MSHR beat masks
 8 Row fetches
 =============
 
-A miss takes the lowest free MSHR. The fetch address is
+A miss takes the lowest free MSHR. The take reaches the MSHRs one cycle
+after the decision (section 5). While it is on its way, the MSHR is
+counted as used and is not offered to the next miss, so misses in
+consecutive cycles take different MSHRs. The fetch address is
 ``b_base + ckey x b_stride``, formed in a five-stage pipeline from nine
 16 x 16 partial products, and the request asks for ``b_lines`` beats
 with the MSHR index as tag. The MSHR and its slot are reserved before
@@ -476,7 +510,8 @@ The figures below follow from the structure and are not measured.
        in one bank is held to that rate (section 12.2, bank pair group)
    * - Timing
      - every write to a tiled RAM of the slot manager and the key tables
-       comes from a register, because its pins load every tile. The
+       comes from a register, because its pins load every tile. Every
+       output of the slot manager comes from a register (section 5). The
        slack before placement is measured by ``make synth-dsk_rowcache``
        and listed with the project's measured results
 
@@ -633,11 +668,11 @@ compile included.
      - ``make test-rowcache``
      - ``make test-rowcache-2cl``
    * - Checks, failures
-     - 359,603, 0 (all 18 groups pass)
-     - 201,653, 0 (all 18 groups pass)
+     - 359,536, 0 (all 18 groups pass)
+     - 201,641, 0 (all 18 groups pass)
    * - Run time (build, simulation)
-     - 76 s (49 s, 26 s)
-     - 98 s (60 s, 37 s)
+     - 198 s (164 s, 34 s)
+     - 179 s (136 s, 43 s)
    * - Sweep after reset
      - 1,024 cycles
      - 1,024 cycles
@@ -658,11 +693,11 @@ compile included.
      - 512 keys in 256 cycles, no row assigned
    * - Bank pair, cycles of paired translations, paired counts, key beats
        against waiting events
-     - 973, 972, 184
-     - 248, 258, 132
+     - 971, 971, 183
+     - 256, 258, 129
    * - Bank pair, 256 reads of cluster 0 in window 1
-     - 370 cycles
-     - 383 cycles (256 without the load of the next window)
+     - 354 cycles
+     - 384 cycles (256 without the load of the next window)
    * - Slot release and reuse, X slots retaken from earlier windows, taken
        from the 127 rows
      - 10, 6
@@ -676,7 +711,8 @@ the next window's keys are loaded, the bank that holds all of a cluster's
 last uses takes an event only every other cycle, and the event queue of
 the cluster fills. The same group without the next window's load takes
 256 cycles. The figure was taken from a copy of the testbench that leaves
-out the next window, and no make target produces it.
+out the next window, before the port registers of section 5 were added,
+and no make target produces it.
 
 Several one-line faults were applied to copies of the RTL and run
 against the same test. Removing the count forwarding, the slot-state
