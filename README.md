@@ -226,7 +226,7 @@ those of the product rows above.
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
 | dsk_part | 136,078 | 34,791 | 60 | +999 ps | current |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
-| dsk_rowcache | 117,435 | 169,588 | 280 | +306 ps | current |
+| dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
 | dsk_wb | 153,515 | 34,387 | 64 | +512 ps | current |
@@ -261,10 +261,10 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_sched_keys (window key list of dsk_sched) | not laid out, not reached. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make synth-dsk_sched_keys SYNTH_CONFIG=layout`, `make pnr-dsk_sched_keys` |
 | dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | not laid out, not reached. Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make synth-dsk_sched_banks SYNTH_CONFIG=layout`, `make pnr-dsk_sched_banks` |
 | dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 25,880 cells, 36 macros, worst setup slack +86 ps. It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
-| dsk_rowcache (117,435 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
+| dsk_rowcache (117,712 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
 | dsk_rowcache_data (data banks and crossbar of dsk_rowcache) | not laid out, not reached. Synthesis: 37,236 cells, 32 macros, worst setup slack +768 ps | `make synth-dsk_rowcache_data SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_data` |
 | dsk_rowcache_fetch (row fetch address pipeline of dsk_rowcache) | not laid out, not reached. Synthesis: 22,984 cells, worst setup slack +515 ps | `make synth-dsk_rowcache_fetch SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_fetch` |
-| dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | not laid out, not reached. Synthesis: 18,527 cells, 224 macros, worst setup slack -586 ps (3 failing endpoints). The worst path runs from the input i_asg to the output o_asg_ready through a net of fanout 69 that is not yet buffered, and two more end at o_mshr_take and o_fetch_valid. The port budgets of `syn/dsk.sdc` leave a port-to-port path 1.2 ns, and inside dsk_rowcache these paths run between registers | `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_slots` |
+| dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | not laid out, not reached. Synthesis: 19,345 cells, 224 macros, worst setup slack +274 ps (input i_gen through the tag compare to a register). Every output comes from a register, and no input reaches an output (the first synthesis, before the port registers, missed by 586 ps on a path from i_asg to o_asg_ready) | `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_slots` |
 | dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | not laid out, not reached. Synthesis: 8,995 cells, worst setup slack +702 ps | `make synth-dsk_rowcache_port SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_port` |
 | dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
@@ -296,7 +296,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_cmd, dsk_coord, dsk_rowcache and dsk_acc are of earlier RTL.
-- At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 383 cycles; 256 cycles without the load, measured on a copy of the testbench, not by a make target). At eight clusters the loss is one cycle in eight.
+- At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass routed with 0 DRC violations and missed WC setup by 370 ps on a path from an input to an output port (measured results), at its first attempt. No other unit or submodule was laid out, so routing, DRC and the BC-corner slack are measured for these four only.
 - `make gls-reset` has not been run as one target. Each unit's target passes, on the RTL the measured results give.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
