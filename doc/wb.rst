@@ -43,6 +43,54 @@ Eight banks keep such meetings rare. With four, the lost cycles of the
 arriving lines lowered the measured merge rate by about a tenth, and 64
 more entries did not win it back.
 
+1.1 Structure
+-------------
+
+dsk_wb itself holds the drain input skid, the per-entry state (busy,
+usable, read error and address ready), the allocation of entries, the
+row fill control, the final marks and the C read and write requests.
+Everything else is in submodules, each of which has its own layout
+configuration. The table lists the instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Module
+     - Contents
+   * - ``u_addr``
+     - ``dsk_wb_addr``
+     - C row address pipeline, c_base + okey x c_stride in five stages
+   * - ``u_table``
+     - ``dsk_wb_table``
+     - C row address of every entry (ENTRIES x 64 bits in flops), read
+       at the start entry and at the head of the done queue
+   * - ``u_order``
+     - ``dsk_wb_order``
+     - order buckets, tickets and the ready and wake queues (section 4)
+   * - ``u_buf``
+     - ``dsk_wb_buf``
+     - the eight merge-buffer banks and the selection of their ports,
+       the read-add pipeline registers, the queue of completed rows,
+       the write beat stream and the four-beat write data queue
+   * - ``g_lane[w].u_fadd``
+     - ``dsk_wb_fadd``
+     - adder lane w of sixteen, three stages
+
+The adder lanes are instanced in dsk_wb between the operand and sum
+ports of dsk_wb_buf, so each lane is laid out alone and dsk_wb_buf stays
+small enough for one layout run. dsk_wb_buf reads the partial line in
+the cycle of the response beat and registers the C data, gives both to
+the lanes at stage 1 and writes their sums back at stage 4.
+
+Two paths run from an input port to an output port of a submodule, so
+each must fit the 1.2 ns that the port budgets leave of the period. In
+dsk_wb_buf a response beat on the bank of the next write beat holds that
+beat back, so ``o_free_valid`` follows ``i_rsp_valid``, ``i_rsp_entry``
+and ``i_rsp_beat`` in the same cycle. The two read ports of dsk_wb_table
+are combinational from entry to address. Registering either path would
+delay the freeing of an entry or a C request by a cycle.
+
 2 Parameters
 ============
 

@@ -34,12 +34,12 @@ latency_reach: smtbmc yices
 cover: smtbmc yices
 
 [script]
-order: read_slang -D FORMAL -D FV_WRITE_LATE dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
-mem: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
-mem_reach: read_slang -D FORMAL -D FV_MEM_REACH dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
-latency: read_slang -D FORMAL -D FV_LATENCY dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
-latency_reach: read_slang -D FORMAL -D FV_LATENCY -D FV_MEM_REACH dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
-cover: read_slang -D FORMAL -D FV_DIRECTED dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb.sv fv_wb.sv --top fv_wb
+order: read_slang -D FORMAL -D FV_WRITE_LATE dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
+mem: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
+mem_reach: read_slang -D FORMAL -D FV_MEM_REACH dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
+latency: read_slang -D FORMAL -D FV_LATENCY dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
+latency_reach: read_slang -D FORMAL -D FV_LATENCY -D FV_MEM_REACH dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
+cover: read_slang -D FORMAL -D FV_DIRECTED dsk_pkg.sv dsk_fifo.sv dsk_skid.sv dsk_ram_1r1w.sv dsk_wb_fadd.sv dsk_wb_addr.sv dsk_wb_order.sv dsk_wb_table.sv dsk_wb_buf.sv dsk_wb.sv fv_wb.sv --top fv_wb
 prep -top fv_wb
 # Map to single-bit cells so that the data lanes that no property reads
 # are removed. The solver then sees lane 0 of the merge buffer only.
@@ -58,5 +58,7 @@ rtl/common/dsk_ram_1r1w.sv
 rtl/wb/dsk_wb_fadd.sv
 rtl/wb/dsk_wb_addr.sv
 rtl/wb/dsk_wb_order.sv
+rtl/wb/dsk_wb_table.sv
+rtl/wb/dsk_wb_buf.sv
 rtl/wb/dsk_wb.sv
 formal/wb/fv_wb.sv

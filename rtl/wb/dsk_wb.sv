@@ -56,16 +56,9 @@ module dsk_wb
   localparam int unsigned MLINE_W = $clog2(MERGE_LINES);
   localparam int unsigned MBANKS = 8;
   localparam int unsigned MBANK_W = $clog2(MBANKS);
-  localparam int unsigned BANK_DEPTH = MERGE_LINES / MBANKS;
-  localparam int unsigned BIDX_W = MLINE_W - MBANK_W;
-  localparam int unsigned OUT_DEPTH = 4;
-  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned STREAM_DEPTH = 8;
-  localparam int unsigned STREAM_CNT_W = $clog2(STREAM_DEPTH + 1);
+  localparam int unsigned WORD_IDX_W = $clog2(LANES);
   localparam int unsigned DRAIN_W = $bits(dsk_drain_t);
   localparam int unsigned MREQ_W = $bits(dsk_mreq_t);
-  localparam int unsigned WDAT_W = $bits(dsk_wdat_t);
-  localparam int unsigned ADD_LAT = 4;
 
   function automatic logic [MLINE_W-1:0] base_of(input logic [ENT_W-1:0] entry,
                                                  input logic [LPR_W-1:0] lines);
@@ -75,106 +68,80 @@ module dsk_wb
   // ---------------------------------------------------------------------------
   // Signals
   // ---------------------------------------------------------------------------
-  logic                                       in_valid;
-  logic                                       in_ready;
-  logic                                       rd_req_valid;
-  logic                                       wr_req_valid;
-  logic                                       wr_dat_valid;
-  logic                                       in_pop;
+  logic                        in_valid;
+  logic                        in_ready;
+  logic                        rd_req_valid;
+  logic                        wr_req_valid;
+  logic                        in_pop;
   // the windows of a drained row are not needed for the merge order
   /* verilator lint_off UNUSEDSIGNAL */
-  dsk_drain_t                                 in_line;
+  dsk_drain_t                  in_line;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [     DRAIN_W-1:0]              in_data;
+  logic       [   DRAIN_W-1:0] in_data;
 
-  logic       [    CL_IDX_W-1:0]              mark_cluster;
-  logic       [  N_CLUSTERS-1:0]              final_r;
-  logic                                       all_final_r;
-  logic                                       done_r;
-  logic                                       job_done_r;
-  logic                                       merge_write_r;
+  logic       [  CL_IDX_W-1:0] mark_cluster;
+  logic       [N_CLUSTERS-1:0] final_r;
+  logic                        all_final_r;
+  logic                        done_r;
+  logic                        job_done_r;
+  logic                        merge_write_r;
 
-  logic       [     ENTRIES-1:0]              busy_r;
-  logic       [     ENTRIES-1:0]              usable_r;
-  logic       [     ENTRIES-1:0]              poison_r;
-  logic       [     ENTRIES-1:0]              addr_ok_r;
-  logic       [     ENTRIES-1:0][ ADDR_W-1:0] addr_r;
-  logic                                       alloc_any;
-  logic       [       ENT_W-1:0]              alloc_idx;
-  logic                                       free_stream;
-  logic                                       free_drop;
+  logic       [   ENTRIES-1:0] busy_r;
+  logic       [   ENTRIES-1:0] usable_r;
+  logic       [   ENTRIES-1:0] poison_r;
+  logic       [   ENTRIES-1:0] addr_ok_r;
+  logic                        alloc_any;
+  logic       [     ENT_W-1:0] alloc_idx;
+  logic                        free_drop;
 
-  logic                                       row_open_r;
-  logic       [       ENT_W-1:0]              cur_r;
-  logic       [       ENT_W-1:0]              fill_entry;
-  logic       [     MLINE_W-1:0]              fill_line;
-  logic                                       fill_start;
-  logic                                       fill_ok;
-  logic                                       fill_write;
-  logic                                       fill_done;
+  logic                        row_open_r;
+  logic       [     ENT_W-1:0] cur_r;
+  logic       [     ENT_W-1:0] fill_entry;
+  logic       [   MLINE_W-1:0] fill_line;
+  logic                        fill_start;
+  logic                        fill_ok;
+  logic                        fill_write;
+  logic                        fill_done;
 
-  logic                                       addr_valid;
-  logic       [       ENT_W-1:0]              addr_entry;
-  logic       [      ADDR_W-1:0]              addr_value;
+  logic                        addr_valid;
+  logic       [     ENT_W-1:0] addr_entry;
+  logic       [    ADDR_W-1:0] addr_value;
 
-  logic                                       order_room;
-  logic                                       order_idle;
-  logic                                       start_valid;
-  logic       [       ENT_W-1:0]              start_entry;
-  logic                                       start_issue;
-  logic       [       BKT_W-1:0]              done_bucket;
-  logic                                       drop_ready;
-  logic       [         ENT_W:0]              done_count;
-  logic                                       rd_skid_ready;
-  dsk_mreq_t                                  rd_req;
-  logic       [      MREQ_W-1:0]              rd_req_data;
+  logic                        order_room;
+  logic                        order_idle;
+  logic                        start_valid;
+  logic       [     ENT_W-1:0] start_entry;
+  logic                        start_issue;
+  logic       [     BKT_W-1:0] done_bucket;
+  logic                        drop_ready;
+  logic                        rd_skid_ready;
+  logic       [    ADDR_W-1:0] rd_addr;
+  dsk_mreq_t                   rd_req;
+  logic       [    MREQ_W-1:0] rd_req_data;
 
-  logic       [       ENT_W-1:0]              rsp_entry;
-  logic       [     MLINE_W-1:0]              rsp_line;
-  logic       [       ADD_LAT:1]              p_valid_r;
-  logic       [       ADD_LAT:1][MLINE_W-1:0] p_line_r;
-  logic       [       ADD_LAT:1][  ENT_W-1:0] p_entry_r;
-  logic       [       ADD_LAT:1]              p_last_r;
-  logic       [      LINE_W-1:0]              p1_cdata_r;
-  logic       [      LINE_W-1:0]              add_sum;
-  logic       [      LINE_W-1:0]              partial;
+  logic       [     ENT_W-1:0] rsp_entry;
+  logic                        sum_valid;
+  logic       [   MBANK_W-1:0] sum_bank;
+  logic       [    LINE_W-1:0] add_c;
+  logic       [    LINE_W-1:0] add_partial;
+  logic       [    LINE_W-1:0] add_sum;
 
-  logic                                       done_valid;
-  logic       [       ENT_W-1:0]              done_head;
-  logic                                       done_pop;
-  logic                                       done_push_ready;
-  logic                                       wr_skid_ready;
-  dsk_mreq_t                                  wr_req;
-  logic       [      MREQ_W-1:0]              wr_req_data;
-  logic                                       wr_issue;
+  logic                        done_valid;
+  logic       [     ENT_W-1:0] done_head;
+  logic                        done_pop;
+  logic                        wr_skid_ready;
+  logic       [    ADDR_W-1:0] wr_addr;
+  dsk_mreq_t                   wr_req;
+  logic       [    MREQ_W-1:0] wr_req_data;
+  logic                        wr_issue;
 
-  logic                                       stream_valid;
-  logic       [       ENT_W-1:0]              stream_head;
-  logic                                       stream_push_ready;
-  logic       [STREAM_CNT_W-1:0]              stream_count;
-  logic       [       LPR_W-1:0]              beat_r;
-  logic       [     MLINE_W-1:0]              stream_line;
-  logic                                       stream_last;
-  logic                                       stream_room;
-  logic                                       stream_read;
-  logic                                       q1_valid_r;
-  logic       [     MBANK_W-1:0]              q1_bank_r;
-  logic                                       q1_last_r;
-  logic       [      STRB_W-1:0]              q1_strb_r;
-  logic       [      STRB_W-1:0]              last_strb;
-  dsk_wdat_t                                  out_push;
-  logic                                       out_push_ready;
-  logic       [   OUT_CNT_W-1:0]              out_count;
-  logic       [      WDAT_W-1:0]              out_data;
+  logic                        stream_push_ready;
+  logic                        free_stream;
+  logic       [     ENT_W-1:0] stream_head;
+  logic                        wr_dat_valid;
+  dsk_wdat_t                   wr_dat;
 
-  logic       [      MBANKS-1:0]              ram_re;
-  logic       [      MBANKS-1:0][ BIDX_W-1:0] ram_raddr;
-  logic       [      MBANKS-1:0][ LINE_W-1:0] ram_rdata;
-  logic       [      MBANKS-1:0]              ram_we;
-  logic       [      MBANKS-1:0][ BIDX_W-1:0] ram_waddr;
-  logic       [      MBANKS-1:0][ LINE_W-1:0] ram_wdata;
-
-  logic                                       job_clear;
+  logic                        job_clear;
 
   assign job_clear = !i_rst_n || i_flush || i_job_start;
 
@@ -282,7 +249,7 @@ module dsk_wb
     if (in_line.line == '0) begin
       fill_ok = alloc_any && !row_open_r && order_room;
     end
-    if (p_valid_r[ADD_LAT] && (p_line_r[ADD_LAT][MBANK_W-1:0] == fill_line[MBANK_W-1:0])) begin
+    if (sum_valid && (sum_bank == fill_line[MBANK_W-1:0])) begin
       fill_ok = 1'b0;
     end
   end
@@ -334,11 +301,18 @@ module dsk_wb
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (addr_valid) begin
-      addr_r[addr_entry] <= addr_value;
-    end
-  end
+  dsk_wb_table #(
+      .ENTRIES(ENTRIES)
+  ) u_table (
+      .i_clk      (i_clk),
+      .i_set_valid(addr_valid),
+      .i_set_entry(addr_entry),
+      .i_set_addr (addr_value),
+      .i_rd_entry (start_entry),
+      .o_rd_addr  (rd_addr),
+      .i_wr_entry (done_head),
+      .o_wr_addr  (wr_addr)
+  );
 
   // ---------------------------------------------------------------------------
   // Same-key order
@@ -377,7 +351,7 @@ module dsk_wb
 
   always_comb begin
     rd_req      = '0;
-    rd_req.addr = addr_r[start_entry];
+    rd_req.addr = rd_addr;
     rd_req.len  = LEN_W'(i_cfg.c_lines - LPR_W'(1));
     rd_req.tag  = TAG_W'(start_entry);
   end
@@ -400,17 +374,14 @@ module dsk_wb
   assign o_rd_req_valid = i_rst_n && rd_req_valid;
 
   // ---------------------------------------------------------------------------
-  // Add pipeline
+  // Read errors
   // ---------------------------------------------------------------------------
   assign rsp_entry      = ENT_W'(i_rd_rsp.tag);
-  assign rsp_line       = base_of(rsp_entry, i_cfg.c_lines) + MLINE_W'(i_rd_rsp.beat);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      p_valid_r <= '0;
-      poison_r  <= '0;
+      poison_r <= '0;
     end else begin
-      p_valid_r <= {p_valid_r[ADD_LAT-1:1], i_rd_rsp_valid};
       if (fill_start) begin
         poison_r[alloc_idx] <= 1'b0;
       end
@@ -420,91 +391,59 @@ module dsk_wb
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    p_line_r  <= {p_line_r[ADD_LAT-1:1], rsp_line};
-    p_entry_r <= {p_entry_r[ADD_LAT-1:1], rsp_entry};
-    p_last_r  <= {p_last_r[ADD_LAT-1:1], i_rd_rsp.last};
-    if (i_rd_rsp_valid) begin
-      p1_cdata_r <= i_rd_rsp.data;
-    end
-  end
-
-  assign partial = ram_rdata[p_line_r[1][MBANK_W-1:0]];
+  // ---------------------------------------------------------------------------
+  // Merge buffer and add pipeline
+  // ---------------------------------------------------------------------------
+  dsk_wb_buf #(
+      .MERGE_LINES(MERGE_LINES),
+      .ENTRIES    (ENTRIES),
+      .BANKS      (MBANKS)
+  ) u_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_c_lines     (i_cfg.c_lines),
+      .i_k_words     (i_cfg.k[WORD_IDX_W-1:0]),
+      .i_fill_valid  (fill_write),
+      .i_fill_line   (fill_line),
+      .i_fill_data   (in_line.data),
+      .o_sum_valid   (sum_valid),
+      .o_sum_bank    (sum_bank),
+      .i_rsp_valid   (i_rd_rsp_valid),
+      .i_rsp_entry   (rsp_entry),
+      .i_rsp_beat    (i_rd_rsp.beat),
+      .i_rsp_last    (i_rd_rsp.last),
+      .i_rsp_data    (i_rd_rsp.data),
+      .o_add_c       (add_c),
+      .o_add_partial (add_partial),
+      .i_add_sum     (add_sum),
+      .o_done_valid  (done_valid),
+      .i_done_ready  (done_pop),
+      .o_done_entry  (done_head),
+      .i_stream_valid(wr_issue),
+      .o_stream_ready(stream_push_ready),
+      .i_stream_entry(done_head),
+      .o_free_valid  (free_stream),
+      .o_free_entry  (stream_head),
+      .o_wr_dat_valid(wr_dat_valid),
+      .i_wr_dat_ready(i_wr_dat_ready),
+      .o_wr_dat      (wr_dat)
+  );
 
   for (genvar w = 0; w < LANES; w++) begin : g_lane
     dsk_wb_fadd u_fadd (
         .i_clk(i_clk),
         .i_en (1'b1),
         .i_int(i_cfg.fmt == FMT_INT8),
-        .i_a  (p1_cdata_r[w*WORD_W+:WORD_W]),
-        .i_b  (partial[w*WORD_W+:WORD_W]),
+        .i_a  (add_c[w*WORD_W+:WORD_W]),
+        .i_b  (add_partial[w*WORD_W+:WORD_W]),
         .o_sum(add_sum[w*WORD_W+:WORD_W])
-    );
-  end
-
-  // ---------------------------------------------------------------------------
-  // Merge buffer, banked by line
-  // ---------------------------------------------------------------------------
-  always_comb begin
-    for (int b = 0; b < MBANKS; b++) begin
-      ram_re[b]    = 1'b0;
-      ram_raddr[b] = '0;
-      ram_we[b]    = 1'b0;
-      ram_waddr[b] = '0;
-      ram_wdata[b] = '0;
-      if (i_rd_rsp_valid && (rsp_line[MBANK_W-1:0] == MBANK_W'(b))) begin
-        ram_re[b]    = 1'b1;
-        ram_raddr[b] = rsp_line[MLINE_W-1:MBANK_W];
-      end else if (stream_read && (stream_line[MBANK_W-1:0] == MBANK_W'(b))) begin
-        ram_re[b]    = 1'b1;
-        ram_raddr[b] = stream_line[MLINE_W-1:MBANK_W];
-      end
-      if (p_valid_r[ADD_LAT] && (p_line_r[ADD_LAT][MBANK_W-1:0] == MBANK_W'(b))) begin
-        ram_we[b]    = 1'b1;
-        ram_waddr[b] = p_line_r[ADD_LAT][MLINE_W-1:MBANK_W];
-        ram_wdata[b] = add_sum;
-      end else if (fill_write && (fill_line[MBANK_W-1:0] == MBANK_W'(b))) begin
-        ram_we[b]    = 1'b1;
-        ram_waddr[b] = fill_line[MLINE_W-1:MBANK_W];
-        ram_wdata[b] = in_line.data;
-      end
-    end
-  end
-
-  for (genvar b = 0; b < MBANKS; b++) begin : g_bank
-    dsk_ram_1r1w #(
-        .WIDTH(LINE_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_ram (
-        .i_clk  (i_clk),
-        .i_re   (ram_re[b]),
-        .i_raddr(ram_raddr[b]),
-        .o_rdata(ram_rdata[b]),
-        .i_we   (ram_we[b]),
-        .i_waddr(ram_waddr[b]),
-        .i_wdata(ram_wdata[b])
     );
   end
 
   // ---------------------------------------------------------------------------
   // C writes
   // ---------------------------------------------------------------------------
-  dsk_fifo #(
-      .WIDTH(ENT_W),
-      .DEPTH(ENTRIES)
-  ) u_done (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(p_valid_r[ADD_LAT] && p_last_r[ADD_LAT]),
-      .o_push_ready(done_push_ready),
-      .i_push_data (p_entry_r[ADD_LAT]),
-      .o_pop_valid (done_valid),
-      .i_pop_ready (done_pop),
-      .o_pop_data  (done_head),
-      .o_count     (done_count)
-  );
-
   // A row with a read error is dropped: the job is failing and its sum is
   // not written back.
   assign free_drop = done_valid && poison_r[done_head] && drop_ready;
@@ -514,7 +453,7 @@ module dsk_wb
 
   always_comb begin
     wr_req      = '0;
-    wr_req.addr = addr_r[done_head];
+    wr_req.addr = wr_addr;
     wr_req.len  = LEN_W'(i_cfg.c_lines - LPR_W'(1));
     wr_req.tag  = TAG_W'(done_bucket);
   end
@@ -536,83 +475,7 @@ module dsk_wb
   assign o_wr_req       = dsk_mreq_t'(wr_req_data);
   assign o_wr_req_valid = i_rst_n && wr_req_valid;
 
-  dsk_fifo #(
-      .WIDTH(ENT_W),
-      .DEPTH(STREAM_DEPTH)
-  ) u_stream (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(wr_issue),
-      .o_push_ready(stream_push_ready),
-      .i_push_data (done_head),
-      .o_pop_valid (stream_valid),
-      .i_pop_ready (free_stream),
-      .o_pop_data  (stream_head),
-      .o_count     (stream_count)
-  );
-
-  // write data, response reads take the bank first
-  assign stream_line = base_of(stream_head, i_cfg.c_lines) + MLINE_W'(beat_r);
-  assign stream_last = (beat_r == i_cfg.c_lines - LPR_W'(1));
-  assign stream_room = (OUT_CNT_W'(out_count) + OUT_CNT_W'(q1_valid_r)) < OUT_CNT_W'(OUT_DEPTH);
-  assign stream_read = stream_valid && stream_room
-                       && !(i_rd_rsp_valid && (rsp_line[MBANK_W-1:0] == stream_line[MBANK_W-1:0]));
-  assign free_stream = stream_read && stream_last;
-
-  always_comb begin
-    last_strb = '0;
-    for (int w = 0; w < LANES; w++) begin
-      if ((i_cfg.k[3:0] == 4'd0) || (w < int'(i_cfg.k[3:0]))) begin
-        last_strb[w*4+:4] = 4'hF;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      beat_r     <= '0;
-      q1_valid_r <= 1'b0;
-    end else begin
-      q1_valid_r <= stream_read;
-      if (stream_read) begin
-        beat_r <= stream_last ? '0 : beat_r + LPR_W'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stream_read) begin
-      q1_bank_r <= stream_line[MBANK_W-1:0];
-      q1_last_r <= stream_last;
-      q1_strb_r <= stream_last ? last_strb : '1;
-    end
-  end
-
-  always_comb begin
-    out_push      = '0;
-    out_push.data = ram_rdata[q1_bank_r];
-    out_push.strb = q1_strb_r;
-    out_push.last = q1_last_r;
-  end
-
-  dsk_fifo #(
-      .WIDTH(WDAT_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_flush     (i_flush),
-      .i_push_valid(q1_valid_r),
-      .o_push_ready(out_push_ready),
-      .i_push_data (out_push),
-      .o_pop_valid (wr_dat_valid),
-      .i_pop_ready (i_wr_dat_ready),
-      .o_pop_data  (out_data),
-      .o_count     (out_count)
-  );
-
-  assign o_wr_dat       = dsk_wdat_t'(out_data);
+  assign o_wr_dat       = wr_dat;
   assign o_wr_dat_valid = i_rst_n && wr_dat_valid;
 
 `ifndef SYNTHESIS
@@ -636,24 +499,12 @@ module dsk_wb
   a_line_in_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (in_valid && !in_line.mark) |-> (7'(in_line.line) < 7'(i_cfg.c_lines)));
-  a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (p_valid_r[ADD_LAT] && p_last_r[ADD_LAT]) |-> done_push_ready);
-  a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    q1_valid_r |-> out_push_ready);
   a_drop_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (free_drop && free_stream) |-> (done_head != stream_head));
-  a_entry_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    32'(done_count) <= ENTRIES);
   a_start_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     start_issue |-> (busy_r[start_entry] && !(row_open_r && (cur_r == start_entry))));
-  a_stream_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    32'(stream_count) <= STREAM_DEPTH);
   a_rd_req_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_rd_req_valid && !i_rd_req_ready) |=> (o_rd_req_valid && $stable(

@@ -72,6 +72,8 @@ PARAMS_dsk_rowcache_walk  = WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_acc_cluster    = CLUSTER 0 BANKS 4 BANK_LINES 128
 PARAMS_dsk_wb_order       = ENTRIES 64 BUCKETS 256 MAX_ROWS 128
 PARAMS_dsk_wb_addr        = ENT_W 6
+PARAMS_dsk_wb_buf         = MERGE_LINES 512 ENTRIES 64 BANKS 8
+PARAMS_dsk_wb_table       = ENTRIES 64
 export VERILOG_TOP_PARAMS = $(PARAMS_$(DSK_UNIT))
 
 # Flat, dsk_sched reached ABC as one network that did not map in 30 minutes,
