@@ -377,14 +377,14 @@ layout configuration (2 clusters, 512 nonzeros) have the same sizes.
      - Bits, layout
      - Reason for flops
    * - row address table (``addr_r``), ENTRIES x 64
-     - ``dsk_wb``
+     - ``dsk_wb_table``
      - 4,096
      - 4,096
      - Read at two entries in every cycle, the start entry for the C read
        and the head of the done queue for the write. At exactly 4,096
        bits a RAM wrapper would keep it in flops too.
    * - write data queue (``u_out``), 4 x ``dsk_wdat_t`` (577 bits)
-     - ``dsk_wb``
+     - ``dsk_wb_buf``
      - 2,308
      - 2,308
      - A ``dsk_fifo`` below the 4,096-bit threshold of the RAM wrappers,

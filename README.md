@@ -229,7 +229,7 @@ those of the product rows above.
 | dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
-| dsk_wb | 153,515 | 34,387 | 64 | +512 ps | current |
+| dsk_wb | 155,500 | 34,586 | 64 | +598 ps | current |
 
 `make pnr` lays out the two-cluster configuration by unit, and a unit
 above about 70,000 cells by its submodules, from `syn/pnr/config.mk` and
@@ -273,7 +273,9 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_acc (173,429 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
 | dsk_acc_cluster (dsk_acc per cluster, 83,195 cells) | laid out by its submodule, not whole. dsk_acc_wbb holds 47,896 cells in its own run, 58% of the cluster. The banks and their ports, zero flags, read pipelines, drain engine and output queue of dsk_acc_cluster itself (about 35,300 cells by subtraction, and all 32 macros) are in no submodule. Synthesis: 32 macros, worst setup slack +704 ps | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout` |
 | dsk_acc_wbb (write-back buffer of dsk_acc_cluster) | not laid out, not reached. Synthesis: 47,896 cells, 0 macros, worst setup slack +143 ps, on the path between two ports from i_dr_bank_busy to o_count, within the 1.2 ns that the port budgets leave it | `make synth-dsk_acc_wbb SYNTH_CONFIG=layout`, `make pnr-dsk_acc_wbb` |
-| dsk_wb (153,515 cells) | laid out by its submodules, not whole. The merge order, 16 adder lanes and address pipeline hold 96,103 cells in their own runs, 63% of the unit. The rest, about 57,000 cells and all 64 macros, is logic of dsk_wb itself (the merge-buffer banks and their ports, the read-add pipeline and the queues), which no submodule holds, so it has no layout configuration | `make synth-dsk_wb SYNTH_CONFIG=layout` |
+| dsk_wb (155,500 cells) | laid out by its submodules, not whole. dsk_wb_order, dsk_wb_buf, dsk_wb_table, dsk_wb_addr and the 16 dsk_wb_fadd lanes hold all 64 macros and all logic except the drain input skid, the per-entry state bits, fill control and the two request skids. The submodules synthesized alone total more cells than the flat unit, so the remainder is not read by difference | `make synth-dsk_wb SYNTH_CONFIG=layout` |
+| dsk_wb_buf (merge-buffer banks, read-add pipeline and write-beat queue of dsk_wb) | not laid out, not reached. Synthesis: 37,849 cells, 64 macros, worst setup slack +644 ps | `make synth-dsk_wb_buf SYNTH_CONFIG=layout`, `make pnr-dsk_wb_buf` |
+| dsk_wb_table (row address table of dsk_wb) | not laid out, not reached. Synthesis: 29,380 cells, worst setup slack +851 ps | `make synth-dsk_wb_table SYNTH_CONFIG=layout`, `make pnr-dsk_wb_table` |
 | dsk_wb_order (same-key merge order of dsk_wb) | not laid out, not reached. Synthesis: 44,012 cells, worst setup slack +833 ps | `make synth-dsk_wb_order SYNTH_CONFIG=layout`, `make pnr-dsk_wb_order` |
 | dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | not laid out, not reached. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make synth-dsk_wb_fadd SYNTH_CONFIG=layout`, `make pnr-dsk_wb_fadd` |
 | dsk_wb_addr (C row address pipeline of dsk_wb) | not laid out, not reached. Synthesis: 12,251 cells, worst setup slack +807 ps | `make synth-dsk_wb_addr SYNTH_CONFIG=layout`, `make pnr-dsk_wb_addr` |
