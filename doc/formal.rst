@@ -812,10 +812,9 @@ run.
      - dsk_acc_wbb (the write-back buffer of dsk_acc_cluster, which
        holds the drawn line), 4 banks, 12 write-back entries
      - ``make equiv-M27``
-     - PASS (1,209 s, on a loaded machine), run on a copy of the tree
-       before the last edit of this table. The earlier proof on
-       dsk_acc_cluster before the buffer became its own module passed
-       with 1,301 partitions (1,519 s)
+     - PASS (156 s with ``EQUIV_JOBS=2`` on a loaded machine). The
+       earlier proof on dsk_acc_cluster, before the buffer became its
+       own module, passed with 1,301 partitions (1,519 s)
 
 Earlier configurations of M17 and M27 flattened the module with its
 submodules and did not finish in 25 minutes.
