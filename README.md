@@ -147,7 +147,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_axi, dsk_coord, dsk_acc, dsk_wb and dsk_cmd. Earlier RTL: dsk_pe_cluster (before the parking queue). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_sched, dsk_axi, dsk_coord, dsk_cmd and dsk_pe_cluster (whose netlist is that of the product run, because it takes no configuration parameter; 1,780 s in Icarus). Earlier RTL: dsk_part, dsk_rowcache, dsk_acc and dsk_wb (before their latest changes, which the synthesis runs of this tree are checking). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -204,7 +204,7 @@ a row is of the current RTL or of which earlier state.
 | dsk_cmd | 42,001 | 5,786 | 0 | +880 ps | before the IDLE_SLOT counter | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
-| dsk_window | 63,819 | 69,182 | 224 | +878 ps | before the key table was banked by key-id parity | `make synth-dsk_window` |
+| dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
 | dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
