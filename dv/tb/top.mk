@@ -161,11 +161,19 @@ tb-small-case-%: tb-build-small
 # -----------------------------------------------------------------------------
 # Every generated case, outside CI
 # -----------------------------------------------------------------------------
-TOP_ALL_CASES = $(shell $(PYTHON) $(TOP_GEN) --list)
-
-.PHONY: top-all
+# The list is taken in the recipe, so that a failing generator or an empty
+# list fails the target instead of running no case.
+.PHONY: top-all top-small-all
 top-all: tb-build
-	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $(addprefix top-,$(TOP_ALL_CASES))
+	@cases=$$($(PYTHON) $(TOP_GEN) --list) && [ -n "$$cases" ] || \
+	  { echo "FAIL: $(TOP_GEN) --list failed or listed no case" >&2; exit 1; }; \
+	BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $$(printf 'top-%s ' $$cases)
+
+# Same on the two-cluster, 512-nonzero build
+top-small-all: tb-build-small
+	@cases=$$($(PYTHON) $(TOP_GEN) --list $(TOP_SMALL_GEN)) && [ -n "$$cases" ] || \
+	  { echo "FAIL: $(TOP_GEN) --list $(TOP_SMALL_GEN) failed or listed no case" >&2; exit 1; }; \
+	BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $$(printf 'top-small-%s ' $$cases)
 
 # Throughput targets of use case 2 on the 200,000-nonzero tensors
 PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
