@@ -60,7 +60,7 @@ and ml-dtypes, and for the proofs SymbiYosys, Yices and btormc are
 needed. The last three have no Debian package, so `.ci/run` fails at its
 start when one of them is missing.
 
-`make test` runs JOBS targets at a time (every core when JOBS is not given), and so do `make coverage`, `make perf`, `make top-all` and, by unit, `make gls-reset`. The product and two-cluster
+`make test` runs JOBS targets at a time (every core when JOBS is not given), and so do `make coverage`, `make perf`, `make top-all`, `make top-small-all` and, by unit, `make gls-reset`. The product and two-cluster
 top-level testbenches are each built once, alongside the unit tests, and
 every top-level case shares them. The two-cluster build runs the
 hand-written cases and the generated subset that
@@ -117,6 +117,7 @@ The table lists the other targets, which CI does not run.
 |---|---|
 | `make top-NAME` | one generated top-level case, NAME as listed by `python3 dv/model/gen_cases.py --list` |
 | `make top-all` | every generated top-level case, including the 200,000-nonzero throughput tensors |
+| `make top-small-all` | every generated top-level case on the two-cluster, 512-nonzero build, from the model's `--small` cases |
 | `make perf` | the 200,000-nonzero throughput tensors of use case 2, product build |
 | `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
