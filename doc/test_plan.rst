@@ -616,7 +616,8 @@ reordering on or off) unless stated.
        reordering, so drains queue while the next window fills
    * - fp32_order3_c0_k16_heavyrows
      - no
-     - nine rows of 226 nonzeros in one 2,048-nonzero window
+     - nine rows of 226 nonzeros in one 2,048-nonzero window (three rows
+       of 170 in the two-cluster build), so one heavy row fits under no cap
    * - fp32_order3_c0_k20_naninf, fp16_order3_c0_k16_naninf
      - first
      - NaN, +infinity and -infinity in B

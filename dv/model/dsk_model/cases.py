@@ -411,7 +411,11 @@ def case_cancel(b):
 
 def case_heavy_rows(b):
     window = b.cfg.window_nnz
-    heavy = [226] * 9
+    # One heavy row more than there are clusters, each too heavy to share a
+    # cluster under PART_CAP, so the last fits under no cap. The product
+    # build gets nine rows of 226, and the two-cluster build three of 170.
+    clusters = b.cfg.n_clusters
+    heavy = [min(226, (window - 2) // (clusters + 1))] * (clusters + 1)
     rest = window - sum(heavy)
     extents = [64, 32, 32]
     okeys = np.concatenate([np.full(n, row) for row, n in enumerate(heavy)]
