@@ -2803,13 +2803,12 @@ an error.
 The simulation times of the first table are wall-clock times on one
 core while a synthesis run shared the same four cores.
 
-The table lists the top-level runs with the dsk_cmd netlist on the tree
-before the latest dsk_part and dsk_sched changes, made in a fresh clone
-with the netlist of ``make synth-dsk_cmd SYNTH_CONFIG=layout`` from the
-same clone (42,460 cells, +776 ps). ``make gls-reset-dsk_cmd`` passed on
-that netlist too (165 s of simulation). Other jobs kept the eight cores
-at a load average of 13 to 27, and building the testbench took 2,213 s
-with two compile jobs.
+The table lists the top-level runs with the dsk_cmd netlist on the
+current tree, with the netlist of ``make synth-dsk_cmd
+SYNTH_CONFIG=layout`` from the same tree (42,713 cells, +901 ps at the
+slow corner). The runs went two at a time while other jobs kept the
+eight cores at a load average of 12 to 22, and building the testbench
+took about 1,440 s with two compile jobs.
 
 .. list-table::
    :header-rows: 1
@@ -2821,13 +2820,13 @@ with two compile jobs.
    * - ``make gls-top``
      - fp32_order2_c0_k1_cin
      - passes, 39 C elements checked
-     - 20 s
+     - 19 s
    * - ``make gls-top GLS_TOP_CASE=NAME`` for each case of
        ``gen_cases.py --list --ci --small``
-     - 23 of the 23 listed
-     - 23 pass
-     - 11 s to 89 s, 730 s in all
+     - 41 of the 41 listed
+     - 41 pass
+     - 16 s to 230 s (level8_fp32_k512_slowmem_w40), 1,929 s in all
    * - ``make gls-top-cases``
      - 11 hand-written, 6 of them expected to fail
      - 11 pass (the six xfail cases end in their expected TB FAIL reason)
-     - 584 s for all 11
+     - 115 s for all 11
