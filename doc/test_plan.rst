@@ -2248,6 +2248,16 @@ revision. The table gives the results.
        tree before that fix (24 of 25 two-cluster and 22 of 25 product
        cases passed, the misses on that assertion)
 
+Every generated case was then run on the current RTL, two at a time,
+by ``make top-small-all`` and by the runner of ``make top-all`` with the
+cases outside the CI subset first. In the two-cluster build 316 of the
+317 cases run passed at once, and fp32_order3_c0_k16_heavyrows, which
+could not be generated for 512-nonzero windows, passes since its rows
+are sized from the configuration. In the product build 291 of the 320
+cases ran and passed, every case outside the CI subset and the cover
+cases among them. The 200,000-nonzero tensors were not run in either
+build, nor 26 cases of the product CI subset, which ``make test`` runs.
+
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers) on the RTL with
 the parking queue of each cluster, the two-key key list and the

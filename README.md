@@ -145,6 +145,8 @@ known issues.
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 95 of 95 generated (80 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Every generated top-level case, two-cluster build | all pass | 316 of the 317 cases run pass; fp32_order3_c0_k16_heavyrows could not be generated for 512-nonzero windows and passes after its rows were sized from the configuration. The three 200,000-nonzero throughput tensors were not run in this build. 41.7 minutes, two at a time | `make top-small-all` |
+| Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time | `make top-all` (stopped before its end) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
