@@ -60,7 +60,7 @@ and ml-dtypes, and for the proofs SymbiYosys, Yices and btormc are
 needed. The last three have no Debian package, so `.ci/run` fails at its
 start when one of them is missing.
 
-`make test` runs JOBS targets at a time (every core when JOBS is not given), and so do `make coverage`, `make perf`, `make top-all` and, by unit, `make gls-reset`. The product and two-cluster
+`make test` runs JOBS targets at a time (every core when JOBS is not given), and so do `make coverage`, `make perf`, `make top-all`, `make top-small-all` and, by unit, `make gls-reset`. The product and two-cluster
 top-level testbenches are each built once, alongside the unit tests, and
 every top-level case shares them. The two-cluster build runs the
 hand-written cases and the generated subset that
@@ -117,6 +117,7 @@ The table lists the other targets, which CI does not run.
 |---|---|
 | `make top-NAME` | one generated top-level case, NAME as listed by `python3 dv/model/gen_cases.py --list` |
 | `make top-all` | every generated top-level case, including the 200,000-nonzero throughput tensors |
+| `make top-small-all` | every generated top-level case on the two-cluster, 512-nonzero build, from the model's `--small` cases |
 | `make perf` | the 200,000-nonzero throughput tensors of use case 2, product build |
 | `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
@@ -144,11 +145,13 @@ known issues.
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 95 of 95 generated (80 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Every generated top-level case, two-cluster build | all pass | 316 of the 317 cases run pass; fp32_order3_c0_k16_heavyrows could not be generated for 512-nonzero windows and passes after its rows were sized from the configuration. The three 200,000-nonzero throughput tensors were not run in this build. 41.7 minutes, two at a time | `make top-small-all` |
+| Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time | `make top-all` (stopped before its end) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_sched, dsk_axi, dsk_coord, dsk_cmd and dsk_pe_cluster (whose netlist is that of the product run, because it takes no configuration parameter; 1,780 s in Icarus). Earlier RTL: dsk_part, dsk_rowcache, dsk_acc and dsk_wb (before their latest changes, which the synthesis runs of this tree are checking). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top` and 23 of 23 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on the tree before this revision's dsk_part and dsk_sched changes and before the two-cluster CI subset grew to 34 cases | `make gls-top`, `make gls-top-cases` |
+| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on this tree with its own layout-configuration dsk_cmd netlist (42,713 cells, +901 ps) | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -307,5 +310,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
 - The two-core CI run measured 78.5 minutes against its limit of 60 (`make coverage` 3,111 s, `make mutants` 977 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 7 two-cluster and 2 product top-level cases and one unit test. How much the load on the other cores slowed the two pinned cores was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
+- `make top-small-all` and `make top-all` have not been run to their end on this tree: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
