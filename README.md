@@ -145,8 +145,8 @@ known issues.
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 95 of 95 generated (80 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
-| Every generated top-level case, two-cluster build | all pass | 316 of the 317 cases run pass; fp32_order3_c0_k16_heavyrows could not be generated for 512-nonzero windows and passes after its rows were sized from the configuration. The three 200,000-nonzero throughput tensors were not run in this build. 41.7 minutes, two at a time | `make top-small-all` |
-| Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time | `make top-all` (stopped before its end) |
+| Every generated top-level case, two-cluster build | all pass | 316 of the 317 cases run pass; fp32_order3_c0_k16_heavyrows could not be generated for 512-nonzero windows and passes after its rows were sized from the configuration. The three 200,000-nonzero throughput tensors were not run in this build. 41.7 minutes, two at a time, on the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager and the module split of dsk_wb and dsk_acc_cluster | `make top-small-all` |
+| Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time, on the same RTL as the two-cluster run | `make top-all` (stopped before its end) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
@@ -310,6 +310,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
 - The two-core CI run measured 78.5 minutes against its limit of 60 (`make coverage` 3,111 s, `make mutants` 977 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 7 two-cluster and 2 product top-level cases and one unit test. How much the load on the other cores slowed the two pinned cores was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
-- `make top-small-all` and `make top-all` have not been run to their end on this tree: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`.
+- `make top-small-all` and `make top-all` have not been run to their end: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`. Both runs were of the RTL before this revision's changes to dsk_part_pass (cycle-exact in the dsk_part unit tests), the row-cache slot manager (a cycle more on a miss) and the module split of dsk_wb and dsk_acc_cluster (no cycle change in their unit tests); on the final RTL only the CI subsets ran.
+- The testbench does not check three rules of the interface specification at every case: the port-level order of writes to one C line (no write burst to a line while an earlier write to it is outstanding; checked by value in the traced cases only), that every C write of a job has its response before the job's status write (checked by status_after_responses only), and stray writes outside the dumped lines (the untouched-memory check compares dumped lines only).
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
