@@ -151,7 +151,7 @@ known issues.
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_sched, dsk_axi, dsk_coord, dsk_cmd and dsk_pe_cluster (whose netlist is that of the product run, because it takes no configuration parameter; 1,780 s in Icarus). Earlier RTL: dsk_part, dsk_rowcache, dsk_acc and dsk_wb (before their latest changes, which the synthesis runs of this tree are checking). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, on this tree with its own layout-configuration dsk_cmd netlist (42,713 cells, +901 ps) | `make gls-top`, `make gls-top-cases` |
+| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, with the layout-configuration dsk_cmd netlist of the current dsk_cmd RTL (42,713 cells, +901 ps), the rest of the top level being the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager, dsk_wb and dsk_acc | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
