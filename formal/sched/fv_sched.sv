@@ -485,6 +485,36 @@ module fv_sched
       assume (!i_part_valid);
     end
 `endif
+
+`ifdef FV_SHORT
+    // The reach tasks only show that the triggers lie within the depth, so
+    // they search a first window of one or two nonzeros offered from the
+    // first cycle after reset, with every consumer ready.
+    assume (i_key_ready);
+    assume (&i_op_ready);
+    if (started_r && (win_count_r == '0)) begin
+      assume (i_part_valid);
+      assume (i_nnz <= (ROW_W + 1)'(2));
+    end
+`endif
+`ifdef FV_ONE_WINDOW
+    if (win_count_r != '0) begin
+      assume (!i_part_valid);
+    end
+`endif
+`ifdef FV_TWO_WINDOWS
+    // a second window of one nonzero, offered as soon as it can be
+    if (i_part_valid && (win_count_r == '0)) begin
+      assume (!i_last);
+    end
+    if (win_count_r == WIN_W'(1)) begin
+      assume (i_part_valid);
+      assume (i_nnz == (ROW_W + 1)'(1));
+    end
+    if (win_count_r > WIN_W'(1)) begin
+      assume (!i_part_valid);
+    end
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -564,35 +594,18 @@ module fv_sched
   cover property (@(posedge i_clk) i_rst_n && wend_valid[0] && owns[0]);
   c_wend_owner_1 :
   cover property (@(posedge i_clk) i_rst_n && wend_valid[1] && owns[1]);
-`elsif FV_BOUND_REACH
-  // The first window's limit runs out within the depth, whether or not the
-  // window has ended. The count starts at its offer, as age_r does.
-  logic        counting_r;
-  logic [31:0] span_r;
-  logic [31:0] span_limit_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      counting_r <= 1'b0;
-      span_r     <= '0;
-    end else if (counting_r) begin
-      span_r <= span_r + 1;
-    end else if (i_part_valid && !offered_r[cur_buf]) begin
-      counting_r   <= 1'b1;
-      span_r       <= 1;
-      span_limit_r <= BOUND_BASE + BOUND_NNZ * 32'(i_nnz) + carry_over;
-    end
-  end
-
-  c_limit_out :
-  cover property (@(posedge i_clk) i_rst_n && counting_r && (span_r == span_limit_r + 1));
-
-  // The limit of a window of two or more nonzeros, and the limit of a
-  // window offered while the one before it is open, run out.
+`elsif FV_LIMIT_REACH
+  // ---------------------------------------------------------------------------
+  // Triggers of the issue bound
+  // ---------------------------------------------------------------------------
+  // A window's limit runs out within the depth, whether or not the window
+  // has ended. The count starts at the offer, as age_r does, and is not
+  // cleared at the window's end.
   logic [1:0]       spans_r;
   logic [1:0][31:0] span_age_r;
   logic [1:0]       span_multi_r;
   logic [1:0]       span_inherit_r;
+  logic [1:0]       span_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -612,18 +625,29 @@ module fv_sched
     end
   end
 
-  c_limit_out_multi :
-  cover property (@(posedge i_clk)
-    i_rst_n && ((spans_r[0] && span_multi_r[0] && (span_age_r[0] == limit_r[0] + 1))
-                || (spans_r[1] && span_multi_r[1] && (span_age_r[1] == limit_r[1] + 1))));
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      span_out[b] = spans_r[b] && (span_age_r[b] == limit_r[b] + 1);
+    end
+  end
+
+`ifdef FV_SECOND_REACH
+  // the limit of a window offered while the one before it is open runs
+  // out, and the second window ends on both clusters
   c_limit_out_inherit :
   cover property (@(posedge i_clk)
-    i_rst_n && ((spans_r[0] && span_inherit_r[0] && (span_age_r[0] == limit_r[0] + 1))
-                || (spans_r[1] && span_inherit_r[1] && (span_age_r[1] == limit_r[1] + 1))));
-`elsif FV_SECOND_REACH
-  // the second window ends on both clusters
+    i_rst_n && ((span_out[0] && span_inherit_r[0]) || (span_out[1] && span_inherit_r[1])));
   c_wend_second :
   cover property (@(posedge i_clk) i_rst_n && offered_r[1] && (&wend_seen_r[1]));
+`else
+  // the limit of a first window runs out, and so does that of a window of
+  // two nonzeros
+  c_limit_out :
+  cover property (@(posedge i_clk) i_rst_n && (span_out != '0));
+  c_limit_out_multi :
+  cover property (@(posedge i_clk)
+    i_rst_n && ((span_out[0] && span_multi_r[0]) || (span_out[1] && span_multi_r[1])));
+`endif
 `else
   // reachability of the end of a first window on both clusters
   c_wend_both :

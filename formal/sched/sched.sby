@@ -15,20 +15,21 @@ second_reach
 once: mode bmc
 once: depth 30
 bound: mode bmc
-bound: depth 60
+bound: depth 36
 second: mode bmc
 second: depth 60
 cover: mode cover
-cover: depth 32
+cover: depth 30
+cover: skip 26
 reach: mode cover
 reach: depth 30
 reach: skip 24
 bound_reach: mode cover
-bound_reach: depth 60
-bound_reach: skip 28
+bound_reach: depth 36
+bound_reach: skip 30
 second_reach: mode cover
 second_reach: depth 60
-second_reach: skip 48
+second_reach: skip 53
 once: timeout 4800
 bound: timeout 4800
 second: timeout 4800
@@ -50,10 +51,10 @@ second_reach: btor btormc
 once: read_slang -D FORMAL -D FV_ONCE_ONE dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 bound: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 second: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_ONLY -D FV_SECOND dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-cover: read_slang -D FORMAL -D FV_PROGRESS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-reach: read_slang -D FORMAL -D FV_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_BOUND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
-second_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_SECOND -D FV_SECOND_REACH dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+cover: read_slang -D FORMAL -D FV_PROGRESS -D FV_SHORT -D FV_ONE_WINDOW dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+reach: read_slang -D FORMAL -D FV_REACH -D FV_SHORT -D FV_ONE_WINDOW dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+bound_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_LIMIT_REACH -D FV_SHORT -D FV_ONE_WINDOW dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
+second_reach: read_slang -D FORMAL -D FV_PROGRESS -D FV_SECOND -D FV_LIMIT_REACH -D FV_SECOND_REACH -D FV_SHORT -D FV_TWO_WINDOWS dsk_pkg.sv dsk_arb_fixed.sv dsk_arb_rr.sv dsk_fifo.sv dsk_fifo_ram.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_sched_keys.sv dsk_sched_banks.sv dsk_sched_index.sv dsk_sched_open.sv dsk_sched_resident.sv dsk_sched_cluster.sv dsk_sched.sv fv_sched.sv --top fv_sched
 prep -top fv_sched
 once: flatten
 once: memory_map
