@@ -326,7 +326,7 @@ module fv_part
 
     // Refinement is left out. With PART_BUDGET at zero a window goes from
     // its leftover pass straight to its output, so the first list read
-    // comes about 68 cycles after reset rather than past 130.
+    // comes about 69 cycles after reset rather than past 130.
     assume (i_regs.budget == '0);
 
 `ifdef FV_SHORT
@@ -341,6 +341,21 @@ module fv_part
     if (fill_start) begin
       assume (i_win.nnz <= CNT_W'(2));
     end
+`endif
+
+`ifdef FV_CARRY
+    // Two windows of one nonzero each, the second carrying its row, with
+    // list reads of position 0 of cluster 0 in every cycle, the first live
+    // one kept, and no third fill, so that the first window's lists stay
+    // readable while the second is read.
+    if (fill_start) begin
+      assume (i_win.nnz == CNT_W'(1));
+      assume (i_carry[0] == filled_r[!fill_buf_r]);
+      assume (!(filled_r[0] && filled_r[1]));
+    end
+    assume (i_c_lines == LPR_W'(1));
+    assume (i_list_rd_en && i_keep);
+    assume ((i_list_rd.cluster == '0) && (i_list_rd.index == '0));
 `endif
 
 `ifdef FV_PAIR

@@ -11,23 +11,23 @@ carry
 
 [options]
 count: mode bmc
-count: depth 69
+count: depth 71
 count_reach: mode cover
-count_reach: depth 69
-count_reach: skip 68
+count_reach: depth 71
+count_reach: skip 69
 owner: mode bmc
-owner: depth 70
+owner: depth 77
 owner_reach: mode cover
-owner_reach: depth 70
-owner_reach: skip 69
+owner_reach: depth 77
+owner_reach: skip 76
 carry: mode cover
-carry: depth 136
-carry: skip 124
+carry: depth 132
+carry: skip 131
 count: timeout 2700
 count_reach: timeout 3600
 owner: timeout 2700
 owner_reach: timeout 3000
-carry: timeout 7200
+carry: timeout 3600
 
 [engines]
 count: abc bmc3
