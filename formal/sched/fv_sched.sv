@@ -565,7 +565,8 @@ module fv_sched
   // Triggers of the issue properties
   // ---------------------------------------------------------------------------
   // A MAC on each cluster, two in one cycle, a MAC of a window with a
-  // nonzero already issued, and a WEND of a cluster that owns a nonzero
+  // nonzero already issued, a second MAC of one row, and a WEND of a
+  // cluster that owns a nonzero
   logic [N_CLUSTERS-1:0] owns;
 
   always_comb begin
@@ -575,6 +576,21 @@ module fv_sched
         if ((n < 32'(nnz_r[op[c].wpar]))
             && (row_cl_r[op[c].wpar][rec_row_r[op[c].wpar][n]] == CLI_W'(c))) begin
           owns[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // a MAC of a row that has already issued a nonzero of its window
+  logic [N_CLUSTERS-1:0] row_again;
+
+  always_comb begin
+    for (int c = 0; c < N_CLUSTERS; c++) begin
+      row_again[c] = 1'b0;
+      for (int n = 0; n < WINDOW_NNZ; n++) begin
+        if (issued_r[mac_par[c]][n]
+            && (rec_row_r[mac_par[c]][n] == rec_row_r[mac_par[c]][mac_rec[c]])) begin
+          row_again[c] = 1'b1;
         end
       end
     end
@@ -590,6 +606,8 @@ module fv_sched
   cover property (@(posedge i_clk)
     i_rst_n && ((mac_pop[0] && (issued_r[mac_par[0]] != '0))
                 || (mac_pop[1] && (issued_r[mac_par[1]] != '0))));
+  c_mac_row_again :
+  cover property (@(posedge i_clk) i_rst_n && ((mac_pop & row_again) != '0));
   c_wend_owner_0 :
   cover property (@(posedge i_clk) i_rst_n && wend_valid[0] && owns[0]);
   c_wend_owner_1 :

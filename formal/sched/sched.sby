@@ -13,7 +13,7 @@ second_reach
 
 [options]
 once: mode bmc
-once: depth 30
+once: depth 31
 bound: mode bmc
 bound: depth 36
 second: mode bmc
@@ -22,8 +22,8 @@ cover: mode cover
 cover: depth 30
 cover: skip 26
 reach: mode cover
-reach: depth 30
-reach: skip 24
+reach: depth 31
+reach: skip 25
 bound_reach: mode cover
 bound_reach: depth 36
 bound_reach: skip 30
