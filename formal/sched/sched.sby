@@ -15,9 +15,9 @@ second_reach
 once: mode bmc
 once: depth 31
 bound: mode bmc
-bound: depth 36
+bound: depth 37
 second: mode bmc
-second: depth 60
+second: depth 61
 cover: mode cover
 cover: depth 30
 cover: skip 26
@@ -25,10 +25,10 @@ reach: mode cover
 reach: depth 31
 reach: skip 25
 bound_reach: mode cover
-bound_reach: depth 36
-bound_reach: skip 30
+bound_reach: depth 37
+bound_reach: skip 31
 second_reach: mode cover
-second_reach: depth 60
+second_reach: depth 61
 second_reach: skip 53
 once: timeout 4800
 bound: timeout 4800
