@@ -17,7 +17,13 @@ assertion or as a clocked ``assert property`` of one expression, the
 forms that Yosys accepts. Yosys reads the design with ``read_slang``.
 Every task starts from an arbitrary register state with reset asserted
 in the first cycle. Every bounded task states its depth. A depth of N
-checks the assertions in cycles 0 to N - 1 after reset.
+checks steps 0 to N - 1. ``bmc3`` and ``btormc`` report a clocked
+assertion or cover one step after the cycle whose values it samples,
+with cycle 0 the reset cycle, so a depth of N checks the values of
+cycles 0 to N - 2. This was seen by comparing their traces with a
+Verilator simulation of the harness (``smtbmc`` was not compared), and
+the depths of dsk_part assume the same offset for ``smtbmc``. Step
+numbers in this document are those that sby reports.
 
 The engines are chosen per task. The proofs of dsk_axi and dsk_wb and
 the cover tasks of those units use the ``smtbmc`` engine with the Yices
@@ -55,6 +61,14 @@ at their reset values and the window at one or two nonzeros
 (``FV_SHORT``). The reach task of part:owner (owner_reach) narrows this
 further to windows of exactly two nonzeros in two rows, c_lines of 1,
 a list read in every cycle and the first live read kept (``FV_PAIR``).
+part:carry holds two windows of one nonzero each, the second carrying
+its row, with list reads of position 0 of cluster 0 in every cycle and
+no third window (``FV_CARRY``). The cover tasks of dsk_sched offer a
+first window of one or two nonzeros from the first cycle after reset,
+with every consumer ready (``FV_SHORT``). reach, bound_reach and
+sched:cover offer no second window (``FV_ONE_WINDOW``), and second_reach
+offers a second window of one nonzero as soon as the first is taken
+(``FV_TWO_WINDOWS``).
 The reach tasks of dsk_part and dsk_sched start their search at a later
 step with the sby option ``skip``, because no cover lies before it and
 the solver spends most of its time there. A step given for such a task
@@ -64,7 +78,7 @@ and the cover can lie earlier.
 Each proof lives in its own folder under ``formal/`` with a harness
 ``fv_<name>.sv`` and a ``<name>.sby`` file. ``make formal`` runs every
 task at its full depth in ``$(BUILD)/formal``, ``FORMAL_JOBS`` at a
-time (one by default), the longest first and part:carry last. Each
+time (one by default), the longest first. Each
 task prints one line with its mode, depth, status and wall time as it
 ends, and a summary lists every task in order. The target fails when
 any task does not pass or leaves no status that can be read.
@@ -128,16 +142,14 @@ window goes from its leftover pass to its output without refinement
 The table lists every task with its property, depth and its latest
 result. The dsk_axi, wb:order, wb:mem and coord results are of one
 earlier run of ``make formal FORMAL_JOBS=2`` or of the CI run of
-section 6, on RTL of those units unchanged since. The dsk_part, dsk_sched
-and wb:latency results were run task by task, at most two at a time,
-with ``make formal-<unit>-<task>`` or with ``sby`` on the task alone, as
-each row says. The dsk_part rows are of the dsk_part with the DR-20 seed
-rule, and the dsk_sched rows name their RTL. These runs were made on
-a shared eight-core machine under a load of 20 to 31, so the wall times
-are several times those of an idle machine (one reach task of dsk_part
-had 495 s of processor time in 2,701 s of wall time). The earlier runs
-saw a load of 12 to 27. A time includes the task's reach task where
-both ran.
+section 6, on RTL of those units unchanged since. The dsk_sched rows
+are of the current dsk_sched (two keys per cycle in the key list, the
+resident-row use word in RAM), run task by task with ``sby`` on the
+task alone, at most two at a time, before the depth changes that each
+row names. The results at the depths of the table are those of the
+``make formal`` run of section 3.1. The runs were made on a shared
+eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
+31), so the wall times are several times those of an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -226,45 +238,27 @@ both ran.
        every list entry is a row of its window.
      - a_row_count, a_entry_row
      - abc bmc3
-     - 69
-     - Proof PASS at depth 69 (``make formal-part-count``, about
-       560 s). Its reach task did not run in that target because of a
-       syntax error in the time-out lines of ``part.sby``, since
-       fixed. count_reach run alone with ``sby`` (skip 68, unrolled
-       in smtbmc with presat checks, as it then was): TIMEOUT at its
-       limit of 2,700 s, with the gate-level model built after 30
-       minutes and the skipped steps passed up to step 38, so no cover
-       was searched. count_reach now runs like owner_reach (section 5)
-       and was not rerun.
+     - 71
+     - See section 3.1. The earlier PASS at depth 69 does not check
+       a_entry_row, because on this dsk_part the first list read lies
+       at step 70 (section 5).
    * - part:owner
      - The properties of part:count, and no row sits at two row-list
        positions (so every row has exactly one owning cluster).
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
-     - 70
-     - Proof not rerun (earlier PASS, 571 s, on the same dsk_part).
-       Its reach task owner_reach, run alone with ``sby`` at depth 70:
-       FAIL, c_list_pair unreached (2,616 s). The gate-level model took
-       28 minutes to build, the 69 skipped steps 23 s, and the search of
-       step 69, the last step of the depth, ended unsatisfiable after
-       14.5 minutes. So no window of the owner_reach environment has a
-       second list position read at step 69, and the trigger of
-       a_one_owner is not shown within the depth (section 7).
+     - 77
+     - See section 3.1. At the earlier depth of 70 owner_reach was
+       decided unreachable, and the simulation of section 5 places the
+       second list position of a two-row window at step 76.
    * - part:carry
      - A carried row is read back while the previous window's owner of
        its row is known.
      - c_carry_checked
      - smtbmc yices, gate level
-     - 136
-     - Stopped, not reached. ``make formal-part-carry`` ran 1,698 s.
-       The gate-level model took 21 minutes to build, and smtbmc then
-       took 19 to 60 s for each step that it skips, so it had passed
-       step 19 of the 124 that it skips before its search. At that
-       rate the search itself would have begun after the 2-hour limit,
-       and the run was stopped to free its core for the other tasks.
-       The cover needs two windows, the second offered past step 130.
-       The task now runs without unrolling in smtbmc, as owner_reach
-       does, and has not been run so.
+     - 132
+     - See section 3.1. The simulation of section 5 reaches the cover
+       at step 131 in the environment of the task.
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -272,13 +266,13 @@ both ran.
        nonzero of that cluster's rows in the window has issued.
      - a_issue_once, the conjunction of the rules
      - abc bmc3
-     - 30
-     - UNREACHED as the target counts it, not finished.
-       ``make formal-sched-once`` on dsk_sched of main 6d7350a (main
-       had no new commit at the merge of 16:30 UTC): proof PASS (992 s).
-       Its reach task, now with ``btormc`` from step 24, had shown five
-       of its six covers unreachable at step 24 when it was stopped
-       after 472 s to free its core for the CI run.
+     - 31
+     - At depth 30, run alone with ``sby``: proof PASS (614 s), and
+       reach PASS (893 s) with every cover reached by step 28
+       (section 5). The planted fault walk_stuck was not caught at
+       depth 30 (section 10), because the second MAC operation of a
+       row lies at step 30, so the depth is now 31 and reach covers
+       that operation. Depth 31: section 3.1.
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -287,28 +281,31 @@ both ran.
        before it if that window is still open at the offer.
      - a_issue_bound
      - abc bmc3
-     - 60
-     - Not finished and not rerun. An earlier run on the same
-       dsk_sched had checked frames 0 to 37 when it was stopped after
-       732 s, with no counterexample.
+     - 37
+     - At depth 60, run alone with ``sby``: stopped after 935 s with
+       frames 0 to 36 checked and no counterexample. Frame 36 alone
+       took 268 s, four times frame 32, so depth 60 does not finish in
+       50 minutes. The task now runs to depth 37 and checks the whole
+       limit of first windows of one or two nonzeros (section 5).
+       Depth 37: section 3.1.
    * - sched:second
      - The rule of sched:bound for a first window of one nonzero, a
        second window of one or two nonzeros and no third window
-       (``FV_SECOND``), so that the second window is taken near step
-       28 and its limit can run out within the depth. Its reach task
-       second_reach covers the end of the second window on both
-       clusters (c_wend_second).
+       (``FV_SECOND``), so that the limit of a second window offered
+       while the first is open runs out within the depth.
      - a_issue_bound
      - abc bmc3
-     - 60
-     - Not run. The task and its reach task were written and parse in
-       Yosys, and neither has been run.
+     - 61
+     - At depth 60, run alone with ``sby``: proof PASS (1,988 s). That
+       depth ends one step before the inherited limit of a one-nonzero
+       second window runs out (step 60, section 5), so the task now
+       runs to depth 61. Depth 61 and second_reach: section 3.1.
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
      - btor btormc
-     - 32
-     - Not run in this run. Earlier run on the dsk_sched before the per-cluster row opening PASS, reached at step 29 (720 s).
+     - 30
+     - See sections 3.1 and 6.
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.
@@ -434,10 +431,7 @@ its environment and what it leaves out.
 
 A bounded proof says nothing about behaviour that first appears after
 its depth. The table gives, for each bounded proof, its reach task, the
-covers of that task and the step at which each was reached. A step of
-N is the cycle N after reset in ``smtbmc`` traces. In ``btormc`` traces
-a clocked cover is reported one step after the cycle whose values it
-samples.
+covers of that task and the step at which each was reached.
 
 .. list-table::
    :header-rows: 1
@@ -476,33 +470,40 @@ samples.
      - c_held_behind_merge at step 11, c_read_overtaken at step 12, c_write_with_later at step 19, c_second_read at step 23 and c_second_write at step 32, with latencies of 0 or 2 cycles
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
-       of a finished window read (c_list_live), searched from step 68
-     - Not shown on this run, which timed out before its search
-       (section 3). In earlier runs of the same dsk_part, c_out_offered
-       was reached at step 67 and c_list_live at step 68.
+       of a finished window read (c_list_live), searched from step 69
+     - See section 3.1. In the simulation below the offer lies at step
+       69 and the first list read at step 70.
    * - part:owner
      - owner_reach: a second list position of a window read while
-       another one is kept (c_list_pair), searched at step 69 only. A
+       another one is kept (c_list_pair), searched at step 76 only. A
        live read needs an offered window, and a second position needs a
        live read kept one step or more before, so this cover alone stands
        for all three triggers.
-     - Not reached. Step 69 is unsatisfiable for it (section 3).
+     - See section 3.1. In the simulation below a two-row window has
+       its second list position read at step 76.
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
-       window with a nonzero already issued (c_mac_again), and a WEND
-       of a cluster that owns a nonzero of its window (c_wend_owner_0,
+       window with a nonzero already issued (c_mac_again), a second
+       MAC operation of one row (c_mac_row_again), and a WEND of a
+       cluster that owns a nonzero of its window (c_wend_owner_0,
        c_wend_owner_1)
-     - Not finished. With ``smtbmc`` no cover in steps 24 and 25,
-       stopped in step 26 after 1,571 s (earlier run). With ``btormc``
-       five covers unreachable at step 24, stopped after 472 s.
+     - At depth 30, without c_mac_row_again: steps 26, 26, 27, 28, 28
+       and 28 (893 s). c_mac_row_again lies at step 30 in the
+       simulation below. Depth 31: section 3.1.
    * - sched:bound
-     - bound_reach: the cycle in which the limit of the first window
-       runs out (c_limit_out), the limit of a window of two or more
-       nonzeros runs out (c_limit_out_multi), and the limit of a
-       window offered while the window before it is open runs out
-       (c_limit_out_inherit), each whether or not the window has ended
-     - Not run.
+     - bound_reach: the limit of a first window runs out (c_limit_out),
+       and the limit of a window of two nonzeros runs out
+       (c_limit_out_multi), each whether or not the window has ended
+     - See section 3.1. By the count of section 5 the limits run out
+       at steps 32 and 36.
+   * - sched:second
+     - second_reach: the limit of a window offered while the window
+       before it is open runs out (c_limit_out_inherit), and the second
+       window ends on both clusters (c_wend_second), searched from step
+       53
+     - See section 3.1. In the simulation below the second window ends
+       at step 54, and its inherited limit runs out at step 60.
 
 The AXI proofs see whole multi-beat bursts on both channels from step 9.
 The wb properties can fail only once a later merge of a row is waiting
@@ -524,49 +525,65 @@ memory timing of wb:cover.
 A window of dsk_part passes through the build, the scatter, the seed
 rows, a seed key pass and a seed row pass, the leftover pass and the
 output sweeps before it is offered, and every pass over the edges has
-a fixed pipeline length. In a Verilator simulation of fv_part (its
-simulation branch, not a make target) with a window of one nonzero and
-PART_BUDGET of zero, the window was taken in cycle 6, the phases took
-8, 7, 8, 13, 13, 5 and 7 cycles, and the result was offered in cycle
-68. With PART_BUDGET at its earlier reset value of 512 and YIELD
-asserted, one refinement round of two 13-cycle passes ran before the
-output and the offer moved to cycle 94, and without YIELD refinement
-runs until its deadline or its gain stops. That is why the first list
-read lay past 130 cycles with the PART registers free. The harness
-holds PART_BUDGET at zero, which the PART registers allow, and the
-triggers then lie within a depth that ABC reaches. In the proofs the
-first window is offered at step 67 and its first list read lies at step
-68, which set the depths of part:count (69) and part:owner (70, one
-step more for a second list position). Those steps were found with
-windows of one or two nonzeros. A second list position needs a window
-of two rows, and owner_reach showed that no such window has a second
-position read at step 69, so a_one_owner is not shown to be checked at
-depth 70. The depth at which a two-row window first has a second
-position read has not been found. Refinement moves are not checked
-by any proof (section 7). With a window of 16 nonzeros the
-same simulation offered its result 83 cycles after the take, so
-part:count and part:owner check windows of a few nonzeros only.
+a fixed pipeline length. With PART_BUDGET at its earlier reset value of
+512 and YIELD asserted, one refinement round of two 13-cycle passes ran
+before the output in an earlier simulation, and without YIELD
+refinement runs until its deadline or its gain stops. That is why the
+first list read lay past 130 cycles with the PART registers free. The
+harness holds PART_BUDGET at zero, which the PART registers allow, and
+the triggers then lie within a depth that ABC reaches.
 
-The first MAC operation of dsk_sched leaves its queue in cycle 25 after
-reset. A window offered in cycle 2 is taken at once, and the first MAC
-operation follows the list read, the row table read, the resident
-directory and the record read. In the simulation of fv_sched with the
-per-cluster row opening, a one-nonzero window offered in cycle 2 had
-its last WEND in cycle 27, and a window of 16 nonzeros of one row,
-offered in cycle 17, issued a MAC operation every third cycle from
-cycle 40 and had its last WEND in cycle 87, 70 cycles after its offer,
-against a limit of 25 + 3 x 16 = 73.
+The depths of dsk_part were set from a Verilator simulation of fv_part
+on the current dsk_part (a testbench that drives the harness inputs,
+kept outside the repository), with the reset weights, PART_BUDGET of
+zero, c_lines of 1 and c_rows_cap of 1. A window of one nonzero filled
+in cycle 1 was taken in cycle 6 and offered in cycle 68 (step 69), and
+its first list read was live in cycle 69 (step 70), so part:count runs
+to depth 71. A window of two nonzeros in two rows was taken in cycle 7
+and offered in cycle 73, with its list positions read in cycles 74 and
+75 (step 76), so part:owner runs to depth 77. In the environment of
+part:carry the second window, filled during the first, was taken in
+cycle 69 and offered in cycle 129, and its carried row was read back
+against the kept read of the first window in cycle 130 (step 131), so
+part:carry runs to depth 132 and searches step 131 only. The earlier
+depths of 69 and 70 were set on an older dsk_part, on which these
+events came two cycles earlier, so part:count at depth 69 no longer
+checked a_entry_row on this dsk_part and owner_reach at depth 70 was
+unreachable. Refinement moves are not checked by any proof (section
+7). A window of 16 nonzeros was offered 83 cycles after its take in an
+earlier simulation, so part:count and part:owner check windows of a
+few nonzeros only.
 
-A run of sched:bound to depth 60 would check the full limit of first
-windows whose limit runs out by cycle 59, which is every first window of up to eight
-nonzeros, and the inherited limit of a one-nonzero second window
-offered while the first is open (offered in cycle 4, limit 54, run out
-in cycle 58). Longer windows and later windows are checked only up to
-cycle 59. No run of sched:bound at depth 60 has finished (section 3).
-The issue bound is not a figure of the requirements. It is
-the bound that dsk_sched keeps at the formal size with every consumer
-ready, and the simulation form of section 9 checks it with its
-per-nonzero term on every window of every top-level case.
+The steps of dsk_sched come from a Verilator simulation of fv_sched in
+the same way, with every consumer ready. A one-nonzero window offered
+in cycle 2 is taken at once, its MAC operation leaves its queue in
+cycle 25 (step 26), and its last WEND follows in cycle 27. A window of
+two nonzeros of one row offered in cycle 3 issues its MAC operations in
+cycles 26 and 29, so the second MAC operation of a row lies at step 30
+and sched:once runs to depth 31. A copy with the fault walk_stuck
+issued the same nonzero again in cycle 29. A window of 16 nonzeros of
+one row, offered in cycle 17 of an earlier simulation, issued a MAC
+operation every third cycle from cycle 40 and had its last WEND 70
+cycles after its offer, against a limit of 25 + 3 x 16 = 73.
+
+The limit of a first window of n nonzeros, offered in cycle n + 1,
+runs out at step 4n + 28. sched:bound at depth 37 therefore checks the
+whole limit of first windows of one and two nonzeros (steps 32 and
+36), which includes the per-nonzero term once, and checks every other
+window only up to step 36. Depth 60, which would check first windows
+of up to seven nonzeros, did not finish within 50 minutes (section 3).
+sched:second checks a second window: a first window of one nonzero is
+offered in cycle 2, a second of one nonzero in cycle 4 with a limit of
+28 + 26 carried over, and that limit runs out at step 60, within the
+depth of 61. A second window of two nonzeros is offered in cycle 5 and
+its limit runs out at step 63, after the depth, so it is checked only
+up to step 60. A second window offered once the first has ended is
+taken at once and its limit of 28 runs out by step 59. The second window's last WEND lies at step 54. Windows
+after the second are not checked by any proof. The issue bound is not
+a figure of the requirements. It is the bound that dsk_sched keeps at
+the formal size with every consumer ready, and the simulation form of
+section 9 checks it with its per-nonzero term on every window of every
+top-level case.
 
 coord:idle is unbounded. coord:cover reaches c_elem_after_flush at step
 6, so the stream can offer an element six cycles after reset, and
@@ -587,36 +604,38 @@ depths are set in ``formal/formal.mk``.
 A CI run must end within 10 minutes on two cores. Eight tasks are
 left out of CI (``FORMAL_CI_SKIP``) and run in ``make formal`` only,
 because with their reach tasks they take longer than that at a depth
-that reaches their triggers (times of section 3):
+that reaches their triggers (times of sections 3 and 3.1):
 
 - wb:order, whose second merge writes lie at step 32. It ran 416 s in
-  the last CI run of the main tree and timed out at 1,500 s in another.
-  In CI the order properties are checked by wb:mem at depth 24.
+  an earlier CI run of the main tree and timed out at 1,500 s in
+  another. In CI the order properties are checked by wb:mem at depth 24.
 - wb:latency, whose second merge write lies at step 32.
-- part:count and part:owner, whose first list read lies at step 68.
-  The gate-level model of their reach tasks alone took 21 to 30 minutes
-  to build under load.
-- part:carry, whose cover needs two windows and a depth of 136.
-- sched:once, whose first MAC operation leaves its queue in cycle 25.
-- sched:bound and sched:second, which run to depth 60 to reach second
-  windows and the per-nonzero term of the limit.
+- part:count and part:owner, whose first list read lies at step 70 and
+  second list position at step 76. The gate-level model of their reach
+  tasks alone took 21 to 30 minutes to build under load.
+- part:carry, whose cover needs two windows and a depth of 132.
+- sched:once, whose proof took 614 s and reach task 893 s at depth 30.
+- sched:bound, whose frame 36 alone took 268 s of ABC time, and
+  sched:second, which took 1,988 s to depth 60.
 
 The solver time-out of a CI task stays at 1,500 s, above the 10
 minutes of the whole run, because sched:cover alone has taken from 200
-to 1,436 s depending on the load of the machine.
+to 1,436 s depending on the load of the machine and the environment of
+its window.
 
 So ownership, issue-once and the issue bound are checked by
-``make formal`` only (with the gaps of section 7), and in CI they are checked by the simulation
-forms of section 9, which run in every top-level case, and by the
-dsk_part unit testbench.
+``make formal`` only (with the gaps of section 7), and in CI they are
+checked by the simulation forms of section 9, which run in every
+top-level case, and by the dsk_part unit testbench.
 
 The table gives each task's CI depth beside its full depth, and the
-result and time of one run of ``make formal-ci`` with two jobs on the
-current RTL (dsk_sched of main 6d7350a). The shared eight-core machine
-ran at a load of 13 to 30 during the run. The run passed, 8 of 8 tasks,
-and took 1,154 s of wall time, so it does not meet the 10 minutes of a
-CI run. sched:cover alone took 1,154 s (504 s of processor time) on one
-core while the other seven tasks took 1,004 s on the other.
+result and time of one run of ``taskset -c 2,3 make formal-ci`` with two
+jobs on commit 6b29f2c of this tree, with sched:cover searching a first
+window of one or two nonzeros (section 1). The shared eight-core machine
+ran at a load of 13 to 15 during the run. The run passed, 8 of 8 tasks,
+and took 333 s of wall time. Its headroom of 267 s is less than any of
+the sched proofs above takes with its reach task, so none of them was
+added to CI.
 
 .. list-table::
    :header-rows: 1
@@ -627,39 +646,39 @@ core while the other seven tasks took 1,004 s on the other.
      - CI result
      - Reach at the CI depth
    * - sched:cover
-     - 32
-     - 32
-     - PASS (1,154 s)
-     - Its own cover, c_wend_both, reached at bound 29 of ``btormc``
+     - 30
+     - 30
+     - PASS (247 s)
+     - Its own cover, c_wend_both, reached at step 29
    * - axi:write
      - 13
      - 12
-     - PASS (472 s)
+     - PASS (189 s)
      - write_reach PASS
    * - axi:read
      - 16
      - 14
-     - PASS (247 s)
+     - PASS (89 s)
      - read_reach PASS
    * - wb:mem
      - 26
      - 24
-     - PASS (181 s)
+     - PASS (62 s)
      - mem_reach PASS
    * - axi:reset
      - 4
      - 4
-     - PASS (50 s)
+     - PASS (29 s)
      - reset_reach PASS
    * - axi:cover
      - 16
      - 16
-     - PASS (50 s)
+     - PASS (26 s)
      - Its own covers
    * - coord:idle
      - unbounded
      - unbounded
-     - PASS (2 s)
+     - PASS (3 s)
      - None needed
    * - coord:cover
      - 24
@@ -679,28 +698,38 @@ cases found on the way, each reduced to its shortest case.
    * - Task
      - Case
      - Cause
-   * - part:owner at depth 70
-     - owner_reach decided that no two-row window of its environment
-       has a second list position read at step 69, the last step of
-       the depth. The trigger of a_one_owner is therefore not shown
-       within the depth, and the planted fault of a_one_owner
-       (section 10) was not run.
-     - Depth. The steps 67 and 68 that set the depth were found with
-       windows of one nonzero. The first step of c_list_pair has not
-       been found, and part:owner needs a depth past it together with
-       a reach run at that depth.
-   * - part:count at depth 69
-     - The proof passed. Its reach task timed out at 2,700 s before its
-       search began, so this RTL has no run that shows the offer and
-       the first list read within the depth. Earlier runs on the same
-       dsk_part reached them at steps 67 and 68.
-     - Solver time under load. The gate-level model took 30 minutes to
-       build and the skipped steps 20 to 30 s each. count_reach now
-       runs as owner_reach does and was not rerun.
-   * - part:carry
-     - Not reached. The run was stopped after 28 minutes at step 19 of
-       its 124 skipped steps.
-     - Solver time. Not rerun with ``--nounroll``.
+   * - sched:once at depth 30
+     - The planted fault walk_stuck, which issues the latest record of
+       a row again, was not caught (PASS at depth 30). The repeated
+       nonzero leaves its queue at step 30, one step after the depth,
+       and the reach task had no cover of a second MAC operation of
+       one row, so it passed.
+     - Depth. The task now runs to depth 31, and its reach task covers
+       a second MAC operation of one row (c_mac_row_again).
+   * - part:count at depth 69, part:owner at depth 70
+     - On this dsk_part a window is offered at step 69, its first list
+       read lies at step 70, and a two-row window has its second list
+       position read at step 76. At the earlier depths a_entry_row and
+       a_one_owner were never triggered, and owner_reach was decided
+       unreachable at step 69.
+     - The depths were set on an older dsk_part. They are now 71 and
+       77, from the simulation of section 5.
+   * - sched:second at depth 60
+     - The inherited limit of a one-nonzero second window runs out at
+       step 60, one step after the depth, so the passing run at depth
+       60 did not check that limit to its end.
+     - Depth. The task now runs to depth 61.
+   * - sched:bound
+     - Depth 60 did not finish in 50 minutes (frame 36 took 268 s). At
+       depth 37 the whole limit is checked for first windows of one and
+       two nonzeros only, and the limit of a second window by
+       sched:second.
+     - Solver time. The simulation form of section 9 checks the limit
+       of every window of the top-level cases.
+   * - sched:second
+     - A second window of two nonzeros, and every window after the
+       second, has its limit run out after the depth.
+     - Bounded depth.
    * - proofs of dsk_part and dsk_sched with ``abc bmc3``
      - When ABC finds a counterexample, sby replays it with smtbmc on
        the word-level model to write a trace, and that replay stalled
@@ -725,38 +754,12 @@ cases found on the way, each reduced to its shortest case.
      - Solver time doubles with each step past 23 under free memory
        timing. wb:latency checks the second write under fixed
        latencies.
-   * - sched:once
-     - The proof passed at depth 30, but its reach task did not finish
-       with either ``smtbmc`` or ``btormc``, so no run has shown a MAC
-       operation of the per-cluster dsk_sched within the depth. The
-       simulation of section 5 issues the first MAC operation in
-       cycle 25.
-     - Solver time of the cover search from step 24. ``btormc`` checks
-       each cover on its own at each step and took 16 s to 2.5 minutes
-       per cover at step 24.
-   * - sched:bound at depth 60, sched:second
-     - sched:bound has not finished, and sched:second and both reach
-       tasks have not run, so no proof checks a second window or the
-       per-nonzero term of the limit. The only finished check of the
-       limit is that of an earlier run at depth 32.
-     - Time. The earlier depth of 32 checked only the limit of a
-       one-nonzero first window.
-   * - planted faults
-     - Of the seven faults of section 10, the two of part:count were
-       run and caught. The faults of a_one_owner, a_issue_once and
-       a_issue_bound were not run.
-     - Time under load.
-   * - sched:bound
-     - The limit of first windows of nine or more nonzeros and of every
-       window after the second runs out after the depth.
-     - Bounded depth. The simulation form checks every window of the
-       top-level cases.
    * - reach tasks of dsk_part, in the first harness of this RTL
      - ``smtbmc`` with the Yices solver on the word-level model stayed
        for more than 5 minutes on step 62, and for more than 4 minutes
        on step 64 with the window held to two nonzeros.
      - Solver. The reach tasks now use a gate-level model and start
-       their search at step 68 (count_reach), 69 (owner_reach) and 124
+       their search at step 69 (count_reach), 76 (owner_reach) and 131
        (carry).
 
 
@@ -1224,10 +1227,14 @@ The assertions of the RTL modules are not part of the proof models
 by the harness or not at all.
 
 
-The table gives each fault, its task and the result as run. The faults
-were run on copies of the RTL of section 3, one at a time, under the
-load stated there. A step is the step of the failing assertion in the
-counterexample.
+The table gives each fault, its task and the result as run with
+``make formal-fault-<fault>`` (``formal/fault.py``). The faults of
+dsk_part were run on an earlier dsk_part at the depths of that time,
+and those of dsk_sched on the current RTL, one at a time, at the depth
+that the task had when each was run, under a load of 13 to 15. A step
+is the step of the failing assertion in the counterexample. Every
+original text of the table was found exactly once in the current RTL,
+so no fault had to be moved.
 
 .. list-table::
    :header-rows: 1
@@ -1260,30 +1267,33 @@ counterexample.
        ID_W'(32'(word_r) * N);``), so in a window of two rows row 0
        sits at two list positions
      - part:owner, a_one_owner
-     - Not run. owner_reach showed no second list position read at
-       step 69 (section 7), so this fault is not expected to be caught
-       at depth 70.
+     - ROW_ID_WORD_RESULT
    * - mac_window
      - ``rtl/sched/dsk_sched_cluster.sv``, MAC operations carry the
        next window number (``mac_op.window = window_r + 1'b1;``)
      - sched:once, a_issue_once (a MAC names a valid nonzero of its
        window)
-     - Not run.
+     - Caught at depth 30. FAIL, a_issue_once at step 26, the first MAC
+       operation (283 s).
    * - walk_stuck
      - ``rtl/sched/dsk_sched_cluster.sv``, the record walk of a row
        does not advance (``ctx_next_r[rec_ctx[p]] <=
        ctx_next_r[rec_ctx[p]];``), so the latest record of a row of
        two nonzeros issues again
      - sched:once, a_issue_once (no nonzero issues twice)
-     - Not run.
+     - Not caught at depth 30: PASS (460 s). The nonzero issues again
+       at step 30, after the depth (section 7). The task now runs to
+       depth 31. WALK_STUCK_31
    * - wend_early
      - ``rtl/sched/dsk_sched_cluster.sv``, the MAC phase ends while
        open rows still hold groups (``assign mac_done =
        !rows_pending && !drain_valid;``)
      - sched:once, a_issue_once (every nonzero has issued at the WEND)
-     - Not run.
+     - Caught at depth 30. FAIL, a_issue_once at step 24, a WEND of a
+       cluster with a nonzero not yet issued (321 s).
    * - wend_held
      - ``rtl/sched/dsk_sched_cluster.sv``, the WEND is never pushed
        (``push_valid = 1'b0;`` in the P_WEND arm)
      - sched:bound, a_issue_bound
-     - Not run.
+     - Caught at depth 36. FAIL, a_issue_bound at step 32, where the
+       limit of a one-nonzero first window runs out (207 s).

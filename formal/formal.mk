@@ -10,9 +10,9 @@ FORMAL_PROOFS := axi:read axi:write axi:reset axi:cover \
 FORMAL_RUNS   := $(subst :,-,$(FORMAL_PROOFS))
 FORMAL_JOBS   ?= 1
 
-# make formal starts the long proofs first and part:carry last
-FORMAL_LONG  := part-count part-owner sched-once sched-bound sched-second wb-latency wb-order sched-cover
-FORMAL_ORDER := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG) part-carry,$(FORMAL_RUNS)) part-carry
+# make formal starts the long proofs first
+FORMAL_LONG  := part-carry part-count sched-once sched-bound part-owner sched-second wb-latency wb-order sched-cover
+FORMAL_ORDER := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS))
 
 # -----------------------------------------------------------------------------
 # Reach tasks
