@@ -495,8 +495,8 @@ covers of that task and the step at which each was reached.
      - bound_reach: the limit of a first window runs out (c_limit_out),
        and the limit of a window of two nonzeros runs out
        (c_limit_out_multi), each whether or not the window has ended
-     - See section 3.1. By the count of section 5 the limits run out
-       at steps 32 and 36.
+     - Run alone with ``sby`` at depth 37: PASS, c_limit_out at step 32
+       and c_limit_out_multi at step 36 (430 s).
    * - sched:second
      - second_reach: the limit of a window offered while the window
        before it is open runs out (c_limit_out_inherit), and the second
@@ -1267,7 +1267,9 @@ so no fault had to be moved.
        ID_W'(32'(word_r) * N);``), so in a window of two rows row 0
        sits at two list positions
      - part:owner, a_one_owner
-     - ROW_ID_WORD_RESULT
+     - Caught at depth 77. FAIL, a_one_owner at step 70 (900 s). The
+       free environment of the proof offers a two-row window earlier
+       than the simulation of section 5, which used the reset weights.
    * - mac_window
      - ``rtl/sched/dsk_sched_cluster.sv``, MAC operations carry the
        next window number (``mac_op.window = window_r + 1'b1;``)
@@ -1282,8 +1284,8 @@ so no fault had to be moved.
        two nonzeros issues again
      - sched:once, a_issue_once (no nonzero issues twice)
      - Not caught at depth 30: PASS (460 s). The nonzero issues again
-       at step 30, after the depth (section 7). The task now runs to
-       depth 31. WALK_STUCK_31
+       at step 30, after the depth (section 7). At the new depth of 31:
+       caught, FAIL, a_issue_once at step 30 (636 s).
    * - wend_early
      - ``rtl/sched/dsk_sched_cluster.sv``, the MAC phase ends while
        open rows still hold groups (``assign mac_done =
