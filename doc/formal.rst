@@ -21,9 +21,12 @@ checks steps 0 to N - 1. ``bmc3`` and ``btormc`` report a clocked
 assertion or cover one step after the cycle whose values it samples,
 with cycle 0 the reset cycle, so a depth of N checks the values of
 cycles 0 to N - 2. This was seen by comparing their traces with a
-Verilator simulation of the harness (``smtbmc`` was not compared), and
-the depths of dsk_part assume the same offset for ``smtbmc``. Step
-numbers in this document are those that sby reports.
+Verilator simulation of the harness. count_reach, with ``smtbmc``,
+reached the first list read at step 69, the cycle in which the
+simulation has it, so ``smtbmc`` was not seen to add the step. The
+depths of dsk_part were set with the step added, which leaves one step
+of margin for their ``smtbmc`` reach tasks. Step numbers in this
+document are those that sby reports.
 
 The engines are chosen per task. The proofs of dsk_axi and dsk_wb and
 the cover tasks of those units use the ``smtbmc`` engine with the Yices
@@ -239,7 +242,8 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row
      - abc bmc3
      - 71
-     - See section 3.1. The earlier PASS at depth 69 does not check
+     - PASS with count_reach in ``make formal`` (2,211 s, section 3.1).
+       The earlier PASS at depth 69 does not check
        a_entry_row, because on this dsk_part the first list read lies
        at step 70 (section 5).
    * - part:owner
@@ -248,7 +252,9 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
      - 77
-     - See section 3.1. At the earlier depth of 70 owner_reach was
+     - Not finished in ``make formal`` (section 3.1). The planted
+       fault row_id_word was caught at depth 77 (section 10). At the
+       earlier depth of 70 owner_reach was
        decided unreachable, and the simulation of section 5 places the
        second list position of a two-row window at step 76.
    * - part:carry
@@ -257,8 +263,9 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - c_carry_checked
      - smtbmc yices, gate level
      - 132
-     - See section 3.1. The simulation of section 5 reaches the cover
-       at step 131 in the environment of the task.
+     - TIMEOUT in ``make formal`` (3,602 s), c_carry_checked not
+       reached (section 7). The simulation of section 5 reaches the
+       cover in cycle 130 in the environment of the task.
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -272,7 +279,8 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
        (section 5). The planted fault walk_stuck was not caught at
        depth 30 (section 10), because the second MAC operation of a
        row lies at step 30, so the depth is now 31 and reach covers
-       that operation. Depth 31: section 3.1.
+       that operation. At depth 31 in ``make formal``: PASS with its
+       reach task (1,045 s, section 3.1).
    * - sched:bound
      - With queues and the row cache always ready, every cluster's
        WEND of a window leaves its queue within the window's limit.
@@ -305,7 +313,8 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - c_wend_both
      - btor btormc
      - 30
-     - See sections 3.1 and 6.
+     - PASS in the CI run of section 6 (247 s), c_wend_both at step 29.
+       See also section 3.1.
    * - coord:idle
      - From a reset or a flush until the next job start, the coordinate
        stream offers no element, so the join of dsk_coord cannot fire.
@@ -334,6 +343,72 @@ w + 2 is counted from the end of window w, because both use the same
 buffer. sched:once states its rules as one assertion (``FV_ONCE_ONE``)
 and sched:bound checks a_issue_bound alone (``FV_BOUND_ONLY``), so that
 each proof reads one property.
+
+3.1 Run of make formal
+----------------------
+
+``make formal BUILD=build FORMAL_JOBS=2`` was started as one target at
+20:50 UTC on commit 216f717 of this tree, under ``taskset -c 2-7`` on
+the shared eight-core machine, which ran at a load of 19 to 22 with a
+layout run, synthesis runs and other simulations beside it. The run was
+stopped at 22:00 UTC, so the target did not complete and gives no
+summary. The table gives each task as it stood at 22:00. A time is the
+wall time of the task with its reach task. A task still running is not
+finished, whatever its partial state, and a task not started has no
+result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Depth
+     - Engine
+     - Wall time
+     - Result
+   * - part:carry
+     - 132
+     - smtbmc yices, gate level
+     - 3,602 s
+     - TIMEOUT, c_carry_checked not reached. The gate-level model took
+       17 minutes to build and the 131 skipped steps 27 s, and the
+       search of step 131 was still open after 42 minutes when the
+       task's limit of 3,600 s ran out.
+   * - part:count
+     - 71
+     - abc bmc3, reach smtbmc yices
+     - 2,211 s
+     - PASS. Proof 703 s. count_reach PASS (1,506 s, of which the
+       gate-level model took 17 minutes), c_out_offered and
+       c_list_live reached at step 69, the first step searched.
+   * - sched:once
+     - 31
+     - abc bmc3, reach btor btormc
+     - 1,045 s
+     - PASS. Proof 457 s. reach PASS (586 s): c_mac_0 and c_mac_1 at
+       step 26, c_mac_both at 27, c_mac_again, c_wend_owner_0 and
+       c_wend_owner_1 at 28, c_mac_row_again at 30.
+   * - sched:bound
+     - 37
+     - abc bmc3, reach btor btormc
+     - BOUND_TIME
+     - BOUND_RESULT
+   * - part:owner
+     - 77
+     - abc bmc3, reach smtbmc yices
+     - OWNER_TIME
+     - OWNER_RESULT
+   * - sched:second
+     - 61
+     - abc bmc3, reach btor btormc
+     - none
+     - Not started.
+   * - wb:latency, wb:order, sched:cover, axi:read, axi:write,
+       axi:reset, axi:cover, wb:mem, coord:idle, coord:cover
+     - as in section 3
+     - as in section 3
+     - none
+     - Not started. The results of sections 3 and 6 stand for these
+       tasks.
 
 4 Environment and omissions
 ===========================
@@ -471,16 +546,16 @@ covers of that task and the step at which each was reached.
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
        of a finished window read (c_list_live), searched from step 69
-     - See section 3.1. In the simulation below the offer lies at step
-       69 and the first list read at step 70.
+     - PASS at depth 71 (section 3.1), both covers at step 69, the
+       first step searched.
    * - part:owner
      - owner_reach: a second list position of a window read while
        another one is kept (c_list_pair), searched at step 76 only. A
        live read needs an offered window, and a second position needs a
        live read kept one step or more before, so this cover alone stands
        for all three triggers.
-     - See section 3.1. In the simulation below a two-row window has
-       its second list position read at step 76.
+     - Not run at depth 77 (section 3.1). In the simulation below a
+       two-row window has its second list position read in cycle 75.
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
@@ -488,9 +563,9 @@ covers of that task and the step at which each was reached.
        MAC operation of one row (c_mac_row_again), and a WEND of a
        cluster that owns a nonzero of its window (c_wend_owner_0,
        c_wend_owner_1)
-     - At depth 30, without c_mac_row_again: steps 26, 26, 27, 28, 28
-       and 28 (893 s). c_mac_row_again lies at step 30 in the
-       simulation below. Depth 31: section 3.1.
+     - At depth 31 in ``make formal``: steps 26, 26, 27, 28, 28 and 28
+       in the order listed, and c_mac_row_again at step 30 (586 s).
+       At depth 30, without c_mac_row_again, the same steps (893 s).
    * - sched:bound
      - bound_reach: the limit of a first window runs out (c_limit_out),
        and the limit of a window of two nonzeros runs out
@@ -502,8 +577,9 @@ covers of that task and the step at which each was reached.
        before it is open runs out (c_limit_out_inherit), and the second
        window ends on both clusters (c_wend_second), searched from step
        53
-     - See section 3.1. In the simulation below the second window ends
-       at step 54, and its inherited limit runs out at step 60.
+     - Not run (section 3.1). In the simulation below the second
+       window ends at step 54, and its inherited limit runs out at
+       step 60.
 
 The AXI proofs see whole multi-beat bursts on both channels from step 9.
 The wb properties can fail only once a later merge of a row is waiting
@@ -714,6 +790,16 @@ cases found on the way, each reduced to its shortest case.
        unreachable at step 69.
      - The depths were set on an older dsk_part. They are now 71 and
        77, from the simulation of section 5.
+   * - part:carry
+     - c_carry_checked is not reached by any run. At depth 132 the
+       search of step 131, in an environment of two one-nonzero windows
+       where the simulation of section 5 reaches the cover in cycle 130,
+       was still open after 42 minutes, and the task timed out at
+       3,600 s. No proof reads a carried row back against the owner of
+       its row in the window before.
+     - Solver time of ``smtbmc`` on the gate-level model at step 131.
+       Whether the cover lies at step 130 or 131 of ``smtbmc`` was not
+       decided either.
    * - sched:second at depth 60
      - The inherited limit of a one-nonzero second window runs out at
        step 60, one step after the depth, so the passing run at depth
@@ -1228,10 +1314,10 @@ by the harness or not at all.
 
 
 The table gives each fault, its task and the result as run with
-``make formal-fault-<fault>`` (``formal/fault.py``). The faults of
-dsk_part were run on an earlier dsk_part at the depths of that time,
-and those of dsk_sched on the current RTL, one at a time, at the depth
-that the task had when each was run, under a load of 13 to 15. A step
+``make formal-fault-<fault>`` (``formal/fault.py``). row_uncounted and
+row_id_plus were run on an earlier dsk_part at depth 69, and the other
+five on the current RTL, one or two at a time, at the depth that the
+task had when each was run, under a load of 13 to 20. A step
 is the step of the failing assertion in the counterexample. Every
 original text of the table was found exactly once in the current RTL,
 so no fault had to be moved.
