@@ -798,8 +798,6 @@ cases found on the way, each reduced to its shortest case.
        3,600 s. No proof reads a carried row back against the owner of
        its row in the window before.
      - Solver time of ``smtbmc`` on the gate-level model at step 131.
-       Whether the cover lies at step 130 or 131 of ``smtbmc`` was not
-       decided either.
    * - sched:second at depth 60
      - The inherited limit of a one-nonzero second window runs out at
        step 60, one step after the depth, so the passing run at depth
