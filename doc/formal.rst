@@ -352,7 +352,7 @@ each proof reads one property.
 the shared eight-core machine, which ran at a load of 19 to 22 with a
 layout run, synthesis runs and other simulations beside it. The run was
 stopped at 22:00 UTC, so the target did not complete and gives no
-summary. The table gives each task as it stood at 22:00. A time is the
+summary. Its result lines are kept in ``build/formal/*.result``. The table gives each task as it stood at 22:00. A time is the
 wall time of the task with its reach task. A task still running is not
 finished, whatever its partial state, and a task not started has no
 result.
@@ -390,13 +390,20 @@ result.
    * - sched:bound
      - 37
      - abc bmc3, reach btor btormc
-     - BOUND_TIME
-     - BOUND_RESULT
+     - 939 s at 22:00
+     - Not finished at 22:00. The proof passed at 21:53 (560 s).
+       bound_reach had reached c_limit_out at step 32 and
+       c_limit_out_multi at step 36 by 21:59:58, and sby reported PASS
+       at 22:00:04, after the cut-off, so the task is not counted as
+       passed in this run. The earlier bound_reach run of section 5
+       passed alone.
    * - part:owner
      - 77
      - abc bmc3, reach smtbmc yices
-     - OWNER_TIME
-     - OWNER_RESULT
+     - 593 s at 22:00
+     - Not finished. The proof had checked frames 0 to 69 with no
+       counterexample when the run was stopped, and owner_reach did
+       not start.
    * - sched:second
      - 61
      - abc bmc3, reach btor btormc
