@@ -294,8 +294,10 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
        frames 0 to 36 checked and no counterexample. Frame 36 alone
        took 268 s, four times frame 32, so depth 60 does not finish in
        50 minutes. The task now runs to depth 37 and checks the whole
-       limit of first windows of one or two nonzeros (section 5).
-       Depth 37: section 3.1.
+       limit of first windows of one or two nonzeros (section 5). At
+       depth 37 in ``make formal``: proof PASS (560 s), the task not
+       finished by the cut-off (section 3.1). bound_reach alone at
+       depth 37: PASS (430 s).
    * - sched:second
      - The rule of sched:bound for a first window of one nonzero, a
        second window of one or two nonzeros and no third window
@@ -352,7 +354,7 @@ each proof reads one property.
 the shared eight-core machine, which ran at a load of 19 to 22 with a
 layout run, synthesis runs and other simulations beside it. The run was
 stopped at 22:00 UTC, so the target did not complete and gives no
-summary. Its result lines are kept in ``build/formal/*.result``. The table gives each task as it stood at 22:00. A time is the
+summary. The table gives each task as it stood at 22:00. A time is the
 wall time of the task with its reach task. A task still running is not
 finished, whatever its partial state, and a task not started has no
 result.
