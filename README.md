@@ -294,8 +294,8 @@ Each line names an unmet target, a missing feature or a failing check.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On the present RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (`make synth-dsk_part_hist`, `make synth-dsk_part_build`, each port budgeted 30% of the period). dsk_part_pass, which holds the batch rule and the paths into the load, room, row and move-counter registers (-778 ps to -201 ps in the product run), has not been timed on it, and the whole unit has not been rerun. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
-- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). part:count passed as a proof at depth 69, but its reach task timed out after 2,700 s before it searched a step. part:owner passed at depth 70 on the same RTL, and its reach task (owner_reach, two nonzeros in two rows) was decided by sby: no second list position is read by step 69, so a_one_owner's trigger is not shown within the depth, and the depth at which it first appears is unknown. part:carry (depth 136) was stopped after 28 minutes, still skipping steps, so c_carry_checked is not reached. Planted faults in copies were caught by part:count for a_row_count (step 67) and a_entry_row (step 68); the other five faults of `formal/faults.tsv` (a_one_owner and the sched rules) were not run (`make formal-fault-ID`).
-- sched:once passed as a proof at depth 30 on the dsk_sched before this revision's key list, resident-row and index changes; its reach task was stopped after 472 s with five of six covers not reachable at step 24. sched:bound and the new sched:second (a short first window so that a second window's WEND falls within the depth) were not run, so no proof checks a second window or the per-nonzero term of the issue bound. `make formal` as one target was not run on the final RTL (the formal proofs document, section 3, gives each task's last result and RTL). wb:latency's reach task passed with the committed latencies of 0 or 2 (second write of a row at step 32). `make formal-ci` took 408 s in the two-core CI run and 1,154 s in an earlier run on the loaded machine, with sched:cover the longest task.
+- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths were reset from simulations of the harness on the dsk_part before this revision's dsk_part_pass change, and the proofs ran on that RTL. part:count passed at depth 71 with its reach task (both covers at step 69). part:carry (depth 132, searching one step under a two-window setup) timed out at 3,600 s with c_carry_checked unreached, so no proof reads a carried row back against its previous owner. part:owner (depth 77) did not finish in `make formal`; its planted fault row_id_word is caught at step 70 (`make formal-fault-row_id_word`).
+- sched:bound checks the whole issue limit only for first windows of one or two nonzeros (depth 37; its proof passed, and its reach task found both covers but was stopped seconds before sby reported). Depth 60 did not finish in 50 minutes. sched:second passed at depth 60 and now runs to 61, where a second window's inherited limit runs out, and has not been rerun. Longer windows and windows after the second are checked by the simulation checker only. sched:once passed at depth 31 with its reach task. The planted fault walk_stuck is caught at depth 31 (step 30) and missed at 30; mac_window, wend_early and wend_held are caught (wend_held at depth 36, not rerun at 37). `make formal` as one target on this tree was stopped after 70 minutes with part:count and sched:once passed, part:carry timed out, sched:bound and part:owner unfinished and the wb, axi, coord and sched:cover tasks not started (their earlier results are in the formal proofs document, section 3). `make formal-ci` took 333 s on two cores of the loaded machine.
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
