@@ -441,37 +441,44 @@ held back, so a pass commits a group of N run entries in every cycle.
 
 dsk_part_pass is laid out alone with the port budgets of the other
 units, so no path may run from one of its inputs to one of its outputs.
-The batch rule therefore reads its own copy of the cluster state, not
-the load and room inputs. In every cycle the copy is loaded from the
-inputs (L_j and U_j as dsk_part holds them) plus the changes that the
-batch rule sends out in that cycle. dsk_part adds the same changes to its
-registers at the same clock edge, so it sees every move exactly once,
-and the next batch is decided against the state after every earlier
-batch, the pending one included. The copy is kept in the form that the
-rule compares, as the table below shows.
+Its changes of L_j, n_j and U_j and its commit count leave through
+registers, and dsk_part adds them to its own registers at the next edge,
+so it sees every move exactly once. The inputs L_j and U_j therefore lack
+the batch of the previous cycle, which is still in the output registers.
+The batch rule adds it back. Base registers hold the inputs plus the
+batch before it, and the rule adds the pending batch from the output
+registers. Every batch is thus decided against the exact state after the
+batch before it, and no batch is held back. The table below lists the
+base registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
-     - Value after the clock edge
+     - Value, the pending batch excluded
      - Used by
-   * - load_now_r[j]
+   * - load_base_r[j]
      - L_j
-     - lead condition of refinement
-   * - load_left_r[j]
+     - gain pipeline, lead condition of refinement
+   * - used_base_r[j]
+     - U_j
+     - gain pipeline
+   * - load_left_base_r[j]
      - LIMIT - L_j
      - limit condition
-   * - room_left_r[j]
+   * - room_left_base_r[j]
      - ROOM_j - U_j
      - room condition
 
 Only the pass changes L_j and U_j while it runs, which dsk_part asserts.
-Between passes the copy follows dsk_part one cycle late, and the first
-batch of a pass commits nine cycles after its start. The gain pipeline
-takes the lagged state, LIMIT and ROOM_j from the inputs into its first
-register stage. The table reads of a pass are addressed by dsk_part from
-the run entries, and the done output is formed from registers only.
+Between passes the base registers follow dsk_part one cycle late, and the
+first batch of a pass commits nine cycles after its start. The last batch
+reaches dsk_part in the cycle that the pass reports done, so dsk_part
+sums its row counts for the end of a seed level without a register. The
+gain pipeline reads the same state, the pending batch included, into its
+first register stage, and LIMIT and ROOM_j from the inputs. The table
+reads of a pass are addressed by dsk_part from the run entries, and the
+done output is formed from registers only.
 
 8.5 Widths
 ----------

@@ -211,16 +211,14 @@ module dsk_part
   logic [    N-1:0][ROOM_W-1:0] pass_used_sub;
   logic [    N-1:0][LOAD_W-1:0] left_load_add;
   logic [    N-1:0][ROOM_W-1:0] left_rows_add;
-  logic [CNT_W-1:0]             placed_r;
+  logic [CNT_W-1:0]             placed;
 
   always_ff @(posedge i_clk) begin
-    logic [CNT_W-1:0] placed;
     if (win_take) begin
       load_r <= '0;
       rows_r <= '0;
       used_r <= '0;
     end else begin
-      // The pass changes arrive last, so they are added after the others.
       for (int c = 0; c < int'(N); c++) begin
         load_r[c] <= ((load_r[c] + build_load_add[c]) + (seed_load_add[c] + left_load_add[c])
                       - seed_load_sub[c]) + (pass_load_add[c] - pass_load_sub[c]);
@@ -230,11 +228,17 @@ module dsk_part
                       - seed_used_sub[c]) + (pass_used_add[c] - pass_used_sub[c]);
       end
     end
-    placed = '0;
+  end
+
+  // The last batch of a pass reaches rows_r in the cycle that the pass ends,
+  // so the rows placed are summed from rows_r without a register.
+  always_comb begin
+    logic [TREE_N-1:0][CNT_W-1:0] rows_each;
+    rows_each = '0;
     for (int c = 0; c < int'(N); c++) begin
-      placed = placed + CNT_W'(rows_r[c]);
+      rows_each[c] = CNT_W'(rows_r[c]);
     end
-    placed_r <= placed;
+    placed = sum_count(rows_each);
   end
 
   // ---------------------------------------------------------------------------
@@ -812,7 +816,7 @@ module dsk_part
         PH_SEED_ROW: begin
           if (pass_done) begin
             enter_r <= 1'b1;
-            if ((level_commits_r == '0) || (32'(placed_r) >= 32'(win_r.nrows)) || late_stop) begin
+            if ((level_commits_r == '0) || (32'(placed) >= 32'(win_r.nrows)) || late_stop) begin
               phase_r <= PH_LEFT;
             end else begin
               phase_r <= PH_SEED_KEY;
@@ -1018,7 +1022,7 @@ module dsk_part
     (i_tap_valid && (phase_r != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
   a_all_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    out_start |-> (32'(placed_r) == 32'(win_r.nrows)));
+    out_start |-> (32'(placed) == 32'(win_r.nrows)));
   for (genvar c = 0; c < int'(N); c++) begin : g_cluster_assert
     a_listed_rows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

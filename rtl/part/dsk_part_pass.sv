@@ -203,6 +203,87 @@ module dsk_part_pass
   );
 
   // ---------------------------------------------------------------------------
+  // Cluster state at the boundary
+  // ---------------------------------------------------------------------------
+  // The changes leave through registers, and dsk_part adds them to its
+  // loads and room used one edge later. So the inputs lack the batch of the
+  // previous cycle, which is still in the output registers. The base
+  // registers below add the batch before that one, and the rule adds the
+  // pending batch from the output registers. Every batch is then decided
+  // against the state after the batch before it, no batch waits, and no
+  // input port reaches an output.
+  logic        [  N-1:0][LOAD_W-1:0] load_add;
+  logic        [  N-1:0][LOAD_W-1:0] load_sub;
+  logic        [  N-1:0][ROOM_W-1:0] used_add;
+  logic        [  N-1:0][ROOM_W-1:0] used_sub;
+  logic        [  N-1:0][ROOM_W-1:0] rows_add;
+  logic        [  N-1:0][ROOM_W-1:0] rows_sub;
+  logic        [  N-1:0][LOAD_W-1:0] load_add_r;
+  logic        [  N-1:0][LOAD_W-1:0] load_sub_r;
+  logic        [  N-1:0][ROOM_W-1:0] used_add_r;
+  logic        [  N-1:0][ROOM_W-1:0] used_sub_r;
+  logic        [  N-1:0][ROOM_W-1:0] rows_add_r;
+  logic        [  N-1:0][ROOM_W-1:0] rows_sub_r;
+  logic        [CLI_W:0]             commits;
+  logic        [CLI_W:0]             commits_r;
+  logic        [  N-1:0][LOAD_W-1:0] load_base_r;
+  logic        [  N-1:0][ROOM_W-1:0] used_base_r;
+  logic signed [  N-1:0][ CAP_W+1:0] load_left_base_r;
+  logic signed [  N-1:0][ROOM_W+1:0] room_left_base_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      load_add_r <= '0;
+      load_sub_r <= '0;
+      used_add_r <= '0;
+      used_sub_r <= '0;
+      rows_add_r <= '0;
+      rows_sub_r <= '0;
+      commits_r  <= '0;
+    end else begin
+      load_add_r <= load_add;
+      load_sub_r <= load_sub;
+      used_add_r <= used_add;
+      used_sub_r <= used_sub;
+      rows_add_r <= rows_add;
+      rows_sub_r <= rows_sub;
+      commits_r  <= commits;
+    end
+  end
+
+  // L and U after every batch but the pending one, and their headroom to
+  // the limit and to the room
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < int'(N); c++) begin
+      logic [LOAD_W-1:0] load;
+      logic [ROOM_W-1:0] used;
+      load = i_load[c] + load_add_r[c] - load_sub_r[c];
+      used = i_used[c] + used_add_r[c] - used_sub_r[c];
+      load_base_r[c] <= load;
+      used_base_r[c] <= used;
+      load_left_base_r[c] <= $signed((CAP_W + 2)'(i_limit)) - $signed((CAP_W + 2)'(load));
+      room_left_base_r[c] <= $signed((ROOM_W + 2)'(i_room[c])) - $signed((ROOM_W + 2)'(used));
+    end
+  end
+
+  // the same with the pending batch
+  logic        [N-1:0][LOAD_W-1:0] load_now;
+  logic        [N-1:0][ROOM_W-1:0] used_now;
+  logic signed [N-1:0][ CAP_W+1:0] load_left;
+  logic signed [N-1:0][ROOM_W+1:0] room_left;
+
+  always_comb begin
+    for (int c = 0; c < int'(N); c++) begin
+      load_now[c] = load_base_r[c] + load_add_r[c] - load_sub_r[c];
+      used_now[c] = used_base_r[c] + used_add_r[c] - used_sub_r[c];
+      load_left[c] = $signed(load_left_base_r[c]) - $signed((CAP_W + 2)'(load_add_r[c])) +
+          $signed((CAP_W + 2)'(load_sub_r[c]));
+      room_left[c] = $signed(room_left_base_r[c]) - $signed((ROOM_W + 2)'(used_add_r[c])) +
+          $signed((ROOM_W + 2)'(used_sub_r[c]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 3: decisions in every lane
   // ---------------------------------------------------------------------------
   logic            [N-1:0]                         end3_r;
@@ -236,8 +317,8 @@ module dsk_part_pass
         .i_limit    (i_limit),
         .i_hub      (i_hub),
         .i_room     (i_room),
-        .i_load     (i_load),
-        .i_used     (i_used),
+        .i_load     (load_now),
+        .i_used     (used_now),
         .i_end      (end3_r[l]),
         .i_hist     (hist3_r[l]),
         .i_degree   (degree3_r[l]),
@@ -286,43 +367,10 @@ module dsk_part_pass
   assign c_place      = place_q_r[WAIT-1];
   assign c_home       = home_q_r[WAIT-1];
 
-  // cluster state after the previous batch
-  logic        [N-1:0][LOAD_W-1:0] load_add;
-  logic        [N-1:0][LOAD_W-1:0] load_sub;
-  logic        [N-1:0][ROOM_W-1:0] used_add;
-  logic        [N-1:0][ROOM_W-1:0] used_sub;
-  logic        [N-1:0][LOAD_W-1:0] load_now_r;
-  logic signed [N-1:0][ CAP_W+1:0] load_left_r;
-  logic signed [N-1:0][ROOM_W+1:0] room_left_r;
-
-  // dsk_part adds this cycle's changes to its loads and room used at the
-  // clock edge. The copies take the same changes in the same edge, so the
-  // next batch sees every move before it and the rule reads no input port.
-  // The headroom to the limit and to the room is kept rather than the sum,
-  // which leaves one compare per lane after the prefix trees.
-  always_ff @(posedge i_clk) begin
-    for (int c = 0; c < int'(N); c++) begin
-      logic signed [ CAP_W+1:0] load_change;
-      logic signed [ROOM_W+1:0] used_change;
-      load_change = $signed((CAP_W + 2)'(load_add[c])) - $signed((CAP_W + 2)'(load_sub[c]));
-      used_change = $signed((ROOM_W + 2)'(used_add[c])) - $signed((ROOM_W + 2)'(used_sub[c]));
-      load_now_r[c] <= i_load[c] + load_add[c] - load_sub[c];
-      load_left_r[c] <= ($signed(
-          (CAP_W + 2)'(i_limit)
-      ) - $signed(
-          (CAP_W + 2)'(i_load[c])
-      )) - load_change;
-      room_left_r[c] <= ($signed(
-          (ROOM_W + 2)'(i_room[c])
-      ) - $signed(
-          (ROOM_W + 2)'(i_used[c])
-      )) - used_change;
-    end
-  end
-
   // Each lane adds the earlier candidates of the batch on its own target.
   // A rejected candidate still counts, so a batch never takes a cluster
-  // past its limit or its room in total.
+  // past its limit or its room in total. A batch holds distinct vertices,
+  // so its degrees sum to at most W and the sums fit in CNT_W bits.
   logic [N-1:0]            active;
   logic [N-1:0][CLI_W-1:0] source;
   logic [N-1:0]            use_to;
@@ -339,9 +387,9 @@ module dsk_part_pass
 
   always_comb begin
     for (int k = 0; k < int'(N); k++) begin
-      logic        [TREE_N-1:0][CAP_W-1:0] degree_before;
+      logic        [TREE_N-1:0][CNT_W-1:0] degree_before;
       logic        [     N-1:0]            used_before;
-      logic        [ CAP_W-1:0]            prefix_load;
+      logic        [ CNT_W-1:0]            prefix_load;
       logic        [       4:0]            prefix_used;
       logic signed [ CAP_W+1:0]            lead_left;
       logic                                fits;
@@ -350,17 +398,17 @@ module dsk_part_pass
       for (int q = 0; q < int'(N); q++) begin
         logic same;
         same             = (q <= k) && active[q] && (target[q] == target[k]);
-        degree_before[q] = same ? CAP_W'(c_degree[q]) : '0;
+        degree_before[q] = same ? c_degree[q] : '0;
         used_before[q]   = same && use_to[q];
       end
-      prefix_load = sum_tree(degree_before);
+      prefix_load = sum_count(degree_before);
       prefix_used = count_ones(TREE_N'(used_before));
-      fits = ($signed((CAP_W + 2)'(prefix_load)) <= $signed(load_left_r[target[k]])) &&
-          ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left_r[target[k]]));
+      fits = ($signed((CAP_W + 2)'(prefix_load)) <= $signed(load_left[target[k]])) &&
+          ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left[target[k]]));
       // A refinement move also needs its target's exact lead over the source
       // to be no larger than the lagged one, so its exact gain is no smaller.
-      lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now_r[target[k]]))
-          + $signed((CAP_W + 2)'(load_now_r[source[k]]));
+      lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now[target[k]])) +
+          $signed((CAP_W + 2)'(load_now[source[k]]));
       lead_ok = $signed((CAP_W + 2)'(prefix_load)) <= lead_left;
       if (row_kind_r) begin
         accept[k] = active[k] && fits && (!refine_r || lead_ok);
@@ -384,14 +432,14 @@ module dsk_part_pass
         end
       end
     end
-    o_commits = (CLI_W + 1)'(count_ones(TREE_N'(accept)));
+    commits = (CLI_W + 1)'(count_ones(TREE_N'(accept)));
   end
 
   // cluster changes by tree
   always_comb begin
     for (int c = 0; c < int'(N); c++) begin
-      logic [TREE_N-1:0][CAP_W-1:0] degree_to;
-      logic [TREE_N-1:0][CAP_W-1:0] degree_from;
+      logic [TREE_N-1:0][CNT_W-1:0] degree_to;
+      logic [TREE_N-1:0][CNT_W-1:0] degree_from;
       logic [     N-1:0]            move_to;
       logic [     N-1:0]            move_from;
       degree_to   = '0;
@@ -399,22 +447,25 @@ module dsk_part_pass
       for (int k = 0; k < int'(N); k++) begin
         move_to[k]     = row_kind_r && accept[k] && (32'(target[k]) == c);
         move_from[k]   = row_kind_r && accept[k] && c_place[k].placed && (32'(source[k]) == c);
-        degree_to[k]   = move_to[k] ? CAP_W'(c_degree[k]) : '0;
-        degree_from[k] = move_from[k] ? CAP_W'(c_degree[k]) : '0;
+        degree_to[k]   = move_to[k] ? c_degree[k] : '0;
+        degree_from[k] = move_from[k] ? c_degree[k] : '0;
       end
-      load_add[c]   = LOAD_W'(sum_tree(degree_to));
-      load_sub[c]   = LOAD_W'(sum_tree(degree_from));
-      used_add[c]   = ROOM_W'(count_ones(TREE_N'(move_to & use_to)));
-      used_sub[c]   = ROOM_W'(count_ones(TREE_N'(move_from & use_from)));
-      o_rows_add[c] = ROOM_W'(count_ones(TREE_N'(move_to)));
-      o_rows_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from)));
+      load_add[c] = LOAD_W'(sum_count(degree_to));
+      load_sub[c] = LOAD_W'(sum_count(degree_from));
+      used_add[c] = ROOM_W'(count_ones(TREE_N'(move_to & use_to)));
+      used_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from & use_from)));
+      rows_add[c] = ROOM_W'(count_ones(TREE_N'(move_to)));
+      rows_sub[c] = ROOM_W'(count_ones(TREE_N'(move_from)));
     end
   end
 
-  assign o_load_add = load_add;
-  assign o_load_sub = load_sub;
-  assign o_used_add = used_add;
-  assign o_used_sub = used_sub;
+  assign o_load_add = load_add_r;
+  assign o_load_sub = load_sub_r;
+  assign o_used_add = used_add_r;
+  assign o_used_sub = used_sub_r;
+  assign o_rows_add = rows_add_r;
+  assign o_rows_sub = rows_sub_r;
+  assign o_commits  = commits_r;
 
   // ---------------------------------------------------------------------------
   // Word assembly: a batch holds consecutive vertices, so at most one word

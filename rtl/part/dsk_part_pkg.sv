@@ -161,4 +161,15 @@ package dsk_part_pkg;
     return node[0];
   endfunction
 
+  function automatic logic [CNT_W-1:0] sum_count(input logic [TREE_N-1:0][CNT_W-1:0] term);
+    logic [TREE_N-1:0][CNT_W-1:0] node;
+    node = term;
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        node[i] = node[i] + node[i+span];
+      end
+    end
+    return node[0];
+  endfunction
+
 endpackage
