@@ -476,7 +476,8 @@ first batch of a pass commits nine cycles after its start. The last batch
 reaches dsk_part in the cycle that the pass reports done, so dsk_part
 sums its row counts for the end of a seed level without a register. The
 gain pipeline reads the same state, the pending batch included, into its
-first register stage, and LIMIT and ROOM_j from the inputs. The table
+first register stage, LIMIT and ROOM_j from the inputs, and the weights
+EW, LB and MC from registers at the boundary. The table
 reads of a pass are addressed by dsk_part from the run entries, and the
 done output is formed from registers only.
 
@@ -727,11 +728,14 @@ unless a case writes them.
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
        (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
        full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117)
-   * - moved-row and resident-row cases of the small CI subset and two
-       moved-row cases outside it, two-cluster build
+       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
+       cycles and deadline included, equals that of the RTL before
+       section 8.4
+   * - moved-row and resident-row cases of the small CI subset, two
+       moved-row cases outside it, and the cases level8_fp32_k64_w12,
+       level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
-     - all 8 pass (table below)
+     - all 11 pass (moved-row cases in the table below)
    * - ``make top-perf_zipf_reuse_200k``
      - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
        (model 1,534), 1,088 C merges (model 1,790)
@@ -745,6 +749,26 @@ unless a case writes them.
      - not run on the present RTL. On the RTL before the one-hot counts
        and cluster trees of the load, the batch rule and the histogram,
        worst setup slack -1,307 ps with 673 failing endpoints
+   * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
+       512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
+     - with the copy of section 8.4 taking the changes in the same edge
+       and outputs without registers: 29,737 cells, 3,860 um2, worst
+       setup slack +388 ps (i_lambda to the balance product of lane 0),
+       no failing endpoint, and none of the 40 reported paths runs from
+       an input port to an output port. Before section 8.4: 29,149
+       cells, 3,771 um2, -344 ps with 58 failing endpoints, worst from
+       i_load to o_load_sub. Not run with the registered outputs of
+       section 8.4
+   * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - with the registered outputs of section 8.4 and the weights taken
+       straight from the inputs: 439,008 cells, 55,617 um2, worst setup
+       slack -83 ps with 139 failing endpoints, all from the input
+       i_lambda to the balance products (c_bal_r) of the gain pipeline,
+       and no path from an input port to an output port. The batch rule
+       and the state registers meet 3.0 ns. The weights are now
+       registered at the boundary, and the unit has not been
+       synthesized again since (a run takes about 85 minutes)
    * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - worst setup slack +374 ps, no failing endpoint

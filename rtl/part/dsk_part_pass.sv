@@ -283,6 +283,19 @@ module dsk_part_pass
     end
   end
 
+  // The weights are constant for the window. They are registered here,
+  // because the input delay and the fan-out to every lane's products left
+  // the balance product short of the clock at product size.
+  logic [EW_W-1:0] ew_r;
+  logic [    15:0] lambda_r;
+  logic [    15:0] move_cost_r;
+
+  always_ff @(posedge i_clk) begin
+    ew_r        <= i_ew;
+    lambda_r    <= i_lambda;
+    move_cost_r <= i_move_cost;
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 3: decisions in every lane
   // ---------------------------------------------------------------------------
@@ -311,9 +324,9 @@ module dsk_part_pass
     ) u_gain (
         .i_clk      (i_clk),
         .i_kind     (kind_r),
-        .i_ew       (i_ew),
-        .i_lambda   (i_lambda),
-        .i_move_cost(i_move_cost),
+        .i_ew       (ew_r),
+        .i_lambda   (lambda_r),
+        .i_move_cost(move_cost_r),
         .i_limit    (i_limit),
         .i_hub      (i_hub),
         .i_room     (i_room),
