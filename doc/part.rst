@@ -441,37 +441,45 @@ held back, so a pass commits a group of N run entries in every cycle.
 
 dsk_part_pass is laid out alone with the port budgets of the other
 units, so no path may run from one of its inputs to one of its outputs.
-The batch rule therefore reads its own copy of the cluster state, not
-the load and room inputs. In every cycle the copy is loaded from the
-inputs (L_j and U_j as dsk_part holds them) plus the changes that the
-batch rule sends out in that cycle. dsk_part adds the same changes to its
-registers at the same clock edge, so it sees every move exactly once,
-and the next batch is decided against the state after every earlier
-batch, the pending one included. The copy is kept in the form that the
-rule compares, as the table below shows.
+Its changes of L_j, n_j and U_j and its commit count leave through
+registers, and dsk_part adds them to its own registers at the next edge,
+so it sees every move exactly once. The inputs L_j and U_j therefore lack
+the batch of the previous cycle, which is still in the output registers.
+The batch rule adds it back. Base registers hold the inputs plus the
+batch before it, and the rule adds the pending batch from the output
+registers. Every batch is thus decided against the exact state after the
+batch before it, and no batch is held back. The table below lists the
+base registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Register
-     - Value after the clock edge
+     - Value, the pending batch excluded
      - Used by
-   * - load_now_r[j]
+   * - load_base_r[j]
      - L_j
-     - lead condition of refinement
-   * - load_left_r[j]
+     - gain pipeline, lead condition of refinement
+   * - used_base_r[j]
+     - U_j
+     - gain pipeline
+   * - load_left_base_r[j]
      - LIMIT - L_j
      - limit condition
-   * - room_left_r[j]
+   * - room_left_base_r[j]
      - ROOM_j - U_j
      - room condition
 
 Only the pass changes L_j and U_j while it runs, which dsk_part asserts.
-Between passes the copy follows dsk_part one cycle late, and the first
-batch of a pass commits nine cycles after its start. The gain pipeline
-takes the lagged state, LIMIT and ROOM_j from the inputs into its first
-register stage. The table reads of a pass are addressed by dsk_part from
-the run entries, and the done output is formed from registers only.
+Between passes the base registers follow dsk_part one cycle late, and the
+first batch of a pass commits nine cycles after its start. The last batch
+reaches dsk_part in the cycle that the pass reports done, so dsk_part
+sums its row counts for the end of a seed level without a register. The
+gain pipeline reads the same state, the pending batch included, into its
+first register stage, LIMIT and ROOM_j from the inputs, and the weights
+EW, LB and MC from registers at the boundary. The table
+reads of a pass are addressed by dsk_part from the run entries, and the
+done output is formed from registers only.
 
 8.5 Widths
 ----------
@@ -769,11 +777,14 @@ unless a case writes them.
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
        (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
        full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117)
-   * - moved-row and resident-row cases of the small CI subset and two
-       moved-row cases outside it, two-cluster build
+       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
+       cycles and deadline included, equals that of the RTL before
+       section 8.4
+   * - moved-row and resident-row cases of the small CI subset, two
+       moved-row cases outside it, and the cases level8_fp32_k64_w12,
+       level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
-     - all 8 pass (table below)
+     - all 11 pass (moved-row cases in the table below)
    * - ``make top-perf_zipf_reuse_200k``
      - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
        (model 1,534), 1,088 C merges (model 1,790)
@@ -787,6 +798,26 @@ unless a case writes them.
      - not run on the present RTL. On the RTL before the one-hot counts
        and cluster trees of the load, the batch rule and the histogram,
        worst setup slack -1,307 ps with 673 failing endpoints
+   * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
+       512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
+     - with the copy of section 8.4 taking the changes in the same edge
+       and outputs without registers: 29,737 cells, 3,860 um2, worst
+       setup slack +388 ps (i_lambda to the balance product of lane 0),
+       no failing endpoint, and none of the 40 reported paths runs from
+       an input port to an output port. Before section 8.4: 29,149
+       cells, 3,771 um2, -344 ps with 58 failing endpoints, worst from
+       i_load to o_load_sub. Not run with the registered outputs of
+       section 8.4
+   * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - with the registered outputs of section 8.4 and the weights taken
+       straight from the inputs: 439,008 cells, 55,617 um2, worst setup
+       slack -83 ps with 139 failing endpoints, all from the input
+       i_lambda to the balance products (c_bal_r) of the gain pipeline,
+       and no path from an input port to an output port. The batch rule
+       and the state registers meet 3.0 ns. The weights are now
+       registered at the boundary, and the unit has not been
+       synthesized again since (a run takes about 85 minutes)
    * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - worst setup slack +374 ps, no failing endpoint
