@@ -204,17 +204,17 @@ a row is of the current RTL or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
 |---|---:|---:|---:|---:|---|---|
-| dsk_cmd | 42,001 | 5,786 | 0 | +880 ps | before the IDLE_SLOT counter | `make synth-dsk_cmd` |
+| dsk_cmd | 43,438 | 5,986 | 0 | +909 ps | current | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
 | dsk_part | 811,246 | 176,239 | 260 | -1,307 ps (673 failing endpoints) | before the one-hot counts and per-cluster trees of the row load, batch rule and histogram (known issue) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
-| dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules | `make synth-dsk_rowcache` |
+| dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules and the registered ports of the slot manager | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
-| dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs | `make synth-dsk_acc` |
-| dsk_wb | 154,966 | 34,495 | 64 | +636 ps | current | `make synth-dsk_wb` |
+| dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs and the write-back buffer module | `make synth-dsk_acc` |
+| dsk_wb | 154,966 | 34,495 | 64 | +636 ps | before its merge buffer and address table became modules of their own (no logic change) | `make synth-dsk_wb` |
 
 The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
 unit by unit with `make synth-UNIT SYNTH_CONFIG=layout`. dsk_pe_lane and
