@@ -2260,8 +2260,8 @@ build, nor 26 cases of the product CI subset, which ``make test`` runs.
 
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers) on the RTL with
-the parking queue of each cluster, the two-key key list and the
-use-class victim orders.
+the parking queue of each cluster, the two-key key list, the use-class
+victim orders and the registered ports of the row-cache slot manager.
 
 .. list-table::
    :header-rows: 1
@@ -2271,8 +2271,8 @@ use-class victim orders.
      - flat
      - reuse
    * - MAC busy (target 0.65)
-     - 0.472
-     - 0.293
+     - 0.471
+     - 0.295
      - 0.855
    * - Model read-port ceiling
      - 0.477
@@ -2283,27 +2283,27 @@ use-class victim orders.
      - 0.246
      - 0.023
    * - B_ROWS, model B fetches
-     - 13,015, 13,139
-     - 12,673, 12,684
+     - 13,019, 13,139
+     - 12,687, 12,684
      - 512, 512
    * - Read port, beats per cycle
      - 0.976
-     - 0.882
+     - 0.883
      - 0.323
    * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN, SLOT
-     - 0.002, 0.017, 0.141, 0.009, 0.347, 0.014
-     - 0.001, 0.088, 0.096, 0.006, 0.488, 0.028
-     - 0.025, 0.052, 0.059, 0.000, 0.010, 0.000
+     - 0.002, 0.018, 0.143, 0.009, 0.342, 0.014
+     - 0.001, 0.090, 0.102, 0.006, 0.479, 0.026
+     - 0.024, 0.052, 0.059, 0.000, 0.010, 0.000
    * - MERGES, C_EVICT, C_MOVE
-     - 30,898, 29,685, 703
-     - 54,707, 53,327, 868
+     - 30,934, 29,696, 726
+     - 54,424, 53,190, 722
      - 1,106, 0, 850
    * - Model merges, evictions, moves
      - 31,480, 30,676, 335
      - 53,817, 52,903, 402
      - 1,790, 0, 1,534
 
-C merges are 1.8% below and 1.7% above the model on the full and flat
+C merges are 1.7% below and 1.1% above the model on the full and flat
 tensors. On the reuse tensor no row is evicted, and the difference in
 merges is the difference in moved rows, because the hardware's
 refinement stops at each window's deadline (known issues).

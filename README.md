@@ -164,30 +164,34 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.472 | 0.293 | 0.855 |
+| MAC busy (target at least 0.65) | 0.471 | 0.295 | 0.855 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.976 | 0.882 | 0.323 |
+| Read port, beats per cycle | 0.976 | 0.883 | 0.323 |
 | B rows fetched over window keys (target at most 1.15) | 0.289 | 0.246 | 0.023 |
-| B rows fetched, hardware / model | 13,015 / 13,139 | 12,673 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 30,898 / 31,480 | 54,707 / 53,817 | 1,106 / 1,790 |
-| C evictions / moves, hardware | 29,685 / 703 | 53,327 / 868 | 0 / 850 |
+| B rows fetched, hardware / model | 13,019 / 13,139 | 12,687 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 30,934 / 31,480 | 54,424 / 53,817 | 1,106 / 1,790 |
+| C evictions / moves, hardware | 29,696 / 726 | 53,190 / 722 | 0 / 850 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
 | Idle, waiting for a window | 0.002 | 0.001 | 0.025 |
-| Idle, imbalance at a window's tail | 0.017 | 0.088 | 0.052 |
-| Idle, waiting for a B line | 0.141 | 0.096 | 0.059 |
+| Idle, imbalance at a window's tail | 0.018 | 0.090 | 0.052 |
+| Idle, waiting for a B line | 0.143 | 0.102 | 0.059 |
 | Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
-| Idle, drain or merge back-pressure | 0.347 | 0.488 | 0.010 |
-| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.028 | 0.000 |
+| Idle, drain or merge back-pressure | 0.342 | 0.479 | 0.010 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.026 | 0.000 |
 
-Every element of the three tensors matches the reference model. Against
-the previous revision (0.472, 0.292 and 0.857), MAC busy is unchanged
-within 0.002. The parking queue of each cluster lets operations on other
-slots pass an operation whose slot is still draining, so IDLE_SLOT fell
-from 0.282 and 0.402 on the full and flat tensors, but the same cycles
-now appear as drain back-pressure, because the drains wait on the merge
-path and the read port is 98% and 88% busy. C merges are within 2% of
-the model on the full and flat tensors, and B-row fetches within 1% on
-all three.
+Every element of the three tensors matches the reference model. The run
+(`make perf`) was of the tree before the last change of dsk_part_pass
+(registered outputs and weights) and the module split of dsk_wb, which
+leave the unit tests of dsk_part and dsk_wb cycle-exact, and after the
+registered ports of the row-cache slot manager. Against the previous
+revision (0.472, 0.293 and 0.855), MAC busy moved by at most 0.002. The
+parking queue of each cluster lets operations on other slots pass an
+operation whose slot is still draining, so IDLE_SLOT is 0.014 and 0.026
+on the full and flat tensors (0.282 and 0.402 before the queue), but the
+same cycles appear as drain back-pressure, because the drains wait on
+the merge path and the read port is 98% and 88% busy. C merges are
+within 2% of the model on the full and flat tensors, and B-row fetches
+within 1% on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -287,9 +291,9 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.472) and perf_zipf_flat_200k (0.293), and meets it on perf_zipf_reuse_200k (0.855). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
-- On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.013 and 0.028. MAC busy did not change (0.4726 and 0.2935), because those cycles reappear as IDLE_DRAIN (0.342 and 0.484) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
-- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 703 and 868 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.471) and perf_zipf_flat_200k (0.295), and meets it on perf_zipf_reuse_200k (0.855). On the first two the read port is 98% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors.
+- On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
+- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 722 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
 - 3.0 ns at product size is not shown for dsk_part. Its product run (`make synth-dsk_part`, 811,246 cells), on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps with 673 failing endpoints. On later RTL dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone (each port budgeted 30% of the period). dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered; the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command. The present RTL has not been synthesized at product size. Its start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
