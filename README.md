@@ -172,7 +172,7 @@ that a cluster spent waiting, by cause.
 | C merges, hardware / model | 30,934 / 31,480 | 54,424 / 53,817 | 1,106 / 1,790 |
 | C evictions / moves, hardware | 29,696 / 726 | 53,190 / 722 | 0 / 850 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
-| Idle, waiting for a window | 0.002 | 0.001 | 0.025 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.024 |
 | Idle, imbalance at a window's tail | 0.018 | 0.090 | 0.052 |
 | Idle, waiting for a B line | 0.143 | 0.102 | 0.059 |
 | Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
