@@ -231,11 +231,11 @@ those of the product rows above.
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
-| dsk_part | 136,078 | 34,791 | 60 | +999 ps | current |
+| dsk_part | 137,022 | 34,894 | 60 | +884 ps | current |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
 | dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
-| dsk_acc | 173,429 | 43,708 | 64 | +778 ps | current |
+| dsk_acc | 173,501 | 43,745 | 64 | +529 ps | current |
 | dsk_wb | 155,500 | 34,586 | 64 | +598 ps | current |
 
 `make pnr` lays out the two-cluster configuration by unit, and a unit
@@ -256,9 +256,9 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_coord_sum (one of two key sums of dsk_coord) | not laid out, not reached. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make synth-dsk_coord_sum SYNTH_CONFIG=layout`, `make pnr-dsk_coord_sum` |
 | dsk_window (41,431 cells) | not laid out, not reached. Synthesis: 56 macros, worst setup slack +1,430 ps | `make synth-dsk_window SYNTH_CONFIG=layout`, `make pnr-dsk_window` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
-| dsk_part (136,078 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs, 92% of the unit, and all 60 of its macros. The phase control, seeding and the load, room and row registers of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
+| dsk_part (137,022 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs, 92% of the unit, and all 60 of its macros. The phase control, seeding and the load, room and row registers of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
 | dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out: its run was stopped in global placement after one hour, to give the one layout slot to the second attempt at dsk_part_pass. Synthesis: 58,545 cells, 8 macros, worst setup slack +591 ps | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
-| dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesizes at +999 ps in this configuration. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The present RTL registers the pass's outputs and weight inputs, and its batch rule adds the pending batch to base registers (dsk_part notes, section 8.4), so no input port reaches an output port. A first form of that fix, in which the rule kept its own registered copy of the loads and room, synthesized at +388 ps with 0 failing endpoints and is laid out in the second attempt, which was still running when this table was written. The present form has not been synthesized at this size | `make pnr-dsk_part_pass`, `make synth-dsk_part_pass SYNTH_CONFIG=layout` |
+| dsk_part_pass (refinement pass of dsk_part, 29,149 cells after synthesis) | missed at the first attempt: 29,331 placed cells at 35.9% utilization, routed, 0 DRC violations, WC setup -370 ps and hold +53 ps, BC setup +468 ps and hold +24 ps (3 h 20 min on four threads of a loaded machine, 9.7 GB peak). The failing path runs from the input i_load to the output o_load_add through the batch rule, so the port budgets of `syn/dsk.sdc` (0.9 ns each side) leave it 1.2 ns; inside dsk_part it runs between registers, and the whole unit synthesized at +999 ps in this configuration on that RTL (+884 ps on the present RTL). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The present RTL registers the pass's outputs and weight inputs, and its batch rule adds the pending batch to base registers (dsk_part notes, section 8.4), so no input port reaches an output port. A first form of that fix, in which the rule kept its own registered copy of the loads and room, synthesized at +388 ps with 0 failing endpoints and is laid out in the second attempt, which was still running when this table was written. The present form has not been synthesized at this size | `make pnr-dsk_part_pass`, `make synth-dsk_part_pass SYNTH_CONFIG=layout` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | not laid out, not reached. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make synth-dsk_part_out SYNTH_CONFIG=layout`, `make pnr-dsk_part_out` |
 | dsk_part_fill (window copy of dsk_part) | not laid out, not reached. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make synth-dsk_part_fill SYNTH_CONFIG=layout`, `make pnr-dsk_part_fill` |
@@ -277,7 +277,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
-| dsk_acc (173,429 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
+| dsk_acc (173,501 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
 | dsk_acc_cluster (dsk_acc per cluster, 83,195 cells) | laid out by its submodule, not whole. dsk_acc_wbb holds 47,896 cells in its own run, 58% of the cluster. The banks and their ports, zero flags, read pipelines, drain engine and output queue of dsk_acc_cluster itself (about 35,300 cells by subtraction, and all 32 macros) are in no submodule. Synthesis: 32 macros, worst setup slack +704 ps | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout` |
 | dsk_acc_wbb (write-back buffer of dsk_acc_cluster) | not laid out, not reached. Synthesis: 47,896 cells, 0 macros, worst setup slack +143 ps, on the path between two ports from i_dr_bank_busy to o_count, within the 1.2 ns that the port budgets leave it | `make synth-dsk_acc_wbb SYNTH_CONFIG=layout`, `make pnr-dsk_acc_wbb` |
 | dsk_wb (155,500 cells) | laid out by its submodules, not whole. dsk_wb_order, dsk_wb_buf, dsk_wb_table, dsk_wb_addr and the 16 dsk_wb_fadd lanes hold all 64 macros and all logic except the drain input skid, the per-entry state bits, fill control and the two request skids. The submodules synthesized alone total more cells than the flat unit, so the remainder is not read by difference | `make synth-dsk_wb SYNTH_CONFIG=layout` |
