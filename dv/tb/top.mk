@@ -65,7 +65,7 @@ TOP_COVER_CASES := bf16_order3_c0_k15_sweep fp16_order3_c0_k15_sweep fp16_order3
                    fp16_order3_c0_k17_sweep e4m3_order3_c0_k15_sweep e4m3_order3_c0_k17_sweep \
                    e5m2_order3_c0_k15_sweep e5m2_order3_c0_k16_sweep int8_order3_c0_k15_sweep \
                    decerr_rd_row ring_wrap_66 fp16_order3_c0_k16_maxidx reset_phase_partition \
-                   reset_phase_merge abort_status_write_failed
+                   reset_phase_merge abort_status_write_failed abort_phase_partition
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)

@@ -97,17 +97,20 @@ class PhaseJob:
         return line_of(self.job.idx_base[mode] + 4 * position)
 
 
-def phase_point(b, pj, phase, read_ahead=False):
+def phase_point(b, pj, phase, read_ahead=False, settle=False):
     """Script lines that wait until the job is observably in the phase."""
     limit = max_cycles([pj.job], b.cfg)
     first = pj.index_line(0, 0)
     if phase == "fill":
         b.line("wait_beat %016x %016x 1 %d" % (first, first + LINE_BYTES, limit))
     elif phase == "partition":
-        # The first nonzero of window 1 closes window 0
+        # The first nonzero of window 1 closes window 0. Its value beat
+        # arrives 160 to 240 cycles before the hand-over to the partition,
+        # which then takes several hundred cycles, so an abort waits longer
+        # than an error, whose fault must still lie ahead of the reads.
         line = pj.value_line(pj.starts[1])
         b.line("wait_beat %016x %016x 1 %d" % (line, line + LINE_BYTES, limit))
-        b.line("wait 8")
+        b.line("wait %d" % (400 if settle else 8))
     elif phase == "compute":
         low, high = pj.b_range()
         b.line("wait_beat %016x %016x 1 %d" % (low, high, limit))
@@ -173,7 +176,7 @@ def case_phase_abort(phase):
         pj.job.fail(jb.CAUSE_ABORT, 0)
         b.line("arm abort %016x %016x" % ring_range(b))
         b.csr_wr(CSR_RING_HEAD, 2)
-        phase_point(b, pj, phase)
+        phase_point(b, pj, phase, settle=True)
         b.line("abort")
         measure_stop(b)
         b.expect_error(jb.CAUSE_ABORT, 0, [pj.job], err_addr=0, tail=1)

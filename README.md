@@ -315,6 +315,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The two-core CI run measured 78.5 minutes against its limit of 60 (`make coverage` 3,111 s, `make mutants` 977 s), while a layout, syntheses and product simulations ran on the other six cores. The suite grew by 7 two-cluster and 2 product top-level cases and one unit test. How much the load on the other cores slowed the two pinned cores was not measured.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - `make top-small-all` and `make top-all` have not been run to their end: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`. Both runs were of the RTL before this revision's changes to dsk_part_pass (cycle-exact in the dsk_part unit tests), the row-cache slot manager (a cycle more on a miss) and the module split of dsk_wb and dsk_acc_cluster (no cycle change in their unit tests); on the final RTL only the CI subsets ran.
+- index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The testbench does not check three rules of the interface specification at every case: the port-level order of writes to one C line (no write burst to a line while an earlier write to it is outstanding; checked by value in the traced cases only), that every C write of a job has its response before the job's status write (checked by status_after_responses only), and stray writes outside the dumped lines (the untouched-memory check compares dumped lines only).
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
