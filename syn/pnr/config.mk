@@ -150,6 +150,13 @@ UTIL_dsk_pe_cluster = 30
 UTIL_dsk_part_pass  = 35
 UTIL_dsk_part_build = 35
 UTIL_dsk_part_hist  = 35
+# Small submodules whose area is mostly RAM macros found no macro tiling at
+# 45%, so their cores are sized with room around the macros.
+UTIL_dsk_sched_banks   = 20
+UTIL_dsk_rowcache_walk = 20
+UTIL_dsk_rowcache_keys = 20
+UTIL_dsk_part_fill     = 20
+UTIL_dsk_coord_stream  = 20
 export CORE_UTILIZATION  = $(or $(UTIL_$(DSK_UNIT)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
