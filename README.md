@@ -150,7 +150,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit on its layout-configuration netlist. Current RTL: dsk_window, dsk_sched, dsk_axi, dsk_coord, dsk_cmd and dsk_pe_cluster (whose netlist is that of the product run, because it takes no configuration parameter; 1,780 s in Icarus). Earlier RTL: dsk_part, dsk_rowcache, dsk_acc and dsk_wb (before their latest changes, which the synthesis runs of this tree are checking). The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`). `make gls-reset` as one target was not run (known issue) | `make gls-reset-UNIT` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, with the layout-configuration dsk_cmd netlist of the current dsk_cmd RTL (42,713 cells, +901 ps), the rest of the top level being the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager, dsk_wb and dsk_acc | `make gls-top`, `make gls-top-cases` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
@@ -253,7 +253,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_coord (97,776 cells) | laid out by its submodules, not whole. Seven array streams, six key products and two key sums hold 90,902 cells in their own runs, 93% of the unit, and all 84 of its macros. The range check, key pipeline and output queue of dsk_coord itself are in no submodule | `make synth-dsk_coord SYNTH_CONFIG=layout` |
 | dsk_coord_stream (one of seven array streams of dsk_coord) | not laid out, not reached. Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make synth-dsk_coord_stream SYNTH_CONFIG=layout`, `make pnr-dsk_coord_stream` |
 | dsk_coord_mul (one of six key products of dsk_coord) | not laid out, not reached. Synthesis: 6,293 cells, worst setup slack +961 ps | `make synth-dsk_coord_mul SYNTH_CONFIG=layout`, `make pnr-dsk_coord_mul` |
-| dsk_coord_sum (one of two key sums of dsk_coord) | not laid out, not reached. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make synth-dsk_coord_sum SYNTH_CONFIG=layout`, `make pnr-dsk_coord_sum` |
+| dsk_coord_sum (one of two key sums of dsk_coord) | met: 1,970 placed cells at 50.2% utilization, routed, 0 DRC violations, WC setup +1,809 ps and hold +64 ps, BC setup +1,974 ps and hold +32 ps (8 minutes, 2.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make pnr-dsk_coord_sum`, `make synth-dsk_coord_sum SYNTH_CONFIG=layout` |
 | dsk_window (41,431 cells) | not laid out, not reached. Synthesis: 56 macros, worst setup slack +1,430 ps | `make synth-dsk_window SYNTH_CONFIG=layout`, `make pnr-dsk_window` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_part (137,022 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs, 92% of the unit, and all 60 of its macros. The phase control, seeding and the load, room and row registers of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
@@ -284,7 +284,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_wb_buf (merge-buffer banks, read-add pipeline and write-beat queue of dsk_wb) | not laid out, not reached. Synthesis: 37,849 cells, 64 macros, worst setup slack +644 ps | `make synth-dsk_wb_buf SYNTH_CONFIG=layout`, `make pnr-dsk_wb_buf` |
 | dsk_wb_table (row address table of dsk_wb) | not laid out, not reached. Synthesis: 29,380 cells, worst setup slack +851 ps | `make synth-dsk_wb_table SYNTH_CONFIG=layout`, `make pnr-dsk_wb_table` |
 | dsk_wb_order (same-key merge order of dsk_wb) | not laid out, not reached. Synthesis: 44,012 cells, worst setup slack +833 ps | `make synth-dsk_wb_order SYNTH_CONFIG=layout`, `make pnr-dsk_wb_order` |
-| dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | not laid out, not reached. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make synth-dsk_wb_fadd SYNTH_CONFIG=layout`, `make pnr-dsk_wb_fadd` |
+| dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | met: 2,422 placed cells at 45.5% utilization, routed, 0 DRC violations, WC setup +1,039 ps and hold +87 ps, BC setup +1,626 ps and hold +50 ps (13 minutes, 2.2 GB peak). It has no reset port, so no reset check applies. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make pnr-dsk_wb_fadd`, `make synth-dsk_wb_fadd SYNTH_CONFIG=layout` |
 | dsk_wb_addr (C row address pipeline of dsk_wb) | not laid out, not reached. Synthesis: 12,251 cells, worst setup slack +807 ps | `make synth-dsk_wb_addr SYNTH_CONFIG=layout`, `make pnr-dsk_wb_addr` |
 
 ## Known issues
@@ -306,8 +306,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_cmd, dsk_coord, dsk_rowcache and dsk_acc are of earlier RTL.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
-- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_part_build's run was stopped in global placement to free the layout slot. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these six only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
-- `make gls-reset` has not been run as one target. Each unit's target passes, on the RTL the measured results give.
+- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_part_build's run was stopped in global placement to free the layout slot. The other units and submodules of the layout table were not laid out, dsk_coord_sum and dsk_wb_fadd met every layout figure. Routing, DRC and the BC-corner slack are measured for these eight only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
