@@ -217,9 +217,9 @@ a row is of the current RTL or of which earlier state.
 |---|---:|---:|---:|---:|---|---|
 | dsk_cmd | 43,438 | 5,986 | 0 | +909 ps | current | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
-| dsk_coord | 85,213 | 17,959 | 84 | +545 ps | before the err_hit branch was removed | `make synth-dsk_coord` |
+| dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 915,661 | 189,085 | 256 | -651 ps (232 failing endpoints) | before the registered outputs and weights of dsk_part_pass (known issue) | `make synth-dsk_part` |
+| dsk_part | 922,844 | 189,751 | 256 | -692 ps (232 failing endpoints) | current (known issue) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 296,446 | 199,399 | 320 | +452 ps | before the tag-set rules and the registered ports of the slot manager | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -302,7 +302,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 722 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 467 to 1,484 cycles against deadlines of 386 to 1,906. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
-- dsk_part misses 3.0 ns at product size after two attempts. `make synth-dsk_part` (915,661 cells, 1 h 18 min) missed by 651 ps with 232 failing endpoints on the RTL with the first form of the dsk_part_pass boundary fix; the worst path runs from the load registers through the leftover pass (dsk_part_out, its least-loaded choice and load sums) back to the load registers in 103 levels. The first attempt, on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps (811,246 cells, 673 failing endpoints). The leftover pass is not changed in the present RTL, so the same path is expected there; a run of the present RTL was started and had not finished when this list was written. Registering the leftover pass's load sums, as was done for dsk_part_pass, is the fix, not made. dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered (the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command). dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone. The start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- dsk_part misses 3.0 ns at product size after two attempts. `make synth-dsk_part` (915,661 cells, 1 h 18 min) missed by 651 ps with 232 failing endpoints on the RTL with the first form of the dsk_part_pass boundary fix; the worst path runs from the load registers through the leftover pass (dsk_part_out, its least-loaded choice and load sums) back to the load registers in 103 levels. The first attempt, on the RTL before the one-hot counts and per-cluster trees of the row load, the batch rule and the histogram, missed by 1,307 ps (811,246 cells, 673 failing endpoints). On the present RTL (922,844 cells, 1 h 9 min) it misses by 692 ps, again with 232 failing endpoints, on the same kind of path: from the room registers through the leftover pass to the row-count registers in 92 levels. The leftover pass is unchanged by the dsk_part_pass fix. Registering the leftover pass's load, room and row sums, as was done for dsk_part_pass, is the fix, not made. dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered (the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command). dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone. The start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths were reset from simulations of the harness on the dsk_part before this revision's dsk_part_pass change, and the proofs ran on that RTL. part:count passed at depth 71 with its reach task (both covers at step 69). part:carry (depth 132, searching one step under a two-window setup) timed out at 3,600 s with c_carry_checked unreached, so no proof reads a carried row back against its previous owner. part:owner (depth 77) did not finish in `make formal`; its planted fault row_id_word is caught at step 70 (`make formal-fault-row_id_word`).
