@@ -326,6 +326,46 @@ module tb_top #(
       .i_pend_slot (pend_slot_r)
   );
 
+  // ---------------------------------------------------------------------------
+  // Partition record and per-cluster idle counts
+  // ---------------------------------------------------------------------------
+  bind dsk_part tb_part_record #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_part_record (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_job_start     (i_job_start),
+      .i_regs          (i_regs),
+      .i_flush         (i_flush),
+      .i_win_valid     (i_win_valid),
+      .i_win_ready     (o_win_ready),
+      .i_win           (i_win),
+      .i_tap_valid     (i_tap_valid),
+      .i_tap           (i_tap),
+      .i_res_rd_en     (o_res_rd_en),
+      .i_res_rd_okey   (o_res_rd_okey),
+      .i_res_rd_hit    (i_res_rd_hit),
+      .i_res_rd_cluster(i_res_rd_cluster),
+      .i_out_valid     (o_out_valid),
+      .i_out_ready     (i_out_ready),
+      .i_out           (o_out),
+      .i_stat          (o_stat),
+      .i_list_rd_en    (i_list_rd_en),
+      .i_list_rd       (i_list_rd),
+      .i_list_rd_data  (o_list_rd_data)
+  );
+
+  bind dsk_cmd tb_idle_record #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_idle_record (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_start(o_job_start),
+      .i_perf     (i_perf)
+  );
+
   bind dsk_coord tb_coord_check u_coord_check (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -6,7 +6,8 @@ TB_DIR        := dv/tb
 TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_cover.sv \
                  $(TB_DIR)/tb_axi_sva.sv $(TB_DIR)/tb_sched_check.sv $(TB_DIR)/tb_coord_check.sv \
-                 $(TB_DIR)/tb_hol_check.sv $(TB_DIR)/tb_top.sv
+                 $(TB_DIR)/tb_hol_check.sv $(TB_DIR)/tb_part_record.sv \
+                 $(TB_DIR)/tb_idle_record.sv $(TB_DIR)/tb_top.sv
 TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_mem_selftest.sv
 TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
@@ -15,6 +16,8 @@ TB_CASES      := $(notdir $(wildcard $(TB_CASE_DIR)/*))
 TOP_GEN       := dv/model/gen_cases.py
 TOP_CHECK     := dv/model/check.py
 TOP_SMALL_GEN := --small
+UC3_RECORD    := part_record.txt
+UC3_REPORT    := dv/model/uc3_report.py
 
 .PHONY: tb-build tb-build-small tb-selftest top-model-missing top-list-failed \
         top-small-list-failed
@@ -112,7 +115,8 @@ top-small-list-failed:
 top-%: tb-build
 	mkdir -p $(BUILD)/top
 	$(PYTHON) $(TOP_GEN) --out $(BUILD)/top --case $*
-	$(BUILD)/tb/Vtb_top +case=$(BUILD)/top/$* $(VSIM_RUN) > $(BUILD)/top/$*/sim.log || \
+	$(BUILD)/tb/Vtb_top +case=$(BUILD)/top/$* +part_record=$(BUILD)/top/$*/$(UC3_RECORD) \
+	  $(VSIM_RUN) > $(BUILD)/top/$*/sim.log || \
 	  { tail -n 5 $(BUILD)/top/$*/sim.log; exit 1; }
 	$(PYTHON) $(TOP_CHECK) $(BUILD)/top/$*
 
@@ -121,7 +125,8 @@ top-%: tb-build
 top-small-%: tb-build-small
 	mkdir -p $(BUILD)/top_small
 	$(PYTHON) $(TOP_GEN) $(TOP_SMALL_GEN) --out $(BUILD)/top_small --case $*
-	$(BUILD)/tb_small/Vtb_top +case=$(BUILD)/top_small/$* $(VSIM_RUN) \
+	$(BUILD)/tb_small/Vtb_top +case=$(BUILD)/top_small/$* \
+	  +part_record=$(BUILD)/top_small/$*/$(UC3_RECORD) $(VSIM_RUN) \
 	  > $(BUILD)/top_small/$*/sim.log || { tail -n 5 $(BUILD)/top_small/$*/sim.log; exit 1; }
 	$(PYTHON) $(TOP_CHECK) $(BUILD)/top_small/$*
 
@@ -181,3 +186,46 @@ PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
 .PHONY: perf
 perf: tb-build
 	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $(addprefix top-,$(PERF_CASES))
+
+# -----------------------------------------------------------------------------
+# Use case 3 at the top level: per-window partition report
+# -----------------------------------------------------------------------------
+# Every top-level run records dsk_part's windows and lists. The report
+# reuses a run of a throughput tensor when its simulation passed and its
+# record is newer than the testbench, and runs it again otherwise. The
+# run's own make target fails on the MAC-busy target of use case 2, which
+# does not stop the report.
+UC3_CASES       := $(PERF_CASES)
+UC3_CHECK_CASES := rows_light_k128 fp32_order3_c1_k512_recur perf_zipf_full_600
+UC3_IDLE_CASE   := heavy_row_window_k128
+
+.PHONY: uc3-report uc3-check uc3-idle
+uc3-report: tb-build
+	@stale=""; \
+	for name in $(UC3_CASES); do \
+	  dir=$(BUILD)/top/$$name; \
+	  if grep -qx "TB PASS" $$dir/sim.log 2>/dev/null && \
+	     [ $$dir/$(UC3_RECORD) -nt $(BUILD)/tb/Vtb_top ]; then \
+	    echo "uc3-report: reusing the run of $$name"; \
+	  else \
+	    stale="$$stale top-$$name"; \
+	  fi; \
+	done; \
+	if [ -n "$$stale" ]; then \
+	  BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $$stale || true; \
+	fi
+	mkdir -p $(BUILD)/uc3
+	$(PYTHON) $(UC3_REPORT) --jobs $(JOBS) --compare --json $(BUILD)/uc3/report.json \
+	  $(addprefix $(BUILD)/top/,$(UC3_CASES)) | tee $(BUILD)/uc3/report.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# Recorder and scorer on short CI cases: windows against the model's split,
+# list consistency, and the report printed without judging the targets
+uc3-check: $(addprefix top-,$(UC3_CHECK_CASES))
+	$(PYTHON) $(UC3_REPORT) --jobs $(JOBS) --compare --no-targets \
+	  $(addprefix $(BUILD)/top/,$(UC3_CHECK_CASES))
+
+# Idle time per cluster on full windows with one heavy row each (design
+# review DR-23), and the per-cluster counts against the counters
+uc3-idle: top-$(UC3_IDLE_CASE)
+	$(PYTHON) $(UC3_REPORT) --idle $(BUILD)/top/$(UC3_IDLE_CASE)
