@@ -1579,6 +1579,44 @@ def case_repeat_distances(b):
 # Registry of the cases above
 # -----------------------------------------------------------------------------
 # name: (build, product CI, two-cluster CI, group, note)
+def case_heavy_row_per_window(windows):
+    """Full windows at k = 128, each with one new row of about 600 nonzeros.
+
+    The rest of each window is spread over light rows drawn from a shared
+    pool, so some of them carry from window to window. One cluster holds the
+    heavy row and the others finish the window early, which is the idle time
+    that the window deadline must not lengthen.
+    """
+    def build(b):
+        k = 128
+        window = b.cfg.window_nnz
+        heavy_nnz = 600 * window // 2048
+        light = c_rows_window(b.cfg, k) * 3 // 4
+        pool = 4 * light
+        key_extent = 256
+        okeys = []
+        for number in range(windows):
+            heavy_row = pool + number
+            light_rows = b.rng.choice(pool, light, replace=False)
+            extra = b.rng.choice(light_rows, window - heavy_nnz - light)
+            body = np.concatenate([np.full(heavy_nnz, heavy_row), light_rows, extra])
+            okeys.append(b.rng.permutation(body))
+        okeys = np.concatenate(okeys)
+        ckeys = b.rng.integers(0, key_extent, len(okeys))
+        extents = [-(-(pool + windows) // 16), key_extent, 16]
+        idx = sequence_idx(3, extents, ckeys, okeys, 0b010)
+        job = build_job(b, 3, 0b010, k, "fp32", len(okeys), extents=extents, idx=idx)
+        resident.check_windows(b, job, windows, wm.CLOSE_NNZ)
+        b.new_ring()
+        b.add_job(job)
+        b.mem_cfg(200, 200, 1, 0, 0)
+        b.start_ring()
+        b.run_jobs(1, [job])
+        b.read_counters(job)
+        b.finish()
+    return build
+
+
 REVIEW_CASES = {
     "rows_one_nnz_k1": (case_single_nonzero_rows("fp32", 1, 4), False, True, "window",
                         "four full windows of one-nonzero rows at k = 1"),
@@ -1646,6 +1684,9 @@ REVIEW_CASES = {
                              "keys recurring at distances 1 to 8 nonzeros"),
     "reset_during_init": (case_reset_during_init, True, True, "reset",
                           "reset after a job and again during the table sweep, same keys"),
+    "heavy_row_window_k128": (case_heavy_row_per_window(8), False, False, "window",
+                              "one row of about 600 nonzeros in each of eight full windows, "
+                              "200-cycle memory"),
 }
 
 
