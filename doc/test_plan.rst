@@ -36,6 +36,12 @@ The model sits in ``dv/model``. The table lists its commands.
    * - ``python3 dv/model/selftest.py [--throughput]``
      - self-test of the model and the checker, non-zero exit on failure,
        with the traffic figures of the three throughput tensors on request
+   * - ``python3 dv/model/uc3_report.py [--compare] FOLDER...``
+     - per-window partition report of recorded top-level runs (section
+       6.4), exit 1 on a missed target or a failed check
+   * - ``python3 dv/model/uc3_report.py --idle FOLDER``
+     - cycles of ACTIVE per cluster and state of a recorded run (section
+       6.5)
    * - ``make top-NAME``, ``make top-small-NAME``
      - generates, simulates and checks one case in the product
        configuration, or in the two-cluster, 512-nonzero build
@@ -1153,7 +1159,7 @@ The make targets are listed below.
 5.9 Review and ordering cases
 -----------------------------
 
-These cases take the failing cases of the design review (DR-19 to DR-22)
+These cases take the failing cases of the design review (DR-19 to DR-23)
 to the top level and exercise the ordering and abort rules of the
 interface specification, sections 3, 6 and 7, that no case above
 reaches. Each is checked on C contents and counters against the model,
@@ -1286,6 +1292,15 @@ builds whose CI subset holds the case.
        during the table sweep, and a job on the same keys and rows in
        BF16 at k = 20 with other B data from a ring above 4 GiB (R-02),
        with reads in the first cycle after each reset
+   * - heavy_row_window_k128
+     - no
+     - eight full windows at k = 128 in FP32 behind the 200-cycle memory
+       of the throughput tensors, each with one new row of 600 nonzeros
+       (150 in the two-cluster build) and 1,448 nonzeros on 192 light
+       rows drawn from a pool of 768, so one cluster holds the heavy
+       row and the others finish each window early (DR-23). ``make
+       uc3-idle`` prints the cycles of ACTIVE per cluster and state
+       (section 6.5)
 
 5.10 Long jobs, wide key lists and errors at a buffer release
 --------------------------------------------------------------
@@ -1607,8 +1622,9 @@ total). The CI variant of 600 nonzeros is one window of 134 keys and
 6.2 Use-case-3 sample
 ---------------------
 
-The partition targets are judged on a fixed sample of windows: those of
-the first 20,000 nonzeros of each tensor at the reset C_LEVEL, the first
+The unit testbench checks the partition targets on a fixed sample of
+windows, as the fast check of the top-level acceptance of section 6.4:
+those of the first 20,000 nonzeros of each tensor at the reset C_LEVEL, the first
 12 of the flat and full tensors and all 10 of the reuse tensor, 34
 windows. The windows are the first windows of the 200,000-nonzero
 tensors, because the reduced tensor is a prefix. The unit places them in
@@ -1781,6 +1797,257 @@ of the 34 sample windows. At the reset PART_BUDGET a pass over a full
 window takes G + 10 = 266 cycles, so a 2,048-nonzero window gets only
 one round.
 
+6.4 Use case 3 at the top level
+-------------------------------
+
+The partition targets are accepted on every window of the top-level runs
+of the three 200,000-nonzero tensors in the product build at the reset
+registers (``make top-perf_zipf_full_200k`` and the other two). The unit
+sample of section 6.2 is the fast check only.
+
+Every run of ``make top-NAME`` and ``make top-small-NAME`` passes
+``+part_record`` to the testbench, and ``tb_part_record``, bound to the
+ports of dsk_part, writes ``part_record.txt`` into the case folder. The
+table lists what it records, all of it at ports whose meaning the
+partitioner notes (section 2) and the window notes (section 10) state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Recorded
+   * - tap record
+     - buffer, index, row id and key id, and for a record that opens its
+       row the output key, carry flag and previous-window row
+   * - directory answer
+     - output key of the lookup, hit and cluster, RES_RD_LAT cycles after
+       the lookup
+   * - window taken (i_win_valid and o_win_ready)
+     - buffer, window number, nonzeros, rows, keys, close cause, last
+       flag, c_rows_cap and the PART registers sampled with it
+   * - hand-over (o_out_valid and i_out_ready)
+     - rows, carried and leaving list lengths per cluster, and the stop
+       code, seed levels, refinement passes and deadline of ``o_stat``
+   * - list read of dsk_sched
+     - cluster, buffer, row or leaving list, index, and the row id
+       returned LIST_RD_LAT cycles later
+   * - job start, flush, reset
+     - a marker each
+
+``dv/model/uc3_report.py`` rebuilds each window from the record. Its
+graph has one edge per tap record. Its hardware placement is the row
+lists as dsk_sched read them. Its context is the one that dsk_part had: a
+carried row takes the cluster that the hardware gave its previous-window
+row, a row whose directory lookup hit takes the returned cluster as its
+affinity, and the room follows from the previous window's row lengths
+per cluster and c_rows_cap. F_hw is the scorer of section 2.5 on the
+hardware placement (each key at its best home), F_model the model's
+unbudgeted refinement from the heaviest seed rows in that context
+(``place_window``, ``seed="heaviest"``), and F_seed the objective of the
+model's own seed, printed so that windows with F_model near zero or
+dominated by the balance term of a heavy row are visible (DR-27). A
+window meets the objective target when F_hw >= F_model - 0.1 x
+abs(F_model). The balance target, busiest cluster at most 1.15 x the
+mean load, applies where no row exceeds the mean load. The targets are
+not rescored or waived for any window.
+
+The report also fails on each of the following, because a partition
+that cannot be rebuilt exactly must not be scored:
+
+* a run without ``TB PASS``, or a record that is missing, unparsed or not
+  closed at the end of the simulation
+* a tap whose indices, rows or keys do not match the window's counts, a
+  list entry never read, or a row in no list or in two
+* a window that differs from the model's window split of section 2.4
+  (nonzero count, row and key of every nonzero by first appearance,
+  output keys and carried rows; ``--compare``)
+* kept rows that are not exactly the rows left on their affinity at the
+  head of each row list, or a leaving list that does not hold exactly
+  the rows that left that cluster (partitioner notes, section 10)
+
+The table lists the make targets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Fails on
+   * - ``make uc3-report``
+     - the three tensors, each reused when its ``sim.log`` holds
+       ``TB PASS`` and its record is newer than the testbench, otherwise
+       run again two at a time; the report goes to
+       ``BUILD/uc3/report.txt`` and ``BUILD/uc3/report.json``
+     - any window that misses either target, and every check above
+   * - ``make uc3-check``
+     - rows_light_k128, fp32_order3_c1_k512_recur and
+       perf_zipf_full_600, all of the product CI subset, with the
+       targets printed but not judged
+     - every check above
+   * - ``make uc3-idle``
+     - heavy_row_window_k128 (section 6.5)
+     - per-cluster counts that do not add up to ACTIVE, or whose sums
+       differ from the counters read by the script
+
+The make target of each tensor's run fails on its MAC-busy target on the
+full and flat tensors (known issues), which does not stop the report.
+
+The record adds no measurable time to a run. On perf_zipf_full_20k,
+two runs with the record and two without, side by side in pairs, took
+22.8 and 25.3 s and 22.3 and 27.3 s of user time, a spread set by the
+load of the machine. A record of perf_zipf_full_200k holds 6.3 MB.
+
+The table gives the result of ``make uc3-report`` on the product build
+at the reset registers. MAC busy, B_ROWS, MERGES and C_MOVE of the three
+runs equal the figures of section 9 for the same RTL, and every element
+of C matches the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tensor
+     - Windows
+     - Objective met
+     - Worst gap (window: F_hw, F_model)
+     - Balance met where it applies
+     - Worst busiest over mean
+   * - perf_zipf_full_200k
+     - 269
+     - 193
+     - -4.582 (0: -99.1, 27.7)
+     - none applies (a row above the mean load in every window)
+     - none
+   * - perf_zipf_flat_200k
+     - 413
+     - 145
+     - -125.3 (358: -21.6, 0.2)
+     - 204 of 398
+     - 1.575 (window 17)
+   * - perf_zipf_reuse_200k
+     - 98
+     - 97
+     - -0.195 (0: -712.1, -596.1)
+     - 98 of 98
+     - 1.119 (window 97)
+
+Every window of the three runs equals the model's window split, every
+row list and leaving list agrees with the affinities, and the report
+fails only on the targets. Refinement ends on the deadline (stop code 3)
+in 194 full, 407 flat and 95 reuse windows, on a hand-over (code 4) in
+69, 5 and 2, and on no gain (code 2) in 6, 1 and 1. The first window of
+the job has a deadline of 0 and gets only the floor round, and it misses
+the objective on all three tensors.
+
+The median gap is -0.026 on the full tensor, -0.388 on the flat and
+-0.024 on the reuse tensor. On the flat tensor F_model lies within 20
+objective units of zero in 106 of the 268 windows that miss, so a few
+cut edges decide them (DR-27), and F_hw lies below F_seed, the objective
+of the model's seed alone, in 126 windows. In the same context the
+model's unbudgeted refinement itself exceeds 1.15 in 176 of the 398
+flat windows where the balance target applies (worst 1.555), because
+carried rows stay on their clusters at the reset PART_MOVE_COST and
+balance weight. Both targets stand as the requirements state them.
+
+6.5 Idle time per cluster
+-------------------------
+
+``tb_idle_record``, bound to dsk_cmd, applies the counter rules of the
+command unit notes (section 6) to ``cl_state`` of each cluster and
+prints, per cluster, the cycles of ACTIVE in each state
+(``IDLE_CLUSTER`` lines of ``sim.log``). ``make uc3-idle`` runs
+heavy_row_window_k128 (section 5.9) and prints the table. It fails when
+a cluster's states do not add up to ACTIVE, or when their sums over the
+clusters differ from ACTIVE and the idle counters read by the script.
+IDLE_WINDOW counts only cycles in which every cluster is empty, so it
+is the same on every cluster. The clusters that finish a window before
+the cluster of its heavy row count the wait as IDLE_TAIL.
+
+The table gives the baseline on the present RTL, where the deadline of
+a window is taken from the busiest cluster (partitioner notes, section
+9). ACTIVE is 39,427 cycles and MAC busy 0.416. A change of the deadline
+is compared with it cluster by cluster.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cluster
+     - BUSY
+     - IDLE_WINDOW
+     - IDLE_TAIL
+     - IDLE_BLINE
+     - IDLE_HOLD
+     - IDLE_DRAIN
+     - IDLE_SLOT
+   * - 0
+     - 19,656
+     - 2,474
+     - 10,133
+     - 2,755
+     - 96
+     - 4,313
+     - 0
+   * - 1
+     - 16,368
+     - 2,474
+     - 13,201
+     - 2,914
+     - 265
+     - 4,205
+     - 0
+   * - 2
+     - 13,328
+     - 2,474
+     - 15,558
+     - 3,572
+     - 298
+     - 4,197
+     - 0
+   * - 3
+     - 16,464
+     - 2,474
+     - 13,160
+     - 3,169
+     - 174
+     - 3,986
+     - 0
+   * - 4
+     - 16,400
+     - 2,474
+     - 15,586
+     - 3,117
+     - 215
+     - 1,635
+     - 0
+   * - 5
+     - 19,544
+     - 2,474
+     - 11,030
+     - 2,842
+     - 37
+     - 3,500
+     - 0
+   * - 6
+     - 13,072
+     - 2,474
+     - 16,062
+     - 3,329
+     - 376
+     - 4,114
+     - 0
+   * - 7
+     - 16,240
+     - 2,474
+     - 13,286
+     - 3,010
+     - 211
+     - 4,206
+     - 0
+
+The eight windows of the case meet the objective target (worst gap
+-0.056), and the heavy row puts every window above the mean load on one
+cluster (busiest over mean 2.344). The deadlines of windows 1 to 7 are
+4,430 to 4,478 cycles.
+
 7 Targets and measurement
 =========================
 
@@ -1809,12 +2076,13 @@ measured and by which target of the Makefile.
      - same cases
    * - Partition
      - F_hw at least F_model - 0.1 x abs(F_model) per window
-     - scorer of section 2.5 on the hardware's placement
-     - ``make test-part-uc3``
+     - scorer of section 2.5 on the hardware's placement, every window of
+       the top-level runs of the three throughput tensors (section 6.4)
+     - ``make uc3-report``, with ``make test-part-uc3`` as the fast check
    * - Balance
      - busiest cluster at most 1.15 x mean load
-     - per window where no row exceeds the mean
-     - ``make test-part-uc3``
+     - per window where no row exceeds the mean, same runs
+     - ``make uc3-report``, with ``make test-part-uc3`` as the fast check
    * - Error stop
      - issue stops within 2,000 cycles
      - ``expect_stop 2000`` at the AXI port and LANE_BUSY unchanged after
@@ -2521,14 +2789,16 @@ The items below are not covered yet or are known issues.
   in the traffic model (section 6.1), so they cannot meet 0.65 at one
   read beat per cycle under any victim order measured. The target
   stands and is reported for all three tensors.
-* The partition and balance targets are judged by the dsk_part unit
-  testbench on the use-case-3 sample (section 6.2), because the top level
-  does not expose a window's placement. They are missed: the objective in
-  23 of 34 windows and the balance in 3 of the 22 where it applies, and
-  the balance in all six DR-20 windows (``make test-part-uc3``, a
-  known-issue test). Without a deadline or a budget the unit's passes
-  would meet the objective against the model in only 18 of the 34
-  sample windows (section 6.3).
+* The partition and balance targets are missed at the top level
+  (``make uc3-report``, section 6.4). The objective is met in 193 of 269
+  full, 145 of 413 flat and 97 of 98 reuse windows, and the balance in
+  204 of the 398 flat and 98 of the 98 reuse windows where it applies
+  (worst 1.575). The unit testbench's sample misses them as well: the
+  objective in 23 of 34 windows and the balance in 3 of the 22 where it
+  applies, and the balance in all six DR-20 windows (``make
+  test-part-uc3``, a known-issue test). Without a deadline or a budget
+  the unit's passes would meet the objective against the model in only
+  18 of the 34 sample windows (section 6.3).
 * The model still takes its seed rows by position by default.
   ``place_window(..., seed="heaviest")`` takes them as the lane-parallel
   partitioner does and is the F_model of the unit testbench. The
