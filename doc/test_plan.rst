@@ -2048,6 +2048,13 @@ The eight windows of the case meet the objective target (worst gap
 cluster (busiest over mean 2.344). The deadlines of windows 1 to 7 are
 4,430 to 4,478 cycles.
 
+The same lines of the throughput tensors show where the cycles go. On
+perf_zipf_full_200k the heaviest row of every window is a carried row on
+cluster 0 in the recorded placement, and cluster 0 carries a median
+1.42 times the mean load. It is busy in 283,848 of the 424,473 cycles of
+ACTIVE, against 181,656 to 191,256 on the other clusters, which spend
+most of the difference in IDLE_DRAIN.
+
 7 Targets and measurement
 =========================
 
