@@ -126,6 +126,9 @@ The table lists the other targets, which CI does not run.
 | `make top-all` | every generated top-level case, including the 200,000-nonzero throughput tensors |
 | `make top-small-all` | every generated top-level case on the two-cluster, 512-nonzero build, from the model's `--small` cases |
 | `make perf` | the 200,000-nonzero throughput tensors of use case 2, product build |
+| `make uc3-report` | the three throughput tensors on the product build (run, or reused when the testbench is unchanged), each window's partition scored against the model's unbudgeted refinement with the same carried rows; prints F_hw, F_model and the model seed's objective per window and fails on a missed window |
+| `make uc3-check` | the partition recorder and scorer on three product CI cases |
+| `make uc3-idle` | heavy_row_window_k128 (design review DR-23), active cycles per cluster split by state |
 | `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
