@@ -213,7 +213,7 @@ fakeregfile (one read, one write) macros, which count as macros and not
 as cells. dsk_sched and dsk_part are mapped module by module with the
 flow's area script and dsk_acc cluster by cluster (`syn/pnr/config.mk`),
 because flat runs of them had not finished in 30 minutes (dsk_part in
-105 minutes). The product run of dsk_part took 50 minutes. The RTL column says whether
+105 minutes). The product run of dsk_part took 50 minutes, of dsk_acc 48 minutes (2.1 GB peak) and of dsk_wb 18 minutes. The RTL column says whether
 a row is of the current RTL or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
@@ -227,8 +227,8 @@ a row is of the current RTL or of which earlier state.
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
-| dsk_acc | 685,164 | 172,397 | 256 | +660 ps | before the drain-progress outputs and the write-back buffer module | `make synth-dsk_acc` |
-| dsk_wb | 154,966 | 34,495 | 64 | +636 ps | before its merge buffer and address table became modules of their own (no logic change) | `make synth-dsk_wb` |
+| dsk_acc | 676,109 | 172,072 | 256 | +478 ps | current | `make synth-dsk_acc` |
+| dsk_wb | 153,639 | 34,478 | 64 | +521 ps | current | `make synth-dsk_wb` |
 
 The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
 unit by unit with `make synth-UNIT SYNTH_CONFIG=layout`. dsk_pe_lane and
@@ -314,7 +314,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
 - The float bound is relaxed by 2^-150 per term for elements whose exact value lies below the smallest FP32 normal number, because a relative bound cannot hold there (design review DR-13).
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
-- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_acc and dsk_wb are of earlier RTL.
+- The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
 - The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
