@@ -209,6 +209,44 @@ module tb_top #(
       .i_rlast  (mem_rlast)
   );
 
+  // Write order, response and address rules of the interface. The checker
+  // reads descriptors and index arrays through u_mem's backdoor.
+  tb_mem_rules u_mem_rules (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_csr_awvalid(csr_awvalid),
+      .i_csr_awready(csr_awready),
+      .i_csr_awaddr (csr_awaddr),
+      .i_csr_wvalid (csr_wvalid),
+      .i_csr_wready (csr_wready),
+      .i_csr_wdata  (csr_wdata),
+      .i_csr_wstrb  (csr_wstrb),
+      .i_csr_bvalid (csr_bvalid),
+      .i_csr_bready (csr_bready),
+      .i_csr_bresp  (csr_bresp),
+      .i_awvalid    (mem_awvalid),
+      .i_awready    (mem_awready),
+      .i_awid       (mem_awid),
+      .i_awaddr     (mem_awaddr),
+      .i_awlen      (mem_awlen),
+      .i_wvalid     (mem_wvalid),
+      .i_wready     (mem_wready),
+      .i_wstrb      (mem_wstrb),
+      .i_bvalid     (mem_bvalid),
+      .i_bready     (mem_bready),
+      .i_bid        (mem_bid),
+      .i_arvalid    (mem_arvalid),
+      .i_arready    (mem_arready),
+      .i_arid       (mem_arid),
+      .i_araddr     (mem_araddr),
+      .i_arlen      (mem_arlen),
+      .i_rvalid     (mem_rvalid),
+      .i_rready     (mem_rready),
+      .i_rid        (mem_rid),
+      .i_rresp      (mem_rresp),
+      .i_rlast      (mem_rlast)
+  );
+
   tb_axil_master u_csr (
       .i_clk    (clk),
       .o_awvalid(csr_awvalid),
