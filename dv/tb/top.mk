@@ -181,3 +181,21 @@ PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
 .PHONY: perf
 perf: tb-build
 	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $(addprefix top-,$(PERF_CASES))
+
+# -----------------------------------------------------------------------------
+# Port rule checker self-test
+# -----------------------------------------------------------------------------
+TB_RULES_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_mem_rules.sv \
+                  $(TB_DIR)/tb_rules_selftest.sv
+
+UNIT_TESTS += tb-rules-selftest
+
+.PHONY: tb-rules-selftest
+tb-rules-selftest: $(BUILD)/tb/rules/Vtb_rules_selftest
+	$(BUILD)/tb/rules/Vtb_rules_selftest $(VSIM_RUN)
+
+$(BUILD)/tb/rules/Vtb_rules_selftest: $(TB_RULES_FILES)
+	mkdir -p $(BUILD)/tb/rules
+	$(VERILATOR) $(VSIM_FLAGS) $(TB_RULES_FILES) --top-module tb_rules_selftest \
+	  -Mdir $(BUILD)/tb/rules
+
