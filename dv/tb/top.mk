@@ -199,3 +199,22 @@ $(BUILD)/tb/rules/Vtb_rules_selftest: $(TB_RULES_FILES)
 	$(VERILATOR) $(VSIM_FLAGS) $(TB_RULES_FILES) --top-module tb_rules_selftest \
 	  -Mdir $(BUILD)/tb/rules
 
+# -----------------------------------------------------------------------------
+# Deliberate faults for the port rules: make tb-fault-wb_strobe_word
+# -----------------------------------------------------------------------------
+# Each fault of dv/tb/faults.tsv is applied to a copy of the tree in its own
+# folder and its case runs there. The target passes only when the case stops
+# on the fault's rule.
+TB_FAULT_TABLE := $(TB_DIR)/faults.tsv
+TB_FAULTS      := $(shell awk -F '\t' '!/^#/ && NF > 1 && $$1 != "id" { print $$1 }' $(TB_FAULT_TABLE))
+
+.PHONY: tb-faults $(addprefix tb-fault-,$(TB_FAULTS))
+tb-faults:
+	@failed=0; \
+	for fault in $(TB_FAULTS); do \
+	  $(PYTHON) $(TB_DIR)/fault.py $$fault $(BUILD) --jobs $(JOBS) || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ] || { echo "tb-faults: $$failed of $(words $(TB_FAULTS)) faults not caught"; exit 1; }
+
+$(addprefix tb-fault-,$(TB_FAULTS)): tb-fault-%:
+	@$(PYTHON) $(TB_DIR)/fault.py $* $(BUILD) --jobs $(JOBS)
