@@ -81,9 +81,13 @@ def main():
         raise SystemExit(f"fault {args.fault}: not in {TABLE.name}")
     fault = faults[args.fault]
 
+    # A build left from an earlier run is removed, because the copy keeps
+    # the source times and make would take its objects as up to date.
     base = Path(args.build).resolve() / "tb-fault" / args.fault
     tree = base / "tree"
     build = base / "build"
+    if base.exists():
+        shutil.rmtree(base)
     make_copy(fault, tree)
 
     # The copy compiles mostly unchanged C++, so it shares the compiler cache
