@@ -327,9 +327,166 @@ the stop after an error. A beat counts toward ``wait_rd`` and
        [LO, HI), in the order the beats reach memory
 
 The testbench also fails on an assertion, on an AXI or AXI4-Lite
-protocol violation, and on its watchdog (200,000 cycles without AXI or
-CSR activity while a wait is pending), and prints ``MEMSTAT`` lines at
-the end.
+protocol violation, on a port rule of section 3.2, and on its watchdog
+(200,000 cycles without AXI or CSR activity while a wait is pending),
+and prints ``MEMSTAT`` lines at the end.
+
+3.2 Port rules
+--------------
+
+The checker ``tb_mem_rules`` in ``dv/tb`` applies three rules of the
+interface specification to every transaction on the memory port, in
+every case of both builds. It follows each job from the two ports alone.
+RING_BASE is taken from the CSR writes, and a read of a 128-byte aligned
+entry of the ring opens a job. The checker then reads that descriptor,
+and the job's index arrays as far as the writes need them, through the
+memory model's backdoor. The table gives the rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked at
+     - Passes when
+     - Specification
+   * - order
+     - the first cycle of every AWVALID and ARVALID
+     - no line of the burst has a write outstanding, that is a write
+       burst issued whose B response has not been taken, and no C line
+       of a read burst has an open merge. A merge of a line opens at the
+       C read of the line and closes at the B response of the next write
+       to it, at an error response on that read, or when the job's status
+       write is issued. A response taken in the same cycle counts as
+       earlier
+     - section 6, merges into one C row reach memory each after the write
+       response of the one before. A merge reads, adds and writes its row
+       (dsk_wb notes, section 1)
+   * - response
+     - the first cycle of AWVALID of the job's status write
+     - every C write burst of the job has its B response
+     - section 6
+   * - address
+     - every W beat
+     - the beat is on line j below c_lines = ceil(k / 16) of a C row that
+       a nonzero of the job reaches, with every strobe set for j below
+       c_lines - 1 and the strobes of words below k - 16 x (c_lines - 1)
+       only on the last line, or it is the single beat of the job's
+       status write at the descriptor's first line with WSTRB
+       0x000000000000F000
+     - sections 4.1, 4.3 and 6
+
+The C rows of a job follow from the specification as below.
+
+* A row is reached when a nonzero whose every index lies below its
+  extent has that output key (section 4.1). A nonzero with an index out
+  of range reaches no row.
+* A job has no C rows when its descriptor fails one of the checks of
+  section 4.2 (the checker holds its own copy of the ten checks), when
+  NNZ is 0, when a beat of the descriptor read has an error response, or
+  when an ABORT write is answered before the last descriptor beat. In
+  each of these the specification allows the status write only
+  (sections 4.2, 7 and 7.2).
+* After an error or an abort, C may hold some merged windows of the job
+  (section 7). Those are rows the job reaches, so the address rule is
+  the same as for a job that ends DONE.
+* No write is allowed from a job's status write to the next descriptor
+  read, and none before the first one. A second status write is such a
+  write.
+* A reset ends the job and clears every outstanding transaction, because
+  the memory model's isolator completes them (section 2.2).
+* A merge whose read has an error response is dropped without a write
+  (dsk_wb notes, section 6), and after an error or an abort a merge that
+  has read its row can end without a write when the block stops. Its
+  line therefore stays open only up to the status write.
+
+A violation fails the case with ``TB FAIL rule NAME, case CASE:``
+followed by the address, the expected and the actual, and the
+simulation stops. At the end of a run that passes, the checker prints
+``RULES jobs J c_beats N c_read_lines L status_writes S reads R rows W``,
+with the C beats and C lines read that passed, the read bursts and the
+rows found to be reached. The rules say nothing about values, so the
+window order of the merges of one row is still checked by value in the
+traced cases only (section 3, merge order).
+
+``make tb-rules-selftest``, which ``make test`` runs, drives planted
+traffic into the checker alone, in 15 scenarios. In each one a given
+rule must fire, or, for legal traffic (a response in the cycle of the
+next write to its line, a merge read after a dropped merge, writes open
+across a reset), none may.
+
+The memory model answers a write 1 to 4 cycles after its last beat,
+plus its backpressure, except where the script sets ``wr_delay``. The
+order and response rules therefore meet C write responses that are
+held long only in status_after_responses and in level8_fp32_k512_wrdelay_w16
+and level6_int8_k128_wrdelay_w20 (section 5.10, outside CI). In the other
+cases a fault that issues a write or a status write a few cycles early
+can pass them.
+
+3.3 Deliberate faults of the port rules
+---------------------------------------
+
+Each rule was shown to stop a case on a planted bug. The faults are
+deliberate test bugs, listed in ``dv/tb/faults.tsv``. Each is a one-line
+change of the RTL, which ``dv/tb/fault.py`` applies to a copy of the tree
+in ``BUILD/tb-fault/ID``, never to the product, and the copy then runs one
+top-level case. ``make tb-fault-ID`` passes when the case stops and its
+first failure is the fault's rule. ``make tb-faults`` runs all three, and
+CI runs neither. The table gives the faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Rule
+     - Change
+     - Case
+   * - wb_bucket_entry
+     - order
+     - dsk_wb_order folds the entry number into the order bucket of a
+       row, so two partials of one row in different entries do not wait
+       for each other
+     - move_fp32_k511_ccap_lowbal_seed1
+   * - wb_done_early
+     - response
+     - dsk_wb signals the end of the job's merges without waiting for
+       their write responses
+     - fp16_order4_c01_k128_cin
+   * - wb_strobe_word
+     - address
+     - dsk_wb_buf strobes one word more than k - 16 x (c_lines - 1) on
+       the last beat of a row
+     - e5m2_order5_c4_k17_cin
+
+The table gives the last run of each, with the first failure that the
+simulation printed. The simulation stops there, so the model checker
+does not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+   * - ``make tb-fault-wb_bucket_entry``
+     - caught, cycle 13,517: C read of line 0x141840 while the merge that
+       read it at cycle 13,214 has no write response
+   * - ``make tb-fault-wb_done_early``
+     - caught, cycle 3,677: status write at 0x10000 issued with 2 C
+       write bursts of the job without a response
+   * - ``make tb-fault-wb_strobe_word``
+     - caught, cycle 3,298, at the first C write of the job: beat at
+       0x10d9c0 (row 383, line 1, k = 17) with strobes 0xff against 0xf
+
+No other check of the testbench had failed before the rule in any of
+the three runs. The order fault was also run in its copy on
+level8_fp32_k64_w12, resident_moved_row, win_ctrl_levels,
+resident_evict_return_k512, slverr_wr_merge_phase_last and
+rows_light_k128, and passed every check there, because no two merges of
+one row met in time. A first form of the order rule, which held a read
+back only behind an outstanding write of its line, let the fault pass
+move_fp32_k511_ccap_lowbal_seed1 in the simulation. The model checker
+then failed the case on 512 C elements and on the merge order of a
+traced row, because the second merge had read the row before the first
+one wrote it.
 
 4 Decisions
 ===========
@@ -2258,6 +2415,24 @@ cases ran and passed, every case outside the CI subset and the cover
 cases among them. The 200,000-nonzero tensors were not run in either
 build, nor 26 cases of the product CI subset, which ``make test`` runs.
 
+The port rules of section 3.2 were then run on the top-level targets of
+``make test``, one case at a time with ``scripts/run_tests.sh``. In the
+product build the 80 cases of ``--list --ci``, the 16 cover cases and
+the 11 hand-written cases passed (107 of 107), and in the two-cluster
+build the 41 cases of ``--list --ci --small`` and the 11 hand-written
+cases (52 of 52). No case broke a rule. The rules checked 216 jobs,
+192,430 C write beats, 193,013 C lines read and 212 status writes in the
+product build, and 47 jobs, 101,264 beats, 101,424 lines read and 47
+status writes in the two-cluster build. ``make tb-rules-selftest`` passed
+its 15 scenarios of planted port traffic, in which each rule fires and
+legal traffic passes. Outside the CI subsets, level8_fp32_k512_wrdelay_w16
+and level6_int8_k128_wrdelay_w20 (both builds), hot_rows_k128_slowmem and
+long_short_k128_slowmem, and 26 error, abort and reset cases of the
+product build (decerr_wr_merge, abort_traffic_full, the abort, stream
+error, index error and reset phase cases not in CI, desc_err_phase_fetch,
+abort_win_ctrl_level8 and the five release cases) passed with the rules
+too. The other generated cases have not been run with the port rules.
+
 The table lists the figures of the throughput tensors (``make
 top-perf_zipf_*_200k``, product build, reset registers) on the RTL with
 the parking queue of each cluster, the two-key key list, the use-class
@@ -2558,10 +2733,14 @@ The items below are not covered yet or are known issues.
   the model only as decision 17 allows.
 * Window counters are not compared when a window closes on a full hash
   set (decision 5).
-* Writes outside the dumped regions are not seen. B and the arrays are
+* Values are compared in the dumped regions only. B and the arrays are
   dumped only when small (B up to 256 KiB whole or 16,384 lines of
   rows, arrays up to 256 KiB), and the checker prints a note when B is
-  skipped.
+  skipped. A write outside the job's C rows and status word fails the
+  address rule of section 3.2 wherever it lands.
+* Reads are checked for their order against writes (section 3.2) but
+  not for their address, so a read outside the job's arrays, B rows and
+  C rows is not seen.
 * Not exercised: CSR byte strobes, a CSR read and write in one cycle,
   an interrupt bit set in the cycle of its clearing write, and causes
   that arise in the same cycle (interface specification, section 7.1),
