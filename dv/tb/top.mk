@@ -7,7 +7,7 @@ TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_ch
                  $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_cover.sv \
                  $(TB_DIR)/tb_axi_sva.sv $(TB_DIR)/tb_sched_check.sv $(TB_DIR)/tb_coord_check.sv \
                  $(TB_DIR)/tb_hol_check.sv $(TB_DIR)/tb_part_record.sv \
-                 $(TB_DIR)/tb_idle_record.sv $(TB_DIR)/tb_top.sv
+                 $(TB_DIR)/tb_idle_record.sv $(TB_DIR)/tb_mem_rules.sv $(TB_DIR)/tb_top.sv
 TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_mem_selftest.sv
 TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
@@ -229,3 +229,40 @@ uc3-check: $(addprefix top-,$(UC3_CHECK_CASES))
 # review DR-23), and the per-cluster counts against the counters
 uc3-idle: top-$(UC3_IDLE_CASE)
 	$(PYTHON) $(UC3_REPORT) --idle $(BUILD)/top/$(UC3_IDLE_CASE)
+
+# -----------------------------------------------------------------------------
+# Port rule checker self-test
+# -----------------------------------------------------------------------------
+TB_RULES_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_mem_rules.sv \
+                  $(TB_DIR)/tb_rules_selftest.sv
+
+UNIT_TESTS += tb-rules-selftest
+
+.PHONY: tb-rules-selftest
+tb-rules-selftest: $(BUILD)/tb/rules/Vtb_rules_selftest
+	$(BUILD)/tb/rules/Vtb_rules_selftest $(VSIM_RUN)
+
+$(BUILD)/tb/rules/Vtb_rules_selftest: $(TB_RULES_FILES)
+	mkdir -p $(BUILD)/tb/rules
+	$(VERILATOR) $(VSIM_FLAGS) $(TB_RULES_FILES) --top-module tb_rules_selftest \
+	  -Mdir $(BUILD)/tb/rules
+
+# -----------------------------------------------------------------------------
+# Deliberate faults for the port rules: make tb-fault-wb_strobe_word
+# -----------------------------------------------------------------------------
+# Each fault of dv/tb/faults.tsv is applied to a copy of the tree in its own
+# folder and its case runs there. The target passes only when the case stops
+# on the fault's rule.
+TB_FAULT_TABLE := $(TB_DIR)/faults.tsv
+TB_FAULTS      := $(shell awk -F '\t' '!/^#/ && NF > 1 && $$1 != "id" { print $$1 }' $(TB_FAULT_TABLE))
+
+.PHONY: tb-faults $(addprefix tb-fault-,$(TB_FAULTS))
+tb-faults:
+	@failed=0; \
+	for fault in $(TB_FAULTS); do \
+	  $(PYTHON) $(TB_DIR)/fault.py $$fault $(BUILD) --jobs $(JOBS) || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ] || { echo "tb-faults: $$failed of $(words $(TB_FAULTS)) faults not caught"; exit 1; }
+
+$(addprefix tb-fault-,$(TB_FAULTS)): tb-fault-%:
+	@$(PYTHON) $(TB_DIR)/fault.py $* $(BUILD) --jobs $(JOBS)
