@@ -129,6 +129,7 @@ The table lists the other targets, which CI does not run.
 | `make uc3-report` | the three throughput tensors on the product build (run, or reused when the testbench is unchanged), each window's partition scored against the model's unbudgeted refinement with the same carried rows; prints F_hw, F_model and the model seed's objective per window and fails on a missed window |
 | `make uc3-check` | the partition recorder and scorer on three product CI cases |
 | `make uc3-idle` | heavy_row_window_k128 (design review DR-23), active cycles per cluster split by state |
+| `make tb-fault-ID`, `make tb-faults` | a deliberate fault of `dv/tb/faults.tsv` applied to a copy of the tree and run on its top-level case; passes when the case stops on the fault's port rule |
 | `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
@@ -154,11 +155,12 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 115 of 115 directed windows (117 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly | `make test-part` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window | every window | 19 of 34 windows: 5 of 12 flat, 6 of 12 full, 8 of 10 reuse (11 of 34 before the seed and scatter changes, 1 of 34 with the single-engine dsk_part) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 19 of the 22 windows where it applies: 9 of 12 flat (worst 1.336), 10 of 10 reuse; the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
-| Top-level CI cases against the reference model, both builds | all pass | product build: 95 of 95 generated (80 of the CI subset and 15 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass | `make test` (run by `make coverage`) |
+| Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 316 of the 317 cases run pass; fp32_order3_c0_k16_heavyrows could not be generated for 512-nonzero windows and passes after its rows were sized from the configuration. The three 200,000-nonzero throughput tensors were not run in this build. 41.7 minutes, two at a time, on the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager and the module split of dsk_wb and dsk_acc_cluster | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time, on the same RTL as the two-cluster run | `make top-all` (stopped before its end) |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
+| Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, with the layout-configuration dsk_cmd netlist of the current dsk_cmd RTL (42,713 cells, +901 ps), the rest of the top level being the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager, dsk_wb and dsk_acc | `make gls-top`, `make gls-top-cases` |
@@ -325,6 +327,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - `make top-small-all` and `make top-all` have not been run to their end: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`. Both runs were of the RTL before this revision's changes to dsk_part_pass (cycle-exact in the dsk_part unit tests), the row-cache slot manager (a cycle more on a miss) and the module split of dsk_wb and dsk_acc_cluster (no cycle change in their unit tests); on the final RTL only the CI subsets ran.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
-- The testbench does not check three rules of the interface specification at every case: the port-level order of writes to one C line (no write burst to a line while an earlier write to it is outstanding; checked by value in the traced cases only), that every C write of a job has its response before the job's status write (checked by status_after_responses only), and stray writes outside the dumped lines (the untouched-memory check compares dumped lines only).
+- The memory model answers a C write 1 to 4 cycles after its last beat, except in status_after_responses and the two held-response cases of the test plan, section 5.10 (outside CI), so the order and response rules of the port checker (test plan, section 3.2) meet long write responses in few cases. Read addresses are not checked, and an abort that lands during descriptor decode still allows C writes to the rows that the job's nonzeros reach.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
