@@ -124,7 +124,11 @@ export ADDITIONAL_LIBS += $(DSK_LANE_WC_LIB)
 export ADDITIONAL_GDS  += $(DSK_LANE_RESULTS)/6_final.gds
 endif
 
-export MACRO_PLACE_HALO = 2 2
+# The slot manager's 224 tag and state tiles at a 2 um halo left no rows
+# inside the macro block, and detailed placement in CTS found no site for a
+# long-wire buffer there, so its halo is wider.
+HALO_dsk_rowcache_slots = 6 6
+export MACRO_PLACE_HALO = $(or $(HALO_$(DSK_UNIT)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
@@ -155,6 +159,7 @@ UTIL_dsk_part_hist  = 35
 UTIL_dsk_sched_banks   = 20
 UTIL_dsk_rowcache_walk = 20
 UTIL_dsk_rowcache_keys = 20
+UTIL_dsk_rowcache_slots = 20
 UTIL_dsk_part_fill     = 20
 UTIL_dsk_coord_stream  = 20
 export CORE_UTILIZATION  = $(or $(UTIL_$(DSK_UNIT)),45)
