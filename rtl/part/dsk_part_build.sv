@@ -16,17 +16,25 @@ module dsk_part_build
     input logic i_rst_n,
     input logic i_flush,
 
-    // window
+    // window being built and scattered
     input  logic             i_build_start,
     input  logic             i_scatter_start,
     input  logic [CNT_W-1:0] i_nnz,
     input  logic [CNT_W-1:0] i_nrows,
     input  logic [CNT_W-1:0] i_nkeys,
-    input  logic             i_has_prev,
+    input  logic             i_build_buf,
     output logic             o_build_done,
     output logic             o_scatter_done,
 
-    // copy reads
+    // window on the lanes, row load
+    input  logic             i_load_start,
+    input  logic [CNT_W-1:0] i_load_nrows,
+    input  logic             i_has_prev,
+    input  logic             i_lane_buf,
+    input  logic             i_lanes_busy,
+    output logic             o_load_done,
+
+    // copy reads of the window being built
     output logic                                      o_row_rd_en,
     output logic          [   WADDR_W-1:0]            o_row_rd_addr,
     input  dsk_part_row_t [N_CLUSTERS-1:0]            i_row_rd_data,
@@ -36,6 +44,11 @@ module dsk_part_build
     output logic                                      o_rec_rd_en,
     output logic          [   WADDR_W-1:0]            o_rec_rd_addr,
     input  dsk_part_rec_t [N_CLUSTERS-1:0]            i_rec_rd_data,
+
+    // row word reads of the window on the lanes
+    output logic                                      o_load_rd_en,
+    output logic          [   WADDR_W-1:0]            o_load_rd_addr,
+    input  dsk_part_row_t [N_CLUSTERS-1:0]            i_load_rd_data,
 
     // assignment table of the previous window
     output logic [N_CLUSTERS-1:0]              o_asg_rd_en,
@@ -53,7 +66,7 @@ module dsk_part_build
     input  logic            [N_CLUSTERS-1:0][ROOM_W-1:0] i_used,
     output dsk_part_top_t   [N_CLUSTERS-1:0]             o_top,
 
-    // runs for the passes
+    // runs for the passes, read from the window on the lanes
     input  logic                           i_row_run_rd_en,
     input  logic          [   WADDR_W-1:0] i_row_run_rd_addr,
     output dsk_part_run_t [N_CLUSTERS-1:0] o_row_run_rd_data,
@@ -69,42 +82,57 @@ module dsk_part_build
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Key stream: degrees into key starts, one word per cycle
+  // Prefix sums: key and row degrees into starts, one word per cycle each
   // ---------------------------------------------------------------------------
-  logic                         key_active_r;
+  logic                         pre_active_r;
   logic [  CNT_W-1:0]           key_issue_r;
   logic                         key_data_r;
   logic [WADDR_W-1:0]           key_data_word_r;
   logic [  CNT_W-1:0]           key_base_r;
-  logic [      N-1:0]           key_start_we;
   logic [      N-1:0][ID_W-1:0] key_start_wdata;
   logic [  CNT_W-1:0]           key_sum;
+  logic [  CNT_W-1:0]           row_issue_r;
+  logic                         row_data_r;
+  logic [WADDR_W-1:0]           row_data_word_r;
+  logic [  CNT_W-1:0]           row_base_r;
+  logic [      N-1:0][ID_W-1:0] row_start_wdata;
+  logic [  CNT_W-1:0]           row_sum;
 
-  assign o_key_rd_en   = key_active_r && (key_issue_r < words_of(i_nkeys));
+  assign o_key_rd_en   = pre_active_r && (key_issue_r < words_of(i_nkeys));
   assign o_key_rd_addr = WADDR_W'(key_issue_r);
+  assign o_row_rd_en   = pre_active_r && (row_issue_r < words_of(i_nrows));
+  assign o_row_rd_addr = WADDR_W'(row_issue_r);
 
   always_comb begin
     key_sum = key_base_r;
     for (int s = 0; s < int'(N); s++) begin
-      key_start_we[s]    = key_data_r && ((32'(key_data_word_r) * N + s) < 32'(i_nkeys));
       key_start_wdata[s] = ID_W'(key_sum);
-      if (key_start_we[s]) begin
+      if ((32'(key_data_word_r) * N + s) < 32'(i_nkeys)) begin
         key_sum = key_sum + i_key_rd_data[s];
+      end
+    end
+    row_sum = row_base_r;
+    for (int s = 0; s < int'(N); s++) begin
+      row_start_wdata[s] = ID_W'(row_sum);
+      if ((32'(row_data_word_r) * N + s) < 32'(i_nrows)) begin
+        row_sum = row_sum + i_row_rd_data[s].degree;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      key_active_r <= 1'b0;
+      pre_active_r <= 1'b0;
       key_data_r   <= 1'b0;
+      row_data_r   <= 1'b0;
     end else begin
       if (i_build_start) begin
-        key_active_r <= 1'b1;
-      end else if (!o_key_rd_en && !key_data_r) begin
-        key_active_r <= 1'b0;
+        pre_active_r <= 1'b1;
+      end else if (!o_key_rd_en && !key_data_r && !o_row_rd_en && !row_data_r) begin
+        pre_active_r <= 1'b0;
       end
       key_data_r <= o_key_rd_en;
+      row_data_r <= o_row_rd_en;
     end
   end
 
@@ -112,6 +140,8 @@ module dsk_part_build
     if (i_build_start) begin
       key_issue_r <= '0;
       key_base_r  <= '0;
+      row_issue_r <= '0;
+      row_base_r  <= '0;
     end else begin
       if (o_key_rd_en) begin
         key_issue_r <= key_issue_r + 1'b1;
@@ -119,32 +149,70 @@ module dsk_part_build
       if (key_data_r) begin
         key_base_r <= key_sum;
       end
+      if (o_row_rd_en) begin
+        row_issue_r <= row_issue_r + 1'b1;
+      end
+      if (row_data_r) begin
+        row_base_r <= row_sum;
+      end
     end
     key_data_word_r <= WADDR_W'(key_issue_r);
+    row_data_word_r <= WADDR_W'(row_issue_r);
   end
 
+  assign o_build_done = !pre_active_r && !i_build_start;
+
   // ---------------------------------------------------------------------------
-  // Row stream: word read, carried-row lookups, then the load of the word
+  // Row load: word read, carried-row lookups, answers, then the load
   // ---------------------------------------------------------------------------
-  logic                                  row_active_r;
-  logic          [  CNT_W-1:0]           row_issue_r;
-  logic                                  row_data_r;
+  logic                                  load_active_r;
+  logic          [  CNT_W-1:0]           load_issue_r;
+  logic                                  load_data_r;
+  logic          [WADDR_W-1:0]           load_data_word_r;
+  logic          [      N-1:0]           arrive_in;
+  logic          [      N-1:0]           arrive_todo;
+  logic                                  arrive_clash;
+
   logic                                  hold_valid_r;
   logic          [WADDR_W-1:0]           hold_word_r;
   dsk_part_row_t [      N-1:0]           hold_row_r;
   logic          [      N-1:0]           hold_in_r;
   logic          [      N-1:0]           hold_todo_r;
-  logic          [      N-1:0]           look_out_r;
-  logic          [      N-1:0]           look_grant;
   logic          [      N-1:0][CL_W-1:0] hold_aff_r;
-  logic                                  hold_done;
-  logic          [  CNT_W-1:0]           row_base_r;
+  logic                                  hold_advance;
+  logic          [      N-1:0]           look_grant;
+  logic          [      N-1:0]           look_out_r;
 
-  assign hold_done = hold_valid_r && (hold_todo_r == '0) && (look_out_r == '0);
-  assign o_row_rd_en = row_active_r && (row_issue_r < words_of(
-      i_nrows
-  )) && !row_data_r && (!hold_valid_r || hold_done);
-  assign o_row_rd_addr = WADDR_W'(row_issue_r);
+  logic                                  mid_valid_r;
+  logic          [WADDR_W-1:0]           mid_word_r;
+  dsk_part_row_t [      N-1:0]           mid_row_r;
+  logic          [      N-1:0]           mid_in_r;
+  logic          [      N-1:0][CL_W-1:0] mid_aff_r;
+  logic          [      N-1:0][CL_W-1:0] answer;
+
+  logic                                  fin_valid_r;
+  logic          [WADDR_W-1:0]           fin_word_r;
+  dsk_part_row_t [      N-1:0]           fin_row_r;
+  logic          [      N-1:0]           fin_in_r;
+  logic          [      N-1:0][CL_W-1:0] fin_aff_r;
+
+  // Two carried rows of one word whose previous rows share an assignment
+  // bank need a second lookup cycle.
+  always_comb begin
+    arrive_clash = 1'b0;
+    for (int s = 0; s < int'(N); s++) begin
+      arrive_in[s]   = (32'(load_data_word_r) * N + s) < 32'(i_load_nrows);
+      arrive_todo[s] = arrive_in[s] && i_has_prev && i_load_rd_data[s].carry;
+    end
+    for (int s = 0; s < int'(N); s++) begin
+      for (int q = s + 1; q < int'(N); q++) begin
+        if (arrive_todo[s] && arrive_todo[q]
+            && (NB'(i_load_rd_data[s].prev_row) == NB'(i_load_rd_data[q].prev_row))) begin
+          arrive_clash = 1'b1;
+        end
+      end
+    end
+  end
 
   // Carried-row lookups: the assignment table is banked by row mod N, and
   // each bank serves the lowest-numbered waiting slot of the word.
@@ -164,63 +232,94 @@ module dsk_part_build
     end
   end
 
+  // A word leaves the lookup stage in the cycle of its last grants. A read
+  // is issued only when the lookup stage will be free for its data, which
+  // a word without a bank clash always is.
+  assign hold_advance = hold_valid_r && ((hold_todo_r & ~look_grant) == '0);
+  assign o_load_rd_en = load_active_r && (load_issue_r < words_of(i_load_nrows))
+                        && (!hold_valid_r || hold_advance) && !(load_data_r && arrive_clash);
+  assign o_load_rd_addr = WADDR_W'(load_issue_r);
+
+  // An answer belongs to the word granted a cycle earlier, which has moved
+  // on to the answer stage if those were its last grants.
+  always_comb begin
+    for (int s = 0; s < int'(N); s++) begin
+      if (mid_valid_r) begin
+        answer[s] = look_out_r[s] ? i_asg_rd_data[NB'(mid_row_r[s].prev_row)] : mid_aff_r[s];
+      end else begin
+        answer[s] = look_out_r[s] ? i_asg_rd_data[NB'(hold_row_r[s].prev_row)] : hold_aff_r[s];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      row_active_r <= 1'b0;
-      row_data_r   <= 1'b0;
-      hold_valid_r <= 1'b0;
-      look_out_r   <= '0;
+      load_active_r <= 1'b0;
+      load_data_r   <= 1'b0;
+      hold_valid_r  <= 1'b0;
+      mid_valid_r   <= 1'b0;
+      fin_valid_r   <= 1'b0;
+      look_out_r    <= '0;
     end else begin
-      if (i_build_start) begin
-        row_active_r <= 1'b1;
-      end else if ((row_issue_r >= words_of(i_nrows)) && !row_data_r && !hold_valid_r) begin
-        row_active_r <= 1'b0;
+      if (i_load_start) begin
+        load_active_r <= 1'b1;
+      end else if ((load_issue_r >= words_of(i_load_nrows)) && !load_data_r && !hold_valid_r
+                   && !mid_valid_r && !fin_valid_r) begin
+        load_active_r <= 1'b0;
       end
-      row_data_r <= o_row_rd_en;
-      if (row_data_r) begin
+      load_data_r <= o_load_rd_en;
+      if (load_data_r) begin
         hold_valid_r <= 1'b1;
-      end else if (hold_done) begin
+      end else if (hold_advance) begin
         hold_valid_r <= 1'b0;
       end
-      look_out_r <= look_grant;
+      mid_valid_r <= hold_advance;
+      fin_valid_r <= mid_valid_r;
+      look_out_r  <= look_grant;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_build_start) begin
-      row_issue_r <= '0;
-    end else if (o_row_rd_en) begin
-      row_issue_r <= row_issue_r + 1'b1;
+    if (i_load_start) begin
+      load_issue_r <= '0;
+    end else if (o_load_rd_en) begin
+      load_issue_r <= load_issue_r + 1'b1;
     end
-    if (o_row_rd_en) begin
-      hold_word_r <= WADDR_W'(row_issue_r);
+    if (o_load_rd_en) begin
+      load_data_word_r <= WADDR_W'(load_issue_r);
     end
-    if (row_data_r) begin
-      hold_row_r <= i_row_rd_data;
-      for (int s = 0; s < int'(N); s++) begin
-        hold_in_r[s] <= (32'(hold_word_r) * N + s) < 32'(i_nrows);
-        hold_todo_r[s] <= ((32'(hold_word_r) * N + s) < 32'(i_nrows)) && i_has_prev
-                          && i_row_rd_data[s].carry;
-      end
+    if (load_data_r) begin
+      hold_word_r <= load_data_word_r;
+      hold_row_r  <= i_load_rd_data;
+      hold_in_r   <= arrive_in;
+      hold_todo_r <= arrive_todo;
     end else begin
       hold_todo_r <= hold_todo_r & ~look_grant;
-    end
-    for (int s = 0; s < int'(N); s++) begin
-      if (look_out_r[s]) begin
-        hold_aff_r[s] <= i_asg_rd_data[NB'(hold_row_r[s].prev_row)];
+      if (!mid_valid_r) begin
+        hold_aff_r <= answer;
       end
+    end
+    if (hold_advance) begin
+      mid_word_r <= hold_word_r;
+      mid_row_r  <= hold_row_r;
+      mid_in_r   <= hold_in_r;
+      mid_aff_r  <= mid_valid_r ? hold_aff_r : answer;
+    end
+    if (mid_valid_r) begin
+      fin_word_r <= mid_word_r;
+      fin_row_r  <= mid_row_r;
+      fin_in_r   <= mid_in_r;
+      fin_aff_r  <= answer;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Load of a finished word: placement, loads, row starts, top rows
+  // Load of a finished word: placement, loads, top rows
   // ---------------------------------------------------------------------------
-  dsk_part_place_t [    N-1:0]             place_word;
-  logic            [    N-1:0][LOAD_W-1:0] load_add;
-  logic            [    N-1:0][ROOM_W-1:0] rows_add;
-  logic            [    N-1:0][  ID_W-1:0] row_start;
-  logic            [CNT_W-1:0]             row_sum;
-  logic                                    carried;
+  dsk_part_place_t [N-1:0]             place_word;
+  logic            [N-1:0][LOAD_W-1:0] load_add;
+  logic            [N-1:0][ROOM_W-1:0] rows_add;
+  logic                                carried;
 
   // A directory hit is placed on its cluster when it fits, counted with
   // the earlier hits of the word on that cluster. The counts are one-hot
@@ -235,16 +334,20 @@ module dsk_part_build
   logic [N-1:0][     N-1:0] fits_on;
   logic [N-1:0][  ROOM_W:0] free_room;
 
+  // Words finish in consecutive cycles, so the load keeps its own count of
+  // the room used. It is the first phase to place rows of the window.
+  logic [N-1:0][ROOM_W-1:0] load_used_r;
+
   always_comb begin
     for (int s = 0; s < int'(N); s++) begin
-      carried_lane[s] = hold_in_r[s] && i_has_prev && hold_row_r[s].carry;
-      want_lane[s]    = hold_in_r[s] && !carried_lane[s] && hold_row_r[s].hit;
+      carried_lane[s] = fin_in_r[s] && i_has_prev && fin_row_r[s].carry;
+      want_lane[s]    = fin_in_r[s] && !carried_lane[s] && fin_row_r[s].hit;
       for (int c = 0; c < int'(N); c++) begin
-        want_on[c][s] = want_lane[s] && (CLI_W'(hold_row_r[s].cluster) == CLI_W'(c));
+        want_on[c][s] = want_lane[s] && (CLI_W'(fin_row_r[s].cluster) == CLI_W'(c));
       end
     end
     for (int c = 0; c < int'(N); c++) begin
-      free_room[c] = (ROOM_W + 1)'(i_room[c]) - (ROOM_W + 1)'(i_used[c]);
+      free_room[c] = (ROOM_W + 1)'(i_room[c]) - (ROOM_W + 1)'(load_used_r[c]);
       for (int s = 0; s < int'(N); s++) begin
         logic [N-1:0] earlier;
         for (int q = 0; q < int'(N); q++) begin
@@ -255,25 +358,20 @@ module dsk_part_build
       end
     end
     for (int s = 0; s < int'(N); s++) begin
-      hit_lane[s] = want_lane[s] && fits_on[CLI_W'(hold_row_r[s].cluster)][s];
+      hit_lane[s] = want_lane[s] && fits_on[CLI_W'(fin_row_r[s].cluster)][s];
     end
   end
 
-  // placement and row starts
+  // placement
   always_comb begin
     place_word = '0;
-    row_sum    = row_base_r;
     for (int s = 0; s < int'(N); s++) begin
       carried = carried_lane[s];
       place_word[s].carried = carried;
       place_word[s].placed = carried || hit_lane[s];
-      place_word[s].cluster = carried ? hold_aff_r[s] : (hit_lane[s] ? hold_row_r[s].cluster : '0);
-      place_word[s].aff_valid = hold_in_r[s] && (carried || hold_row_r[s].hit);
-      place_word[s].aff = carried ? hold_aff_r[s] : hold_row_r[s].cluster;
-      row_start[s] = ID_W'(row_sum);
-      if (hold_in_r[s]) begin
-        row_sum = row_sum + hold_row_r[s].degree;
-      end
+      place_word[s].cluster = carried ? fin_aff_r[s] : (hit_lane[s] ? fin_row_r[s].cluster : '0);
+      place_word[s].aff_valid = fin_in_r[s] && (carried || fin_row_r[s].hit);
+      place_word[s].aff = carried ? fin_aff_r[s] : fin_row_r[s].cluster;
     end
   end
 
@@ -284,9 +382,9 @@ module dsk_part_build
       logic [     N-1:0]            row_on;
       degree_on = '0;
       for (int s = 0; s < int'(N); s++) begin
-        row_on[s] = (carried_lane[s] && (32'(hold_aff_r[s]) == c))
+        row_on[s] = (carried_lane[s] && (32'(fin_aff_r[s]) == c))
                     || (hit_lane[s] && want_on[c][s]);
-        degree_on[s] = row_on[s] ? CAP_W'(hold_row_r[s].degree) : '0;
+        degree_on[s] = row_on[s] ? CAP_W'(fin_row_r[s].degree) : '0;
       end
       load_add[c] = LOAD_W'(sum_tree(degree_on));
       rows_add[c] = ROOM_W'(count_ones(TREE_N'(row_on)));
@@ -315,9 +413,9 @@ module dsk_part_build
   always_comb begin
     for (int e = 0; e < int'(N); e++) begin
       cand[e]           = top_r[e];
-      cand[N+e].valid   = hold_in_r[e];
-      cand[N+e].row     = ID_W'(32'(hold_word_r) * N + e);
-      cand[N+e].degree  = hold_row_r[e].degree;
+      cand[N+e].valid   = fin_in_r[e];
+      cand[N+e].row     = ID_W'(32'(fin_word_r) * N + e);
+      cand[N+e].degree  = fin_row_r[e].degree;
       cand[N+e].carried = place_word[e].placed;
       cand[N+e].aff     = place_word[e].cluster;
     end
@@ -339,42 +437,33 @@ module dsk_part_build
     end
   end
 
-  logic [      N-1:0]           row_start_we_r;
-  logic [WADDR_W-1:0]           row_start_waddr_r;
-  logic [      N-1:0][ID_W-1:0] row_start_wdata_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      o_place_we     <= 1'b0;
-      row_start_we_r <= '0;
+      o_place_we <= 1'b0;
     end else begin
-      o_place_we     <= hold_done;
-      row_start_we_r <= hold_done ? hold_in_r : '0;
+      o_place_we <= fin_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_build_start) begin
-      row_base_r <= '0;
-      top_r      <= '0;
-    end else if (hold_done) begin
-      row_base_r <= row_sum;
-      top_r      <= top_nxt;
+    if (i_load_start) begin
+      top_r       <= '0;
+      load_used_r <= '0;
+    end else if (fin_valid_r) begin
+      top_r <= top_nxt;
+      for (int c = 0; c < int'(N); c++) begin
+        load_used_r[c] <= load_used_r[c] + used_add[c];
+      end
     end
-    o_place_waddr     <= hold_word_r;
-    o_place_wdata     <= place_word;
-    row_start_waddr_r <= hold_word_r;
-    row_start_wdata_r <= row_start;
-    o_load_add        <= hold_done ? load_add : '0;
-    o_rows_add        <= hold_done ? rows_add : '0;
-    o_used_add        <= hold_done ? used_add : '0;
+    o_place_waddr <= fin_word_r;
+    o_place_wdata <= place_word;
+    o_load_add    <= fin_valid_r ? load_add : '0;
+    o_rows_add    <= fin_valid_r ? rows_add : '0;
+    o_used_add    <= fin_valid_r ? used_add : '0;
   end
 
   assign o_top = top_r;
-
-  logic build_busy;
-  assign build_busy   = key_active_r || row_active_r || o_place_we || i_build_start;
-  assign o_build_done = !build_busy;
+  assign o_load_done = !load_active_r && !o_place_we && !i_load_start;
 
   // ---------------------------------------------------------------------------
   // Scatter: record words into both runs
@@ -444,9 +533,9 @@ module dsk_part_build
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_start_we   (row_start_we_r),
-      .i_start_waddr(row_start_waddr_r),
-      .i_start_wdata(row_start_wdata_r),
+      .i_start_we   (row_data_r),
+      .i_start_waddr(row_data_word_r),
+      .i_start_wdata(row_start_wdata),
       .i_valid      (rec_data_r),
       .i_lane_valid (rec_lane_valid),
       .i_vertex     (rec_row),
@@ -454,7 +543,9 @@ module dsk_part_build
       .i_other      (rec_key),
       .o_take_next  (row_take_next),
       .o_idle       (row_scat_idle),
+      .i_wr_buf     (i_build_buf),
       .i_run_rd_en  (i_row_run_rd_en),
+      .i_run_rd_buf (i_lane_buf),
       .i_run_rd_addr(i_row_run_rd_addr),
       .o_run_rd_data(o_row_run_rd_data)
   );
@@ -466,7 +557,7 @@ module dsk_part_build
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
-      .i_start_we   (key_start_we),
+      .i_start_we   (key_data_r),
       .i_start_waddr(key_data_word_r),
       .i_start_wdata(key_start_wdata),
       .i_valid      (rec_data_r),
@@ -476,7 +567,9 @@ module dsk_part_build
       .i_other      (rec_row),
       .o_take_next  (key_take_next),
       .o_idle       (key_scat_idle),
+      .i_wr_buf     (i_build_buf),
       .i_run_rd_en  (i_key_run_rd_en),
+      .i_run_rd_buf (i_lane_buf),
       .i_run_rd_addr(i_key_run_rd_addr),
       .o_run_rd_data(o_key_run_rd_data)
   );
@@ -487,15 +580,27 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   a_row_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (row_active_r && !i_build_start && (row_issue_r >= words_of(
-      i_nrows
-  )) && !row_data_r && !hold_valid_r) |-> (row_base_r == i_nnz));
+    (pre_active_r && !i_build_start && !o_row_rd_en && !row_data_r) |-> (row_base_r == i_nnz));
   a_key_sum :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (key_active_r && !i_build_start && !o_key_rd_en && !key_data_r) |-> (key_base_r == i_nnz));
-  a_top_single_load :
+    (pre_active_r && !i_build_start && !o_key_rd_en && !key_data_r) |-> (key_base_r == i_nnz));
+  a_build_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    i_build_start |-> !row_active_r && !key_active_r && !scat_active_r);
+    i_build_start |-> !pre_active_r && !scat_active_r);
+  a_load_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_load_start |-> !load_active_r && (i_used == '0));
+  a_hold_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    load_data_r |-> (!hold_valid_r || hold_advance));
+  a_answer_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (look_out_r != '0) |-> (mid_valid_r || hold_valid_r));
+  // The lanes' runs are never written, and the copy being built is never
+  // the lanes' own.
+  a_lane_runs_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_lanes_busy && (scat_active_r || pre_active_r)) |-> (i_build_buf != i_lane_buf));
 `endif
 
 endmodule

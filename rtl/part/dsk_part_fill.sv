@@ -26,8 +26,8 @@ module dsk_part_fill
     input  logic             i_res_rd_hit,
     input  logic [ CL_W-1:0] i_res_rd_cluster,
 
-    // reads of the buffer being partitioned
-    input  logic                                      i_rd_buf,
+    // reads of the buffer being built
+    input  logic                                      i_build_buf,
     input  logic                                      i_row_rd_en,
     input  logic          [   WADDR_W-1:0]            i_row_rd_addr,
     output dsk_part_row_t [N_CLUSTERS-1:0]            o_row_rd_data,
@@ -37,6 +37,12 @@ module dsk_part_fill
     input  logic                                      i_rec_rd_en,
     input  logic          [   WADDR_W-1:0]            i_rec_rd_addr,
     output dsk_part_rec_t [N_CLUSTERS-1:0]            o_rec_rd_data,
+
+    // row word reads of the buffer on the lanes
+    input  logic                                      i_lane_buf,
+    input  logic                                      i_lane_row_rd_en,
+    input  logic          [   WADDR_W-1:0]            i_lane_row_rd_addr,
+    output dsk_part_row_t [N_CLUSTERS-1:0]            o_lane_row_rd_data,
 
     // records of each buffer still on their way into the arrays
     output logic [1:0] o_pending
@@ -146,9 +152,11 @@ module dsk_part_fill
         key_re[b]    = 1'b1;
         key_raddr[b] = WADDR_W'(s2_tap_r.key_id >> NB);
       end else begin
-        row_re[b]    = i_row_rd_en && (i_rd_buf == 1'(b));
-        row_raddr[b] = i_row_rd_addr;
-        key_re[b]    = i_key_rd_en && (i_rd_buf == 1'(b));
+        row_re[b]    = (i_row_rd_en && (i_build_buf == 1'(b)))
+                       || (i_lane_row_rd_en && (i_lane_buf == 1'(b)));
+        row_raddr[b] = (i_row_rd_en && (i_build_buf == 1'(b))) ? i_row_rd_addr
+                                                                : i_lane_row_rd_addr;
+        key_re[b]    = i_key_rd_en && (i_build_buf == 1'(b));
         key_raddr[b] = i_key_rd_addr;
       end
       row_we[b] = s3_valid_r && (s3_tap_r.buf_sel == 1'(b));
@@ -258,7 +266,7 @@ module dsk_part_fill
         .DEPTH(WORDS)
     ) u_rec (
         .i_clk  (i_clk),
-        .i_re   (i_rec_rd_en && (i_rd_buf == 1'(b))),
+        .i_re   (i_rec_rd_en && (i_build_buf == 1'(b))),
         .i_raddr(i_rec_rd_addr),
         .o_rdata(rec_rdata[b]),
         .i_we   (rec_we[b]),
@@ -267,11 +275,12 @@ module dsk_part_fill
     );
   end
 
-  // The read buffer is held for the whole partition, so the data select
-  // needs no pipeline of its own.
-  assign o_row_rd_data = row_rdata[i_rd_buf];
-  assign o_key_rd_data = key_rdata[i_rd_buf];
-  assign o_rec_rd_data = rec_rdata[i_rd_buf];
+  // Each read buffer is held while its reads run, so the data selects need
+  // no pipeline of their own.
+  assign o_row_rd_data      = row_rdata[i_build_buf];
+  assign o_key_rd_data      = key_rdata[i_build_buf];
+  assign o_rec_rd_data      = rec_rdata[i_build_buf];
+  assign o_lane_row_rd_data = row_rdata[i_lane_buf];
 
   // The value and the key fields of the tap are not part of the partition.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -290,7 +299,13 @@ module dsk_part_fill
                     && (32'(i_tap.key_id) < WINDOW_NNZ));
   a_fill_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (s2_valid_r && (i_row_rd_en || i_key_rd_en)) |-> (s2_tap_r.buf_sel != i_rd_buf));
+    (s2_valid_r && (i_row_rd_en || i_key_rd_en)) |-> (s2_tap_r.buf_sel != i_build_buf));
+  a_fill_lane_read_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (s2_valid_r && i_lane_row_rd_en) |-> (s2_tap_r.buf_sel != i_lane_buf));
+  a_row_port_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_row_rd_en && i_lane_row_rd_en) |-> (i_build_buf != i_lane_buf));
   a_tap_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (s3_valid_r && (s3_tap_r.index != '0)) |-> last_row_valid_r);
