@@ -267,8 +267,13 @@ module dsk_part
   logic                                       fill_rec_rd_en;
   logic            [WADDR_W-1:0]              fill_rec_rd_addr;
   dsk_part_rec_t   [      N-1:0]              fill_rec_rd_data;
-  logic                                       build_row_rd_en;
-  logic            [WADDR_W-1:0]              build_row_rd_addr;
+  logic                                       load_start;
+  logic                                       load_done;
+  logic                                       load_rd_en;
+  logic            [WADDR_W-1:0]              load_rd_addr;
+  logic                                       lane_row_rd_en;
+  logic            [WADDR_W-1:0]              lane_row_rd_addr;
+  dsk_part_row_t   [      N-1:0]              lane_row_rd_data;
   logic                                       out_row_rd_en;
   logic            [WADDR_W-1:0]              out_row_rd_addr;
 
@@ -331,8 +336,10 @@ module dsk_part
   assign pass_phase = (phase_r == PH_SEED_KEY) || (phase_r == PH_SEED_ROW)
                       || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
 
-  assign fill_row_rd_en = (phase_r == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
-  assign fill_row_rd_addr = (phase_r == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
+  // The row load and the output sweeps read the row words in phases of
+  // their own.
+  assign lane_row_rd_en   = load_rd_en || out_row_rd_en;
+  assign lane_row_rd_addr = load_rd_en ? load_rd_addr : out_row_rd_addr;
 
   dsk_part_fill #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -347,7 +354,7 @@ module dsk_part
       .o_res_rd_okey   (o_res_rd_okey),
       .i_res_rd_hit    (i_res_rd_hit),
       .i_res_rd_cluster(i_res_rd_cluster),
-      .i_rd_buf        (win_r.buf_sel),
+      .i_build_buf     (win_r.buf_sel),
       .i_row_rd_en     (fill_row_rd_en),
       .i_row_rd_addr   (fill_row_rd_addr),
       .o_row_rd_data   (fill_row_rd_data),
@@ -357,6 +364,10 @@ module dsk_part
       .i_rec_rd_en     (fill_rec_rd_en),
       .i_rec_rd_addr   (fill_rec_rd_addr),
       .o_rec_rd_data   (fill_rec_rd_data),
+      .i_lane_buf        (win_r.buf_sel),
+      .i_lane_row_rd_en  (lane_row_rd_en),
+      .i_lane_row_rd_addr(lane_row_rd_addr),
+      .o_lane_row_rd_data(lane_row_rd_data),
       .o_pending       (fill_pending)
   );
 
@@ -372,11 +383,17 @@ module dsk_part
       .i_nnz            (win_r.nnz),
       .i_nrows          (win_r.nrows),
       .i_nkeys          (win_r.nkeys),
-      .i_has_prev       (win_r.has_prev),
+      .i_build_buf      (win_r.buf_sel),
       .o_build_done     (build_done),
       .o_scatter_done   (scatter_done),
-      .o_row_rd_en      (build_row_rd_en),
-      .o_row_rd_addr    (build_row_rd_addr),
+      .i_load_start     (load_start),
+      .i_load_nrows     (win_r.nrows),
+      .i_has_prev       (win_r.has_prev),
+      .i_lane_buf       (win_r.buf_sel),
+      .i_lanes_busy     (1'b0),
+      .o_load_done      (load_done),
+      .o_row_rd_en      (fill_row_rd_en),
+      .o_row_rd_addr    (fill_row_rd_addr),
       .i_row_rd_data    (fill_row_rd_data),
       .o_key_rd_en      (fill_key_rd_en),
       .o_key_rd_addr    (fill_key_rd_addr),
@@ -384,6 +401,9 @@ module dsk_part
       .o_rec_rd_en      (fill_rec_rd_en),
       .o_rec_rd_addr    (fill_rec_rd_addr),
       .i_rec_rd_data    (fill_rec_rd_data),
+      .o_load_rd_en     (load_rd_en),
+      .o_load_rd_addr   (load_rd_addr),
+      .i_load_rd_data   (lane_row_rd_data),
       .o_asg_rd_en      (asg_rd_en),
       .o_asg_rd_addr    (asg_rd_addr),
       .i_asg_rd_data    (asg_rd_data),
@@ -498,7 +518,7 @@ module dsk_part
       .o_place_wdata (out_place_wdata),
       .o_row_rd_en   (out_row_rd_en),
       .o_row_rd_addr (out_row_rd_addr),
-      .i_row_rd_data (fill_row_rd_data),
+      .i_row_rd_data (lane_row_rd_data),
       .i_asg_rd_en   (asg_rd_en),
       .i_asg_rd_addr (asg_rd_addr),
       .o_asg_rd_data (asg_rd_data),
@@ -796,7 +816,7 @@ module dsk_part
           end
         end
         PH_SCATTER: begin
-          if (!enter_r && scatter_done) begin
+          if (!enter_r && scatter_done && load_done) begin
             phase_r <= PH_SEED_ROWS;
             enter_r <= 1'b1;
           end
@@ -858,6 +878,7 @@ module dsk_part
 
   assign build_start   = enter_r && (phase_r == PH_BUILD);
   assign scatter_start = enter_r && (phase_r == PH_SCATTER);
+  assign load_start    = scatter_start;
   assign left_start    = enter_r && (phase_r == PH_LEFT);
   assign out_start     = enter_r && (phase_r == PH_OUT);
   assign pass_start    = enter_r && pass_phase;
