@@ -71,8 +71,36 @@
   // Status of the window on o_out, held with it
   dsk_part_pkg::dsk_part_stat_t held_stat;
 
+  // Busy cycles of the prefix sums, the scatter and the row load, kept per
+  // window buffer because a window can be built while another refines
+  int engine_build[2];
+  int engine_scatter[2];
+  int engine_load[2];
+
+  always @(posedge clk) begin
+    if (u_dut.u_build.i_build_start) begin
+      engine_build[u_dut.u_build.i_build_buf]   = 0;
+      engine_scatter[u_dut.u_build.i_build_buf] = 0;
+    end else begin
+      if (u_dut.u_build.pre_active_r) engine_build[u_dut.u_build.i_build_buf]++;
+      if (u_dut.u_build.scat_active_r) engine_scatter[u_dut.u_build.i_build_buf]++;
+    end
+    if (u_dut.u_build.i_load_start) begin
+      engine_load[u_dut.u_build.i_lane_buf] = 0;
+    end else if (u_dut.u_build.load_active_r) begin
+      engine_load[u_dut.u_build.i_lane_buf]++;
+    end
+  end
+
   task automatic collect_stats(input part_window w);
+    int per_lane;
+    per_lane  = int'(N_CLUSTERS);
     held_stat = stat;
+    $display("  %s: prefix %0d (K / N %0d, R / N %0d), scatter %0d (W / N %0d), load %0d (R / N %0d)",
+             w.name, engine_build[w.buf_sel], (w.keys + per_lane - 1) / per_lane,
+             (w.rows + per_lane - 1) / per_lane, engine_scatter[w.buf_sel],
+             (w.nnz + per_lane - 1) / per_lane, engine_load[w.buf_sel],
+             (w.rows + per_lane - 1) / per_lane);
   endtask
 
   task automatic write_stats(input part_window w);
