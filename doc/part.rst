@@ -68,8 +68,11 @@ The unit is built from the modules in the table below.
    * - Module
      - Contents
    * - dsk_part
-     - window intake, phase control, stop rules, backlog counters,
-       status
+     - window intake, cluster state, table ports, result
+   * - dsk_part_stop
+     - phase sequence, backlog counters, deadline, stop rules, status
+   * - dsk_part_seed
+     - seed rows (section 6.1)
    * - dsk_part_fill
      - tap intake, record words, row and key words of both buffers
    * - dsk_part_build

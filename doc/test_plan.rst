@@ -1893,7 +1893,7 @@ The table lists the exclusions.
      - ``default`` arm of the ``phase_r`` case
      - every state of ``phase_e`` has its own arm and reset sets
        ``P_IDLE``, so only an illegal code would take it
-   * - ``rtl/part/dsk_part.sv``
+   * - ``rtl/part/dsk_part_stop.sv``
      - ``default`` arm of the ``phase_r`` case
      - every state of ``dsk_part_phase_e`` has its own arm and reset sets
        ``PH_IDLE``, so only an illegal code would take it

@@ -55,14 +55,12 @@ module dsk_part
   localparam int unsigned WORDS = WINDOW_NNZ / N_CLUSTERS;
   localparam int unsigned WADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
   localparam int unsigned HUB = WINDOW_NNZ >> NB;
-  // output sweeps and schedule stage left out of the deadline
-  localparam int unsigned RES_FIXED = 16;
 
   // ---------------------------------------------------------------------------
   // Window take and per-window constants
   // ---------------------------------------------------------------------------
-  dsk_part_phase_e                          phase_r;
-  logic                                     enter_r;
+  dsk_part_phase_e                          phase;
+  logic                                     enter;
   dsk_win_info_t                            win_r;
   logic                                     win_take;
   logic            [ROOM_W-1:0]             rows_cap_r;
@@ -82,10 +80,10 @@ module dsk_part
   // A window is taken once its last tap record has reached the arrays.
   logic            [       1:0]             fill_pending;
 
-  assign o_win_ready = i_rst_n && (phase_r == PH_IDLE) && !i_stop && !i_flush
+  assign o_win_ready = i_rst_n && (phase == PH_IDLE) && !i_stop && !i_flush
                        && !fill_pending[i_win.buf_sel];
   assign win_take = i_win_valid && o_win_ready;
-  assign o_phase = phase_r;
+  assign o_phase = phase;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
@@ -113,86 +111,9 @@ module dsk_part
   end
 
   // ---------------------------------------------------------------------------
-  // Compute backlog per cluster and the deadline
-  // ---------------------------------------------------------------------------
-  logic [     N-1:0][BACK_W-1:0] backlog_r;
-  logic [     N-1:0][TIME_W-1:0] need_r;
-  logic [TIME_W-1:0]             need_max_r;
-  logic [TIME_W-1:0]             reserve_r;
-  logic [TIME_W-1:0]             deadline_r;
-  logic [TIME_W-1:0]             elapsed_r;
-  logic [     N-1:0][LOAD_W-1:0] load_r;
-  logic                          out_take;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_job_start) begin
-      backlog_r <= '0;
-    end else begin
-      for (int c = 0; c < int'(N); c++) begin
-        logic [BACK_W:0] level;
-        level = (BACK_W + 1)'(backlog_r[c]) + (out_take ? (BACK_W + 1)'(load_r[c]) : '0);
-        backlog_r[c] <= (level > (BACK_W + 1)'(i_issue_count[c]))
-                        ? BACK_W'(level - (BACK_W + 1)'(i_issue_count[c])) : '0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [TIME_W-1:0] longest;
-    logic [ CNT_W-1:0] wider;
-    for (int c = 0; c < int'(N); c++) begin
-      need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(c_lines_r)) >> prod_log2_r;
-    end
-    longest = '0;
-    for (int c = 0; c < int'(N); c++) begin
-      if (need_r[c] > longest) begin
-        longest = need_r[c];
-      end
-    end
-    need_max_r <= longest;
-    wider = (win_r.nnz > win_r.nrows) ? win_r.nnz : win_r.nrows;
-    reserve_r <= (TIME_W'((32'(win_r.nrows) + N - 1) >> NB) << 1)
-                 + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);
-  end
-
-  // The deadline is taken once, a few cycles into the build.
-  logic [2:0] settle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      settle_r <= '0;
-    end else if (settle_r != 3'd7) begin
-      settle_r <= settle_r + 1'b1;
-    end
-    if (settle_r == 3'd3) begin
-      deadline_r <= (need_max_r > reserve_r) ? need_max_r - reserve_r : '0;
-    end
-  end
-
-  // A refinement pass starts only if it can end by the deadline, and a seed
-  // level only if it and the first refinement round can. The test is
-  // registered, so it counts the cycle that it lags by.
-  logic [TIME_W-1:0] pass_max_r;
-  logic              near_deadline_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [TIME_W+1:0] span;
-    pass_max_r <= TIME_W'((32'(win_r.nnz) + N - 1) >> NB) + TIME_W'(11);
-    span = (phase_r == PH_SEED_ROW) ? ((TIME_W + 2)'(pass_max_r) << 2) : (TIME_W + 2)'(pass_max_r);
-    near_deadline_r <= ((TIME_W + 2)'(elapsed_r) + span + 1'b1) > (TIME_W + 2)'(deadline_r);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      elapsed_r <= '0;
-    end else if (elapsed_r != '1) begin
-      elapsed_r <= elapsed_r + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Cluster state: loads, rows and room used
   // ---------------------------------------------------------------------------
+  logic [    N-1:0][LOAD_W-1:0] load_r;
   logic [    N-1:0][ROOM_W-1:0] rows_r;
   logic [    N-1:0][ROOM_W-1:0] used_r;
   logic [    N-1:0][LOAD_W-1:0] build_load_add;
@@ -311,6 +232,10 @@ module dsk_part
   logic                                       seed_place_we_r;
   logic            [WADDR_W-1:0]              seed_place_waddr_r;
   dsk_part_place_t [      N-1:0]              seed_place_wdata_r;
+  logic                                       seed_rows_done;
+
+  logic                                       out_take;
+  dsk_part_stat_t                             stat_live;
 
   logic                                       home_clear_we;
   logic            [  CNT_W-1:0]              home_clear_r;
@@ -328,11 +253,11 @@ module dsk_part
 
   logic                                       pass_phase;
 
-  assign pass_phase = (phase_r == PH_SEED_KEY) || (phase_r == PH_SEED_ROW)
-                      || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
+  assign pass_phase = (phase == PH_SEED_KEY) || (phase == PH_SEED_ROW)
+                      || (phase == PH_REF_KEY) || (phase == PH_REF_ROW);
 
-  assign fill_row_rd_en = (phase_r == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
-  assign fill_row_rd_addr = (phase_r == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
+  assign fill_row_rd_en = (phase == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
+  assign fill_row_rd_addr = (phase == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
 
   dsk_part_fill #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -441,7 +366,7 @@ module dsk_part
       .i_ew         (ew_r),
       .i_lambda     (lambda_r),
       .i_move_cost  (move_cost_r),
-      .i_limit      ((phase_r == PH_SEED_ROW) ? CAP_W'(share_r) : capload_r),
+      .i_limit      ((phase == PH_SEED_ROW) ? CAP_W'(share_r) : capload_r),
       .i_hub        (CNT_W'(HUB)),
       .i_room       (room_r),
       .o_busy       (pass_busy),
@@ -566,7 +491,7 @@ module dsk_part
   logic [CNT_W-1:0] key_words;
 
   assign key_words     = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
-  assign home_clear_we = (phase_r == PH_BUILD) && !enter_r && (home_clear_r < key_words);
+  assign home_clear_we = (phase == PH_BUILD) && !enter && (home_clear_r < key_words);
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
@@ -577,381 +502,87 @@ module dsk_part
   end
 
   // ---------------------------------------------------------------------------
-  // Seed rows: the heaviest rows on the clusters shortest of room
+  // Seed rows, phase sequence, deadline and stops
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    SEED_LOOK   = 3'd0,
-    SEED_SQUARE = 3'd1,
-    SEED_DECIDE = 3'd2,
-    SEED_READ   = 3'd3,
-    SEED_WRITE  = 3'd4
-  } seed_step_e;
+  dsk_part_seed #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_seed (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_flush      (i_flush),
+      .i_seed_phase (phase == PH_SEED_ROWS),
+      .i_enter      (enter),
+      .o_done       (seed_rows_done),
+      .i_top        (top),
+      .i_share      (share_r),
+      .i_lambda     (lambda_r),
+      .i_move_cost  (move_cost_r),
+      .i_room       (room_r),
+      .i_load       (load_r),
+      .i_used       (used_r),
+      .o_load_add   (seed_load_add),
+      .o_rows_add   (seed_rows_add),
+      .o_load_sub   (seed_load_sub),
+      .o_rows_sub   (seed_rows_sub),
+      .o_used_sub   (seed_used_sub),
+      .o_place_re   (seed_place_re),
+      .o_place_raddr(seed_place_raddr),
+      .i_place_rdata(place_rdata[0]),
+      .o_place_we   (seed_place_we_r),
+      .o_place_waddr(seed_place_waddr_r),
+      .o_place_wdata(seed_place_wdata_r)
+  );
 
-  localparam int unsigned SEED_BAL_W = 2 * CNT_W + 17;
-
-  logic          [       CLI_W:0] seed_k_r;
-  seed_step_e                     seed_step_r;
-  logic          [         N-1:0] seeded_r;
-  logic          [     CLI_W-1:0] seed_cluster_r;
-  logic                           seed_move_r;
-  logic          [     CLI_W-1:0] seed_source_r;
-  logic                           seed_found;
-  logic          [     CLI_W-1:0] seed_choice;
-  logic                           seed_leave;
-  logic                           seed_found_r;
-  logic          [     CLI_W-1:0] seed_choice_r;
-  logic                           seed_fewer_r;
-  logic                           seed_fewer;
-  logic          [      LOAD_W:0] seed_target_load;
-  dsk_part_top_t                  seed_row;
-  logic                           seed_rows_done;
-  logic          [   2*CNT_W-1:0] seed_square_r;
-  logic          [SEED_BAL_W-1:0] seed_bal_r;
-
-  assign seed_row = top[seed_k_r[CLI_W-1:0]];
-
-  // 2 x LB x D x D, two cycles behind the row on the seed pointer
-  always_ff @(posedge i_clk) begin
-    seed_square_r <= (2 * CNT_W)'(seed_row.degree) * (2 * CNT_W)'(seed_row.degree);
-    seed_bal_r    <= SEED_BAL_W'({seed_square_r, 1'b0}) * SEED_BAL_W'(lambda_r);
-  end
-
-  // A row placed by the load counts as fitting on its own cluster.
-  always_comb begin
-    logic [ROOM_W:0] best_left;
-    logic [ROOM_W:0] own_left;
-    seed_found  = 1'b0;
-    seed_choice = '0;
-    best_left   = '0;
-    for (int c = 0; c < int'(N); c++) begin
-      logic [ROOM_W:0] left;
-      logic            own;
-      left = (ROOM_W + 1)'(room_r[c]) - (ROOM_W + 1)'(used_r[c]);
-      own  = seed_row.carried && (CLI_W'(seed_row.aff) == CLI_W'(c));
-      if (!seeded_r[c] && (own || ((32'(used_r[c]) + 1) <= 32'(room_r[c])))
-          && (!seed_found || (left < best_left))) begin
-        seed_found  = 1'b1;
-        seed_choice = CLI_W'(c);
-        best_left   = left;
-      end
-    end
-    own_left = (ROOM_W + 1)'(room_r[CLI_W'(seed_row.aff)])
-               - (ROOM_W + 1)'(used_r[CLI_W'(seed_row.aff)]);
-    seed_fewer = best_left < own_left;
-  end
-
-  // The target is taken one cycle before the decision, from the same state.
-  assign seed_target_load = (LOAD_W + 1)'(load_r[seed_choice_r]) + (LOAD_W + 1)'(seed_row.degree);
-  assign seed_leave = seed_found_r && (seed_choice_r != CLI_W'(seed_row.aff)) && seed_fewer_r
-                      && (32'(seed_target_load) <= 32'(share_r))
-                      && (seed_bal_r > SEED_BAL_W'(move_cost_r));
-
-  assign seed_rows_done = (32'(seed_k_r) >= N);
-  assign seed_place_re = (phase_r == PH_SEED_ROWS) && (seed_step_r == SEED_READ);
-  assign seed_place_raddr = WADDR_W'(seed_row.row >> NB);
-
-  always_ff @(posedge i_clk) begin
-    seed_load_add   <= '0;
-    seed_rows_add   <= '0;
-    seed_load_sub   <= '0;
-    seed_rows_sub   <= '0;
-    seed_used_sub   <= '0;
-    seed_place_we_r <= 1'b0;
-    if (phase_r != PH_SEED_ROWS || enter_r) begin
-      seed_k_r    <= '0;
-      seed_step_r <= SEED_LOOK;
-      seeded_r    <= '0;
-    end else if (!seed_rows_done) begin
-      unique case (seed_step_r)
-        SEED_LOOK: begin
-          if (!seed_row.valid) begin
-            seed_k_r <= seed_k_r + 1'b1;
-          end else begin
-            seed_step_r <= SEED_SQUARE;
-          end
-        end
-        SEED_SQUARE: begin
-          seed_found_r  <= seed_found;
-          seed_choice_r <= seed_choice;
-          seed_fewer_r  <= seed_fewer;
-          seed_step_r   <= SEED_DECIDE;
-        end
-        SEED_DECIDE: begin
-          if (seed_row.carried && !seed_leave) begin
-            seeded_r[CLI_W'(seed_row.aff)] <= 1'b1;
-            seed_k_r                       <= seed_k_r + 1'b1;
-            seed_step_r                    <= SEED_LOOK;
-          end else if (seed_found_r) begin
-            seed_cluster_r <= seed_choice_r;
-            seed_move_r    <= seed_row.carried;
-            seed_source_r  <= CLI_W'(seed_row.aff);
-            seed_step_r    <= SEED_READ;
-          end else begin
-            seed_k_r    <= seed_k_r + 1'b1;
-            seed_step_r <= SEED_LOOK;
-          end
-        end
-        SEED_READ: seed_step_r <= SEED_WRITE;
-        default: begin
-          seed_place_we_r                               <= 1'b1;
-          seed_place_waddr_r                            <= WADDR_W'(seed_row.row >> NB);
-          seed_place_wdata_r                            <= place_rdata[0];
-          seed_place_wdata_r[NB'(seed_row.row)].placed  <= 1'b1;
-          seed_place_wdata_r[NB'(seed_row.row)].cluster <= CL_W'(seed_cluster_r);
-          seed_load_add[seed_cluster_r]                 <= seed_row.degree;
-          seed_rows_add[seed_cluster_r]                 <= ROOM_W'(1);
-          if (seed_move_r) begin
-            seed_load_sub[seed_source_r] <= seed_row.degree;
-            seed_rows_sub[seed_source_r] <= ROOM_W'(1);
-            seed_used_sub[seed_source_r] <= place_rdata[0][NB'(seed_row.row)].carried
-                                            ? '0 : ROOM_W'(1);
-          end
-          seeded_r[seed_cluster_r] <= 1'b1;
-          seed_k_r                 <= seed_k_r + 1'b1;
-          seed_step_r              <= SEED_LOOK;
-        end
-      endcase
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stops at pass boundaries
-  // ---------------------------------------------------------------------------
-  logic           [       7:0] seed_levels_r;
-  logic           [       7:0] ref_passes_r;
-  logic           [PCYC_W-1:0] ref_cycles_r;
-  logic           [PCYC_W-1:0] level_commits_r;
-  logic           [PCYC_W-1:0] round_moves_r;
-  logic           [PCYC_W-1:0] row_moves_r;
-  logic           [PCYC_W-1:0] key_moves_r;
-  dsk_part_stop_e              stop_r;
-  logic                        late_stop;
-  dsk_part_stop_e              late_code;
-  dsk_part_stop_e              ref_code;
-  logic                        ref_go;
-
-  always_comb begin
-    late_stop = 1'b0;
-    late_code = STOP_NONE;
-    if (!win_r.last && near_deadline_r) begin
-      late_stop = 1'b1;
-      late_code = STOP_DEADLINE;
-    end else if (!win_r.last && i_win_valid) begin
-      late_stop = 1'b1;
-      late_code = STOP_HANDOVER;
-    end else if (yield_en_r && i_compute_waiting) begin
-      late_stop = 1'b1;
-      late_code = STOP_YIELD;
-    end
-  end
-
-  // ref_go is evaluated in the cycle a refinement pass would start, which
-  // is the done cycle of the pass before, so that pass is counted here.
-  logic [7:0] passes_now;
-
-  always_comb begin
-    logic round_edge;
-    passes_now = ref_passes_r + 8'((pass_done && ((phase_r == PH_REF_KEY)
-                                                  || (phase_r == PH_REF_ROW))) ? 1 : 0);
-    round_edge = !passes_now[0];
-    ref_code = STOP_NONE;
-    if (32'(ref_cycles_r) >= 32'(budget_r)) begin
-      ref_code = STOP_BUDGET;
-    end else if (round_edge && (passes_now != '0) && (round_moves_r == '0)) begin
-      ref_code = STOP_NO_GAIN;
-    end else if ((passes_now >= 8'd2) && late_stop) begin
-      ref_code = late_code;
-    end
-    ref_go = (ref_code == STOP_NONE);
-  end
-
-  // ---------------------------------------------------------------------------
-  // Phase sequence
-  // ---------------------------------------------------------------------------
-  logic out_valid_r;
-  logic to_out;
-
-  assign out_take = out_valid_r && i_out_ready;
-  assign to_out   = !ref_go && (((phase_r == PH_LEFT) && !enter_r && left_done)
-                               || (((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW))
-                                   && pass_done));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      phase_r <= PH_IDLE;
-      enter_r <= 1'b0;
-    end else begin
-      enter_r <= 1'b0;
-      unique case (phase_r)
-        PH_IDLE: begin
-          if (win_take) begin
-            phase_r <= PH_BUILD;
-            enter_r <= 1'b1;
-          end
-        end
-        PH_BUILD: begin
-          if (!enter_r && build_done && !home_clear_we && (settle_r == 3'd7)) begin
-            phase_r <= PH_SCATTER;
-            enter_r <= 1'b1;
-          end
-        end
-        PH_SCATTER: begin
-          if (!enter_r && scatter_done) begin
-            phase_r <= PH_SEED_ROWS;
-            enter_r <= 1'b1;
-          end
-        end
-        PH_SEED_ROWS: begin
-          if (!enter_r && seed_rows_done && !seed_place_we_r) begin
-            phase_r <= PH_SEED_KEY;
-            enter_r <= 1'b1;
-          end
-        end
-        PH_SEED_KEY: begin
-          if (pass_done) begin
-            phase_r <= PH_SEED_ROW;
-            enter_r <= 1'b1;
-          end
-        end
-        PH_SEED_ROW: begin
-          if (pass_done) begin
-            enter_r <= 1'b1;
-            if ((level_commits_r == '0) || (32'(placed) >= 32'(win_r.nrows)) || late_stop) begin
-              phase_r <= PH_LEFT;
-            end else begin
-              phase_r <= PH_SEED_KEY;
-            end
-          end
-        end
-        PH_LEFT: begin
-          if (!enter_r && left_done) begin
-            enter_r <= 1'b1;
-            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
-          end
-        end
-        PH_REF_KEY: begin
-          if (pass_done) begin
-            enter_r <= 1'b1;
-            phase_r <= ref_go ? PH_REF_ROW : PH_OUT;
-          end
-        end
-        PH_REF_ROW: begin
-          if (pass_done) begin
-            enter_r <= 1'b1;
-            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
-          end
-        end
-        PH_OUT: begin
-          if (!enter_r && out_done) begin
-            phase_r <= PH_OFFER;
-          end
-        end
-        PH_OFFER: begin
-          if (out_take) begin
-            phase_r <= PH_IDLE;
-          end
-        end
-        default: phase_r <= PH_IDLE;
-      endcase
-    end
-  end
-
-  assign build_start   = enter_r && (phase_r == PH_BUILD);
-  assign scatter_start = enter_r && (phase_r == PH_SCATTER);
-  assign left_start    = enter_r && (phase_r == PH_LEFT);
-  assign out_start     = enter_r && (phase_r == PH_OUT);
-  assign pass_start    = enter_r && pass_phase;
-
-  always_comb begin
-    unique case (phase_r)
-      PH_SEED_KEY: pass_kind = PASS_SEED_KEY;
-      PH_SEED_ROW: pass_kind = PASS_SEED_ROW;
-      PH_REF_KEY:  pass_kind = PASS_REF_KEY;
-      default:     pass_kind = PASS_REF_ROW;
-    endcase
-  end
-
-  // ---------------------------------------------------------------------------
-  // Status counters
-  // ---------------------------------------------------------------------------
-  dsk_part_stat_t stat_r;
-  logic [PCYC_W-1:0] pass_len_r;
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      stat_r          <= '0;
-      seed_levels_r   <= '0;
-      ref_passes_r    <= '0;
-      ref_cycles_r    <= '0;
-      level_commits_r <= '0;
-      round_moves_r   <= '0;
-      row_moves_r     <= '0;
-      key_moves_r     <= '0;
-      stop_r          <= STOP_NONE;
-      pass_len_r      <= '0;
-    end else begin
-      unique case (phase_r)
-        PH_BUILD: stat_r.build_cycles <= stat_r.build_cycles + 1'b1;
-        PH_SCATTER: stat_r.scatter_cycles <= stat_r.scatter_cycles + 1'b1;
-        PH_SEED_ROWS, PH_SEED_KEY, PH_SEED_ROW: stat_r.seed_cycles <= stat_r.seed_cycles + 1'b1;
-        PH_LEFT: stat_r.left_cycles <= stat_r.left_cycles + 1'b1;
-        PH_REF_KEY, PH_REF_ROW: begin
-          stat_r.refine_cycles <= stat_r.refine_cycles + 1'b1;
-          ref_cycles_r         <= ref_cycles_r + 1'b1;
-        end
-        PH_OUT: stat_r.out_cycles <= stat_r.out_cycles + 1'b1;
-        default: ;
-      endcase
-
-      if (pass_start) begin
-        pass_len_r <= '0;
-      end else if (pass_phase) begin
-        pass_len_r <= pass_len_r + 1'b1;
-      end
-
-      if (pass_start && (phase_r == PH_SEED_ROW)) begin
-        level_commits_r <= '0;
-      end else if (phase_r == PH_SEED_ROW) begin
-        level_commits_r <= level_commits_r + PCYC_W'(pass_commits);
-      end
-
-      if (pass_start && (phase_r == PH_REF_KEY)) begin
-        round_moves_r <= '0;
-      end else if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
-        round_moves_r <= round_moves_r + PCYC_W'(pass_commits);
-      end
-
-      if (phase_r == PH_REF_ROW) begin
-        row_moves_r <= row_moves_r + PCYC_W'(pass_commits);
-      end
-      if (phase_r == PH_REF_KEY) begin
-        key_moves_r <= key_moves_r + PCYC_W'(pass_commits);
-      end
-
-      if (pass_done) begin
-        stat_r.pass_cycles <= pass_len_r + 1'b1;
-        stat_r.edges       <= stat_r.edges + EDGE_W'(win_r.nnz);
-        if (phase_r == PH_SEED_ROW) begin
-          seed_levels_r <= seed_levels_r + 1'b1;
-        end
-        if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
-          ref_passes_r <= ref_passes_r + 1'b1;
-        end
-      end
-
-      if (to_out) begin
-        stop_r <= ref_code;
-      end
-    end
-  end
+  dsk_part_stop #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_stop (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (i_flush),
+      .i_job_start      (i_job_start),
+      .i_win_take       (win_take),
+      .i_nnz            (win_r.nnz),
+      .i_nrows          (win_r.nrows),
+      .i_last           (win_r.last),
+      .i_c_lines        (c_lines_r),
+      .i_prod_log2      (prod_log2_r),
+      .i_budget         (budget_r),
+      .i_yield_en       (yield_en_r),
+      .o_phase          (phase),
+      .o_enter          (enter),
+      .o_build_start    (build_start),
+      .o_scatter_start  (scatter_start),
+      .o_left_start     (left_start),
+      .o_out_start      (out_start),
+      .o_pass_start     (pass_start),
+      .o_pass_kind      (pass_kind),
+      .i_build_done     (build_done && !home_clear_we),
+      .i_scatter_done   (scatter_done),
+      .i_seed_done      (seed_rows_done && !seed_place_we_r),
+      .i_pass_done      (pass_done),
+      .i_pass_commits   (pass_commits),
+      .i_all_placed     (32'(placed) >= 32'(win_r.nrows)),
+      .i_left_done      (left_done),
+      .i_out_done       (out_done),
+      .i_win_valid      (i_win_valid),
+      .i_compute_waiting(i_compute_waiting),
+      .i_issue_count    (i_issue_count),
+      .i_out_take       (out_take),
+      .i_load           (load_r),
+      .o_stat           (stat_live)
+  );
 
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
+  logic out_valid_r;
+
+  assign out_take = out_valid_r && i_out_ready;
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       out_valid_r <= 1'b0;
-    end else if ((phase_r == PH_OUT) && !enter_r && out_done) begin
+    end else if ((phase == PH_OUT) && !enter && out_done) begin
       out_valid_r <= 1'b1;
     end else if (i_out_ready) begin
       out_valid_r <= 1'b0;
@@ -959,7 +590,7 @@ module dsk_part
   end
 
   always_ff @(posedge i_clk) begin
-    if ((phase_r == PH_OUT) && !enter_r && out_done) begin
+    if ((phase == PH_OUT) && !enter && out_done) begin
       o_out.win     <= win_r;
       o_out.rows    <= '0;
       o_out.carried <= '0;
@@ -969,13 +600,7 @@ module dsk_part
         o_out.carried[c] <= out_kept[c];
         o_out.leaving[c] <= out_leaving[c];
       end
-      o_stat               <= stat_r;
-      o_stat.seed_levels   <= seed_levels_r;
-      o_stat.refine_passes <= ref_passes_r;
-      o_stat.row_moves     <= row_moves_r;
-      o_stat.key_moves     <= key_moves_r;
-      o_stat.deadline      <= deadline_r;
-      o_stat.stop          <= stop_r;
+      o_stat <= stat_live;
     end
   end
 
@@ -1019,21 +644,21 @@ module dsk_part
                   && (i_win.nnz != '0) && (32'(i_win.nnz) <= WINDOW_NNZ)));
   a_tap_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_tap_valid && (phase_r != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
+    (i_tap_valid && (phase != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
   a_all_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     out_start |-> (32'(placed) == 32'(win_r.nrows)));
   for (genvar c = 0; c < int'(N); c++) begin : g_cluster_assert
     a_listed_rows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (phase_r == PH_OFFER) |-> (out_listed[c] == rows_r[c]));
+      (phase == PH_OFFER) |-> (out_listed[c] == rows_r[c]));
     a_room :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      ((phase_r == PH_OFFER) && (rows_cap_r <= ROOM_W'(1 << SLOT_W))) |->
+      ((phase == PH_OFFER) && (rows_cap_r <= ROOM_W'(1 << SLOT_W))) |->
       ((used_r[c] <= room_r[c]) || (rows_r[c] <= rows_cap_r)));
     a_load_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (phase_r == PH_OFFER) |-> (32'(load_r[c]) <= 32'(win_r.nnz)));
+      (phase == PH_OFFER) |-> (32'(load_r[c]) <= 32'(win_r.nnz)));
   end
 `endif
 

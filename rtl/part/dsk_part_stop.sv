@@ -1,0 +1,401 @@
+// =============================================================================
+// dsk_part_stop.sv : phase sequence, deadline, stop rules and status
+// =============================================================================
+
+module dsk_part_stop
+  import dsk_pkg::*;
+  import dsk_part_pkg::*;
+#(
+    parameter  int unsigned N_CLUSTERS = 8,
+    localparam int unsigned NB         = $clog2(N_CLUSTERS),
+    localparam int unsigned CLI_W      = NB
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_job_start,
+
+    // window and its constants, registered when it is taken
+    input logic             i_win_take,
+    input logic [CNT_W-1:0] i_nnz,
+    input logic [CNT_W-1:0] i_nrows,
+    input logic             i_last,
+    input logic [LPR_W-1:0] i_c_lines,
+    input logic [      1:0] i_prod_log2,
+    input logic [     15:0] i_budget,
+    input logic             i_yield_en,
+
+    // phase sequence
+    output dsk_part_phase_e           o_phase,
+    output logic                      o_enter,
+    output logic                      o_build_start,
+    output logic                      o_scatter_start,
+    output logic                      o_left_start,
+    output logic                      o_out_start,
+    output logic                      o_pass_start,
+    output dsk_part_pass_e            o_pass_kind,
+    input  logic                      i_build_done,
+    input  logic                      i_scatter_done,
+    input  logic                      i_seed_done,
+    input  logic                      i_pass_done,
+    input  logic            [CLI_W:0] i_pass_commits,
+    input  logic                      i_all_placed,
+    input  logic                      i_left_done,
+    input  logic                      i_out_done,
+
+    // compute side
+    input logic                               i_win_valid,
+    input logic                               i_compute_waiting,
+    input logic [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
+    input logic                               i_out_take,
+    input logic [N_CLUSTERS-1:0][ LOAD_W-1:0] i_load,
+
+    // status of the window, complete when the output phase ends
+    output dsk_part_stat_t o_stat
+);
+
+  localparam int unsigned N = N_CLUSTERS;
+  // output sweeps and schedule stage left out of the deadline
+  localparam int unsigned RES_FIXED = 16;
+
+  dsk_part_phase_e phase_r;
+  logic            enter_r;
+  logic            pass_phase;
+  logic            settled;
+  logic            late_stop;
+  logic            ref_go;
+  logic            to_out;
+
+  assign pass_phase = (phase_r == PH_SEED_KEY) || (phase_r == PH_SEED_ROW)
+                      || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
+
+  // ---------------------------------------------------------------------------
+  // Compute backlog per cluster and the deadline
+  // ---------------------------------------------------------------------------
+  logic [     N-1:0][BACK_W-1:0] backlog_r;
+  logic [     N-1:0][TIME_W-1:0] need_r;
+  logic [TIME_W-1:0]             need_max_r;
+  logic [TIME_W-1:0]             reserve_r;
+  logic [TIME_W-1:0]             deadline_r;
+  logic [TIME_W-1:0]             elapsed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_job_start) begin
+      backlog_r <= '0;
+    end else begin
+      for (int c = 0; c < int'(N); c++) begin
+        logic [BACK_W:0] level;
+        level = (BACK_W + 1)'(backlog_r[c]) + (i_out_take ? (BACK_W + 1)'(i_load[c]) : '0);
+        backlog_r[c] <= (level > (BACK_W + 1)'(i_issue_count[c]))
+                        ? BACK_W'(level - (BACK_W + 1)'(i_issue_count[c])) : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W-1:0] longest;
+    logic [ CNT_W-1:0] wider;
+    for (int c = 0; c < int'(N); c++) begin
+      need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(i_c_lines)) >> i_prod_log2;
+    end
+    longest = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      if (need_r[c] > longest) begin
+        longest = need_r[c];
+      end
+    end
+    need_max_r <= longest;
+    wider = (i_nnz > i_nrows) ? i_nnz : i_nrows;
+    reserve_r <= (TIME_W'((32'(i_nrows) + N - 1) >> NB) << 1)
+                 + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);
+  end
+
+  // The deadline is taken once, a few cycles into the build.
+  logic [2:0] settle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_take) begin
+      settle_r <= '0;
+    end else if (settle_r != 3'd7) begin
+      settle_r <= settle_r + 1'b1;
+    end
+    if (settle_r == 3'd3) begin
+      deadline_r <= (need_max_r > reserve_r) ? need_max_r - reserve_r : '0;
+    end
+  end
+
+  assign settled = (settle_r == 3'd7);
+
+  // A refinement pass starts only if it can end by the deadline, and a seed
+  // level only if it and the first refinement round can. The test is
+  // registered, so it counts the cycle that it lags by.
+  logic [TIME_W-1:0] pass_max_r;
+  logic              near_deadline_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [TIME_W+1:0] span;
+    pass_max_r <= TIME_W'((32'(i_nnz) + N - 1) >> NB) + TIME_W'(11);
+    span = (phase_r == PH_SEED_ROW) ? ((TIME_W + 2)'(pass_max_r) << 2) : (TIME_W + 2)'(pass_max_r);
+    near_deadline_r <= ((TIME_W + 2)'(elapsed_r) + span + 1'b1) > (TIME_W + 2)'(deadline_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_take) begin
+      elapsed_r <= '0;
+    end else if (elapsed_r != '1) begin
+      elapsed_r <= elapsed_r + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stops at pass boundaries
+  // ---------------------------------------------------------------------------
+  logic           [       7:0] seed_levels_r;
+  logic           [       7:0] ref_passes_r;
+  logic           [PCYC_W-1:0] ref_cycles_r;
+  logic           [PCYC_W-1:0] level_commits_r;
+  logic           [PCYC_W-1:0] round_moves_r;
+  logic           [PCYC_W-1:0] row_moves_r;
+  logic           [PCYC_W-1:0] key_moves_r;
+  dsk_part_stop_e              stop_r;
+  dsk_part_stop_e              late_code;
+  dsk_part_stop_e              ref_code;
+
+  always_comb begin
+    late_stop = 1'b0;
+    late_code = STOP_NONE;
+    if (!i_last && near_deadline_r) begin
+      late_stop = 1'b1;
+      late_code = STOP_DEADLINE;
+    end else if (!i_last && i_win_valid) begin
+      late_stop = 1'b1;
+      late_code = STOP_HANDOVER;
+    end else if (i_yield_en && i_compute_waiting) begin
+      late_stop = 1'b1;
+      late_code = STOP_YIELD;
+    end
+  end
+
+  // ref_go is evaluated in the cycle a refinement pass would start, which
+  // is the done cycle of the pass before, so that pass is counted here.
+  logic [7:0] passes_now;
+
+  always_comb begin
+    logic round_edge;
+    passes_now = ref_passes_r + 8'((i_pass_done && ((phase_r == PH_REF_KEY)
+                                                    || (phase_r == PH_REF_ROW))) ? 1 : 0);
+    round_edge = !passes_now[0];
+    ref_code = STOP_NONE;
+    if (32'(ref_cycles_r) >= 32'(i_budget)) begin
+      ref_code = STOP_BUDGET;
+    end else if (round_edge && (passes_now != '0) && (round_moves_r == '0)) begin
+      ref_code = STOP_NO_GAIN;
+    end else if ((passes_now >= 8'd2) && late_stop) begin
+      ref_code = late_code;
+    end
+    ref_go = (ref_code == STOP_NONE);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phase sequence
+  // ---------------------------------------------------------------------------
+  assign to_out   = !ref_go && (((phase_r == PH_LEFT) && !enter_r && i_left_done)
+                               || (((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW))
+                                   && i_pass_done));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      phase_r <= PH_IDLE;
+      enter_r <= 1'b0;
+    end else begin
+      enter_r <= 1'b0;
+      unique case (phase_r)
+        PH_IDLE: begin
+          if (i_win_take) begin
+            phase_r <= PH_BUILD;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_BUILD: begin
+          if (!enter_r && i_build_done && settled) begin
+            phase_r <= PH_SCATTER;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SCATTER: begin
+          if (!enter_r && i_scatter_done) begin
+            phase_r <= PH_SEED_ROWS;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_ROWS: begin
+          if (!enter_r && i_seed_done) begin
+            phase_r <= PH_SEED_KEY;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_KEY: begin
+          if (i_pass_done) begin
+            phase_r <= PH_SEED_ROW;
+            enter_r <= 1'b1;
+          end
+        end
+        PH_SEED_ROW: begin
+          if (i_pass_done) begin
+            enter_r <= 1'b1;
+            if ((level_commits_r == '0) || i_all_placed || late_stop) begin
+              phase_r <= PH_LEFT;
+            end else begin
+              phase_r <= PH_SEED_KEY;
+            end
+          end
+        end
+        PH_LEFT: begin
+          if (!enter_r && i_left_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
+          end
+        end
+        PH_REF_KEY: begin
+          if (i_pass_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_ROW : PH_OUT;
+          end
+        end
+        PH_REF_ROW: begin
+          if (i_pass_done) begin
+            enter_r <= 1'b1;
+            phase_r <= ref_go ? PH_REF_KEY : PH_OUT;
+          end
+        end
+        PH_OUT: begin
+          if (!enter_r && i_out_done) begin
+            phase_r <= PH_OFFER;
+          end
+        end
+        PH_OFFER: begin
+          if (i_out_take) begin
+            phase_r <= PH_IDLE;
+          end
+        end
+        default: phase_r <= PH_IDLE;
+      endcase
+    end
+  end
+
+  assign o_build_start   = enter_r && (phase_r == PH_BUILD);
+  assign o_scatter_start = enter_r && (phase_r == PH_SCATTER);
+  assign o_left_start    = enter_r && (phase_r == PH_LEFT);
+  assign o_out_start     = enter_r && (phase_r == PH_OUT);
+  assign o_pass_start    = enter_r && pass_phase;
+
+  always_comb begin
+    unique case (phase_r)
+      PH_SEED_KEY: o_pass_kind = PASS_SEED_KEY;
+      PH_SEED_ROW: o_pass_kind = PASS_SEED_ROW;
+      PH_REF_KEY:  o_pass_kind = PASS_REF_KEY;
+      default:     o_pass_kind = PASS_REF_ROW;
+    endcase
+  end
+
+  assign o_phase = phase_r;
+  assign o_enter = enter_r;
+
+  // ---------------------------------------------------------------------------
+  // Status counters
+  // ---------------------------------------------------------------------------
+  dsk_part_stat_t stat_r;
+  logic [PCYC_W-1:0] pass_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_win_take) begin
+      stat_r          <= '0;
+      seed_levels_r   <= '0;
+      ref_passes_r    <= '0;
+      ref_cycles_r    <= '0;
+      level_commits_r <= '0;
+      round_moves_r   <= '0;
+      row_moves_r     <= '0;
+      key_moves_r     <= '0;
+      stop_r          <= STOP_NONE;
+      pass_len_r      <= '0;
+    end else begin
+      unique case (phase_r)
+        PH_BUILD: stat_r.build_cycles <= stat_r.build_cycles + 1'b1;
+        PH_SCATTER: stat_r.scatter_cycles <= stat_r.scatter_cycles + 1'b1;
+        PH_SEED_ROWS, PH_SEED_KEY, PH_SEED_ROW: stat_r.seed_cycles <= stat_r.seed_cycles + 1'b1;
+        PH_LEFT: stat_r.left_cycles <= stat_r.left_cycles + 1'b1;
+        PH_REF_KEY, PH_REF_ROW: begin
+          stat_r.refine_cycles <= stat_r.refine_cycles + 1'b1;
+          ref_cycles_r         <= ref_cycles_r + 1'b1;
+        end
+        PH_OUT: stat_r.out_cycles <= stat_r.out_cycles + 1'b1;
+        default: ;
+      endcase
+
+      if (o_pass_start) begin
+        pass_len_r <= '0;
+      end else if (pass_phase) begin
+        pass_len_r <= pass_len_r + 1'b1;
+      end
+
+      if (o_pass_start && (phase_r == PH_SEED_ROW)) begin
+        level_commits_r <= '0;
+      end else if (phase_r == PH_SEED_ROW) begin
+        level_commits_r <= level_commits_r + PCYC_W'(i_pass_commits);
+      end
+
+      if (o_pass_start && (phase_r == PH_REF_KEY)) begin
+        round_moves_r <= '0;
+      end else if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
+        round_moves_r <= round_moves_r + PCYC_W'(i_pass_commits);
+      end
+
+      if (phase_r == PH_REF_ROW) begin
+        row_moves_r <= row_moves_r + PCYC_W'(i_pass_commits);
+      end
+      if (phase_r == PH_REF_KEY) begin
+        key_moves_r <= key_moves_r + PCYC_W'(i_pass_commits);
+      end
+
+      if (i_pass_done) begin
+        stat_r.pass_cycles <= pass_len_r + 1'b1;
+        stat_r.edges       <= stat_r.edges + EDGE_W'(i_nnz);
+        if (phase_r == PH_SEED_ROW) begin
+          seed_levels_r <= seed_levels_r + 1'b1;
+        end
+        if ((phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW)) begin
+          ref_passes_r <= ref_passes_r + 1'b1;
+        end
+      end
+
+      if (to_out) begin
+        stop_r <= ref_code;
+      end
+    end
+  end
+
+  always_comb begin
+    o_stat               = stat_r;
+    o_stat.seed_levels   = seed_levels_r;
+    o_stat.refine_passes = ref_passes_r;
+    o_stat.row_moves     = row_moves_r;
+    o_stat.key_moves     = key_moves_r;
+    o_stat.deadline      = deadline_r;
+    o_stat.stop          = stop_r;
+  end
+
+`ifndef SYNTHESIS
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  // A window leaves refinement with the code of a stop that held.
+  a_stop_code :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    to_out |-> (ref_code != STOP_NONE));
+  a_pass_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_pass_done && (phase_r == PH_REF_KEY)) |-> !ref_passes_r[0]);
+`endif
+
+endmodule
