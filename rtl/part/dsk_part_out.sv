@@ -111,11 +111,24 @@ module dsk_part_out
   // ---------------------------------------------------------------------------
   // Leftover: the k-th unplaced row to the k-th least-loaded eligible cluster
   // ---------------------------------------------------------------------------
-  logic [  N-1:0]            eligible;
-  logic [  N-1:0][  CLI_W:0] rank;
-  logic [CLI_W:0]            eligible_count;
-  logic [  N-1:0]            left_take;
-  logic [  N-1:0][CLI_W-1:0] left_target;
+  // The pass keeps its own copy of the loads, rows and room used, and takes
+  // two cycles per step: the choice is registered, then the sums are added
+  // to the copy and sent to dsk_part through registers. The copy is taken
+  // from dsk_part when the pass starts, and only the pass changes the
+  // state while it runs.
+  logic [  N-1:0]             eligible;
+  logic [  N-1:0][   CLI_W:0] rank;
+  logic [CLI_W:0]             eligible_count;
+  logic [  N-1:0]             left_take;
+  logic [  N-1:0][ CLI_W-1:0] left_target;
+  logic                       left_apply_r;
+  logic [  N-1:0]             take_r;
+  logic [  N-1:0][ CLI_W-1:0] target_r;
+  logic [  N-1:0][LOAD_W-1:0] load_r;
+  logic [  N-1:0][ROOM_W-1:0] used_r;
+  logic [  N-1:0][ROOM_W-1:0] rows_r;
+  logic [  N-1:0][LOAD_W-1:0] load_add;
+  logic [  N-1:0][ROOM_W-1:0] rows_add;
 
   // Clusters below the work share come first, so that light rows fill the
   // clusters that lack load rather than one row to every cluster.
@@ -124,8 +137,8 @@ module dsk_part_out
     logic [  N-1:0] under;
     logic [CLI_W:0] order;
     for (int j = 0; j < int'(N); j++) begin
-      room_ok[j] = i_used[j] < i_room[j];
-      under[j]   = room_ok[j] && (i_load[j] < LOAD_W'(i_share));
+      room_ok[j] = used_r[j] < i_room[j];
+      under[j]   = room_ok[j] && (load_r[j] < LOAD_W'(i_share));
     end
     eligible_count = '0;
     for (int j = 0; j < int'(N); j++) begin
@@ -134,14 +147,14 @@ module dsk_part_out
       end else if (room_ok != '0) begin
         eligible[j] = room_ok[j];
       end else begin
-        eligible[j] = i_rows[j] < i_rows_cap;
+        eligible[j] = rows_r[j] < i_rows_cap;
       end
       eligible_count = eligible_count + (CLI_W + 1)'(eligible[j]);
     end
     for (int j = 0; j < int'(N); j++) begin
       rank[j] = '0;
       for (int i = 0; i < int'(N); i++) begin
-        if (eligible[i] && ((i_load[i] < i_load[j]) || ((i_load[i] == i_load[j]) && (i < j)))) begin
+        if (eligible[i] && ((load_r[i] < load_r[j]) || ((load_r[i] == load_r[j]) && (i < j)))) begin
           rank[j] = rank[j] + 1'b1;
         end
       end
@@ -164,15 +177,56 @@ module dsk_part_out
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      left_apply_r <= 1'b0;
+    end else if ((state_r == W_WORK) && (mode_r == M_LEFT)) begin
+      left_apply_r <= !left_apply_r;
+    end else begin
+      left_apply_r <= 1'b0;
+    end
+    if (!left_apply_r) begin
+      take_r   <= left_take;
+      target_r <= left_target;
+    end
+  end
+
+  // Sums of the registered choice, one tree per cluster
   always_comb begin
-    o_load_add = '0;
-    o_rows_add = '0;
-    if ((state_r == W_WORK) && (mode_r == M_LEFT)) begin
+    for (int j = 0; j < int'(N); j++) begin
+      logic [TREE_N-1:0][CNT_W-1:0] degree_on;
+      logic [TREE_N-1:0]            row_on;
+      degree_on = '0;
+      row_on    = '0;
       for (int s = 0; s < int'(N); s++) begin
-        if (left_take[s]) begin
-          o_load_add[left_target[s]] = o_load_add[left_target[s]] + degree_r[s];
-          o_rows_add[left_target[s]] = o_rows_add[left_target[s]] + 1'b1;
+        if (take_r[s] && (target_r[s] == CLI_W'(j))) begin
+          degree_on[s] = degree_r[s];
+          row_on[s]    = 1'b1;
         end
+      end
+      load_add[j] = LOAD_W'(sum_count(degree_on));
+      rows_add[j] = ROOM_W'(count_ones(row_on));
+    end
+  end
+
+  logic left_step;
+
+  assign left_step = (state_r == W_WORK) && (mode_r == M_LEFT) && left_apply_r;
+
+  always_ff @(posedge i_clk) begin
+    o_load_add <= '0;
+    o_rows_add <= '0;
+    if (i_left_start) begin
+      load_r <= i_load;
+      used_r <= i_used;
+      rows_r <= i_rows;
+    end else if (left_step) begin
+      o_load_add <= load_add;
+      o_rows_add <= rows_add;
+      for (int j = 0; j < int'(N); j++) begin
+        load_r[j] <= load_r[j] + load_add[j];
+        used_r[j] <= used_r[j] + rows_add[j];
+        rows_r[j] <= rows_r[j] + rows_add[j];
       end
     end
   end
@@ -224,14 +278,15 @@ module dsk_part_out
     todo_nxt  = todo_r;
     leave_nxt = leave_todo_r;
     if (mode_r == M_LEFT) begin
-      todo_nxt = todo_r & ~left_take;
+      todo_nxt = left_apply_r ? (todo_r & ~take_r) : todo_r;
     end else begin
       todo_nxt  = todo_r & ~list_done;
       leave_nxt = leave_todo_r & ~leave_done;
     end
   end
 
-  assign word_done = (state_r == W_WORK) && (todo_nxt == '0) && (leave_nxt == '0);
+  assign word_done = (state_r == W_WORK) && (todo_nxt == '0) && (leave_nxt == '0)
+                     && ((mode_r != M_LEFT) || left_apply_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -296,11 +351,11 @@ module dsk_part_out
     end else if (state_r == W_WORK) begin
       todo_r       <= todo_nxt;
       leave_todo_r <= leave_nxt;
-      if (mode_r == M_LEFT) begin
+      if (left_step) begin
         for (int s = 0; s < int'(N); s++) begin
-          if (left_take[s]) begin
+          if (take_r[s]) begin
             hold_r[s].placed  <= 1'b1;
-            hold_r[s].cluster <= CL_W'(left_target[s]);
+            hold_r[s].cluster <= CL_W'(target_r[s]);
             changed_r         <= 1'b1;
           end
         end
@@ -315,9 +370,9 @@ module dsk_part_out
   always_comb begin
     hold_final = hold_r;
     for (int s = 0; s < int'(N); s++) begin
-      if ((mode_r == M_LEFT) && left_take[s]) begin
+      if (left_step && take_r[s]) begin
         hold_final[s].placed  = 1'b1;
-        hold_final[s].cluster = CL_W'(left_target[s]);
+        hold_final[s].cluster = CL_W'(target_r[s]);
       end
     end
   end
@@ -326,7 +381,7 @@ module dsk_part_out
     if (!i_rst_n || i_flush) begin
       o_place_we <= 1'b0;
     end else begin
-      o_place_we <= word_done && (mode_r == M_LEFT) && (changed_r || (left_take != '0));
+      o_place_we <= word_done && (mode_r == M_LEFT) && (changed_r || (take_r != '0));
     end
   end
 
@@ -462,6 +517,11 @@ module dsk_part_out
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ((state_r == W_WORK) && (mode_r == M_LEFT) && (todo_r != '0)) |-> (eligible != '0));
   for (genvar c = 0; c < int'(N); c++) begin : g_list_assert
+    // dsk_part lags the copy by the sums in the output registers.
+    a_left_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ((mode_r == M_LEFT) && (state_r != W_IDLE) && !i_left_start) |->
+      ((i_load[c] + o_load_add[c] == load_r[c]) && (i_rows[c] + o_rows_add[c] == rows_r[c])));
     a_list_depth :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       list_we[c] |-> (32'(listed_r[c]) < LIST_DEPTH));

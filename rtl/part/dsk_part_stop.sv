@@ -92,19 +92,25 @@ module dsk_part_stop
     end
   end
 
+  // Largest need, pairwise over the clusters
   always_ff @(posedge i_clk) begin
-    logic [TIME_W-1:0] longest;
-    logic [ CNT_W-1:0] wider;
+    logic [TREE_N-1:0][TIME_W-1:0] node;
+    logic [ CNT_W-1:0]             wider;
     for (int c = 0; c < int'(N); c++) begin
       need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(i_c_lines)) >> i_prod_log2;
     end
-    longest = '0;
+    node = '0;
     for (int c = 0; c < int'(N); c++) begin
-      if (need_r[c] > longest) begin
-        longest = need_r[c];
+      node[c] = need_r[c];
+    end
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        if (node[i+span] > node[i]) begin
+          node[i] = node[i+span];
+        end
       end
     end
-    need_max_r <= longest;
+    need_max_r <= node[0];
     wider = (i_nnz > i_nrows) ? i_nnz : i_nrows;
     reserve_r <= (TIME_W'((32'(i_nrows) + N - 1) >> NB) << 1)
                  + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);
