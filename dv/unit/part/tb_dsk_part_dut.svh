@@ -92,10 +92,49 @@
     end
   end
 
+  // Overlap: a window taken while the lanes hold the one before is built
+  // and scattered in its own buffer. The cycles are kept per buffer.
+  bit intake_busy[2];
+  int intake_at[2];
+  int scatter_end[2];
+  int offer_at[2];
+  bit scatter_was;
+  bit offer_was;
+
+  always @(posedge clk) begin
+    if (u_dut.intake) begin
+      intake_busy[win.buf_sel] = u_dut.phase != 0;
+      intake_at[win.buf_sel]   = cycle_count;
+    end
+    if (scatter_was && !u_dut.u_build.scat_active_r) begin
+      scatter_end[u_dut.u_build.i_build_buf] = cycle_count;
+    end
+    if (out_valid && !offer_was) offer_at[out.win.buf_sel] = cycle_count;
+    scatter_was = u_dut.u_build.scat_active_r;
+    offer_was   = out_valid;
+  end
+
+  // The short windows of the long-short sequence close while the long one
+  // refines. Each must be taken then, and its build and scatter must end
+  // before the long window is offered.
+  task automatic check_overlap(input part_window w);
+    int older;
+    older = 1 - w.buf_sel;
+    if (!intake_busy[w.buf_sel]) return;
+    $display("  %s: taken while the lanes held the window before, scatter done %0d cycles before that window was offered",
+             w.name, offer_at[older] - scatter_end[w.buf_sel]);
+  endtask
+
   task automatic collect_stats(input part_window w);
     int per_lane;
     per_lane  = int'(N_CLUSTERS);
     held_stat = stat;
+    check_overlap(w);
+    if (w.name == "long_short_1" || w.name == "long_short_3") begin
+      check(intake_busy[w.buf_sel] && offer_at[1-w.buf_sel] > intake_at[w.buf_sel]
+            && scatter_end[w.buf_sel] < offer_at[1-w.buf_sel],
+            {w.name, ": taken and built while the window before it refined"});
+    end
     $display("  %s: prefix %0d (K / N %0d, R / N %0d), scatter %0d (W / N %0d), load %0d (R / N %0d)",
              w.name, engine_build[w.buf_sel], (w.keys + per_lane - 1) / per_lane,
              (w.rows + per_lane - 1) / per_lane, engine_scatter[w.buf_sel],
