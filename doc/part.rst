@@ -9,14 +9,26 @@ dsk_part places every output row of a closed window on one of the
 N = N_CLUSTERS clusters with the partition objective of the architecture.
 It works in N parallel lanes. While a window fills, the unit keeps its own
 copy of the window from the record tap of dsk_window. When the window is
-taken, the copy is turned into row runs (the keys of each row,
+taken, a build engine turns the copy into row runs (the keys of each row,
 contiguous) and key runs (the rows of each key, contiguous), and every
 pass over edges then reads N consecutive run entries per cycle. Every
 pass over rows or keys handles N consecutive rows or keys per cycle.
 
+The build engine works apart from the lanes. A closed window is taken
+as soon as the engine is free, also while the lanes still hold the
+window before it, and its prefix sums and scatter run into the run
+buffer of its own window buffer. The lanes take the window when the
+older window's result has been taken on ``o_out``. Only the row load,
+the clearing of the home table, the seed and the refinement wait for
+the lanes.
+
 The phases of a window run in the order below. W is the window's nonzero
 count, R its rows, K its keys, and G = ceil(W / N) the number of edge
-groups.
+groups. The build and scatter rows give the work of the build engine.
+The phases build and scatter of ``o_phase`` and of the status count
+only the cycles in which the lanes hold the window and wait for that
+work, so a window built while another refined shows at most the row
+load and the home clear there.
 
 .. list-table::
    :header-rows: 1
@@ -25,16 +37,19 @@ groups.
      - Work
      - Cycles (no stop)
    * - build
-     - prefix sums of row and key degrees, carried-row lookups, row load
-       (section 5), top rows, clearing of the home table
-     - 2 per word of N rows, plus, for a word holding carried rows, one
-       more than the largest number of its carried rows whose previous
-       rows share an assignment bank; keys and the home clear take one
-       word per cycle alongside
+     - prefix sums of row and key degrees into the start tables
+       (section 3.2)
+     - one word of N rows and one word of N keys per cycle, together
+       ceil(max(R, K) / N) + 2
    * - scatter
-     - records into row runs and key runs (section 3.3)
-     - one record word per cycle while the lane queues have room, plus
-       the cycles that the queues take to drain
+     - records into row runs and key runs (section 3.3), and on the
+       lanes, alongside, the row load (section 5) with its carried-row
+       lookups and top rows, and the clearing of the home table
+     - scatter: one record word per cycle while the bank queues accept
+       it, plus the cycles that the queues take to drain; row load: one
+       word of N rows per cycle plus 5, and one more cycle for every
+       further lookup cycle of a word whose carried rows share an
+       assignment bank; home clear: one word of N keys per cycle
    * - seed
      - seed rows (section 6.1), then levels of one key pass and one row
        pass in seed mode (section 6.2)
@@ -68,7 +83,8 @@ The unit is built from the modules in the table below.
    * - Module
      - Contents
    * - dsk_part
-     - window intake, cluster state, table ports, result
+     - window intake, build engine sequence, lane take, cluster state,
+       table ports, result
    * - dsk_part_stop
      - phase sequence, backlog counters, deadline, stop rules, status
    * - dsk_part_seed
@@ -76,8 +92,11 @@ The unit is built from the modules in the table below.
    * - dsk_part_fill
      - tap intake, record words, row and key words of both buffers
    * - dsk_part_build
-     - prefix sums, carried-row lookups, row load, top rows, scatter,
-       start tables and run arrays
+     - prefix sums, scatter, row load with carried-row lookups and top
+       rows
+   * - dsk_part_scatter
+     - start table replicas, bank queues and run arrays of one vertex
+       kind
    * - dsk_part_pass
      - edge passes: run reads, label lookups, segmented histograms, gain
        pipeline, batch rule with its own copy of the loads and room,
@@ -107,8 +126,8 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
      - Use
    * - i_cfg, i_regs
      - in
-     - job configuration and PART registers, sampled when a window is
-       taken
+     - job configuration and PART registers, sampled when the lanes
+       take a window
    * - i_job_start
      - in
      - forgets the row counts of the previous window and clears the
@@ -126,7 +145,8 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
        not carried, answer RES_RD_LAT = 2 cycles later
    * - i_win_valid, o_win_ready, i_win
      - in/out
-     - one closed window at a time, ready only while idle
+     - one closed window at a time, ready while the build engine is idle
+       and no taken window waits for the lanes
    * - o_out_valid, i_out_ready, o_out
      - out/in
      - partitioned window, registered, held until taken
@@ -152,12 +172,15 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
      - the compute side waits for a window (YIELD)
 
 Every record of a window arrives on the tap before the window is offered
-on ``i_win_valid``. ``o_win_ready`` is high only in idle, without
-``i_stop`` or ``i_flush``, and when no tap record of the offered
-window's buffer is still on its three cycles into the fill arrays. A record that opens its row (row_link clear) carries
-the row's okey, carry flag and previous-window row. The tap never writes
-the buffer of the window in progress. Records arrive in index order 0,
-1, 2 and so on within a buffer.
+on ``i_win_valid``. ``o_win_ready`` is high while the build engine is
+idle and no taken window waits for the lanes, without ``i_stop`` or
+``i_flush``, and when no tap record of the offered window's buffer is
+still on its three cycles into the fill arrays. The lanes take the
+waiting window when they are idle, that is when the result of the window
+before it has been taken on ``o_out``. A record that opens its row
+(row_link clear) carries the row's okey, carry flag and previous-window
+row. The tap never writes the buffer of a taken window. Records arrive
+in index order 0, 1, 2 and so on within a buffer.
 
 3 Graph copy
 ============
@@ -183,36 +206,53 @@ recurs on consecutive records counts right.
 3.2 Build
 ---------
 
-When the window is taken, the row words and key words are read N per
-cycle. The prefix sums give rstart(r), the number of records of rows
-below r, and kstart(c), the same for keys. They are written into start
-tables banked by r mod N and c mod N. The carried rows of each row word
-are looked up in the assignment table of the previous window (section
-10), with prev(r) as the address. The table is banked by row mod N, and
-in each cycle every bank serves the lowest-numbered carried row of the
-word whose prev(r) lies in it. The row load of section 5 runs in the
-same pass.
+When the build engine takes a window, it reads the row words and the key
+words of the window's buffer, one word of each per cycle. The prefix
+sums give rstart(r), the number of records of rows below r, and
+kstart(c), the same for keys. Each word of N starts is written whole
+into every replica of the start table (section 3.3).
+
+The row load of section 5 runs after the lanes have taken the window,
+because it needs the previous window's assignment table and row counts
+and writes the placement table that the lanes of the older window still
+read. It reads the row words a second time, one word per cycle, on a
+read port of its own. The carried rows of each word are looked up in the
+assignment table of the previous window (section 10), with prev(r) as
+the address. The table is banked by row mod N, and in each cycle every
+bank serves the lowest-numbered carried row of the word whose prev(r)
+lies in it. A word leaves the lookup stage in the cycle of its last
+grants, its answers are collected one cycle later, and its load is
+computed in the cycle after that. The next word is read behind it in
+every cycle, except behind a word whose carried rows share a bank, which
+holds the reads until its lookups are granted. The load keeps its own
+count of the room used, because the words finish in consecutive cycles.
 
 3.3 Scatter
 -----------
 
 The record words are read one per cycle. Record i with row r and key c
 is written to row-run position rstart(r) + rrank(i) as (r, c) and to
-key-run position kstart(c) + krank(i) as (c, r). The start tables are
-banked by vertex mod N and the runs by position mod N.
+key-run position kstart(c) + krank(i) as (c, r). The runs are banked by
+position mod N.
 
-Each lane of each scatter (row and key) has a queue of four records, and
-record l of a word enters the queue of lane l. A lane looks up the start
-entry of its queue head only while none of its records waits for a run
-bank. The record computes its position in the next cycle and is written
-to its run bank then, or waits in one of the lane's two pending slots.
-Lane priority rotates by one every cycle. In each cycle every start bank
-serves the first lane in that order whose queue head waits for it, and a
-lane whose head waits for the same start entry is served with it. Every
-run bank writes a pending record ahead of a new one, the older pending
-slot first and the lanes in the same rotating order. The next record
-word is read while every queue has room for it, so a conflict holds back
-only its own lane. Conflicts cost cycles and change nothing else.
+Each scatter (row and key) keeps N replicas of its start table, each
+holding words of N starts, and lane l of a record word reads replica l.
+The start lookups therefore never conflict, and a record computes its
+position one cycle after its word is read. The placed word enters a
+queue of four words. The head word leaves the queue whole when every
+run bank's queue can take the records aimed at it (bank b can take a
+records when its count, less the one it writes in this cycle, plus a is
+at most 2N). Records of one word aimed at one bank enter its queue in
+lane order. Every bank queue writes one record per cycle into its run
+bank. A record word is read while the word queue has room for it and
+for the two words in flight. Conflicts cost cycles and change nothing
+else.
+
+The run arrays hold two buffers, one per window buffer of dsk_window,
+the buffer bit above the word address. The scatter writes the buffer of
+the window that the engine builds, and the passes read the buffer of the
+window on the lanes. The start tables hold one window, because only the
+scatter reads them and the engine scatters one window at a time.
 
 A row run thus holds the keys of each row in arrival order, rows in
 ascending id, and a key run holds the rows of each key in arrival order,
@@ -530,12 +570,13 @@ and the first pass of refinement is a key pass.
    * - deadline
      - E + 1 + PMAX > TD before a refinement pass, or E + 1 + 4 x PMAX
        > TD before a seed level, where E is the number of cycles since
-       the window was taken, PMAX = G + 11 and TD is given below, and
+       the lanes took the window, PMAX = G + 11 and TD is given below, and
        the window is not the last of its job
      - seed levels after the first, refinement passes after the first
        round
    * - hand-over
-     - i_win_valid is high (the next window has closed)
+     - the next window has closed (it waits for the lanes, taken by the
+       build engine, or is offered on i_win_valid)
      - as deadline
    * - YIELD
      - PART_CTRL.YIELD is set and i_compute_waiting is high
@@ -544,7 +585,7 @@ and the first pass of refinement is a key pass.
 The deadline TD estimates when the clusters will need the window. For
 each cluster c the unit counts the backlog B_c: the loads L_c of every
 window accepted on o_out in the job, less the valid products issued to c
-(i_issue_count). When a window is taken,
+(i_issue_count). When the lanes take a window,
 
    TD = max over c of ((B_c x c_lines) >> prod_log2) - RES
 
@@ -647,11 +688,9 @@ key pass, 8 refinement row pass, 9 output, 10 offer (o_out valid).
 
 The arrays are listed below with their size at N = 8 and WINDOW_NNZ =
 2,048. All sit behind ``dsk_ram_1r1w``, which keeps arrays up to 4,096
-bits in flops and builds larger ones from fakeregfile tiles. A start
-table bank holds 2,816 bits, so the sixteen banks (45,056 bits) are
-flops. They cannot share tiles, because each bank takes its own random
-read in every scatter cycle. An assignment bank holds 1,536 bits and is
-flops for the same reason in the build.
+bits in flops and builds larger ones from fakeregfile tiles. An
+assignment bank holds 1,536 bits and is flops, because each bank takes
+its own random read in every cycle of the row load.
 
 .. list-table::
    :header-rows: 1
@@ -670,20 +709,23 @@ flops for the same reason in the build.
    * - key words, 2 buffers
      - 2 x 256 x 8 x 12 = 49,152
      - key degrees, as row words
-   * - row and key start tables, N banks each
-     - 2 x 8 x 256 x 11 = 45,056
-     - N random reads per cycle in the scatter
-   * - row runs, key runs, N banks each
-     - 2 x 8 x 256 x 22 = 90,112
-     - N consecutive reads per cycle in every pass
-   * - scatter lane queues (flops)
-     - 2 x 8 x 4 x 33 = 2,112
-     - r or c, rank and neighbour of four records per lane, so that a
-       bank conflict stalls one lane rather than the record word
-   * - scatter pending slots (flops)
-     - 2 x 8 x 2 x 33 = 1,056
-     - position and entry of two records per lane that missed their run
-       bank, so that a lookup never waits on a run-bank grant
+   * - row and key start tables, N replicas each
+     - 2 x 8 x 256 x 8 x 11 = 360,448
+     - one random read per lane per cycle in the scatter; one window,
+       because only the scatter reads them and the engine scatters one
+       window at a time
+   * - row runs, key runs, 2 buffers, N banks each
+     - 2 x 2 x 8 x 256 x 22 = 180,224
+     - N consecutive reads per cycle in every pass; the second buffer
+       (90,112 bits) takes the scatter of the newer window while the
+       lanes read the older one
+   * - scatter word queues (flops)
+     - 2 x 4 x 8 x 34 = 2,176
+     - valid bit, position and entry of each record of four words
+   * - scatter bank queues (flops)
+     - 2 x 8 x 16 x 30 = 7,680
+     - word address and entry of 2N records per run bank, so that a word
+       leaves whole while the banks write one record each per cycle
    * - placement replicas
      - 8 x 256 x 8 x 9 = 147,456
      - one random read per lane per cycle in a key pass; p(r), a(r) and
@@ -701,9 +743,18 @@ flops for the same reason in the build.
 
 A replicated table is written one word of N entries per cycle, which is
 why every pass commits its vertices in id order: the vertices of a batch
-are consecutive, so at most one word completes per cycle. A start table
-is written by the prefix pass one entry per bank per cycle and read at
-random by the scatter lanes, so it is banked rather than built of words.
+are consecutive, so at most one word completes per cycle. The start
+tables are written the same way, one word of N starts per prefix cycle.
+
+The overlap of section 1 adds only the second run buffer (90,112 bits,
+22,528 in the layout configuration) and the registered window of the
+engine. The record, row and key words already hold one copy per window
+buffer, because a window fills while the one before is partitioned, and
+the engine reads them for the newer window while the output sweeps read
+the row words of the older one, on separate read ports. The placement
+and home replicas, the assignment table, the top rows and the cluster
+state keep one copy, because only the lanes write them, after they have
+taken the window.
 
 12.1 Arrays in flops
 --------------------
@@ -722,37 +773,37 @@ banks follows N.
      - Bits, product
      - Bits, layout
      - Reason for flops
-   * - row and key start tables, N banks of 256 x 11 each
-     - ``dsk_part_scatter``
-     - 2 x 8 x 2,816 = 45,056
-     - 2 x 2 x 2,816 = 11,264
-     - Each bank takes its own random read in every scatter cycle, so
-       the banks cannot share a tile, and a bank of 2,816 bits is below
-       the 4,096-bit threshold of ``dsk_ram_1r1w``.
    * - assignment table, N banks of 512 x 3
      - ``dsk_part_out``
      - 8 x 1,536 = 12,288
      - 2 x 1,536 = 3,072
-     - One random read per bank per cycle in the build, and a bank of
+     - One random read per bank per cycle in the row load, and a bank of
        1,536 bits is below the threshold.
    * - home replicas, N copies of 256 x 4N
      - ``dsk_part_tables``
      - none (8 x 8,192 in RAM macros)
      - 2 x 2,048 = 4,096
      - A replica of 2,048 bits is below the threshold at the layout size.
-   * - scatter lane queues, N lanes x 4 x 33 per scatter
+   * - scatter bank queues, N banks x 2N x 30 per scatter
      - ``dsk_part_scatter``
-     - 2 x 1,056 = 2,112
-     - 2 x 264 = 528
-     - Each lane has its own queue of 132 bits, pushed and popped in the
-       same cycle, and the heads of all lanes are read at once to grant
-       the start-table banks.
+     - 2 x 3,840 = 7,680
+     - 2 x 240 = 480
+     - A bank queue takes up to N records in one cycle and writes one,
+       which a one-port tile cannot do.
+   * - scatter word queues, 4 words x N x 34 per scatter
+     - ``dsk_part_scatter``
+     - 2 x 1,088 = 2,176
+     - 2 x 272 = 544
+     - The head word is read whole in the cycle that it leaves, and the
+       queue is written in the same cycle.
 
-The netlist of ``make synth-dsk_part SYNTH_CONFIG=layout`` holds 2,304
-flops per start-table bank (9,216 in all), 1,536 per assignment bank and
-2,048 for both home replicas, because synthesis merges the identical
-flops of the two copies. The scatter pending slots (528 bits per
-scatter at N = 8) are the largest group of 1,024 bits or less.
+The netlist of ``make synth-dsk_part SYNTH_CONFIG=layout`` on the RTL
+before the replicated start tables held 2,304 flops per start-table bank
+(9,216 in all), 1,536 per assignment bank and 2,048 for both home
+replicas, because synthesis merges the identical flops of the two
+copies. That run has not been repeated. The start replicas of the
+present RTL (5,632 bits each in the layout configuration) are above the
+threshold and sit in fakeregfile tiles.
 
 13 Verification
 ===============
@@ -771,18 +822,26 @@ unless a case writes them.
      - Result
    * - ``make test-part``
      - 115 of 115 directed and random windows and the 6 windows of the
-       CI share of use case 3 placed exactly as the reference, 0 errors
+       CI share of use case 3 placed exactly as the reference, 0 errors.
+       The short windows long_short_1 and long_short_3 are taken while
+       the long window before them refines, and their scatter ends 649
+       and 435 cycles before that window is offered (623 and 659 in the
+       two-cluster build)
    * - ``make test-part-2cl``
      - 115 of 115 directed and random windows of the two-cluster build
        placed exactly, 0 errors
    * - ``make test-part-uc3`` (known issue)
-     - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
+     - objective met in 18 of 34 windows (flat 4 of 12, full 6 of 12,
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
        (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
        full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
-       cycles and deadline included, equals that of the RTL before
-       section 8.4
+       5 of 6, balance 6 of 6 (worst 1.117). All 40 windows placed
+       exactly as the reference. flat_w10 now has time for a second
+       seed level, and flat_w11, which starts from its placement, misses
+       the objective that it met before the overlap
+   * - ``make top-NAME``, product build, cases fp32_order3_c0_k16_heavyrows,
+       fp32_order3_c1_k128_backlog and fp32_order3_c0_k16_cancel
+     - all 3 pass on the RTL of the overlap
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
@@ -874,10 +933,20 @@ The table below gives C_MOVE for the moved-row cases.
      - 0
      - exact
 
+The rows of the table above that name top-level runs other than the
+three product cases, and the synthesis rows, were measured on the RTL
+before the replicated start tables, the bank queues and the overlap of
+section 1, and have not been repeated.
+
 The table below gives the mean phase cycles per window of the
 ``make test-part-uc3`` sample, before the scatter lane queues, the
 banked assignment table, the seed and leftover rules and the deadline
-test of section 9, and after them.
+test of section 9, after them, and now, with the bank-queue scatter, the
+pipelined row load and the overlap of section 1. The build and scatter
+columns count the cycles in which the lanes wait (section 1). Taken to
+offer counts from the lanes' take before the overlap and from the
+engine's intake now. The leftover column now includes the registered
+sums of ``dsk_part_out``.
 
 .. list-table::
    :header-rows: 1
@@ -963,26 +1032,119 @@ test of section 9, and after them.
      - 181
      - 1,221
      - 764
+   * - flat, now
+     - 11
+     - 63
+     - 191
+     - 119
+     - 146
+     - 168
+     - 777
+     - 393
+   * - full, now
+     - 16
+     - 83
+     - 358
+     - 125
+     - 232
+     - 170
+     - 1,100
+     - 776
+   * - reuse, now
+     - 33
+     - 269
+     - 593
+     - 95
+     - 545
+     - 162
+     - 1,699
+     - 1,221
+   * - DR-20, now
+     - 36
+     - 147
+     - 322
+     - 171
+     - 279
+     - 181
+     - 1,139
+     - 764
+
+The table below gives the mean work of the build engine and of the row
+load per window of the same run, against the figures of section 5 of the
+architecture (``make test-part-uc3``, lines of the testbench log). Of
+the 40 windows, 20 are taken while the lanes hold the window before. In
+the other 20, and in the reuse windows, the window before has left the
+lanes by the time the testbench has filled the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Prefix sums
+     - ceil(max(R, K) / N)
+     - Scatter
+     - ceil(W / N)
+     - Row load
+     - ceil(R / N)
+   * - flat
+     - 34
+     - 32
+     - 72.5 (10 to 12 above)
+     - 61.8
+     - 56.1 (37 to 67)
+     - 32
+   * - full
+     - 34
+     - 32
+     - 102.9 (10 to 14 above)
+     - 91.3
+     - 64.7 (37 to 71)
+     - 32
+   * - reuse
+     - 31.1
+     - 29
+     - 267.4 (15 to 20 above)
+     - 250
+     - 95.5 (34 to 108)
+     - 28.8
+   * - DR-20
+     - 34
+     - 32
+     - 145.3 (14 to 21 above)
+     - 128
+     - 37
+     - 32
 
 14 Known limitations
 ====================
 
 Every window of the flat, full and reuse tensors ends refinement on the
 deadline after the floor round. Build, scatter, seed and leftover take
-467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
-window of a job), so no window of the sample has time for a second
-round before TD. On the same
+352 to 1,197 cycles of the lanes, against deadlines of 386 to 1,842 (0
+for the first window of a job), so no window of the sample has time for
+a second round before TD (``make test-part-uc3``). On the same
 sample the reference of this unit, run with one seed level and two
 refinement rounds instead of one, meets the objective in 28 of 34
 windows (flat 8, full 10, reuse 10), so the missing round is what limits
 the objective target.
 
-The scatter runs at about two cycles per record word. A lane whose head
-record loses a start bank waits, a lane with a pending write does not
-look up, and the record word is read only while every lane queue has
-room. Deeper queues do not help (eight entries gave 480 cycles against
-513 on the reuse windows). The scatter has not been synthesized since
-the lane queues were added.
+The row load does not reach R / N cycles on windows with many carried
+rows: up to 71 cycles against 32 on the flat and full windows of
+``make test-part-uc3`` and up to 108 against 28 to 30 on the reuse
+windows. Each assignment bank serves one lookup per cycle, and a word
+whose carried rows have previous rows in the same bank holds the row
+reads until its lookups are granted. An assignment table replicated per
+lane (98,304 bits of flops at N = 8, against 12,288 banked) would remove
+the wait. Since the row load follows the lanes' take, these cycles are
+not hidden by the overlap.
+
+The scatter takes W / N plus 10 to 21 cycles on those windows. The bank
+queues of 2N records fill when the positions of a few words crowd into
+one bank, and the last words drain after the record reads end. The
+start replicas cost 360,448 bits of RAM at N = 8, eight times the
+banked tables that they replace. Neither the scatter nor
+``dsk_part_build`` has been synthesized since the replicas and bank
+queues were added.
 
 Each seed level still costs two passes. The key pass of the next level
 and the row pass of the current one could run together only with a
@@ -991,9 +1153,10 @@ second pass engine.
 The gain pipeline has three multipliers per lane and target (64 of each
 at N = 8), which makes the unit large.
 
-The run arrays and start tables hold one window: the build and scatter
-of a window start only when the previous window has been offered, so
-their cycles are not hidden behind the previous window's refinement.
+The lanes take a waiting window only when the older window's result has
+been taken on ``o_out``, which is the hand-over of the present stop
+rules. The engine's work is hidden only when the older window leaves
+the lanes later than the newer window's scatter ends.
 
 The row-pass gains use loads six batches old (section 8.3). The exact
 lead check bounds the error from the target's and the source's own
