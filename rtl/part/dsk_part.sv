@@ -65,22 +65,22 @@ module dsk_part
     ENGINE_SCATTER = 2'd2
   } engine_state_e;
 
-  dsk_part_phase_e                          phase;
-  engine_state_e                            engine_r;
-  logic                                     engine_enter_r;
-  dsk_win_info_t                            next_win_r;
-  logic                                     next_valid_r;
-  logic                                     intake;
-  logic                                     win_take;
-  logic                                     build_start;
-  logic                                     scatter_start;
-  logic                                     build_done;
-  logic                                     scatter_done;
-  logic                                     lane_built;
-  logic                                     lane_scattered;
+  dsk_part_phase_e       phase;
+  engine_state_e         engine_r;
+  logic                  engine_enter_r;
+  dsk_win_info_t         next_win_r;
+  logic                  next_valid_r;
+  logic                  intake;
+  logic                  win_take;
+  logic                  build_start;
+  logic                  scatter_start;
+  logic                  build_done;
+  logic                  scatter_done;
+  logic                  lane_built;
+  logic                  lane_scattered;
 
   // A window is taken once its last tap record has reached the arrays.
-  logic            [       1:0]             fill_pending;
+  logic            [1:0] fill_pending;
 
   // A closed window is taken as soon as the build engine is free, also
   // while the lanes still refine the window before it, and waits there,
@@ -151,8 +151,8 @@ module dsk_part
     end
   end
 
-  assign build_start   = engine_enter_r && (engine_r == ENGINE_BUILD);
-  assign scatter_start = engine_enter_r && (engine_r == ENGINE_SCATTER);
+  assign build_start    = engine_enter_r && (engine_r == ENGINE_BUILD);
+  assign scatter_start  = engine_enter_r && (engine_r == ENGINE_SCATTER);
 
   // While no newer window waits, the engine works on the lanes' own window.
   assign lane_built     = next_valid_r || (engine_r != ENGINE_BUILD);
@@ -161,25 +161,25 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Window take by the lanes and per-window constants
   // ---------------------------------------------------------------------------
-  logic                                     enter;
-  dsk_win_info_t                            win_r;
-  logic            [ROOM_W-1:0]             rows_cap_r;
-  logic            [ LPR_W-1:0]             c_lines_r;
-  logic            [       1:0]             prod_log2_r;
-  logic            [  EW_W-1:0]             ew_r;
-  logic            [      15:0]             lambda_r;
-  logic            [      15:0]             move_cost_r;
-  logic            [      15:0]             budget_r;
-  logic            [      15:0]             cap_r;
-  logic                                     yield_en_r;
-  logic            [     N-1:0][ROOM_W-1:0] prev_rows_r;
-  logic            [     N-1:0][ROOM_W-1:0] room_r;
-  logic            [ CNT_W-1:0]             share_r;
-  logic            [ CAP_W-1:0]             capload_r;
+  logic                                   enter;
+  dsk_win_info_t                          win_r;
+  logic          [ROOM_W-1:0]             rows_cap_r;
+  logic          [ LPR_W-1:0]             c_lines_r;
+  logic          [       1:0]             prod_log2_r;
+  logic          [  EW_W-1:0]             ew_r;
+  logic          [      15:0]             lambda_r;
+  logic          [      15:0]             move_cost_r;
+  logic          [      15:0]             budget_r;
+  logic          [      15:0]             cap_r;
+  logic                                   yield_en_r;
+  logic          [     N-1:0][ROOM_W-1:0] prev_rows_r;
+  logic          [     N-1:0][ROOM_W-1:0] room_r;
+  logic          [ CNT_W-1:0]             share_r;
+  logic          [ CAP_W-1:0]             capload_r;
 
   assign win_take = (phase == PH_IDLE) && next_valid_r && !i_stop && !i_flush;
 
-  assign o_phase = phase;
+  assign o_phase  = phase;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
@@ -356,37 +356,37 @@ module dsk_part
 
   // The row load and the output sweeps read the row words of the lanes'
   // window in phases of their own.
-  assign lane_row_rd_en   = load_rd_en || out_row_rd_en;
+  assign lane_row_rd_en = load_rd_en || out_row_rd_en;
   assign lane_row_rd_addr = load_rd_en ? load_rd_addr : out_row_rd_addr;
 
   dsk_part_fill #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
   ) u_fill (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_stop          (i_stop),
-      .i_tap_valid     (i_tap_valid),
-      .i_tap           (i_tap),
-      .o_res_rd_en     (o_res_rd_en),
-      .o_res_rd_okey   (o_res_rd_okey),
-      .i_res_rd_hit    (i_res_rd_hit),
-      .i_res_rd_cluster(i_res_rd_cluster),
-      .i_build_buf     (next_win_r.buf_sel),
-      .i_row_rd_en     (fill_row_rd_en),
-      .i_row_rd_addr   (fill_row_rd_addr),
-      .o_row_rd_data   (fill_row_rd_data),
-      .i_key_rd_en     (fill_key_rd_en),
-      .i_key_rd_addr   (fill_key_rd_addr),
-      .o_key_rd_data   (fill_key_rd_data),
-      .i_rec_rd_en     (fill_rec_rd_en),
-      .i_rec_rd_addr   (fill_rec_rd_addr),
-      .o_rec_rd_data   (fill_rec_rd_data),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stop            (i_stop),
+      .i_tap_valid       (i_tap_valid),
+      .i_tap             (i_tap),
+      .o_res_rd_en       (o_res_rd_en),
+      .o_res_rd_okey     (o_res_rd_okey),
+      .i_res_rd_hit      (i_res_rd_hit),
+      .i_res_rd_cluster  (i_res_rd_cluster),
+      .i_build_buf       (next_win_r.buf_sel),
+      .i_row_rd_en       (fill_row_rd_en),
+      .i_row_rd_addr     (fill_row_rd_addr),
+      .o_row_rd_data     (fill_row_rd_data),
+      .i_key_rd_en       (fill_key_rd_en),
+      .i_key_rd_addr     (fill_key_rd_addr),
+      .o_key_rd_data     (fill_key_rd_data),
+      .i_rec_rd_en       (fill_rec_rd_en),
+      .i_rec_rd_addr     (fill_rec_rd_addr),
+      .o_rec_rd_data     (fill_rec_rd_data),
       .i_lane_buf        (win_r.buf_sel),
       .i_lane_row_rd_en  (lane_row_rd_en),
       .i_lane_row_rd_addr(lane_row_rd_addr),
       .o_lane_row_rd_data(lane_row_rd_data),
-      .o_pending       (fill_pending)
+      .o_pending         (fill_pending)
   );
 
   dsk_part_build #(
@@ -603,7 +603,7 @@ module dsk_part
   // Homes start empty in every window.
   logic [CNT_W-1:0] key_words;
 
-  assign key_words     = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
+  assign key_words = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
   // The clear runs beside the row load, after the lanes are taken.
   assign home_clear_we = (((phase == PH_BUILD) && !enter) || (phase == PH_SCATTER))
                          && (home_clear_r < key_words);

@@ -46,9 +46,9 @@ module dsk_part_build
     input  dsk_part_rec_t [N_CLUSTERS-1:0]            i_rec_rd_data,
 
     // row word reads of the window on the lanes
-    output logic                                      o_load_rd_en,
-    output logic          [   WADDR_W-1:0]            o_load_rd_addr,
-    input  dsk_part_row_t [N_CLUSTERS-1:0]            i_load_rd_data,
+    output logic                           o_load_rd_en,
+    output logic          [   WADDR_W-1:0] o_load_rd_addr,
+    input  dsk_part_row_t [N_CLUSTERS-1:0] i_load_rd_data,
 
     // assignment table of the previous window
     output logic [N_CLUSTERS-1:0]              o_asg_rd_en,
@@ -180,6 +180,8 @@ module dsk_part_build
   logic          [      N-1:0]           hold_todo_r;
   logic          [      N-1:0][CL_W-1:0] hold_aff_r;
   logic                                  hold_advance;
+  logic          [      N-1:0]           hold_rest;
+  logic                                  rest_clash;
   logic          [      N-1:0]           look_grant;
   logic          [      N-1:0]           look_out_r;
 
@@ -200,6 +202,7 @@ module dsk_part_build
   // bank need a second lookup cycle.
   always_comb begin
     arrive_clash = 1'b0;
+    rest_clash   = 1'b0;
     for (int s = 0; s < int'(N); s++) begin
       arrive_in[s]   = (32'(load_data_word_r) * N + s) < 32'(i_load_nrows);
       arrive_todo[s] = arrive_in[s] && i_has_prev && i_load_rd_data[s].carry;
@@ -209,6 +212,10 @@ module dsk_part_build
         if (arrive_todo[s] && arrive_todo[q]
             && (NB'(i_load_rd_data[s].prev_row) == NB'(i_load_rd_data[q].prev_row))) begin
           arrive_clash = 1'b1;
+        end
+        if (hold_rest[s] && hold_rest[q]
+            && (NB'(hold_row_r[s].prev_row) == NB'(hold_row_r[q].prev_row))) begin
+          rest_clash = 1'b1;
         end
       end
     end
@@ -233,11 +240,14 @@ module dsk_part_build
   end
 
   // A word leaves the lookup stage in the cycle of its last grants. A read
-  // is issued only when the lookup stage will be free for its data, which
-  // a word without a bank clash always is.
-  assign hold_advance = hold_valid_r && ((hold_todo_r & ~look_grant) == '0);
-  assign o_load_rd_en = load_active_r && (load_issue_r < words_of(i_load_nrows))
-                        && (!hold_valid_r || hold_advance) && !(load_data_r && arrive_clash);
+  // is issued only when the lookup stage will be free for its data one
+  // cycle later: the word arriving now or the word waiting there must then
+  // have no two lookups left on one bank.
+  assign hold_rest = hold_todo_r & ~look_grant;
+  assign hold_advance = hold_valid_r && (hold_rest == '0);
+  assign o_load_rd_en = load_active_r && (load_issue_r < words_of(
+      i_load_nrows
+  )) && (load_data_r ? !arrive_clash : (!hold_valid_r || hold_advance || !rest_clash));
   assign o_load_rd_addr = WADDR_W'(load_issue_r);
 
   // An answer belongs to the word granted a cycle earlier, which has moved
@@ -263,8 +273,9 @@ module dsk_part_build
     end else begin
       if (i_load_start) begin
         load_active_r <= 1'b1;
-      end else if ((load_issue_r >= words_of(i_load_nrows)) && !load_data_r && !hold_valid_r
-                   && !mid_valid_r && !fin_valid_r) begin
+      end else if ((load_issue_r >= words_of(
+              i_load_nrows
+          )) && !load_data_r && !hold_valid_r && !mid_valid_r && !fin_valid_r) begin
         load_active_r <= 1'b0;
       end
       load_data_r <= o_load_rd_en;
@@ -382,8 +393,7 @@ module dsk_part_build
       logic [     N-1:0]            row_on;
       degree_on = '0;
       for (int s = 0; s < int'(N); s++) begin
-        row_on[s] = (carried_lane[s] && (32'(fin_aff_r[s]) == c))
-                    || (hit_lane[s] && want_on[c][s]);
+        row_on[s] = (carried_lane[s] && (32'(fin_aff_r[s]) == c)) || (hit_lane[s] && want_on[c][s]);
         degree_on[s] = row_on[s] ? CAP_W'(fin_row_r[s].degree) : '0;
       end
       load_add[c] = LOAD_W'(sum_tree(degree_on));

@@ -39,10 +39,10 @@ module dsk_part_fill
     output dsk_part_rec_t [N_CLUSTERS-1:0]            o_rec_rd_data,
 
     // row word reads of the buffer on the lanes
-    input  logic                                      i_lane_buf,
-    input  logic                                      i_lane_row_rd_en,
-    input  logic          [   WADDR_W-1:0]            i_lane_row_rd_addr,
-    output dsk_part_row_t [N_CLUSTERS-1:0]            o_lane_row_rd_data,
+    input  logic                           i_lane_buf,
+    input  logic                           i_lane_row_rd_en,
+    input  logic          [   WADDR_W-1:0] i_lane_row_rd_addr,
+    output dsk_part_row_t [N_CLUSTERS-1:0] o_lane_row_rd_data,
 
     // records of each buffer still on their way into the arrays
     output logic [1:0] o_pending
@@ -154,9 +154,8 @@ module dsk_part_fill
       end else begin
         row_re[b]    = (i_row_rd_en && (i_build_buf == 1'(b)))
                        || (i_lane_row_rd_en && (i_lane_buf == 1'(b)));
-        row_raddr[b] = (i_row_rd_en && (i_build_buf == 1'(b))) ? i_row_rd_addr
-                                                                : i_lane_row_rd_addr;
-        key_re[b]    = i_key_rd_en && (i_build_buf == 1'(b));
+        row_raddr[b] = (i_row_rd_en && (i_build_buf == 1'(b))) ? i_row_rd_addr : i_lane_row_rd_addr;
+        key_re[b] = i_key_rd_en && (i_build_buf == 1'(b));
         key_raddr[b] = i_key_rd_addr;
       end
       row_we[b] = s3_valid_r && (s3_tap_r.buf_sel == 1'(b));

@@ -17,8 +17,8 @@ module dsk_part_scatter
     input logic i_flush,
 
     // start table writes from the prefix pass, one word of N starts
-    input logic                           i_start_we,
-    input logic [   WADDR_W-1:0]          i_start_waddr,
+    input logic                            i_start_we,
+    input logic [   WADDR_W-1:0]           i_start_waddr,
     input logic [N_CLUSTERS-1:0][ID_W-1:0] i_start_wdata,
 
     // one record word per lane
@@ -60,15 +60,15 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Start lookups, lane l on replica l
   // ---------------------------------------------------------------------------
-  logic                                look_valid_r;
-  logic        [N-1:0]                 look_lane_r;
-  logic        [N-1:0][  NB-1:0]       look_slot_r;
-  logic        [N-1:0][ID_W-1:0]       look_rank_r;
-  dsk_part_run_t [N-1:0]               look_entry_r;
-  start_word_t [N-1:0]                 start_rdata;
-  logic        [N-1:0]                 start_re;
-  logic        [N-1:0][WADDR_W-1:0]    start_raddr;
-  logic        [N-1:0][ID_W-1:0]       look_pos;
+  logic                               look_valid_r;
+  logic          [N-1:0]              look_lane_r;
+  logic          [N-1:0][     NB-1:0] look_slot_r;
+  logic          [N-1:0][   ID_W-1:0] look_rank_r;
+  dsk_part_run_t [N-1:0]              look_entry_r;
+  start_word_t   [N-1:0]              start_rdata;
+  logic          [N-1:0]              start_re;
+  logic          [N-1:0][WADDR_W-1:0] start_raddr;
+  logic          [N-1:0][   ID_W-1:0] look_pos;
 
   always_comb begin
     for (int l = 0; l < int'(N); l++) begin
@@ -99,16 +99,16 @@ module dsk_part_scatter
   // ---------------------------------------------------------------------------
   // Word queue of placed records
   // ---------------------------------------------------------------------------
-  logic          [WORD_DEPTH-1:0][N-1:0]           word_lane_r;
-  logic          [WORD_DEPTH-1:0][N-1:0][ID_W-1:0] word_pos_r;
-  dsk_part_run_t [WORD_DEPTH-1:0][N-1:0]           word_entry_r;
-  logic          [    WPTR_W-1:0]                  word_head_r;
-  logic          [    WPTR_W-1:0]                  word_tail_r;
-  logic          [    WCNT_W-1:0]                  word_count_r;
-  logic                                            word_pop;
-  logic          [         N-1:0]                  head_lane;
-  logic          [         N-1:0][ID_W-1:0]        head_pos;
-  dsk_part_run_t [         N-1:0]                  head_entry;
+  logic          [WORD_DEPTH-1:0][   N-1:0]           word_lane_r;
+  logic          [WORD_DEPTH-1:0][   N-1:0][ID_W-1:0] word_pos_r;
+  dsk_part_run_t [WORD_DEPTH-1:0][   N-1:0]           word_entry_r;
+  logic          [    WPTR_W-1:0]                     word_head_r;
+  logic          [    WPTR_W-1:0]                     word_tail_r;
+  logic          [    WCNT_W-1:0]                     word_count_r;
+  logic                                               word_pop;
+  logic          [         N-1:0]                     head_lane;
+  logic          [         N-1:0][ID_W-1:0]           head_pos;
+  dsk_part_run_t [         N-1:0]                     head_entry;
 
   // Every word taken is either in flight or queued, so the credit test
   // needs no pop.
@@ -172,10 +172,9 @@ module dsk_part_scatter
       for (int l = 0; l < int'(N); l++) begin
         aimed[l] = head_lane[l] && (head_bank[l] == NB'(b));
       end
-      bank_pop[b]    = (bank_count_r[b] != '0);
+      bank_pop[b] = (bank_count_r[b] != '0);
       bank_arrive[b] = BCNT_W'(count_ones(aimed));
-      bank_fits[b]   = (32'(bank_count_r[b]) - 32'(bank_pop[b]) + 32'(bank_arrive[b]))
-                       <= BANK_DEPTH;
+      bank_fits[b] = (32'(bank_count_r[b]) - 32'(bank_pop[b]) + 32'(bank_arrive[b])) <= BANK_DEPTH;
     end
     word_pop = (word_count_r != '0) && (bank_fits == '1);
   end
@@ -259,8 +258,9 @@ module dsk_part_scatter
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_start_we |-> o_idle && !i_valid);
   a_buf_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    !o_idle |=> $stable(i_wr_buf));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) !o_idle |=> $stable(
+      i_wr_buf
+  ));
   a_no_read_of_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_run_rd_en && !o_idle) |-> (i_run_rd_buf != i_wr_buf));
