@@ -224,8 +224,9 @@ lies in it. A word leaves the lookup stage in the cycle of its last
 grants, its answers are collected one cycle later, and its load is
 computed in the cycle after that. The next word is read behind it in
 every cycle, except behind a word whose carried rows share a bank, which
-holds the reads until its lookups are granted. The load keeps its own
-count of the room used, because the words finish in consecutive cycles.
+holds the reads until its remaining lookups fit one cycle. The load
+keeps its own count of the room used, because the words finish in
+consecutive cycles.
 
 3.3 Scatter
 -----------
@@ -886,7 +887,16 @@ unless a case writes them.
    * - ``make synth-dsk_part_build`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - worst setup slack +348 ps, no failing endpoint (worst path from
-       i_nkeys through the key prefix sum)
+       i_nkeys through the key prefix sum) on the RTL before the replicated start
+       tables and the bank queues; not run since
+   * - ``make synth-dsk_part_build SYNTH_CONFIG=layout`` (two clusters,
+       512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
+     - with the replicated start tables, bank queues, both run buffers
+       and the pipelined row load: 11,123 cells, 8,036 um2, 24
+       fakeregfile_128x64 tiles (8 for the start replicas, 16 for the
+       run banks of both buffers), worst setup slack +682 ps (i_load_nrows
+       to o_load_rd_en), no failing endpoint. On the RTL before them:
+       58,545 cells, 8 tiles, +591 ps
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
      - not run on the present RTL. On the RTL before the scatter lane
@@ -934,7 +944,8 @@ The table below gives C_MOVE for the moved-row cases.
      - exact
 
 The rows of the table above that name top-level runs other than the
-three product cases, and the synthesis rows, were measured on the RTL
+three product cases, and the synthesis rows other than the layout
+configuration of ``dsk_part_build``, were measured on the RTL
 before the replicated start tables, the bank queues and the overlap of
 section 1, and have not been repeated.
 
@@ -1033,23 +1044,23 @@ sums of ``dsk_part_out``.
      - 1,221
      - 764
    * - flat, now
-     - 11
-     - 63
+     - 10
+     - 59
      - 191
      - 119
      - 146
      - 168
-     - 777
+     - 767
      - 393
    * - full, now
      - 16
-     - 83
+     - 74
      - 358
      - 125
-     - 232
+     - 239
      - 170
      - 1,100
-     - 776
+     - 775
    * - reuse, now
      - 33
      - 269
@@ -1091,21 +1102,21 @@ lanes by the time the testbench has filled the next one.
      - 32
      - 72.5 (10 to 12 above)
      - 61.8
-     - 56.1 (37 to 67)
+     - 47.1 (37 to 53)
      - 32
    * - full
      - 34
      - 32
      - 102.9 (10 to 14 above)
      - 91.3
-     - 64.7 (37 to 71)
+     - 51.8 (37 to 56)
      - 32
    * - reuse
      - 31.1
      - 29
      - 267.4 (15 to 20 above)
      - 250
-     - 95.5 (34 to 108)
+     - 71.3 (34 to 82)
      - 28.8
    * - DR-20
      - 34
@@ -1120,7 +1131,7 @@ lanes by the time the testbench has filled the next one.
 
 Every window of the flat, full and reuse tensors ends refinement on the
 deadline after the floor round. Build, scatter, seed and leftover take
-352 to 1,197 cycles of the lanes, against deadlines of 386 to 1,842 (0
+348 to 1,197 cycles of the lanes, against deadlines of 386 to 1,842 (0
 for the first window of a job), so no window of the sample has time for
 a second round before TD (``make test-part-uc3``). On the same
 sample the reference of this unit, run with one seed level and two
@@ -1129,11 +1140,11 @@ windows (flat 8, full 10, reuse 10), so the missing round is what limits
 the objective target.
 
 The row load does not reach R / N cycles on windows with many carried
-rows: up to 71 cycles against 32 on the flat and full windows of
-``make test-part-uc3`` and up to 108 against 28 to 30 on the reuse
+rows: up to 56 cycles against 32 on the flat and full windows of
+``make test-part-uc3`` and up to 82 against 28 to 30 on the reuse
 windows. Each assignment bank serves one lookup per cycle, and a word
 whose carried rows have previous rows in the same bank holds the row
-reads until its lookups are granted. An assignment table replicated per
+reads until its remaining lookups fit one cycle. An assignment table replicated per
 lane (98,304 bits of flops at N = 8, against 12,288 banked) would remove
 the wait. Since the row load follows the lanes' take, these cycles are
 not hidden by the overlap.
@@ -1142,9 +1153,8 @@ The scatter takes W / N plus 10 to 21 cycles on those windows. The bank
 queues of 2N records fill when the positions of a few words crowd into
 one bank, and the last words drain after the record reads end. The
 start replicas cost 360,448 bits of RAM at N = 8, eight times the
-banked tables that they replace. Neither the scatter nor
-``dsk_part_build`` has been synthesized since the replicas and bank
-queues were added.
+banked tables that they replace. ``dsk_part_build`` has been
+synthesized with them only in the layout configuration (section 13).
 
 Each seed level still costs two passes. The key pass of the next level
 and the row pass of the current one could run together only with a
