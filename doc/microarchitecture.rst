@@ -141,11 +141,14 @@ far the previous window has got through partitioning or scheduling.
 5 Partition
 ===========
 
-dsk_part takes one closed window at a time and works on it in
-N_CLUSTERS parallel lanes. While the window fills, it counts row and key
-degrees from the tap. When the window is taken it scatters the records
-into row runs and key runs, seeds one breadth-first region per lane and
-refines in rounds of a key pass and a row pass, each pass reading
+dsk_part works on one window at a time in N_CLUSTERS parallel lanes.
+While a window fills, it counts row and key degrees from the tap. When
+the window is taken, a build engine takes the prefix sums and scatters
+the records into row runs and key runs, in a run buffer of the window's
+own, also while the lanes still refine the window before it. When the
+lanes are free, they run the window's row load, seed one breadth-first
+region per lane and refine in rounds of a key pass and a row pass, each
+pass reading
 N_CLUSTERS run entries per cycle. Refinement stops at the window's
 deadline, taken from the compute work queued ahead of it (the operations
 handed to dsk_pe, counted per cluster), at PART_BUDGET, on a round

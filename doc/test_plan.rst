@@ -1089,8 +1089,10 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        so that the deadline lies far ahead, then windows of WINDOW_NNZ / 2
        and 3 x WINDOW_NNZ / 16 nonzeros alternate with overlapped fill and
        timed compute, then the last window of the job; at least one long
-       window must hand the lanes over (stop code 4), and the last window
-       must stop on no gain or the budget
+       window must hand the lanes over (stop code 4), the short windows
+       long_short_1 and long_short_3 must be taken while the long window
+       before them refines and be scattered before it is offered, and the
+       last window must stop on no gain or the budget
    * - yield_0 to 3, yield_off
      - PART_CTRL.YIELD with the compute side waiting from 1, 7, 20 and 45
        cycles into refinement (stop code 5 required), and the compute side
