@@ -163,130 +163,129 @@ module dsk_part_build
   assign o_build_done = !pre_active_r && !i_build_start;
 
   // ---------------------------------------------------------------------------
-  // Row load: word read, carried-row lookups, answers, then the load
+  // Row load: word read, carried-row lookups, then the load
   // ---------------------------------------------------------------------------
-  logic                                  load_active_r;
-  logic          [  CNT_W-1:0]           load_issue_r;
-  logic                                  load_data_r;
-  logic          [WADDR_W-1:0]           load_data_word_r;
-  logic          [      N-1:0]           arrive_in;
-  logic          [      N-1:0]           arrive_todo;
-  logic                                  arrive_clash;
+  // Words wait for their lookups in a small reorder queue, and every bank
+  // serves the oldest waiting lookup of any queued word. A word whose
+  // carried rows share a bank therefore delays no later word's lookups,
+  // and words leave in row order.
+  localparam int unsigned LOOK_DEPTH = 4;
+  localparam int unsigned LPTR_W = $clog2(LOOK_DEPTH);
+  localparam int unsigned LCNT_W = LPTR_W + 1;
 
-  logic                                  hold_valid_r;
-  logic          [WADDR_W-1:0]           hold_word_r;
-  dsk_part_row_t [      N-1:0]           hold_row_r;
-  logic          [      N-1:0]           hold_in_r;
-  logic          [      N-1:0]           hold_todo_r;
-  logic          [      N-1:0][CL_W-1:0] hold_aff_r;
-  logic                                  hold_advance;
-  logic          [      N-1:0]           hold_rest;
-  logic                                  rest_clash;
-  logic          [      N-1:0]           look_grant;
-  logic          [      N-1:0]           look_out_r;
+  logic                                                  load_active_r;
+  logic          [     CNT_W-1:0]                        load_issue_r;
+  logic                                                  load_data_r;
+  logic          [   WADDR_W-1:0]                        load_data_word_r;
+  logic          [         N-1:0]                        arrive_in;
+  logic          [         N-1:0]                        arrive_todo;
 
-  logic                                  mid_valid_r;
-  logic          [WADDR_W-1:0]           mid_word_r;
-  dsk_part_row_t [      N-1:0]           mid_row_r;
-  logic          [      N-1:0]           mid_in_r;
-  logic          [      N-1:0][CL_W-1:0] mid_aff_r;
-  logic          [      N-1:0][CL_W-1:0] answer;
+  logic          [LOOK_DEPTH-1:0][WADDR_W-1:0]           look_word_r;
+  dsk_part_row_t [LOOK_DEPTH-1:0][      N-1:0]           look_row_r;
+  logic          [LOOK_DEPTH-1:0][      N-1:0]           look_in_r;
+  logic          [LOOK_DEPTH-1:0][      N-1:0]           look_wait_r;
+  logic          [LOOK_DEPTH-1:0][      N-1:0][CL_W-1:0] look_aff_r;
+  logic          [    LPTR_W-1:0]                        look_head_r;
+  logic          [    LPTR_W-1:0]                        look_tail_r;
+  logic          [    LCNT_W-1:0]                        look_count_r;
+  logic                                                  look_pop;
 
-  logic                                  fin_valid_r;
-  logic          [WADDR_W-1:0]           fin_word_r;
-  dsk_part_row_t [      N-1:0]           fin_row_r;
-  logic          [      N-1:0]           fin_in_r;
-  logic          [      N-1:0][CL_W-1:0] fin_aff_r;
+  logic          [         N-1:0]                        grant_valid;
+  logic          [         N-1:0][ LPTR_W-1:0]           grant_slot;
+  logic          [         N-1:0][     NB-1:0]           grant_lane;
+  logic          [         N-1:0]                        answer_valid_r;
+  logic          [         N-1:0][ LPTR_W-1:0]           answer_slot_r;
+  logic          [         N-1:0][     NB-1:0]           answer_lane_r;
+  logic          [         N-1:0][   CL_W-1:0]           head_aff;
 
-  // Two carried rows of one word whose previous rows share an assignment
-  // bank need a second lookup cycle.
+  logic                                                  fin_valid_r;
+  logic          [   WADDR_W-1:0]                        fin_word_r;
+  dsk_part_row_t [         N-1:0]                        fin_row_r;
+  logic          [         N-1:0]                        fin_in_r;
+  logic          [         N-1:0][   CL_W-1:0]           fin_aff_r;
+
   always_comb begin
-    arrive_clash = 1'b0;
-    rest_clash   = 1'b0;
     for (int s = 0; s < int'(N); s++) begin
       arrive_in[s]   = (32'(load_data_word_r) * N + s) < 32'(i_load_nrows);
       arrive_todo[s] = arrive_in[s] && i_has_prev && i_load_rd_data[s].carry;
     end
-    for (int s = 0; s < int'(N); s++) begin
-      for (int q = s + 1; q < int'(N); q++) begin
-        if (arrive_todo[s] && arrive_todo[q]
-            && (NB'(i_load_rd_data[s].prev_row) == NB'(i_load_rd_data[q].prev_row))) begin
-          arrive_clash = 1'b1;
-        end
-        if (hold_rest[s] && hold_rest[q]
-            && (NB'(hold_row_r[s].prev_row) == NB'(hold_row_r[q].prev_row))) begin
-          rest_clash = 1'b1;
-        end
-      end
-    end
   end
 
+  // Every word read is queued or in flight, so the credit needs no pop.
+  assign o_load_rd_en = load_active_r && (load_issue_r < words_of(
+      i_load_nrows
+  )) && ((32'(look_count_r) + 32'(load_data_r)) < LOOK_DEPTH);
+  assign o_load_rd_addr = WADDR_W'(load_issue_r);
+
   // Carried-row lookups: the assignment table is banked by row mod N, and
-  // each bank serves the lowest-numbered waiting slot of the word.
+  // each bank serves the oldest word's lowest-numbered waiting row.
   always_comb begin
     o_asg_rd_en   = '0;
     o_asg_rd_addr = '0;
-    look_grant    = '0;
+    grant_valid   = '0;
+    grant_slot    = '0;
+    grant_lane    = '0;
     for (int b = 0; b < int'(N); b++) begin
-      for (int s = 0; s < int'(N); s++) begin
-        if (!o_asg_rd_en[b] && hold_valid_r && hold_todo_r[s]
-            && (NB'(hold_row_r[s].prev_row) == NB'(b))) begin
-          o_asg_rd_en[b]   = 1'b1;
-          o_asg_rd_addr[b] = WADDR_W'(hold_row_r[s].prev_row >> NB);
-          look_grant[s]    = 1'b1;
+      for (int k = 0; k < int'(LOOK_DEPTH); k++) begin
+        for (int s = 0; s < int'(N); s++) begin
+          logic [LPTR_W-1:0] slot;
+          slot = look_head_r + LPTR_W'(k);
+          if (!grant_valid[b] && (32'(k) < 32'(look_count_r)) && look_wait_r[slot][s]
+              && (NB'(look_row_r[slot][s].prev_row) == NB'(b))) begin
+            grant_valid[b]   = 1'b1;
+            grant_slot[b]    = slot;
+            grant_lane[b]    = NB'(s);
+            o_asg_rd_en[b]   = 1'b1;
+            o_asg_rd_addr[b] = WADDR_W'(look_row_r[slot][s].prev_row >> NB);
+          end
         end
       end
     end
   end
 
-  // A word leaves the lookup stage in the cycle of its last grants. A read
-  // is issued only when the lookup stage will be free for its data one
-  // cycle later: the word arriving now or the word waiting there must then
-  // have no two lookups left on one bank.
-  assign hold_rest = hold_todo_r & ~look_grant;
-  assign hold_advance = hold_valid_r && (hold_rest == '0);
-  assign o_load_rd_en = load_active_r && (load_issue_r < words_of(
-      i_load_nrows
-  )) && (load_data_r ? !arrive_clash : (!hold_valid_r || hold_advance || !rest_clash));
-  assign o_load_rd_addr = WADDR_W'(load_issue_r);
-
-  // An answer belongs to the word granted a cycle earlier, which has moved
-  // on to the answer stage if those were its last grants.
+  // The head word leaves once all its lookups have been granted. The
+  // answers of its last grants arrive in that cycle and are taken on the
+  // way out.
   always_comb begin
     for (int s = 0; s < int'(N); s++) begin
-      if (mid_valid_r) begin
-        answer[s] = look_out_r[s] ? i_asg_rd_data[NB'(mid_row_r[s].prev_row)] : mid_aff_r[s];
-      end else begin
-        answer[s] = look_out_r[s] ? i_asg_rd_data[NB'(hold_row_r[s].prev_row)] : hold_aff_r[s];
+      logic [NB-1:0] bank;
+      bank        = NB'(look_row_r[look_head_r][s].prev_row);
+      head_aff[s] = look_aff_r[look_head_r][s];
+      if (answer_valid_r[bank] && (answer_slot_r[bank] == look_head_r)
+          && (answer_lane_r[bank] == NB'(s))) begin
+        head_aff[s] = i_asg_rd_data[bank];
       end
     end
+    look_pop = (look_count_r != '0) && (look_wait_r[look_head_r] == '0);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      load_active_r <= 1'b0;
-      load_data_r   <= 1'b0;
-      hold_valid_r  <= 1'b0;
-      mid_valid_r   <= 1'b0;
-      fin_valid_r   <= 1'b0;
-      look_out_r    <= '0;
+      load_active_r  <= 1'b0;
+      load_data_r    <= 1'b0;
+      look_head_r    <= '0;
+      look_tail_r    <= '0;
+      look_count_r   <= '0;
+      answer_valid_r <= '0;
+      fin_valid_r    <= 1'b0;
     end else begin
       if (i_load_start) begin
         load_active_r <= 1'b1;
       end else if ((load_issue_r >= words_of(
               i_load_nrows
-          )) && !load_data_r && !hold_valid_r && !mid_valid_r && !fin_valid_r) begin
+          )) && !load_data_r && (look_count_r == '0) && !fin_valid_r) begin
         load_active_r <= 1'b0;
       end
       load_data_r <= o_load_rd_en;
       if (load_data_r) begin
-        hold_valid_r <= 1'b1;
-      end else if (hold_advance) begin
-        hold_valid_r <= 1'b0;
+        look_tail_r <= look_tail_r + 1'b1;
       end
-      mid_valid_r <= hold_advance;
-      fin_valid_r <= mid_valid_r;
-      look_out_r  <= look_grant;
+      if (look_pop) begin
+        look_head_r <= look_head_r + 1'b1;
+      end
+      look_count_r   <= look_count_r + LCNT_W'(load_data_r) - LCNT_W'(look_pop);
+      answer_valid_r <= grant_valid;
+      fin_valid_r    <= look_pop;
     end
   end
 
@@ -299,28 +298,27 @@ module dsk_part_build
     if (o_load_rd_en) begin
       load_data_word_r <= WADDR_W'(load_issue_r);
     end
-    if (load_data_r) begin
-      hold_word_r <= load_data_word_r;
-      hold_row_r  <= i_load_rd_data;
-      hold_in_r   <= arrive_in;
-      hold_todo_r <= arrive_todo;
-    end else begin
-      hold_todo_r <= hold_todo_r & ~look_grant;
-      if (!mid_valid_r) begin
-        hold_aff_r <= answer;
+    answer_slot_r <= grant_slot;
+    answer_lane_r <= grant_lane;
+    for (int b = 0; b < int'(N); b++) begin
+      if (grant_valid[b]) begin
+        look_wait_r[grant_slot[b]][grant_lane[b]] <= 1'b0;
+      end
+      if (answer_valid_r[b]) begin
+        look_aff_r[answer_slot_r[b]][answer_lane_r[b]] <= i_asg_rd_data[b];
       end
     end
-    if (hold_advance) begin
-      mid_word_r <= hold_word_r;
-      mid_row_r  <= hold_row_r;
-      mid_in_r   <= hold_in_r;
-      mid_aff_r  <= mid_valid_r ? hold_aff_r : answer;
+    if (load_data_r) begin
+      look_word_r[look_tail_r] <= load_data_word_r;
+      look_row_r[look_tail_r]  <= i_load_rd_data;
+      look_in_r[look_tail_r]   <= arrive_in;
+      look_wait_r[look_tail_r] <= arrive_todo;
     end
-    if (mid_valid_r) begin
-      fin_word_r <= mid_word_r;
-      fin_row_r  <= mid_row_r;
-      fin_in_r   <= mid_in_r;
-      fin_aff_r  <= answer;
+    if (look_pop) begin
+      fin_word_r <= look_word_r[look_head_r];
+      fin_row_r  <= look_row_r[look_head_r];
+      fin_in_r   <= look_in_r[look_head_r];
+      fin_aff_r  <= head_aff;
     end
   end
 
@@ -600,12 +598,16 @@ module dsk_part_build
   a_load_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     i_load_start |-> !load_active_r && (i_used == '0));
-  a_hold_free :
+  a_look_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    load_data_r |-> (!hold_valid_r || hold_advance));
-  a_answer_owner :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (look_out_r != '0) |-> (mid_valid_r || hold_valid_r));
+    load_data_r |-> (32'(look_count_r) < LOOK_DEPTH));
+  // An answer is for a word still queued, and a word leaves only with all
+  // its answers in or arriving.
+  for (genvar b = 0; b < int'(N); b++) begin : g_answer_assert
+    a_answer_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      answer_valid_r[b] |-> (32'(LPTR_W'(answer_slot_r[b] - look_head_r)) < 32'(look_count_r)));
+  end
   // The lanes' runs are never written, and the copy being built is never
   // the lanes' own.
   a_lane_runs_kept :
