@@ -47,9 +47,9 @@ load and the home clear there.
        lookups and top rows, and the clearing of the home table
      - scatter: one record word per cycle while the bank queues accept
        it, plus the cycles that the queues take to drain; row load: one
-       word of N rows per cycle plus 5, and one more cycle for every
-       further lookup cycle of a word whose carried rows share an
-       assignment bank; home clear: one word of N keys per cycle
+       word of N rows per cycle plus 4 while every assignment bank keeps
+       up with the carried rows that it serves; home clear: one word of N
+       keys per cycle
    * - seed
      - seed rows (section 6.1), then levels of one key pass and one row
        pass in seed mode (section 6.2)
@@ -216,17 +216,17 @@ The row load of section 5 runs after the lanes have taken the window,
 because it needs the previous window's assignment table and row counts
 and writes the placement table that the lanes of the older window still
 read. It reads the row words a second time, one word per cycle, on a
-read port of its own. The carried rows of each word are looked up in the
-assignment table of the previous window (section 10), with prev(r) as
-the address. The table is banked by row mod N, and in each cycle every
-bank serves the lowest-numbered carried row of the word whose prev(r)
-lies in it. A word leaves the lookup stage in the cycle of its last
-grants, its answers are collected one cycle later, and its load is
-computed in the cycle after that. The next word is read behind it in
-every cycle, except behind a word whose carried rows share a bank, which
-holds the reads until its remaining lookups fit one cycle. The load
-keeps its own count of the room used, because the words finish in
-consecutive cycles.
+read port of its own, into a queue of four words that wait for their
+carried-row lookups. The carried rows are looked up in the assignment
+table of the previous window (section 10), with prev(r) as the address.
+The table is banked by row mod N, and in each cycle every bank serves
+the oldest queued word's lowest-numbered carried row whose prev(r) lies
+in it. A word leaves the queue, in row order, one cycle after its last
+grant, taking the answers of that grant on the way out, and its load is
+computed in the next cycle. A word is read while the queue has room for
+it and for the word in flight, so a word whose carried rows share a bank
+holds back the reads only when the queue is full. The load keeps its own
+count of the room used, because the words finish in consecutive cycles.
 
 3.3 Scatter
 -----------
@@ -841,8 +841,11 @@ unless a case writes them.
        seed level, and flat_w11, which starts from its placement, misses
        the objective that it met before the overlap
    * - ``make top-NAME``, product build, cases fp32_order3_c0_k16_heavyrows,
-       fp32_order3_c1_k128_backlog and fp32_order3_c0_k16_cancel
-     - all 3 pass on the RTL of the overlap
+       fp32_order3_c1_k128_backlog, fp32_order3_c0_k16_cancel,
+       fp16_order4_c01_k128_cin, e5m2_order6_c012_k128_cin,
+       fp32_order4_c12_k128_onerow, bf16_order3_c02_k512_zero,
+       int8_order6_c034_k20_zero, rows_light_k128 and resident_moved_row
+     - all 10 pass on the RTL of the overlap
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
@@ -944,7 +947,7 @@ The table below gives C_MOVE for the moved-row cases.
      - exact
 
 The rows of the table above that name top-level runs other than the
-three product cases, and the synthesis rows other than the layout
+ten product cases, and the synthesis rows other than the layout
 configuration of ``dsk_part_build``, were measured on the RTL
 before the replicated start tables, the bank queues and the overlap of
 section 1, and have not been repeated.
@@ -1045,22 +1048,22 @@ sums of ``dsk_part_out``.
      - 764
    * - flat, now
      - 10
-     - 59
+     - 58
      - 191
      - 119
      - 146
      - 168
-     - 767
+     - 765
      - 393
    * - full, now
      - 16
-     - 74
+     - 70
      - 358
      - 125
      - 239
      - 170
-     - 1,100
-     - 775
+     - 1,093
+     - 779
    * - reuse, now
      - 33
      - 269
@@ -1102,28 +1105,28 @@ lanes by the time the testbench has filled the next one.
      - 32
      - 72.5 (10 to 12 above)
      - 61.8
-     - 47.1 (37 to 53)
+     - 42.3 (36 to 44)
      - 32
    * - full
      - 34
      - 32
      - 102.9 (10 to 14 above)
      - 91.3
-     - 51.8 (37 to 56)
+     - 44.2 (36 to 48)
      - 32
    * - reuse
      - 31.1
      - 29
      - 267.4 (15 to 20 above)
      - 250
-     - 71.3 (34 to 82)
+     - 48.8 (33 to 54)
      - 28.8
    * - DR-20
      - 34
      - 32
      - 145.3 (14 to 21 above)
      - 128
-     - 37
+     - 36.8
      - 32
 
 14 Known limitations
@@ -1131,7 +1134,7 @@ lanes by the time the testbench has filled the next one.
 
 Every window of the flat, full and reuse tensors ends refinement on the
 deadline after the floor round. Build, scatter, seed and leftover take
-348 to 1,197 cycles of the lanes, against deadlines of 386 to 1,842 (0
+346 to 1,197 cycles of the lanes, against deadlines of 386 to 1,842 (0
 for the first window of a job), so no window of the sample has time for
 a second round before TD (``make test-part-uc3``). On the same
 sample the reference of this unit, run with one seed level and two
@@ -1139,15 +1142,14 @@ refinement rounds instead of one, meets the objective in 28 of 34
 windows (flat 8, full 10, reuse 10), so the missing round is what limits
 the objective target.
 
-The row load does not reach R / N cycles on windows with many carried
-rows: up to 56 cycles against 32 on the flat and full windows of
-``make test-part-uc3`` and up to 82 against 28 to 30 on the reuse
-windows. Each assignment bank serves one lookup per cycle, and a word
-whose carried rows have previous rows in the same bank holds the row
-reads until its remaining lookups fit one cycle. An assignment table replicated per
-lane (98,304 bits of flops at N = 8, against 12,288 banked) would remove
-the wait. Since the row load follows the lanes' take, these cycles are
-not hidden by the overlap.
+The row load takes R / N plus 4 to 25 cycles on the windows of
+``make test-part-uc3``, the most on the reuse windows, whose words carry
+up to N carried rows each. Each assignment bank serves one lookup per
+cycle, so a run of words whose carried rows crowd into a few banks fills
+the queue of four words and holds back the reads. An assignment table
+replicated per lane (98,304 bits of flops at N = 8, against 12,288
+banked) would remove the wait. The row load follows the lanes' take, so
+these cycles are not hidden by the overlap.
 
 The scatter takes W / N plus 10 to 21 cycles on those windows. The bank
 queues of 2N records fill when the positions of a few words crowd into
