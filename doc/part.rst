@@ -727,6 +727,11 @@ its own random read in every cycle of the row load.
      - 2 x 8 x 16 x 30 = 7,680
      - word address and entry of 2N records per run bank, so that a word
        leaves whole while the banks write one record each per cycle
+   * - row load word queue (flops)
+     - 4 x (8 + 8 x 33) = 1,088
+     - row word, waiting lookups and answers of four words, so that a
+       word whose carried rows share a bank does not hold back the
+       lookups of the next
    * - placement replicas
      - 8 x 256 x 8 x 9 = 147,456
      - one random read per lane per cycle in a key pass; p(r), a(r) and
@@ -797,6 +802,12 @@ banks follows N.
      - 2 x 272 = 544
      - The head word is read whole in the cycle that it leaves, and the
        queue is written in the same cycle.
+   * - row load word queue, 4 words x (8 + N x 33)
+     - ``dsk_part_build``
+     - 1,088
+     - 296
+     - Every bank grants from all four words in every cycle, and the
+       answers are written into any of them.
 
 The netlist of ``make synth-dsk_part SYNTH_CONFIG=layout`` on the RTL
 before the replicated start tables held 2,304 flops per start-table bank
@@ -895,11 +906,13 @@ unless a case writes them.
    * - ``make synth-dsk_part_build SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
      - with the replicated start tables, bank queues, both run buffers
-       and the pipelined row load: 11,123 cells, 8,036 um2, 24
+       and the row load queue: 12,402 cells, 8,196 um2, 24
        fakeregfile_128x64 tiles (8 for the start replicas, 16 for the
-       run banks of both buffers), worst setup slack +682 ps (i_load_nrows
-       to o_load_rd_en), no failing endpoint. On the RTL before them:
-       58,545 cells, 8 tiles, +591 ps
+       run banks of both buffers), worst setup slack +637 ps (i_load_nrows
+       to o_load_rd_en, an input-to-output path of 13 levels), no failing
+       endpoint; the worst path to a register has +1,211 ps (i_nrows into
+       the row prefix sum). On the RTL before them: 58,545 cells, 8
+       tiles, +591 ps
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
      - not run on the present RTL. On the RTL before the scatter lane
