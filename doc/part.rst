@@ -70,7 +70,8 @@ The unit is built from the modules in the table below.
    * - dsk_part
      - window intake, cluster state, table ports, result
    * - dsk_part_stop
-     - phase sequence, backlog counters, deadline, stop rules, status
+     - phase sequence, compute-side queue counters, deadline, stop rules,
+       status
    * - dsk_part_seed
      - seed rows (section 6.1)
    * - dsk_part_fill
@@ -112,7 +113,7 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
    * - i_job_start
      - in
      - forgets the row counts of the previous window and clears the
-       backlog counters
+       compute-side queue counters
    * - i_stop, i_flush
      - in
      - i_stop holds o_win_ready low and suppresses directory lookups,
@@ -530,34 +531,128 @@ and the first pass of refinement is a key pass.
    * - deadline
      - E + 1 + PMAX > TD before a refinement pass, or E + 1 + 4 x PMAX
        > TD before a seed level, where E is the number of cycles since
-       the window was taken, PMAX = G + 11 and TD is given below, and
-       the window is not the last of its job
+       the window was taken, PMAX = G + 11 and TD is given in section
+       9.1; for the last window of its job, only while a cluster waits
+       (section 9.3)
      - seed levels after the first, refinement passes after the first
        round
    * - hand-over
-     - i_win_valid is high (the next window has closed)
+     - i_win_valid is high and the waiting window is short of time
+       (section 9.2); never for the last window of its job
      - as deadline
    * - YIELD
      - PART_CTRL.YIELD is set and i_compute_waiting is high
      - as deadline
 
-The deadline TD estimates when the clusters will need the window. For
-each cluster c the unit counts the backlog B_c: the loads L_c of every
-window accepted on o_out in the job, less the valid products issued to c
-(i_issue_count). When a window is taken,
+A stop at a pass boundary leaves the placements of the passes run so far
+as they are. The first seed level and the first refinement round always
+run (subject to the budget), which is the floor of the deadline.
 
-   TD = max over c of ((B_c x c_lines) >> prod_log2) - RES
+9.1 Deadline
+------------
+
+The deadline TD is the number of cycles after the window is taken at
+which the first cluster will need it, less the window's own output and
+schedule time. The unit keeps the compute side's queue per cluster in
+valid products and counts the windows there, at most two. The counters
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+     - Meaning
+   * - Q1_c
+     - loads L_c of o_out when it is taken, less i_issue_count[c]
+     - products of the oldest compute-side window not yet issued on
+       cluster c
+   * - Q2_c
+     - as Q1_c
+     - products of the younger compute-side window not yet issued on
+       cluster c
+   * - n_w
+     - o_out taken, and every Q1_c reaching zero
+     - compute-side windows, 0 to 2
+
+A window taken from o_out enters the first free slot (dsk_sched admits
+none while two are there, and where an environment does, the third joins
+the younger slot). A cluster issues
+its windows in order, so the products of i_issue_count[c] come off Q1_c
+and, once Q1_c is zero, off Q2_c. When every Q1_c is zero the oldest
+window leaves, and the younger one moves into the first slot. The
+counters are cleared at i_job_start, at i_flush and in reset. They are
+sampled in the cycle in which the window is taken, and
+
+   C_c = ((Q1_c + Q2_c) x c_lines) >> prod_log2
+
+   F = max over c of ((Q1_c x c_lines) >> prod_log2) when n_w = 2, else 0
+
+   TD = max(min over c of C_c, F) - RES
 
 where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
 output sweeps and the schedule stage, and TD is 0 when the difference is
-negative. A refinement pass thus starts only when it can end by TD, and
-a seed level only when it and the first refinement round can. E is
-taken from a register one cycle old, which the 1 accounts for. The
-floor of the deadline is the first seed level and the first refinement
-round, which always run (subject to the budget). The
-last window of a job (i_win.last) ignores the deadline and the hand-over and refines
-until no gain or PART_BUDGET. A stop at a pass boundary leaves the
-placements of the passes run so far as they are.
+negative. The deadline reported in ``o_stat`` is TD.
+
+C_c is the compute bound of cluster c. Each queued operation holds at
+least one and at most 2^prod_log2 valid products and runs c_lines =
+ceil(k / 16) cycles, so the cluster cannot run out of work before C_c
+cycles have passed. The first cluster to run out needs the window, so
+min over c of C_c bounds that time from below. F is the time before
+which the last cluster cannot have issued the oldest of two compute-side
+windows, and dsk_sched admits a third window only after that, so the
+window is not needed before F either. The later of two lower bounds is a
+lower bound, and a window is never handed over after a cluster needs it
+on account of these counters. A cluster that has nothing queued gives
+C_c = 0, so a window taken while a cluster is idle gets the floor of
+the deadline.
+
+The read-port bound of the architecture (the B lines of rows that a
+cluster's queued operations need and that are neither resident nor in
+flight, each row counted once across the windows ahead) is not built.
+Its counters would come from two places. The rows that each cluster's
+operations need follow from the partition of the windows ahead (a key
+pass gives, for each key, the clusters of its rows), and residency at
+the time the window is taken is known only to dsk_rowcache (its tag
+table, MSHRs and the remaining-use counts of the compute-side windows).
+Without it, TD on a tensor bound by the read port is the compute bound,
+which is earlier than the clusters really need the window.
+
+9.2 Hand-over
+-------------
+
+A window that closes while the lanes refine the one before waits on
+i_win_valid. The older window keeps the lanes until its own deadline or
+until a round moves nothing, and hands them over at the end of a pass
+only when the waiting window would otherwise be short of time. The
+waiting window is needed when the first cluster runs out of its queue
+and of this window's loads, and no earlier than every cluster has issued
+the windows ahead of this one:
+
+   A = max(min over c of (((Q1_c + Q2_c + L_c) x c_lines) >> prod_log2), F')
+
+where F' is the largest ((Q1_c + [n_w = 2] x Q2_c) x c_lines) >>
+prod_log2 when n_w is at least 1, and 0 otherwise. It is short of time
+when
+
+   A < 7 x ceil(R' / N) + 7 x ceil(max(W', R') / N) + 2 x ceil(R / N)
+   + 5 x N + 64
+
+where W' and R' are the waiting window's nonzeros and rows (from i_win)
+and R is this window's row count. The right side covers this window's
+output sweeps, then the waiting window's build, scatter, seed rows, one
+seed level and one refinement round (four passes), leftover, output and
+schedule. The test runs on counters at most four cycles old.
+
+9.3 Last window of a job
+------------------------
+
+The last window of a job (i_win.last) keeps its deadline, and refines
+past it only while no cluster waits. A cluster waits when both its
+queue counters are zero. Past TD the window stops at the next pass
+boundary at which a cluster waits, with the deadline code. Otherwise it
+refines until a round moves nothing or PART_BUDGET. It never hands the
+lanes over.
 
 10 Output
 =========
@@ -579,8 +674,9 @@ the window's first operation there, and opens a new slot on p(r).
 
 The first sweep writes p(r) into the assignment table of the window's
 buffer, where the next window looks up its carried rows. The row counts
-n_j become the P_j of the next window of the job, and the loads L_j are
-added to the backlog when o_out is taken.
+n_j become the P_j of the next window of the job, and the loads L_j
+enter the compute-side queue counters of section 9.1 when o_out is
+taken.
 
 11 Status
 =========

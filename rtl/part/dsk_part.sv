@@ -566,6 +566,8 @@ module dsk_part
       .i_left_done      (left_done),
       .i_out_done       (out_done),
       .i_win_valid      (i_win_valid),
+      .i_next_nnz       (i_win.nnz),
+      .i_next_rows      (i_win.nrows),
       .i_compute_waiting(i_compute_waiting),
       .i_issue_count    (i_issue_count),
       .i_out_take       (out_take),

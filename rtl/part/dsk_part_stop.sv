@@ -43,8 +43,12 @@ module dsk_part_stop
     input  logic                      i_left_done,
     input  logic                      i_out_done,
 
+    // window waiting for the lanes
+    input logic             i_win_valid,
+    input logic [CNT_W-1:0] i_next_nnz,
+    input logic [CNT_W-1:0] i_next_rows,
+
     // compute side
-    input logic                               i_win_valid,
     input logic                               i_compute_waiting,
     input logic [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
     input logic                               i_out_take,
@@ -57,6 +61,41 @@ module dsk_part_stop
   localparam int unsigned N = N_CLUSTERS;
   // output sweeps and schedule stage left out of the deadline
   localparam int unsigned RES_FIXED = 16;
+  // fixed cycles of the waiting window's phases and of this window's output
+  localparam int unsigned NEXT_FIXED = 64;
+
+  // Pairwise trees over the clusters
+  function automatic logic [TIME_W-1:0] min_time(input logic [N-1:0][TIME_W-1:0] term);
+    logic [TREE_N-1:0][TIME_W-1:0] node;
+    node = '1;
+    for (int c = 0; c < int'(N); c++) begin
+      node[c] = term[c];
+    end
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        if (node[i+span] < node[i]) begin
+          node[i] = node[i+span];
+        end
+      end
+    end
+    return node[0];
+  endfunction
+
+  function automatic logic [TIME_W-1:0] max_time(input logic [N-1:0][TIME_W-1:0] term);
+    logic [TREE_N-1:0][TIME_W-1:0] node;
+    node = '0;
+    for (int c = 0; c < int'(N); c++) begin
+      node[c] = term[c];
+    end
+    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
+      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
+        if (node[i+span] > node[i]) begin
+          node[i] = node[i+span];
+        end
+      end
+    end
+    return node[0];
+  endfunction
 
   dsk_part_phase_e phase_r;
   logic            enter_r;
@@ -70,47 +109,118 @@ module dsk_part_stop
                       || (phase_r == PH_REF_KEY) || (phase_r == PH_REF_ROW);
 
   // ---------------------------------------------------------------------------
-  // Compute backlog per cluster and the deadline
+  // Compute side: products queued per cluster, oldest window first
   // ---------------------------------------------------------------------------
-  logic [     N-1:0][BACK_W-1:0] backlog_r;
-  logic [     N-1:0][TIME_W-1:0] need_r;
-  logic [TIME_W-1:0]             need_max_r;
+  // A cluster issues its windows in order, so its issued products come off
+  // the oldest window first. The oldest window leaves when every cluster
+  // has issued all of its products. dsk_sched admits a window only while at
+  // most one other is there; where a harness admits more, a third window
+  // joins the younger one.
+  logic [N-1:0][BACK_W-1:0] queue_old_r;
+  logic [N-1:0][BACK_W-1:0] queue_new_r;
+  logic [  1:0]             windows_r;
+  logic                     waiting_r;
+  logic [N-1:0][BACK_W-1:0] old_left;
+  logic [N-1:0][BACK_W-1:0] new_left;
+  logic                     old_done;
+
+  always_comb begin
+    old_done = 1'b1;
+    for (int c = 0; c < int'(N); c++) begin
+      logic [BACK_W-1:0] issued;
+      logic [BACK_W-1:0] from_old;
+      logic [BACK_W-1:0] spill;
+      issued      = BACK_W'(i_issue_count[c]);
+      from_old    = (issued < queue_old_r[c]) ? issued : queue_old_r[c];
+      spill       = issued - from_old;
+      old_left[c] = queue_old_r[c] - from_old;
+      new_left[c] = (spill < queue_new_r[c]) ? queue_new_r[c] - spill : '0;
+      if (old_left[c] != '0) begin
+        old_done = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_job_start) begin
+      queue_old_r <= '0;
+      queue_new_r <= '0;
+      windows_r   <= '0;
+      waiting_r   <= 1'b1;
+    end else begin
+      logic [N-1:0][BACK_W-1:0] old_next;
+      logic [N-1:0][BACK_W-1:0] new_next;
+      logic [  1:0]             windows;
+      logic                     idle;
+      old_next = old_left;
+      new_next = new_left;
+      windows  = windows_r;
+      if ((windows_r != '0) && old_done) begin
+        old_next = new_left;
+        new_next = '0;
+        windows  = windows_r - 1'b1;
+      end
+      if (i_out_take) begin
+        for (int c = 0; c < int'(N); c++) begin
+          if (windows == '0) begin
+            old_next[c] = old_next[c] + BACK_W'(i_load[c]);
+          end else begin
+            new_next[c] = new_next[c] + BACK_W'(i_load[c]);
+          end
+        end
+        windows = (windows == 2'd2) ? 2'd2 : windows + 1'b1;
+      end
+      idle = 1'b0;
+      for (int c = 0; c < int'(N); c++) begin
+        if ((queue_old_r[c] == '0) && (queue_new_r[c] == '0)) begin
+          idle = 1'b1;
+        end
+      end
+      queue_old_r <= old_next;
+      queue_new_r <= new_next;
+      windows_r   <= windows;
+      waiting_r   <= idle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deadline of the window taken
+  // ---------------------------------------------------------------------------
+  // The queues are sampled in the cycle the window is taken. A cluster runs
+  // out of work no earlier than its queued operations take to compute, and
+  // the window cannot enter the compute side before every cluster has
+  // issued the oldest of two windows there.
+  logic [     N-1:0][BACK_W-1:0] snap_old_r;
+  logic [     N-1:0][BACK_W-1:0] snap_all_r;
+  logic                          snap_two_r;
+  logic [     N-1:0][TIME_W-1:0] bound_all_r;
+  logic [     N-1:0][TIME_W-1:0] bound_old_r;
+  logic [TIME_W-1:0]             first_out_r;
+  logic [TIME_W-1:0]             last_old_r;
+  logic [TIME_W-1:0]             need_r;
   logic [TIME_W-1:0]             reserve_r;
   logic [TIME_W-1:0]             deadline_r;
   logic [TIME_W-1:0]             elapsed_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_job_start) begin
-      backlog_r <= '0;
-    end else begin
+    if (i_win_take) begin
+      snap_old_r <= queue_old_r;
+      snap_two_r <= (windows_r == 2'd2);
       for (int c = 0; c < int'(N); c++) begin
-        logic [BACK_W:0] level;
-        level = (BACK_W + 1)'(backlog_r[c]) + (i_out_take ? (BACK_W + 1)'(i_load[c]) : '0);
-        backlog_r[c] <= (level > (BACK_W + 1)'(i_issue_count[c]))
-                        ? BACK_W'(level - (BACK_W + 1)'(i_issue_count[c])) : '0;
+        snap_all_r[c] <= queue_old_r[c] + queue_new_r[c];
       end
     end
   end
 
-  // Largest need, pairwise over the clusters
   always_ff @(posedge i_clk) begin
-    logic [TREE_N-1:0][TIME_W-1:0] node;
-    logic [ CNT_W-1:0]             wider;
+    logic [CNT_W-1:0] wider;
     for (int c = 0; c < int'(N); c++) begin
-      need_r[c] <= (TIME_W'(backlog_r[c]) * TIME_W'(i_c_lines)) >> i_prod_log2;
+      bound_all_r[c] <= (TIME_W'(snap_all_r[c]) * TIME_W'(i_c_lines)) >> i_prod_log2;
+      bound_old_r[c] <= (TIME_W'(snap_old_r[c]) * TIME_W'(i_c_lines)) >> i_prod_log2;
     end
-    node = '0;
-    for (int c = 0; c < int'(N); c++) begin
-      node[c] = need_r[c];
-    end
-    for (int span = 1; span < int'(TREE_N); span = span * 2) begin
-      for (int i = 0; i + span < int'(TREE_N); i = i + 2 * span) begin
-        if (node[i+span] > node[i]) begin
-          node[i] = node[i+span];
-        end
-      end
-    end
-    need_max_r <= node[0];
+    first_out_r <= min_time(bound_all_r);
+    last_old_r  <= max_time(bound_old_r);
+    need_r      <= (snap_two_r && (last_old_r > first_out_r)) ? last_old_r : first_out_r;
     wider = (i_nnz > i_nrows) ? i_nnz : i_nrows;
     reserve_r <= (TIME_W'((32'(i_nrows) + N - 1) >> NB) << 1)
                  + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);
@@ -126,7 +236,7 @@ module dsk_part_stop
       settle_r <= settle_r + 1'b1;
     end
     if (settle_r == 3'd3) begin
-      deadline_r <= (need_max_r > reserve_r) ? need_max_r - reserve_r : '0;
+      deadline_r <= (need_r > reserve_r) ? need_r - reserve_r : '0;
     end
   end
 
@@ -154,6 +264,47 @@ module dsk_part_stop
   end
 
   // ---------------------------------------------------------------------------
+  // Time left to a waiting window
+  // ---------------------------------------------------------------------------
+  // The window waiting for the lanes is needed when the first cluster runs
+  // out of its queue and of this window's loads, and no earlier than every
+  // cluster has issued the windows ahead of this one. It must fit this
+  // window's output, then its own load, seed, one seed level, one round,
+  // output and schedule. The test runs on counters four cycles old.
+  logic [     N-1:0][TIME_W-1:0] next_all_r;
+  logic [     N-1:0][TIME_W-1:0] next_old_r;
+  logic [TIME_W-1:0]             next_first_r;
+  logic [TIME_W-1:0]             next_last_r;
+  logic [TIME_W-1:0]             next_need_r;
+  logic                          next_short_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [CNT_W-1:0] wider;
+    logic [  CNT_W:0] row_words;
+    logic [  CNT_W:0] wide_words;
+    for (int c = 0; c < int'(N); c++) begin
+      logic [BACK_W:0] ahead;
+      logic [BACK_W:0] earlier;
+      ahead  = (BACK_W + 1)'(queue_old_r[c]) + (BACK_W + 1)'(queue_new_r[c])
+               + (BACK_W + 1)'(i_load[c]);
+      earlier = (BACK_W + 1)'(queue_old_r[c])
+               + ((windows_r == 2'd2) ? (BACK_W + 1)'(queue_new_r[c]) : '0);
+      next_all_r[c] <= (TIME_W'(ahead) * TIME_W'(i_c_lines)) >> i_prod_log2;
+      next_old_r[c] <= (windows_r == '0) ? '0
+                       : (TIME_W'(earlier) * TIME_W'(i_c_lines)) >> i_prod_log2;
+    end
+    next_first_r <= min_time(next_all_r);
+    next_last_r  <= max_time(next_old_r);
+    wider      = (i_next_nnz > i_next_rows) ? i_next_nnz : i_next_rows;
+    row_words  = (CNT_W + 1)'((32'(i_next_rows) + N - 1) >> NB);
+    wide_words = (CNT_W + 1)'((32'(wider) + N - 1) >> NB);
+    next_need_r <= TIME_W'(row_words) * TIME_W'(7) + TIME_W'(wide_words) * TIME_W'(7)
+                   + TIME_W'((32'(i_nrows) + N - 1) >> NB) * TIME_W'(2)
+                   + TIME_W'(5 * N + NEXT_FIXED);
+    next_short_r <= ((next_last_r > next_first_r) ? next_last_r : next_first_r) < next_need_r;
+  end
+
+  // ---------------------------------------------------------------------------
   // Stops at pass boundaries
   // ---------------------------------------------------------------------------
   logic           [       7:0] seed_levels_r;
@@ -170,10 +321,10 @@ module dsk_part_stop
   always_comb begin
     late_stop = 1'b0;
     late_code = STOP_NONE;
-    if (!i_last && near_deadline_r) begin
+    if (near_deadline_r && (!i_last || waiting_r)) begin
       late_stop = 1'b1;
       late_code = STOP_DEADLINE;
-    end else if (!i_last && i_win_valid) begin
+    end else if (!i_last && i_win_valid && next_short_r) begin
       late_stop = 1'b1;
       late_code = STOP_HANDOVER;
     end else if (i_yield_en && i_compute_waiting) begin
@@ -399,6 +550,14 @@ module dsk_part_stop
   a_stop_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     to_out |-> (ref_code != STOP_NONE));
+  a_windows_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) windows_r != 2'd3);
+  // The last window of a job stops on its deadline only while a cluster
+  // waits, and never hands the lanes over.
+  a_last_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (to_out && i_last) |-> ((ref_code != STOP_HANDOVER)
+                            && ((ref_code != STOP_DEADLINE) || waiting_r)));
   a_pass_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_pass_done && (phase_r == PH_REF_KEY)) |-> !ref_passes_r[0]);

@@ -14,7 +14,8 @@ A script is a token file. The testbench reads it item by item:
   regs ALPHA LAMBDA_CUT LAMBDA_B BUDGET CAP YIELD MOVE_COST
   dir COUNT, then COUNT lines OKEY CLUSTER (the resident-row directory)
   compute MODE (clusters issue one operation per cycle with MODE 0, one
-      per c_lines cycles with MODE 1)
+      per c_lines cycles with MODE 1, nothing with MODE 2 until the job
+      ends)
   window NAME NNZ ROWS KEYS LAST FILL EVENT ARG, then NNZ lines ROW KEY
       and ROWS lines OKEY CARRY PREV_ROW
   end
@@ -357,8 +358,11 @@ def regs_dict(regs, budget, yield_en):
 def register_effects(s, rng, n, w):
     """Each PART register written to a non-default value on a window whose
     reference placement it changes, after the same previous window. Both
-    windows are marked last, so only no gain and PART_BUDGET stop them, and
-    a window is drawn again until the change shows in the reference."""
+    windows are marked last. The previous window meets an empty compute
+    side, so it stops on its deadline after one seed level and one round.
+    The held compute side keeps it queued, so no cluster waits in the
+    second window, which only no gain and PART_BUDGET stop. A window is
+    drawn again until the change shows in the reference."""
     effects = [
         ("alpha", pm.Regs(alpha=0x0010), 512, 0),
         ("lambda_cut", pm.Regs(lambda_cut=0x0800), 512, 0),
@@ -383,7 +387,8 @@ def register_effects(s, rng, n, w):
             prev_window = trial.window("prev", first_stream, last=True)
             window = trial.window("win", second_stream, last=True)
             ctx = window_context(prev_window, job, base, {}, [], [0] * n)
-            prev_place = part_ref.place(prev_window.graph(), ctx, n, w, budget=True)["placement"]
+            prev_place = part_ref.place(prev_window.graph(), ctx, n, w, budget=True,
+                                        max_levels=1, max_passes=2)["placement"]
             rows = list(np.bincount(np.asarray(prev_place), minlength=n))
             ctx = window_context(window, job, base, {}, prev_place, rows)
             plain = part_ref.place(window.graph(), ctx, n, w, budget=True)
@@ -399,7 +404,7 @@ def register_effects(s, rng, n, w):
         s.next_okey = max(s.next_okey, trial.next_okey)
         for variant, values in (("base", base), ("set", changed)):
             s.job(512, c_rows_cap=64)
-            s.compute(0)
+            s.compute(2)
             s.regs(budget=512)
             s.window("reg_%s_%s_prev" % (name, variant), first_stream, last=True)
             s.lines.append("regs %d %d %d %d %d %d %d" % (
@@ -461,23 +466,77 @@ def directed_script(path, n, w):
     rows = s.fresh(n * 16)
     s.window("last_of_job", random_stream(rng, rows, w // 2, w // 8, 1.5, 2.0), last=True)
 
+    # DR-23: one heavy row per window at k = 128 on a slow compute side. The
+    # deadline follows the first cluster to run out of work, not the
+    # cluster of the heavy row.
+    dr_rng = random.Random(0xD23D24)
+    s.job(128)
+    s.regs(budget=0xFFFF)
+    s.compute(1)
+    heavy_degree = (600 * w) // 2048
+    for index in range(3):
+        heavy = s.fresh(1)[0]
+        rest = w - heavy_degree
+        light_rows = s.fresh(rest // 6)
+        stream = [(heavy, dr_rng.randrange(w // 4)) for _ in range(heavy_degree)]
+        stream += [(light_rows[i % len(light_rows)], dr_rng.randrange(w // 4))
+                   for i in range(rest)]
+        dr_rng.shuffle(stream)
+        s.window("dr23_heavy_%d" % index, stream, fill=1)
+
+    # DR-24: a long window followed by a short one that closes while the
+    # long one refines, at k = 256. The long window's deadline lies far
+    # ahead and the short one has time after it, so the long one keeps the
+    # lanes.
+    s.job(256)
+    s.regs(budget=0xFFFF)
+    s.compute(1)
+    for index in range(2):
+        s.window("dr24_queue_%d" % index,
+                 random_stream(dr_rng, s.fresh(n * 16), w, w // 4, 1.5, 2.0), fill=1)
+    for index in range(2):
+        s.window("dr24_long_%d" % index,
+                 random_stream(dr_rng, s.fresh(n * 16), w, w // 8, 1.5, 2.0), fill=1)
+        s.window("dr24_short_%d" % index,
+                 random_stream(dr_rng, s.fresh(n * 4), (w * 3) // 16, w // 16, 1.5, 2.0), fill=1)
+
+    # DR-24, the last window of a job. Behind a small window that the held
+    # compute side keeps queued, no cluster waits, and the last window
+    # refines past its deadline until no move gains. On a fast compute side
+    # every cluster waits, and it stops on its deadline after one round.
+    s.job(128)
+    s.regs(budget=0xFFFF)
+    s.compute(2)
+    s.window("dr24_last_queue", random_stream(dr_rng, s.fresh(n * 4), n * 8, n * 4, 1.0, 1.5))
+    s.window("dr24_last_held", random_stream(dr_rng, s.fresh(n * 24), w // 2, w // 8, 1.5, 2.0),
+             last=True)
+    s.job(128)
+    s.compute(0)
+    s.window("dr24_last_waits", random_stream(dr_rng, s.fresh(n * 24), w // 2, w // 8, 1.5, 2.0),
+             last=True)
+
     # YIELD in mid-pass, and without YIELD. The windows are last windows, so
     # that the deadline, whose code is lower, does not hold at the same pass
     # boundary.
-    s.job(512, c_rows_cap=64)
-    s.compute(0)
-    for index, after in enumerate((1, 7, 20, 45)):
-        s.regs(yield_en=1, budget=0xFFFF)
+    # Each follows a window of its own job that the held compute side keeps
+    # queued, so that no cluster waits and the deadline of a last window
+    # does not hold either.
+    queue_rng = random.Random(0x51E1D)
+    for index, after in enumerate((1, 7, 20, 45, 10)):
+        name = "yield_off" if index == 4 else "yield_%d" % index
+        s.job(512, c_rows_cap=64)
+        s.compute(2)
+        s.regs(budget=0xFFFF)
+        s.window("before_%s" % name, random_stream(queue_rng, s.fresh(n * 8), w // 4, w // 8,
+                                                   1.5, 2.0))
+        s.regs(yield_en=int(index < 4), budget=0xFFFF)
         rows = s.fresh(n * 24)
-        s.window("yield_%d" % index, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0),
-                 last=True, event="yield", arg=after)
-    s.regs(yield_en=0, budget=0xFFFF)
-    rows = s.fresh(n * 24)
-    s.window("yield_off", random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0), last=True,
-             event="yield", arg=10)
+        s.window(name, random_stream(rng, rows, w // 2, w // 4, 1.5, 2.0), last=True,
+                 event="yield", arg=after)
 
     # budget 0
     s.job(512, c_rows_cap=64)
+    s.compute(0)
     s.regs(budget=0)
     for index in range(3):
         rows = s.fresh(n * 16)
@@ -573,6 +632,53 @@ def directed_script(path, n, w):
 
 
 # -----------------------------------------------------------------------------
+# Deadline reference (dsk_part notes, section 9)
+# -----------------------------------------------------------------------------
+def words(count, n):
+    return -(-count // n)
+
+
+def compute_queues(loads_before, issued, n):
+    """Products still queued per cluster for each window on the compute
+    side, oldest first. Each cluster issues its windows in order, and a
+    window leaves once every cluster has issued all of its products."""
+    left = list(issued)
+    queued = []
+    for loads in loads_before:
+        remaining = []
+        for c in range(n):
+            taken = min(left[c], loads[c])
+            remaining.append(loads[c] - taken)
+            left[c] -= taken
+        queued.append(remaining)
+    return [q for q in queued if any(q)]
+
+
+def deadline_ref(job, window, loads_before, issued, n):
+    """TD of a window from the products queued when it is taken."""
+    queued = compute_queues(loads_before, issued, n)
+    if len(queued) > 2:
+        raise ValueError("%d windows on the compute side" % len(queued))
+    total = [sum(q[c] for q in queued) for c in range(n)]
+    first_out = min((total[c] * job.c_lines) >> job.prod_log2 for c in range(n))
+    last_old = 0
+    if len(queued) == 2:
+        last_old = max((queued[0][c] * job.c_lines) >> job.prod_log2 for c in range(n))
+    need = max(first_out, last_old)
+    reserve = 2 * words(window.rows, n) + words(max(window.nnz, window.rows), n) + 16
+    return max(need - reserve, 0)
+
+
+def busiest_deadline(job, window, loads_before, issued, n):
+    """The deadline of the busiest cluster's backlog, for comparison."""
+    queued = compute_queues(loads_before, issued, n)
+    total = [sum(q[c] for q in queued) for c in range(n)]
+    need = max((total[c] * job.c_lines) >> job.prod_log2 for c in range(n))
+    reserve = 2 * words(window.rows, n) + words(max(window.nnz, window.rows), n) + 16
+    return max(need - reserve, 0)
+
+
+# -----------------------------------------------------------------------------
 # Check
 # -----------------------------------------------------------------------------
 class Checker:
@@ -641,11 +747,13 @@ def check(script_path, results_path, n, window_nnz, uc3):
     placed = {}
     report = []
     position = 0
+    job_loads = []
     for kind, item in items:
         if kind == "job":
             job = item
             previous = []
             previous_rows = [0] * n
+            job_loads = []
             continue
         if kind == "regs":
             regs = item
@@ -666,6 +774,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
         if result["aborted"]:
             previous = []
             previous_rows = [0] * n
+            job_loads = []
             continue
         place = result["place"]
         if not checker.check(len(place) == window.rows,
@@ -674,10 +783,34 @@ def check(script_path, results_path, n, window_nnz, uc3):
             continue
         ctx = window_context(window, job, regs, directory, previous, previous_rows)
         graph = window.graph()
+        stats = result["stats"]
+
+        # deadline from the products queued when the window was taken
+        issued = [stats.get("issued_%d" % c) for c in range(n)]
+        expect_td = None
+        busiest_td = None
+        if checker.check(None not in issued, "%s: no issue counts at the take" % window.name):
+            try:
+                expect_td = deadline_ref(job, window, job_loads, issued, n)
+                busiest_td = busiest_deadline(job, window, job_loads, issued, n)
+            except ValueError as error:
+                checker.check(False, "%s: %s" % (window.name, error))
+        if expect_td is not None:
+            checker.check(stats.get("deadline") == expect_td,
+                          "%s: deadline %s, reference %d" % (window.name, stats.get("deadline"),
+                                                             expect_td))
+
+        # The last window of a job stops on its deadline only while a
+        # cluster waits; the pass reference then treats it as any window.
+        ref_ctx = ctx
+        if window.last and stats.get("stop") == part_ref.STOP_DEADLINE:
+            checker.check(stats.get("waited") == 1, "%s: last window stopped on its deadline "
+                          "while no cluster waited" % window.name)
+            ref_ctx = dict(ctx, last=False)
 
         # reference of the hardware's passes, given the reported stop points
         try:
-            reference = part_ref.place(graph, ctx, n, window_nnz, result["stats"])
+            reference = part_ref.place(graph, ref_ctx, n, window_nnz, result["stats"])
         except part_ref.StopMismatch as error:
             checker.check(False, "%s: %s" % (window.name, error))
             reference = None
@@ -725,12 +858,18 @@ def check(script_path, results_path, n, window_nnz, uc3):
                "moved": sum(1 for row in range(window.rows) if ctx["carried"][row]
                             and ctx["affinity"][row] != place[row]),
                "model_place": model["placement"], "place": list(place),
-               "ref_place": reference["placement"] if reference is not None else None}
+               "ref_place": reference["placement"] if reference is not None else None,
+               "expect_td": expect_td, "busiest_td": busiest_td,
+               "last": window.last}
         report.append(row)
         placed[window.name] = list(place)
 
         previous = list(place)
         previous_rows = list(np.bincount(np.asarray(place, dtype=np.int64) % n, minlength=n))
+        loads = [0] * n
+        for row in window.row_of:
+            loads[place[row] % n] += 1
+        job_loads.append(loads)
 
     print_report(report, uc3)
     effect_checks(checker, placed)
@@ -760,7 +899,7 @@ def print_report(report, uc3):
           "1r: a single row above the mean load")
     print("%-18s %5s %4s %4s %9s %9s %9s %6s %7s %7s %3s %5s %4s %4s %2s  %s" % (
         "window", "nnz", "rows", "keys", "F_hw", "F_model", "F_pos", "ratio", "gap",
-        "busiest", "1r", "e/cyc", "lvl", "pass", "st",
+        "busiest", "1r", "e/cyc", "lvl", "rnd", "st",
         "cycles: build scatter seed left refine out, taken to offer, deadline"))
     for r in report:
         stats = r["stats"]
@@ -770,7 +909,7 @@ def print_report(report, uc3):
                   r["name"], r["nnz"], r["rows"], r["keys"], r["f_hw"], r["f_model"],
                   r["f_position"], ratio, gap(r["f_hw"], r["f_model"]), r["busiest"],
                   "y" if r["single"] else "n", edges_per_cycle(stats),
-                  stats.get("seed_levels", -1), stats.get("refine_passes", -1),
+                  stats.get("seed_levels", -1), (stats.get("refine_passes", -1) + 1) // 2,
                   stats.get("stop", -1), phase_text(stats), stats.get("taken_to_offer", -1),
                   stats.get("deadline", -1), "F" if r["objective_ok"] else "f",
                   "-" if r["single"] else ("B" if r["balance_ok"] else "b")))
@@ -835,14 +974,51 @@ def directed_checks(checker, report):
             checker.check(stop != part_ref.STOP_YIELD,
                           "yield_off: YIELD stop without PART_CTRL.YIELD")
         if r["name"] == "last_of_job":
-            checker.check(stop in (part_ref.STOP_CONVERGED, part_ref.STOP_BUDGET),
-                          "last_of_job: stop %d, not no gain or budget" % stop)
-    handovers = [r["name"] for r in report if r["name"].startswith("long_short")
-                 and r["stats"].get("stop", -1) == part_ref.STOP_HANDOVER]
+            checker.check(stop in (part_ref.STOP_CONVERGED, part_ref.STOP_BUDGET,
+                                   part_ref.STOP_DEADLINE),
+                          "last_of_job: stop %d, not no gain, budget or deadline" % stop)
+    handovers = [r["name"] for r in report if r["stats"].get("stop", -1) == part_ref.STOP_HANDOVER]
     print("windows handed over to a waiting window: %s" % (" ".join(handovers) or "none"))
-    checker.check(len(handovers) > 0, "no long window hands the lanes over to a short one")
     moved = sum(r["moved"] for r in report if r["name"].startswith("move_cost0"))
     checker.check(moved > 0, "no carried row moves at a PART_MOVE_COST of 0")
+    dr_checks(checker, by_name)
+
+
+def dr_checks(checker, by_name):
+    """Deadline and hand-over cases of design review DR-23 and DR-24."""
+    for name in ("dr23_heavy_1", "dr23_heavy_2"):
+        r = by_name.get(name)
+        if checker.check(r is not None and r["expect_td"] is not None,
+                         "%s: not played or no deadline reference" % name):
+            print("%s: deadline %d, from the busiest cluster %d" % (
+                name, r["stats"]["deadline"], r["busiest_td"]))
+            checker.check(r["stats"]["deadline"] < r["busiest_td"],
+                          "%s: deadline %d is not before the busiest cluster's %d" % (
+                              name, r["stats"]["deadline"], r["busiest_td"]))
+    for name in ("dr24_long_0", "dr24_long_1"):
+        r = by_name.get(name)
+        if checker.check(r is not None, "%s: not played" % name):
+            stop = r["stats"]["stop"]
+            passes = r["stats"]["refine_passes"]
+            checker.check(stop != part_ref.STOP_HANDOVER,
+                          "%s: handed over although the short window had time" % name)
+            checker.check(passes > 2 or stop == part_ref.STOP_CONVERGED,
+                          "%s: stopped after %d passes by code %d" % (name, passes, stop))
+    r = by_name.get("dr24_last_held")
+    if checker.check(r is not None, "dr24_last_held: not played"):
+        stats = r["stats"]
+        checker.check(stats["stop"] in (part_ref.STOP_CONVERGED, part_ref.STOP_BUDGET),
+                      "dr24_last_held: stop %d while no cluster waits" % stats["stop"])
+        checker.check(stats["taken_to_offer"] > stats["deadline"],
+                      "dr24_last_held: offered at %d, not past its deadline %d" % (
+                          stats["taken_to_offer"], stats["deadline"]))
+    r = by_name.get("dr24_last_waits")
+    if checker.check(r is not None, "dr24_last_waits: not played"):
+        stats = r["stats"]
+        checker.check(stats["refine_passes"] == 2
+                      and stats["stop"] in (part_ref.STOP_DEADLINE, part_ref.STOP_CONVERGED),
+                      "dr24_last_waits: %d passes, stop %d, with every cluster waiting" % (
+                          stats["refine_passes"], stats["stop"]))
 
 
 # -----------------------------------------------------------------------------

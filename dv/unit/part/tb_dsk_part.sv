@@ -147,11 +147,14 @@ module tb_dsk_part;
 
   // ---------------------------------------------------------------------------
   // Compute side: each cluster issues its queued products, one operation
-  // every c_lines cycles, or every cycle while compute_fast is set
+  // every c_lines cycles, or every cycle while compute_fast is set. While
+  // compute_hold is set nothing issues, except when a job drains.
   // ---------------------------------------------------------------------------
   int  backlog   [N_CLUSTERS];
   int  issue_wait[N_CLUSTERS];
   bit  compute_fast;
+  bit  compute_hold;
+  bit  draining;
   bit  yield_force;
   int  in_progress;
 
@@ -160,6 +163,8 @@ module tb_dsk_part;
       issue_count[c] <= '0;
       if (!rst_n) begin
         backlog[c]    = 0;
+        issue_wait[c] = 0;
+      end else if (compute_hold && !draining) begin
         issue_wait[c] = 0;
       end else if (issue_wait[c] > 0) begin
         issue_wait[c]--;
@@ -173,6 +178,59 @@ module tb_dsk_part;
       end
     end
   end
+
+  // Products issued to each cluster in the job, as dsk_part sees them on
+  // i_issue_count, sampled when a window is taken for the deadline reference
+  int issued_total[N_CLUSTERS];
+  int issued_at_take[int][N_CLUSTERS];
+  int window_in_lanes;
+  bit waited_at_stop[int];
+  int last_phase;
+
+  always @(posedge clk) begin
+    if (rst_n && win_valid && win_ready) begin
+      window_in_lanes = int'(win.window);
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        issued_at_take[window_in_lanes][c] = issued_total[c];
+      end
+    end
+    if (!rst_n || job_start) begin
+      for (int c = 0; c < int'(N_CLUSTERS); c++) issued_total[c] = 0;
+    end else begin
+      for (int c = 0; c < int'(N_CLUSTERS); c++) issued_total[c] += int'(issue_count[c]);
+    end
+    // whether a cluster had run out of work when refinement ended
+    if (rst_n && int'(phase) == 9 && last_phase != 9) begin
+      bit idle;
+      idle = 1'b0;
+      for (int c = 0; c < int'(N_CLUSTERS); c++) if (backlog[c] == 0) idle = 1'b1;
+      waited_at_stop[window_in_lanes] = idle;
+    end
+    last_phase = int'(phase);
+  end
+
+  // Windows on the compute side: taken from o_out and not yet issued on
+  // every cluster. dsk_sched admits a window only while at most one other
+  // is there. A window's loads are known once its lists are read.
+  int side_load[$][N_CLUSTERS];
+  bit side_known[$];
+
+  function automatic int side_windows();
+    int count;
+    int ahead[N_CLUSTERS];
+    count = 0;
+    for (int c = 0; c < int'(N_CLUSTERS); c++) ahead[c] = 0;
+    for (int w = 0; w < side_load.size(); w++) begin
+      bit done;
+      done = side_known[w];
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        ahead[c] += side_load[w][c];
+        if (issued_total[c] < ahead[c]) done = 1'b0;
+      end
+      if (!done) count++;
+    end
+    return count;
+  endfunction
 
   // The compute side waits for a window when every queue is empty.
   always_comb begin
@@ -330,9 +388,19 @@ module tb_dsk_part;
       @(posedge clk);
       check(out_valid && out == result, "result held until taken");
     end
+    while (side_windows() >= 2) begin
+      @(posedge clk);
+      check(out_valid && out == result, "result held until taken");
+    end
     out_ready <= 1'b1;
     @(posedge clk);
     out_ready <= 1'b0;
+    begin
+      int none[N_CLUSTERS];
+      for (int c = 0; c < int'(N_CLUSTERS); c++) none[c] = 0;
+      side_load.push_back(none);
+      side_known.push_back(1'b0);
+    end
     collect_stats(w);
     set_affinities(w);
     read_lists(w.buf_sel, result);
@@ -402,7 +470,11 @@ module tb_dsk_part;
 
     // the window's work goes to the compute side, its rows become the
     // previous window
-    for (int i = 0; i < w.nnz; i++) backlog[place[w.row_of[i]]]++;
+    for (int i = 0; i < w.nnz; i++) begin
+      backlog[place[w.row_of[i]]]++;
+      side_load[side_load.size()-1][place[w.row_of[i]]]++;
+    end
+    side_known[side_known.size()-1] = 1'b1;
     prev_place = new[w.rows];
     for (int r = 0; r < w.rows; r++) prev_place[r] = place[r];
     for (int c = 0; c < int'(N_CLUSTERS); c++) prev_rows_on[c] = int'(result.rows[c]);
@@ -465,6 +537,19 @@ module tb_dsk_part;
   task automatic new_job(input int k, input int prod_log2, input int c_lines, input int rows_cap,
                          input int rows_level);
     drain();
+    // a job starts once the compute side has issued the one before
+    draining = 1'b1;
+    forever begin
+      bit busy;
+      busy = 1'b0;
+      for (int c = 0; c < int'(N_CLUSTERS); c++) if (backlog[c] != 0) busy = 1'b1;
+      if (!busy) break;
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    draining = 1'b0;
+    side_load.delete();
+    side_known.delete();
     cap                = rows_cap;
     cfg                = '0;
     cfg.k              = K_W'(k);
@@ -623,7 +708,8 @@ module tb_dsk_part;
       end else if (word == "compute") begin
         int mode;
         void'($fscanf(fd, "%d", mode));
-        compute_fast = mode == 0;
+        compute_fast = mode != 1;
+        compute_hold = mode == 2;
       end else if (word == "window") begin
         part_window w;
         int last;
@@ -680,7 +766,11 @@ module tb_dsk_part;
       port_rd[c] = '0;
     end
     compute_fast    = 1'b1;
+    compute_hold    = 1'b0;
+    draining        = 1'b0;
     yield_force     = 1'b0;
+    window_in_lanes = 0;
+    last_phase      = 0;
     buf_busy[0]     = 1'b0;
     buf_busy[1]     = 1'b0;
     group           = "reset";

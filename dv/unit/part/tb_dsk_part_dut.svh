@@ -91,4 +91,12 @@
     $fwrite(result_fd, "stat deadline %0d\n", held_stat.deadline);
     $fwrite(result_fd, "stat stop %0d\n", held_stat.stop);
     $fwrite(result_fd, "stat taken_to_offer %0d\n", w.offered_at - w.taken_at);
+    if (issued_at_take.exists(w.number)) begin
+      for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+        $fwrite(result_fd, "stat issued_%0d %0d\n", c, issued_at_take[w.number][c]);
+      end
+    end
+    if (waited_at_stop.exists(w.number)) begin
+      $fwrite(result_fd, "stat waited %0d\n", waited_at_stop[w.number]);
+    end
   endtask
