@@ -42,7 +42,7 @@ groups.
        empty entry of the top rows, then PASS per pass
    * - leftover
      - every row still unplaced (section 7)
-     - 2 per word of N rows, plus one per extra matching cycle and 1
+     - 3 per word of N rows, plus two per extra matching step and 1
    * - refine
      - rounds of one key pass and one row pass (section 8)
      - PASS per pass
@@ -358,7 +358,7 @@ of the three below.
 #. Clusters with n_j < c_rows_cap.
 
 Rows left over when the eligible clusters run out wait for the next
-cycle, with the loads updated. The leftover rows are not carried, so
+step, with the loads updated. The leftover rows are not carried, so
 each uses one unit of room. The first set keeps light rows off the
 clusters that already hold their share, so that the clusters short of
 load fill first rather than every cluster taking one row per cycle.
@@ -367,6 +367,14 @@ With C_LEVEL of 4 or less the room rule always holds, because the window
 holds at most N x c_rows_level rows and the previous window at most as
 many. With C_LEVEL above 4 the second set keeps every row within the
 accumulator, and the cluster may wait for slots.
+
+A matching step takes two cycles. The pass copies L_j, n_j and U_j from
+dsk_part when it starts. In the first cycle of a step the matching is
+registered. In the second its sums are added to the copy and leave
+through registers, and dsk_part adds them at the next edge, so no path
+runs from the cluster state through the matching back into it. Only the
+leftover pass changes the state while it runs, which dsk_part_out
+asserts.
 
 8 Passes over edges
 ===================
@@ -866,19 +874,21 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 115 of 115 directed and random windows and the 6 windows of the
-       CI share of use case 3 placed exactly as the reference, 0 errors
+     - 132 of 132 directed and random windows and the 6 windows of the
+       CI share of use case 3 placed exactly as the reference, with the
+       deadline of every window equal to that of section 9.1, 0 errors
    * - ``make test-part-2cl``
-     - 115 of 115 directed and random windows of the two-cluster build
-       placed exactly, 0 errors
+     - 132 of 132 directed and random windows of the two-cluster build
+       placed exactly, every deadline equal, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
        (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
        full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
-       cycles and deadline included, equals that of the RTL before
-       section 8.4
+       5 of 6, balance 6 of 6 (worst 1.117), the same as with the
+       deadline of the busiest cluster. All 40 windows placed exactly as
+       the reference, every deadline equal to that of section 9.1, and
+       every window of the sample stops on its deadline after one round
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
@@ -930,6 +940,47 @@ unless a case writes them.
        queues, the banked assignment table and the seed and leftover
        rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
        fakeregfile_128x64 tiles, worst setup slack +892.9 ps
+
+The directed windows of the deadline and hand-over rules (design review
+DR-23 and DR-24) are listed below with their results in ``make
+test-part``, two-cluster figures in parentheses. Every deadline equals
+that of section 9.1, computed by the check from the products that the
+testbench had issued to each cluster when the window was taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Case
+     - Result
+   * - dr23_heavy_0 to 2
+     - k = 128 with one operation every eight cycles per cluster, a row
+       of 600 nonzeros in each window of 2,048 (150 of 512)
+     - deadline 994 and 1,818 cycles for the second and third window,
+       against 4,162 and 4,650 from the busiest cluster (1,554 and 1,930
+       against 1,874 and 2,026)
+   * - dr24_long_0, dr24_short_0, dr24_long_1, dr24_short_1
+     - k = 256, a long window of 2,048 nonzeros behind two full windows,
+       followed by a short one of 384 that closes while it refines
+     - no hand-over; the long windows run 4 and 3 refinement passes and
+       stop on no gain and on the deadline (4 and 8 passes, no gain),
+       and the short ones finish 3,535 and 3,003 cycles before their
+       deadlines
+   * - dr24_last_held
+     - last window of a job behind a window of 64 nonzeros that the
+       held compute side keeps queued
+     - deadline 0, 12 refinement passes (6), stop no gain, offered
+       3,375 cycles after it was taken (2,133)
+   * - dr24_last_waits
+     - last window of a job on an empty compute side
+     - 2 refinement passes, stop deadline with every cluster waiting
+       (the same)
+
+No directed window reaches the hand-over stop. It needs a waiting window
+that is short of time before the older one's own deadline, which the
+compute side of the testbench (at most two windows queued) gives only
+for an older window with an almost idle cluster and a waiting window
+that closes within a few hundred cycles.
 
 The two references were compared on the first 20 windows of each
 throughput tensor of 200,000 nonzeros (``python3
@@ -1064,10 +1115,13 @@ test of section 9, and after them.
 ====================
 
 Every window of the flat, full and reuse tensors ends refinement on the
-deadline after the floor round. Build, scatter, seed and leftover take
-467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
-window of a job), so no window of the sample has time for a second
-round before TD. On the same
+deadline after the floor round (``make test-part-uc3`` prints the phase
+cycles, rounds, deadline and stop code of every window). Build, scatter,
+seed and leftover take 507 to 1,356 cycles, against deadlines of 234 to
+1,618 (0 for the first window of a job), so no window of the sample has
+time for a second round before TD. The deadline of section 9.1 is taken
+from the first cluster to run out of work, so it is earlier than the
+busiest cluster's (386 to 1,906 on the same sample). On the same
 sample the reference of this unit, run with one seed level and two
 refinement rounds instead of one, meets the objective in 28 of 34
 windows (flat 8, full 10, reuse 10), so the missing round is what limits
