@@ -415,19 +415,17 @@ following decisions.
     passes it runs (partitioner notes, section 1). The model places every
     window with the reference of the unit's passes and decides from the
     stop rules of section 9 of the partitioner notes whether those counts
-    are known. The last window of a job ignores the deadline and the
-    hand-over, so it runs until no gain or PART_BUDGET. The first window
-    of a job that is not also its last sees an empty backlog, so its
-    deadline is 0 and it stops after the first seed level and the first
-    refinement round, or earlier on PART_BUDGET or no gain. Any other
-    window can stop after any seed level of its full seed and at any pass
-    boundary from the end of its first round to the end it reaches by
-    itself, and it is known only when all of these stop points give the
-    same placement. A margin of the partition cycles against the deadline
-    TD is not used, because the hand-over stop fires as soon as the next
-    window closes, which follows the coordinate stream and the release of
-    the buffer by dsk_sched rather than the compute work ahead, and the
-    model does not time either. A window is exactly predicted when its
+    are known. The first window of a job sees an empty compute side, so
+    its deadline is 0 and every cluster waits, and it stops after the
+    first seed level and the first refinement round, or earlier on
+    PART_BUDGET or no gain, whether or not it is also the last. Any other
+    window, the last of a job included, can stop after any seed level of
+    its full seed and at any pass boundary from the end of its first
+    round to the end it reaches by itself, and it is known only when all
+    of these stop points give the same placement. A margin of the
+    partition cycles against the deadline TD is not used, because the
+    deadline, the hand-over and the waiting clusters that end a last
+    window follow the compute work ahead, which the model does not time. A window is exactly predicted when its
     counts are known, every earlier window is exactly predicted and no row
     has been evicted before it (victims are the scheduler's choice). In
     the first window that is not exactly predicted, a row with an
@@ -1088,15 +1086,15 @@ build (``make test-part-2cl``) plays the same script at its sizes.
      - design review DR-21: three full windows build a compute backlog,
        so that the deadline lies far ahead, then windows of WINDOW_NNZ / 2
        and 3 x WINDOW_NNZ / 16 nonzeros alternate with overlapped fill and
-       timed compute, then the last window of the job; at least one long
-       window must hand the lanes over (stop code 4), and the last window
-       must stop on no gain or the budget
+       timed compute, then the last window of the job, which must stop on
+       no gain, the budget or, with a cluster waiting, the deadline
    * - yield_0 to 3, yield_off
      - PART_CTRL.YIELD with the compute side waiting from 1, 7, 20 and 45
        cycles into refinement (stop code 5 required), and the compute side
        waiting without YIELD (code 5 not allowed); they are last windows,
-       because the deadline, whose code is lower, would otherwise hold at
-       the same pass boundary
+       each behind a window of its own job that the held compute side keeps
+       queued, so that no cluster waits and the deadline, whose code is
+       lower, does not hold at the same pass boundary
    * - budget0_0 to 2
      - PART_BUDGET = 0: no refinement pass, stop code 1
    * - carried_base, all_carried_0 to 2
@@ -1128,9 +1126,33 @@ build (``make test-part-2cl``) plays the same script at its sizes.
      - every PART register (ALPHA, LAMBDA_CUT, LAMBDA_B, PART_BUDGET,
        PART_CAP, PART_MOVE_COST, PART_CTRL.YIELD) written to a non-default
        value on a window whose reference placement it changes, drawn
-       again until it does; both windows are last windows, so only no gain
-       and the budget stop them, and the placement under the written value
-       must differ from the one under the reset values
+       again until it does; both windows are last windows of a job whose
+       compute side is held, so the _prev window stops on its deadline
+       after one seed level and one round, and no gain and the budget stop
+       the second; the placement under the written value must differ from
+       the one under the reset values
+   * - dr23_heavy_0 to 2
+     - design review DR-23 at k = 128 with timed compute: a row of 600
+       nonzeros in each window of 2,048; the deadline of the second and
+       third window must lie before the one of the busiest cluster
+   * - dr24_queue_0 and 1, dr24_long_0 and 1, dr24_short_0 and 1
+     - design review DR-24 at k = 256 with timed compute: two full windows
+       queue work, then long windows of WINDOW_NNZ nonzeros alternate with
+       short ones of 3 x WINDOW_NNZ / 16 that close while the long ones
+       refine; a long window must not hand the lanes over, and must run
+       more than one round or end on no gain
+   * - dr24_last_queue, dr24_last_held, dr24_last_waits
+     - design review DR-24, the last window of a job: behind a small window
+       that the held compute side keeps queued it must end on no gain or
+       the budget after its deadline, and on an empty compute side it must
+       end after one round on the deadline or no gain
+
+Every window's deadline must equal the one that the check computes from
+the partitioner notes, section 9.1, and the products that the testbench
+had issued to each cluster when the window was taken. The testbench's
+compute side admits a result only while at most one other window has
+products left to issue, drains before each job, and can be held (compute
+mode 2) so that it issues nothing until the job ends.
 
 The make targets are listed below.
 

@@ -63,8 +63,8 @@ def run_window(graph, ctx, cfg, levels=None, passes=None, snapshots=None):
 
 
 def stop_placements(graph, ctx, cfg, full):
-    """Every placement at which the hardware can leave a window that is not
-    the last of its job.
+    """Every placement at which the hardware can leave a window after the
+    first of its job.
 
     The deadline, the hand-over and YIELD can end the seed after any level
     from the first to the last of the full seed, and refinement at any pass
@@ -77,21 +77,18 @@ def stop_placements(graph, ctx, cfg, full):
         yield from snapshots[min(FLOOR_PASSES, len(snapshots) - 1):]
 
 
-def hardware_window(graph, ctx, cfg, first, last):
+def hardware_window(graph, ctx, cfg, first):
     """Placement of one window and whether the hardware's placement is known.
 
-    The last window of a job ignores the deadline and the hand-over, so it
-    runs to no gain or PART_BUDGET. The first window of a job that is not
-    also its last sees no backlog, so its deadline is 0 and it stops after
-    the floor. Any other window is known only when every placement it can
-    stop at is the same. A margin against the deadline is not enough there,
-    because the hand-over stop fires when the next window closes, and that
-    follows the coordinate stream and the release of the buffer by
-    dsk_sched rather than the compute work ahead.
+    The first window of a job sees an empty compute side, so its deadline
+    is 0 and every cluster waits, and it stops after the floor, whether or
+    not it is also the last. Any other window is known only when every
+    placement it can stop at is the same: the last window of a job refines
+    past its deadline only while no cluster waits, and the hand-over and
+    the deadline follow the compute work ahead, which the model does not
+    time.
     """
     full = run_window(graph, ctx, cfg)
-    if last:
-        return full, True
     if first:
         return run_window(graph, ctx, cfg, FLOOR_LEVELS, FLOOR_PASSES), True
     known = all(placement == full["placement"]
@@ -141,7 +138,7 @@ def predict(job, cfg, regs, budget):
                 affinity.append(residency.cluster_of(okey))
         last = number == len(windows) - 1
         ctx = window_context(carried, affinity, previous_rows, cfg, job.k, regs, budget, last)
-        result, known = hardware_window(graph, ctx, cfg, number == 0, last)
+        result, known = hardware_window(graph, ctx, cfg, number == 0)
         placement = np.asarray(result["placement"], dtype=np.int64)
         predictable = exact and residency.evictions == 0
         exact = predictable and known
