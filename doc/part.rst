@@ -991,7 +991,8 @@ and 20 of 20 reuse windows. Both start each window from the pass
 reference's placement of the window before, and no window is placed
 identically by the two.
 
-The table below gives C_MOVE for the moved-row cases.
+The table below gives C_MOVE for the moved-row cases of the two-cluster
+build, measured on the present deadline and hand-over rules.
 
 .. list-table::
    :header-rows: 1
@@ -1001,7 +1002,7 @@ The table below gives C_MOVE for the moved-row cases.
      - Model moves
      - Check
    * - move_fp32_k511_ccap_lowbal_seed1
-     - 16
+     - 23
      - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
@@ -1009,7 +1010,7 @@ The table below gives C_MOVE for the moved-row cases.
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
-     - 23
+     - 16
      - 16
      - bounds (1 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_lowcap_seed1
