@@ -893,7 +893,11 @@ unless a case writes them.
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
-     - all 11 pass (moved-row cases in the table below)
+     - all 11 pass on the RTL before the present deadline and hand-over
+       rules; on the present RTL move_fp32_k511_ccap_lowbal_seed1,
+       move_fp32_k511_mixed_lowbal_seed1, move_fp32_k511_ccap_bounce_seed1
+       and long_short_k128 were run and pass (moved-row cases in the
+       table below), the other seven were not run
    * - ``make top-perf_zipf_reuse_200k``
      - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
        (model 1,534), 1,088 C merges (model 1,790)
