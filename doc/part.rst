@@ -908,9 +908,16 @@ unless a case writes them.
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
        0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - not run on the present RTL. On the RTL before the one-hot counts
-       and cluster trees of the load, the batch rule and the histogram,
-       worst setup slack -1,307 ps with 673 failing endpoints
+     - on the RTL of section 7 before the queue counters and hand-over
+       test of section 9: 930,750 cells, 190,605 um2, 256 macros, worst
+       setup slack +498 ps (room-used registers through the seed-row
+       choice), no failing endpoint, 45 min 47 s. Not run on the present
+       RTL. Before section 7 registered the leftover step, -692 ps with
+       232 failing endpoints through the leftover pass
+   * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - 33,961 cells, 4,108 um2, worst setup slack +680 ps (i_load into
+       the waiting window's bound), no failing endpoint
    * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
      - with the copy of section 8.4 taking the changes in the same edge
