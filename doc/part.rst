@@ -585,9 +585,9 @@ are listed below.
 
 A window taken from o_out enters the first free slot (dsk_sched admits
 none while two are there, and where an environment does, the third joins
-the younger slot). A cluster issues
-its windows in order, so the products of i_issue_count[c] come off Q1_c
-and, once Q1_c is zero, off Q2_c. When every Q1_c is zero the oldest
+the younger slot). A cluster issues its windows in order, so the
+products of i_issue_count[c] come off Q1_c and, once Q1_c is zero, off
+Q2_c. When every Q1_c is zero the oldest
 window leaves, and the younger one moves into the first slot. The
 counters are cleared at i_job_start, at i_flush and in reset. They are
 sampled in the cycle in which the window is taken, and
