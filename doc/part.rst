@@ -947,10 +947,9 @@ unless a case writes them.
        i_nkeys through the key prefix sum)
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
-     - not run on the present RTL. On the RTL before the scatter lane
-       queues, the banked assignment table and the seed and leftover
-       rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
-       fakeregfile_128x64 tiles, worst setup slack +892.9 ps
+     - 143,261 cells, 35,719 um2, 60 fakeregfile_128x64 tiles, worst
+       setup slack +530.9 ps (i_win into the waiting window's time
+       estimate of section 9.2), no failing endpoint, 7 min 48 s
 
 The directed windows of the deadline and hand-over rules (design review
 DR-23 and DR-24) are listed below with their results in ``make
