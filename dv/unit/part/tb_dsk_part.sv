@@ -199,7 +199,8 @@ module tb_dsk_part;
     end else begin
       for (int c = 0; c < int'(N_CLUSTERS); c++) issued_total[c] += int'(issue_count[c]);
     end
-    // whether a cluster had run out of work when refinement ended
+    // whether a cluster had run out of work when refinement ended (9 is
+    // the output phase of o_phase)
     if (rst_n && int'(phase) == 9 && last_phase != 9) begin
       bit idle;
       idle = 1'b0;
