@@ -38,6 +38,7 @@ module dsk_part_gain
 );
 
   localparam int unsigned N = N_CLUSTERS;
+  localparam int unsigned LBD_W = 16 + CNT_W;
 
   logic row_kind;
   logic refine;
@@ -66,7 +67,7 @@ module dsk_part_gain
   logic signed [     N-1:0][HDIFF_W-1:0] a_hdiff_r;
   logic signed [     N-1:0][DELTA_W-1:0] a_delta_r;
   logic        [     N-1:0][  CNT_W-1:0] a_hist_r;
-  logic        [ CNT_W-1:0]              a_degree_r;
+  logic        [ LBD_W-1:0]              a_lbd_r;
   logic        [ CNT_W-1:0]              a_own_r;
 
   always_comb begin
@@ -115,13 +116,13 @@ module dsk_part_gain
     a_hdiff_r  <= hdiff;
     a_delta_r  <= delta;
     a_hist_r   <= i_hist;
-    a_degree_r <= i_degree;
+    a_lbd_r    <= LBD_W'(i_lambda * i_degree);
     a_own_r    <= hist_own;
     a_key_ok_r <= refine ? (i_ew != '0) : (!i_home.valid && (i_degree <= i_hub));
   end
 
   // ---------------------------------------------------------------------------
-  // Stage B: edge term and degree product
+  // Stage B: edge term and balance product
   // ---------------------------------------------------------------------------
   logic                                 b_end_r;
   logic                                 b_row_r;
@@ -131,11 +132,13 @@ module dsk_part_gain
   logic        [    N-1:0]              b_plus_r;
   logic        [    N-1:0]              b_minus_r;
   logic signed [    N-1:0][  EWH_W-1:0] b_edge_r;
-  logic signed [    N-1:0][DPROD_W-1:0] b_prod_r;
+  logic signed [    N-1:0][  BAL_W-2:0] b_bal_r;
   logic signed [    N-1:0][DELTA_W-1:0] b_delta_r;
   logic        [    N-1:0][  CNT_W-1:0] b_hist_r;
   logic        [CNT_W-1:0]              b_own_r;
 
+  // LAMBDA_B x D is formed once per vertex in stage A, so each target
+  // takes one product for its balance term.
   always_ff @(posedge i_clk) begin
     b_end_r    <= a_end_r;
     b_row_r    <= a_row_r;
@@ -149,12 +152,12 @@ module dsk_part_gain
     b_delta_r  <= a_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * $signed(a_hdiff_r[j]));
-      b_prod_r[j] <= DPROD_W'($signed({1'b0, a_degree_r}) * $signed(a_delta_r[j]));
+      b_bal_r[j]  <= (BAL_W - 1)'($signed({1'b0, a_lbd_r}) * $signed(a_delta_r[j]));
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage C: balance product
+  // Stage C: edge term less twice the balance term
   // ---------------------------------------------------------------------------
   logic                                 c_end_r;
   logic                                 c_row_r;
@@ -163,8 +166,7 @@ module dsk_part_gain
   logic        [    N-1:0]              c_fit_r;
   logic        [    N-1:0]              c_plus_r;
   logic        [    N-1:0]              c_minus_r;
-  logic signed [    N-1:0][  EWH_W-1:0] c_edge_r;
-  logic signed [    N-1:0][  BAL_W-2:0] c_bal_r;
+  logic signed [    N-1:0][  EFF_W-1:0] c_part_r;
   logic signed [    N-1:0][DELTA_W-1:0] c_delta_r;
   logic        [    N-1:0][  CNT_W-1:0] c_hist_r;
   logic        [CNT_W-1:0]              c_own_r;
@@ -177,12 +179,11 @@ module dsk_part_gain
     c_fit_r    <= b_fit_r;
     c_plus_r   <= b_plus_r;
     c_minus_r  <= b_minus_r;
-    c_edge_r   <= b_edge_r;
     c_hist_r   <= b_hist_r;
     c_own_r    <= b_own_r;
     c_delta_r  <= b_delta_r;
     for (int j = 0; j < int'(N); j++) begin
-      c_bal_r[j] <= (BAL_W - 1)'($signed({1'b0, i_lambda}) * $signed(b_prod_r[j]));
+      c_part_r[j] <= EFF_W'($signed(b_edge_r[j])) - (EFF_W'($signed(b_bal_r[j])) <<< 1);
     end
   end
 
@@ -209,8 +210,7 @@ module dsk_part_gain
     e_delta_r  <= c_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       if (c_row_r && c_refine_r) begin
-        e_eff_r[j] <= EFF_W'($signed(c_edge_r[j])) - (EFF_W'($signed(c_bal_r[j])) <<< 1) -
-            (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0) +
+        e_eff_r[j] <= c_part_r[j] - (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0) +
             (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
       end else begin
         e_eff_r[j] <= EFF_W'($signed({1'b0, c_hist_r[j]}));
