@@ -32,13 +32,14 @@ module dsk_part_gain
     input dsk_part_home_t                              i_home,
 
     // decision, five cycles later, with the lagged L_t - L_i + D of its target
+    // and its lagged eff (count gain in a key pass)
     output logic                      o_cand,
     output logic        [  CLI_W-1:0] o_target,
-    output logic signed [DELTA_W-1:0] o_delta
+    output logic signed [DELTA_W-1:0] o_delta,
+    output logic signed [  EFF_W-1:0] o_eff
 );
 
   localparam int unsigned N = N_CLUSTERS;
-  localparam int unsigned LBD_W = 16 + CNT_W;
 
   logic row_kind;
   logic refine;
@@ -70,6 +71,19 @@ module dsk_part_gain
   logic        [ LBD_W-1:0]              a_lbd_r;
   logic        [ CNT_W-1:0]              a_own_r;
 
+  // A cluster is open while its load is below the limit and it has room.
+  // A seed key pass homes keys on open clusters only, and takes a key
+  // again when its home has closed.
+  logic [N-1:0] open;
+  logic         home_open;
+
+  always_comb begin
+    for (int j = 0; j < int'(N); j++) begin
+      open[j] = (32'(i_load[j]) < 32'(i_limit)) && (32'(i_used[j]) < 32'(i_room[j]));
+    end
+    home_open = i_home.valid && open[CLI_W'(i_home.cluster)];
+  end
+
   always_comb begin
     hist_own = '0;
     load_own = '0;
@@ -91,7 +105,7 @@ module dsk_part_gain
         fit[j] = fits && !i_place.placed && (i_hist[j] != '0);
       end
       if (!row_kind) begin
-        fit[j] = 1'b1;
+        fit[j] = refine || open[j];
       end
       cost_plus[j]  = 1'b0;
       cost_minus[j] = 1'b0;
@@ -118,7 +132,7 @@ module dsk_part_gain
     a_hist_r   <= i_hist;
     a_lbd_r    <= LBD_W'(i_lambda * i_degree);
     a_own_r    <= hist_own;
-    a_key_ok_r <= refine ? (i_ew != '0) : (!i_home.valid && (i_degree <= i_hub));
+    a_key_ok_r <= refine ? (i_ew != '0) : (!home_open && (i_degree <= i_hub));
   end
 
   // ---------------------------------------------------------------------------
@@ -265,7 +279,7 @@ module dsk_part_gain
     end else if (e_refine_r) begin
       cand = e_end_r && e_key_ok_r && (best_eff > EFF_W'($signed({1'b0, e_own_r})));
     end else begin
-      cand = e_end_r && e_key_ok_r && (best_eff > 0);
+      cand = e_end_r && e_key_ok_r && best_valid && (best_eff > 0);
     end
   end
 
@@ -273,6 +287,7 @@ module dsk_part_gain
     o_cand   <= cand;
     o_target <= best_index;
     o_delta  <= e_delta_r[best_index];
+    o_eff    <= e_row_r ? best_eff : (best_eff - EFF_W'($signed({1'b0, e_own_r})));
   end
 
 endmodule

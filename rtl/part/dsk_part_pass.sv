@@ -79,6 +79,16 @@ module dsk_part_pass
 
   assign groups = CNT_W'((32'(i_nnz) + N - 1) >> NB);
 
+  // A seed key pass measures the loads against SHARE, which equals the
+  // group count, whatever limit dsk_part gives the pass.
+  logic [CAP_W-1:0] gain_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      gain_limit_r <= (i_kind == PASS_SEED_KEY) ? CAP_W'(groups) : i_limit;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       kind_r     <= i_kind;
@@ -308,6 +318,7 @@ module dsk_part_pass
   logic            [N-1:0]                         cand;
   logic            [N-1:0][  CLI_W-1:0]            target;
   logic signed     [N-1:0][DELTA_W-1:0]            lag_delta;
+  logic signed     [N-1:0][  EFF_W-1:0]            lag_eff;
 
   always_ff @(posedge i_clk) begin
     end3_r    <= pipe_r[1] ? vertex_end : '0;
@@ -327,7 +338,7 @@ module dsk_part_pass
         .i_ew       (ew_r),
         .i_lambda   (lambda_r),
         .i_move_cost(move_cost_r),
-        .i_limit    (i_limit),
+        .i_limit    (gain_limit_r),
         .i_hub      (i_hub),
         .i_room     (i_room),
         .i_load     (load_now),
@@ -339,7 +350,8 @@ module dsk_part_pass
         .i_home     (home3_r[l]),
         .o_cand     (cand[l]),
         .o_target   (target[l]),
-        .o_delta    (lag_delta[l])
+        .o_delta    (lag_delta[l]),
+        .o_eff      (lag_eff[l])
     );
   end
 
@@ -398,33 +410,45 @@ module dsk_part_pass
     end
   end
 
+  // A refinement move also needs its target's lead over the source, with
+  // every earlier candidate of the batch into the target and out of the
+  // source counted as committed, to be no larger than the lagged lead. Its
+  // gain against the loads that the earlier commits leave is then at least
+  // the lagged gain, which is positive, whichever of them commit.
+  logic [N-1:0][CNT_W-1:0] prefix_load;
+  logic [N-1:0][CNT_W-1:0] prefix_leave;
+  logic [N-1:0]            lead_ok;
+
   always_comb begin
     for (int k = 0; k < int'(N); k++) begin
       logic        [TREE_N-1:0][CNT_W-1:0] degree_before;
+      logic        [TREE_N-1:0][CNT_W-1:0] degree_leave;
       logic        [     N-1:0]            used_before;
-      logic        [ CNT_W-1:0]            prefix_load;
       logic        [       4:0]            prefix_used;
       logic signed [ CAP_W+1:0]            lead_left;
       logic                                fits;
-      logic                                lead_ok;
       degree_before = '0;
+      degree_leave  = '0;
       for (int q = 0; q < int'(N); q++) begin
         logic same;
+        logic leave;
         same             = (q <= k) && active[q] && (target[q] == target[k]);
+        leave            = (q < k) && active[q] && (source[q] == source[k]);
         degree_before[q] = same ? c_degree[q] : '0;
+        degree_leave[q]  = leave ? c_degree[q] : '0;
         used_before[q]   = same && use_to[q];
       end
-      prefix_load = sum_count(degree_before);
-      prefix_used = count_ones(TREE_N'(used_before));
-      fits = ($signed((CAP_W + 2)'(prefix_load)) <= $signed(load_left[target[k]])) &&
+      prefix_load[k]  = sum_count(degree_before);
+      prefix_leave[k] = sum_count(degree_leave);
+      prefix_used     = count_ones(TREE_N'(used_before));
+      fits = ($signed((CAP_W + 2)'(prefix_load[k])) <= $signed(load_left[target[k]])) &&
           ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left[target[k]]));
-      // A refinement move also needs its target's exact lead over the source
-      // to be no larger than the lagged one, so its exact gain is no smaller.
       lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now[target[k]])) +
           $signed((CAP_W + 2)'(load_now[source[k]]));
-      lead_ok = $signed((CAP_W + 2)'(prefix_load)) <= lead_left;
+      lead_ok[k] = ($signed((CAP_W + 2)'(prefix_load[k])) + $signed((CAP_W + 2)'(prefix_leave[k])))
+          <= lead_left;
       if (row_kind_r) begin
-        accept[k] = active[k] && fits && (!refine_r || lead_ok);
+        accept[k] = active[k] && fits && (!refine_r || lead_ok[k]);
       end else begin
         accept[k] = active[k];
       end
@@ -599,6 +623,62 @@ module dsk_part_pass
     flush_wr_r |-> !(commit_valid && complete));
   a_start_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> !busy_r);
+
+  // Objective of refinement: 256 x F less PART_MOVE_COST per row off its
+  // affinity, with the homes of the pass. Each commit's gain is taken
+  // against the loads that the commits before it in the batch leave.
+  localparam int unsigned GAIN_W = 64;
+
+  logic signed [N-1:0][GAIN_W-1:0] commit_gain;
+  logic signed [        GAIN_W-1:0] batch_gain;
+  logic signed [        GAIN_W-1:0] pass_gain_r;
+
+  always_comb begin
+    batch_gain = '0;
+    for (int k = 0; k < int'(N); k++) begin
+      logic signed [GAIN_W-1:0] target_load;
+      logic signed [GAIN_W-1:0] source_load;
+      logic signed [GAIN_W-1:0] exact_lead;
+      target_load = GAIN_W'(load_now[target[k]]);
+      source_load = GAIN_W'(load_now[source[k]]);
+      for (int q = 0; q < k; q++) begin
+        if (accept[q]) begin
+          if (target[q] == target[k]) target_load += GAIN_W'(c_degree[q]);
+          if (source[q] == target[k]) target_load -= GAIN_W'(c_degree[q]);
+          if (target[q] == source[k]) source_load += GAIN_W'(c_degree[q]);
+          if (source[q] == source[k]) source_load -= GAIN_W'(c_degree[q]);
+        end
+      end
+      exact_lead = target_load - source_load + GAIN_W'(c_degree[k]);
+      if (row_kind_r) begin
+        commit_gain[k] = GAIN_W'(lag_eff[k]) - $signed(GAIN_W'(2 * lambda_r * c_degree[k])) *
+            (exact_lead - GAIN_W'(lag_delta[k]));
+      end else begin
+        commit_gain[k] = $signed(GAIN_W'(ew_r)) * GAIN_W'(lag_eff[k]);
+      end
+      if (refine_r && accept[k]) begin
+        batch_gain += commit_gain[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || i_start) begin
+      pass_gain_r <= '0;
+    end else if (commit_valid) begin
+      pass_gain_r <= pass_gain_r + batch_gain;
+    end
+  end
+
+  for (genvar k = 0; k < int'(N); k++) begin : g_commit_checks
+    a_commit_gains :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (commit_valid && refine_r && accept[k]) |-> (commit_gain[k] > 0));
+  end
+
+  a_objective_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (commit_valid && refine_r) |-> ((pass_gain_r + batch_gain) >= pass_gain_r));
 `endif
 
 endmodule

@@ -23,7 +23,7 @@ package dsk_part_pkg;
   localparam int unsigned HDIFF_W = CNT_W + 1;
   localparam int unsigned DELTA_W = CNT_W + 2;
   localparam int unsigned EWH_W = 30;
-  localparam int unsigned DPROD_W = 26;
+  localparam int unsigned LBD_W = 28;
   localparam int unsigned BAL_W = 43;
   localparam int unsigned EFF_W = 45;
 

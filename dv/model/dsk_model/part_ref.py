@@ -26,6 +26,10 @@ class StopMismatch(Exception):
     pass
 
 
+class ObjectiveFell(Exception):
+    pass
+
+
 class Passes:
     """State of one window: p(r), h(c), L, n, U per cluster."""
 
@@ -45,6 +49,7 @@ class Passes:
         self.c_rows_cap = ctx["c_rows_cap"]
 
         # per-window constants
+        self.regs = regs
         self.ew = regs["alpha"] + regs["lambda_cut"]
         self.lb = regs["lambda_bal"]
         self.mc = regs["move_cost"]
@@ -76,6 +81,7 @@ class Passes:
         self.used = [0] * n
         self.row_moves = 0
         self.key_moves = 0
+        self.round_gain = 0
 
     def batches(self, degrees):
         """Vertices by the edge group that holds their last run entry."""
@@ -163,24 +169,35 @@ class Passes:
     # Passes over edges
     # -------------------------------------------------------------------------
     def key_pass(self, seed):
+        """A seed key pass homes a key that has no home, or whose home is
+        closed, on the open cluster holding most of its rows. A cluster is
+        open while L_j < SHARE and U_j < ROOM_j, as at the start of the pass."""
         moves = 0
         new_homes = list(self.home)
+        open_cluster = [self.load[j] < self.share and self.used[j] < self.room[j]
+                        for j in range(self.n)]
         for c in range(self.keys):
-            if seed and (self.home[c] is not None or self.key_degree[c] > self.hub):
-                continue
+            if seed:
+                home = self.home[c]
+                if (home is not None and open_cluster[home]) or self.key_degree[c] > self.hub:
+                    continue
             hist = [0] * self.n
             for r in self.key_rows[c]:
                 if self.place[r] is not None:
                     hist[self.place[r]] += 1
-            j = max(range(self.n), key=lambda x: (hist[x], -x))
             if seed:
-                if hist[j] > 0:
-                    new_homes[c] = j
+                targets = [j for j in range(self.n) if open_cluster[j]]
+                if targets:
+                    j = max(targets, key=lambda x: (hist[x], -x))
+                    if hist[j] > 0:
+                        new_homes[c] = j
                 continue
+            j = max(range(self.n), key=lambda x: (hist[x], -x))
             current = hist[self.home[c]] if self.home[c] is not None else 0
             if self.ew * (hist[j] - current) > 0:
                 new_homes[c] = j
                 moves += 1
+                self.round_gain += self.ew * (hist[j] - current)
         self.home = new_homes
         return moves
 
@@ -204,6 +221,43 @@ class Passes:
             if best is None or hist[j] > hist[best]:
                 best = j
         return best
+
+    def move_gain(self, r, j, load):
+        """eff of moving row r to j against the given loads, 256 x F less
+        PART_MOVE_COST per row off its affinity."""
+        hist = self.row_hist(r)
+        i = self.place[r]
+        d = self.degree[r]
+        a = self.affinity[r]
+        gain = (self.ew * (hist[j] - hist[i])
+                - 2 * self.lb * d * (load[j] - load[i] + d))
+        if a is not None and a >= 0:
+            gain -= self.mc * (int(j != a) - int(i != a))
+        return gain
+
+    def check_gain(self, r, j):
+        """Every committed move gains against the loads left by the moves
+        committed before it."""
+        gain = self.move_gain(r, j, self.load)
+        if gain <= 0:
+            raise ObjectiveFell("row %d to cluster %d gains %d against loads %s"
+                                % (r, j, gain, self.load))
+        self.round_gain += gain
+
+    def potential(self):
+        """N x (256 x F less PART_MOVE_COST per row off its affinity), with
+        the keys at their present homes; a key without a home counts as cut."""
+        internal = 0
+        for r, keys in enumerate(self.row_keys):
+            p = self.place[r]
+            internal += sum(1 for c in keys if self.home[c] is not None and self.home[c] == p)
+        alpha = self.regs["alpha"]
+        cut = self.w - internal
+        squares = sum(x * x for x in self.load)
+        off = sum(1 for r in range(self.rows) if self.affinity[r] is not None
+                  and self.affinity[r] >= 0 and self.place[r] != self.affinity[r])
+        return (self.n * (alpha * internal - (self.ew - alpha) * cut - self.mc * off)
+                - self.lb * (self.n * squares - self.w * self.w))
 
     def refine_target(self, r, lag_load, lag_used):
         hist = self.row_hist(r)
@@ -248,24 +302,30 @@ class Passes:
                 if j is not None:
                     candidates.append((r, j))
 
-            # batch rule against the exact state after batch g - 1; in
-            # refinement the target's exact lead over the source may not
-            # exceed the lagged one
+            # batch rule against the exact state after batch g - 1. In
+            # refinement the target's lead over the source, with every earlier
+            # candidate of the batch into the target and out of the source
+            # counted as accepted, may not exceed the lagged lead.
             add_load = [0] * self.n
             add_used = [0] * self.n
+            leave_load = [0] * self.n
             accepted = []
             for r, j in candidates:
                 d = self.degree[r]
+                i = self.place[r]
                 add_load[j] += d
                 add_used[j] += self.use(r, j)
                 total = self.load[j] + add_load[j]
                 ok = total <= limit and self.used[j] + add_used[j] <= self.room[j]
-                if ok and not seed:
-                    i = self.place[r]
-                    ok = total - self.load[i] <= lag_load[j] - lag_load[i] + d
+                if not seed:
+                    left = self.load[i] - leave_load[i]
+                    ok = ok and total - left <= lag_load[j] - lag_load[i] + d
+                    leave_load[i] += d
                 if ok:
                     accepted.append((r, j))
             for r, j in accepted:
+                if not seed:
+                    self.check_gain(r, j)
                 if self.place[r] is not None:
                     self.take(r)
                 self.put(r, j)
@@ -357,6 +417,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             break
         if done >= passes:
             break
+        before = state.potential()
+        state.round_gain = 0
         if done % 2 == 0:
             round_moves = 0
             moves = state.key_pass(seed=False)
@@ -366,6 +428,10 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             moves = state.row_pass(seed=False)
             state.row_moves += moves
             spent += state.row_pass_cycles
+        after = state.potential()
+        if after - before != state.n * state.round_gain or (moves and after <= before):
+            raise ObjectiveFell("refinement pass %d: objective %d to %d, moves gained %d"
+                                % (done + 1, before, after, state.n * state.round_gain))
         round_moves += moves
         done += 1
         if trace is not None:

@@ -899,6 +899,65 @@ def compare_references(count, nnz):
                 gaps.max(), open_count))
 
 
+def reference_uc3(verbose=True):
+    """The pass reference without a budget on the use-case-3 sample, each
+    window run as the last of its job and started from the reference's
+    placement of the window before. A window whose passes do not end, or in
+    which the objective falls, counts as missed and is reported."""
+    n, w = 8, 2048
+    job = job_of(K_UC3)
+    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
+                yield_en=0, move_cost=0x400)
+    if verbose:
+        print("%-10s %5s %9s %9s %9s %7s %7s %3s %5s  %s" % (
+            "window", "nnz", "F_pass", "F_model", "F_mseed", "gap", "busiest", "1r",
+            "pass", "targets"))
+    totals = {"windows": 0, "objective": 0, "applies": 0, "balance": 0, "errors": 0}
+    for tensor in sorted(UC3_WINDOWS):
+        script = Script(n, w)
+        script.job(K_UC3)
+        previous = []
+        previous_rows = [0] * n
+        for index, source in enumerate(uc3_windows(tensor, UC3_WINDOWS[tensor])):
+            stream = [(source.row_keys[r], k) for r, k in zip(source.row_of, source.key_of)]
+            window = script.window("%s_w%02d" % (tensor, index), stream)
+            ctx = window_context(window, job, regs, {}, previous, previous_rows)
+            graph = window.graph()
+            model = model_figures(window, ctx, n, w)
+            try:
+                reference = part_ref.place(graph, ctx, n, w)
+            except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
+                print("ERROR: %s: %s" % (window.name, error))
+                totals["errors"] += 1
+                totals["windows"] += 1
+                script.job(K_UC3)
+                previous, previous_rows = [], [0] * n
+                continue
+            place = reference["placement"]
+            f_pass = pm.score(graph, place, n, regs_of(regs))
+            ratio, applies = pm.balance(graph, place, n)
+            met = pm.meets_objective(f_pass, model["score"])
+            balanced = (not applies) or ratio <= BALANCE_LIMIT
+            totals["windows"] += 1
+            totals["objective"] += met
+            totals["applies"] += applies
+            totals["balance"] += applies and balanced
+            if verbose:
+                print("%-10s %5d %9.1f %9.1f %9.1f %7.3f %7.3f %3s %5d  %s%s" % (
+                    window.name, window.nnz, f_pass, model["score"], model["seed_score"],
+                    gap(f_pass, model["score"]), ratio, "n" if applies else "y",
+                    reference["passes"], "F" if met else "f",
+                    "B" if applies and balanced else ("b" if applies else "-")))
+            previous = list(place)
+            previous_rows = list(np.bincount(np.asarray(place), minlength=n))
+    print("pass reference without a budget on the use-case-3 sample: objective met in %d of "
+          "%d windows, balance met in %d of %d where it applies, %d windows without an end "
+          "or with a falling objective" % (totals["objective"], totals["windows"],
+                                           totals["balance"], totals["applies"],
+                                           totals["errors"]))
+    return totals
+
+
 # -----------------------------------------------------------------------------
 # Hand-worked cases of the pass reference
 # -----------------------------------------------------------------------------
@@ -1001,6 +1060,7 @@ def main():
     d.add_argument("out")
     d.add_argument("--small", action="store_true")
     sub.add_parser("selftest")
+    sub.add_parser("uc3ref")
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
@@ -1019,6 +1079,9 @@ def main():
         return 0
     if args.command == "selftest":
         return selftest()
+    if args.command == "uc3ref":
+        totals = reference_uc3()
+        return 1 if totals["errors"] else 0
     if args.command == "compare":
         compare_references(args.windows, args.nnz)
         return 0
