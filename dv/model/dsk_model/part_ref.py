@@ -33,8 +33,9 @@ class ObjectiveFell(Exception):
 class Passes:
     """State of one window: p(r), h(c), L, n, U per cluster."""
 
-    def __init__(self, graph, ctx, n, window_nnz):
+    def __init__(self, graph, ctx, n, window_nnz, change=None):
         self.n = n
+        self.change = change or {}
         nb = n.bit_length() - 1
         regs = ctx["regs"]
         self.rows = graph.rows
@@ -56,7 +57,8 @@ class Passes:
         self.budget = regs["budget"]
         self.share = (self.w + n - 1) >> nb
         self.capload = (regs["cap"] * self.w) >> (8 + nb)
-        self.hub = window_nnz >> nb
+        self.hub = self.change.get("hub", window_nnz >> nb)
+        self.lag = self.change.get("lag", GAIN_LAG)
         self.seeds = min(self.rows, n)
         self.room = [self.c_rows_cap - ctx["previous_rows"][j] for j in range(n)]
         self.groups = -(-self.w // n)
@@ -150,7 +152,7 @@ class Passes:
                     best = (left, j)
             if a is not None:
                 d = self.degree[r]
-                move = (best is not None and best[1] != a
+                move = (not self.change.get("carried_stay") and best is not None and best[1] != a
                         and best[0] < self.room[a] - self.used[a]
                         and self.load[best[1]] + d <= self.share
                         and 2 * self.lb * d * d > self.mc)
@@ -176,9 +178,13 @@ class Passes:
         new_homes = list(self.home)
         open_cluster = [self.load[j] < self.share and self.used[j] < self.room[j]
                         for j in range(self.n)]
+        if self.change.get("seed_homes_once"):
+            open_cluster = [False] * self.n
         for c in range(self.keys):
             if seed:
                 home = self.home[c]
+                if self.change.get("seed_homes_once") and home is not None:
+                    continue
                 if (home is not None and open_cluster[home]) or self.key_degree[c] > self.hub:
                     continue
             hist = [0] * self.n
@@ -186,7 +192,8 @@ class Passes:
                 if self.place[r] is not None:
                     hist[self.place[r]] += 1
             if seed:
-                targets = [j for j in range(self.n) if open_cluster[j]]
+                targets = [j for j in range(self.n)
+                           if open_cluster[j] or self.change.get("seed_homes_once")]
                 if targets:
                     j = max(targets, key=lambda x: (hist[x], -x))
                     if hist[j] > 0:
@@ -285,12 +292,14 @@ class Passes:
         return best
 
     def row_pass(self, seed):
+        if self.change.get("sequential") and not seed:
+            return self.row_pass_sequential()
         limit = self.share if seed else self.capload
         start = (list(self.load), list(self.used))
         snapshots = []
         placed = 0
         for g in range(self.groups):
-            lag_load, lag_used = snapshots[g - GAIN_LAG] if g >= GAIN_LAG else start
+            lag_load, lag_used = snapshots[g - self.lag] if g >= self.lag else start
             candidates = []
             for r in self.row_batches[g]:
                 if seed:
@@ -333,6 +342,19 @@ class Passes:
             snapshots.append((list(self.load), list(self.used)))
         return placed
 
+    def row_pass_sequential(self):
+        """Diagnosis only: single-row moves in row order against the exact
+        loads, as the model refines."""
+        moves = 0
+        for r in range(self.rows):
+            j = self.refine_target(r, self.load, self.used)
+            if j is not None:
+                self.check_gain(r, j)
+                self.take(r)
+                self.put(r, j)
+                moves += 1
+        return moves
+
     # -------------------------------------------------------------------------
     # Leftover
     # -------------------------------------------------------------------------
@@ -357,7 +379,7 @@ class Passes:
 
 
 def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, trace=None,
-          max_levels=None, snapshots=None):
+          max_levels=None, snapshots=None, change=None, start=None):
     """Placement after the reported seed levels and refinement passes.
 
     With stats None the window is run as the last of its job: the seed
@@ -365,14 +387,29 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     refinement until a round without a move, or PART_BUDGET with budget
     set, or max_passes passes. A snapshots list receives the placement
     after the leftover pass and after every refinement pass.
+
+    change and start serve the diagnosis of the unit's algorithm against
+    the model, and the unit follows neither. change replaces one rule:
+    seed_homes_once (a seed key pass homes only keys without a home, on any
+    cluster), carried_stay (no seed row leaves its cluster), hub (the
+    largest key degree a seed level expands), lag (batches of lag in the
+    row-pass gains), sequential (row passes of single moves against the
+    exact loads) and rows_first (each round's row pass before its key
+    pass). start gives a seed placement and homes to refine from.
     """
-    state = Passes(graph, ctx, n, window_nnz)
+    change = change or {}
+    state = Passes(graph, ctx, n, window_nnz, change)
     if stats is not None:
         for name in EDGE_PASS_STATS + ("stop",):
             if name not in stats:
                 raise StopMismatch("status field %s missing" % name)
-    state.row_load()
-    state.seed_rows()
+    if start is None:
+        state.row_load()
+        state.seed_rows()
+    else:
+        for r, cluster in enumerate(start[0]):
+            state.put(r, cluster)
+        state.home = list(start[1])
 
     # seed levels: the first always runs, later ones until a row pass
     # places no row or every row is placed
@@ -383,7 +420,7 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         raise StopMismatch("seed_levels %d, the first level always runs" % levels)
     run = 0
     natural_end = False
-    while run < levels:
+    while run < levels and start is None:
         if run > 0 and natural_end:
             raise StopMismatch("seed level %d ran after the seed had ended" % (run + 1))
         state.key_pass(seed=True)
@@ -419,8 +456,10 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             break
         before = state.potential()
         state.round_gain = 0
+        key_turn = (done % 2 == 0) != bool(change.get("rows_first"))
         if done % 2 == 0:
             round_moves = 0
+        if key_turn:
             moves = state.key_pass(seed=False)
             state.key_moves += moves
             spent += state.key_pass_cycles

@@ -349,6 +349,60 @@ def hot_rows(s, rng, n, w, count=6):
         s.window("hot_rows_%d" % index, stream, fill=1)
 
 
+DR26_HEAVY = 276
+DR26_LIGHT = 236
+DR26_DEGREE = 24
+DR26_FILL = 11
+
+
+def dr26_stream(s, n, w):
+    """Design review DR-26: loads 276 and 236 on clusters 0 and 1, the
+    others at the mean, and rows 0 and 1 of 24 nonzeros on cluster 0. Half
+    the keys of each row are held on cluster 0 and half on cluster 1 by two
+    filler nonzeros each, so a move between the two is neutral in cut. The
+    filler rows have at most 11 nonzeros on keys of their own, so none of
+    them moves, and every row is placed by a directory hit. Returns the
+    stream and the directory."""
+    mean = w // n
+    loads = [DR26_HEAVY, DR26_LIGHT] + [mean] * (n - 2)
+    assert sum(loads) == w
+    heavy = s.fresh(2)
+    stream = []
+    directory = {okey: 0 for okey in heavy}
+    held = {0: [], 1: []}
+    key = 0
+    for okey in heavy:
+        for index in range(DR26_DEGREE):
+            stream.append((okey, key))
+            held[index % 2].extend([key, key])
+            key += 1
+    for cluster, load in enumerate(loads):
+        edges = list(held.get(cluster, []))
+        if cluster == 0:
+            load -= 2 * DR26_DEGREE
+        while len(edges) < load:
+            edges.append(key)
+            key += 1
+        rows = s.fresh(-(-load // DR26_FILL))
+        for row_index, okey in enumerate(rows):
+            directory[okey] = cluster
+        # shared keys alternate between rows, so no row holds both filler
+        # nonzeros of one key
+        for index, edge_key in enumerate(edges):
+            stream.append((rows[index % len(rows)], edge_key))
+    return stream, directory
+
+
+def dr26_case(s, n, w):
+    s.job(128)
+    s.regs(budget=0xFFFF)
+    s.compute(0)
+    stream, directory = dr26_stream(s, n, w)
+    s.directory(directory)
+    s.window("dr26_neutral", stream, last=True)
+    s.directory({})
+
+
 def regs_dict(regs, budget, yield_en):
     return dict(alpha=regs.alpha, lambda_cut=regs.lambda_cut, lambda_bal=regs.lambda_bal,
                 budget=budget, cap=regs.cap, yield_en=yield_en, move_cost=regs.move_cost)
@@ -569,6 +623,7 @@ def directed_script(path, n, w):
             pool = rows
 
     register_effects(s, rng, n, w)
+    dr26_case(s, n, w)
     s.write(path)
 
 
@@ -837,6 +892,15 @@ def directed_checks(checker, report):
         if r["name"] == "last_of_job":
             checker.check(stop in (part_ref.STOP_CONVERGED, part_ref.STOP_BUDGET),
                           "last_of_job: stop %d, not no gain or budget" % stop)
+    for r in report:
+        if r["name"] == "dr26_neutral":
+            checker.check(r["stats"].get("stop", -1) == part_ref.STOP_CONVERGED
+                          and r["stats"].get("refine_passes", -1) == 4
+                          and r["place"][:2] == [1, 0],
+                          "dr26_neutral: stop %d after %d passes, rows 0 and 1 on %s, expected "
+                          "no gain after 4 passes with rows 0 and 1 on [1, 0]" % (
+                              r["stats"].get("stop", -1), r["stats"].get("refine_passes", -1),
+                              r["place"][:2]))
     handovers = [r["name"] for r in report if r["name"].startswith("long_short")
                  and r["stats"].get("stop", -1) == part_ref.STOP_HANDOVER]
     print("windows handed over to a waiting window: %s" % (" ".join(handovers) or "none"))
@@ -958,6 +1022,74 @@ def reference_uc3(verbose=True):
     return totals
 
 
+CAUSES = (
+    ("model seed", "refinement from the model's seed placement and homes", None),
+    ("seed homes once", "a seed key pass homes only keys without a home, on any cluster",
+     {"seed_homes_once": True}),
+    ("carried rows stay", "no seed row leaves its cluster", {"carried_stay": True}),
+    ("hub keys", "seed levels expand every key", {"hub": 1 << 20}),
+    ("exact loads", "row-pass gains from the loads after the batch before", {"lag": 1}),
+    ("sequential", "single-row moves against the exact loads", {"sequential": True}),
+    ("rows first", "each round's row pass before its key pass", {"rows_first": True}),
+    ("model order", "the model's seed, sequential moves and rows first",
+     {"sequential": True, "rows_first": True}),
+)
+
+
+def causes(base_change):
+    """The unbudgeted pass reference on the use-case-3 sample with one rule
+    at a time replaced by the model's. Every variant sees the carried rows
+    and room of the base reference's chain of placements, so F_model is the
+    same for all."""
+    n, w = 8, 2048
+    job = job_of(K_UC3)
+    regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
+                yield_en=0, move_cost=0x400)
+    names = ["base"] + [name for name, _, _ in CAUSES]
+    missed = {name: [] for name in names}
+    count = 0
+    for tensor in sorted(UC3_WINDOWS):
+        script = Script(n, w)
+        script.job(K_UC3)
+        previous = []
+        previous_rows = [0] * n
+        for index, source in enumerate(uc3_windows(tensor, UC3_WINDOWS[tensor])):
+            stream = [(source.row_keys[r], k) for r, k in zip(source.row_of, source.key_of)]
+            window = script.window("%s_w%02d" % (tensor, index), stream)
+            ctx = window_context(window, job, regs, {}, previous, previous_rows)
+            graph = window.graph()
+            f_model = model_figures(window, ctx, n, w)["score"]
+            seed = pm.Placer(graph, n, w, ctx["c_rows_cap"], ctx["carried"], ctx["affinity"],
+                             ctx["previous_rows"], regs_of(regs))
+            seed.load_heaviest()
+            seed.grow()
+            seed.leftover()
+            homes = [None if h == pm.NONE else h for h in seed.home]
+            base = part_ref.place(graph, ctx, n, w, change=base_change)
+            results = {"base": base}
+            for name, _, change in CAUSES:
+                merged = dict(base_change)
+                merged.update(change or {})
+                start = (list(seed.place), homes) if change is None or name == "model order" \
+                    else None
+                results[name] = part_ref.place(graph, ctx, n, w, change=merged, start=start)
+            for name in names:
+                f_pass = pm.score(graph, results[name]["placement"], n, regs_of(regs))
+                if not pm.meets_objective(f_pass, f_model):
+                    missed[name].append(window.name)
+            count += 1
+            previous = list(base["placement"])
+            previous_rows = list(np.bincount(np.asarray(previous), minlength=n))
+    descriptions = {name: text for name, text, _ in CAUSES}
+    descriptions["base"] = "the reference as given"
+    for name in names:
+        print("%-18s met %2d of %d  missed: %s" % (name, count - len(missed[name]), count,
+                                                   " ".join(missed[name]) or "none"))
+    for name in names:
+        print("  %-18s %s" % (name, descriptions[name]))
+    return missed
+
+
 # -----------------------------------------------------------------------------
 # Hand-worked cases of the pass reference
 # -----------------------------------------------------------------------------
@@ -1044,9 +1176,34 @@ def selftest():
     if result["passes"] != 1 or result["stop"] != part_ref.STOP_BUDGET:
         failures.append("budget 1: %d passes, stop %s" % (result["passes"], result["stop"]))
 
+    # DR-26: of the two neutral rows on the heavier cluster only the first
+    # moves, and the second round moves nothing (loads 252 and 260).
+    regs["budget"] = 0xFFFF
+    for n, w in ((8, 2048), (2, 512)):
+        script = Script(n, w)
+        script.job(128)
+        stream, directory = dr26_stream(script, n, w)
+        window = script.window("dr26", stream, last=True)
+        ctx = window_context(window, job_of(128), regs, directory, [], [0] * n)
+        graph = window.graph()
+        result = part_ref.place(graph, ctx, n, w)
+        loads = list(np.bincount(np.asarray(result["placement"])[graph.row_of], minlength=n))
+        if (result["placement"][:2] != [1, 0] or loads[:2] != [252, 260]
+                or result["stop"] != part_ref.STOP_CONVERGED or result["passes"] != 4):
+            failures.append("DR-26 at N = %d: rows 0 and 1 on %s, loads %s, stop %s after %d "
+                            "passes" % (n, result["placement"][:2], loads[:2], result["stop"],
+                                        result["passes"]))
+
+    # Every window of the use-case-3 sample ends without a budget, and its
+    # objective never falls in a refinement pass.
+    totals = reference_uc3(verbose=False)
+    if totals["errors"]:
+        failures.append("%d sample windows without an end or with a falling objective"
+                        % totals["errors"])
+
     for failure in failures:
         print("ERROR: reference self-test: %s" % failure)
-    print("reference self-test: %d cases, %d failed" % (7, len(failures)))
+    print("reference self-test: %d cases, %d failed" % (9, len(failures)))
     return 1 if failures else 0
 
 
@@ -1061,6 +1218,8 @@ def main():
     d.add_argument("--small", action="store_true")
     sub.add_parser("selftest")
     sub.add_parser("uc3ref")
+    k = sub.add_parser("causes")
+    k.add_argument("--seed-homes-once", action="store_true")
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
@@ -1082,6 +1241,9 @@ def main():
     if args.command == "uc3ref":
         totals = reference_uc3()
         return 1 if totals["errors"] else 0
+    if args.command == "causes":
+        causes({"seed_homes_once": True} if args.seed_homes_once else {})
+        return 0
     if args.command == "compare":
         compare_references(args.windows, args.nnz)
         return 0
