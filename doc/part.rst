@@ -321,12 +321,14 @@ moved.
 The regions then grow by levels, every region at once. A level is a key
 pass and a row pass in seed mode (section 8 gives the passes):
 
-* Key pass in seed mode. A key c without a home and with
-  deg(c) <= HUB, for which G_j > 0 for some j, gets the home j with the
-  largest G_j (lowest index on equal counts), where G_j is the number of
-  records of c whose row is on j. Other keys keep their home or stay
-  without one. A key above HUB is never expanded, because it spans
-  clusters anyway.
+* Key pass in seed mode. A cluster j is open while L_j < SHARE and
+  U_j < ROOM_j. A key c with deg(c) <= HUB that has no home, or whose
+  home is not open, gets the home j with the largest G_j among the open
+  clusters (lowest index on equal counts) when that G_j is above 0, where
+  G_j is the number of records of c whose row is on j. Other keys keep
+  their home or stay without one. A key above HUB is never expanded,
+  because it spans clusters anyway. The loads do not change during a key
+  pass, so every key sees the state at the start of the pass.
 * Row pass in seed mode. An unplaced row r is a candidate for the
   cluster j with the largest H_j > 0 (lowest index on equal counts)
   among the clusters where r fits and L'_j + D(r) <= SHARE, where H_j is
@@ -338,6 +340,16 @@ pass and a row pass in seed mode (section 8 gives the passes):
 The first level always runs. Later levels run until a row pass places
 no row, every row is placed, or a stop of section 9 holds at the level's
 start.
+
+A key is homed only on a cluster that can still take rows. A key homed
+on a cluster that has since reached its share is taken again by an open
+cluster that holds one of its rows, so the rows of that key can still
+follow it there. Without this rule most keys get their home from the
+carried rows in the first level, on clusters that fill up, and later
+levels place almost nothing. Their rows then reach the leftover pass,
+which does not look at keys. The model's sequential seed behaves the
+same way, because a region that has reached its share stops expanding
+and leaves its keys to the others.
 
 7 Leftover
 ==========
@@ -416,10 +428,9 @@ target j is accepted when all of these hold:
 * S_k = L_j + the sum of D over the candidates of the batch up to and
   including k with target j, and S_k <= LIMIT
 * U_j + the sum of use(r, j) over the same candidates <= ROOM_j
-* in refinement only, S_k - L_i <= L'_j - L'_i + D, where i is the
-  row's cluster, so the target's exact lead over the source is no larger
-  than the lagged one and the move gains at least as much against the
-  exact loads as it did against the lagged ones
+* in refinement only, S_k - (L_i - E_k) <= L'_j - L'_i + D, where i is
+  the row's cluster and E_k is the sum of D over the candidates of the
+  batch before k whose row is on i
 
 LIMIT is CAPLOAD in refinement and SHARE in a seed level. A rejected
 candidate still counts in the sums of the later candidates, so a batch
@@ -428,12 +439,20 @@ move from i to j subtracts D, one and use(r, i) from L_i, n_i and U_i
 and adds D, one and use(r, j) to L_j, n_j and U_j. A placement in a seed
 level only adds.
 
-The third condition keeps a run of batches that saw the same lagged
-loads from moving rows onto one cluster past the point where the moves
-stop gaining, which would otherwise make refinement oscillate.
+The third condition counts every earlier candidate of the batch into j
+and out of i as committed, whether it is accepted or not. Whichever of
+them are accepted, the lead L_j - L_i + D against the loads that they
+leave is then no larger than the lagged lead, and the move gains at least
+its eff_j, which is above 0. The homes do not change during a row pass,
+so the edge term is exact. Every committed move therefore raises the
+objective of section 8.6 against the loads left by the moves committed
+before it (design review DR-26). A rule that decides a batch against the
+loads at its start can move two rows off one cluster and back again in
+every round.
 
-Lane k forms one prefix sum, over the candidates up to k that share its
-target, and compares it with the headroom of that target. No batch is
+Lane k forms two prefix sums, over the candidates up to k that share its
+target and over the candidates before k that share its source, and
+compares them with the headroom and the lead of its target. No batch is
 held back, so a pass commits a group of N run entries in every cycle.
 
 8.4 State at the boundary of dsk_part_pass
@@ -481,7 +500,57 @@ EW, LB and MC from registers at the boundary. The table
 reads of a pass are addressed by dsk_part from the run entries, and the
 done output is formed from registers only.
 
-8.5 Widths
+8.5 Gain pipeline
+-----------------
+
+Each lane of ``dsk_part_gain`` decides one vertex in five register
+stages. The products that do not depend on the target are formed once per
+vertex, so each target takes two multipliers (the edge term and the
+balance term), 16 per lane and 128 at N = 8, against three per target
+before. The table lists the stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - A
+     - H_j - H_i, L'_j - L'_i + D and the fit of every target, LB x D,
+       the open clusters of a seed key pass
+   * - B
+     - EW x (H_j - H_i) and (LB x D) x (L'_j - L'_i + D) for every target
+   * - C
+     - the edge term less twice the balance term
+   * - E
+     - eff_j, or the count that a seed level and a key pass maximize
+   * - F
+     - best target, lowest index on equal values, and the decision
+
+Every term is an exact integer at the width of section 8.7, so the
+factoring loses no precision and every decision is the same as before.
+
+8.6 Objective and convergence
+-----------------------------
+
+Refinement raises
+
+   Phi = 256 x F_h - MC x (rows with an affinity placed off it)
+
+where F_h is the objective of the architecture with every key at its
+present home (a key without a home counts as cut). A key move raises Phi
+by EW x (G_j - G_i) > 0. A row move raises it by its gain against the
+loads that it is committed on, which is above 0 by the batch rule of
+section 8.3. Phi therefore rises with every commit and never falls within
+a pass or a round. It takes finitely many values, so refinement without
+a budget ends with a round that moves nothing. ``dsk_part_pass`` asserts
+that every committed refinement move has a positive gain against the
+loads that the earlier commits of its batch leave (a_commit_gains), and
+that the sum of the commits' gains in a pass never falls
+(a_objective_rises). The pass reference checks the same at every commit,
+and compares Phi at the end of every refinement pass with the sum of its
+commits' gains.
+
+8.7 Widths
 ----------
 
 The table gives the width of each signed term. H, G, D and L are 12-bit
@@ -496,8 +565,10 @@ counts.
      - 30 bits
    * - L'_j - L'_i + D
      - 14 bits
-   * - D x (L'_j - L'_i + D)
-     - 26 bits
+   * - LB x D
+     - 28 bits
+   * - (LB x D) x (L'_j - L'_i + D)
+     - 42 bits
    * - 2 x LB x D x (L'_j - L'_i + D)
      - 43 bits
    * - eff_j
@@ -832,14 +903,120 @@ unless a case writes them.
        rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
        fakeregfile_128x64 tiles, worst setup slack +892.9 ps
 
-The two references were compared on the first 20 windows of each
-throughput tensor of 200,000 nonzeros (``python3
-dv/unit/part/part_windows.py compare --windows 20``). The reference of
-this unit, run until a round moves nothing, reaches 90% of the model's
-sequential refinement in 12 of 20 flat windows, 13 of 20 full windows
-and 20 of 20 reuse windows. Both start each window from the pass
-reference's placement of the window before, and no window is placed
+13.1 Passes without a budget against the model
+----------------------------------------------
+
+A budget or a deadline can only lower the objective, so the passes run
+without one must reach the objective target of use case 3 against the
+model's sequential refinement. ``python3 dv/unit/part/part_windows.py
+uc3ref`` runs the pass reference on the use-case-3 sample as the last
+window of a job without a budget, each window from the reference's own
+placement of the window before, and prints F_pass, F_model and the
+objective of the model's seed (F_mseed) per window. It fails when a
+window's passes do not end or its objective falls in a refinement pass,
+and the reference self-test of ``make test-part`` runs the same check.
+The table gives the result on the present rules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Objective met
+     - Balance met where it applies
+     - Passes to no gain
+   * - flat, 12
+     - 11 (flat_w09 missed, F_pass 5.6 against F_model 8.8)
+     - 12 of 12, worst 1.147
+     - 8 to 22
+   * - full, 12
+     - 11 (full_w01 missed, F_pass -165.9 against -148.9)
+     - none applies
+     - 4 to 20
+   * - reuse, 10
+     - 10
+     - 10 of 10, worst 1.094
+     - 6 to 16
+   * - sample, 34
+     - 32
+     - 22 of 22
+     - every window ends, and the objective never falls
+
+Before the rules of sections 6.2 and 8.3 the same passes met the
+objective in 26 of the 34 windows (``part_windows.py compare --windows 12
+--nnz 20000`` on the tree before them: flat 8, full 8, reuse 10), and
+with the batch rule of section 8.3 alone also in 26 (``uc3ref --change
+seed_homes_once``). ``part_windows.py compare --windows 20`` now finds
+the passes within 10% of the model in 19 of 20 flat, 19 of 20 full and
+20 of 20 reuse windows, against 12, 13 and 20 before. No window is placed
 identically by the two.
+
+The causes were found by replacing one rule of the passes at a time by
+the model's (``part_windows.py causes``, with ``--seed-homes-once`` for
+the rules before section 6.2 took its present form). Every variant sees
+the carried rows and room of the unchanged reference's placements, so
+F_model is the same for all of them. The model's seed with sequential
+moves and the row pass first reproduces the model in all 34 windows,
+which checks the method. The table lists the windows that each
+replacement brings to the target among those that the passes missed, and
+those that it loses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule replaced
+     - Before section 6.2 (missed flat_w01, w02, w04, w07, w11, full_w00,
+       w04, w06)
+     - Present rules (missed flat_w09, full_w01)
+   * - seed key rule: a key homed once, on any cluster, against homes on
+       open clusters only
+     - brings 6 (all but flat_w04 and full_w06)
+     - loses flat_w06, w07, w08, full_w00
+   * - seed: the model's seed placement and homes
+     - brings flat_w02, w04, w11, full_w04, loses flat_w03, w09, w10,
+       full_w09
+     - brings full_w01, loses flat_w08, w10, full_w00, reuse_w02
+   * - carried rows: no seed row leaves its cluster
+     - brings flat_w02, full_w06, loses flat_w10, full_w03
+     - brings both
+   * - hub keys: seed levels expand every key
+     - none
+     - none
+   * - loads of the gains: the state after the batch before, not six
+       batches old
+     - none, loses flat_w00
+     - none
+   * - commit order: single-row moves against exact loads
+     - none, loses flat_w09
+     - brings full_w01
+   * - pass order: each round's row pass before its key pass
+     - brings full_w00, loses flat_w03, flat_w09
+     - none
+
+The seed was the main cause. Most keys got their home in the first seed
+level from the carried rows, on clusters that had already reached their
+share, so later levels placed almost no rows, and 92 to 206 of the 256
+rows of a flat or full window went to the leftover pass, which ignores
+keys (column left of ``uc3ref --change seed_homes_once``). Homing keys on
+open clusters only (section 6.2) leaves 25 to 53 rows to the leftover
+pass and brings 6 of the 8 windows to the target. The loads of the
+gains, the commit order and the pass order each move single windows
+either way, and the hub keys none.
+
+Two attempts were made at the seed key rule. The first homed on open
+clusters only the keys without a home and met the target in 25 of 34
+windows, measured on a version of the reference that was not kept,
+because keys homed in the first level stayed on clusters that then
+filled. The second, the present rule, also takes keys whose home has
+closed and meets 32 of 34. The two windows left
+are near the target. flat_w09 has F_model near 0 (design review DR-27),
+so its band is 0.9 and the passes are 3.2 short, about two internal
+edges. In full_w01 the seed rule of section 6.1 moves a heavy carried row
+to the cluster with the least room, and the model keeps it, and the
+passes end 2.1 below the band. Keeping carried seed rows on their cluster
+meets both in the table above, but as the rule of the passes it meets
+only 31 of 34 (``uc3ref --change carried_stay``, missing flat_w04, w05
+and w09), so it was not taken. Single-row moves meet 33 of 34 (``uc3ref
+--change sequential``) and cannot be built at N rows per cycle.
 
 The table below gives C_MOVE for the moved-row cases.
 
@@ -985,17 +1162,18 @@ Each seed level still costs two passes. The key pass of the next level
 and the row pass of the current one could run together only with a
 second pass engine.
 
-The gain pipeline has three multipliers per lane and target (64 of each
-at N = 8), which makes the unit large.
+The gain pipeline still has two multipliers per lane and target (128 at
+N = 8, section 8.5), which makes the unit large.
 
 The run arrays and start tables hold one window: the build and scatter
 of a window start only when the previous window has been offered, so
 their cycles are not hidden behind the previous window's refinement.
 
-The row-pass gains use loads six batches old (section 8.3). The exact
-lead check bounds the error from the target's and the source's own
-loads, but other moves of the same batch out of the source are not
-counted, so a move can still lower F slightly.
+The row-pass gains use loads six batches old (section 8.3). The batch
+rule keeps every commit gaining, but a row whose best target changed in
+the meantime is rejected or sent to its lagged best target, where the
+model would have chosen another. The passes without a budget miss the
+objective target in 2 of the 34 sample windows (section 13.1).
 
 More refinement rounds trade balance for cut on the DR-20 windows. With
 two rounds the reference holds the balance limit in 4 of the 6, because

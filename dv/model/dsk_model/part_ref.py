@@ -429,6 +429,7 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         natural_end = placed == 0 or all(p is not None for p in state.place)
         if stats is None and natural_end:
             break
+    leftover_rows = sum(1 for cluster in state.place if cluster is None)
     state.leftover()
     seed_place = list(state.place)
     if snapshots is not None:
@@ -502,4 +503,5 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         result_stats["seed_levels"] = run
         result_stats["refine_passes"] = done
     return {"placement": list(state.place), "seed_placement": seed_place,
-            "stats": result_stats, "stop": stop, "levels": run, "passes": done}
+            "stats": result_stats, "stop": stop, "levels": run, "passes": done,
+            "leftover_rows": leftover_rows}

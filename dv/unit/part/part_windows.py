@@ -963,7 +963,7 @@ def compare_references(count, nnz):
                 gaps.max(), open_count))
 
 
-def reference_uc3(verbose=True):
+def reference_uc3(verbose=True, change=None):
     """The pass reference without a budget on the use-case-3 sample, each
     window run as the last of its job and started from the reference's
     placement of the window before. A window whose passes do not end, or in
@@ -973,9 +973,9 @@ def reference_uc3(verbose=True):
     regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
                 yield_en=0, move_cost=0x400)
     if verbose:
-        print("%-10s %5s %9s %9s %9s %7s %7s %3s %5s  %s" % (
+        print("%-10s %5s %9s %9s %9s %7s %7s %3s %4s %5s  %s" % (
             "window", "nnz", "F_pass", "F_model", "F_mseed", "gap", "busiest", "1r",
-            "pass", "targets"))
+            "left", "pass", "targets"))
     totals = {"windows": 0, "objective": 0, "applies": 0, "balance": 0, "errors": 0}
     for tensor in sorted(UC3_WINDOWS):
         script = Script(n, w)
@@ -989,7 +989,7 @@ def reference_uc3(verbose=True):
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
             try:
-                reference = part_ref.place(graph, ctx, n, w)
+                reference = part_ref.place(graph, ctx, n, w, change=change)
             except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
                 print("ERROR: %s: %s" % (window.name, error))
                 totals["errors"] += 1
@@ -1007,10 +1007,10 @@ def reference_uc3(verbose=True):
             totals["applies"] += applies
             totals["balance"] += applies and balanced
             if verbose:
-                print("%-10s %5d %9.1f %9.1f %9.1f %7.3f %7.3f %3s %5d  %s%s" % (
+                print("%-10s %5d %9.1f %9.1f %9.1f %7.3f %7.3f %3s %4d %5d  %s%s" % (
                     window.name, window.nnz, f_pass, model["score"], model["seed_score"],
                     gap(f_pass, model["score"]), ratio, "n" if applies else "y",
-                    reference["passes"], "F" if met else "f",
+                    reference["leftover_rows"], reference["passes"], "F" if met else "f",
                     "B" if applies and balanced else ("b" if applies else "-")))
             previous = list(place)
             previous_rows = list(np.bincount(np.asarray(place), minlength=n))
@@ -1024,8 +1024,8 @@ def reference_uc3(verbose=True):
 
 CAUSES = (
     ("model seed", "refinement from the model's seed placement and homes", None),
-    ("seed homes once", "a seed key pass homes only keys without a home, on any cluster",
-     {"seed_homes_once": True}),
+    ("other seed homes", "the other seed key rule: keys without a home on any cluster, or "
+     "keys on open clusters", "flip"),
     ("carried rows stay", "no seed row leaves its cluster", {"carried_stay": True}),
     ("hub keys", "seed levels expand every key", {"hub": 1 << 20}),
     ("exact loads", "row-pass gains from the loads after the batch before", {"lag": 1}),
@@ -1069,7 +1069,10 @@ def causes(base_change):
             results = {"base": base}
             for name, _, change in CAUSES:
                 merged = dict(base_change)
-                merged.update(change or {})
+                if change == "flip":
+                    merged["seed_homes_once"] = not base_change.get("seed_homes_once")
+                else:
+                    merged.update(change or {})
                 start = (list(seed.place), homes) if change is None or name == "model order" \
                     else None
                 results[name] = part_ref.place(graph, ctx, n, w, change=merged, start=start)
@@ -1217,7 +1220,10 @@ def main():
     d.add_argument("out")
     d.add_argument("--small", action="store_true")
     sub.add_parser("selftest")
-    sub.add_parser("uc3ref")
+    q = sub.add_parser("uc3ref")
+    q.add_argument("--change", action="append", default=[],
+                   help="diagnosis rule of part_ref.place: seed_homes_once, carried_stay, "
+                   "sequential, rows_first")
     k = sub.add_parser("causes")
     k.add_argument("--seed-homes-once", action="store_true")
     r = sub.add_parser("compare")
@@ -1239,7 +1245,7 @@ def main():
     if args.command == "selftest":
         return selftest()
     if args.command == "uc3ref":
-        totals = reference_uc3()
+        totals = reference_uc3(change={name: True for name in args.change})
         return 1 if totals["errors"] else 0
     if args.command == "causes":
         causes({"seed_homes_once": True} if args.seed_homes_once else {})
