@@ -838,31 +838,39 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 115 of 115 directed and random windows and the 6 windows of the
-       CI share of use case 3 placed exactly as the reference, 0 errors
+     - reference self-test 9 of 9 cases, 116 of 116 directed and random
+       windows (the two of the stop and reset sweeps end without a
+       result) and the 6 windows of the CI share of use case 3 placed
+       exactly as the reference, 0 errors. dr26_neutral ends on no gain
+       after two rounds with only its first neutral row moved
    * - ``make test-part-2cl``
-     - 115 of 115 directed and random windows of the two-cluster build
-       placed exactly, 0 errors
+     - 116 of 116 directed and random windows of the two-cluster build
+       placed exactly, 0 errors, dr26_neutral as above
    * - ``make test-part-uc3`` (known issue)
-     - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
-       reuse 8 of 10), balance in 19 of the 22 windows where it applies
-       (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
-       full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
-       cycles and deadline included, equals that of the RTL before
-       section 8.4
+     - 40 of 40 windows placed exactly as the reference. Objective met in
+       22 of 34 windows (flat 5 of 12, full 9 of 12, reuse 8 of 10),
+       balance in 21 of the 22 windows where it applies (flat 11 of 12,
+       worst 1.289; reuse 10 of 10, worst 1.113; every full window has a
+       row above the mean). DR-20 windows: objective 5 of 6, balance 6 of
+       6 (worst 1.117). Every window stops after one round, at its
+       deadline (full_w07 on a hand-over), after one seed level (two in
+       full_w03 and reuse_w09), so the rule of section 6.2 acts mostly in
+       the first level
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
      - all 11 pass (moved-row cases in the table below)
-   * - ``make top-perf_zipf_reuse_200k``
+   * - ``make top-perf_zipf_reuse_200k``, on the RTL before the rules of sections
+       6.2 and 8.3 (not run since)
      - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
        (model 1,534), 1,088 C merges (model 1,790)
-   * - ``make top-perf_zipf_full_200k``
+   * - ``make top-perf_zipf_full_200k``, on the RTL before the rules of sections
+       6.2 and 8.3 (not run since)
      - MAC busy 0.471 (read-port ceiling of the model 0.477), IDLE_WINDOW
        0.002, C_MOVE 753 (model 335), 31,084 C merges (model 31,480)
-   * - ``make top-perf_zipf_flat_200k``
+   * - ``make top-perf_zipf_flat_200k``, on the RTL before the rules of sections
+       6.2 and 8.3 (not run since)
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
        0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
@@ -1018,7 +1026,7 @@ only 31 of 34 (``uc3ref --change carried_stay``, missing flat_w04, w05
 and w09), so it was not taken. Single-row moves meet 33 of 34 (``uc3ref
 --change sequential``) and cannot be built at N rows per cycle.
 
-The table below gives C_MOVE for the moved-row cases.
+The table below gives C_MOVE for the moved-row cases on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1032,7 +1040,7 @@ The table below gives C_MOVE for the moved-row cases.
      - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
-     - 12
+     - 11
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
@@ -1141,15 +1149,14 @@ test of section 9, and after them.
 14 Known limitations
 ====================
 
-Every window of the flat, full and reuse tensors ends refinement on the
-deadline after the floor round. Build, scatter, seed and leftover take
-467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
-window of a job), so no window of the sample has time for a second
-round before TD. On the same
-sample the reference of this unit, run with one seed level and two
-refinement rounds instead of one, meets the objective in 28 of 34
-windows (flat 8, full 10, reuse 10), so the missing round is what limits
-the objective target.
+Every window of the flat, full and reuse tensors ends refinement after
+the floor round, at its deadline or on a hand-over. Build, scatter, seed
+and leftover take 460 to 1,482 cycles, against deadlines of 356 to 1,882
+(0 for the first window of a job), so no window of the sample has time
+for a second round before TD (``make test-part-uc3``). The passes meet
+the objective in 32 of the 34 windows without a budget (section 13.1)
+and in 22 under the deadline, so the deadline is what limits the
+objective target.
 
 The scatter runs at about two cycles per record word. A lane whose head
 record loses a start bank waits, a lane with a pending write does not

@@ -74,8 +74,8 @@ module dsk_part_gain
   // A cluster is open while its load is below the limit and it has room.
   // A seed key pass homes keys on open clusters only, and takes a key
   // again when its home has closed.
-  logic [N-1:0] open;
-  logic         home_open;
+  logic        [     N-1:0]              open;
+  logic                                  home_open;
 
   always_comb begin
     for (int j = 0; j < int'(N); j++) begin

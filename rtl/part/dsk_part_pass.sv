@@ -438,15 +438,15 @@ module dsk_part_pass
         degree_leave[q]  = leave ? c_degree[q] : '0;
         used_before[q]   = same && use_to[q];
       end
-      prefix_load[k]  = sum_count(degree_before);
+      prefix_load[k] = sum_count(degree_before);
       prefix_leave[k] = sum_count(degree_leave);
-      prefix_used     = count_ones(TREE_N'(used_before));
+      prefix_used = count_ones(TREE_N'(used_before));
       fits = ($signed((CAP_W + 2)'(prefix_load[k])) <= $signed(load_left[target[k]])) &&
           ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left[target[k]]));
       lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now[target[k]])) +
           $signed((CAP_W + 2)'(load_now[source[k]]));
-      lead_ok[k] = ($signed((CAP_W + 2)'(prefix_load[k])) + $signed((CAP_W + 2)'(prefix_leave[k])))
-          <= lead_left;
+      lead_ok[k] = ($signed((CAP_W + 2)'(prefix_load[k])) +
+                    $signed((CAP_W + 2)'(prefix_leave[k]))) <= lead_left;
       if (row_kind_r) begin
         accept[k] = active[k] && fits && (!refine_r || lead_ok[k]);
       end else begin
@@ -629,9 +629,9 @@ module dsk_part_pass
   // against the loads that the commits before it in the batch leave.
   localparam int unsigned GAIN_W = 64;
 
-  logic signed [N-1:0][GAIN_W-1:0] commit_gain;
-  logic signed [        GAIN_W-1:0] batch_gain;
-  logic signed [        GAIN_W-1:0] pass_gain_r;
+  logic signed [     N-1:0][GAIN_W-1:0] commit_gain;
+  logic signed [GAIN_W-1:0]             batch_gain;
+  logic signed [GAIN_W-1:0]             pass_gain_r;
 
   always_comb begin
     batch_gain = '0;
@@ -651,8 +651,8 @@ module dsk_part_pass
       end
       exact_lead = target_load - source_load + GAIN_W'(c_degree[k]);
       if (row_kind_r) begin
-        commit_gain[k] = GAIN_W'(lag_eff[k]) - $signed(GAIN_W'(2 * lambda_r * c_degree[k])) *
-            (exact_lead - GAIN_W'(lag_delta[k]));
+        commit_gain[k] = GAIN_W'(lag_eff[k]) -
+            $signed(GAIN_W'(2 * lambda_r * c_degree[k])) * (exact_lead - GAIN_W'(lag_delta[k]));
       end else begin
         commit_gain[k] = $signed(GAIN_W'(ew_r)) * GAIN_W'(lag_eff[k]);
       end
