@@ -347,9 +347,9 @@ cluster that holds one of its rows, so the rows of that key can still
 follow it there. Without this rule most keys get their home from the
 carried rows in the first level, on clusters that fill up, and later
 levels place almost nothing. Their rows then reach the leftover pass,
-which does not look at keys. The model's sequential seed behaves the
-same way, because a region that has reached its share stops expanding
-and leaves its keys to the others.
+which does not look at keys. In the model's sequential seed, likewise,
+a region that has reached its share stops expanding, so it homes no more
+keys and leaves them to the other regions.
 
 7 Leftover
 ==========
