@@ -733,7 +733,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
         # reference of the hardware's passes, given the reported stop points
         try:
             reference = part_ref.place(graph, ctx, n, window_nnz, result["stats"])
-        except part_ref.StopMismatch as error:
+        except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
             checker.check(False, "%s: %s" % (window.name, error))
             reference = None
         if reference is not None:
