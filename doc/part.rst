@@ -955,8 +955,9 @@ objective in 26 of the 34 windows (``part_windows.py compare --windows 12
 with the batch rule of section 8.3 alone also in 26 (``uc3ref --change
 seed_homes_once``). ``part_windows.py compare --windows 20`` now finds
 the passes within 10% of the model in 19 of 20 flat, 19 of 20 full and
-20 of 20 reuse windows, against 12, 13 and 20 before. No window is placed
-identically by the two.
+20 of 20 reuse windows, against 12, 13 and 20 before, and ``compare
+--windows 100`` in 95 of 100 flat, 91 of 100 full and 98 of 98 reuse
+windows. No window is placed identically by the two.
 
 The causes were found by replacing one rule of the passes at a time by
 the model's (``part_windows.py causes``, with ``--seed-homes-once`` for
