@@ -889,14 +889,15 @@ unless a case writes them.
        section 8.4
    * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - with the registered outputs of section 8.4 and the weights taken
-       straight from the inputs: 439,008 cells, 55,617 um2, worst setup
-       slack -83 ps with 139 failing endpoints, all from the input
-       i_lambda to the balance products (c_bal_r) of the gain pipeline,
-       and no path from an input port to an output port. The batch rule
-       and the state registers meet 3.0 ns. The weights are now
-       registered at the boundary, and the unit has not been
-       synthesized again since (a run takes about 85 minutes)
+     - with the weights registered at the boundary and the gain pipeline
+       of section 8.5, before the batch rule and the seed key rule of
+       sections 8.3 and 6.2: 350,517 cells, 45,680 um2, worst setup slack
+       +776 ps, no failing endpoint, worst path from the batch rule's
+       state to o_load_sub (48 levels), none of the 40 reported paths from
+       an input port (56 minutes). Before, with three products per lane
+       and target and the weights taken straight from the inputs: 439,008
+       cells, 55,617 um2, -83 ps with 139 failing endpoints, all from
+       i_lambda to the balance products
    * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - worst setup slack +374 ps, no failing endpoint
