@@ -26,11 +26,16 @@ class StopMismatch(Exception):
     pass
 
 
+class ObjectiveFell(Exception):
+    pass
+
+
 class Passes:
     """State of one window: p(r), h(c), L, n, U per cluster."""
 
-    def __init__(self, graph, ctx, n, window_nnz):
+    def __init__(self, graph, ctx, n, window_nnz, change=None):
         self.n = n
+        self.change = change or {}
         nb = n.bit_length() - 1
         regs = ctx["regs"]
         self.rows = graph.rows
@@ -45,13 +50,15 @@ class Passes:
         self.c_rows_cap = ctx["c_rows_cap"]
 
         # per-window constants
+        self.regs = regs
         self.ew = regs["alpha"] + regs["lambda_cut"]
         self.lb = regs["lambda_bal"]
         self.mc = regs["move_cost"]
         self.budget = regs["budget"]
         self.share = (self.w + n - 1) >> nb
         self.capload = (regs["cap"] * self.w) >> (8 + nb)
-        self.hub = window_nnz >> nb
+        self.hub = self.change.get("hub", window_nnz >> nb)
+        self.lag = self.change.get("lag", GAIN_LAG)
         self.seeds = min(self.rows, n)
         self.room = [self.c_rows_cap - ctx["previous_rows"][j] for j in range(n)]
         self.groups = -(-self.w // n)
@@ -76,6 +83,7 @@ class Passes:
         self.used = [0] * n
         self.row_moves = 0
         self.key_moves = 0
+        self.round_gain = 0
 
     def batches(self, degrees):
         """Vertices by the edge group that holds their last run entry."""
@@ -144,7 +152,7 @@ class Passes:
                     best = (left, j)
             if a is not None:
                 d = self.degree[r]
-                move = (best is not None and best[1] != a
+                move = (not self.change.get("carried_stay") and best is not None and best[1] != a
                         and best[0] < self.room[a] - self.used[a]
                         and self.load[best[1]] + d <= self.share
                         and 2 * self.lb * d * d > self.mc)
@@ -163,24 +171,40 @@ class Passes:
     # Passes over edges
     # -------------------------------------------------------------------------
     def key_pass(self, seed):
+        """A seed key pass homes a key that has no home, or whose home is
+        closed, on the open cluster holding most of its rows. A cluster is
+        open while L_j < SHARE and U_j < ROOM_j, as at the start of the pass."""
         moves = 0
         new_homes = list(self.home)
+        open_cluster = [self.load[j] < self.share and self.used[j] < self.room[j]
+                        for j in range(self.n)]
+        if self.change.get("seed_homes_once"):
+            open_cluster = [False] * self.n
         for c in range(self.keys):
-            if seed and (self.home[c] is not None or self.key_degree[c] > self.hub):
-                continue
+            if seed:
+                home = self.home[c]
+                if self.change.get("seed_homes_once") and home is not None:
+                    continue
+                if (home is not None and open_cluster[home]) or self.key_degree[c] > self.hub:
+                    continue
             hist = [0] * self.n
             for r in self.key_rows[c]:
                 if self.place[r] is not None:
                     hist[self.place[r]] += 1
-            j = max(range(self.n), key=lambda x: (hist[x], -x))
             if seed:
-                if hist[j] > 0:
-                    new_homes[c] = j
+                targets = [j for j in range(self.n)
+                           if open_cluster[j] or self.change.get("seed_homes_once")]
+                if targets:
+                    j = max(targets, key=lambda x: (hist[x], -x))
+                    if hist[j] > 0:
+                        new_homes[c] = j
                 continue
+            j = max(range(self.n), key=lambda x: (hist[x], -x))
             current = hist[self.home[c]] if self.home[c] is not None else 0
             if self.ew * (hist[j] - current) > 0:
                 new_homes[c] = j
                 moves += 1
+                self.round_gain += self.ew * (hist[j] - current)
         self.home = new_homes
         return moves
 
@@ -204,6 +228,43 @@ class Passes:
             if best is None or hist[j] > hist[best]:
                 best = j
         return best
+
+    def move_gain(self, r, j, load):
+        """eff of moving row r to j against the given loads, 256 x F less
+        PART_MOVE_COST per row off its affinity."""
+        hist = self.row_hist(r)
+        i = self.place[r]
+        d = self.degree[r]
+        a = self.affinity[r]
+        gain = (self.ew * (hist[j] - hist[i])
+                - 2 * self.lb * d * (load[j] - load[i] + d))
+        if a is not None and a >= 0:
+            gain -= self.mc * (int(j != a) - int(i != a))
+        return gain
+
+    def check_gain(self, r, j):
+        """Every committed move gains against the loads left by the moves
+        committed before it."""
+        gain = self.move_gain(r, j, self.load)
+        if gain <= 0:
+            raise ObjectiveFell("row %d to cluster %d gains %d against loads %s"
+                                % (r, j, gain, self.load))
+        self.round_gain += gain
+
+    def potential(self):
+        """N x (256 x F less PART_MOVE_COST per row off its affinity), with
+        the keys at their present homes; a key without a home counts as cut."""
+        internal = 0
+        for r, keys in enumerate(self.row_keys):
+            p = self.place[r]
+            internal += sum(1 for c in keys if self.home[c] is not None and self.home[c] == p)
+        alpha = self.regs["alpha"]
+        cut = self.w - internal
+        squares = sum(x * x for x in self.load)
+        off = sum(1 for r in range(self.rows) if self.affinity[r] is not None
+                  and self.affinity[r] >= 0 and self.place[r] != self.affinity[r])
+        return (self.n * (alpha * internal - (self.ew - alpha) * cut - self.mc * off)
+                - self.lb * (self.n * squares - self.w * self.w))
 
     def refine_target(self, r, lag_load, lag_used):
         hist = self.row_hist(r)
@@ -231,12 +292,14 @@ class Passes:
         return best
 
     def row_pass(self, seed):
+        if self.change.get("sequential") and not seed:
+            return self.row_pass_sequential()
         limit = self.share if seed else self.capload
         start = (list(self.load), list(self.used))
         snapshots = []
         placed = 0
         for g in range(self.groups):
-            lag_load, lag_used = snapshots[g - GAIN_LAG] if g >= GAIN_LAG else start
+            lag_load, lag_used = snapshots[g - self.lag] if g >= self.lag else start
             candidates = []
             for r in self.row_batches[g]:
                 if seed:
@@ -248,30 +311,49 @@ class Passes:
                 if j is not None:
                     candidates.append((r, j))
 
-            # batch rule against the exact state after batch g - 1; in
-            # refinement the target's exact lead over the source may not
-            # exceed the lagged one
+            # batch rule against the exact state after batch g - 1. In
+            # refinement the target's lead over the source, with every earlier
+            # candidate of the batch into the target and out of the source
+            # counted as accepted, may not exceed the lagged lead.
             add_load = [0] * self.n
             add_used = [0] * self.n
+            leave_load = [0] * self.n
             accepted = []
             for r, j in candidates:
                 d = self.degree[r]
+                i = self.place[r]
                 add_load[j] += d
                 add_used[j] += self.use(r, j)
                 total = self.load[j] + add_load[j]
                 ok = total <= limit and self.used[j] + add_used[j] <= self.room[j]
-                if ok and not seed:
-                    i = self.place[r]
-                    ok = total - self.load[i] <= lag_load[j] - lag_load[i] + d
+                if not seed:
+                    left = self.load[i] - leave_load[i]
+                    ok = ok and total - left <= lag_load[j] - lag_load[i] + d
+                    leave_load[i] += d
                 if ok:
                     accepted.append((r, j))
             for r, j in accepted:
+                if not seed:
+                    self.check_gain(r, j)
                 if self.place[r] is not None:
                     self.take(r)
                 self.put(r, j)
             placed += len(accepted)
             snapshots.append((list(self.load), list(self.used)))
         return placed
+
+    def row_pass_sequential(self):
+        """Diagnosis only: single-row moves in row order against the exact
+        loads, as the model refines."""
+        moves = 0
+        for r in range(self.rows):
+            j = self.refine_target(r, self.load, self.used)
+            if j is not None:
+                self.check_gain(r, j)
+                self.take(r)
+                self.put(r, j)
+                moves += 1
+        return moves
 
     # -------------------------------------------------------------------------
     # Leftover
@@ -297,7 +379,7 @@ class Passes:
 
 
 def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, trace=None,
-          max_levels=None, snapshots=None):
+          max_levels=None, snapshots=None, change=None, start=None):
     """Placement after the reported seed levels and refinement passes.
 
     With stats None the window is run as the last of its job: the seed
@@ -305,14 +387,29 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     refinement until a round without a move, or PART_BUDGET with budget
     set, or max_passes passes. A snapshots list receives the placement
     after the leftover pass and after every refinement pass.
+
+    change and start serve the diagnosis of the unit's algorithm against
+    the model, and the unit follows neither. change replaces one rule:
+    seed_homes_once (a seed key pass homes only keys without a home, on any
+    cluster), carried_stay (no seed row leaves its cluster), hub (the
+    largest key degree a seed level expands), lag (batches of lag in the
+    row-pass gains), sequential (row passes of single moves against the
+    exact loads) and rows_first (each round's row pass before its key
+    pass). start gives a seed placement and homes to refine from.
     """
-    state = Passes(graph, ctx, n, window_nnz)
+    change = change or {}
+    state = Passes(graph, ctx, n, window_nnz, change)
     if stats is not None:
         for name in EDGE_PASS_STATS + ("stop",):
             if name not in stats:
                 raise StopMismatch("status field %s missing" % name)
-    state.row_load()
-    state.seed_rows()
+    if start is None:
+        state.row_load()
+        state.seed_rows()
+    else:
+        for r, cluster in enumerate(start[0]):
+            state.put(r, cluster)
+        state.home = list(start[1])
 
     # seed levels: the first always runs, later ones until a row pass
     # places no row or every row is placed
@@ -323,7 +420,7 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         raise StopMismatch("seed_levels %d, the first level always runs" % levels)
     run = 0
     natural_end = False
-    while run < levels:
+    while run < levels and start is None:
         if run > 0 and natural_end:
             raise StopMismatch("seed level %d ran after the seed had ended" % (run + 1))
         state.key_pass(seed=True)
@@ -332,6 +429,7 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         natural_end = placed == 0 or all(p is not None for p in state.place)
         if stats is None and natural_end:
             break
+    leftover_rows = sum(1 for cluster in state.place if cluster is None)
     state.leftover()
     seed_place = list(state.place)
     if snapshots is not None:
@@ -357,8 +455,12 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             break
         if done >= passes:
             break
+        before = state.potential()
+        state.round_gain = 0
+        key_turn = (done % 2 == 0) != bool(change.get("rows_first"))
         if done % 2 == 0:
             round_moves = 0
+        if key_turn:
             moves = state.key_pass(seed=False)
             state.key_moves += moves
             spent += state.key_pass_cycles
@@ -366,6 +468,10 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
             moves = state.row_pass(seed=False)
             state.row_moves += moves
             spent += state.row_pass_cycles
+        after = state.potential()
+        if after - before != state.n * state.round_gain or (moves and after <= before):
+            raise ObjectiveFell("refinement pass %d: objective %d to %d, moves gained %d"
+                                % (done + 1, before, after, state.n * state.round_gain))
         round_moves += moves
         done += 1
         if trace is not None:
@@ -397,4 +503,5 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
         result_stats["seed_levels"] = run
         result_stats["refine_passes"] = done
     return {"placement": list(state.place), "seed_placement": seed_place,
-            "stats": result_stats, "stop": stop, "levels": run, "passes": done}
+            "stats": result_stats, "stop": stop, "levels": run, "passes": done,
+            "leftover_rows": leftover_rows}
