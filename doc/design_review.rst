@@ -13,7 +13,10 @@ R-01 to R-05, and a review of the revised plan (resident rows, C-row
 level, movable carried rows, per-cluster walks, forwarding across the
 adder) with the cases DR-14 to DR-18, and a review of the parallel
 partitioner (lanes on a graph copy, no record array in dsk_window, layout
-by unit and submodule) with the cases DR-19 to DR-22. The table lists every finding with
+by unit and submodule) with the cases DR-19 to DR-22, and a review of
+the partitioner's deadline and hand-over (a read-port bound, build
+overlapped with refinement, passes that reach the model without a
+budget) with the cases DR-23 to DR-27. The table lists every finding with
 its severity, the fix adopted (or the reason there is none) and the test
 or run that covers it. A row whose covering test does not exist yet says
 so.
@@ -369,3 +372,83 @@ so.
        ``make test-sched``, each nonzero issued exactly once; top-level
        cases onerow_window_nnz_k16, onerow_window_nnz_bf16_k20 and
        onerow_window_nnz_int8_k512.
+   * - DR-23
+     - k = 128 FP32, window N has a 600-nonzero row on cluster 0 and about
+       207 nonzeros on each other cluster. A deadline taken from the
+       busiest cluster lets window N + 1 refine until about 4,480 cycles
+       after N - 1 ends, while clusters 1 to 7 finish N after 1,656 cycles
+       and then idle for about 2,800 cycles each.
+     - Missed target (MAC busy)
+     - The deadline is the time at which the first cluster runs out of
+       queued work, and never earlier than the time at which the last
+       cluster finishes the oldest compute-side window. dsk_part keeps the
+       products queued per cluster for each compute-side window from its
+       own loads and the issue counts of dsk_pe (dsk_part notes, section
+       9.1).
+     - dsk_part unit windows dr23_heavy_1 and dr23_heavy_2 in
+       ``make test-part``, each deadline checked against the testbench's
+       reference of the notes' formula and against the busiest cluster's.
+       Top-level case heavy_row_window_k128 (``make uc3-idle``) prints the
+       active cycles of each cluster by state.
+   * - DR-24
+     - Steady state at k = 128: window N closes about 3,700 cycles before
+       the clusters need it and N + 1 closes about 550 cycles later. Under
+       the hand-over rule N stops at the end of its scatter or seed and is
+       handed over unrefined, although N + 1 cannot be scheduled before N.
+       The last window of a job refined past its deadline while every
+       cluster waited.
+     - Missed target
+     - The older window keeps the lanes until its deadline or a round
+       without gain, and hands them over at the end of a pass only when
+       the waiting window would otherwise be short of its load, seed and
+       one round. The last window of a job keeps its deadline and refines
+       past it only while no cluster waits. A closed window's build and
+       scatter run in the second buffer of the graph copy while the older
+       window refines.
+     - dsk_part unit windows dr24_long_0 and dr24_long_1 (no hand-over
+       while the short window has time), dr24_short_0 and dr24_short_1,
+       dr24_last_queue, dr24_last_held (refines past its deadline while no
+       cluster waits) and dr24_last_waits (stops at the deadline with every
+       cluster waiting) in ``make test-part``, with rounds and stop codes.
+       long_short_1 and long_short_3 check the build of a short window
+       during the long window's refinement.
+   * - DR-25
+     - Windows N - 1 and N each have 350 distinct keys, 200 of them shared
+       and not resident. A bound that counts each window's missing keys
+       counts 4,800 beats where the port carries 3,200, so the deadline is
+       about 700 cycles late. Merge reads that dsk_wb's merge buffer
+       absorbs hold no cluster back.
+     - Missed target
+     - In the plan: the read-port bound counts each B row once across the
+       windows ahead and only rows neither resident nor in flight, and
+       C-merge reads are left out. Not built: the deadline uses the compute
+       bound alone, which is a lower bound too, so a window is never handed
+       over late, but a tensor bound by the read port gets less time than
+       the port gives it (known issue).
+     - No test, because the bound is not built.
+   * - DR-26
+     - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier
+       cluster, neutral in cut. A batch decided against its starting loads
+       moves both rows (loads 228 and 284), the next round moves both
+       back, and no round is ever without gain.
+     - Missed target, no termination
+     - Every committed move raises the objective against the loads left
+       by the earlier moves of its batch, so every round raises F and the
+       passes end (dsk_part notes, section 8.3). dsk_part_pass asserts
+       that no committed move has a non-positive gain.
+     - dsk_part unit window dr26_neutral in ``make test-part`` and
+       ``make test-part-2cl`` (ends on no gain with one row moved). The
+       reference check of ``make test-part`` fails a window whose
+       objective falls in a pass, and ``part_windows.py uc3ref`` runs the
+       passes without a budget on every window of the use-case-3 sample,
+       each of which ends.
+   * - DR-27
+     - F_model = 2 with 1,030 edges internal and 1,018 cut: one more cut
+       edge fails the 90% target. A window with a 1,500-nonzero row has
+       F_model near -25,600, and the 10% tolerance lets the hardware cut
+       1,000 more edges.
+     - Ill-conditioned acceptance
+     - None in the target, which is the requirements' figure. The
+       partition report prints F_hw, F_model and the objective of the
+       model's own seed for every window, so these windows are visible.
+     - ``make uc3-report`` on the three throughput tensors.
