@@ -395,9 +395,13 @@ def dr26_stream(s, n, w):
 
 
 def dr26_case(s, n, w):
+    """A small last window first, which the held compute side keeps queued,
+    so that no cluster waits while the neutral window refines."""
     s.job(128)
     s.regs(budget=0xFFFF)
-    s.compute(0)
+    s.compute(2)
+    queue = random_stream(random.Random(0xD26), s.fresh(n * 2), n * 4, n * 2, 1.0, 1.5)
+    s.window("dr26_queue", queue, last=True)
     stream, directory = dr26_stream(s, n, w)
     s.directory(directory)
     s.window("dr26_neutral", stream, last=True)
@@ -1066,7 +1070,9 @@ def dr_checks(checker, by_name):
             passes = r["stats"]["refine_passes"]
             checker.check(stop != part_ref.STOP_HANDOVER,
                           "%s: handed over although the short window had time" % name)
-            checker.check(passes > 2 or stop == part_ref.STOP_CONVERGED,
+            checker.check(passes >= 2 and stop in (part_ref.STOP_DEADLINE,
+                                                  part_ref.STOP_CONVERGED,
+                                                  part_ref.STOP_BUDGET),
                           "%s: stopped after %d passes by code %d" % (name, passes, stop))
     r = by_name.get("dr24_last_held")
     if checker.check(r is not None, "dr24_last_held: not played"):
