@@ -908,12 +908,12 @@ unless a case writes them.
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
        0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - on the RTL of section 7 before the queue counters and hand-over
-       test of section 9: 930,750 cells, 190,605 um2, 256 macros, worst
-       setup slack +498 ps (room-used registers through the seed-row
-       choice), no failing endpoint, 45 min 47 s. Not run on the present
-       RTL. Before section 7 registered the leftover step, -692 ps with
-       232 failing endpoints through the leftover pass
+     - 962,851 cells, 193,999 um2, 256 macros, worst setup slack +488 ps
+       (room-used registers through the seed-row choice), no failing
+       endpoint, 26 min 52 s. Before the queue counters and hand-over
+       test of section 9, 930,750 cells and +498 ps. Before section 7
+       registered the leftover step, -692 ps with 232 failing endpoints
+       through the leftover pass
    * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
        30% of the period each)
      - 33,961 cells, 4,108 um2, worst setup slack +680 ps (i_load into
