@@ -211,8 +211,17 @@ fakeregfile (one read, one write) macros, which count as macros and not
 as cells. dsk_sched and dsk_part are mapped module by module with the
 flow's area script and dsk_acc cluster by cluster (`syn/pnr/config.mk`),
 because flat runs of them had not finished in 30 minutes (dsk_part in
-105 minutes). The product run of dsk_part took 27 minutes. The RTL column says whether
-a row is of the current RTL or of which earlier state.
+105 minutes). The product run of dsk_part took 27 minutes. dsk_part met
+3.0 ns at product size at its fourth run, once its leftover pass
+registered the matching and the load and row sums: the worst paths now
+run from the room-used registers through the seed-row choice of
+dsk_part_seed (82 levels), then through the load outputs of
+dsk_part_pass (+770 ps). The RTL before the queue counters and hand-over
+test of dsk_part_stop gave 930,750 cells and +498 ps, and dsk_part_stop
+timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
+33,961 cells and +680 ps. The three earlier runs missed by 1,307, 651
+and 692 ps on paths through the leftover pass. The RTL column says
+whether a row is of the current RTL or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
 |---|---:|---:|---:|---:|---|---|
@@ -303,7 +312,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 722 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 507 to 1,356 cycles against deadlines of 234 to 1,618 (0 for the first window of each tensor), the deadline now being taken from the first cluster to run out of work rather than the busiest (dsk_part notes, section 9.1; 386 to 1,906 from the busiest). The per-window phase cycles, rounds, deadline and stop code are printed by the target. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
-- dsk_part met 3.0 ns at product size at the third attempt, once the leftover pass registered its matching and its load and row sums (dsk_part notes, section 7). On the present RTL `make synth-dsk_part` gives 962,851 cells, 193,999 um2, 256 macros, worst setup slack +488 ps and no failing endpoint (26 min 52 s with JOBS=2). The worst paths run from the room-used registers of dsk_part through the seed-row choice of dsk_part_seed (82 levels), then come the load outputs of dsk_part_pass (+770 ps); no path of the leftover pass or of dsk_part_stop is among the 40 worst. The RTL before the queue counters and hand-over test of dsk_part_stop gave 930,750 cells and +498 ps (45 min 47 s on a loaded machine), and dsk_part_stop timed alone (`make synth-dsk_part_stop`, ports at 30% of the period) gives 33,961 cells and +680 ps. The listed item is kept for the record of the attempts: the earlier ones missed by 1,307 ps (811,246 cells, 673 failing endpoints), 651 ps (915,661 cells, 232 failing endpoints) and 692 ps (922,844 cells, 232 failing endpoints), each on a path through the leftover pass into the load or row-count registers. dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered (the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command). dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone. The start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
+- dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered (the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command); it has not been run alone since. Inside dsk_part at product size it meets 3.0 ns (synthesis table). dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone. The start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
