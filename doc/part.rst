@@ -889,13 +889,14 @@ unless a case writes them.
        section 8.4
    * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - with the weights registered at the boundary and the gain pipeline
-       of section 8.5, before the batch rule and the seed key rule of
-       sections 8.3 and 6.2: 350,517 cells, 45,680 um2, worst setup slack
-       +776 ps, no failing endpoint, worst path from the batch rule's
-       state to o_load_sub (48 levels), none of the 40 reported paths from
-       an input port (56 minutes). Before, with three products per lane
-       and target and the weights taken straight from the inputs: 439,008
+     - present RTL: 349,620 cells, 45,601 um2, worst setup slack +698
+       ps, no failing endpoint, worst path from the commit stage's state
+       through the batch rule to o_load_sub (50 levels), none of the 40
+       reported paths from an input port (35 minutes). With the gain
+       pipeline of section 8.5 but before the batch rule and the seed key
+       rule of sections 8.3 and 6.2: 350,517 cells, 45,680 um2, +776 ps,
+       the same worst path in 48 levels. With three products per lane and
+       target and the weights taken straight from the inputs: 439,008
        cells, 55,617 um2, -83 ps with 139 failing endpoints, all from
        i_lambda to the balance products
    * - ``make synth-dsk_part_hist`` (product, 3.0 ns, alone, ports at
