@@ -963,7 +963,10 @@ unless a case writes them.
        fp32_order4_c12_k128_onerow, bf16_order3_c02_k512_zero,
        int8_order6_c034_k20_zero, rows_light_k128 and resident_moved_row
      - all 10 pass on the RTL of the overlap before the deadline and
-       hand-over rules of section 9
+       hand-over rules of section 9; on the present RTL the 6 cases
+       fp32_order3_c0_k16_heavyrows, fp32_order3_c1_k128_backlog,
+       resident_moved_row, rows_light_k128, fp16_order4_c01_k128_cin and
+       int8_order6_c034_k20_zero pass, and the other 4 were not rerun
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
@@ -1118,8 +1121,8 @@ build, measured on the present deadline and hand-over rules.
      - 0
      - exact
 
-The rows of the table above that name top-level runs other than the
-ten product cases, and the synthesis rows other than the layout
+The rows of the table above that name top-level runs other than those
+product cases, and the synthesis rows other than the layout
 configuration of ``dsk_part_build``, were measured on the RTL
 before the replicated start tables, the bank queues and the overlap of
 section 1, and have not been repeated.
