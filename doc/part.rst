@@ -1280,8 +1280,8 @@ The table below gives C_MOVE for the moved-row cases on the present RTL.
      - 0
      - exact
 
-The rows of the table above that name top-level runs other than the
-ten product cases, and the synthesis rows other than the layout
+The rows of the table above that name top-level runs other than those
+product cases, and the synthesis rows other than the layout
 configuration of ``dsk_part_build``, were measured on the RTL
 before the replicated start tables, the bank queues and the overlap of
 section 1, and have not been repeated.
