@@ -99,18 +99,35 @@ def test_for(unit, path):
     return f"test-{unit}"
 
 
-def draw(units, seed):
+def changed_lines(path, since):
+    """Line numbers of path that differ from revision since."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", path],
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.M):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def draw(units, seed, since=None, extra=0):
+    """Tops each unit up to PER_UNIT rows. With since, adds extra rows per
+    unit drawn from the lines changed since that revision."""
     rows = read_table()
     drawn = {(r[2], r[3]) for r in rows}
     next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
     for position, unit in enumerate(units):
         have = [r for r in rows if r[1] == unit]
-        need = PER_UNIT - len(have)
+        need = extra if since else PER_UNIT - len(have)
         if need <= 0:
             continue
         files = sorted(f"rtl/{unit}/{name}" for name in os.listdir(f"rtl/{unit}")
                        if name.endswith(".sv"))
         pool = [(path,) + c for path in files for c in candidate_lines(path)]
+        if since:
+            changed = {path: changed_lines(path, since) for path in files}
+            pool = [c for c in pool if c[1] in changed[c[0]]]
+            have = []
         control = [c for c in pool if CONTROL_WORDS.search(c[2])]
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
         # Alternate two and one control faults per unit, so half of them
@@ -364,10 +381,13 @@ def main():
     # one mutant per core this process may run on, which taskset can limit
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build", default="build")
+    # draw only: rows added per unit from the lines changed since a revision
+    parser.add_argument("--changed-since")
+    parser.add_argument("--extra", type=int, default=0)
     args = parser.parse_args()
     units = [u for u in args.units.split(",") if u]
     if args.action == "draw":
-        draw(units, args.seed)
+        draw(units, args.seed, args.changed_since, args.extra)
         return 0
     return run(units, args.timeout, args.jobs, args.build)
 
