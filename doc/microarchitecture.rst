@@ -149,12 +149,20 @@ own, also while the lanes still refine the window before it. When the
 lanes are free, they run the window's row load, seed one breadth-first
 region per lane and refine in rounds of a key pass and a row pass, each
 pass reading
-N_CLUSTERS run entries per cycle. Refinement stops at the window's
-deadline, taken from the compute work queued ahead of it (the operations
-handed to dsk_pe, counted per cluster), at PART_BUDGET, on a round
-without gain, or on YIELD, and a window that waits for the lanes takes
-them at the end of the current pass. The passes, the batch rule of the
-row pass and the stop rules are specified in the partitioner's notes.
+N_CLUSTERS run entries per cycle. Every committed move raises the
+objective against the loads that the earlier moves of its batch leave,
+so every round raises it and the passes end. Refinement stops at the
+window's deadline, at PART_BUDGET, on a round without gain, or on
+YIELD. The deadline is the time at which the first cluster runs out of
+the operations queued for it (counted per cluster from the loads of the
+compute-side windows and the products issued by dsk_pe), and never
+earlier than the time at which the last cluster finishes the oldest
+compute-side window. A window that waits for the lanes takes them at the
+end of a pass only when it would otherwise be short of its load, seed
+and one round before its own deadline. The last window of a job keeps
+its deadline and refines past it only while no cluster waits. The
+passes, the batch rule of the row pass and the stop rules are specified
+in the partitioner's notes.
 Every row of the window is
 placed on exactly one cluster before the window is offered to dsk_sched.
 A carried row starts on the cluster of its previous-window row. Every

@@ -224,7 +224,12 @@ dsk_part_seed (82 levels), then through the load outputs of
 dsk_part_pass (+770 ps). The RTL before the queue counters and hand-over
 test of dsk_part_stop gave 930,750 cells and +498 ps, and dsk_part_stop
 timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
-33,961 cells and +680 ps. The three earlier runs missed by 1,307, 651
+33,961 cells and +680 ps. dsk_part_pass timed alone (`make
+synth-dsk_part_pass`) gives 349,620 cells and +698 ps, after its gain
+pipeline formed LAMBDA_B x D once per row (439,008 cells and -83 ps
+before, with three products per lane and target and unregistered weights).
+The per-lane start-table copies of the scatter (360,448 bits at product
+size) are RAM tiles. The three earlier runs missed by 1,307, 651
 and 692 ps on paths through the leftover pass. The RTL column says
 whether a row is of the current RTL or of which earlier state.
 
@@ -279,7 +284,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_window (41,431 cells) | not laid out, not reached. Synthesis: 56 macros, worst setup slack +1,430 ps | `make synth-dsk_window SYNTH_CONFIG=layout`, `make pnr-dsk_window` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_part (143,261 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs (of earlier RTL), 88% of the unit, and all 60 of its macros. The load, room and row registers and the table ports of dsk_part itself are in no submodule. The phase sequence, deadline and stops (dsk_part_stop) and the seed rows (dsk_part_seed) are submodules of their own since this revision, and neither has been synthesized or laid out alone | `make synth-dsk_part SYNTH_CONFIG=layout` |
-| dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out: its run was stopped in global placement after one hour, to give the one layout slot to the second attempt at dsk_part_pass. Synthesis: 58,545 cells, 8 macros, worst setup slack +591 ps | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
+| dsk_part_build (prefix sums, row load and scatter of dsk_part) | not laid out: its run was stopped in global placement after one hour, to give the one layout slot to the second attempt at dsk_part_pass. Synthesis: 12,402 cells, 24 macros, worst setup slack +637 ps (58,545 cells and 8 macros before the scatter's per-lane start tables and the row load's split from the prefix sums) | `make synth-dsk_part_build SYNTH_CONFIG=layout`, `make pnr-dsk_part_build` |
 | dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out or synthesized at this size | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | not laid out, not reached. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make synth-dsk_part_out SYNTH_CONFIG=layout`, `make pnr-dsk_part_out` |
@@ -317,7 +322,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,106, and the model moves 1,534 rows where the hardware moves 850; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 722 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed after two attempts with the lane-parallel dsk_part (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros). The objective reaches 90% of the model's in 19 of 34 windows (5 of 12 flat, 6 of 12 full, 8 of 10 reuse), and the balance limit holds in 19 of the 22 windows where it applies (9 of 12 flat, worst 1.336, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 507 to 1,356 cycles against deadlines of 234 to 1,618 (0 for the first window of each tensor), the deadline now being taken from the first cluster to run out of work rather than the busiest (dsk_part notes, section 9.1; 386 to 1,906 from the busiest). The per-window phase cycles, rounds, deadline and stop code are printed by the target. The testbench's pass reference with one seed level and two rounds meets the objective in 28 of 34, and run to convergence it comes within 10% of the model's sequential refinement in 12 of 20 flat, 13 of 20 full and 20 of 20 reuse windows (`part_windows.py compare`). The scatter takes about two cycles per record word rather than N_CLUSTERS records per cycle, and each seed level costs a key pass and a row pass.
-- dsk_part_pass timed alone at product size (`make synth-dsk_part_pass`, 439,008 cells) missed by 83 ps on 139 endpoints, all from the input i_lambda into the gain pipeline's balance products, on the RTL before its weight inputs were registered (the make wrapper of that run was stopped by a signal, and its STA step was run by hand with the target's command); it has not been run alone since. Inside dsk_part at product size it meets 3.0 ns (synthesis table). dsk_part_hist (+374 ps) and dsk_part_build (+348 ps) meet 3.0 ns timed alone. The start tables (45,056 bits at product size) stay in flops, because each bank of 2,816 bits is below the RAM wrappers' threshold.
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
