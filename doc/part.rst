@@ -1009,11 +1009,21 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - @@MEASURE test-part@@
+     - 134 of 134 directed and random windows (136 played, two end in
+       reset and stop sweeps) and the 6 windows of the CI share of use
+       case 3 placed exactly as the reference, with the deadline of every
+       window equal to that of section 9.1, 0 errors
    * - ``make test-part-2cl``
-     - @@MEASURE test-part-2cl@@
+     - 134 of 134 directed and random windows of the two-cluster build
+       placed exactly, every deadline equal, 0 errors
    * - ``make test-part-uc3`` (known issue)
-     - @@MEASURE uc3@@
+     - 40 of 40 windows placed exactly as the reference, every deadline
+       equal to that of section 9.1. Objective met in 20 of 34 windows
+       (flat 5 of 12, full 7 of 12, reuse 8 of 10), balance in 21 of the
+       22 windows where it applies (flat 11 of 12, worst 1.289; reuse 10
+       of 10, worst 1.113; every full window has a row above the mean).
+       DR-20 windows: objective 5 of 6, balance 6 of 6 (worst 1.117).
+       Every window of the sample stops on its deadline after one round
    * - ``make top-NAME``, product build, cases fp32_order3_c0_k16_heavyrows,
        fp32_order3_c1_k128_backlog, fp32_order3_c0_k16_cancel,
        fp16_order4_c01_k128_cin, e5m2_order6_c012_k128_cin,
@@ -1467,7 +1477,16 @@ lanes by the time the testbench has filled the next one.
 14 Known limitations
 ====================
 
-@@MEASURE limits@@
+Every window of the flat, full and reuse tensors ends refinement on the
+deadline after the floor round (``make test-part-uc3`` prints the phase
+cycles, rounds, deadline and stop code of every window). Build, scatter,
+seed and leftover take 349 to 1,197 cycles, against deadlines of 236 to
+1,634 (0 for the first window of a job), so no window of the sample has
+time for a second round before TD. The deadline of section 9.1 is taken
+from the first cluster to run out of work, so it is earlier than the
+busiest cluster's. The passes meet the objective in 32 of the 34 windows
+without a budget (section 13.1) and in 20 under the deadline, so the
+deadline is what limits the objective target.
 
 The row load takes R / N plus 4 to 25 cycles on the windows of
 ``make test-part-uc3``, the most on the reuse windows, whose words carry
