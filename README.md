@@ -324,7 +324,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
-- dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case (the top-level error, abort and reset cases exercise it without a check of that state).
+- dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case; whether the top-level error, abort and reset cases reach that state was not measured.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
