@@ -177,34 +177,33 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.471 | 0.295 | 0.855 |
+| MAC busy (target at least 0.65) | 0.467 | 0.293 | 0.924 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.976 | 0.883 | 0.323 |
-| B rows fetched over window keys (target at most 1.15) | 0.289 | 0.246 | 0.023 |
-| B rows fetched, hardware / model | 13,019 / 13,139 | 12,687 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 30,934 / 31,480 | 54,424 / 53,817 | 1,106 / 1,790 |
-| C evictions / moves, hardware | 29,696 / 726 | 53,190 / 722 | 0 / 850 |
+| Read port, beats per cycle | 0.971 | 0.882 | 0.353 |
+| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.246 | 0.023 |
+| B rows fetched, hardware / model | 12,984 / 13,139 | 12,702 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 31,150 / 31,480 | 54,751 / 53,817 | 1,239 / 1,790 |
+| C evictions / moves, hardware | 29,915 / 726 | 53,408 / 831 | 2 / 981 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
-| Idle, waiting for a window | 0.002 | 0.001 | 0.024 |
-| Idle, imbalance at a window's tail | 0.018 | 0.090 | 0.052 |
-| Idle, waiting for a B line | 0.143 | 0.102 | 0.059 |
+| Idle, waiting for a window | 0.002 | 0.001 | 0.003 |
+| Idle, imbalance at a window's tail | 0.018 | 0.085 | 0.012 |
+| Idle, waiting for a B line | 0.134 | 0.099 | 0.051 |
 | Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
-| Idle, drain or merge back-pressure | 0.342 | 0.479 | 0.010 |
-| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.026 | 0.000 |
+| Idle, drain or merge back-pressure | 0.357 | 0.488 | 0.009 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.028 | 0.000 |
 
-Every element of the three tensors matches the reference model. The run
-(`make perf`) was of the tree before the last change of dsk_part_pass
-(registered outputs and weights) and the module split of dsk_wb, which
-leave the unit tests of dsk_part and dsk_wb cycle-exact, and after the
-registered ports of the row-cache slot manager. Against the previous
-revision (0.472, 0.293 and 0.855), MAC busy moved by at most 0.002. The
-parking queue of each cluster lets operations on other slots pass an
-operation whose slot is still draining, so IDLE_SLOT is 0.014 and 0.026
-on the full and flat tensors (0.282 and 0.402 before the queue), but the
-same cycles appear as drain back-pressure, because the drains wait on
-the merge path and the read port is 98% and 88% busy. C merges are
-within 2% of the model on the full and flat tensors, and B-row fetches
-within 1% on all three.
+Every element of the three tensors matches the reference model. The runs
+are those of `make uc3-report` on the current RTL (the same simulations
+as `make perf`). Against the tree before the partitioner's graph-copy
+overlap, deadline and pass rework (0.471, 0.295 and 0.855), MAC busy rose
+to 0.924 on the reuse tensor, where the partition bounds the time, and
+fell by 0.004 and 0.002 on the full and flat tensors, which the read
+port bounds (known issues). The parking queue of each cluster lets
+operations on other slots pass an operation whose slot is still
+draining, but the same cycles appear as drain back-pressure, because the
+drains wait on the merge path and the read port is 97% and 88% busy. C
+merges are within 2% of the model on the full and flat tensors, and B-row
+fetches within 2% on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
