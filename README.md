@@ -322,7 +322,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.467) and perf_zipf_flat_200k (0.293), and meets it on perf_zipf_reuse_200k (0.924). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework the two figures fell by 0.004 and 0.002 (0.471 and 0.295 before), below the level that the partitioner's rework was to keep; IDLE_DRAIN rose from 0.342 to 0.357 on the full tensor, and the cause was not examined further.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
-- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. Most windows stop on the deadline after one refinement round. Many flat windows have F_model near zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 176 of the 398 flat windows.
+- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
