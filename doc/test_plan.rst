@@ -2095,40 +2095,45 @@ of C matches the model.
      - Worst busiest over mean
    * - perf_zipf_full_200k
      - 269
-     - 193
-     - -4.582 (0: -99.1, 27.7)
+     - 213
+     - -3.483 (0: -68.7, 27.7)
      - none applies (a row above the mean load in every window)
      - none
    * - perf_zipf_flat_200k
      - 413
-     - 145
-     - -125.3 (358: -21.6, 0.2)
-     - 204 of 398
-     - 1.575 (window 17)
+     - 197
+     - -45.51 (1: -47.9, -1.0)
+     - 281 of 398
+     - 1.503 (window 17)
    * - perf_zipf_reuse_200k
      - 98
-     - 97
-     - -0.195 (0: -712.1, -596.1)
+     - 96
+     - -0.197 (0: -713.7, -596.1)
      - 98 of 98
-     - 1.119 (window 97)
+     - 1.141 (window 52)
 
 Every window of the three runs equals the model's window split, every
 row list and leaving list agrees with the affinities, and the report
 fails only on the targets. Refinement ends on the deadline (stop code 3)
-in 194 full, 407 flat and 95 reuse windows, on a hand-over (code 4) in
-69, 5 and 2, and on no gain (code 2) in 6, 1 and 1. The first window of
-the job has a deadline of 0 and gets only the floor round, and it misses
-the objective on all three tensors.
+in 269 full, 412 flat and 97 reuse windows and on no gain (code 2) in
+the last window of the flat and reuse jobs. No window hands the lanes
+over (code 4). The first window of the job has a deadline of 0 and gets
+only the floor round, and it misses the objective on all three tensors.
 
-The median gap is -0.026 on the full tensor, -0.388 on the flat and
--0.024 on the reuse tensor. On the flat tensor F_model lies within 20
-objective units of zero in 106 of the 268 windows that miss, so a few
+The median gap is +0.019 on the full tensor, -0.167 on the flat and
+-0.019 on the reuse tensor. On the flat tensor F_model lies within 20
+objective units of zero in 99 of the 216 windows that miss, so a few
 cut edges decide them (DR-27), and F_hw lies below F_seed, the objective
-of the model's seed alone, in 126 windows. In the same context the
-model's unbudgeted refinement itself exceeds 1.15 in 176 of the 398
-flat windows where the balance target applies (worst 1.555), because
+of the model's seed alone, in 69 windows. In the same context the
+model's unbudgeted refinement itself exceeds 1.15 in 122 of the 398
+flat windows where the balance target applies (worst 1.46), because
 carried rows stay on their clusters at the reset PART_MOVE_COST and
 balance weight. Both targets stand as the requirements state them.
+
+Before the partitioner's graph-copy overlap, DR-26 batch rule, seed key
+rule and first-cluster deadline, the same runs met the objective in 193,
+145 and 97 windows and the balance target in 204 of the 398 flat
+windows (worst 1.575).
 
 6.5 Idle time per cluster
 -------------------------
