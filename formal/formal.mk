@@ -30,6 +30,7 @@ FORMAL_REACH_wb-mem      := mem_reach
 FORMAL_REACH_wb-latency  := latency_reach
 FORMAL_REACH_part-count  := count_reach
 FORMAL_REACH_part-owner  := owner_reach
+FORMAL_REACH_part-carry  := carry_reach
 FORMAL_REACH_sched-once  := reach
 FORMAL_REACH_sched-bound := bound_reach
 FORMAL_REACH_sched-second := second_reach

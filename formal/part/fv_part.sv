@@ -285,6 +285,17 @@ module fv_part
     end
   end
 
+  // cluster turn of the list reads of the owner reach task
+  logic read_turn_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_turn_r <= 1'b0;
+    end else begin
+      read_turn_r <= !read_turn_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     lr_addr_r[1] <= i_list_rd;
     lr_addr_r[2] <= lr_addr_r[1];
@@ -312,6 +323,25 @@ module fv_part
       end
     end
   end
+
+  // carried row read back against the kept read of the window before
+  logic       carry_read;
+  logic       carry_heavy;
+  logic [4:0] carry_degree;
+
+  always_comb begin
+    carry_degree = '0;
+    for (int i = 0; i < WINDOW_NNZ; i++) begin
+      if ((CNT_W'(i) < nnz_r[lr_buf]) && (row_of_r[lr_buf][i] == lr_row)) begin
+        carry_degree = carry_degree + 1'b1;
+      end
+    end
+  end
+
+  assign carry_read  = lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
+                       && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row]));
+  assign carry_heavy = (32'(regs_r.lambda_bal) * 32'(carry_degree) * 32'(carry_degree) * 2)
+                       > 32'(regs_r.move_cost);
 
 `ifdef FORMAL
   // ---------------------------------------------------------------------------
@@ -344,27 +374,72 @@ module fv_part
 `endif
 
 `ifdef FV_CARRY
-    // Two windows of one nonzero each, the second carrying its row, with
-    // list reads of position 0 of cluster 0 in every cycle, the first live
-    // one kept, and no third fill, so that the first window's lists stay
-    // readable while the second is read.
+    // Two windows of one nonzero each, each filled, offered and taken as
+    // early as it can be, and no third fill, so that the first window's
+    // lists stay readable while the second is read. A window of more
+    // nonzeros is offered later, and its carried rows are read back only
+    // after the depth. has_prev is set as dsk_window sets it, on every
+    // window but the first.
+    assume (i_fill == !(filled_r[0] && filled_r[1]));
+    assume (i_win_valid && i_out_ready);
     if (fill_start) begin
       assume (i_win.nnz == CNT_W'(1));
-      assume (i_carry[0] == filled_r[!fill_buf_r]);
-      assume (!(filled_r[0] && filled_r[1]));
+      assume (i_win.has_prev == filled_r[!fill_buf_r]);
     end
-    assume (i_c_lines == LPR_W'(1));
-    assume (i_list_rd_en && i_keep);
-    assume ((i_list_rd.cluster == '0) && (i_list_rd.index == '0));
 `endif
 
+`ifdef FV_PIN
+    // The reach tasks follow a single path. Each buffer is filled once and
+    // offered at once, every input that no cover needs free is held at one
+    // value, and the initial state is zero (script). Position 0 of a row
+    // list is read in every cycle and the first live read is kept.
+    assume (i_win_valid && i_out_ready);
+    assume (i_fill == !(filled_r[0] && filled_r[1]));
+    if (fill_start) begin
+      assume (i_win.window == WIN_W'(filled_r[!fill_buf_r]));
+      assume (i_win.cause == CLOSE_NNZ);
+      assume (!i_win.last);
+      assume (i_win.has_prev == filled_r[!fill_buf_r]);
+      assume (i_prev_row == '0);
+      assume (i_key_of == '0);
+      for (int i = 0; i < WINDOW_NNZ; i++) begin
+        assume (i_row_of[i] == ((CNT_W'(i) < i_win.nrows) ? ROW_W'(i) : '0));
+      end
+    end
+    assume (i_cap == (SLOT_W + 1)'(1));
+    assume (i_c_lines == LPR_W'(1));
+    assume (!i_regs.yield_en);
+    assume (!i_res_hit && (i_res_cluster == '0));
+    assume (!i_compute_waiting);
+    assume (i_list_rd_en && i_keep);
+    assume (i_list_rd.index == '0);
+
 `ifdef FV_PAIR
-    // two rows, a list read in every cycle, and the first live one kept
+    // A window of two nonzeros in two rows, one on each cluster at a row
+    // capacity of one, with the clusters read in turn.
     if (fill_start) begin
       assume ((i_win.nnz == CNT_W'(2)) && (i_win.nrows == CNT_W'(2)));
+      assume (i_carry == '0);
     end
-    assume (i_c_lines == LPR_W'(1));
-    assume (i_list_rd_en && i_keep);
+    assume (i_list_rd.cluster == CL_W'(read_turn_r));
+    assume (!i_list_rd.buf_sel);
+`elsif FV_CARRY
+    // The second window carries its row. Cluster 0 is read from the first
+    // window until a read is kept and from the second after it.
+    if (fill_start) begin
+      assume (i_carry == WINDOW_NNZ'(filled_r[!fill_buf_r]));
+    end
+    assume (i_list_rd.cluster == '0);
+    assume (i_list_rd.buf_sel == kept_r[0]);
+`else
+    // A window of one nonzero and reads of cluster 0 of its buffer.
+    if (fill_start) begin
+      assume (i_win.nnz == CNT_W'(1));
+      assume (i_carry == '0);
+    end
+    assume (i_list_rd.cluster == '0);
+    assume (!i_list_rd.buf_sel);
+`endif
 `endif
 
     // the window fits the clusters and alternates buffers
@@ -441,6 +516,16 @@ module fv_part
     || (kept_row_r[lr_buf] != list_rd_data));
 `endif
 
+  // A carried row read back while the kept read of the window before names
+  // its previous row stays on that row's cluster. Refinement is left out, and
+  // the seed moves a carried row only when 2 x LAMBDA_B x D x D exceeds the
+  // move cost.
+`ifdef FV_CARRY
+  a_carry_owner :
+  assert property (@(posedge i_clk)
+    !carry_read || (lr_cluster == kept_cluster_r[!lr_buf]) || carry_heavy);
+`endif
+
   // ---------------------------------------------------------------------------
   // Covers
   // ---------------------------------------------------------------------------
@@ -461,11 +546,9 @@ module fv_part
     && ((kept_cluster_r[lr_buf] != lr_cluster) || (kept_index_r[lr_buf] != lr_addr_r[2].index)));
 `endif
 
-`ifdef FV_CARRY
+`ifdef FV_CARRY_REACH
   c_carry_checked :
-  cover property (@(posedge i_clk)
-    lr_live && carry_r[lr_buf][lr_row] && kept_r[!lr_buf] && done_r[!lr_buf]
-    && (kept_row_r[!lr_buf] == ID_W'(prev_row_r[lr_buf][lr_row])));
+  cover property (@(posedge i_clk) carry_read);
 `endif
 `else
   // ---------------------------------------------------------------------------
@@ -483,6 +566,9 @@ module fv_part
      && ((kept_cluster_r[lr_buf] != lr_cluster)
          || (kept_index_r[lr_buf] != lr_addr_r[2].index)))
     |-> (kept_row_r[lr_buf] != list_rd_data));
+  sva_carry_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    carry_read |-> ((lr_cluster == kept_cluster_r[!lr_buf]) || carry_heavy));
 `endif
 
 endmodule

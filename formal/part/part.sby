@@ -4,10 +4,11 @@
 
 [tasks]
 count
-count_reach
+count_reach: pinned
 owner
-owner_reach
+owner_reach: pinned
 carry
+carry_reach: pinned
 
 [options]
 count: mode bmc
@@ -20,29 +21,37 @@ owner: depth 77
 owner_reach: mode cover
 owner_reach: depth 77
 owner_reach: skip 76
-carry: mode cover
+carry: mode bmc
 carry: depth 132
-carry: skip 131
+carry_reach: mode cover
+carry_reach: depth 132
+carry_reach: skip 130
 count: timeout 2700
 count_reach: timeout 3600
 owner: timeout 2700
 owner_reach: timeout 3000
 carry: timeout 3600
+carry_reach: timeout 3600
 
 [engines]
 count: abc bmc3
-count_reach: smtbmc --syn --nomem --nopresat --nounroll yices
+count_reach: smtbmc yices
 owner: abc bmc3
-owner_reach: smtbmc --syn --nomem --nopresat --nounroll yices
-carry: smtbmc --syn --nomem --nopresat --nounroll yices
+owner_reach: smtbmc yices
+carry: abc bmc3
+carry_reach: smtbmc yices
 
 [script]
 count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_PIN -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 owner: read_slang -D FORMAL dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-owner_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PAIR dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
-carry: read_slang -D FORMAL -D FV_SHORT -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+owner_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_PAIR dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+carry: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_CARRY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
+carry_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_CARRY -D FV_CARRY_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
+pinned: memory_map
+pinned: opt -fast
+pinned: setundef -zero -init
 
 [files]
 rtl/pkg/dsk_pkg.sv
