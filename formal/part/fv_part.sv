@@ -373,13 +373,23 @@ module fv_part
     end
 `endif
 
+`ifdef FV_EARLY
+    // Each buffer is filled once from the first cycle after reset with one
+    // or two nonzeros, and every window is offered and its result taken at
+    // once, so the solver searches the data of the windows and not their
+    // timing.
+    assume (i_fill == !(filled_r[0] && filled_r[1]));
+    assume (i_win_valid && i_out_ready);
+    if (fill_start) begin
+      assume (i_win.nnz <= CNT_W'(2));
+    end
+`endif
+
 `ifdef FV_CARRY
     // Two windows of one nonzero each, each filled, offered and taken as
     // early as it can be, and no third fill, so that the first window's
-    // lists stay readable while the second is read. A window of more
-    // nonzeros is offered later, and its carried rows are read back only
-    // after the depth. has_prev is set as dsk_window sets it, on every
-    // window but the first.
+    // lists stay readable while the second is read. has_prev is set as
+    // dsk_window sets it, on every window but the first.
     assume (i_fill == !(filled_r[0] && filled_r[1]));
     assume (i_win_valid && i_out_ready);
     if (fill_start) begin
@@ -497,6 +507,7 @@ module fv_part
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
+`ifndef FV_CARRY_ONLY
   // the cluster lists together hold exactly the window's row count
   a_row_count :
   assert property (@(posedge i_clk)
@@ -505,6 +516,7 @@ module fv_part
   // every list entry is a row of its window
   a_entry_row :
   assert property (@(posedge i_clk) !lr_live || (CNT_W'(list_rd_data) < nrows_r[lr_buf]));
+`endif
 
   // no row sits at two list positions, so with the count each row has one owner
 `ifndef FV_COUNT_ONLY
