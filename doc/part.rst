@@ -42,7 +42,7 @@ groups.
        empty entry of the top rows, then PASS per pass
    * - leftover
      - every row still unplaced (section 7)
-     - 2 per word of N rows, plus one per extra matching cycle and 1
+     - 3 per word of N rows, plus two per extra matching step and 1
    * - refine
      - rounds of one key pass and one row pass (section 8)
      - PASS per pass
@@ -68,8 +68,12 @@ The unit is built from the modules in the table below.
    * - Module
      - Contents
    * - dsk_part
-     - window intake, phase control, stop rules, backlog counters,
+     - window intake, cluster state, table ports, result
+   * - dsk_part_stop
+     - phase sequence, compute-side queue counters, deadline, stop rules,
        status
+   * - dsk_part_seed
+     - seed rows (section 6.1)
    * - dsk_part_fill
      - tap intake, record words, row and key words of both buffers
    * - dsk_part_build
@@ -109,7 +113,7 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
    * - i_job_start
      - in
      - forgets the row counts of the previous window and clears the
-       backlog counters
+       compute-side queue counters
    * - i_stop, i_flush
      - in
      - i_stop holds o_win_ready low and suppresses directory lookups,
@@ -354,7 +358,7 @@ of the three below.
 #. Clusters with n_j < c_rows_cap.
 
 Rows left over when the eligible clusters run out wait for the next
-cycle, with the loads updated. The leftover rows are not carried, so
+step, with the loads updated. The leftover rows are not carried, so
 each uses one unit of room. The first set keeps light rows off the
 clusters that already hold their share, so that the clusters short of
 load fill first rather than every cluster taking one row per cycle.
@@ -363,6 +367,14 @@ With C_LEVEL of 4 or less the room rule always holds, because the window
 holds at most N x c_rows_level rows and the previous window at most as
 many. With C_LEVEL above 4 the second set keeps every row within the
 accumulator, and the cluster may wait for slots.
+
+A matching step takes two cycles. The pass copies L_j, n_j and U_j from
+dsk_part when it starts. In the first cycle of a step the matching is
+registered. In the second its sums are added to the copy and leave
+through registers, and dsk_part adds them at the next edge, so no path
+runs from the cluster state through the matching back into it. Only the
+leftover pass changes the state while it runs, which dsk_part_out
+asserts.
 
 8 Passes over edges
 ===================
@@ -527,34 +539,128 @@ and the first pass of refinement is a key pass.
    * - deadline
      - E + 1 + PMAX > TD before a refinement pass, or E + 1 + 4 x PMAX
        > TD before a seed level, where E is the number of cycles since
-       the window was taken, PMAX = G + 11 and TD is given below, and
-       the window is not the last of its job
+       the window was taken, PMAX = G + 11 and TD is given in section
+       9.1; for the last window of its job, only while a cluster waits
+       (section 9.3)
      - seed levels after the first, refinement passes after the first
        round
    * - hand-over
-     - i_win_valid is high (the next window has closed)
+     - i_win_valid is high and the waiting window is short of time
+       (section 9.2); never for the last window of its job
      - as deadline
    * - YIELD
      - PART_CTRL.YIELD is set and i_compute_waiting is high
      - as deadline
 
-The deadline TD estimates when the clusters will need the window. For
-each cluster c the unit counts the backlog B_c: the loads L_c of every
-window accepted on o_out in the job, less the valid products issued to c
-(i_issue_count). When a window is taken,
+A stop at a pass boundary leaves the placements of the passes run so far
+as they are. The first seed level and the first refinement round always
+run (subject to the budget), which is the floor of the deadline.
 
-   TD = max over c of ((B_c x c_lines) >> prod_log2) - RES
+9.1 Deadline
+------------
+
+The deadline TD is the number of cycles after the window is taken at
+which the first cluster will need it, less the window's own output and
+schedule time. The unit keeps the compute side's queue per cluster in
+valid products and counts the windows there, at most two. The counters
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Source
+     - Meaning
+   * - Q1_c
+     - loads L_c of o_out when it is taken, less i_issue_count[c]
+     - products of the oldest compute-side window not yet issued on
+       cluster c
+   * - Q2_c
+     - as Q1_c
+     - products of the younger compute-side window not yet issued on
+       cluster c
+   * - n_w
+     - o_out taken, and every Q1_c reaching zero
+     - compute-side windows, 0 to 2
+
+A window taken from o_out enters the first free slot (dsk_sched admits
+none while two are there, and where an environment does, the third joins
+the younger slot). A cluster issues its windows in order, so the
+products of i_issue_count[c] come off Q1_c and, once Q1_c is zero, off
+Q2_c. When every Q1_c is zero the oldest
+window leaves, and the younger one moves into the first slot. The
+counters are cleared at i_job_start, at i_flush and in reset. They are
+sampled in the cycle in which the window is taken, and
+
+   C_c = ((Q1_c + Q2_c) x c_lines) >> prod_log2
+
+   F = max over c of ((Q1_c x c_lines) >> prod_log2) when n_w = 2, else 0
+
+   TD = max(min over c of C_c, F) - RES
 
 where RES = 2 x ceil(R / N) + ceil(max(W, R) / N) + 16 covers the
 output sweeps and the schedule stage, and TD is 0 when the difference is
-negative. A refinement pass thus starts only when it can end by TD, and
-a seed level only when it and the first refinement round can. E is
-taken from a register one cycle old, which the 1 accounts for. The
-floor of the deadline is the first seed level and the first refinement
-round, which always run (subject to the budget). The
-last window of a job (i_win.last) ignores the deadline and the hand-over and refines
-until no gain or PART_BUDGET. A stop at a pass boundary leaves the
-placements of the passes run so far as they are.
+negative. The deadline reported in ``o_stat`` is TD.
+
+C_c is the compute bound of cluster c. Each queued operation holds at
+least one and at most 2^prod_log2 valid products and runs c_lines =
+ceil(k / 16) cycles, so the cluster cannot run out of work before C_c
+cycles have passed. The first cluster to run out needs the window, so
+min over c of C_c bounds that time from below. F is the time before
+which the last cluster cannot have issued the oldest of two compute-side
+windows, and dsk_sched admits a third window only after that, so the
+window is not needed before F either. The later of two lower bounds is a
+lower bound, and a window is never handed over after a cluster needs it
+on account of these counters. A cluster that has nothing queued gives
+C_c = 0, so a window taken while a cluster is idle gets the floor of
+the deadline.
+
+The read-port bound of the architecture (the B lines of rows that a
+cluster's queued operations need and that are neither resident nor in
+flight, each row counted once across the windows ahead) is not built.
+Its counters would come from two places. The rows that each cluster's
+operations need follow from the partition of the windows ahead (a key
+pass gives, for each key, the clusters of its rows), and residency at
+the time the window is taken is known only to dsk_rowcache (its tag
+table, MSHRs and the remaining-use counts of the compute-side windows).
+Without it, TD on a tensor bound by the read port is the compute bound,
+which is earlier than the clusters really need the window.
+
+9.2 Hand-over
+-------------
+
+A window that closes while the lanes refine the one before waits on
+i_win_valid. The older window keeps the lanes until its own deadline or
+until a round moves nothing, and hands them over at the end of a pass
+only when the waiting window would otherwise be short of time. The
+waiting window is needed when the first cluster runs out of its queue
+and of this window's loads, and no earlier than every cluster has issued
+the windows ahead of this one:
+
+   A = max(min over c of (((Q1_c + Q2_c + L_c) x c_lines) >> prod_log2), F')
+
+where F' is the largest ((Q1_c + [n_w = 2] x Q2_c) x c_lines) >>
+prod_log2 when n_w is at least 1, and 0 otherwise. It is short of time
+when
+
+   A < 7 x ceil(R' / N) + 7 x ceil(max(W', R') / N) + 2 x ceil(R / N)
+   + 5 x N + 64
+
+where W' and R' are the waiting window's nonzeros and rows (from i_win)
+and R is this window's row count. The right side covers this window's
+output sweeps, then the waiting window's build, scatter, seed rows, one
+seed level and one refinement round (four passes), leftover, output and
+schedule. The test runs on counters at most four cycles old.
+
+9.3 Last window of a job
+------------------------
+
+The last window of a job (i_win.last) keeps its deadline, and refines
+past it only while no cluster waits. A cluster waits when both its
+queue counters are zero. Past TD the window stops at the next pass
+boundary at which a cluster waits, with the deadline code. Otherwise it
+refines until a round moves nothing or PART_BUDGET. It never hands the
+lanes over.
 
 10 Output
 =========
@@ -576,8 +682,9 @@ the window's first operation there, and opens a new slot on p(r).
 
 The first sweep writes p(r) into the assignment table of the window's
 buffer, where the next window looks up its carried rows. The row counts
-n_j become the P_j of the next window of the job, and the loads L_j are
-added to the backlog when o_out is taken.
+n_j become the P_j of the next window of the job, and the loads L_j
+enter the compute-side queue counters of section 9.1 when o_out is
+taken.
 
 11 Status
 =========
@@ -767,24 +874,30 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 115 of 115 directed and random windows and the 6 windows of the
-       CI share of use case 3 placed exactly as the reference, 0 errors
+     - 132 of 132 directed and random windows and the 6 windows of the
+       CI share of use case 3 placed exactly as the reference, with the
+       deadline of every window equal to that of section 9.1, 0 errors
    * - ``make test-part-2cl``
-     - 115 of 115 directed and random windows of the two-cluster build
-       placed exactly, 0 errors
+     - 132 of 132 directed and random windows of the two-cluster build
+       placed exactly, every deadline equal, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - objective met in 19 of 34 windows (flat 5 of 12, full 6 of 12,
        reuse 8 of 10), balance in 19 of the 22 windows where it applies
        (flat 9 of 12, worst 1.336; reuse 10 of 10, worst 1.121; every
        full window has a row above the mean). DR-20 windows: objective
-       5 of 6, balance 6 of 6 (worst 1.117). Every window's row, phase
-       cycles and deadline included, equals that of the RTL before
-       section 8.4
+       5 of 6, balance 6 of 6 (worst 1.117), the same as with the
+       deadline of the busiest cluster. All 40 windows placed exactly as
+       the reference, every deadline equal to that of section 9.1, and
+       every window of the sample stops on its deadline after one round
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
-     - all 11 pass (moved-row cases in the table below)
+     - all 11 pass on the RTL before the present deadline and hand-over
+       rules; on the present RTL move_fp32_k511_ccap_lowbal_seed1,
+       move_fp32_k511_mixed_lowbal_seed1, move_fp32_k511_ccap_bounce_seed1
+       and long_short_k128 were run and pass (moved-row cases in the
+       table below), the other seven were not run
    * - ``make top-perf_zipf_reuse_200k``
      - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
        (model 1,534), 1,088 C merges (model 1,790)
@@ -795,9 +908,16 @@ unless a case writes them.
      - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
        0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - not run on the present RTL. On the RTL before the one-hot counts
-       and cluster trees of the load, the batch rule and the histogram,
-       worst setup slack -1,307 ps with 673 failing endpoints
+     - on the RTL of section 7 before the queue counters and hand-over
+       test of section 9: 930,750 cells, 190,605 um2, 256 macros, worst
+       setup slack +498 ps (room-used registers through the seed-row
+       choice), no failing endpoint, 45 min 47 s. Not run on the present
+       RTL. Before section 7 registered the leftover step, -692 ps with
+       232 failing endpoints through the leftover pass
+   * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - 33,961 cells, 4,108 um2, worst setup slack +680 ps (i_load into
+       the waiting window's bound), no failing endpoint
    * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
      - with the copy of section 8.4 taking the changes in the same edge
@@ -827,10 +947,50 @@ unless a case writes them.
        i_nkeys through the key prefix sum)
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
-     - not run on the present RTL. On the RTL before the scatter lane
-       queues, the banked assignment table and the seed and leftover
-       rules of sections 6.1 and 7: 125,288 cells, 33,588 um2, 60
-       fakeregfile_128x64 tiles, worst setup slack +892.9 ps
+     - 143,261 cells, 35,719 um2, 60 fakeregfile_128x64 tiles, worst
+       setup slack +530.9 ps (i_win into the waiting window's time
+       estimate of section 9.2), no failing endpoint, 7 min 48 s
+
+The directed windows of the deadline and hand-over rules (design review
+DR-23 and DR-24) are listed below with their results in ``make
+test-part``, two-cluster figures in parentheses. Every deadline equals
+that of section 9.1, computed by the check from the products that the
+testbench had issued to each cluster when the window was taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Case
+     - Result
+   * - dr23_heavy_0 to 2
+     - k = 128 with one operation every eight cycles per cluster, a row
+       of 600 nonzeros in each window of 2,048 (150 of 512)
+     - deadline 994 and 1,818 cycles for the second and third window,
+       against 4,162 and 4,650 from the busiest cluster (1,554 and 1,930
+       against 1,874 and 2,026)
+   * - dr24_long_0, dr24_short_0, dr24_long_1, dr24_short_1
+     - k = 256, a long window of 2,048 nonzeros behind two full windows,
+       followed by a short one of 384 that closes while it refines
+     - no hand-over; the long windows run 4 and 3 refinement passes and
+       stop on no gain and on the deadline (4 and 8 passes, no gain),
+       and the short ones finish 3,535 and 3,003 cycles before their
+       deadlines
+   * - dr24_last_held
+     - last window of a job behind a window of 64 nonzeros that the
+       held compute side keeps queued
+     - deadline 0, 12 refinement passes (6), stop no gain, offered
+       3,375 cycles after it was taken (2,133)
+   * - dr24_last_waits
+     - last window of a job on an empty compute side
+     - 2 refinement passes, stop deadline with every cluster waiting
+       (the same)
+
+No directed window reaches the hand-over stop. It needs a waiting window
+that is short of time before the older one's own deadline, which the
+compute side of the testbench (at most two windows queued) gives only
+for an older window with an almost idle cluster and a waiting window
+that closes within a few hundred cycles.
 
 The two references were compared on the first 20 windows of each
 throughput tensor of 200,000 nonzeros (``python3
@@ -841,7 +1001,8 @@ and 20 of 20 reuse windows. Both start each window from the pass
 reference's placement of the window before, and no window is placed
 identically by the two.
 
-The table below gives C_MOVE for the moved-row cases.
+The table below gives C_MOVE for the moved-row cases of the two-cluster
+build, measured on the present deadline and hand-over rules.
 
 .. list-table::
    :header-rows: 1
@@ -851,7 +1012,7 @@ The table below gives C_MOVE for the moved-row cases.
      - Model moves
      - Check
    * - move_fp32_k511_ccap_lowbal_seed1
-     - 16
+     - 23
      - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
@@ -859,7 +1020,7 @@ The table below gives C_MOVE for the moved-row cases.
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
-     - 23
+     - 16
      - 16
      - bounds (1 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_lowcap_seed1
@@ -965,10 +1126,13 @@ test of section 9, and after them.
 ====================
 
 Every window of the flat, full and reuse tensors ends refinement on the
-deadline after the floor round. Build, scatter, seed and leftover take
-467 to 1,484 cycles, against deadlines of 386 to 1,906 (0 for the first
-window of a job), so no window of the sample has time for a second
-round before TD. On the same
+deadline after the floor round (``make test-part-uc3`` prints the phase
+cycles, rounds, deadline and stop code of every window). Build, scatter,
+seed and leftover take 507 to 1,356 cycles, against deadlines of 234 to
+1,618 (0 for the first window of a job), so no window of the sample has
+time for a second round before TD. The deadline of section 9.1 is taken
+from the first cluster to run out of work, so it is earlier than the
+busiest cluster's (386 to 1,906 on the same sample). On the same
 sample the reference of this unit, run with one seed level and two
 refinement rounds instead of one, meets the objective in 28 of 34
 windows (flat 8, full 10, reuse 10), so the missing round is what limits
