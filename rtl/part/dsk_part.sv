@@ -57,48 +57,144 @@ module dsk_part
   localparam int unsigned HUB = WINDOW_NNZ >> NB;
 
   // ---------------------------------------------------------------------------
-  // Window take and per-window constants
+  // Window intake and build engine
   // ---------------------------------------------------------------------------
-  dsk_part_phase_e                          phase;
-  logic                                     enter;
-  dsk_win_info_t                            win_r;
-  logic                                     win_take;
-  logic            [ROOM_W-1:0]             rows_cap_r;
-  logic            [ LPR_W-1:0]             c_lines_r;
-  logic            [       1:0]             prod_log2_r;
-  logic            [  EW_W-1:0]             ew_r;
-  logic            [      15:0]             lambda_r;
-  logic            [      15:0]             move_cost_r;
-  logic            [      15:0]             budget_r;
-  logic            [      15:0]             cap_r;
-  logic                                     yield_en_r;
-  logic            [     N-1:0][ROOM_W-1:0] prev_rows_r;
-  logic            [     N-1:0][ROOM_W-1:0] room_r;
-  logic            [ CNT_W-1:0]             share_r;
-  logic            [ CAP_W-1:0]             capload_r;
+  typedef enum logic [1:0] {
+    ENGINE_IDLE    = 2'd0,
+    ENGINE_BUILD   = 2'd1,
+    ENGINE_SCATTER = 2'd2
+  } engine_state_e;
+
+  dsk_part_phase_e       phase;
+  engine_state_e         engine_r;
+  logic                  engine_enter_r;
+  dsk_win_info_t         next_win_r;
+  logic                  next_valid_r;
+  logic                  intake;
+  logic                  win_take;
+  logic                  build_start;
+  logic                  scatter_start;
+  logic                  build_done;
+  logic                  scatter_done;
+  logic                  lane_built;
+  logic                  lane_scattered;
 
   // A window is taken once its last tap record has reached the arrays.
-  logic            [       1:0]             fill_pending;
+  logic            [1:0] fill_pending;
 
-  assign o_win_ready = i_rst_n && (phase == PH_IDLE) && !i_stop && !i_flush
-                       && !fill_pending[i_win.buf_sel];
-  assign win_take = i_win_valid && o_win_ready;
-  assign o_phase = phase;
+  // A closed window is taken as soon as the build engine is free, also
+  // while the lanes still refine the window before it, and waits there,
+  // built and scattered, until the lanes are handed over.
+  assign o_win_ready = i_rst_n && !next_valid_r && (engine_r == ENGINE_IDLE) && !i_stop
+                       && !i_flush && !fill_pending[i_win.buf_sel];
+  assign intake = i_win_valid && o_win_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      engine_r       <= ENGINE_IDLE;
+      engine_enter_r <= 1'b0;
+      next_valid_r   <= 1'b0;
+    end else begin
+      engine_enter_r <= 1'b0;
+      if (intake) begin
+        next_valid_r <= 1'b1;
+      end else if (win_take) begin
+        next_valid_r <= 1'b0;
+      end
+      unique case (engine_r)
+        ENGINE_IDLE: begin
+          if (intake) begin
+            engine_r       <= ENGINE_BUILD;
+            engine_enter_r <= 1'b1;
+          end
+        end
+        ENGINE_BUILD: begin
+          if (!engine_enter_r && build_done) begin
+            engine_r       <= ENGINE_SCATTER;
+            engine_enter_r <= 1'b1;
+          end
+        end
+        ENGINE_SCATTER: begin
+          if (!engine_enter_r && scatter_done) begin
+            engine_r <= ENGINE_IDLE;
+          end
+        end
+        default: engine_r <= ENGINE_IDLE;
+      endcase
+    end
+  end
+
+  // The configuration and registers of a window are those in force when
+  // it is taken, so they wait with it for the lanes.
+  logic [ROOM_W-1:0] next_rows_cap_r;
+  logic [ LPR_W-1:0] next_c_lines_r;
+  logic [       1:0] next_prod_log2_r;
+  logic [  EW_W-1:0] next_ew_r;
+  logic [      15:0] next_lambda_r;
+  logic [      15:0] next_move_cost_r;
+  logic [      15:0] next_budget_r;
+  logic [      15:0] next_cap_r;
+  logic              next_yield_en_r;
+
+  always_ff @(posedge i_clk) begin
+    if (intake) begin
+      next_win_r       <= i_win;
+      next_rows_cap_r  <= i_cfg.c_rows_cap;
+      next_c_lines_r   <= i_cfg.c_lines;
+      next_prod_log2_r <= i_cfg.prod_log2;
+      next_ew_r        <= EW_W'(i_regs.alpha) + EW_W'(i_regs.lambda_cut);
+      next_lambda_r    <= i_regs.lambda_bal;
+      next_move_cost_r <= i_regs.move_cost;
+      next_budget_r    <= i_regs.budget;
+      next_cap_r       <= i_regs.cap;
+      next_yield_en_r  <= i_regs.yield_en;
+    end
+  end
+
+  assign build_start    = engine_enter_r && (engine_r == ENGINE_BUILD);
+  assign scatter_start  = engine_enter_r && (engine_r == ENGINE_SCATTER);
+
+  // While no newer window waits, the engine works on the lanes' own window.
+  assign lane_built     = next_valid_r || (engine_r != ENGINE_BUILD);
+  assign lane_scattered = next_valid_r || (engine_r == ENGINE_IDLE);
+
+  // ---------------------------------------------------------------------------
+  // Window take by the lanes and per-window constants
+  // ---------------------------------------------------------------------------
+  logic                                   enter;
+  dsk_win_info_t                          win_r;
+  logic          [ROOM_W-1:0]             rows_cap_r;
+  logic          [ LPR_W-1:0]             c_lines_r;
+  logic          [       1:0]             prod_log2_r;
+  logic          [  EW_W-1:0]             ew_r;
+  logic          [      15:0]             lambda_r;
+  logic          [      15:0]             move_cost_r;
+  logic          [      15:0]             budget_r;
+  logic          [      15:0]             cap_r;
+  logic                                   yield_en_r;
+  logic          [     N-1:0][ROOM_W-1:0] prev_rows_r;
+  logic          [     N-1:0][ROOM_W-1:0] room_r;
+  logic          [ CNT_W-1:0]             share_r;
+  logic          [ CAP_W-1:0]             capload_r;
+
+  assign win_take = (phase == PH_IDLE) && next_valid_r && !i_stop && !i_flush;
+
+  assign o_phase  = phase;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
-      win_r       <= i_win;
-      rows_cap_r  <= i_cfg.c_rows_cap;
-      c_lines_r   <= i_cfg.c_lines;
-      prod_log2_r <= i_cfg.prod_log2;
-      ew_r        <= EW_W'(i_regs.alpha) + EW_W'(i_regs.lambda_cut);
-      lambda_r    <= i_regs.lambda_bal;
-      move_cost_r <= i_regs.move_cost;
-      budget_r    <= i_regs.budget;
-      cap_r       <= i_regs.cap;
-      yield_en_r  <= i_regs.yield_en;
+      win_r       <= next_win_r;
+      rows_cap_r  <= next_rows_cap_r;
+      c_lines_r   <= next_c_lines_r;
+      prod_log2_r <= next_prod_log2_r;
+      ew_r        <= next_ew_r;
+      lambda_r    <= next_lambda_r;
+      move_cost_r <= next_move_cost_r;
+      budget_r    <= next_budget_r;
+      cap_r       <= next_cap_r;
+      yield_en_r  <= next_yield_en_r;
       for (int c = 0; c < int'(N); c++) begin
-        room_r[c] <= i_cfg.c_rows_cap - (i_win.has_prev ? prev_rows_r[c] : '0);
+        room_r[c] <= next_rows_cap_r - (next_win_r.has_prev ? prev_rows_r[c] : '0);
       end
     end
   end
@@ -165,10 +261,9 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
-  logic                                       build_start;
-  logic                                       scatter_start;
-  logic                                       build_done;
-  logic                                       scatter_done;
+  logic                                       lane_build_start;
+  logic                                       load_start;
+  logic                                       load_done;
   logic                                       pass_start;
   dsk_part_pass_e                             pass_kind;
   logic                                       pass_busy;
@@ -188,8 +283,11 @@ module dsk_part
   logic                                       fill_rec_rd_en;
   logic            [WADDR_W-1:0]              fill_rec_rd_addr;
   dsk_part_rec_t   [      N-1:0]              fill_rec_rd_data;
-  logic                                       build_row_rd_en;
-  logic            [WADDR_W-1:0]              build_row_rd_addr;
+  logic                                       load_rd_en;
+  logic            [WADDR_W-1:0]              load_rd_addr;
+  logic                                       lane_row_rd_en;
+  logic            [WADDR_W-1:0]              lane_row_rd_addr;
+  dsk_part_row_t   [      N-1:0]              lane_row_rd_data;
   logic                                       out_row_rd_en;
   logic            [WADDR_W-1:0]              out_row_rd_addr;
 
@@ -256,33 +354,39 @@ module dsk_part
   assign pass_phase = (phase == PH_SEED_KEY) || (phase == PH_SEED_ROW)
                       || (phase == PH_REF_KEY) || (phase == PH_REF_ROW);
 
-  assign fill_row_rd_en = (phase == PH_BUILD) ? build_row_rd_en : out_row_rd_en;
-  assign fill_row_rd_addr = (phase == PH_BUILD) ? build_row_rd_addr : out_row_rd_addr;
+  // The row load and the output sweeps read the row words of the lanes'
+  // window in phases of their own.
+  assign lane_row_rd_en = load_rd_en || out_row_rd_en;
+  assign lane_row_rd_addr = load_rd_en ? load_rd_addr : out_row_rd_addr;
 
   dsk_part_fill #(
       .N_CLUSTERS(N_CLUSTERS),
       .WINDOW_NNZ(WINDOW_NNZ)
   ) u_fill (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_stop          (i_stop),
-      .i_tap_valid     (i_tap_valid),
-      .i_tap           (i_tap),
-      .o_res_rd_en     (o_res_rd_en),
-      .o_res_rd_okey   (o_res_rd_okey),
-      .i_res_rd_hit    (i_res_rd_hit),
-      .i_res_rd_cluster(i_res_rd_cluster),
-      .i_rd_buf        (win_r.buf_sel),
-      .i_row_rd_en     (fill_row_rd_en),
-      .i_row_rd_addr   (fill_row_rd_addr),
-      .o_row_rd_data   (fill_row_rd_data),
-      .i_key_rd_en     (fill_key_rd_en),
-      .i_key_rd_addr   (fill_key_rd_addr),
-      .o_key_rd_data   (fill_key_rd_data),
-      .i_rec_rd_en     (fill_rec_rd_en),
-      .i_rec_rd_addr   (fill_rec_rd_addr),
-      .o_rec_rd_data   (fill_rec_rd_data),
-      .o_pending       (fill_pending)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_stop            (i_stop),
+      .i_tap_valid       (i_tap_valid),
+      .i_tap             (i_tap),
+      .o_res_rd_en       (o_res_rd_en),
+      .o_res_rd_okey     (o_res_rd_okey),
+      .i_res_rd_hit      (i_res_rd_hit),
+      .i_res_rd_cluster  (i_res_rd_cluster),
+      .i_build_buf       (next_win_r.buf_sel),
+      .i_row_rd_en       (fill_row_rd_en),
+      .i_row_rd_addr     (fill_row_rd_addr),
+      .o_row_rd_data     (fill_row_rd_data),
+      .i_key_rd_en       (fill_key_rd_en),
+      .i_key_rd_addr     (fill_key_rd_addr),
+      .o_key_rd_data     (fill_key_rd_data),
+      .i_rec_rd_en       (fill_rec_rd_en),
+      .i_rec_rd_addr     (fill_rec_rd_addr),
+      .o_rec_rd_data     (fill_rec_rd_data),
+      .i_lane_buf        (win_r.buf_sel),
+      .i_lane_row_rd_en  (lane_row_rd_en),
+      .i_lane_row_rd_addr(lane_row_rd_addr),
+      .o_lane_row_rd_data(lane_row_rd_data),
+      .o_pending         (fill_pending)
   );
 
   dsk_part_build #(
@@ -294,14 +398,20 @@ module dsk_part
       .i_flush          (i_flush),
       .i_build_start    (build_start),
       .i_scatter_start  (scatter_start),
-      .i_nnz            (win_r.nnz),
-      .i_nrows          (win_r.nrows),
-      .i_nkeys          (win_r.nkeys),
-      .i_has_prev       (win_r.has_prev),
+      .i_nnz            (next_win_r.nnz),
+      .i_nrows          (next_win_r.nrows),
+      .i_nkeys          (next_win_r.nkeys),
+      .i_build_buf      (next_win_r.buf_sel),
       .o_build_done     (build_done),
       .o_scatter_done   (scatter_done),
-      .o_row_rd_en      (build_row_rd_en),
-      .o_row_rd_addr    (build_row_rd_addr),
+      .i_load_start     (load_start),
+      .i_load_nrows     (win_r.nrows),
+      .i_has_prev       (win_r.has_prev),
+      .i_lane_buf       (win_r.buf_sel),
+      .i_lanes_busy     ((phase != PH_IDLE) && next_valid_r),
+      .o_load_done      (load_done),
+      .o_row_rd_en      (fill_row_rd_en),
+      .o_row_rd_addr    (fill_row_rd_addr),
       .i_row_rd_data    (fill_row_rd_data),
       .o_key_rd_en      (fill_key_rd_en),
       .o_key_rd_addr    (fill_key_rd_addr),
@@ -309,6 +419,9 @@ module dsk_part
       .o_rec_rd_en      (fill_rec_rd_en),
       .o_rec_rd_addr    (fill_rec_rd_addr),
       .i_rec_rd_data    (fill_rec_rd_data),
+      .o_load_rd_en     (load_rd_en),
+      .o_load_rd_addr   (load_rd_addr),
+      .i_load_rd_data   (lane_row_rd_data),
       .o_asg_rd_en      (asg_rd_en),
       .o_asg_rd_addr    (asg_rd_addr),
       .i_asg_rd_data    (asg_rd_data),
@@ -423,7 +536,7 @@ module dsk_part
       .o_place_wdata (out_place_wdata),
       .o_row_rd_en   (out_row_rd_en),
       .o_row_rd_addr (out_row_rd_addr),
-      .i_row_rd_data (fill_row_rd_data),
+      .i_row_rd_data (lane_row_rd_data),
       .i_asg_rd_en   (asg_rd_en),
       .i_asg_rd_addr (asg_rd_addr),
       .o_asg_rd_data (asg_rd_data),
@@ -490,8 +603,10 @@ module dsk_part
   // Homes start empty in every window.
   logic [CNT_W-1:0] key_words;
 
-  assign key_words     = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
-  assign home_clear_we = (phase == PH_BUILD) && !enter && (home_clear_r < key_words);
+  assign key_words = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
+  // The clear runs beside the row load, after the lanes are taken.
+  assign home_clear_we = (((phase == PH_BUILD) && !enter) || (phase == PH_SCATTER))
+                         && (home_clear_r < key_words);
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
@@ -551,23 +666,23 @@ module dsk_part
       .i_yield_en       (yield_en_r),
       .o_phase          (phase),
       .o_enter          (enter),
-      .o_build_start    (build_start),
-      .o_scatter_start  (scatter_start),
+      .o_build_start    (lane_build_start),
+      .o_scatter_start  (load_start),
       .o_left_start     (left_start),
       .o_out_start      (out_start),
       .o_pass_start     (pass_start),
       .o_pass_kind      (pass_kind),
-      .i_build_done     (build_done && !home_clear_we),
-      .i_scatter_done   (scatter_done),
+      .i_build_done     (lane_built),
+      .i_scatter_done   (lane_scattered && load_done && !home_clear_we),
       .i_seed_done      (seed_rows_done && !seed_place_we_r),
       .i_pass_done      (pass_done),
       .i_pass_commits   (pass_commits),
       .i_all_placed     (32'(placed) >= 32'(win_r.nrows)),
       .i_left_done      (left_done),
       .i_out_done       (out_done),
-      .i_win_valid      (i_win_valid),
-      .i_next_nnz       (i_win.nnz),
-      .i_next_rows      (i_win.nrows),
+      .i_win_valid      (i_win_valid || next_valid_r),
+      .i_next_nnz       (next_valid_r ? next_win_r.nnz : i_win.nnz),
+      .i_next_rows      (next_valid_r ? next_win_r.nrows : i_win.nrows),
       .i_compute_waiting(i_compute_waiting),
       .i_issue_count    (i_issue_count),
       .i_out_take       (out_take),
@@ -619,7 +734,7 @@ module dsk_part
   // List ports carry no cluster bits above the build.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_tap.value};
+  assign unused_inputs = ^{i_cfg, i_tap.value, lane_build_start};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
@@ -642,11 +757,23 @@ module dsk_part
   )));
   a_win_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    win_take |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
+    intake |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
                   && (i_win.nnz != '0) && (32'(i_win.nnz) <= WINDOW_NNZ)));
   a_tap_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_tap_valid && (phase != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
+  a_tap_next_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && next_valid_r) |-> (i_tap.buf_sel != next_win_r.buf_sel));
+  // The engine builds the lanes' own window or a newer one in the other
+  // buffer, never the buffer that the lanes refine.
+  a_engine_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    ((engine_r != ENGINE_IDLE) && next_valid_r && (phase != PH_IDLE))
+    |-> (next_win_r.buf_sel != win_r.buf_sel));
+  a_lane_window_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (phase == PH_SEED_ROWS) |-> lane_scattered);
   a_all_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     out_start |-> (32'(placed) == 32'(win_r.nrows)));

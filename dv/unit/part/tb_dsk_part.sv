@@ -180,7 +180,9 @@ module tb_dsk_part;
   end
 
   // Products issued to each cluster in the job, as dsk_part sees them on
-  // i_issue_count, sampled when a window is taken for the deadline reference
+  // i_issue_count, sampled when the lanes take a window for the deadline
+  // reference. The lanes take it after the build engine has, possibly
+  // while the window before still refines.
   int issued_total[N_CLUSTERS];
   int issued_at_take[int][N_CLUSTERS];
   int window_in_lanes;
@@ -188,8 +190,8 @@ module tb_dsk_part;
   int last_phase;
 
   always @(posedge clk) begin
-    if (rst_n && win_valid && win_ready) begin
-      window_in_lanes = int'(win.window);
+    if (rst_n && u_dut.win_take) begin
+      window_in_lanes = int'(u_dut.next_win_r.window);
       for (int c = 0; c < int'(N_CLUSTERS); c++) begin
         issued_at_take[window_in_lanes][c] = issued_total[c];
       end
