@@ -21,12 +21,11 @@ checks steps 0 to N - 1. ``bmc3`` and ``btormc`` report a clocked
 assertion or cover one step after the cycle whose values it samples,
 with cycle 0 the reset cycle, so a depth of N checks the values of
 cycles 0 to N - 2. This was seen by comparing their traces with a
-Verilator simulation of the harness. count_reach, with ``smtbmc``,
-reached the first list read at step 69, the cycle in which the
-simulation has it, so ``smtbmc`` was not seen to add the step. The
-depths of dsk_part were set with the step added, which leaves one step
-of margin for their ``smtbmc`` reach tasks. Step numbers in this
-document are those that sby reports.
+Verilator simulation of the harness. ``smtbmc`` adds the step as
+well: carry_reach reached c_carry_checked at step 131, and the
+simulation has the read in cycle 130. The depths of dsk_part are set
+with the step added. Step numbers in this document are those that sby
+reports.
 
 The engines are chosen per task. The proofs of dsk_axi and dsk_wb and
 the cover tasks of those units use the ``smtbmc`` engine with the Yices
@@ -37,12 +36,16 @@ at a single step in the sixties. Before ABC the dsk_sched
 script maps memories and cells and replaces undefined bits by free
 inputs (``setundef -anyseq``), because the AIGER model takes no
 undefined bits. This only adds behaviour. The reach tasks of dsk_part
-use ``smtbmc`` on a gate-level model with its memories mapped to
-registers (``--syn --nomem``), with the unrolling left to the solver
-and without the check that the assumptions hold at each step
-(``--nounroll --nopresat``). Unrolled in smtbmc, each skipped step took
-20 to 60 s under load, and without it owner_reach passed its 69
-skipped steps in 23 s. The reach tasks of dsk_sched use ``btormc`` on
+use ``smtbmc`` with Yices on the word-level model. Their script maps
+memories to registers and gives every register a zero initial value
+(``memory_map`` and ``setundef -zero -init``), and their harness holds
+every input that no cover needs free at one value (``FV_PIN``), so the
+solver follows a single path. A zero state is one of the initial states
+that the proofs start from, so a cover reached from it is reached in the
+proof's environment. In this form carry_reach reached its cover at step
+131 in about two minutes. The earlier free search, on a gate-level
+model that took 17 minutes to build, had not finished step 131 after
+42 minutes. The reach tasks of dsk_sched use ``btormc`` on
 the word-level model. sched:cover and coord:cover use the
 ``btormc`` model checker of Boolector, and coord:idle is an unbounded
 proof with the PDR engine of ABC.
@@ -60,13 +63,17 @@ status. No result is read from a log.
 A reach task only has to show that its covers can be reached within the
 depth, so it may search a narrower input space than its proof. The
 reach tasks of dsk_part fix the PART registers other than PART_BUDGET
-at their reset values and the window at one or two nonzeros
-(``FV_SHORT``). The reach task of part:owner (owner_reach) narrows this
-further to windows of exactly two nonzeros in two rows, c_lines of 1,
-a list read in every cycle and the first live read kept (``FV_PAIR``).
-part:carry holds two windows of one nonzero each, the second carrying
-its row, with list reads of position 0 of cluster 0 in every cycle and
-no third window (``FV_CARRY``). The cover tasks of dsk_sched offer a
+at their reset values (``FV_SHORT``) and follow one path
+(``FV_PIN``): each buffer is filled once from the first cycle after
+reset, every window is offered and its result taken at once, the row
+capacity and c_lines are 1, no directory lookup hits, YIELD is clear,
+and position 0 of a row list is read in every cycle with the first live
+read kept. count_reach offers a window of one nonzero and reads cluster
+0. owner_reach offers windows of two nonzeros in two rows, which the
+seed places one on each cluster, and reads the clusters in turn
+(``FV_PAIR``). carry_reach offers two windows of one nonzero, the
+second carrying its row, and reads cluster 0 of the first window until
+a read is kept and of the second after it (``FV_CARRY``). The cover tasks of dsk_sched offer a
 first window of one or two nonzeros from the first cycle after reset,
 with every consumer ready (``FV_SHORT``). reach, bound_reach and
 sched:cover offer no second window (``FV_ONE_WINDOW``), and second_reach
@@ -241,31 +248,41 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
        every list entry is a row of its window.
      - a_row_count, a_entry_row
      - abc bmc3
-     - 71
-     - PASS with count_reach in ``make formal`` (2,211 s, section 3.1).
-       The earlier PASS at depth 69 does not check
-       a_entry_row, because on this dsk_part the first list read lies
-       at step 70 (section 5).
+     - 73
+     - COUNT73 At depth 72 on d026a14: PASS with count_reach
+       (``make formal-part-count``, 558 s). At depth 71 on dcf801d:
+       PASS (2,211 s, section 3.1). Each depth reaches the first list
+       read of its RTL only (section 5).
    * - part:owner
      - The properties of part:count, and no row sits at two row-list
-       positions (so every row has exactly one owning cluster).
+       positions (so every row has exactly one owning cluster), for
+       windows of one or two nonzeros, each filled, offered and taken
+       as early as it can be (``FV_EARLY``).
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
-     - 77
-     - Not finished in ``make formal`` (section 3.1). The planted
-       fault row_id_word was caught at depth 77 (section 10). At the
-       earlier depth of 70 owner_reach was
-       decided unreachable, and the simulation of section 5 places the
-       second list position of a two-row window at step 76.
+     - 79
+     - At depth 77 on dcf801d: PASS with owner_reach
+       (``make formal-part-owner``, 638 s, section 3.2). The depth is
+       now 79 for the present dsk_part (section 5), at which the task
+       has not been run. The planted fault row_id_word is caught
+       (section 10). With the timing of the windows free, the proof had
+       checked frames 0 to 70 after 931 s and was stopped.
    * - part:carry
-     - A carried row is read back while the previous window's owner of
-       its row is known.
-     - c_carry_checked
-     - smtbmc yices, gate level
-     - 132
-     - TIMEOUT in ``make formal`` (3,602 s), c_carry_checked not
-       reached (section 7). The simulation of section 5 reaches the
-       cover in cycle 130 in the environment of the task.
+     - A carried row read back while the kept read of the window
+       before names its previous row is listed on the cluster of that
+       row, unless 2 x LAMBDA_B x D x D exceeds the move cost, for two
+       windows of one nonzero, each filled, offered and taken as early
+       as it can be, under the reset weights (``FV_CARRY``).
+     - a_carry_owner
+     - abc bmc3
+     - 136
+     - At depth 132 on dcf801d: PASS (1,081 s), and carry_reach PASS
+       with c_carry_checked at step 131 (114 s), each run with ``sby``
+       on the task (section 3.2). Frame 129, the first at which a
+       carried row can be read back, took 9 minutes of ABC time. The
+       depth is now 136 for the present dsk_part (section 5), at which
+       the task has not been run. The planted fault carry_aff_zero
+       (section 10).
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -293,11 +310,12 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - At depth 60, run alone with ``sby``: stopped after 935 s with
        frames 0 to 36 checked and no counterexample. Frame 36 alone
        took 268 s, four times frame 32, so depth 60 does not finish in
-       50 minutes. The task now runs to depth 37 and checks the whole
-       limit of first windows of one or two nonzeros (section 5). At
-       depth 37 in ``make formal``: proof PASS (560 s), the task not
-       finished by the cut-off (section 3.1). bound_reach alone at
-       depth 37: PASS (430 s).
+       50 minutes. The task now runs to depth 37, which checks the whole
+       limit of the first windows listed in section 5 and no other
+       window. At depth 37 in ``make formal``: proof PASS (560 s), the
+       task not finished by the cut-off (section 3.1). bound_reach alone
+       at depth 37: PASS (430 s). The planted fault wend_held is caught
+       at depth 37 (section 10).
    * - sched:second
      - The rule of sched:bound for a first window of one nonzero, a
        second window of one or two nonzeros and no third window
@@ -306,10 +324,10 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_issue_bound
      - abc bmc3
      - 61
-     - At depth 60, run alone with ``sby``: proof PASS (1,988 s). That
-       depth ends one step before the inherited limit of a one-nonzero
-       second window runs out (step 60, section 5), so the task now
-       runs to depth 61. Depth 61 and second_reach: section 3.1.
+     - PASS with second_reach (``make formal-sched-second``, 2,452 s,
+       section 3.2). The earlier PASS at depth 60 (1,988 s) ended one
+       step before the inherited limit of a one-nonzero second window
+       runs out (step 60, section 5).
    * - sched:cover
      - A first window reaches WEND on both clusters.
      - c_wend_both
@@ -354,7 +372,9 @@ each proof reads one property.
 the shared eight-core machine, which ran at a load of 19 to 22 with a
 layout run, synthesis runs and other simulations beside it. The run was
 stopped at 22:00 UTC, so the target did not complete and gives no
-summary. The table gives each task as it stood at 22:00. A time is the
+summary. The runs of section 3.2 replace its rows of part:count,
+part:owner, part:carry and sched:second. The table gives each task as
+it stood at 22:00. A time is the
 wall time of the task with its reach task. A task still running is not
 finished, whatever its partial state, and a task not started has no
 result.
@@ -419,6 +439,60 @@ result.
      - Not started. The results of sections 3 and 6 stand for these
        tasks.
 
+3.2 Task runs on this tree
+--------------------------
+
+The tasks below were run one at a time, at most two at once, on the
+shared eight-core machine at a load of 14 to 20. The RTL column gives
+the commit whose ``rtl/`` the task read (section 5 describes the
+three commits of dsk_part). A time is the wall time of the task with its reach task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Command
+     - Depth
+     - RTL
+     - Wall time
+     - Result
+     - Reach result
+   * - sched:second
+     - ``make formal-sched-second``
+     - 61
+     - dcf801d
+     - 2,452 s
+     - PASS (proof 1,694 s)
+     - second_reach PASS, c_wend_second at step 55,
+       c_limit_out_inherit at step 60 (757 s)
+   * - part:owner
+     - ``make formal-part-owner``
+     - 77
+     - dcf801d
+     - 638 s
+     - PASS (proof 571 s)
+     - owner_reach PASS, c_list_pair at step 76 (66 s)
+   * - part:carry
+     - ``sby -f formal/part/part.sby carry``, then ``carry_reach``
+     - 132
+     - dcf801d
+     - 1,195 s
+     - PASS (proof 1,081 s)
+     - carry_reach PASS, c_carry_checked at step 131 (114 s)
+   * - part:count
+     - ``make formal-part-count``
+     - 72
+     - d026a14
+     - 558 s
+     - PASS (proof 492 s)
+     - count_reach PASS, c_out_offered at step 70, c_list_live at step
+       71 (64 s)
+
+Two earlier attempts, stopped to free their solver slot, are listed in
+section 7: part:carry with the PART registers free and the count
+properties in the task, and part:owner with the timing of the windows
+free. sched:bound and sched:once were not rerun on this tree.
+
 4 Environment and omissions
 ===========================
 
@@ -481,11 +555,20 @@ its environment and what it leaves out.
        key and record reads return two cycles after the read, and the
        directory answers any hit and cluster. c_rows_cap (1 to 16),
        c_lines (1 to 32) and the PART registers other than PART_BUDGET
-       are free constants, and PART_BUDGET is zero.
+       are free constants, and PART_BUDGET is zero. part:owner fills
+       each buffer once from the first cycle after reset with one or two
+       nonzeros and offers and takes every window at once
+       (``FV_EARLY``). part:carry offers two windows of one nonzero
+       each at the same timing, holds the PART registers at their reset
+       values, and sets has_prev on the second window only, as
+       dsk_window does (``FV_CARRY``).
      - Refinement passes (PART_BUDGET above zero), compute backlog
        (i_issue_count is zero), leaving lists (list reads are assumed
        to name row lists), the objective and balance targets, and
-       o_out.carried.
+       o_out.carried. part:owner and part:carry leave out later fills,
+       offers and takes and windows of more nonzeros, and part:carry
+       also leaves out weights other than the reset values and a third
+       window.
    * - fv_sched
      - The window is built from free per-nonzero row numbers and
        per-row clusters, with carried rows first in each cluster's list
@@ -554,17 +637,23 @@ covers of that task and the step at which each was reached.
      - c_held_behind_merge at step 11, c_read_overtaken at step 12, c_write_with_later at step 19, c_second_read at step 23 and c_second_write at step 32, with latencies of 0 or 2 cycles
    * - part:count
      - count_reach: a window offered (c_out_offered), a row-list entry
-       of a finished window read (c_list_live), searched from step 69
-     - PASS at depth 71 (section 3.1), both covers at step 69, the
-       first step searched.
+       of a finished window read (c_list_live), searched from the
+       second-last step
+     - At depth 72 on d026a14: PASS, c_out_offered at step 70 and
+       c_list_live at step 71 (64 s).
    * - part:owner
      - owner_reach: a second list position of a window read while
-       another one is kept (c_list_pair), searched at step 76 only. A
-       live read needs an offered window, and a second position needs a
-       live read kept one step or more before, so this cover alone stands
-       for all three triggers.
-     - Not run at depth 77 (section 3.1). In the simulation below a
-       two-row window has its second list position read in cycle 75.
+       another one is kept (c_list_pair), searched at the last step
+       only. A live read needs an offered window, and a second position
+       needs a live read kept one step or more before, so this cover
+       alone stands for all three triggers.
+     - At depth 77 on dcf801d: PASS, c_list_pair at step 76 (66 s).
+   * - part:carry
+     - carry_reach: a carried row read back while the kept read of the
+       window before names its previous row (c_carry_checked), the
+       trigger of a_carry_owner, searched from the second-last step
+     - At depth 132 on dcf801d: PASS, c_carry_checked at step 131
+       (114 s).
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
@@ -586,9 +675,8 @@ covers of that task and the step at which each was reached.
        before it is open runs out (c_limit_out_inherit), and the second
        window ends on both clusters (c_wend_second), searched from step
        53
-     - Not run (section 3.1). In the simulation below the second
-       window ends at step 54, and its inherited limit runs out at
-       step 60.
+     - At depth 61: PASS, c_wend_second at step 55 and
+       c_limit_out_inherit at step 60 (757 s).
 
 The AXI proofs see whole multi-beat bursts on both channels from step 9.
 The wb properties can fail only once a later merge of a row is waiting
@@ -618,26 +706,59 @@ first list read lay past 130 cycles with the PART registers free. The
 harness holds PART_BUDGET at zero, which the PART registers allow, and
 the triggers then lie within a depth that ABC reaches.
 
-The depths of dsk_part were set from a Verilator simulation of fv_part
-on the current dsk_part (a testbench that drives the harness inputs,
-kept outside the repository), with the reset weights, PART_BUDGET of
-zero, c_lines of 1 and c_rows_cap of 1. A window of one nonzero filled
-in cycle 1 was taken in cycle 6 and offered in cycle 68 (step 69), and
-its first list read was live in cycle 69 (step 70), so part:count runs
-to depth 71. A window of two nonzeros in two rows was taken in cycle 7
-and offered in cycle 73, with its list positions read in cycles 74 and
-75 (step 76), so part:owner runs to depth 77. In the environment of
-part:carry the second window, filled during the first, was taken in
-cycle 69 and offered in cycle 129, and its carried row was read back
-against the kept read of the first window in cycle 130 (step 131), so
-part:carry runs to depth 132 and searches step 131 only. The earlier
-depths of 69 and 70 were set on an older dsk_part, on which these
-events came two cycles earlier, so part:count at depth 69 no longer
-checked a_entry_row on this dsk_part and owner_reach at depth 70 was
-unreachable. Refinement moves are not checked by any proof (section
-7). A window of 16 nonzeros was offered 83 cycles after its take in an
-earlier simulation, so part:count and part:owner check windows of a
-few nonzeros only.
+The depths of dsk_part are set from a Verilator simulation of fv_part
+(a testbench that drives the harness inputs along the pinned paths of
+section 1, kept outside the repository), with the reset weights,
+PART_BUDGET of zero, c_lines of 1 and c_rows_cap of 1. The table gives
+the cycles of the simulation on three RTL commits: dcf801d, on which
+part:owner and part:carry were run (section 3.2), d026a14, which has
+the seed rows and stops of dsk_part in dsk_part_seed and
+dsk_part_stop, and 24bbb03, the present dsk_part, which also runs the
+row load beside the scatter and takes the next window while the one
+before it is still in the seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - dcf801d
+     - d026a14
+     - 24bbb03
+   * - One-nonzero window taken, offered
+     - 6, 68
+     - 6, 69
+     - 6, 70
+   * - Its first list read live
+     - 69
+     - 70
+     - 71
+   * - Two-row window taken, offered
+     - 7, 73
+     - 7, 74
+     - 7, 75
+   * - Its second list position read
+     - 75
+     - 76
+     - 77
+   * - Second one-nonzero window taken, offered
+     - 69, 129
+     - 70, 131
+     - 20, 133
+   * - Its carried row read back against the kept read
+     - 130
+     - 132
+     - 134
+
+A cover is reported one step after its cycle, so the depths of
+part:count, part:owner and part:carry are 71, 77 and 132 on dcf801d,
+72, 78 and 134 on d026a14, and 73, 79 and 136 on 24bbb03, and their
+reach tasks search the last two steps (the last step for owner_reach). Refinement moves are not checked
+by any proof (section 7). A window of three nonzeros in two rows was
+offered in cycle 77 on dcf801d, and a window of 16 nonzeros 83 cycles after its
+take in an earlier simulation, so the proofs check windows of a few
+nonzeros only. The free environment of part:owner reaches a second list
+position as early as step 70 (the planted fault row_id_word), six steps
+before the pinned path, so the pinned path is not the fastest one.
 
 The steps of dsk_sched come from a Verilator simulation of fv_sched in
 the same way, with every consumer ready. A one-nonzero window offered
@@ -651,20 +772,41 @@ one row, offered in cycle 17 of an earlier simulation, issued a MAC
 operation every third cycle from cycle 40 and had its last WEND 70
 cycles after its offer, against a limit of 25 + 3 x 16 = 73.
 
-The limit of a first window of n nonzeros, offered in cycle n + 1,
-runs out at step 4n + 28. sched:bound at depth 37 therefore checks the
-whole limit of first windows of one and two nonzeros (steps 32 and
-36), which includes the per-nonzero term once, and checks every other
-window only up to step 36. Depth 60, which would check first windows
-of up to seven nonzeros, did not finish within 50 minutes (section 3).
-sched:second checks a second window: a first window of one nonzero is
-offered in cycle 2, a second of one nonzero in cycle 4 with a limit of
-28 + 26 carried over, and that limit runs out at step 60, within the
-depth of 61. A second window of two nonzeros is offered in cycle 5 and
-its limit runs out at step 63, after the depth, so it is checked only
-up to step 60. A second window offered once the first has ended is
-taken at once and its limit of 28 runs out by step 59. The second window's last WEND lies at step 54. Windows
-after the second are not checked by any proof. The issue bound is not
+A window offered in cycle t with a limit of L cycles is late from cycle
+t + L + 1, which ``bmc3`` reports at step t + L + 2. A proof of depth D
+therefore checks the whole limit of every window with t + L <= D - 3,
+and no other window, because a window whose limit runs out later cannot
+be late within the depth. A first window of n nonzeros has L = 25 + 3n
+and is offered no earlier than cycle n + 1, after its n records have
+passed the tap. Within its depth of 37 (t + L <= 34), sched:bound
+checks exactly these windows:
+
+* a first window of one nonzero offered in cycles 2 to 6, late at the
+  earliest at steps 32 to 36,
+* a first window of two nonzeros offered in cycle 3, late at the
+  earliest at step 36.
+
+So the per-nonzero term is checked for one and two nonzeros. Depth 60,
+which would check first windows of up to seven nonzeros, did not finish
+within 50 minutes (section 3). sched:second (depth 61, t + L <= 58),
+with a first window of one nonzero and a second of one or two, checks
+exactly these windows:
+
+* a first window offered in cycles 2 to 30,
+* a second window of one nonzero offered while a first window offered
+  in cycle 2 is open. Its limit is 28 plus what is left of the first
+  window's limit, t + L = 58, and it is late at the earliest at step 60.
+* a second window of one nonzero offered after the first window has
+  ended, in cycles up to 30 (L = 28).
+
+A second window of two nonzeros has t + L of at least 61 if it is
+offered while the first is open, and at least 59 otherwise because the
+first window ends no earlier than cycle 27 in the simulation. No proof
+checks it, so the limit of a second window is checked with the
+per-nonzero term of one nonzero only. The second window's last WEND
+lies at step 54 in the simulation, and second_reach reached it
+(c_wend_second) at step 55. Windows after the second are not checked by
+any proof. The issue bound is not
 a figure of the requirements. It is the bound that dsk_sched keeps at
 the formal size with every consumer ready, and the simulation form of
 section 9 checks it with its per-nonzero term on every window of every
@@ -695,13 +837,13 @@ that reaches their triggers (times of sections 3 and 3.1):
   an earlier CI run of the main tree and timed out at 1,500 s in
   another. In CI the order properties are checked by wb:mem at depth 24.
 - wb:latency, whose second merge write lies at step 32.
-- part:count and part:owner, whose first list read lies at step 70 and
-  second list position at step 76. The gate-level model of their reach
-  tasks alone took 21 to 30 minutes to build under load.
-- part:carry, whose cover needs two windows and a depth of 132.
+- part:count and part:owner, whose first list read and second list
+  position lie at steps 72 and 78 on the present dsk_part. Their proofs
+  took 492 s and 571 s in the runs of section 3.2.
+- part:carry, whose trigger needs two windows and a depth of 136.
 - sched:once, whose proof took 614 s and reach task 893 s at depth 30.
 - sched:bound, whose frame 36 alone took 268 s of ABC time, and
-  sched:second, which took 1,988 s to depth 60.
+  sched:second, which took 2,452 s with its reach task at depth 61.
 
 The solver time-out of a CI task stays at 1,500 s, above the 10
 minutes of the whole run, because sched:cover alone has taken from 200
@@ -714,13 +856,13 @@ checked by the simulation forms of section 9, which run in every
 top-level case, and by the dsk_part unit testbench.
 
 The table gives each task's CI depth beside its full depth, and the
-result and time of one run of ``taskset -c 2,3 make formal-ci`` with two
-jobs on commit 6b29f2c of this tree, with sched:cover searching a first
-window of one or two nonzeros (section 1). The shared eight-core machine
-ran at a load of 13 to 15 during the run. The run passed, 8 of 8 tasks,
-and took 333 s of wall time. Its headroom of 267 s is less than any of
-the sched proofs above takes with its reach task, so none of them was
-added to CI.
+result and time of one run of ``taskset -c 1,4 make formal-ci`` with two
+jobs on commit 24bbb03 of this tree. Cores 1 and 4 were the least
+loaded at the start, when the shared eight-core machine ran at a load
+of 8 to 11. The run passed, 8 of 8 tasks, and took 146 s of wall time. An
+earlier run on commit 6b29f2c at a load of 13 to 15 took 333 s. Neither
+headroom covers any of the sched or part proofs above with its reach
+task, so none of them was added to CI.
 
 .. list-table::
    :header-rows: 1
@@ -733,42 +875,42 @@ added to CI.
    * - sched:cover
      - 30
      - 30
-     - PASS (247 s)
+     - PASS (129 s)
      - Its own cover, c_wend_both, reached at step 29
    * - axi:write
      - 13
      - 12
-     - PASS (189 s)
+     - PASS (65 s)
      - write_reach PASS
    * - axi:read
      - 16
      - 14
-     - PASS (89 s)
+     - PASS (41 s)
      - read_reach PASS
    * - wb:mem
      - 26
      - 24
-     - PASS (62 s)
+     - PASS (27 s)
      - mem_reach PASS
    * - axi:reset
      - 4
      - 4
-     - PASS (29 s)
+     - PASS (8 s)
      - reset_reach PASS
    * - axi:cover
      - 16
      - 16
-     - PASS (26 s)
+     - PASS (13 s)
      - Its own covers
    * - coord:idle
      - unbounded
      - unbounded
-     - PASS (3 s)
+     - PASS (1 s)
      - None needed
    * - coord:cover
      - 24
      - 24
-     - PASS (2 s)
+     - PASS (1 s)
      - Its own cover
 
 7 Findings
@@ -792,21 +934,29 @@ cases found on the way, each reduced to its shortest case.
      - Depth. The task now runs to depth 31, and its reach task covers
        a second MAC operation of one row (c_mac_row_again).
    * - part:count at depth 69, part:owner at depth 70
-     - On this dsk_part a window is offered at step 69, its first list
-       read lies at step 70, and a two-row window has its second list
+     - On dcf801d a window is offered at step 69, its first list read
+       lies at step 70, and a two-row window has its second list
        position read at step 76. At the earlier depths a_entry_row and
        a_one_owner were never triggered, and owner_reach was decided
        unreachable at step 69.
-     - The depths were set on an older dsk_part. They are now 71 and
-       77, from the simulation of section 5.
-   * - part:carry
-     - c_carry_checked is not reached by any run. At depth 132 the
-       search of step 131, in an environment of two one-nonzero windows
-       where the simulation of section 5 reaches the cover in cycle 130,
-       was still open after 42 minutes, and the task timed out at
-       3,600 s. No proof reads a carried row back against the owner of
-       its row in the window before.
-     - Solver time of ``smtbmc`` on the gate-level model at step 131.
+     - The depths were set on an older dsk_part. Every change of
+       dsk_part since has moved these steps later (section 5), and the
+       depths follow the simulation of the present RTL. A reach task
+       fails when its depth falls short.
+   * - part:carry, first runs
+     - c_carry_checked was not reached while the reach task searched a
+       free environment: at depth 132 the search of step 131 on the
+       gate-level model was still open after 42 minutes, and the task
+       timed out at 3,600 s. The first proof of a_carry_owner, with
+       free weights and the count properties in the same task, checked
+       frames 0 to 128 in 904 s of ABC time, and frame 129 was still
+       open after 29 more minutes when it was stopped. With the timing
+       of the windows free as well, ABC spent about 100 s on each frame
+       past 68.
+     - Solver time. carry_reach now follows one pinned path from a zero
+       state (section 1), and part:carry holds the windows at their
+       earliest timing and the PART registers at their reset values,
+       and checks a_carry_owner alone.
    * - sched:second at depth 60
      - The inherited limit of a one-nonzero second window runs out at
        step 60, one step after the depth, so the passing run at depth
@@ -850,10 +1000,23 @@ cases found on the way, each reduced to its shortest case.
    * - reach tasks of dsk_part, in the first harness of this RTL
      - ``smtbmc`` with the Yices solver on the word-level model stayed
        for more than 5 minutes on step 62, and for more than 4 minutes
-       on step 64 with the window held to two nonzeros.
-     - Solver. The reach tasks now use a gate-level model and start
-       their search at step 69 (count_reach), 76 (owner_reach) and 131
-       (carry).
+       on step 64 with the window held to two nonzeros. The gate-level
+       model that replaced it took 17 to 30 minutes to build.
+     - Solver. The reach tasks now follow one pinned path from a zero
+       state on the word-level model (section 1) and search the last
+       steps of their depth only (section 5).
+   * - part:owner
+     - With the timing of the windows free the proof was stopped after
+       931 s with frames 0 to 70 checked, and an earlier run was
+       stopped with frames 0 to 69 checked.
+     - Solver time. The proof now holds the windows at their earliest
+       timing with one or two nonzeros (``FV_EARLY``), so later
+       offers and takes are not checked by it.
+   * - part:owner, part:carry
+     - A proof whose windows are held at their earliest timing checks
+       the data of the windows on that timing only. The planted fault
+       row_id_word is still caught under it, at step 70.
+     - Narrowed environment, stated in section 4.
 
 
 8 Mutant equivalence proofs
@@ -1289,13 +1452,17 @@ states a part of the rule.
      - same rule, with the cycles in which a consumer holds dsk_sched
        left out
    * - a_row_count, a_entry_row
-     - dsk_part a_all_listed
-     - part. At the offer, exactly the rows 0 to nrows - 1 have been
-       written to the row lists. The harness checks the list reads.
+     - dsk_part a_all_placed, a_listed_rows
+     - part. Every row is placed when the output sweep starts, and at
+       the offer each cluster has listed as many rows as it counts. The
+       harness checks the list reads.
    * - a_one_owner
-     - dsk_part a_list_once
-     - same rule on the list writes: no row is written to the row lists
-       twice in one window.
+     - none
+     - No RTL assertion states that a row is listed once.
+   * - a_carry_owner
+     - none
+     - No RTL assertion compares a carried row's cluster with that of
+       its previous row.
    * - a_idle_quiet
      - tb_coord_check sva_idle_quiet
      - same rule on the output of dsk_coord rather than on each
@@ -1306,8 +1473,8 @@ states a part of the rule.
 
 A bounded proof that cannot fail says nothing, so each assertion of the
 dsk_part and dsk_sched harnesses is paired with one planted fault that
-should make its proof fail. The faults are kept in
-``formal/faults.tsv`` as the original text and the faulty text of one
+should make its proof fail. The faults are deliberate test bugs, kept
+in ``formal/faults.tsv`` as the original text and the faulty text of one
 line of the RTL. ``formal/fault.py`` copies ``rtl/`` and ``formal/``
 into ``$(BUILD)/formal-fault/<fault>``, applies the fault to the copy
 (it stops when the original text is not found exactly once) and runs
@@ -1325,8 +1492,9 @@ by the harness or not at all.
 The table gives each fault, its task and the result as run with
 ``make formal-fault-<fault>`` (``formal/fault.py``). row_uncounted and
 row_id_plus were run on an earlier dsk_part at depth 69, and the other
-five on the current RTL, one or two at a time, at the depth that the
-task had when each was run, under a load of 13 to 20. A step
+six on later RTL, one or two at a time, at the depth that the task had
+when each was run, under a load of 13 to 20. row_id_word, wend_held
+and carry_aff_zero were run on RTL dcf801d. A step
 is the step of the failing assertion in the counterexample. Every
 original text of the table was found exactly once in the current RTL,
 so no fault had to be moved.
@@ -1362,9 +1530,11 @@ so no fault had to be moved.
        ID_W'(32'(word_r) * N);``), so in a window of two rows row 0
        sits at two list positions
      - part:owner, a_one_owner
-     - Caught at depth 77. FAIL, a_one_owner at step 70 (900 s). The
-       free environment of the proof offers a two-row window earlier
-       than the simulation of section 5, which used the reset weights.
+     - Caught at depth 77 with the windows at their earliest timing
+       (``FV_EARLY``, RTL dcf801d). FAIL, a_one_owner at step 70 (270
+       s). The environment of the proof offers a two-row window earlier
+       than the pinned path of section 5. Caught before at step 70 with
+       the timing free (900 s).
    * - mac_window
      - ``rtl/sched/dsk_sched_cluster.sv``, MAC operations carry the
        next window number (``mac_op.window = window_r + 1'b1;``)
@@ -1392,5 +1562,14 @@ so no fault had to be moved.
      - ``rtl/sched/dsk_sched_cluster.sv``, the WEND is never pushed
        (``push_valid = 1'b0;`` in the P_WEND arm)
      - sched:bound, a_issue_bound
-     - Caught at depth 36. FAIL, a_issue_bound at step 32, where the
-       limit of a one-nonzero first window runs out (207 s).
+     - Caught at depth 37 (``make formal-fault-wend_held``, RTL
+       dcf801d). FAIL, a_issue_bound at step 32, where the limit of a
+       one-nonzero first window runs out (243 s). At the earlier depth
+       of 36: caught at step 32 (207 s).
+   * - carry_aff_zero
+     - ``rtl/part/dsk_part_build.sv``, every carried row takes cluster 0
+       as its affinity (``hold_aff_r[s] <= '0;``), so a row carried
+       from cluster 1 is placed on cluster 0
+     - part:carry, a_carry_owner
+     - Caught at depth 132. FAIL, a_carry_owner at step 129, the first
+       step at which a carried row can be read back (745 s).

@@ -12,20 +12,20 @@ carry_reach: pinned
 
 [options]
 count: mode bmc
-count: depth 71
+count: depth 73
 count_reach: mode cover
-count_reach: depth 71
-count_reach: skip 69
+count_reach: depth 73
+count_reach: skip 71
 owner: mode bmc
-owner: depth 77
+owner: depth 79
 owner_reach: mode cover
-owner_reach: depth 77
-owner_reach: skip 76
+owner_reach: depth 79
+owner_reach: skip 78
 carry: mode bmc
-carry: depth 132
+carry: depth 136
 carry_reach: mode cover
-carry_reach: depth 132
-carry_reach: skip 130
+carry_reach: depth 136
+carry_reach: skip 134
 count: timeout 2700
 count_reach: timeout 3600
 owner: timeout 2700
