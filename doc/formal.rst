@@ -249,9 +249,10 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row
      - abc bmc3
      - 73
-     - COUNT73 At depth 72 on d026a14: PASS with count_reach
-       (``make formal-part-count``, 558 s). At depth 71 on dcf801d:
-       PASS (2,211 s, section 3.1). Each depth reaches the first list
+     - PASS with count_reach on 24bbb03 (``make formal-part-count``,
+       452 s, section 3.2). At depth 72 on d026a14: PASS with
+       count_reach (558 s). At depth 71 on an earlier dsk_part: PASS
+       (2,211 s, section 3.1). Each depth reaches the first list
        read of its RTL only (section 5).
    * - part:owner
      - The properties of part:count, and no row sits at two row-list
@@ -261,10 +262,9 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
      - 79
-     - At depth 77 on dcf801d: PASS with owner_reach
-       (``make formal-part-owner``, 638 s, section 3.2). The depth is
-       now 79 for the present dsk_part (section 5), at which the task
-       has not been run. The planted fault row_id_word is caught
+     - PASS with owner_reach on 24bbb03 (``make formal-part-owner``,
+       668 s, section 3.2), c_list_pair at step 78. At depth 77 on
+       dcf801d: PASS with owner_reach (638 s). The planted fault row_id_word is caught
        (section 10). With the timing of the windows free, the proof had
        checked frames 0 to 70 after 931 s and was stopped.
    * - part:carry
@@ -276,13 +276,13 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_carry_owner
      - abc bmc3
      - 136
-     - At depth 132 on dcf801d: PASS (1,081 s), and carry_reach PASS
-       with c_carry_checked at step 131 (114 s), each run with ``sby``
-       on the task (section 3.2). Frame 129, the first at which a
-       carried row can be read back, took 9 minutes of ABC time. The
-       depth is now 136 for the present dsk_part (section 5), at which
-       the task has not been run. The planted fault carry_aff_zero
-       (section 10).
+     - PASS with carry_reach on 24bbb03 (``make formal-part-carry``,
+       1,061 s, section 3.2), c_carry_checked at step 135. Frame 133,
+       the first at which a carried row can be read back, took 6
+       minutes of ABC time. At depth 132 on dcf801d: PASS (1,081 s)
+       and carry_reach PASS at step 131 (114 s), each run with ``sby``
+       on the task. The planted fault carry_aff_zero is caught (section
+       10).
    * - sched:once
      - Every MAC operation names one valid nonzero of its window, on
        the cluster that owns the nonzero's row, and no nonzero is
@@ -443,7 +443,7 @@ result.
 --------------------------
 
 The tasks below were run one at a time, at most two at once, on the
-shared eight-core machine at a load of 14 to 20. The RTL column gives
+shared eight-core machine at a load of 4 to 20. The RTL column gives
 the commit whose ``rtl/`` the task read (section 5 describes the
 three commits of dsk_part). A time is the wall time of the task with its reach task.
 
@@ -472,6 +472,13 @@ three commits of dsk_part). A time is the wall time of the task with its reach t
      - 638 s
      - PASS (proof 571 s)
      - owner_reach PASS, c_list_pair at step 76 (66 s)
+   * - part:owner
+     - ``make formal-part-owner``
+     - 79
+     - 24bbb03
+     - 668 s
+     - PASS (proof 608 s)
+     - owner_reach PASS, c_list_pair at step 78 (58 s)
    * - part:carry
      - ``sby -f formal/part/part.sby carry``, then ``carry_reach``
      - 132
@@ -479,6 +486,13 @@ three commits of dsk_part). A time is the wall time of the task with its reach t
      - 1,195 s
      - PASS (proof 1,081 s)
      - carry_reach PASS, c_carry_checked at step 131 (114 s)
+   * - part:carry
+     - ``make formal-part-carry``
+     - 136
+     - 24bbb03
+     - 1,061 s
+     - PASS (proof 940 s)
+     - carry_reach PASS, c_carry_checked at step 135 (119 s)
    * - part:count
      - ``make formal-part-count``
      - 72
@@ -487,6 +501,14 @@ three commits of dsk_part). A time is the wall time of the task with its reach t
      - PASS (proof 492 s)
      - count_reach PASS, c_out_offered at step 70, c_list_live at step
        71 (64 s)
+   * - part:count
+     - ``make formal-part-count``
+     - 73
+     - 24bbb03
+     - 452 s
+     - PASS (proof 373 s)
+     - count_reach PASS, c_out_offered at step 71, c_list_live at step
+       72 (78 s)
 
 Two earlier attempts, stopped to free their solver slot, are listed in
 section 7: part:carry with the PART registers free and the count
@@ -639,21 +661,23 @@ covers of that task and the step at which each was reached.
      - count_reach: a window offered (c_out_offered), a row-list entry
        of a finished window read (c_list_live), searched from the
        second-last step
-     - At depth 72 on d026a14: PASS, c_out_offered at step 70 and
-       c_list_live at step 71 (64 s).
+     - At depth 73 on 24bbb03: PASS, c_out_offered at step 71 and
+       c_list_live at step 72 (78 s). At depth 72 on d026a14: steps 70
+       and 71 (64 s).
    * - part:owner
      - owner_reach: a second list position of a window read while
        another one is kept (c_list_pair), searched at the last step
        only. A live read needs an offered window, and a second position
        needs a live read kept one step or more before, so this cover
        alone stands for all three triggers.
-     - At depth 77 on dcf801d: PASS, c_list_pair at step 76 (66 s).
+     - At depth 79 on 24bbb03: PASS, c_list_pair at step 78 (58 s).
+       At depth 77 on dcf801d: step 76 (66 s).
    * - part:carry
      - carry_reach: a carried row read back while the kept read of the
        window before names its previous row (c_carry_checked), the
        trigger of a_carry_owner, searched from the second-last step
-     - At depth 132 on dcf801d: PASS, c_carry_checked at step 131
-       (114 s).
+     - At depth 136 on 24bbb03: PASS, c_carry_checked at step 135
+       (119 s). At depth 132 on dcf801d: step 131 (114 s).
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
@@ -714,8 +738,8 @@ the cycles of the simulation on three RTL commits: dcf801d, on which
 part:owner and part:carry were run (section 3.2), d026a14, which has
 the seed rows and stops of dsk_part in dsk_part_seed and
 dsk_part_stop, and 24bbb03, the present dsk_part, which also runs the
-row load beside the scatter and takes the next window while the one
-before it is still in the seed.
+row load beside the scatter and takes the next window before the one
+ahead of it is offered (in cycle 20 of the simulation).
 
 .. list-table::
    :header-rows: 1
@@ -839,7 +863,7 @@ that reaches their triggers (times of sections 3 and 3.1):
 - wb:latency, whose second merge write lies at step 32.
 - part:count and part:owner, whose first list read and second list
   position lie at steps 72 and 78 on the present dsk_part. Their proofs
-  took 492 s and 571 s in the runs of section 3.2.
+  took 373 s and 608 s in the runs of section 3.2.
 - part:carry, whose trigger needs two windows and a depth of 136.
 - sched:once, whose proof took 614 s and reach task 893 s at depth 30.
 - sched:bound, whose frame 36 alone took 268 s of ABC time, and
