@@ -73,8 +73,9 @@ read kept. count_reach offers a window of one nonzero and reads cluster
 seed places one on each cluster, and reads the clusters in turn
 (``FV_PAIR``). carry_reach offers two windows of one nonzero, the
 second carrying its row, and reads cluster 0 of the first window until
-a read is kept and of the second after it (``FV_CARRY``). The cover tasks of dsk_sched offer a
-first window of one or two nonzeros from the first cycle after reset,
+a read is kept and of the second after it (``FV_CARRY``). The cover
+tasks of dsk_sched offer a first window of one or two nonzeros from the
+first cycle after reset,
 with every consumer ready (``FV_SHORT``). reach, bound_reach and
 sched:cover offer no second window (``FV_ONE_WINDOW``), and second_reach
 offers a second window of one nonzero as soon as the first is taken
