@@ -381,10 +381,25 @@ module tb_dsk_part;
 
   `include "tb_dsk_part_dut.svh"
 
+  // A window that never offers a result fails its case here rather than
+  // hanging the run. The bound lies above PART_BUDGET's largest value plus
+  // the build, seed, output and any wait behind an older window.
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
+
   task automatic take_result(input part_window w);
     dsk_part_out_t result;
     int            seen[];
-    while (!out_valid) @(posedge clk);
+    int unsigned   waited;
+    waited = 0;
+    while (!out_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WATCHDOG_CYCLES) begin
+        $display("ERROR: %s: watchdog, no result %0d cycles after the window was offered (cycle %0d)",
+                 w.name, WATCHDOG_CYCLES, cycle_count);
+        $fatal(1, "tb_dsk_part: watchdog");
+      end
+    end
     w.offered_at = cycle_count;
     result = out;
     repeat (handshake_draw(4)) begin
