@@ -141,42 +141,70 @@ gls-reset-%:
 	[ $$status -eq 0 ] && grep -qx 'GLS PASS' $(GLS_BUILD)/$*/reset.log
 
 # -----------------------------------------------------------------------------
-# gls-top : one two-cluster case with the dsk_cmd netlist in place of its RTL
+# gls-top : one two-cluster case with one unit's netlist in place of its RTL
 # -----------------------------------------------------------------------------
-# The netlist module is renamed to dsk_cmd_netlist, and syn/gls/dsk_cmd_gate.sv
-# puts the RTL ports and parameters around it. The rest of the top level is
-# RTL, built as the two-cluster testbench is.
+# GLS_UNIT names the unit. syn/gls/gls_wrap.py renames the netlist modules
+# (top to UNIT_netlist) and writes a shell named after the RTL module, with
+# its header, around the netlist. The rest of the top level is RTL, built as
+# the two-cluster testbench is. dsk_pe has no netlist of its own, so its two
+# dsk_pe_cluster instances (16 lanes each) take the cluster netlist and its
+# counter sums stay RTL.
+GLS_UNIT     ?= dsk_cmd
+GLS_MODULE   := $(if $(filter dsk_pe,$(GLS_UNIT)),dsk_pe_cluster,$(GLS_UNIT))
 GLS_TOP_CASE ?= fp32_order2_c0_k1_cin
-GLS_TOP      := $(GLS_BUILD)/top_dsk_cmd
-GLS_TOP_RTL  := $(filter-out rtl/cmd/%,$(RTL_FILES)) syn/gls/dsk_cmd_gate.sv
+GLS_TOP      := $(GLS_BUILD)/top_$(GLS_UNIT)
+GLS_TOP_SRC  := $(shell grep -l '^module $(GLS_MODULE)\b' $(RTL_FILES) 2> /dev/null)
+GLS_TOP_RTL  := $(filter-out $(GLS_TOP_SRC),$(RTL_FILES))
+GLS_SHELL    := $(GLS_TOP)/$(GLS_MODULE).sv
+
+# The white-box reader of the cluster's queue is left out with its netlist.
+GLS_DEFINES  := +define+GLS_NETLIST_$(GLS_MODULE)
+
+# Build figures per step: wall time and the largest process (GNU time).
+gls_time = /usr/bin/time -f '$(1) %e s %M KB' -a -o $(GLS_TOP)/build.time
 
 .PHONY: gls-top gls-top-build gls-top-cases
 gls-top-build: $(GLS_TOP)/obj/Vtb_top
 
-$(GLS_TOP)/dsk_cmd_netlist.v: $(wildcard $(call gls_netlist,dsk_cmd))
-	@[ -f $(call gls_netlist,dsk_cmd) ] || [ "$(GLS_FROM)" != synth ] || \
-	  $(MAKE) --no-print-directory synth-dsk_cmd SYNTH_CONFIG=layout > /dev/null
-	@[ -f $(call gls_netlist,dsk_cmd) ] || \
-	  { echo "FAIL dsk_cmd: no netlist $(call gls_netlist,dsk_cmd)"; exit 1; }
+$(GLS_SHELL): $(wildcard $(call gls_netlist,$(GLS_MODULE))) $(GLS_TOP_SRC) syn/gls/gls_wrap.py \
+              syn/pnr/config.mk
+	@[ -n "$(GLS_TOP_SRC)" ] || { echo "FAIL $(GLS_UNIT): no RTL module $(GLS_MODULE)"; exit 1; }
+	@[ -f $(call gls_netlist,$(GLS_MODULE)) ] || [ "$(GLS_FROM)" != synth ] || \
+	  { echo "gls-top: no netlist, running make synth-$(GLS_MODULE) SYNTH_CONFIG=layout"; \
+	    $(MAKE) --no-print-directory synth-$(GLS_MODULE) SYNTH_CONFIG=layout > /dev/null; }
+	@[ -f $(call gls_netlist,$(GLS_MODULE)) ] || \
+	  { echo "FAIL $(GLS_UNIT): no netlist $(call gls_netlist,$(GLS_MODULE))"; exit 1; }
 	mkdir -p $(GLS_TOP)
-	sed 's/^module dsk_cmd(/module dsk_cmd_netlist(/' $(call gls_netlist,dsk_cmd) > $@
-	grep -q '^module dsk_cmd_netlist(' $@
+	params="$$(env MAKEFLAGS= $(MAKE) --no-print-directory -s -f syn/pnr/config.mk DSK_UNIT=$(GLS_MODULE) \
+	  DSK_CONFIG=layout --eval='gls-params: ; @echo $$(VERILOG_TOP_PARAMS)' gls-params)" && \
+	$(PYTHON) syn/gls/gls_wrap.py $(GLS_MODULE) $(GLS_TOP_SRC) $(call gls_netlist,$(GLS_MODULE)) \
+	  $(GLS_TOP)/$(GLS_MODULE)_netlist.v $@.tmp $$params
+	mv $@.tmp $@
 
-$(GLS_TOP)/obj/Vtb_top: $(GLS_TOP)/dsk_cmd_netlist.v $(GLS_TOP_RTL) \
-                        syn/gls/cells.f syn/gls/cells.vlt $(TB_FILES) $(TB_DIR)/hier.vlt
+$(GLS_TOP)/obj/Vtb_top: $(GLS_SHELL) $(GLS_TOP_RTL) syn/gls/cells.f syn/gls/cells.vlt \
+                        $(TB_FILES) $(TB_DIR)/hier.vlt
+	rm -rf $(GLS_TOP)/obj $(GLS_TOP)/build.time
 	mkdir -p $(GLS_TOP)/obj
-	FLOW_HOME=$(FLOW_HOME) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) $(TB_SMALL) \
-	  --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) -f syn/gls/cells.f \
-	  $(GLS_TOP)/dsk_cmd_netlist.v $(TB_FILES) --top-module tb_top -Mdir $(GLS_TOP)/obj
-	$(call vsim_hier_make,$(GLS_TOP)/obj,Vtb_top)
+	FLOW_HOME=$(FLOW_HOME) $(call gls_time,verilate) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) \
+	  $(TB_SMALL) $(GLS_DEFINES) --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) \
+	  -f syn/gls/cells.f $(GLS_SHELL) $(GLS_TOP)/$(GLS_MODULE)_netlist.v $(TB_FILES) \
+	  --top-module tb_top -Mdir $(GLS_TOP)/obj 2>&1 | tee $(GLS_TOP)/verilate.log; \
+	  [ $${PIPESTATUS[0]} -eq 0 ]
+	# A width warning on the shell is a port that the netlist flattened
+	# differently from the RTL type, so it fails the build.
+	! grep -F '$(GLS_SHELL)' $(GLS_TOP)/verilate.log | grep -q '%Warning-WIDTH'
+	$(call gls_time,compile) $(call vsim_hier_make,$(GLS_TOP)/obj,Vtb_top)
+	@echo "GLS BUILD $(GLS_UNIT) $$(tr '\n' ' ' < $(GLS_TOP)/build.time)"
 
 gls-top: gls-top-build
 	rm -rf $(GLS_TOP)/cases/$(GLS_TOP_CASE)
 	mkdir -p $(GLS_TOP)/cases
 	$(PYTHON) $(TOP_GEN) $(TOP_SMALL_GEN) --out $(GLS_TOP)/cases --case $(GLS_TOP_CASE)
+	start=$$(date +%s); \
 	$(GLS_TOP)/obj/Vtb_top +case=$(GLS_TOP)/cases/$(GLS_TOP_CASE) $(VSIM_RUN) \
-	  > $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log || \
-	  { tail -n 5 $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; exit 1; }
+	  > $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; status=$$?; \
+	echo "GLS RUN $(GLS_UNIT) $(GLS_TOP_CASE) $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] || { tail -n 5 $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; exit 1; }
 	$(PYTHON) $(TOP_CHECK) $(GLS_TOP)/cases/$(GLS_TOP_CASE)
 
 # Hand-written cases of tests/cases on the same build, with the pass rule
@@ -190,4 +218,4 @@ gls-top-cases: gls-top-build
 	[ -z "$$failed" ]
 
 gls-top-case-%: gls-top-build
-	$(call tb_run_case,$(patsubst $(abspath $(BUILD))/%,%,$(GLS_TOP))/obj,gls_cmd_$*,$*)
+	$(call tb_run_case,$(patsubst $(abspath $(BUILD))/%,%,$(GLS_TOP))/obj,gls_$(GLS_UNIT)_$*,$*)

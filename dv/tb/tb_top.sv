@@ -307,7 +307,10 @@ module tb_top #(
       .i_stall_slot (o_perf_stall_slot)
   );
 
-  // Head-of-line slot waits, reported at the end of the run
+  // Head-of-line slot waits, reported at the end of the run. The gate-level
+  // build of dsk_pe_cluster has no internal names to read, so it leaves
+  // this report out.
+`ifndef GLS_NETLIST_dsk_pe_cluster
   bind dsk_pe_cluster tb_hol_check #(
       .ENTRY_W   (ISSUE_OP_W),
       .OPQ_DEPTH (OPQ_DEPTH),
@@ -325,6 +328,7 @@ module tb_top #(
       .i_pend_valid(pend_valid_r),
       .i_pend_slot (pend_slot_r)
   );
+`endif
 
   bind dsk_coord tb_coord_check u_coord_check (
       .i_clk      (i_clk),

@@ -8,4 +8,4 @@
 // which hold only zero delays and timing checks.
 lint_off -file "*/platforms/asap7/verilog/stdcell/*"
 lint_off -rule SPECIFYIGN -file "*/platforms/asap7/verilog/stdcell/*"
-lint_off -file "*/dsk_cmd_netlist.v"
+lint_off -file "*_netlist.v"
