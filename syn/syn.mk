@@ -152,13 +152,34 @@ gls-reset-%:
 GLS_UNIT     ?= dsk_cmd
 GLS_MODULE   := $(if $(filter dsk_pe,$(GLS_UNIT)),dsk_pe_cluster,$(GLS_UNIT))
 GLS_TOP_CASE ?= fp32_order2_c0_k1_cin
-GLS_TOP      := $(GLS_BUILD)/top_$(GLS_UNIT)
 GLS_TOP_SRC  := $(shell grep -l '^module $(GLS_MODULE)\b' $(RTL_FILES) 2> /dev/null)
+
+# GLS_SHADOW=1 also runs the RTL of the unit, renamed UNIT_rtl, on the same
+# inputs and prints each output that differs from the netlist's after reset.
+GLS_SHADOW ?= 0
+ifeq ($(GLS_SHADOW),1)
+GLS_TOP      := $(GLS_BUILD)/top_$(GLS_UNIT)_shadow
+GLS_TOP_RTL  := $(filter-out $(GLS_TOP_SRC),$(RTL_FILES)) $(GLS_TOP)/$(GLS_MODULE)_rtl.sv
+GLS_WRAP_OPT := --shadow
+else
+GLS_TOP      := $(GLS_BUILD)/top_$(GLS_UNIT)
 GLS_TOP_RTL  := $(filter-out $(GLS_TOP_SRC),$(RTL_FILES))
+GLS_WRAP_OPT :=
+endif
 GLS_SHELL    := $(GLS_TOP)/$(GLS_MODULE).sv
+
+# Extra plusargs of the case run. A shadow run writes its trace into the
+# case folder for gls-replay.
+GLS_RUN_ARGS  ?=
+GLS_TRACE     ?= $(GLS_TOP)/cases/$(GLS_TOP_CASE)/trace.txt
+GLS_TRACE_ARG := $(if $(filter 1,$(GLS_SHADOW)),+gls_trace=$(GLS_TRACE))
 
 # The white-box reader of the cluster's queue is left out with its netlist.
 GLS_DEFINES  := +define+GLS_NETLIST_$(GLS_MODULE)
+
+# The cases are short, so the C++ is compiled without optimization, as for
+# the unit testbenches. GLS_TOP_OPT="-CFLAGS -O1" builds as the RTL top does.
+GLS_TOP_OPT ?=
 
 # Build figures per step: wall time and the largest process (GNU time).
 gls_time = /usr/bin/time -f '$(1) %e s %M KB' -a -o $(GLS_TOP)/build.time
@@ -177,15 +198,20 @@ $(GLS_SHELL): $(wildcard $(call gls_netlist,$(GLS_MODULE))) $(GLS_TOP_SRC) syn/g
 	mkdir -p $(GLS_TOP)
 	params="$$(env MAKEFLAGS= $(MAKE) --no-print-directory -s -f syn/pnr/config.mk DSK_UNIT=$(GLS_MODULE) \
 	  DSK_CONFIG=layout --eval='gls-params: ; @echo $$(VERILOG_TOP_PARAMS)' gls-params)" && \
-	$(PYTHON) syn/gls/gls_wrap.py $(GLS_MODULE) $(GLS_TOP_SRC) $(call gls_netlist,$(GLS_MODULE)) \
-	  $(GLS_TOP)/$(GLS_MODULE)_netlist.v $@.tmp $$params
+	$(PYTHON) syn/gls/gls_wrap.py $(GLS_WRAP_OPT) $(GLS_MODULE) $(GLS_TOP_SRC) \
+	  $(call gls_netlist,$(GLS_MODULE)) $(GLS_TOP)/$(GLS_MODULE)_netlist.v $@.tmp $$params
 	mv $@.tmp $@
+
+$(GLS_TOP)/$(GLS_MODULE)_rtl.sv: $(GLS_TOP_SRC)
+	mkdir -p $(GLS_TOP)
+	sed 's/^module $(GLS_MODULE)\b/module $(GLS_MODULE)_rtl/' $< > $@
+	grep -q '^module $(GLS_MODULE)_rtl\b' $@
 
 $(GLS_TOP)/obj/Vtb_top: $(GLS_SHELL) $(GLS_TOP_RTL) syn/gls/cells.f syn/gls/cells.vlt \
                         $(TB_FILES) $(TB_DIR)/hier.vlt
 	rm -rf $(GLS_TOP)/obj $(GLS_TOP)/build.time
 	mkdir -p $(GLS_TOP)/obj
-	FLOW_HOME=$(FLOW_HOME) $(call gls_time,verilate) $(VERILATOR) $(VSIM_HIER) $(VSIM_TOP_OPT) \
+	FLOW_HOME=$(FLOW_HOME) $(call gls_time,verilate) $(VERILATOR) $(VSIM_HIER) $(GLS_TOP_OPT) \
 	  $(TB_SMALL) $(GLS_DEFINES) --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) \
 	  -f syn/gls/cells.f $(GLS_SHELL) $(GLS_TOP)/$(GLS_MODULE)_netlist.v $(TB_FILES) \
 	  --top-module tb_top -Mdir $(GLS_TOP)/obj 2>&1 | tee $(GLS_TOP)/verilate.log; \
@@ -201,7 +227,7 @@ gls-top: gls-top-build
 	mkdir -p $(GLS_TOP)/cases
 	$(PYTHON) $(TOP_GEN) $(TOP_SMALL_GEN) --out $(GLS_TOP)/cases --case $(GLS_TOP_CASE)
 	start=$$(date +%s); \
-	$(GLS_TOP)/obj/Vtb_top +case=$(GLS_TOP)/cases/$(GLS_TOP_CASE) $(VSIM_RUN) \
+	$(GLS_TOP)/obj/Vtb_top +case=$(GLS_TOP)/cases/$(GLS_TOP_CASE) $(VSIM_RUN) $(GLS_TRACE_ARG) $(GLS_RUN_ARGS) \
 	  > $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; status=$$?; \
 	echo "GLS RUN $(GLS_UNIT) $(GLS_TOP_CASE) $$(( $$(date +%s) - start )) s"; \
 	[ $$status -eq 0 ] || { tail -n 5 $(GLS_TOP)/cases/$(GLS_TOP_CASE)/sim.log; exit 1; }
@@ -219,3 +245,29 @@ gls-top-cases: gls-top-build
 
 gls-top-case-%: gls-top-build
 	$(call tb_run_case,$(patsubst $(abspath $(BUILD))/%,%,$(GLS_TOP))/obj,gls_$(GLS_UNIT)_$*,$*)
+
+# -----------------------------------------------------------------------------
+# gls-replay : the netlist in Icarus on the trace of a shadow run
+# -----------------------------------------------------------------------------
+# Reads GLS_TRACE as make gls-top GLS_SHADOW=1 wrote it and fails when a
+# known output bit of the netlist in Icarus differs from the RTL copy.
+# Differences from the netlist under Verilator are printed only.
+GLS_REPLAY := $(GLS_BUILD)/replay_$(GLS_UNIT)
+
+.PHONY: gls-replay
+gls-replay:
+	@[ -f $(GLS_TRACE) ] || { echo "FAIL $(GLS_UNIT): no trace $(GLS_TRACE)"; exit 1; }
+	@command -v $(IVERILOG) > /dev/null && command -v $(VVP) > /dev/null || \
+	  { echo "FAIL $(GLS_UNIT): $(IVERILOG) or $(VVP) not found"; exit 1; }
+	mkdir -p $(GLS_REPLAY)
+	$(PYTHON) syn/gls/gls_replay.py $(GLS_MODULE) $(GLS_TOP_SRC) $(call gls_netlist,$(GLS_MODULE)) \
+	  $(GLS_TRACE) $(GLS_REPLAY)/tb_gls_replay.sv
+	FLOW_HOME=$(FLOW_HOME) $(IVERILOG) -g2012 -s tb_gls_replay -o $(GLS_REPLAY)/replay.vvp \
+	  -c syn/gls/cells.f -c syn/gls/macros.f $(GLS_REPLAY)/tb_gls_replay.sv \
+	  $(call gls_netlist,$(GLS_MODULE)) > $(GLS_REPLAY)/compile.log 2>&1 || \
+	  { tail -n 5 $(GLS_REPLAY)/compile.log; echo "FAIL $(GLS_UNIT): Icarus compile"; exit 1; }
+	$(VVP) -n $(GLS_REPLAY)/replay.vvp > $(GLS_REPLAY)/replay.log 2>&1
+	@grep -m 20 '^REPLAY RTL' $(GLS_REPLAY)/replay.log || true
+	@grep -m 5 '^REPLAY VERILATOR' $(GLS_REPLAY)/replay.log || true
+	@grep '^REPLAY END' $(GLS_REPLAY)/replay.log
+	@grep -q '^REPLAY END .*, 0 differ from the RTL' $(GLS_REPLAY)/replay.log

@@ -38,6 +38,8 @@ STAND_INS = {
     ],
 }
 
+SHADOW_REPORTS = 20
+
 NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
 
 
@@ -122,7 +124,74 @@ def read_header(module, path):
 # -----------------------------------------------------------------------------
 # Shell text
 # -----------------------------------------------------------------------------
-def shell(module, rtl_path, header, parameters, ports, synthesized):
+def emit_shadow(emit, module, parameters, ports, width):
+    outputs = [name for direction, _, name in ports if direction == "output"]
+    emit("  // RTL copy on the same inputs")
+    for name in outputs:
+        emit(f"  logic [$bits({name})-1:0] shadow_{name};")
+    emit("")
+    if parameters:
+        emit(f"  {module}_rtl #(")
+        emit(",\n".join(f"      .{name}({name})" for name, _ in parameters))
+        emit("  ) u_shadow (")
+    else:
+        emit(f"  {module}_rtl u_shadow (")
+    connections = []
+    for direction, _, name in ports:
+        signal = f"shadow_{name}" if direction == "output" else name
+        connections.append(f"      .{name:<{width}}({signal})")
+    emit(",\n".join(connections))
+    emit("  );")
+    emit("")
+    emit("  // Outputs that differ from the RTL copy after reset, in a cycle where")
+    emit("  // either side changes. A payload that differs while its valid is low")
+    emit("  // keeps its value, so it is not reported. Nothing here fails the run.")
+    emit(f"  localparam int unsigned SHADOW_REPORTS = {SHADOW_REPORTS};")
+    emit("  int unsigned shadow_cycle;")
+    emit("")
+    emit("  always @(negedge i_clk) begin")
+    emit("    shadow_cycle <= i_rst_n ? shadow_cycle + 1 : 0;")
+    emit("  end")
+    emit("")
+    # Trace for replay on the netlist in another simulator: per cycle every
+    # input, then the outputs of the RTL copy and of the netlist, in port
+    # order.
+    inputs = [name for direction, _, name in ports if direction == "input" and name != "i_clk"]
+    emit("  // trace of inputs and outputs, +gls_trace=FILE")
+    emit("  int trace_file = 0;")
+    emit("  string trace_path;")
+    emit("")
+    emit("  initial begin")
+    emit('    if ($value$plusargs("gls_trace=%s", trace_path)) trace_file = $fopen(trace_path, "w");')
+    emit("  end")
+    emit("")
+    emit("  always @(negedge i_clk) begin")
+    emit("    if (trace_file != 0) begin")
+    fields = inputs + [f"shadow_{name}" for name in outputs] + outputs
+    emit('      $fwrite(trace_file, "' + " ".join(["%h"] * len(fields)) + '\\n",')
+    emit("              " + ",\n              ".join(fields) + ");")
+    emit("    end")
+    emit("  end")
+    emit("")
+    for name in outputs:
+        emit(f"  logic [$bits({name})-1:0] last_{name}, last_shadow_{name};")
+        emit(f"  int unsigned reports_{name};")
+        emit("  always @(negedge i_clk) begin")
+        emit(f"    last_{name} <= {name};")
+        emit(f"    last_shadow_{name} <= shadow_{name};")
+        emit(f"    if (!i_rst_n) reports_{name} <= 0;")
+        emit(f"    else if (({name} != shadow_{name}) && (({name} != last_{name}) ||")
+        emit(f"             (shadow_{name} != last_shadow_{name})) &&")
+        emit(f"             (reports_{name} < SHADOW_REPORTS)) begin")
+        emit(f'      $display("GLS SHADOW cycle %0d {name} netlist %h rtl %h", shadow_cycle, '
+             f"{name}, shadow_{name});")
+        emit(f"      reports_{name} <= reports_{name} + 1;")
+        emit("    end")
+        emit("  end")
+        emit("")
+
+
+def shell(module, rtl_path, header, parameters, ports, synthesized, shadow=False):
     unknown = sorted(set(synthesized) - {name for name, _ in parameters})
     if unknown:
         sys.exit(f"gls_wrap: {module} has no parameter {', '.join(unknown)}")
@@ -172,6 +241,9 @@ def shell(module, rtl_path, header, parameters, ports, synthesized):
     emit("  );")
     emit("")
 
+    if shadow:
+        emit_shadow(emit, module, parameters, ports, width)
+
     emit("  // " + "-" * 75)
     emit("  // Assertions")
     emit("  // " + "-" * 75)
@@ -197,6 +269,8 @@ def main():
     parser.add_argument("netlist_in")
     parser.add_argument("netlist_out")
     parser.add_argument("shell_out")
+    parser.add_argument("--shadow", action="store_true",
+                        help="also run the RTL, renamed MODULE_rtl, and report differing outputs")
     parser.add_argument("params", nargs="*")
     args = parser.parse_args()
     if len(args.params) % 2:
@@ -213,7 +287,8 @@ def main():
 
     modules, instances = rename_netlist(args.module, args.netlist_in, args.netlist_out)
     with open(args.shell_out, "w", encoding="ascii") as out:
-        out.write(shell(args.module, args.rtl, header, parameters, rtl_ports, synthesized))
+        out.write(shell(args.module, args.rtl, header, parameters, rtl_ports, synthesized,
+                        args.shadow))
     print(f"gls_wrap: {args.module}, {len(rtl_ports)} ports, {modules} netlist modules renamed, "
           f"{instances} instances of them")
 
