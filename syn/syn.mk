@@ -181,6 +181,9 @@ GLS_DEFINES  := +define+GLS_NETLIST_$(GLS_MODULE)
 # the unit testbenches. GLS_TOP_OPT="-CFLAGS -O1" builds as the RTL top does.
 GLS_TOP_OPT ?=
 
+# The flop cells come from syn/gls/cells_seq.sv (see there), the gates
+# from the platform models.
+
 # Build figures per step: wall time and the largest process (GNU time).
 gls_time = /usr/bin/time -f '$(1) %e s %M KB' -a -o $(GLS_TOP)/build.time
 
@@ -207,13 +210,13 @@ $(GLS_TOP)/$(GLS_MODULE)_rtl.sv: $(GLS_TOP_SRC)
 	sed 's/^module $(GLS_MODULE)\b/module $(GLS_MODULE)_rtl/' $< > $@
 	grep -q '^module $(GLS_MODULE)_rtl\b' $@
 
-$(GLS_TOP)/obj/Vtb_top: $(GLS_SHELL) $(GLS_TOP_RTL) syn/gls/cells.f syn/gls/cells.vlt \
+$(GLS_TOP)/obj/Vtb_top: $(GLS_SHELL) $(GLS_TOP_RTL) syn/gls/cells_vlt.f syn/gls/cells_seq.sv syn/gls/cells.vlt \
                         $(TB_FILES) $(TB_DIR)/hier.vlt
 	rm -rf $(GLS_TOP)/obj $(GLS_TOP)/build.time
 	mkdir -p $(GLS_TOP)/obj
 	FLOW_HOME=$(FLOW_HOME) $(call gls_time,verilate) $(VERILATOR) $(VSIM_HIER) $(GLS_TOP_OPT) \
 	  $(TB_SMALL) $(GLS_DEFINES) --timescale 1ns/1ps syn/gls/cells.vlt $(GLS_TOP_RTL) \
-	  -f syn/gls/cells.f $(GLS_SHELL) $(GLS_TOP)/$(GLS_MODULE)_netlist.v $(TB_FILES) \
+	  -f syn/gls/cells_vlt.f $(GLS_SHELL) $(GLS_TOP)/$(GLS_MODULE)_netlist.v $(TB_FILES) \
 	  --top-module tb_top -Mdir $(GLS_TOP)/obj 2>&1 | tee $(GLS_TOP)/verilate.log; \
 	  [ $${PIPESTATUS[0]} -eq 0 ]
 	# A width warning on the shell is a port that the netlist flattened
