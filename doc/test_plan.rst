@@ -2620,26 +2620,186 @@ and its 16 copies are inside the dsk_pe_cluster netlist.
 10.2 Top-level case on a netlist
 --------------------------------
 
-``make gls-top`` builds the two-cluster top-level testbench in Verilator
-with the dsk_cmd netlist in place of its RTL, runs one generated case
-(``GLS_TOP_CASE``, fp32_order2_c0_k1_cin unless set) and checks it with
-the model's checker. ``make gls-top-cases`` runs the hand-written cases
-of ``tests/cases`` on the same build, with the pass rule of the RTL
-runs. Among them, csr_reset_values reads the CSR reset values and
-csr_first_cycle makes CSR accesses in the first cycle after each of
-several resets. dsk_cmd is used because it is small and every job
-passes through it (CSR accesses, descriptor fetch, status write and
-interrupt). The build reads the top-level file list without the dsk_cmd
-sources and adds ``syn/gls/dsk_cmd_gate.sv``, which
-puts the RTL ports and parameters of dsk_cmd around the netlist (renamed
-dsk_cmd_netlist) and stops elaboration when the parameters differ from the
-synthesized ones.
+``make gls-top GLS_UNIT=UNIT`` builds the two-cluster top-level testbench
+in Verilator with the layout-configuration netlist of one unit in place of
+its RTL, runs one generated case (``GLS_TOP_CASE``, fp32_order2_c0_k1_cin
+unless set) and checks it with the model's checker. GLS_UNIT is dsk_cmd
+unless set. The rest of the top level is RTL, built as the two-cluster
+testbench is, except that the C++ is compiled without optimization
+(``GLS_TOP_OPT``), because the cases are short. ``make gls-top-cases``
+runs the hand-written cases of ``tests/cases`` on the same build, with the
+pass rule of the RTL runs. Among them, csr_reset_values reads the CSR
+reset values and csr_first_cycle makes CSR accesses in the first cycle
+after each of several resets.
 
-Verilator accepts the UDP tables of the cell models and ignores their
-specify blocks, which hold zero delays and timing checks. It has two
-states, so this check does not see X, and flops start at random values as
-in the RTL builds. The assertions inside dsk_cmd are not in the netlist.
-The AXI and AXI4-Lite checkers of the testbench still run.
+The netlist is the one of ``make synth-UNIT SYNTH_CONFIG=layout``, which
+the target runs first when it is missing. ``syn/gls/gls_wrap.py`` renames
+every module of the netlist, the top to UNIT_netlist and the submodules of
+a hierarchical netlist (dsk_sched, dsk_acc) to UNIT_netlist_NAME, so none
+can clash with an RTL module. It then writes a shell into the build folder
+that carries the module name and the header of the RTL (packages,
+parameters and ports) and connects every port by name to the netlist.
+Synthesis flattens packed struct and packed array ports into vectors of
+the same width, which connect directly, and enum outputs are cast. The
+script fails when the port names or directions of the RTL and the netlist
+differ, and the build fails on a width warning at the shell. The shell
+stops elaboration when a parameter differs from the value that
+``syn/pnr/config.mk`` gave synthesis, or, for a parameter not set there,
+from its RTL default. The netlist instantiates the fakeram and fakeregfile
+macros directly, and they are simulated by the models of ``rtl/common``,
+which the top-level file list already holds. The build leaves out only the
+source file of the replaced module, so the unit's submodules stay in the
+list without being elaborated.
+
+The netlist of dsk_pe is that of its cluster (``GLS_UNIT=dsk_pe``). Both
+instances of dsk_pe_cluster take the dsk_pe_cluster netlist, which holds
+its 16 lanes, and the counter sums of dsk_pe itself stay RTL, because
+dsk_pe is not synthesized as a unit. ``GLS_UNIT=dsk_pe_lane`` puts the
+lane netlist in place of each of the 32 lanes instead, inside the
+hierarchical block that the lane is compiled as. Neither module has a
+parameter, so their layout and product netlists are the same.
+
+The testbench reads a few names inside units. The shell of dsk_cmd ties
+the three error registers that cover points read (err_cause_r,
+err_detail_r and err_resp_r) to no error, and the build of dsk_pe leaves
+out the head-of-line report of ``tb_hol_check``, which reads the queue of
+dsk_pe_cluster (define GLS_NETLIST_dsk_pe_cluster). The bound checkers
+of dsk_sched and dsk_coord read ports only and bind to the shell.
+
+The gates are simulated by the platform's ASAP7 RVT cell models, whose
+UDP tables Verilator accepts while ignoring their specify blocks (zero
+delays and timing checks). The only flop cell of the netlists,
+DFFHQx4_ASAP7_75t_R, is taken from ``syn/gls/cells_seq.sv`` instead, a
+model with a nonblocking update. The platform's flop is a UDP table
+clocked through the delayed clock of its $setuphold, and in the full
+top-level build Verilator let readers on the same clock edge see its new
+output. Small tests of the same cells kept their cycle, so the fault needs
+the full netlist. The Icarus checks keep the platform's flop. Verilator
+has two states, so this check does not see X, and flops start at random
+values as in the RTL builds. The assertions inside the replaced unit are not in the
+netlist, while those of the other units and the AXI and AXI4-Lite
+checkers of the testbench still run.
+
+With ``GLS_SHADOW=1`` the build also holds the RTL of the unit, renamed
+UNIT_rtl, driven by the same inputs as the netlist. Each output that
+differs from the RTL copy after reset is printed (``GLS SHADOW``) in a
+cycle where either side changes, so a payload that differs while its
+valid is low is not reported, and nothing fails on it. The shell also
+writes every input and both sets of outputs per cycle to ``trace.txt`` in
+the case folder. ``make gls-replay GLS_UNIT=UNIT GLS_SHADOW=1`` then
+drives the netlist in Icarus from that trace (testbench written by
+``syn/gls/gls_replay.py``) and fails when a known output bit differs from
+the RTL copy. Differences from the netlist under Verilator are printed
+only.
+
+The table lists the runs of ``make gls-top GLS_UNIT=UNIT`` on this tree,
+whose ``rtl/`` (tree c6f5895) is that of commit dcf801d. Every netlist was
+written from it in the same build folder by ``make synth-UNIT
+SYNTH_CONFIG=layout``, one synthesis at a time, and the cell counts and
+slacks are those of its synthesis report (slow corner, 3.0 ns). dsk_part
+is being reworked, and its netlist is of the RTL named here. The
+testbenches were built one at a time with JOBS=2 while other jobs kept
+the eight cores at a load average of 6 to 21. Build figures are the wall
+time of Verilator and of the C++ compile (without optimization) and the
+largest process of the two (GNU time). Run times are of the simulation
+alone. Every unit runs the same two cases: fp32_order2_c0_k1_cin
+and hot_rows_k128, which holds six windows of 1,536 nonzeros at k = 128
+with hot rows carried from window to window (section 5.9), so it works
+every unit of the path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Build
+     - fp32_order2_c0_k1_cin
+     - hot_rows_k128
+   * - dsk_cmd
+     - 42,713 cells, no macro, +901 ps
+     - 90 s and 47 s, 0.9 GB
+     - passes, 39 C elements, 3 s
+     - passes, 46,592 C elements, 7 s
+   * - dsk_axi
+     - 95,056 cells, 10 macros, +1,280 ps
+     - 364 s and 51 s, 1.8 GB
+     - passes, 39 C elements, 5 s
+     - passes, 46,592 C elements, 10 s
+   * - dsk_coord
+     - 97,776 cells, 84 macros, +705 ps
+     - not built
+     - not run
+     - not run
+   * - dsk_window
+     - 41,431 cells, 56 macros, +1,430 ps
+     - 78 s and 51 s, 0.9 GB
+     - passes, 39 C elements, 3 s
+     - passes, 46,592 C elements, 10 s
+   * - dsk_part
+     - 137,022 cells, 60 macros, +884 ps
+     - 552 s and 71 s, 2.6 GB
+     - passes, 39 C elements, 4 s
+     - passes, 46,592 C elements, 9 s
+   * - dsk_sched
+     - 137,454 cells, 152 macros, +1,023 ps
+     - 250 s and 70 s, 2.8 GB
+     - passes, 39 C elements, 3 s
+     - passes, 46,592 C elements, 10 s
+   * - dsk_rowcache
+     - 117,712 cells, 280 macros, +434 ps
+     - not built
+     - not run
+     - not run
+   * - dsk_acc
+     - 173,501 cells, 64 macros, +529 ps
+     - not built
+     - not run
+     - not run
+   * - dsk_wb
+     - 155,500 cells, 64 macros, +598 ps
+     - not built
+     - not run
+     - not run
+   * - dsk_pe (dsk_pe_cluster, both clusters)
+     - 277,554 cells, no macro, +775 ps
+     - not built
+     - not run
+     - not run
+   * - dsk_pe_lane (all 32 lanes)
+     - 13,971 cells, no macro, +851 ps
+     - 41 s and 39 s, 1.3 GB
+     - passes, 39 C elements, 5 s
+     - passes, 46,592 C elements, 19 s
+
+The layout syntheses took 116 s (dsk_cmd) to 1,301 s (dsk_pe_cluster),
+with no process above 1.4 GB. No gate-level build came near the memory of
+the machine. The units marked not built were left for lack of time, not
+for a failed build.
+
+The first runs used the platform's flop model. They failed with the
+dsk_window, dsk_axi and dsk_pe_lane netlists and passed with dsk_cmd.
+With the dsk_window netlist the run
+stopped on a_hit_unclaimed of dsk_rowcache_slots (at 5,345 ns of
+fp32_order2_c0_k1_cin and 4,407 ns of hot_rows_k128), with dsk_axi on
+TB FAIL AXI RLAST wrong on ID 0 (2,197 ns, first read burst), and with
+dsk_pe_lane every one of the 39 C elements of fp32_order2_c0_k1_cin
+missed (row 0 expected 6.4269369, read -574.468811). dsk_cmd passed both
+cases (Verilator 160 s at 1.2 GB, C++ 439 s with -O1). A shadow run of
+dsk_window showed the netlist's record tap leading the RTL copy by one
+cycle from cycle 1,474 after reset in the row fields that come from the
+output-key table (okey 0x13 against 0xa at cycle 1,480, where the RTL copy
+shows 0x13 one cycle later). Its first window then closed at cycle 1,625
+on a full hash set (cause 3, 120 keys), and the RTL copy's at cycle 1,724
+at the job end (cause 4, 23 keys). ``make gls-replay`` drove the same
+netlist in Icarus with the inputs of that run for all 2,672 cycles, and
+every known output bit equalled the RTL copy, while 1,177 cycles differed
+from the netlist under Verilator. The dsk_axi replay equalled both on all
+1,099 cycles. The shadow and the trace sample at the falling edge, so a
+difference there can only have lain within the rising edge, where the
+testbench's AXI checker and memory model read the outputs. A planted
+change of one expected value in a copy of the dsk_window trace (o_nz_ready
+at cycle 1,599) made the replay fail. The flop model of
+``syn/gls/cells_seq.sv`` was then added, and the runs of the table use it.
 
 10.3 Results
 ------------
@@ -2813,12 +2973,15 @@ an error.
 The simulation times of the first table are wall-clock times on one
 core while a synthesis run shared the same four cores.
 
-The table lists the top-level runs with the dsk_cmd netlist on the
-current tree, with the netlist of ``make synth-dsk_cmd
-SYNTH_CONFIG=layout`` from the same tree (42,713 cells, +901 ps at the
-slow corner). The runs went two at a time while other jobs kept the
-eight cores at a load average of 12 to 22, and building the testbench
-took about 1,440 s with two compile jobs.
+The table lists earlier top-level runs with the dsk_cmd netlist, made
+through a hand-written dsk_cmd shell before the shell was generated,
+with the netlist of ``make synth-dsk_cmd SYNTH_CONFIG=layout`` of the
+same dsk_cmd RTL (42,713 cells, +901 ps at the slow corner) and the rest
+of the top level on the RTL before the last changes to dsk_part_pass, the
+row-cache slot manager, dsk_wb and dsk_acc. The
+runs went two at a time while other jobs kept the eight cores at a load
+average of 12 to 22, and building the testbench took about 1,440 s with
+two compile jobs.
 
 .. list-table::
    :header-rows: 1

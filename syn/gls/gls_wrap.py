@@ -4,7 +4,7 @@
 # =============================================================================
 """Rename a unit netlist and write the RTL-named shell that instantiates it.
 
-Usage: gls_wrap.py MODULE RTL_FILE NETLIST_IN NETLIST_OUT SHELL_OUT [NAME VALUE ...]
+Usage: gls_wrap.py [--shadow] MODULE RTL_FILE NETLIST_IN NETLIST_OUT SHELL_OUT [NAME VALUE ...]
 
 Every module that the netlist defines is renamed, the top to MODULE_netlist
 and the others to MODULE_netlist_NAME, so a hierarchical netlist cannot
@@ -13,7 +13,9 @@ header of the RTL (packages, parameters and ports) and connects each port
 by name to the flattened port of the netlist. NAME VALUE pairs are the
 parameters the netlist was synthesized with. The shell stops elaboration
 when a listed parameter differs from its value or an unlisted one from its
-RTL default.
+RTL default. With --shadow the shell also runs the RTL, renamed
+MODULE_rtl, on the same inputs, prints the outputs that differ and writes
+the trace that gls_replay.py reads.
 """
 
 import argparse

@@ -130,7 +130,7 @@ The table lists the other targets, which CI does not run.
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
-| `make gls-reset`, `make gls-top`, `make gls-top-cases` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`, which they run first where a netlist is missing: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases with the dsk_cmd netlist in the two-cluster testbench in Verilator (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones) |
+| `make gls-reset`, `make gls-top`, `make gls-top-cases`, `make gls-replay` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`, which they run first where a netlist is missing: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases in the two-cluster testbench in Verilator with the netlist of one unit, `GLS_UNIT` (dsk_cmd unless set, dsk_pe for its two cluster netlists), in place of its RTL (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones). `GLS_SHADOW=1` runs the unit's RTL beside the netlist and prints the outputs that differ, and `make gls-replay` replays that run's inputs on the netlist in Icarus against the RTL |
 
 ## Measured results
 
@@ -158,7 +158,7 @@ known issues.
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
-| Top-level cases with the dsk_cmd netlist, two-cluster build | all pass | `make gls-top`, 41 of 41 generated CI cases (`GLS_TOP_CASE=NAME`) and 11 of 11 hand-written cases, with the layout-configuration dsk_cmd netlist of the current dsk_cmd RTL (42,713 cells, +901 ps), the rest of the top level being the RTL before this revision's changes to dsk_part_pass, the row-cache slot manager, dsk_wb and dsk_acc | `make gls-top`, `make gls-top-cases` |
+| Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_window, dsk_axi, dsk_part, dsk_sched and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d. The netlists of dsk_coord, dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) were synthesized, but their testbenches were not built for lack of time. The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -314,7 +314,8 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_acc and dsk_wb are of earlier RTL.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
-- The top-level gate-level test replaces only dsk_cmd with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside dsk_cmd are not in the netlist, and no timing simulation is run, because the cell models have no delays.
+- The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_coord, dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
+- The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
