@@ -2727,9 +2727,9 @@ every unit of the path.
      - passes, 46,592 C elements, 10 s
    * - dsk_coord
      - 97,776 cells, 84 macros, +705 ps
-     - not built
-     - not run
-     - not run
+     - 195 s and 75 s, 2.1 GB
+     - passes, 39 C elements, 4 s
+     - passes, 46,592 C elements, 13 s
    * - dsk_window
      - 41,431 cells, 56 macros, +1,430 ps
      - 78 s and 51 s, 0.9 GB
