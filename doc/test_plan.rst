@@ -2747,9 +2747,9 @@ every unit of the path.
      - passes, 46,592 C elements, 10 s
    * - dsk_rowcache
      - 117,712 cells, 280 macros, +434 ps
-     - not built
-     - not run
-     - not run
+     - 238 s and 71 s, 2.4 GB
+     - passes, 39 C elements, 5 s
+     - passes, 46,592 C elements, 16 s
    * - dsk_acc
      - 173,501 cells, 64 macros, +529 ps
      - not built

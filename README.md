@@ -158,7 +158,7 @@ known issues.
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
-| Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_sched and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d. The netlists of dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) were synthesized, but their testbenches were not built for lack of time. The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
+| Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_sched, dsk_rowcache and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) were synthesized, but their testbenches were not built for lack of time. The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -314,7 +314,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them. The product rows of dsk_acc and dsk_wb are of earlier RTL.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
-- The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
+- The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
