@@ -164,7 +164,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
-| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 25 killed. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 29 of 34 killed (M42 to M45, drawn on the reworked dsk_part, all four killed by `make mutants` on dsk_part's rows, M42 by the dsk_part testbench's cycle watchdog). M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_sched, dsk_rowcache and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) were synthesized, but their testbenches were not built for lack of time. The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
 
@@ -343,7 +343,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Four branch points are not reached and not excluded: a CTRL write with byte 0 disabled in dsk_cmd, the early returns of the `beats` function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part's elapsed-cycle counter and the disabled branch of the three enable stages of dsk_wb_fadd.
-- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine).
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - `make top-small-all` and `make top-all` have not been run to their end: the three 200,000-nonzero tensors were run in neither build (the product ones by `make perf` only), and 26 cases of the product CI subset were left to `make test`. Both runs were of the RTL before this revision's changes to dsk_part_pass (cycle-exact in the dsk_part unit tests), the row-cache slot manager (a cycle more on a miss) and the module split of dsk_wb and dsk_acc_cluster (no cycle change in their unit tests); on the final RTL only the CI subsets ran.
