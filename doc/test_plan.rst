@@ -2149,10 +2149,14 @@ IDLE_WINDOW counts only cycles in which every cluster is empty, so it
 is the same on every cluster. The clusters that finish a window before
 the cluster of its heavy row count the wait as IDLE_TAIL.
 
-The table gives the baseline on the present RTL, where the deadline of
-a window is taken from the busiest cluster (partitioner notes, section
-9). ACTIVE is 39,427 cycles and MAC busy 0.416. A change of the deadline
-is compared with it cluster by cluster.
+The baseline was taken on the RTL before the deadline of section 9.1 of
+the partitioner's notes, when the deadline of a window came from the
+busiest cluster: ACTIVE 39,427 cycles, MAC busy 0.416, IDLE_WINDOW
+2,474 on every cluster and IDLE_TAIL 10,133 to 16,062. The table gives
+the present RTL, where the deadline is taken from the first cluster to
+run out of work: ACTIVE 28,857 cycles and MAC busy 0.568. IDLE_WINDOW
+fell to 715 on every cluster, so no cluster's IDLE_WINDOW rose, and
+IDLE_TAIL lies between 1,544 and 7,948.
 
 .. list-table::
    :header-rows: 1
@@ -2166,74 +2170,75 @@ is compared with it cluster by cluster.
      - IDLE_DRAIN
      - IDLE_SLOT
    * - 0
-     - 19,656
-     - 2,474
-     - 10,133
-     - 2,755
-     - 96
-     - 4,313
+     - 15,856
+     - 715
+     - 5,360
+     - 2,387
+     - 316
+     - 4,223
      - 0
    * - 1
-     - 16,368
-     - 2,474
-     - 13,201
-     - 2,914
-     - 265
-     - 4,205
+     - 20,616
+     - 715
+     - 1,544
+     - 2,247
+     - 161
+     - 3,574
      - 0
    * - 2
-     - 13,328
-     - 2,474
-     - 15,558
-     - 3,572
-     - 298
-     - 4,197
+     - 17,048
+     - 715
+     - 5,876
+     - 2,141
+     - 263
+     - 2,814
      - 0
    * - 3
-     - 16,464
-     - 2,474
-     - 13,160
-     - 3,169
-     - 174
-     - 3,986
+     - 16,208
+     - 715
+     - 4,690
+     - 2,806
+     - 255
+     - 4,183
      - 0
    * - 4
-     - 16,400
-     - 2,474
-     - 15,586
-     - 3,117
-     - 215
-     - 1,635
+     - 12,680
+     - 715
+     - 7,948
+     - 3,039
+     - 277
+     - 4,198
      - 0
    * - 5
-     - 19,544
-     - 2,474
-     - 11,030
-     - 2,842
-     - 37
-     - 3,500
+     - 16,280
+     - 715
+     - 4,554
+     - 2,906
+     - 164
+     - 4,238
      - 0
    * - 6
-     - 13,072
-     - 2,474
-     - 16,062
-     - 3,329
-     - 376
-     - 4,114
+     - 16,224
+     - 715
+     - 7,169
+     - 2,873
+     - 134
+     - 1,742
      - 0
    * - 7
-     - 16,240
-     - 2,474
-     - 13,286
-     - 3,010
-     - 211
-     - 4,206
+     - 16,160
+     - 715
+     - 5,945
+     - 2,894
+     - 169
+     - 2,974
      - 0
 
-The eight windows of the case meet the objective target (worst gap
--0.056), and the heavy row puts every window above the mean load on one
-cluster (busiest over mean 2.344). The deadlines of windows 1 to 7 are
-4,430 to 4,478 cycles.
+In the baseline run the eight windows of the case met the objective
+target (worst gap -0.056), the heavy row put every window above the
+mean load on one cluster (busiest over mean 2.344), and the deadlines of
+windows 1 to 7 were 4,430 to 4,478 cycles. The objective and deadlines
+of the present run were not scored.
 
 The same lines of the throughput tensors show where the cycles go. On
 perf_zipf_full_200k the heaviest row of every window is a carried row on
