@@ -1029,25 +1029,24 @@ unless a case writes them.
        fp16_order4_c01_k128_cin, e5m2_order6_c012_k128_cin,
        fp32_order4_c12_k128_onerow, bf16_order3_c02_k512_zero,
        int8_order6_c034_k20_zero, rows_light_k128 and resident_moved_row
-     - @@MEASURE top@@
+     - all 10 pass on the present RTL, and so does heavy_row_window_k128
+       (design review DR-23)
    * - moved-row and resident-row cases of the small CI subset, two
        moved-row cases outside it, and the cases level8_fp32_k64_w12,
        level7_int8_k200_w20 and win_ctrl_levels, two-cluster build
        (``make top-small-NAME``)
-     - @@MEASURE moved@@
-   * - ``make top-perf_zipf_reuse_200k``
-     - MAC busy 0.848, IDLE_WINDOW 0.027 of cluster-cycles, C_MOVE 832
-       (model 1,534), 1,088 C merges (model 1,790)
-   * - ``make top-perf_zipf_full_200k``, on the RTL before the rules of sections
-       6.2 and 8.3 (not run since)
-     - MAC busy 0.471 (read-port ceiling of the model 0.477), IDLE_WINDOW
-       0.002, C_MOVE 753 (model 335), 31,084 C merges (model 31,480)
-   * - ``make top-perf_zipf_flat_200k``, on the RTL before the rules of sections
-       6.2 and 8.3 (not run since)
-     - MAC busy 0.296 (read-port ceiling of the model 0.336), IDLE_WINDOW
-       0.001, C_MOVE 865 (model 402), 54,708 C merges (model 53,817)
+     - all pass on the present RTL (``make top-small-all``); C_MOVE in the
+       table below
+   * - ``make uc3-report`` (the runs of perf_zipf_full_200k,
+       perf_zipf_flat_200k and perf_zipf_reuse_200k)
+     - MAC busy 0.467, 0.293 and 0.924 (read-port ceilings of the model
+       0.477, 0.336 and 1.0), IDLE_WINDOW 0.002, 0.001 and 0.003, C_MOVE
+       726, 831 and 981 (model 335, 402 and 1,534), C merges 31,150,
+       54,751 and 1,239 (model 31,480, 53,817 and 1,790). Use case 3 in
+       the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - 962,851 cells, 193,999 um2, 256 macros, worst setup slack +488 ps
+     - @@SYNTH@@ On the RTL before the graph-copy overlap and the
+       pass changes of sections 6.2, 8.3 and 8.5: 962,851 cells, 193,999 um2, 256 macros, worst setup slack +488 ps
        (room-used registers through the seed-row choice), no failing
        endpoint, 26 min 52 s. Before the queue counters and hand-over
        test of section 9, 930,750 cells and +498 ps. Before section 7
@@ -1274,7 +1273,7 @@ The table below gives C_MOVE for the moved-row cases on the present RTL.
      - 23
      - bounds (3 of 6 windows exactly predicted)
    * - move_fp32_k511_mixed_lowbal_seed1
-     - 11
+     - 12
      - 12
      - bounds (2 of 6 windows exactly predicted)
    * - move_fp32_k511_ccap_bounce_seed1
@@ -1290,11 +1289,9 @@ The table below gives C_MOVE for the moved-row cases on the present RTL.
      - 0
      - exact
 
-The rows of the table above that name top-level runs other than those
-product cases, and the synthesis rows other than the layout
-configuration of ``dsk_part_build``, were measured on the RTL
-before the replicated start tables, the bank queues and the overlap of
-section 1, and have not been repeated.
+The synthesis rows of dsk_part_stop alone and of dsk_part_pass at the
+layout size are of earlier RTL, as each row says, and have not been
+repeated.
 
 The table below gives the mean phase cycles per window of the
 ``make test-part-uc3`` sample, before the scatter lane queues, the

@@ -154,6 +154,7 @@ known issues.
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
 | dsk_part placements against the testbench's pass reference | every row equal | 132 of 132 directed windows (134 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 994 and 1,818 cycles against 4,162 and 4,650 (dr23_heavy_1 and dr23_heavy_2) | `make test-part` |
+| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
 | Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 506 of 780: 213 of 269 full, 197 of 413 flat, 96 of 98 reuse (worst gaps -3.48, -45.5 and -0.197) | `make uc3-report` (known issue) |
