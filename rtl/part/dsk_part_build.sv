@@ -84,19 +84,39 @@ module dsk_part_build
   // ---------------------------------------------------------------------------
   // Prefix sums: key and row degrees into starts, one word per cycle each
   // ---------------------------------------------------------------------------
-  logic                         pre_active_r;
-  logic [  CNT_W-1:0]           key_issue_r;
-  logic                         key_data_r;
-  logic [WADDR_W-1:0]           key_data_word_r;
-  logic [  CNT_W-1:0]           key_base_r;
-  logic [      N-1:0][ID_W-1:0] key_start_wdata;
-  logic [  CNT_W-1:0]           key_sum;
-  logic [  CNT_W-1:0]           row_issue_r;
-  logic                         row_data_r;
-  logic [WADDR_W-1:0]           row_data_word_r;
-  logic [  CNT_W-1:0]           row_base_r;
-  logic [      N-1:0][ID_W-1:0] row_start_wdata;
-  logic [  CNT_W-1:0]           row_sum;
+  logic                          pre_active_r;
+  logic [  CNT_W-1:0]            key_issue_r;
+  logic                          key_data_r;
+  logic [WADDR_W-1:0]            key_data_word_r;
+  logic [  CNT_W-1:0]            key_base_r;
+  logic [      N-1:0][ ID_W-1:0] key_start_wdata;
+  logic [  CNT_W-1:0]            key_sum;
+  logic [  CNT_W-1:0]            row_issue_r;
+  logic                          row_data_r;
+  logic [WADDR_W-1:0]            row_data_word_r;
+  logic [  CNT_W-1:0]            row_base_r;
+  logic [      N-1:0][ ID_W-1:0] row_start_wdata;
+  logic [  CNT_W-1:0]            row_sum;
+  logic [      N-1:0]            key_live_r;
+  logic [      N-1:0]            row_live_r;
+  logic [      N-1:0][CNT_W-1:0] key_term;
+  logic [      N-1:0][CNT_W-1:0] row_term;
+  logic [      N-1:0][CNT_W-1:0] key_incl;
+  logic [      N-1:0][CNT_W-1:0] row_incl;
+
+  // Inclusive prefix sums in log2(N) adder levels. A serial chain of N
+  // adds, each stage also fanning out to the start-table copies, missed
+  // 3.0 ns at N = 8.
+  function automatic logic [N-1:0][CNT_W-1:0] prefix_incl(input logic [N-1:0][CNT_W-1:0] term);
+    logic [N-1:0][CNT_W-1:0] level;
+    level = term;
+    for (int d = 1; d < int'(N); d = d * 2) begin
+      for (int s = int'(N) - 1; s >= d; s--) begin
+        level[s] = level[s] + level[s-d];
+      end
+    end
+    return level;
+  endfunction
 
   assign o_key_rd_en   = pre_active_r && (key_issue_r < words_of(i_nkeys));
   assign o_key_rd_addr = WADDR_W'(key_issue_r);
@@ -104,20 +124,18 @@ module dsk_part_build
   assign o_row_rd_addr = WADDR_W'(row_issue_r);
 
   always_comb begin
-    key_sum = key_base_r;
     for (int s = 0; s < int'(N); s++) begin
-      key_start_wdata[s] = ID_W'(key_sum);
-      if ((32'(key_data_word_r) * N + s) < 32'(i_nkeys)) begin
-        key_sum = key_sum + i_key_rd_data[s];
-      end
+      key_term[s] = key_live_r[s] ? CNT_W'(i_key_rd_data[s]) : '0;
+      row_term[s] = row_live_r[s] ? CNT_W'(i_row_rd_data[s].degree) : '0;
     end
-    row_sum = row_base_r;
+    key_incl = prefix_incl(key_term);
+    row_incl = prefix_incl(row_term);
     for (int s = 0; s < int'(N); s++) begin
-      row_start_wdata[s] = ID_W'(row_sum);
-      if ((32'(row_data_word_r) * N + s) < 32'(i_nrows)) begin
-        row_sum = row_sum + i_row_rd_data[s].degree;
-      end
+      key_start_wdata[s] = ID_W'(key_base_r + ((s == 0) ? '0 : key_incl[s-1]));
+      row_start_wdata[s] = ID_W'(row_base_r + ((s == 0) ? '0 : row_incl[s-1]));
     end
+    key_sum = key_base_r + key_incl[N-1];
+    row_sum = row_base_r + row_incl[N-1];
   end
 
   always_ff @(posedge i_clk) begin
@@ -158,6 +176,10 @@ module dsk_part_build
     end
     key_data_word_r <= WADDR_W'(key_issue_r);
     row_data_word_r <= WADDR_W'(row_issue_r);
+    for (int s = 0; s < int'(N); s++) begin
+      key_live_r[s] <= (32'(key_issue_r) * N + s) < 32'(i_nkeys);
+      row_live_r[s] <= (32'(row_issue_r) * N + s) < 32'(i_nrows);
+    end
   end
 
   assign o_build_done = !pre_active_r && !i_build_start;
