@@ -305,7 +305,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_rowcache (117,712 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
 | dsk_rowcache_data (data banks and crossbar of dsk_rowcache) | not laid out, not reached. Synthesis: 37,236 cells, 32 macros, worst setup slack +768 ps | `make synth-dsk_rowcache_data SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_data` |
 | dsk_rowcache_fetch (row fetch address pipeline of dsk_rowcache) | not laid out, not reached. Synthesis: 22,984 cells, worst setup slack +515 ps | `make synth-dsk_rowcache_fetch SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_fetch` |
-| dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | not laid out, not reached. Synthesis: 19,345 cells, 224 macros, worst setup slack +274 ps (input i_gen through the tag compare to a register). Every output comes from a register, and no input reaches an output (the first synthesis, before the port registers, missed by 586 ps on a path from i_asg to o_asg_ready) | `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_slots` |
+| dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | missed after two attempts, at 20% utilization (224 macros, 62,921 um2 of macro area). The first, with the 2 um macro halo of the other units, stopped in clock tree synthesis, where detailed placement found no site for one long-wire buffer inside the macro block (1 h 9 min). The second, with a 6 um halo, placed and routed globally and was killed by the machine's memory limit in detailed routing at 18.5 GB peak (1 h 1 min, while syntheses and simulations shared the machine). Best figure: WC setup slack +1,994 ps and no negative slack after global routing, 69,697 um2 at 21% utilization; routing, DRC, hold and the BC corner not measured. Synthesis: 19,345 cells, 224 macros, worst setup slack +274 ps (input i_gen through the tag compare to a register). Every output comes from a register, and no input reaches an output | `make pnr-dsk_rowcache_slots`, `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout` |
 | dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | not laid out, not reached. Synthesis: 8,995 cells, worst setup slack +702 ps | `make synth-dsk_rowcache_port SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_port` |
 | dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
@@ -345,7 +345,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
-- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it.
+- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it. dsk_rowcache_slots missed after two attempts (layout table): the first stopped in clock tree synthesis on a buffer that found no site inside the macro block, the second was killed by the memory limit in detailed routing (18.5 GB); its best figure is a WC setup slack of +1,994 ps after global routing.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
