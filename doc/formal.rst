@@ -510,6 +510,34 @@ three commits of dsk_part). A time is the wall time of the task with its reach t
      - PASS (proof 373 s)
      - count_reach PASS, c_out_offered at step 71, c_list_live at step
        72 (78 s)
+   * - part:count
+     - ``make formal-part-count``
+     - 73
+     - 25f2fd6
+     - 501 s
+     - PASS
+     - count_reach PASS
+   * - part:owner
+     - ``make formal-part-owner``
+     - 79
+     - 25f2fd6
+     - 792 s
+     - PASS
+     - owner_reach PASS
+   * - part:carry
+     - ``make formal-part-carry``
+     - 136
+     - 25f2fd6
+     - 1,403 s
+     - PASS
+     - carry_reach PASS
+
+Commit 25f2fd6 holds the passes of the partitioner's notes, sections
+6.2, 8.3 and 8.5 (DR-26 batch rule, seed key rule, gain pipeline) on
+top of 24bbb03. The present dsk_part differs from it only in the prefix
+sums of dsk_part_build, which are formed in a tree instead of a chain
+(cycle-exact in ``make test-part``), and the three tasks were not rerun
+on it.
 
 Two earlier attempts, stopped to free their solver slot, are listed in
 section 7: part:carry with the PART registers free and the count
@@ -738,7 +766,8 @@ PART_BUDGET of zero, c_lines of 1 and c_rows_cap of 1. The table gives
 the cycles of the simulation on three RTL commits: dcf801d, on which
 part:owner and part:carry were run (section 3.2), d026a14, which has
 the seed rows and stops of dsk_part in dsk_part_seed and
-dsk_part_stop, and 24bbb03, the present dsk_part, which also runs the
+dsk_part_stop, and 24bbb03, the dsk_part before the pass changes of
+25f2fd6 (section 3.2), which also runs the
 row load beside the scatter and takes the next window before the one
 ahead of it is offered (in cycle 20 of the simulation).
 
