@@ -3243,14 +3243,14 @@ every unit of the path.
      - passes, 46,592 C elements, 16 s
    * - dsk_acc
      - 173,501 cells, 64 macros, +529 ps
-     - not built
-     - not run
-     - not run
+     - 1,174 s with the first case, 3.3 GB
+     - passes, 39 C elements
+     - passes, 46,592 C elements
    * - dsk_wb
      - 155,500 cells, 64 macros, +598 ps
-     - not built
-     - not run
-     - not run
+     - 716 s with the first case, 3.0 GB
+     - passes, 39 C elements
+     - passes, 46,592 C elements
    * - dsk_pe (dsk_pe_cluster, both clusters)
      - 277,554 cells, no macro, +775 ps
      - not built
@@ -3264,8 +3264,10 @@ every unit of the path.
 
 The layout syntheses took 116 s (dsk_cmd) to 1,301 s (dsk_pe_cluster),
 with no process above 1.4 GB. No gate-level build came near the memory of
-the machine. The units marked not built were left for lack of time, not
-for a failed build.
+the machine. The testbenches of dsk_acc and dsk_wb were built later in
+the same folder, on the same RTL, with build and first run timed together
+(GNU time of the make target). A unit marked not built was left for lack
+of time, not for a failed build.
 
 The first runs used the platform's flop model. They failed with the
 dsk_window, dsk_axi and dsk_pe_lane netlists and passed with dsk_cmd.
