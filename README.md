@@ -98,19 +98,20 @@ top-level cases) are kept in `tests/cases`; no file is taken from
 elsewhere, so there is no `tests/fixtures`.
 
 `.ci/run` was run on this tree in a fresh clone with an empty HOME under
-`taskset -c 0-3` (four cores), while a layout run used two of the same
-cores and syntheses the rest of the machine. The tools and Python
-packages were already installed, so nothing was installed. The tree
-measured differs from the current one in documents and in the layout
-utilization of five small submodules only.
+`taskset -c 0-3` (four cores), while syntheses, gate-level builds and a
+layout shared the other cores. An earlier run of the same day on this
+machine had installed ccache (with Debian's make, verilator, yosys,
+python3 and python3-pip, which `.ci/run` installs together) through
+`.ci/run`, so the measured run installed nothing. The tree measured
+differs from the current one in documents only.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 131 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 1,222 s | 178 targets pass, the known-issue test test-part-uc3 fails as listed, lines 1,128 of 1,129, branches 1,717 of 1,726, every cover point reached |
-| `make mutants` (30 mutants) | 450 s | 25 killed, the 5 listed survivors reported |
-| `make formal-ci` | 234 s | 8 of 8 proofs pass with their reach tasks |
-| whole run | 2,039 s (34 minutes) | passes |
+| `make lint` and `make elab` | 111 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 709 s | 179 targets pass, the known-issue test test-part-uc3 fails as listed, lines 1,168 of 1,169, branches 1,776 of 1,786, every cover point reached |
+| `make mutants` (34 mutants) | 335 s | 29 killed, the 5 listed survivors reported |
+| `make formal-ci` | 117 s | 8 of 8 proofs pass with their reach tasks |
+| whole run | 1,275 s (21 minutes) | passes |
 
 A two-core run (`taskset -c 0,1`, empty HOME, fresh clone) of the tree
 before abort_phase_partition joined the cover cases took 197 s for lint
@@ -162,7 +163,7 @@ known issues.
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 291 of 320 cases run, all pass, among them every case outside the CI subset and the cover cases; not run: 26 cases of the CI subset and cover cases (run by `make test`) and the three 200,000-nonzero tensors (measured by `make perf` above). 72 minutes, two at a time, on the RTL before the partitioner's graph-copy overlap, deadline and pass rework and before the row-cache slot manager's port registers and the module split of dsk_wb and dsk_acc_cluster; on the current RTL the CI subset, the cover cases, the three throughput tensors (`make uc3-report`) and eleven further product cases of the dsk_part notes, section 13, were run | `make top-all` (stopped before its end) |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,105 of 1,106; the slot-drain wait of dsk_pe_cluster, which the parking queue now keeps from being reached) and 99.5% of branch points (1,693 of 1,702), 8 exclusions | `make coverage` |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 29 of 34 killed (M42 to M45, drawn on the reworked dsk_part, all four killed by `make mutants` on dsk_part's rows, M42 by the dsk_part testbench's cycle watchdog). M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
