@@ -1045,13 +1045,14 @@ unless a case writes them.
        54,751 and 1,239 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - On the present RTL with the prefix sums of the build engine
-       still a serial chain of N adds (before their log2(N)-level tree):
-       777,743 cells, 191,261 um2, 352 macros, worst setup slack
-       -3,140 ps with 1,286 failing endpoints, every reported path
-       through that chain into key_base_r, row_base_r and the
-       start-table copies (36 levels), 37 min 45 s, 3.2 GB. The present
-       RTL with the tree has not been synthesized at product size. On
+     - Present RTL: 780,280 cells, 191,591 um2, 352 macros, worst setup
+       slack +495 ps (room-used registers through the seed-row choice,
+       85 levels), no failing endpoint, 26 min, 3.2 GB. With the prefix
+       sums of the build engine still a serial chain of N adds (before
+       their log2(N)-level tree and the lane masks registered a cycle
+       ahead): 777,743 cells, -3,140 ps with 1,286 failing endpoints,
+       every reported path through that chain into key_base_r, row_base_r
+       and the start-table copies (36 levels), 37 min 45 s. On
        the RTL before the graph-copy overlap and the pass changes of
        sections 6.2, 8.3 and 8.5: 962,851 cells, 193,999 um2, 256 macros, worst setup slack +488 ps
        (room-used registers through the seed-row choice), no failing

@@ -228,8 +228,11 @@ through the seed-row choice of dsk_part_seed (82 levels), then through
 the load outputs of dsk_part_pass (+770 ps). With the build engine's
 per-lane start tables its prefix sums, a serial chain of eight adds
 whose every stage fans out to the start-table copies, missed by 3,140 ps
-(table above); the present RTL forms them in three adder levels and has
-not been synthesized at product size. The RTL before the queue counters and hand-over
+with 1,286 failing endpoints (777,743 cells); the present RTL forms them
+in three adder levels with the lane masks registered a cycle ahead and
+meets 3.0 ns (table above, 26 minutes, 3.2 GB peak), its worst path
+running from the room-used registers through the seed-row choice of
+dsk_part_seed (85 levels). The RTL before the queue counters and hand-over
 test of dsk_part_stop gave 930,750 cells and +498 ps, and dsk_part_stop
 timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
 33,961 cells and +680 ps. dsk_part_pass timed alone (`make
@@ -247,7 +250,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 777,743 | 191,261 | 352 | -3,140 ps (1,286 failing endpoints) | the current RTL except the build engine's prefix-sum tree (known issue) | `make synth-dsk_part` |
+| dsk_part | 780,280 | 191,591 | 352 | +495 ps | current | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -331,7 +334,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
-- dsk_part is not shown to meet 3.0 ns at product size on the present RTL. The last product run (`make synth-dsk_part`, 777,743 cells, 37 min 45 s) was of the merged graph-copy, deadline and pass rework with the build engine's prefix sums as a serial chain of eight adds, and missed by 3,140 ps with 1,286 failing endpoints, all through that chain into key_base_r, row_base_r and the start-table copies. The present RTL forms the sums in log2(N_CLUSTERS) adder levels with the lane masks registered a cycle ahead (cycle-exact in `make test-part`), and has not been synthesized at product size. The run before the build engine's per-lane start tables met 3.0 ns (+488 ps).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
 - dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case; whether the top-level error, abort and reset cases reach that state was not measured.
