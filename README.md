@@ -269,7 +269,7 @@ those of the product rows above.
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
-| dsk_part | 143,261 | 35,719 | 60 | +531 ps | current |
+| dsk_part | 143,261 | 35,719 | 60 | +531 ps | before the build engine's second run buffer and per-lane start tables and the pass changes (dsk_part_build alone at this size on the present RTL: 12,402 cells, +637 ps) |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
 | dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | current |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
