@@ -683,6 +683,8 @@ module dsk_part
       .i_win_valid      (i_win_valid || next_valid_r),
       .i_next_nnz       (next_valid_r ? next_win_r.nnz : i_win.nnz),
       .i_next_rows      (next_valid_r ? next_win_r.nrows : i_win.nrows),
+      .i_next_built     (next_valid_r && (engine_r != ENGINE_BUILD)),
+      .i_next_scattered (next_valid_r && (engine_r == ENGINE_IDLE)),
       .i_compute_waiting(i_compute_waiting),
       .i_issue_count    (i_issue_count),
       .i_out_take       (out_take),

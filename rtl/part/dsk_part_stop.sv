@@ -47,6 +47,8 @@ module dsk_part_stop
     input logic             i_win_valid,
     input logic [CNT_W-1:0] i_next_nnz,
     input logic [CNT_W-1:0] i_next_rows,
+    input logic             i_next_built,
+    input logic             i_next_scattered,
 
     // compute side
     input logic                               i_compute_waiting,
@@ -269,8 +271,9 @@ module dsk_part_stop
   // The window waiting for the lanes is needed when the first cluster runs
   // out of its queue and of this window's loads, and no earlier than every
   // cluster has issued the windows ahead of this one. It must fit this
-  // window's output, then its own load, seed, one seed level, one round,
-  // output and schedule. The test runs on counters four cycles old.
+  // window's output, then what is left of its build and scatter, its row
+  // load, seed, one seed level, one round, output and schedule. The test
+  // runs on counters four cycles old.
   logic [     N-1:0][TIME_W-1:0] next_all_r;
   logic [     N-1:0][TIME_W-1:0] next_old_r;
   logic [TIME_W-1:0]             next_first_r;
@@ -298,7 +301,9 @@ module dsk_part_stop
     wider      = (i_next_nnz > i_next_rows) ? i_next_nnz : i_next_rows;
     row_words  = (CNT_W + 1)'((32'(i_next_rows) + N - 1) >> NB);
     wide_words = (CNT_W + 1)'((32'(wider) + N - 1) >> NB);
-    next_need_r <= TIME_W'(row_words) * TIME_W'(7) + TIME_W'(wide_words) * TIME_W'(7)
+    next_need_r <= TIME_W'(row_words) * TIME_W'(7) + TIME_W'(wide_words) * TIME_W'(5)
+                   + (i_next_built ? '0 : TIME_W'(wide_words))
+                   + (i_next_scattered ? '0 : TIME_W'(wide_words))
                    + TIME_W'((32'(i_nrows) + N - 1) >> NB) * TIME_W'(2)
                    + TIME_W'(5 * N + NEXT_FIXED);
     next_short_r <= ((next_last_r > next_first_r) ? next_last_r : next_first_r) < next_need_r;
@@ -558,6 +563,10 @@ module dsk_part_stop
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (to_out && i_last) |-> ((ref_code != STOP_HANDOVER)
                             && ((ref_code != STOP_DEADLINE) || waiting_r)));
+  // The engine scatters a held window only after its prefix sums.
+  a_next_stage :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    i_next_scattered |-> (i_next_built && i_win_valid));
   a_pass_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_pass_done && (phase_r == PH_REF_KEY)) |-> !ref_passes_r[0]);
