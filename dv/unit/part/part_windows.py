@@ -50,7 +50,7 @@ UC3_NNZ = 20000
 UC3_WINDOWS = {"flat": 12, "full": 12, "reuse": 10}
 UC3_CI_WINDOWS = 2
 BALANCE_LIMIT = 1.15
-EVENTS = ("none", "yield", "stop", "reset")
+EVENTS = ("none", "yield", "stop", "reset", "stop_held", "flush_held", "reset_held")
 PASS_LIMIT = 400
 BUDGET_RESET = 0x2000
 NONE = -1
@@ -172,7 +172,7 @@ class Script:
         for okey, c, p in zip(okeys, carry, prev_row):
             self.lines.append("%d %d %d" % (okey, c, p))
         # A stopped or reset window ends the job's chain of carried rows.
-        self.previous = {} if event in ("stop", "reset") else dict(row_id)
+        self.previous = {} if event in ("stop", "reset") + HELD_EVENTS else dict(row_id)
         self.count += 1
         return window
 
@@ -252,6 +252,8 @@ def read_results(path):
             current = None
         elif words[0] == "stat":
             current["stats"][words[1]] = int(words[2])
+        elif words[0] == "bound":
+            current.setdefault("bounds", []).append([int(w) for w in words[1:]])
         elif words[0] == "place":
             current["place"].extend(int(w) for w in words[1:])
         elif words[0] == "endresult":
@@ -406,6 +408,74 @@ def dr26_case(s, n, w):
     s.directory(directory)
     s.window("dr26_neutral", stream, last=True)
     s.directory({})
+
+
+
+# Degree of the busy cluster's queued row, in products, for the hand-over
+# windows of each build (N_CLUSTERS: early hand-over, late hand-over). With
+# k = 128 each product takes eight cycles, so the older window's deadline
+# lies eight cycles per product after its take, and the time left to the
+# waiting window falls by one a cycle.
+DR24_BUSY = {8: (270, 305), 2: (265, 297)}
+HELD_EVENTS = ("stop_held", "flush_held", "reset_held")
+
+
+def dr24_sequence(s, n, w, tag, busy, event="none", arg=0):
+    """A busy cluster and an idle one, then an older window that refines
+    and a waiting window that the build engine holds.
+
+    The held compute side keeps a row of BUSY products on cluster 0 and a
+    small window behind it, so the older window gets a deadline from the
+    oldest compute-side window. Every row of the older window is a
+    directory hit on cluster 0, and with LAMBDA_BAL at 0 no row moves, so
+    the other clusters stay idle and the waiting window is needed when
+    cluster 0 has issued the windows ahead. The compute side starts to
+    issue when the older window is taken. The waiting window has as many
+    rows as the C-row level allows, and closes while the older one seeds."""
+    rng = random.Random("dr24 %s %d" % (tag, n))
+    s.job(128)
+    s.regs(pm.Regs(lambda_bal=0), budget=0xFFFF)
+    busy_row = s.fresh(1)[0]
+    queue_row = s.fresh(1)[0]
+    older_rows = s.fresh(6 * n)
+    s.directory(dict([(busy_row, 0), (queue_row, 0)] + [(okey, 0) for okey in older_rows]))
+    s.compute(2)
+    s.window("%s_busy" % tag, [(busy_row, rng.randrange(w // 8)) for _ in range(busy)])
+    s.window("%s_queue" % tag, [(queue_row, rng.randrange(w // 8)) for _ in range(4)], fill=1)
+    s.window("%s_older" % tag, random_stream(rng, older_rows, w, w // 8, 1.0, 1.5), fill=1)
+    s.compute(1)
+    s.window("%s_waiting" % tag,
+             random_stream(rng, s.fresh(32 * n), (7 * w) // 16, w // 8, 1.0, 1.5), fill=1,
+             event=event, arg=arg)
+    s.directory({})
+
+
+def dr24_handover(s, n, w):
+    """Design review DR-24, hand-over stop. In dr24_hand_early the waiting
+    window is short of time at the end of the first round. In
+    dr24_hand_built it still has time there once its build and scatter,
+    which the engine has finished, are not counted, and it is handed the
+    lanes one pass later."""
+    early, built = DR24_BUSY[n]
+    dr24_sequence(s, n, w, "dr24_hand_early", early)
+    dr24_sequence(s, n, w, "dr24_hand_built", built)
+
+
+def held_flush_cases(s, n, w):
+    """Stop and flush, flush alone, and reset while the build engine holds
+    the waiting window and the lanes refine the older one, ARG cycles into
+    refinement. Each is followed by a job of two windows."""
+    early, _ = DR24_BUSY[n]
+    for event, arg in (("stop_held", 5), ("flush_held", 150), ("reset_held", 300)):
+        dr24_sequence(s, n, w, "%s" % event, early, event=event, arg=arg)
+        s.job(128)
+        s.regs(budget=0xFFFF)
+        s.compute(0)
+        rows = s.fresh(n * 16)
+        s.window("after_%s_0" % event, random_stream(random.Random(event), rows, w // 2, w // 4,
+                                                     1.5, 2.0))
+        s.window("after_%s_1" % event, random_stream(random.Random(event + "1"), rows, w // 2,
+                                                     w // 4, 1.5, 2.0), fill=1)
 
 
 def regs_dict(regs, budget, yield_en):
@@ -687,6 +757,8 @@ def directed_script(path, n, w):
 
     register_effects(s, rng, n, w)
     dr26_case(s, n, w)
+    dr24_handover(s, n, w)
+    held_flush_cases(s, n, w)
     s.write(path)
 
 
@@ -791,6 +863,121 @@ def phase_text(stats):
     return " ".join("%d" % stats[name] for name in names)
 
 
+
+# -----------------------------------------------------------------------------
+# Hand-over reference (dsk_part notes, section 9.2)
+# -----------------------------------------------------------------------------
+# A pass end reported by the testbench: refinement passes done, cycles since
+# the lanes took the window, then for the waiting window its presence one
+# and seven cycles before the phase change, nonzeros, rows, and build stage
+# at both ages (0 not built, 1 built, 2 built and scattered), then the
+# products issued per cluster at both ages.
+BOUND_HEAD = 8
+
+
+def handover_need(n, nnz, rows, this_rows, stage, counted=False):
+    """Cycles that the waiting window needs before it is due: this window's
+    output sweeps, the waiting window's build and scatter while the engine
+    has not finished them (always, with counted), its row load, seed rows,
+    one seed level and one round, leftover, output and schedule."""
+    wide = words(max(nnz, rows), n)
+    need = 7 * words(rows, n) + 5 * wide + 2 * words(this_rows, n) + 5 * n + 64
+    if counted or stage < 1:
+        need += wide
+    if counted or stage < 2:
+        need += wide
+    return need
+
+
+def handover_due(job, loads_before, issued, loads, n):
+    """A: the first cluster runs out of its queue and of this window's
+    loads, and not before every cluster has issued the windows ahead."""
+    queued = compute_queues(loads_before, issued, n)
+    total = [sum(q[c] for q in queued) for c in range(n)]
+    first_out = min(((total[c] + loads[c]) * job.c_lines) >> job.prod_log2 for c in range(n))
+    ahead = max((total[c] * job.c_lines) >> job.prod_log2 for c in range(n))
+    return max(first_out, ahead)
+
+
+def handover_at(job, loads_before, bound, loads_pre, loads_post, this_rows, n, counted=False):
+    """Whether the hand-over test holds at one pass end, over both ages of
+    every input and the loads before and after the pass: True, False, or
+    None where they disagree. Also the range of A and of the need."""
+    _passes, _elapsed, wait_old, wait_new, nnz, rows, stage_old, stage_new = bound[:BOUND_HEAD]
+    issued = (bound[BOUND_HEAD:BOUND_HEAD + n], bound[BOUND_HEAD + n:BOUND_HEAD + 2 * n])
+    outcomes = set()
+    dues = []
+    needs = []
+    for waiting in {wait_old, wait_new}:
+        for stage in {stage_old, stage_new}:
+            need = handover_need(n, nnz, rows, this_rows, stage, counted)
+            needs.append(need)
+            for counts in issued:
+                for loads in (loads_pre, loads_post):
+                    due = handover_due(job, loads_before, counts, loads, n)
+                    dues.append(due)
+                    outcomes.add(bool(waiting) and due < need)
+    decided = outcomes.pop() if len(outcomes) == 1 else None
+    return decided, (min(dues), max(dues)), (min(needs), max(needs))
+
+
+def window_loads(window, place, n):
+    loads = [0] * n
+    for row in window.row_of:
+        loads[place[row] % n] += 1
+    return loads
+
+
+def handover_check(checker, window, job, ref_ctx, loads_before, result, n, window_nnz):
+    """Every pass end at which refinement went on has no hand-over, and a
+    hand-over stop is one. Returns the decisions per pass end."""
+    stats = result["stats"]
+    bounds = result.get("bounds", [])
+    passes = stats.get("refine_passes", 0)
+    stop = stats.get("stop")
+    checker.check([b[0] for b in bounds] == list(range(2, passes + 1)),
+                  "%s: pass ends reported %s for %d passes" % (
+                      window.name, [b[0] for b in bounds], passes))
+    if not any(b[2] or b[3] for b in bounds):
+        checker.check(stop != part_ref.STOP_HANDOVER,
+                      "%s: hand-over stop with no waiting window" % window.name)
+        return []
+    snapshots = []
+    try:
+        part_ref.place(window.graph(), ref_ctx, n, window_nnz, stats, snapshots=snapshots)
+    except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
+        checker.check(False, "%s: no loads per pass for the hand-over check: %s" % (
+            window.name, error))
+        return []
+    decisions = []
+    for bound in bounds:
+        k = bound[0]
+        pre = window_loads(window, snapshots[k - 1], n)
+        post = window_loads(window, snapshots[k], n)
+        rule = handover_at(job, loads_before, bound, pre, post, window.rows, n)
+        counted = handover_at(job, loads_before, bound, pre, post, window.rows, n, counted=True)
+        decisions.append((bound, rule, counted))
+        holds = rule[0]
+        if k < passes:
+            checker.check(holds is not True or window.last,
+                          "%s: hand-over holds after pass %d (A %d to %d, need %d to %d), "
+                          "refinement went on" % ((window.name, k) + rule[1] + rule[2]))
+        elif stop == part_ref.STOP_HANDOVER:
+            checker.check(holds is not False,
+                          "%s: hand-over stop after pass %d, where A %d to %d is not below the "
+                          "need %d to %d" % ((window.name, k) + rule[1] + rule[2]))
+        elif stop == part_ref.STOP_YIELD:
+            checker.check(holds is not True,
+                          "%s: YIELD stop after pass %d, where the hand-over holds" % (
+                              window.name, k))
+    for bound, rule, counted in decisions:
+        print("  %s: pass %d, %d cycles after the take, waiting %d %d, stage %d %d, A %d to %d, "
+              "need %d to %d (with build and scatter %d to %d), hand-over %s (%s)" % (
+                  (window.name, bound[0], bound[1], bound[2], bound[3], bound[6], bound[7])
+                  + rule[1] + rule[2] + counted[2] + (rule[0], counted[0])))
+    return decisions
+
+
 def check(script_path, results_path, n, window_nnz, uc3):
     items = read_script(script_path)
     results = read_results(results_path)
@@ -888,6 +1075,9 @@ def check(script_path, results_path, n, window_nnz, uc3):
                                   "%s: %s reads %d, reference %d" % (
                                       window.name, name, result["stats"][name], value))
 
+        decisions = handover_check(checker, window, job, ref_ctx, job_loads, result, n,
+                                   window_nnz)
+
         # every step respects the row room
         used = [0] * n
         for row, cluster in enumerate(place):
@@ -919,7 +1109,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
                "model_place": model["placement"], "place": list(place),
                "ref_place": reference["placement"] if reference is not None else None,
                "expect_td": expect_td, "busiest_td": busiest_td,
-               "last": window.last}
+               "last": window.last, "handover": decisions}
         report.append(row)
         placed[window.name] = list(place)
 
@@ -931,6 +1121,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
         job_loads.append(loads)
 
     print_report(report, uc3)
+    held_checks(checker, items, results)
     effect_checks(checker, placed)
     directed_checks(checker, report)
     exact = sum(1 for r in report if r["ref_place"] is not None
@@ -943,6 +1134,27 @@ def check(script_path, results_path, n, window_nnz, uc3):
         failures = judge_uc3(report)
     print("part_windows check: %d checks, %d errors" % (checker.checks, checker.errors))
     return 1 if checker.errors or failures else 0
+
+
+def held_checks(checker, items, results):
+    """A stop, flush or reset with a window held behind a refining one
+    leaves no result for either window, and the next job is placed."""
+    names = [item.name for kind, item in items if kind == "window"]
+    by_name = {r["name"]: r for r in results}
+    for event in HELD_EVENTS:
+        if "%s_waiting" % event not in names:
+            continue
+        for part in ("older", "waiting"):
+            name = "%s_%s" % (event, part)
+            r = by_name.get(name)
+            checker.check(r is not None and r["aborted"],
+                          "%s: %s after the %s" % (name, "gave a result" if r else "not played",
+                                                   event))
+        for index in range(2):
+            name = "after_%s_%d" % (event, index)
+            r = by_name.get(name)
+            checker.check(r is not None and not r["aborted"] and r["place"],
+                          "%s: no placement after the %s" % (name, event))
 
 
 def edges_per_cycle(stats):
@@ -1050,6 +1262,34 @@ def directed_checks(checker, report):
     moved = sum(r["moved"] for r in report if r["name"].startswith("move_cost0"))
     checker.check(moved > 0, "no carried row moves at a PART_MOVE_COST of 0")
     dr_checks(checker, by_name)
+    handover_cases(checker, by_name)
+
+
+def handover_cases(checker, by_name):
+    """DR-24 hand-over windows. dr24_hand_early is handed over at the end of
+    its first round. dr24_hand_built keeps the lanes there, where the rule
+    that counts the held window's finished build and scatter would have
+    handed them over, and is handed over one pass later."""
+    for name, passes in (("dr24_hand_early_older", 2), ("dr24_hand_built_older", 3)):
+        r = by_name.get(name)
+        if not checker.check(r is not None, "%s: not played" % name):
+            continue
+        stats = r["stats"]
+        checker.check(stats.get("stop") == part_ref.STOP_HANDOVER
+                      and stats.get("refine_passes") == passes,
+                      "%s: stop %s after %s passes, expected the hand-over after %d" % (
+                          name, stats.get("stop"), stats.get("refine_passes"), passes))
+        last = r["handover"][-1] if r["handover"] else None
+        checker.check(last is not None and last[1][0] is True,
+                      "%s: the hand-over reference does not hold at the stop" % name)
+        if name.startswith("dr24_hand_built") and len(r["handover"]) >= 2:
+            bound, rule, counted = r["handover"][0]
+            checker.check(bound[6] == 2 and bound[7] == 2,
+                          "%s: waiting window not scattered after pass 2 (stage %d %d)" % (
+                              name, bound[6], bound[7]))
+            checker.check(rule[0] is False and counted[0] is True,
+                          "%s: after pass 2 the rule gives %s and the count with build and "
+                          "scatter %s, expected False and True" % (name, rule[0], counted[0]))
 
 
 def dr_checks(checker, by_name):

@@ -113,6 +113,7 @@ module tb_dsk_part;
     int     buf_sel;
     int     taken_at;
     int     offered_at;
+    bit     flushed;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -391,7 +392,7 @@ module tb_dsk_part;
     int            seen[];
     int unsigned   waited;
     waited = 0;
-    while (!out_valid) begin
+    while (!out_valid && !w.flushed) begin
       @(posedge clk);
       waited++;
       if (waited > WATCHDOG_CYCLES) begin
@@ -399,6 +400,11 @@ module tb_dsk_part;
                  w.name, WATCHDOG_CYCLES, cycle_count);
         $fatal(1, "tb_dsk_part: watchdog");
       end
+    end
+    if (w.flushed) begin
+      $fwrite(result_fd, "aborted %s\n", w.name);
+      if (bound_lines.exists(w.number)) bound_lines.delete(w.number);
+      return;
     end
     w.offered_at = cycle_count;
     result = out;
@@ -479,6 +485,7 @@ module tb_dsk_part;
 
     $fwrite(result_fd, "result %s %0d\n", w.name, w.rows);
     write_stats(w);
+    write_bounds(w);
     for (int r = 0; r < w.rows; r++) begin
       if (r % 32 == 0) $fwrite(result_fd, "place");
       $fwrite(result_fd, " %0d", place[r]);
@@ -506,6 +513,8 @@ module tb_dsk_part;
   int         offered;
   int         finished;
   bit         output_idle;
+
+  `include "tb_dsk_part_held.svh"
 
   // Output side: results in window order
   initial begin
@@ -588,7 +597,7 @@ module tb_dsk_part;
   task automatic play(input part_window w);
     w.number  = window_no;
     w.buf_sel = window_no % 2;
-    if (w.fill == 0 || w.event_kind != "none") drain();
+    if (w.fill == 0 || (w.event_kind != "none" && !held_event(w.event_kind))) drain();
     while (buf_busy[w.buf_sel]) @(posedge clk);
     buf_busy[w.buf_sel] = 1'b1;
     fill_buffer(w);
@@ -602,6 +611,7 @@ module tb_dsk_part;
     offered++;
     pending.push_back(w);
     window_no++;
+    if (held_event(w.event_kind)) held_flush(w);
     // YIELD: the compute side waits from ARG cycles into refinement until
     // the window's result is taken
     if (w.event_kind == "yield") begin
@@ -811,6 +821,8 @@ module tb_dsk_part;
 
     $display("directory lookups: %0d", lookups);
     foreach (phases_hit[name]) $display("stopped or reset in: %s", name);
+    $display("stopped, flushed or reset with a window held behind a refining one: %0d",
+             held_events_done);
     $display("tb_dsk_part: %0d windows, %0d checks, %0d errors", finished, checks, errors);
     if (errors != 0) $fatal(1, "tb_dsk_part FAILED");
     $finish;
