@@ -14,12 +14,14 @@ module tb_part_record
     parameter int unsigned N_CLUSTERS = 8,
     parameter int unsigned WINDOW_NNZ = 2048
 ) (
-    input logic           i_clk,
-    input logic           i_rst_n,
-    input dsk_job_cfg_t   i_cfg,
-    input logic           i_job_start,
-    input dsk_part_regs_t i_regs,
-    input logic           i_flush,
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input dsk_job_cfg_t    i_cfg,
+    input logic            i_job_start,
+    input dsk_part_regs_t  i_regs,
+    input logic            i_flush,
+    input logic            i_stop,
+    input dsk_part_phase_e i_phase,
 
     // window taken
     input logic          i_win_valid,
@@ -143,6 +145,54 @@ module tb_part_record
         list_addr[0]  = i_list_rd;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stop, flush and reset with a window held behind the lanes
+  // ---------------------------------------------------------------------------
+  // A window is held when it has been taken while the lanes still hold the
+  // one before, that is two windows are taken and not yet handed over.
+  int windows_in           = 0;
+  int held_refining        = 0;
+  int held_any             = 0;
+  int cycles_held          = 0;
+  int cycles_held_refining = 0;
+  bit stop_before          = 1'b0;
+  bit rst_before           = 1'b0;
+  bit held;
+  bit refining;
+  bit event_now;
+
+  assign held      = windows_in >= 2;
+  assign refining  = (i_phase == PH_REF_KEY) || (i_phase == PH_REF_ROW);
+  assign event_now = (i_rst_n && i_flush) || (i_rst_n && i_stop && !stop_before)
+                     || (!i_rst_n && rst_before);
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && held) begin
+      cycles_held++;
+      if (refining) cycles_held_refining++;
+    end
+    if (event_now && held) begin
+      held_any++;
+      if (refining) held_refining++;
+    end
+    if (!i_rst_n || i_flush) begin
+      windows_in = 0;
+    end else begin
+      windows_in += ((i_win_valid && i_win_ready) ? 1 : 0) - ((i_out_valid && i_out_ready) ? 1 : 0);
+    end
+    stop_before = i_rst_n && i_stop;
+    rst_before  = i_rst_n;
+  end
+
+  cp_part_event_held_refining : cover property (@(posedge i_clk) event_now && held && refining);
+
+  final begin
+    $display("tb_part_record: cycles with a window held behind the lanes: %0d, of them while the lanes refine: %0d",
+             cycles_held, cycles_held_refining);
+    $display("tb_part_record: stop, flush or reset with a window held behind the lanes: %0d, of them while the lanes refine: %0d",
+             held_any, held_refining);
   end
 
 endmodule

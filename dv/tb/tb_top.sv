@@ -381,6 +381,8 @@ module tb_top #(
       .i_job_start     (i_job_start),
       .i_regs          (i_regs),
       .i_flush         (i_flush),
+      .i_stop          (i_stop),
+      .i_phase         (o_phase),
       .i_win_valid     (i_win_valid),
       .i_win_ready     (o_win_ready),
       .i_win           (i_win),
