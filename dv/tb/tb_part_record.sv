@@ -189,9 +189,9 @@ module tb_part_record
   cp_part_event_held_refining : cover property (@(posedge i_clk) event_now && held && refining);
 
   final begin
-    $display("tb_part_record: cycles with a window held behind the lanes: %0d, of them while the lanes refine: %0d",
+    $display("tb_part_record: cycles with a window held: %0d, while the lanes refine: %0d",
              cycles_held, cycles_held_refining);
-    $display("tb_part_record: stop, flush or reset with a window held behind the lanes: %0d, of them while the lanes refine: %0d",
+    $display("tb_part_record: stop, flush or reset with a window held: %0d, while refining: %0d",
              held_any, held_refining);
   end
 

@@ -23,7 +23,10 @@ A script is a token file. The testbench reads it item by item:
 FILL 0 fills a window after the result of the one before has been read,
 FILL 1 fills it as soon as the one before has been taken. EVENT is none,
 yield (compute waiting ARG cycles after refinement starts), stop or reset
-(ARG cycles after the window is taken, sweeping the phases when ARG is -1).
+(ARG cycles after the window is taken, sweeping the phases when ARG is -1),
+or stop_held, flush_held or reset_held (ARG cycles into the refinement of
+the window before, while the build engine holds this one; both are
+dropped).
 """
 
 import argparse
@@ -431,7 +434,8 @@ def dr24_sequence(s, n, w, tag, busy, event="none", arg=0):
     the other clusters stay idle and the waiting window is needed when
     cluster 0 has issued the windows ahead. The compute side starts to
     issue when the older window is taken. The waiting window has as many
-    rows as the C-row level allows, and closes while the older one seeds."""
+    rows as the C-row level allows, and is built and scattered before the
+    older window's first round ends."""
     rng = random.Random("dr24 %s %d" % (tag, n))
     s.job(128)
     s.regs(pm.Regs(lambda_bal=0), budget=0xFFFF)
@@ -467,7 +471,7 @@ def held_flush_cases(s, n, w):
     refinement. Each is followed by a job of two windows."""
     early, _ = DR24_BUSY[n]
     for event, arg in (("stop_held", 5), ("flush_held", 150), ("reset_held", 300)):
-        dr24_sequence(s, n, w, "%s" % event, early, event=event, arg=arg)
+        dr24_sequence(s, n, w, event, early, event=event, arg=arg)
         s.job(128)
         s.regs(budget=0xFFFF)
         s.compute(0)

@@ -100,8 +100,12 @@
                            cycle_count - lanes_taken_at, old_s.waiting, new_s.waiting,
                            new_s.waiting ? new_s.nnz : old_s.nnz,
                            new_s.waiting ? new_s.rows : old_s.rows, old_s.stage, new_s.stage);
-          for (int c = 0; c < int'(N_CLUSTERS); c++) line = {line, $sformatf(" %0d", old_s.issued[c])};
-          for (int c = 0; c < int'(N_CLUSTERS); c++) line = {line, $sformatf(" %0d", new_s.issued[c])};
+          for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+            line = {line, $sformatf(" %0d", old_s.issued[c])};
+          end
+          for (int c = 0; c < int'(N_CLUSTERS); c++) begin
+            line = {line, $sformatf(" %0d", new_s.issued[c])};
+          end
           bound_lines[window_in_lanes].push_back(line);
         end
       end
