@@ -404,14 +404,21 @@ so.
        one round. The last window of a job keeps its deadline and refines
        past it only while no cluster waits. A closed window's build and
        scatter run in the second buffer of the graph copy while the older
-       window refines.
+       window refines, and the hand-over test counts only the part of that
+       work that the build engine has not yet done.
      - dsk_part unit windows dr24_long_0 and dr24_long_1 (no hand-over
        while the short window has time), dr24_short_0 and dr24_short_1,
        dr24_last_queue, dr24_last_held (refines past its deadline while no
        cluster waits) and dr24_last_waits (stops at the deadline with every
        cluster waiting) in ``make test-part``, with rounds and stop codes.
-       long_short_1 and long_short_3 check the build of a short window
-       during the long window's refinement.
+       dr24_hand_early_older (hand-over after the first round) and
+       dr24_hand_built_older (keeps the lanes while the held window, built
+       and scattered, still has time, hand-over one pass later) in
+       ``make test-part`` and ``make test-part-2cl``, with the hand-over
+       test recomputed by the check at every pass end that has a waiting
+       window. stop_held, flush_held and reset_held drop a held window and
+       the refining one before it. long_short_1 and long_short_3 check the
+       build of a short window during the long window's refinement.
    * - DR-25
      - Windows N - 1 and N each have 350 distinct keys, 200 of them shared
        and not resident. A bound that counts each window's missing keys

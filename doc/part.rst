@@ -136,7 +136,9 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
    * - i_stop, i_flush
      - in
      - i_stop holds o_win_ready low and suppresses directory lookups,
-       i_flush returns the unit to idle and clears the copy's state
+       i_flush returns the unit to idle and clears the copy's state; the
+       window on the lanes and a window that the build engine holds are
+       both dropped and give no result
    * - i_tap_valid, i_tap (dsk_tap_t)
      - in
      - one record per cycle, taken in every cycle out of reset
@@ -756,15 +758,21 @@ where F' is the largest ((Q1_c + [n_w = 2] x Q2_c) x c_lines) >>
 prod_log2 when n_w is at least 1, and 0 otherwise. It is short of time
 when
 
-   A < 7 x ceil(R' / N) + 7 x ceil(max(W', R') / N) + 2 x ceil(R / N)
+   A < 7 x ceil(R' / N) + 5 x ceil(max(W', R') / N) + E' + 2 x ceil(R / N)
    + 5 x N + 64
 
 where W' and R' are the waiting window's nonzeros and rows (from the
-window held by the build engine, or from i_win while none is held) and
-R is this window's row count. The right side covers this window's
-output sweeps, then the waiting window's build, scatter, seed rows, one
-seed level and one refinement round (four passes), leftover, output and
-schedule. The test runs on counters at most four cycles old.
+window held by the build engine, or from i_win while none is held), R is
+this window's row count, and E' is the build engine's work on the waiting
+window that is still ahead. E' counts ceil(max(W', R') / N) until the
+prefix sums of the held window are done and as much again until its
+scatter is done, so it is 0 for a window that the engine has built and
+scattered while this window refined, and twice that figure for a window
+that is only offered on i_win_valid. The right side covers this window's
+output sweeps, then what is left of the waiting window's build and
+scatter, its row load, seed rows, one seed level and one refinement
+round (four passes), leftover, output and schedule. The test runs on
+counters and engine state at most four cycles old.
 
 9.3 Last window of a job
 ------------------------
@@ -1009,13 +1017,17 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 134 of 134 directed and random windows (136 played, two end in
-       reset and stop sweeps) and the 6 windows of the CI share of use
+     - 154 of 154 directed and random windows (162 played, two end in
+       the reset and stop sweeps and six are dropped by the held stop,
+       flush and reset cases) and the 6 windows of the CI share of use
        case 3 placed exactly as the reference, with the deadline of every
-       window equal to that of section 9.1, 0 errors
+       window equal to that of section 9.1 and every pass end with a
+       waiting window (41) consistent with the hand-over test of section
+       9.2, 0 errors
    * - ``make test-part-2cl``
-     - 134 of 134 directed and random windows of the two-cluster build
-       placed exactly, every deadline equal, 0 errors
+     - 154 of 154 directed and random windows of the two-cluster build
+       placed exactly, every deadline equal, 70 pass ends with a waiting
+       window consistent with the hand-over test, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline
        equal to that of section 9.1. Objective met in 20 of 34 windows
@@ -1062,8 +1074,11 @@ unless a case writes them.
        through the leftover pass
    * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - 33,961 cells, 4,108 um2, worst setup slack +680 ps (i_load into
-       the waiting window's bound), no failing endpoint
+     - present RTL, with the build stage of the waiting window in its
+       hand-over test: 32,856 cells, 3,998 um2, worst setup slack +659 ps
+       (i_load into the waiting window's bound, 29 levels), no failing
+       endpoint, 3 min 31 s. Earlier RTL: 33,961 cells, 4,108 um2, +680
+       ps on the same path
    * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
      - with the copy of section 8.4 taking the changes in the same edge
@@ -1144,12 +1159,64 @@ testbench had issued to each cluster when the window was taken.
      - last window of a job on an empty compute side
      - 2 refinement passes, stop deadline with every cluster waiting
        (the same)
+   * - dr24_hand_early_older, dr24_hand_early_waiting
+     - k = 128, every row of the older window (2,048 nonzeros and 48
+       rows, 512 and 12) a directory hit on cluster 0 with LAMBDA_BAL at
+       0, behind a held row of 270 products on cluster 0 (265); the
+       waiting window (896 nonzeros and 256 rows, 224 and 64) is built
+       and scattered before the older window's first round ends
+     - hand-over after 2 refinement passes, A 744 to 752 against a need
+       of 900 (728 against 870), waiting window built and scattered
+   * - dr24_hand_built_older, dr24_hand_built_waiting
+     - as above, behind 305 products (297)
+     - after pass 2 A is 1,040 against a need of 900 (992 to 1,000
+       against 870), so the lanes stay, where counting the held window's
+       finished build and scatter (1,124, and 1,094) would have handed
+       them over; hand-over after pass 3, A 768 to 776 (728)
 
-No directed window reaches the hand-over stop. It needs a waiting window
-that is short of time before the older one's own deadline, which the
-compute side of the testbench (at most two windows queued) gives only
-for an older window with an almost idle cluster and a waiting window
-that closes within a few hundred cycles.
+The check recomputes the hand-over test of section 9.2 at every pass end
+after the first round. The testbench reports the waiting window's size,
+whether the build engine holds it and how far its build and scatter
+have gone, and the products issued per cluster, one and seven cycles
+before the phase change, and the loads before and after the pass come
+from the pass reference. Where every combination of these gives the
+same answer, a pass end after which refinement went on must not meet
+the test, and a hand-over stop must meet it. No pass end of the present
+runs falls between the two. The older window's time to the end of its
+first round is set by the RTL's phase cycles, so the held products of
+the two cases were chosen from a run and will need to be chosen again
+if those cycles move by more than about 80 cycles. On the RTL before
+the present rule, dr24_hand_built_older is handed over after pass 2 and
+the check fails on it (A 1,040 not below the need of 900).
+
+The stop and flush cases of the table below drop a window that the
+build engine holds, built and scattered, while the lanes refine the one
+before it (the sequence of dr24_hand_early). The testbench checks that
+the engine holds the window and the lanes refine when the event arrives,
+that no result is offered, and that the unit is idle with
+``o_win_ready`` high after it and stays idle for 2,000 cycles. The check requires both
+windows to be reported dropped and the two windows of the next job to be
+placed exactly. The cover points cp_part_stop_held, cp_part_flush_held
+and cp_part_reset_held of the testbench mark the state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Windows
+     - Event
+     - Result
+   * - stop_held_older, stop_held_waiting
+     - i_stop 5 cycles into the first refinement pass, held for 24
+       cycles, then i_flush
+     - no lookup, no window taken and no result while stopped; both
+       dropped, after_stop_held_0 and 1 placed exactly
+   * - flush_held_older, flush_held_waiting
+     - i_flush alone 150 cycles into refinement
+     - both dropped, after_flush_held_0 and 1 placed exactly
+   * - reset_held_older, reset_held_waiting
+     - reset for 2 cycles, 300 cycles into refinement
+     - no transfer accepted in reset, a window taken in the first cycle
+       after it; both dropped, after_reset_held_0 and 1 placed exactly
 
 13.1 Passes without a budget against the model
 ----------------------------------------------
@@ -1297,9 +1364,8 @@ The table below gives C_MOVE for the moved-row cases on the present RTL.
      - 0
      - exact
 
-The synthesis rows of dsk_part_stop alone and of dsk_part_pass at the
-layout size are of earlier RTL, as each row says, and have not been
-repeated.
+The synthesis row of dsk_part_pass at the layout size is of earlier RTL,
+as the row says, and has not been repeated.
 
 The table below gives the mean phase cycles per window of the
 ``make test-part-uc3`` sample, before the scatter lane queues, the

@@ -1312,6 +1312,25 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        that the held compute side keeps queued it must end on no gain or
        the budget after its deadline, and on an empty compute side it must
        end after one round on the deadline or no gain
+   * - dr24_hand_early_*, dr24_hand_built_*
+     - design review DR-24, hand-over stop at k = 128: a held row on
+       cluster 0 gives the older window its deadline, every row of the
+       older window is a directory hit on cluster 0 with LAMBDA_B = 0, and
+       the waiting window is built and scattered before the older one's
+       first round ends; the older window must stop on the hand-over
+       after 2 refinement passes (early) and after 3 (built), and in the
+       built case after pass 2 the test must fail without the held
+       window's finished build and scatter and hold with them
+   * - stop_held_*, flush_held_*, reset_held_*, after_*_held_0 and 1
+     - the sequence of dr24_hand_early with ``i_stop`` then ``i_flush``,
+       ``i_flush`` alone, or a reset while the build engine holds the
+       waiting window and the lanes refine the older one; no result for
+       either window, idle for 2,000 cycles after the event, and the two
+       windows of the next job placed exactly
+
+Every pass end after the first refinement round must agree with the
+hand-over test of the partitioner notes, section 9.2, recomputed from the
+waiting window and the products issued that the testbench reports there.
 
 Every window's deadline must equal the one that the check computes from
 the partitioner notes, section 9.1, and the products that the testbench

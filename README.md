@@ -153,8 +153,9 @@ known issues.
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| dsk_part placements against the testbench's pass reference | every row equal | 132 of 132 directed windows (134 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
+| dsk_part placements against the testbench's pass reference | every row equal | 154 of 154 directed windows (162 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (41) consistent with the hand-over test (section 9.2); the two-cluster build 154 of 154, 70 pass ends | `make test-part`, `make test-part-2cl` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 994 and 1,818 cycles against 4,162 and 4,650 (dr23_heavy_1 and dr23_heavy_2) | `make test-part` |
+| Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
@@ -233,9 +234,10 @@ in three adder levels with the lane masks registered a cycle ahead and
 meets 3.0 ns (table above, 26 minutes, 3.2 GB peak), its worst path
 running from the room-used registers through the seed-row choice of
 dsk_part_seed (85 levels). The RTL before the queue counters and hand-over
-test of dsk_part_stop gave 930,750 cells and +498 ps, and dsk_part_stop
+test of dsk_part_stop gave 930,750 cells and +498 ps. dsk_part_stop
 timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
-33,961 cells and +680 ps. dsk_part_pass timed alone (`make
+gives 32,856 cells and +659 ps with the build stage of the waiting window
+in its hand-over test (33,961 cells and +680 ps before). dsk_part_pass timed alone (`make
 synth-dsk_part_pass`) gives 349,620 cells and +698 ps, after its gain
 pipeline formed LAMBDA_B x D once per row (439,008 cells and -83 ps
 before, with three products per lane and target and unregistered weights).
@@ -335,8 +337,9 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
-- No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
-- dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case; whether the top-level error, abort and reset cases reach that state was not measured.
+- The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
+- The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
+- No top-level case of CI brings a stop, flush or reset while dsk_part's build engine holds a window behind one that the lanes refine, so in CI that state is tested by the dsk_part unit testbench only (stop_held, flush_held and reset_held in `make test-part` and `make test-part-2cl`). The top-level testbench counts it at dsk_part's ports (tb_part_record) and prints the count at the end of each run. Over the 64 generated error, abort and reset cases of the product build (`make top-NAME`, the 36 of CI and its cover cases and 28 outside them) it finds a window held behind the lanes in 23 cases and a stop, flush or reset with a window held in 4 (index_err_phase_merge, release_slverr_rd_row, release_abort and release_reset), none of them while the lanes refine. Over the 64 of the two-cluster build (`make top-small-NAME`) it finds a window held in 29 cases, such an event in 8, and one while the lanes refine in slverr_rd_coord_phase_compute and index_err_phase_merge, which both pass and are outside the CI subset.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
