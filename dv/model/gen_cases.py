@@ -7,7 +7,7 @@ import argparse
 import json
 import sys
 
-from dsk_model import build, cases, partition, window
+from dsk_model import build, cases, cases_random, partition, window
 
 
 def stats(name, cfg):
@@ -45,6 +45,10 @@ def main():
     parser.add_argument("--small", action="store_true",
                         help="two clusters and 512-nonzero windows (-GN_CLUSTERS=2 -GWINDOW_NNZ=512)")
     parser.add_argument("--stats", metavar="NAME")
+    parser.add_argument("--random", type=int, metavar="N",
+                        help="with --list, the first N drawn cases of the random sweep")
+    parser.add_argument("--random-start", type=int, default=0, metavar="M",
+                        help="with --random, start at draw M")
     args = parser.parse_args()
 
     cfg = window.PNR if args.small else window.PRODUCT
@@ -55,6 +59,10 @@ def main():
             return True
         return case.small_ci if args.small else case.ci
 
+    if args.list and args.random is not None:
+        for name, _, _ in cases_random.random_cases(args.random, args.random_start):
+            print(name)
+        return 0
     if args.list:
         for case in registry:
             if selected(case):
@@ -71,10 +79,11 @@ def main():
         parser.error("no case named")
     known = {case.name: case for case in registry}
     for name in names:
-        if name not in known:
+        case = known.get(name) or cases.random_case(name)
+        if case is None:
             print("unknown case %s" % name, file=sys.stderr)
             return 2
-        folder = known[name].build(cfg).write(args.out)
+        folder = case.build(cfg).write(args.out)
         print("wrote %s" % folder)
     return 0
 

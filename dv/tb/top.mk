@@ -180,6 +180,39 @@ top-small-all: tb-build-small
 	  { echo "FAIL: $(TOP_GEN) --list $(TOP_SMALL_GEN) failed or listed no case" >&2; exit 1; }; \
 	BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh $$(printf 'top-small-%s ' $$cases)
 
+# -----------------------------------------------------------------------------
+# Random sweep: make top-random RANDOM_COUNT=N RANDOM_BUILD=small|product
+# -----------------------------------------------------------------------------
+# Runs the first RANDOM_COUNT drawn cases from draw RANDOM_START on, prints
+# one line per failed case with its first miss, then the counts.
+RANDOM_COUNT  ?= 50
+RANDOM_START  ?= 0
+RANDOM_BUILD  ?= small
+RANDOM_PREFIX := $(if $(filter product,$(RANDOM_BUILD)),top-,top-small-)
+RANDOM_TB     := $(if $(filter product,$(RANDOM_BUILD)),tb-build,tb-build-small)
+RANDOM_LIST   := $(BUILD)/random_$(RANDOM_BUILD).txt
+
+.PHONY: top-random
+top-random: $(RANDOM_TB)
+	@[ "$(RANDOM_BUILD)" = small ] || [ "$(RANDOM_BUILD)" = product ] || \
+	  { echo "FAIL: RANDOM_BUILD must be small or product" >&2; exit 1; }
+	@$(PYTHON) $(TOP_GEN) --list --random $(RANDOM_COUNT) --random-start $(RANDOM_START) \
+	  > $(RANDOM_LIST) && [ -s $(RANDOM_LIST) ] || \
+	  { echo "FAIL: $(TOP_GEN) --list --random failed or listed no case" >&2; exit 1; }
+	@BUILD="$(BUILD)" JOBS="$(JOBS)" scripts/run_tests.sh \
+	  $$(sed 's/^/$(RANDOM_PREFIX)/' $(RANDOM_LIST)) > $(BUILD)/random_run.txt; \
+	status=$$?; \
+	grep '^\(PASS\|FAIL\) ' $(BUILD)/logs/summary.txt | grep -v ' tb-build' > $(BUILD)/random_$(RANDOM_BUILD)_result.txt; \
+	for target in $$(grep '^FAIL ' $(BUILD)/random_$(RANDOM_BUILD)_result.txt | cut -d' ' -f2); do \
+	  log=$(BUILD)/logs/$$target.log; \
+	  first=$$(grep -m1 '^MISS \|TB FAIL\|%Error\|Assertion' $$log || tail -n 1 $$log); \
+	  echo "RANDOM FAIL $${target#$(RANDOM_PREFIX)} $$first"; \
+	done; \
+	run=$$(wc -l < $(BUILD)/random_$(RANDOM_BUILD)_result.txt); \
+	passed=$$(grep -c '^PASS ' $(BUILD)/random_$(RANDOM_BUILD)_result.txt); \
+	echo "top-random $(RANDOM_BUILD): $$run of $(RANDOM_COUNT) run from draw $(RANDOM_START), $$passed passed, $$((run - passed)) failed"; \
+	[ $$status -eq 0 ] && [ $$run -eq $(RANDOM_COUNT) ]
+
 # Throughput targets of use case 2 on the 200,000-nonzero tensors
 PERF_CASES := perf_zipf_full_200k perf_zipf_flat_200k perf_zipf_reuse_200k
 

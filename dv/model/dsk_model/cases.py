@@ -945,6 +945,10 @@ def registry():
         "throughput tensor")
     add("perf_zipf_reuse_200k", case_perf("reuse", ZIPF_NNZ, True), False, "perf",
         "reuse-heavy throughput tensor")
+
+    from . import cases_random
+    for name, build, note in cases_random.reduced_cases():
+        add(name, build, False, "random", note, False)
     return cases
 
 
@@ -952,7 +956,19 @@ def case_by_name(name):
     for case in registry():
         if case.name == name:
             return case
-    raise KeyError(name)
+    drawn = random_case(name)
+    if drawn is None:
+        raise KeyError(name)
+    return drawn
+
+
+def random_case(name):
+    """A drawn case of the random sweep, found from its name, or None."""
+    from . import cases_random
+    build = cases_random.case_by_name(name)
+    if build is None:
+        return None
+    return Case(name, build, False, "random", "random draw")
 
 
 # -----------------------------------------------------------------------------
