@@ -59,6 +59,9 @@ def main():
             return True
         return case.small_ci if args.small else case.ci
 
+    if args.random is not None and not 0 <= args.random_start <= \
+            args.random_start + args.random <= cases_random.DRAWS:
+        parser.error("--random-start plus --random must lie within %d draws" % cases_random.DRAWS)
     if args.list and args.random is not None:
         for name, _, _ in cases_random.random_cases(args.random, args.random_start):
             print(name)

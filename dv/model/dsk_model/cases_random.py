@@ -71,12 +71,16 @@ def spec_seed(seed_name):
     return zlib.crc32(("random " + seed_name).encode())
 
 
+DRAWS = len(SEED_FIRST) * len(SEED_SECOND)
+
+
 def seed_names(count, start=0):
     """Seed names in a fixed order, both words changing from one to the next."""
-    total = len(SEED_FIRST) * len(SEED_SECOND)
+    if start < 0 or count < 0 or start + count > DRAWS:
+        raise ValueError("draws %d to %d lie outside 0 to %d" % (start, start + count - 1,
+                                                                  DRAWS - 1))
     names = []
     for index in range(start, start + count):
-        index %= total
         first = index % len(SEED_FIRST)
         second = (index // len(SEED_FIRST) + index) % len(SEED_SECOND)
         names.append("%s_%s" % (SEED_FIRST[first], SEED_SECOND[second]))
