@@ -1634,6 +1634,188 @@ suite.
        including WIN_CTRL at its reset value 4, then an INT8 job at k = 128
        from a second ring
 
+5.11 Random jobs
+----------------
+
+The fixed cases above each hold one job or one short ring chosen by
+hand, so a fault that needs a combination that none of them holds is
+left to the random sweep. Each drawn case is a ring of one to four jobs
+whose every parameter comes from a seed name of two words, one of 40
+adjectives and one of 40 nouns (``dsk_model/cases_random.py``). Draw i
+takes adjective i mod 40 and noun (i div 40 + i) mod 40, so the first
+1,600 draws have distinct names and neighbouring draws differ in both
+words. The draw is seeded by the CRC-32 of ``random`` and the seed name.
+The case name starts with ``rand_`` and gives the format, order and k
+of the first job, the job count when above one, ``regs`` when PART or
+WIN_CTRL registers are written, the event, and the seed name, for
+example ``rand_e4m3_o2_k497_4jobs_abort_gentle_grove``. The generator
+finds a drawn case from the seed name at the end of its name and
+rejects the name unless the draw gives the same one, so
+``make top-small-NAME`` and ``make top-NAME`` run any drawn case.
+
+Sizes are drawn as fractions of WINDOW_NNZ and pools as fractions of the
+nonzero count, so a name builds the same situation in both builds. The
+table lists what is drawn per job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Drawn from
+   * - Order and contraction set
+     - order 2 to 6, one to min(3, order) contracted modes, every mode
+       contracted allowed
+   * - Extents
+     - each mode 1 (one in ten) or log-uniform from 2 to 300, 64, 24, 14
+       or 10 for orders 2 to 6; in one job in eight each mode log-uniform
+       up to 2^32 - 1, halved until P_c and P_f are below 2^47
+   * - k
+     - one of 24 edge values (1, 2, 3, 7, 15 to 17, 31 to 33, 48, 63 to
+       65, 127 to 129, 255 to 257, 383, 496, 511, 512) in 40% of jobs,
+       otherwise uniform from 1 to 512
+   * - Format and C_in
+     - the six formats uniformly, C_in nonzero in 60% of jobs
+   * - Nonzeros
+     - 1 to 13 (12%), one to three whole windows (10%), otherwise
+       log-uniform from 0.02 to 4 windows, with windows x ceil(k / 16) at
+       most 72 per job and 110 per ring; a job that is not the last of
+       its ring has no nonzero with probability 0.08
+   * - Rows and keys
+     - distinct pools of log-uniform 0.002 to 1.5 times the nonzero count,
+       each drawn uniformly (50%), by Zipf weights with exponent 0.6 to
+       2.2 (40%) or as one row or key (10%); in 15% of jobs many keys
+       (0.5 to 1.5 times the count) on few rows at k from 129 to 512 in
+       FP32, BF16 or FP16, so windows close on B-row capacity
+   * - Duplicates and order
+     - in one job in four, 10% to 90% of the nonzeros repeat an earlier
+       coordinate; nonzeros sorted by row in one job in five and by key
+       in another one in five
+   * - Special values
+     - NaN and infinities (NaN only in E4M3) in 0.5% of the B elements
+       of one float job in ten
+   * - Padding and descriptor
+     - zero to two lines of B and C row padding; reserved descriptor
+       bytes random in half of the cases
+   * - Shared coordinates
+     - one job in five after the first reuses the coordinates of the job
+       before, shuffled, with its own k, format, B and C
+   * - Registers
+     - in half of the cases the six PART registers (each the reset value,
+       0, 1, 0xFFFF or a random 16-bit value), YIELD and C_LEVEL 0 to 15
+       are written before the ring starts and read back; in 30% of the
+       cases without an event the PART registers are written again while
+       the first job reads B
+   * - Memory
+     - the random settings of the other cases (85%), latency 200 to 400
+       cycles with 50% backpressure (10%), or latency 1 to 4 without
+       backpressure (5%)
+
+In 30% of the cases one job of the ring meets an event, and the table
+lists the events with the expected results, which are those of sections
+5.3 and 5.4. Every event is followed by the rest of the ring, or by one
+FP32 job at k = 24 where the event hit the last job, and that job must
+match the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Share
+     - Planted and expected
+   * - Index error
+     - 20%
+     - one index of a random nonzero and mode set to its extent or above;
+       INDEX with the mode, ERR_NNZ that nonzero, C loose up to it
+   * - AXI error
+     - 30%
+     - SLVERR or DECERR (one in three) on one line of a random stream:
+       the descriptor, a line of an index or value array, a line of the B
+       row of a random nonzero, a line of the C row of a random nonzero
+       (merge read or write), or the status write; cause and detail of
+       section 7 of the interface specification, ERR_ADDR a burst that
+       can reach the line
+   * - Descriptor error
+     - 15%
+     - one of the ten checks failed as in desc_err_*, falling back to
+       ORDER where the job cannot fail the drawn check; C untouched
+   * - Abort
+     - 20%
+     - ABORT up to 100 cycles after the first index read of the job or
+       after up to half of its B lines have been requested, in a job
+       drawn at 0.4 windows or more. The STATUS word reads ABORT or DONE
+       (the status-write row of the abort table), and C is checked
+       loosely
+   * - Reset
+     - 15%
+     - reset for 1 to 19 cycles at the same points, reads of ID, STATUS,
+       RING_TAIL, CTRL and IRQ_STATUS from the first cycle after reset,
+       then the rest of the ring from a second ring at the reset
+       registers. The STATUS word is unwritten or DONE, and C is checked
+       loosely
+
+Every case is checked as the other generated cases are (section 3),
+including the counters of its last job and ERR_CAUSE reading zero after
+it. ``make top-random RANDOM_COUNT=N RANDOM_BUILD=small|product
+RANDOM_START=M`` generates and runs draws M to M + N - 1 (defaults 50,
+small and 0, and M + N at most 1,600) through ``scripts/run_tests.sh``, prints a ``RANDOM FAIL``
+line with the first miss or testbench failure of each failed case, then
+the counts, and fails when a case fails or does not run. A failing draw
+is reduced by hand to the smallest job that still fails: jobs, events
+and register writes are removed and the nonzeros cut to a prefix while
+the failure stays the same, and the reduced draw is kept in the
+registry under a name of its own (``REDUCED`` in
+``cases_random.py``), listed by ``--list`` with the other generated
+cases.
+
+The two-cluster CI set runs ten drawn cases besides the generated CI
+subset (``TOP_RANDOM_CI`` in ``dv/tb/top.mk``): an abort and a reset in
+three-job rings, SLVERR on a coordinate line and on a B row, DECERR on a
+merge write, an index error and a descriptor error in four-job rings, a
+three-job ring that closes windows on B-row capacity, one with a
+zero-nonzero job and PART writes during the first job, and a four-job
+INT8 ring. Run one at a time with ``make top-small-NAME`` they took 47 s
+together, 3 to 8 s each, and all pass.
+
+In every abort and reset case of these runs the failing job's STATUS
+word read ABORT or stayed unwritten, so each event met a job in
+progress. The table lists the runs of the sweep on the current RTL. A failure is
+given as the first failed check, and each failure is reduced to the case
+named beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make top-random RANDOM_COUNT=600`` and ``make top-random
+       RANDOM_COUNT=1000 RANDOM_START=600``, two-cluster build, draws 0
+       to 1,599
+     - 1,590 pass (20 and 26 minutes, two cases at a time). Nine rings
+       with DECERR on a status write fail on ERR_CAUSE bits 17:16, which
+       read 2 (SLVERR) where the response was 3 (DECERR). Cause WRERR, detail 5, ERR_ADDR, the STATUS word
+       left unwritten and the good job after RESUME are right (checked
+       on a copy of the reduced case with the response field masked).
+       rand_e4m3_o4_k256_3jobs_regs_young_island fails on sva_issue_bound
+       (formal proofs document, section 9.1): a window of eight
+       nonzeros is open 50 counted cycles against its limit of 49
+   * - ``make top-random RANDOM_COUNT=20 RANDOM_BUILD=product`` and the
+       same with ``RANDOM_COUNT=180 RANDOM_START=20``, product build,
+       draws 0 to 199
+     - 200 pass, 2 to 52 s each
+   * - ``make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid``
+     - reduced from the DECERR failures: one FP32 nonzero at k = 16,
+       order 2, DECERR on the status write, then a good job. Fails on
+       ERR_CAUSE as above in both builds (known issue)
+   * - ``make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island``
+     - reduced from rand_e4m3_o4_k256_3jobs_regs_young_island: the first
+       80 nonzeros of its first job in FP32 at k = 256 and C_LEVEL 1 with
+       the other registers at reset, so that ten windows of eight
+       one-nonzero rows on one key close on C-row capacity. Fails on
+       sva_issue_bound, open 50 cycles against 49 (known issue). It
+       passes with 72 nonzeros and at k = 128, the whole first job
+       passes with every register at reset, and the case passes on the
+       product build, whose windows at C_LEVEL 1 hold 32 rows
+
 6 Throughput tensors
 ====================
 
