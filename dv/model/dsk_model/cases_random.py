@@ -12,7 +12,7 @@ from .build import (CSR_ERR_ADDR_HI, CSR_ERR_ADDR_LO, CSR_ERR_CAUSE, CSR_ERR_NNZ
                     CSR_ID, CSR_CTRL, CSR_IRQ_STATUS, CSR_PART_ALPHA, CSR_PART_BUDGET,
                     CSR_PART_CAP, CSR_PART_CTRL, CSR_PART_LBAL, CSR_PART_LCUT,
                     CSR_PART_MOVE_COST, CSR_RING_HEAD, CSR_RING_TAIL, CSR_STATUS,
-                    CSR_WIN_CTRL, STATUS_INIT, Layout, effective_level, max_cycles, place)
+                    CSR_WIN_CTRL, STATUS_INIT, Layout, max_cycles, place)
 from .memory import LINE_BYTES
 
 # Seed names: one adjective and one noun
@@ -522,7 +522,7 @@ def run_plain(b, spec, jobs, level):
     b.finish()
 
 
-def good_tail(b, spec, jobs, after):
+def good_tail(b, jobs, after):
     """Jobs after the event, or one good job when the event hit the last."""
     from .cases import plain_job
     tail = jobs[after:]
@@ -538,7 +538,7 @@ def run_event(b, spec, jobs, level):
     number = event["job"]
     kind = event["kind"]
     bad = jobs[number]
-    tail = good_tail(b, spec, jobs, number + 1)
+    tail = good_tail(b, jobs, number + 1)
     if kind == "reset":
         for job in jobs[:number + 1]:
             b.add_job(job)
