@@ -1778,9 +1778,9 @@ together, 3 to 8 s each, and all pass.
 
 In every abort and reset case of these runs the failing job's STATUS
 word read ABORT or stayed unwritten, so each event met a job in
-progress. The table lists the runs of the sweep on the current RTL. A failure is
-given as the first failed check, and each failure is reduced to the case
-named beside it.
+progress. The table lists the runs of the sweep on the current RTL. A
+failure is given as the first failed check, and each failure is reduced
+to the case named beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1792,16 +1792,19 @@ named beside it.
        to 1,599
      - 1,590 pass (20 and 26 minutes, two cases at a time). Nine rings
        with DECERR on a status write fail on ERR_CAUSE bits 17:16, which
-       read 2 (SLVERR) where the response was 3 (DECERR). Cause WRERR, detail 5, ERR_ADDR, the STATUS word
-       left unwritten and the good job after RESUME are right (checked
-       on a copy of the reduced case with the response field masked).
+       read 2 (SLVERR) where the response was 3 (DECERR). Cause WRERR,
+       detail 5, ERR_ADDR, the STATUS word left unwritten and the good
+       job after RESUME are right (checked on a copy of the reduced case
+       with the response field masked).
        rand_e4m3_o4_k256_3jobs_regs_young_island fails on sva_issue_bound
        (formal proofs document, section 9.1): a window of eight
        nonzeros is open 50 counted cycles against its limit of 49
-   * - ``make top-random RANDOM_COUNT=20 RANDOM_BUILD=product`` and the
-       same with ``RANDOM_COUNT=180 RANDOM_START=20``, product build,
-       draws 0 to 199
-     - 200 pass, 2 to 52 s each
+   * - ``make top-random RANDOM_BUILD=product`` with ``RANDOM_COUNT``
+       and ``RANDOM_START`` of 20 and 0, 180 and 20, 150 and 200, and 250
+       and 350, product build, draws 0 to 599
+     - 595 pass (2 to 58 s each, 5,344 s in all). The five rings of
+       these draws with DECERR on a status write fail as above, and
+       rand_e4m3_o4_k256_3jobs_regs_young_island passes
    * - ``make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid``
      - reduced from the DECERR failures: one FP32 nonzero at k = 16,
        order 2, DECERR on the status write, then a good job. Fails on
