@@ -166,7 +166,7 @@ known issues.
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 319 of 321 pass on the current RTL, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293, known issues), with every element matching the model | `make top-all` |
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound (known issues) | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
-| Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, 45 minutes two at a time). The five fail on ERR_CAUSE after DECERR on a status write (known issue) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
+| Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five fail on ERR_CAUSE after DECERR on a status write (known issue) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
