@@ -81,6 +81,9 @@ TOP_RANDOM_CI := rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar \
                  rand_fp32_o2_k298_3jobs_regs_brisk_lantern \
                  rand_e4m3_o6_k129_3jobs_regs_tawny_upland \
                  rand_int8_o2_k22_4jobs_regs_young_kelp
+# Generated cases outside the two-cluster CI subset in which a stop or
+# flush reaches dsk_part while a window waits behind its lanes
+TOP_SMALL_COVER_CASES := slverr_rd_coord_phase_compute index_err_phase_merge
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
@@ -101,6 +104,7 @@ ifneq ($(wildcard $(TOP_GEN)),)
   endif
   TOP_TESTS += $(addprefix top-,$(TOP_COVER_CASES))
   TOP_TESTS += $(addprefix top-small-,$(TOP_RANDOM_CI))
+  TOP_TESTS += $(addprefix top-small-,$(TOP_SMALL_COVER_CASES))
 else
   TOP_TESTS += top-model-missing
 endif
