@@ -42,12 +42,12 @@ carry: abc bmc3
 carry_reach: smtbmc yices
 
 [script]
-count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
-count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_PIN -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
-owner: read_slang -D FORMAL -D FV_EARLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
-owner_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_PAIR dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
-carry: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_CARRY -D FV_CARRY_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
-carry_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_CARRY -D FV_CARRY_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+count: read_slang -D FORMAL -D FV_COUNT_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+count_reach: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_PIN -D FV_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+owner: read_slang -D FORMAL -D FV_EARLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+owner_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_PAIR dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+carry: read_slang -D FORMAL -D FV_COUNT_ONLY -D FV_SHORT -D FV_CARRY -D FV_CARRY_ONLY dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
+carry_reach: read_slang -D FORMAL -D FV_SHORT -D FV_PIN -D FV_CARRY -D FV_CARRY_REACH dsk_pkg.sv dsk_fifo.sv dsk_ram_1r1w.sv dsk_ram_1r1w_macro.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv dsk_part_pkg.sv dsk_part_fill.sv dsk_part_scatter.sv dsk_part_build.sv dsk_part_tables.sv dsk_part_hist.sv dsk_part_gain.sv dsk_part_pass.sv dsk_part_out.sv dsk_part_seed.sv dsk_part_intake.sv dsk_part_state.sv dsk_part_stop.sv dsk_part.sv fv_part.sv --top fv_part
 prep -top fv_part
 pinned: memory_map
 pinned: opt -fast
@@ -71,6 +71,8 @@ rtl/part/dsk_part_gain.sv
 rtl/part/dsk_part_pass.sv
 rtl/part/dsk_part_out.sv
 rtl/part/dsk_part_seed.sv
+rtl/part/dsk_part_intake.sv
+rtl/part/dsk_part_state.sv
 rtl/part/dsk_part_stop.sv
 rtl/part/dsk_part.sv
 formal/part/fv_part.sv

@@ -8,5 +8,7 @@ rtl/part/dsk_part_gain.sv
 rtl/part/dsk_part_pass.sv
 rtl/part/dsk_part_out.sv
 rtl/part/dsk_part_seed.sv
+rtl/part/dsk_part_intake.sv
+rtl/part/dsk_part_state.sv
 rtl/part/dsk_part_stop.sv
 rtl/part/dsk_part.sv

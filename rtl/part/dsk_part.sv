@@ -59,15 +59,7 @@ module dsk_part
   // ---------------------------------------------------------------------------
   // Window intake and build engine
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    ENGINE_IDLE    = 2'd0,
-    ENGINE_BUILD   = 2'd1,
-    ENGINE_SCATTER = 2'd2
-  } engine_state_e;
-
   dsk_part_phase_e       phase;
-  engine_state_e         engine_r;
-  logic                  engine_enter_r;
   dsk_win_info_t         next_win_r;
   logic                  next_valid_r;
   logic                  intake;
@@ -78,185 +70,146 @@ module dsk_part
   logic                  scatter_done;
   logic                  lane_built;
   logic                  lane_scattered;
-
-  // A window is taken once its last tap record has reached the arrays.
   logic            [1:0] fill_pending;
+  logic                  enter;
+  dsk_win_info_t         win_r;
 
-  // A closed window is taken as soon as the build engine is free, also
-  // while the lanes still refine the window before it, and waits there,
-  // built and scattered, until the lanes are handed over.
-  assign o_win_ready = i_rst_n && !next_valid_r && (engine_r == ENGINE_IDLE) && !i_stop
-                       && !i_flush && !fill_pending[i_win.buf_sel];
-  assign intake = i_win_valid && o_win_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      engine_r       <= ENGINE_IDLE;
-      engine_enter_r <= 1'b0;
-      next_valid_r   <= 1'b0;
-    end else begin
-      engine_enter_r <= 1'b0;
-      if (intake) begin
-        next_valid_r <= 1'b1;
-      end else if (win_take) begin
-        next_valid_r <= 1'b0;
-      end
-      unique case (engine_r)
-        ENGINE_IDLE: begin
-          if (intake) begin
-            engine_r       <= ENGINE_BUILD;
-            engine_enter_r <= 1'b1;
-          end
-        end
-        ENGINE_BUILD: begin
-          if (!engine_enter_r && build_done) begin
-            engine_r       <= ENGINE_SCATTER;
-            engine_enter_r <= 1'b1;
-          end
-        end
-        ENGINE_SCATTER: begin
-          if (!engine_enter_r && scatter_done) begin
-            engine_r <= ENGINE_IDLE;
-          end
-        end
-        default: engine_r <= ENGINE_IDLE;
-      endcase
-    end
-  end
-
-  // The configuration and registers of a window are those in force when
-  // it is taken, so they wait with it for the lanes.
-  logic [ROOM_W-1:0] next_rows_cap_r;
-  logic [ LPR_W-1:0] next_c_lines_r;
-  logic [       1:0] next_prod_log2_r;
-  logic [  EW_W-1:0] next_ew_r;
-  logic [      15:0] next_lambda_r;
-  logic [      15:0] next_move_cost_r;
-  logic [      15:0] next_budget_r;
-  logic [      15:0] next_cap_r;
-  logic              next_yield_en_r;
-
-  always_ff @(posedge i_clk) begin
-    if (intake) begin
-      next_win_r       <= i_win;
-      next_rows_cap_r  <= i_cfg.c_rows_cap;
-      next_c_lines_r   <= i_cfg.c_lines;
-      next_prod_log2_r <= i_cfg.prod_log2;
-      next_ew_r        <= EW_W'(i_regs.alpha) + EW_W'(i_regs.lambda_cut);
-      next_lambda_r    <= i_regs.lambda_bal;
-      next_move_cost_r <= i_regs.move_cost;
-      next_budget_r    <= i_regs.budget;
-      next_cap_r       <= i_regs.cap;
-      next_yield_en_r  <= i_regs.yield_en;
-    end
-  end
-
-  assign build_start    = engine_enter_r && (engine_r == ENGINE_BUILD);
-  assign scatter_start  = engine_enter_r && (engine_r == ENGINE_SCATTER);
-
-  // While no newer window waits, the engine works on the lanes' own window.
-  assign lane_built     = next_valid_r || (engine_r != ENGINE_BUILD);
-  assign lane_scattered = next_valid_r || (engine_r == ENGINE_IDLE);
+  dsk_part_intake #(
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_intake (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stop          (i_stop),
+      .i_flush         (i_flush),
+      .i_win_valid     (i_win_valid),
+      .o_win_ready     (o_win_ready),
+      .i_win           (i_win),
+      .i_fill_pending  (fill_pending),
+      .o_intake        (intake),
+      .o_next_valid    (next_valid_r),
+      .o_next_win      (next_win_r),
+      .i_win_take      (win_take),
+      .o_build_start   (build_start),
+      .o_scatter_start (scatter_start),
+      .i_build_done    (build_done),
+      .i_scatter_done  (scatter_done),
+      .o_lane_built    (lane_built),
+      .o_lane_scattered(lane_scattered),
+      .i_lanes_active  (phase != PH_IDLE),
+      .i_lane_buf      (win_r.buf_sel),
+      .i_tap_valid     (i_tap_valid),
+      .i_tap_buf       (i_tap.buf_sel)
+  );
 
   // ---------------------------------------------------------------------------
   // Window take by the lanes and per-window constants
   // ---------------------------------------------------------------------------
-  logic                                   enter;
-  dsk_win_info_t                          win_r;
-  logic          [ROOM_W-1:0]             rows_cap_r;
-  logic          [ LPR_W-1:0]             c_lines_r;
-  logic          [       1:0]             prod_log2_r;
-  logic          [  EW_W-1:0]             ew_r;
-  logic          [      15:0]             lambda_r;
-  logic          [      15:0]             move_cost_r;
-  logic          [      15:0]             budget_r;
-  logic          [      15:0]             cap_r;
-  logic                                   yield_en_r;
-  logic          [     N-1:0][ROOM_W-1:0] prev_rows_r;
-  logic          [     N-1:0][ROOM_W-1:0] room_r;
-  logic          [ CNT_W-1:0]             share_r;
-  logic          [ CAP_W-1:0]             capload_r;
-
   assign win_take = (phase == PH_IDLE) && next_valid_r && !i_stop && !i_flush;
 
   assign o_phase  = phase;
 
   always_ff @(posedge i_clk) begin
     if (win_take) begin
-      win_r       <= next_win_r;
-      rows_cap_r  <= next_rows_cap_r;
-      c_lines_r   <= next_c_lines_r;
-      prod_log2_r <= next_prod_log2_r;
-      ew_r        <= next_ew_r;
-      lambda_r    <= next_lambda_r;
-      move_cost_r <= next_move_cost_r;
-      budget_r    <= next_budget_r;
-      cap_r       <= next_cap_r;
-      yield_en_r  <= next_yield_en_r;
-      for (int c = 0; c < int'(N); c++) begin
-        room_r[c] <= next_rows_cap_r - (next_win_r.has_prev ? prev_rows_r[c] : '0);
-      end
+      win_r <= next_win_r;
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [CNT_W+16-1:0] cap_product;
-    cap_product = (CNT_W + 16)'(cap_r) * (CNT_W + 16)'(win_r.nnz);
-    share_r   <= CNT_W'((32'(win_r.nnz) + N - 1) >> NB);
-    capload_r <= CAP_W'(cap_product >> (8 + NB));
   end
 
   // ---------------------------------------------------------------------------
   // Cluster state: loads, rows and room used
   // ---------------------------------------------------------------------------
-  logic [    N-1:0][LOAD_W-1:0] load_r;
-  logic [    N-1:0][ROOM_W-1:0] rows_r;
-  logic [    N-1:0][ROOM_W-1:0] used_r;
-  logic [    N-1:0][LOAD_W-1:0] build_load_add;
-  logic [    N-1:0][ROOM_W-1:0] build_rows_add;
-  logic [    N-1:0][ROOM_W-1:0] build_used_add;
-  logic [    N-1:0][LOAD_W-1:0] seed_load_add;
-  logic [    N-1:0][ROOM_W-1:0] seed_rows_add;
-  logic [    N-1:0][LOAD_W-1:0] seed_load_sub;
-  logic [    N-1:0][ROOM_W-1:0] seed_rows_sub;
-  logic [    N-1:0][ROOM_W-1:0] seed_used_sub;
-  logic [    N-1:0][LOAD_W-1:0] pass_load_add;
-  logic [    N-1:0][LOAD_W-1:0] pass_load_sub;
-  logic [    N-1:0][ROOM_W-1:0] pass_rows_add;
-  logic [    N-1:0][ROOM_W-1:0] pass_rows_sub;
-  logic [    N-1:0][ROOM_W-1:0] pass_used_add;
-  logic [    N-1:0][ROOM_W-1:0] pass_used_sub;
-  logic [    N-1:0][LOAD_W-1:0] left_load_add;
-  logic [    N-1:0][ROOM_W-1:0] left_rows_add;
-  logic [CNT_W-1:0]             placed;
+  logic [      N-1:0][LOAD_W-1:0] load_r;
+  logic [      N-1:0][ROOM_W-1:0] rows_r;
+  logic [      N-1:0][ROOM_W-1:0] used_r;
+  logic [      N-1:0][ROOM_W-1:0] room_r;
+  logic [      N-1:0][LOAD_W-1:0] build_load_add;
+  logic [      N-1:0][ROOM_W-1:0] build_rows_add;
+  logic [      N-1:0][ROOM_W-1:0] build_used_add;
+  logic [      N-1:0][LOAD_W-1:0] seed_load_add;
+  logic [      N-1:0][ROOM_W-1:0] seed_rows_add;
+  logic [      N-1:0][LOAD_W-1:0] seed_load_sub;
+  logic [      N-1:0][ROOM_W-1:0] seed_rows_sub;
+  logic [      N-1:0][ROOM_W-1:0] seed_used_sub;
+  logic [      N-1:0][LOAD_W-1:0] pass_load_add;
+  logic [      N-1:0][LOAD_W-1:0] pass_load_sub;
+  logic [      N-1:0][ROOM_W-1:0] pass_rows_add;
+  logic [      N-1:0][ROOM_W-1:0] pass_rows_sub;
+  logic [      N-1:0][ROOM_W-1:0] pass_used_add;
+  logic [      N-1:0][ROOM_W-1:0] pass_used_sub;
+  logic [      N-1:0][LOAD_W-1:0] left_load_add;
+  logic [      N-1:0][ROOM_W-1:0] left_rows_add;
+  logic [  CNT_W-1:0]             placed;
+  logic                           pass_busy;
+  logic                           out_take;
+  logic [ ROOM_W-1:0]             rows_cap_r;
+  logic [  LPR_W-1:0]             c_lines_r;
+  logic [        1:0]             prod_log2_r;
+  logic [   EW_W-1:0]             ew_r;
+  logic [       15:0]             lambda_r;
+  logic [       15:0]             move_cost_r;
+  logic [       15:0]             budget_r;
+  logic                           yield_en_r;
+  logic [  CNT_W-1:0]             share_r;
+  logic [  CAP_W-1:0]             capload_r;
+  logic                           home_clear_we;
+  logic [WADDR_W-1:0]             home_clear_r;
+  logic [      N-1:0][ROOM_W-1:0] out_listed;
 
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      load_r <= '0;
-      rows_r <= '0;
-      used_r <= '0;
-    end else begin
-      for (int c = 0; c < int'(N); c++) begin
-        load_r[c] <= ((load_r[c] + build_load_add[c]) + (seed_load_add[c] + left_load_add[c])
-                      - seed_load_sub[c]) + (pass_load_add[c] - pass_load_sub[c]);
-        rows_r[c] <= ((rows_r[c] + build_rows_add[c]) + (seed_rows_add[c] + left_rows_add[c])
-                      - seed_rows_sub[c]) + (pass_rows_add[c] - pass_rows_sub[c]);
-        used_r[c] <= ((used_r[c] + build_used_add[c]) + (seed_rows_add[c] + left_rows_add[c])
-                      - seed_used_sub[c]) + (pass_used_add[c] - pass_used_sub[c]);
-      end
-    end
-  end
-
-  // The last batch of a pass reaches rows_r in the cycle that the pass ends,
-  // so the rows placed are summed from rows_r without a register.
-  always_comb begin
-    logic [TREE_N-1:0][CNT_W-1:0] rows_each;
-    rows_each = '0;
-    for (int c = 0; c < int'(N); c++) begin
-      rows_each[c] = CNT_W'(rows_r[c]);
-    end
-    placed = sum_count(rows_each);
-  end
+  // The outputs of dsk_part_state and dsk_part_intake come from their
+  // registers and keep the register names here.
+  dsk_part_state #(
+      .N_CLUSTERS(N_CLUSTERS),
+      .WINDOW_NNZ(WINDOW_NNZ)
+  ) u_state (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (i_flush),
+      .i_job_start     (i_job_start),
+      .i_cfg           (i_cfg),
+      .i_regs          (i_regs),
+      .i_intake        (intake),
+      .i_win_take      (win_take),
+      .i_has_prev      (next_win_r.has_prev),
+      .i_nnz           (win_r.nnz),
+      .i_out_take      (out_take),
+      .o_rows_cap      (rows_cap_r),
+      .o_c_lines       (c_lines_r),
+      .o_prod_log2     (prod_log2_r),
+      .o_ew            (ew_r),
+      .o_lambda        (lambda_r),
+      .o_move_cost     (move_cost_r),
+      .o_budget        (budget_r),
+      .o_yield_en      (yield_en_r),
+      .o_share         (share_r),
+      .o_capload       (capload_r),
+      .i_build_load_add(build_load_add),
+      .i_build_rows_add(build_rows_add),
+      .i_build_used_add(build_used_add),
+      .i_seed_load_add (seed_load_add),
+      .i_seed_rows_add (seed_rows_add),
+      .i_seed_load_sub (seed_load_sub),
+      .i_seed_rows_sub (seed_rows_sub),
+      .i_seed_used_sub (seed_used_sub),
+      .i_pass_load_add (pass_load_add),
+      .i_pass_load_sub (pass_load_sub),
+      .i_pass_rows_add (pass_rows_add),
+      .i_pass_rows_sub (pass_rows_sub),
+      .i_pass_used_add (pass_used_add),
+      .i_pass_used_sub (pass_used_sub),
+      .i_left_load_add (left_load_add),
+      .i_left_rows_add (left_rows_add),
+      .i_pass_busy     (pass_busy),
+      .o_load          (load_r),
+      .o_rows          (rows_r),
+      .o_used          (used_r),
+      .o_room          (room_r),
+      .o_placed        (placed),
+      .i_clear_phase   (((phase == PH_BUILD) && !enter) || (phase == PH_SCATTER)),
+      .i_nkeys         (win_r.nkeys),
+      .o_home_clear_we (home_clear_we),
+      .o_home_clear    (home_clear_r),
+      .i_offer         (phase == PH_OFFER),
+      .i_listed        (out_listed)
+  );
 
   // ---------------------------------------------------------------------------
   // Units
@@ -266,7 +219,6 @@ module dsk_part
   logic                                       load_done;
   logic                                       pass_start;
   dsk_part_pass_e                             pass_kind;
-  logic                                       pass_busy;
   logic                                       pass_done;
   logic            [    CLI_W:0]              pass_commits;
   logic                                       left_start;
@@ -321,7 +273,6 @@ module dsk_part
   logic                                       out_place_we;
   logic            [WADDR_W-1:0]              out_place_waddr;
   dsk_part_place_t [      N-1:0]              out_place_wdata;
-  logic            [      N-1:0][ ROOM_W-1:0] out_listed;
   logic            [      N-1:0][ ROOM_W-1:0] out_kept;
   logic            [      N-1:0][ ROOM_W-1:0] out_leaving;
 
@@ -332,11 +283,8 @@ module dsk_part
   dsk_part_place_t [      N-1:0]              seed_place_wdata_r;
   logic                                       seed_rows_done;
 
-  logic                                       out_take;
   dsk_part_stat_t                             stat_live;
 
-  logic                                       home_clear_we;
-  logic            [  CNT_W-1:0]              home_clear_r;
 
   logic                                       place_we;
   logic            [WADDR_W-1:0]              place_waddr;
@@ -567,7 +515,7 @@ module dsk_part
     end
 
     home_we    = home_clear_we || pass_home_we;
-    home_waddr = home_clear_we ? WADDR_W'(home_clear_r) : pass_waddr;
+    home_waddr = home_clear_we ? home_clear_r : pass_waddr;
     home_wdata = home_clear_we ? '0 : pass_home_wdata;
 
     if (pass_phase) begin
@@ -599,22 +547,6 @@ module dsk_part
       .i_home_raddr (pass_home_raddr),
       .o_home_rdata (home_rdata)
   );
-
-  // Homes start empty in every window.
-  logic [CNT_W-1:0] key_words;
-
-  assign key_words = CNT_W'((32'(win_r.nkeys) + N - 1) >> NB);
-  // The clear runs beside the row load, after the lanes are taken.
-  assign home_clear_we = (((phase == PH_BUILD) && !enter) || (phase == PH_SCATTER))
-                         && (home_clear_r < key_words);
-
-  always_ff @(posedge i_clk) begin
-    if (win_take) begin
-      home_clear_r <= '0;
-    end else if (home_clear_we) begin
-      home_clear_r <= home_clear_r + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Seed rows, phase sequence, deadline and stops
@@ -723,14 +655,6 @@ module dsk_part
 
   assign o_out_valid = out_valid_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_job_start) begin
-      prev_rows_r <= '0;
-    end else if (out_take) begin
-      prev_rows_r <= rows_r;
-    end
-  end
-
   // List ports carry no cluster bits above the build.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
@@ -743,52 +667,20 @@ module dsk_part
   // ---------------------------------------------------------------------------
   a_pass_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) pass_start |-> !pass_busy);
-  // dsk_part_pass keeps its own copy of the loads and room used, which
-  // follows only its own changes while it runs.
-  a_pass_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    pass_busy |-> ((build_load_add == '0) && (build_used_add == '0) && (seed_load_add == '0)
-                   && (seed_load_sub == '0) && (seed_rows_add == '0) && (seed_used_sub == '0)
-                   && (left_load_add == '0) && (left_rows_add == '0)));
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
       o_out
   )));
-  a_win_rows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    intake |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)
-                  && (i_win.nnz != '0) && (32'(i_win.nnz) <= WINDOW_NNZ)));
   a_tap_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_tap_valid && (phase != PH_IDLE)) |-> (i_tap.buf_sel != win_r.buf_sel));
-  a_tap_next_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    (i_tap_valid && next_valid_r) |-> (i_tap.buf_sel != next_win_r.buf_sel));
-  // The engine builds the lanes' own window or a newer one in the other
-  // buffer, never the buffer that the lanes refine.
-  a_engine_buffer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-    ((engine_r != ENGINE_IDLE) && next_valid_r && (phase != PH_IDLE))
-    |-> (next_win_r.buf_sel != win_r.buf_sel));
   a_lane_window_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (phase == PH_SEED_ROWS) |-> lane_scattered);
   a_all_placed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     out_start |-> (32'(placed) == 32'(win_r.nrows)));
-  for (genvar c = 0; c < int'(N); c++) begin : g_cluster_assert
-    a_listed_rows :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (phase == PH_OFFER) |-> (out_listed[c] == rows_r[c]));
-    a_room :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      ((phase == PH_OFFER) && (rows_cap_r <= ROOM_W'(1 << SLOT_W))) |->
-      ((used_r[c] <= room_r[c]) || (rows_r[c] <= rows_cap_r)));
-    a_load_sum :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (phase == PH_OFFER) |-> (32'(load_r[c]) <= 32'(win_r.nnz)));
-  end
 `endif
 
 endmodule
