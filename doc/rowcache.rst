@@ -94,6 +94,9 @@ ready output is low while ``i_rst_n`` is low.
      - row fetch of ``b_lines`` beats, tag = MSHR index
    * - i_rd_rsp_valid, i_rd_rsp
      - fill beats, in any order
+   * - o_owed_lines[2]
+     - per window parity, the B lines of that window's fetches that are
+       not yet written (section 8.1), from a register
    * - o_perf_row_fetch, o_perf_line_fetch
      - one pulse per fetch issued, with its line count
 
@@ -439,6 +442,34 @@ the request is raised, so every beat has a place. A beat is written to
 its bank and sets its bit in the MSHR, and the MSHR is freed with the
 last beat. While ``i_stop`` is high no new fetch is presented, and a
 fetch already presented stays up until it is taken.
+
+8.1 Lines owed
+--------------
+
+``o_owed_lines[p]`` counts the B lines that the port still owes the
+window of parity p. Each MSHR keeps the parity of the key whose miss
+took it. A miss adds ``b_lines`` to the count of its parity in the cycle
+its take reaches the MSHRs, and each fill beat takes one from the count
+of its MSHR's parity in the cycle after it is registered. Both counts
+are cleared in reset and by ``i_flush``, and they are zero whenever no
+MSHR is active.
+
+A row that both compute-side windows need is fetched once. The older
+window assigns all its keys first, and the younger window's key then
+finds the tag and claims the row, so a line is owed to one window only.
+The count is at most MSHRS x ``b_lines`` (256 lines at k = 128 in
+FP32), because it covers only fetches that hold an MSHR. A key of a
+window that the slot manager has not yet reached is not counted, even
+when its row is neither resident nor in flight, because the unit knows
+that only when it looks the key up. dsk_part takes the count as a lower
+bound on the time before the last cluster can finish a window (dsk_part
+notes, section 9.1).
+
+The design asserts that the two counts together equal the beats still
+to come on the active MSHRs and that no beat arrives for a parity that
+is owed nothing. The testbench checks in every cycle that the counts
+are no lower than the beats its memory model still has to return, and
+that both are zero at the end of every job.
 
 9 Generations, sweeps and flush
 ===============================

@@ -48,6 +48,8 @@ package dsk_pkg;
 
   // Row-cache requests a cluster may have outstanding
   localparam int unsigned RC_CREDITS   = 8;
+  // B lines the row cache still owes a window, up to 32 MSHRs of 32 lines
+  localparam int unsigned OWED_W       = 11;
   localparam int unsigned RES_RD_LAT   = 2;
 
   // AXI

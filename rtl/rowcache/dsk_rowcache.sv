@@ -46,6 +46,9 @@ module dsk_rowcache
     input  dsk_rrsp_t i_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // B lines fetched for each window parity and not yet written
+    output logic [1:0][OWED_W-1:0] o_owed_lines,
+
     output logic             o_perf_row_fetch,
     output logic [LPR_W-1:0] o_perf_line_fetch
 );
@@ -344,6 +347,38 @@ module dsk_rowcache
   end
 
   // ---------------------------------------------------------------------------
+  // Lines owed per window parity
+  // ---------------------------------------------------------------------------
+  // A miss owes b_lines beats to the window whose key took it, and each fill
+  // beat pays one. A row shared with the other window is fetched once, by
+  // the older window, and the younger one hits its tag, so a line is owed
+  // to one window only.
+  logic [MSHRS-1:0]             mshr_wpar_r;
+  logic [      1:0][OWED_W-1:0] owed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (mshr_take) begin
+      mshr_wpar_r[take_id] <= set_wpar;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      owed_r <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        logic owe;
+        logic paid;
+        owe  = mshr_take && (set_wpar == 1'(p));
+        paid = fill_valid_r && (mshr_wpar_r[fill_mshr] == 1'(p));
+        owed_r[p] <= owed_r[p] + (owe ? OWED_W'(i_cfg.b_lines) : '0) - OWED_W'(paid);
+      end
+    end
+  end
+
+  assign o_owed_lines = owed_r;
+
+  // ---------------------------------------------------------------------------
   // Slot manager
   // ---------------------------------------------------------------------------
   rc_slot_ref_t            set_slot;
@@ -560,6 +595,22 @@ module dsk_rowcache
   a_idle_at_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_clear |-> (mshr_active_r == '0) && !mshr_take);
+  // Every owed line is a beat still to come on an active MSHR.
+  logic [OWED_W-1:0] beats_to_come;
+  always_comb begin
+    beats_to_come = '0;
+    for (int m = 0; m < int'(MSHRS); m++) begin
+      if (mshr_active_r[m]) begin
+        beats_to_come = beats_to_come + OWED_W'(i_cfg.b_lines) - OWED_W'(mshr_count_r[m]);
+      end
+    end
+  end
+  a_owed_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (32'(owed_r[0]) + 32'(owed_r[1])) == 32'(beats_to_come));
+  a_owed_paid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    fill_valid_r |-> (owed_r[mshr_wpar_r[fill_mshr]] != '0));
   a_no_key_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !key_accept);
 `endif

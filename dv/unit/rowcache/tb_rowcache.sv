@@ -67,6 +67,7 @@ module tb_rowcache #(
   dsk_rrsp_t                                 rd_rsp;
   logic                                      perf_row_fetch;
   logic         [     LPR_W-1:0]             perf_line_fetch;
+  logic         [           1:0][OWED_W-1:0] owed_lines;
 
   dsk_rowcache #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -96,6 +97,7 @@ module tb_rowcache #(
       .o_rd_req         (rd_req),
       .i_rd_rsp_valid   (rd_rsp_valid),
       .i_rd_rsp         (rd_rsp),
+      .o_owed_lines     (owed_lines),
       .o_perf_row_fetch (perf_row_fetch),
       .o_perf_line_fetch(perf_line_fetch)
   );
@@ -247,6 +249,21 @@ module tb_rowcache #(
   end
 
   always @(posedge clk) stop_edge <= stop;
+
+  // Lines owed to the windows: never fewer than the beats that the memory
+  // still has to return, because a beat is paid a cycle after it arrives
+  // and a fetch is owed from its slot decision on.
+  int unsigned owed_short;
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && !flush) begin
+      int unsigned to_come;
+      to_come = 0;
+      foreach (mem_q[i]) to_come += mem_q[i].left;
+      if (32'(owed_lines[0]) + 32'(owed_lines[1]) < to_come) owed_short++;
+    end
+  end
 
   always @(negedge clk) begin
     if (rst_n && perf_row_fetch) begin
@@ -565,6 +582,7 @@ module tb_rowcache #(
 
   task automatic reset_counts();
     fetches    = 0;
+    owed_short = 0;
     perf_rows  = 0;
     perf_lines = 0;
     fetch_count.delete();
@@ -644,6 +662,10 @@ module tb_rowcache #(
     check(perf_rows == fetches, $sformatf("%s: row fetch counter", name));
     check(perf_lines == fetches * job_lines, $sformatf("%s: line fetch counter", name));
     check(mem_q.size() == 0, $sformatf("%s: no fetch left in memory", name));
+    check(owed_lines == '0, $sformatf("%s: no B line owed at the end (%0d, %0d)", name,
+                                      owed_lines[0], owed_lines[1]));
+    check(owed_short == 0, $sformatf("%s: owed lines below the beats to come in %0d cycles",
+                                     name, owed_short));
   endtask
 
   // A window that dsk_window could close: at most WINDOW_NNZ nonzeros and
