@@ -421,11 +421,20 @@ so.
      - Missed target
      - In the plan: the read-port bound counts each B row once across the
        windows ahead and only rows neither resident nor in flight, and
-       C-merge reads are left out. Not built: the deadline uses the compute
-       bound alone, which is a lower bound too, so a window is never handed
-       over late, but a tensor bound by the read port gets less time than
-       the port gives it (known issue).
-     - No test, because the bound is not built.
+       C-merge reads are left out. Built in part: the floor of the
+       deadline also waits for the B lines that dsk_rowcache still owes
+       the oldest compute-side window's fetches, which count a shared row
+       once (dsk_part notes, section 9.1). Rows that the row cache has not
+       yet looked up and the per-cluster bound are not built, because
+       residency is known only at the lookup and a cluster's rows only at
+       its request, so a tensor bound by the read port still gets less
+       time than the port gives it (known issue).
+     - dsk_part unit windows dr25_shared_0, dr25_shared_1 and dr25_port
+       in ``make test-part`` (the deadline of dr25_port is set by the
+       lines owed to the first window and equals the check's reference)
+       and ``make test-part-2cl``; owed-line checks of
+       ``make test-rowcache``; IDLE_WINDOW per cluster by
+       ``make uc3-idle`` and ``make perf``.
    * - DR-26
      - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier
        cluster, neutral in cut. A batch decided against its starting loads

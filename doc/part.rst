@@ -83,8 +83,12 @@ The unit is built from the modules in the table below.
    * - Module
      - Contents
    * - dsk_part
-     - window intake, build engine sequence, lane take, cluster state,
-       table ports, result
+     - lane take, table ports, result
+   * - dsk_part_intake
+     - window intake and build engine sequence
+   * - dsk_part_state
+     - per-window constants, cluster loads, rows and room, home table
+       clear
    * - dsk_part_stop
      - phase sequence, compute-side queue counters, deadline, stop rules,
        status
@@ -168,6 +172,10 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
        dsk_op_t.valid) of the operation that dsk_sched hands to that
        cluster's dsk_pe in this cycle, 0 when no operation is handed
        over
+   * - i_owed_lines[2]
+     - in
+     - per window parity, the B lines that dsk_rowcache still owes that
+       window's fetches (section 9.1)
    * - i_compute_waiting
      - in
      - the compute side waits for a window (YIELD)
@@ -695,6 +703,10 @@ are listed below.
    * - n_w
      - o_out taken, and every Q1_c reaching zero
      - compute-side windows, 0 to 2
+   * - O
+     - i_owed_lines[p], p being bit 0 of the taken window's number
+     - B lines that the read port still owes the oldest window when n_w
+       is 2
 
 A window taken from o_out enters the first free slot (dsk_sched admits
 none while two are there, and where an environment does, the third joins
@@ -707,7 +719,7 @@ sampled in the cycle in which the window is taken, and
 
    C_c = ((Q1_c + Q2_c) x c_lines) >> prod_log2
 
-   F = max over c of ((Q1_c x c_lines) >> prod_log2) when n_w = 2, else 0
+   F = max(max over c of ((Q1_c x c_lines) >> prod_log2), O) when n_w = 2, else 0
 
    TD = max(min over c of C_c, F) - RES
 
@@ -719,25 +731,51 @@ C_c is the compute bound of cluster c. Each queued operation holds at
 least one and at most 2^prod_log2 valid products and runs c_lines =
 ceil(k / 16) cycles, so the cluster cannot run out of work before C_c
 cycles have passed. The first cluster to run out needs the window, so
-min over c of C_c bounds that time from below. F is the time before
-which the last cluster cannot have issued the oldest of two compute-side
-windows, and dsk_sched admits a third window only after that, so the
-window is not needed before F either. The later of two lower bounds is a
+min over c of C_c bounds that time from below. The first term of F is
+the time before which the last cluster cannot have issued the oldest of
+two compute-side windows, and dsk_sched admits a third window only after
+that, so the window is not needed before it either. The later of two lower bounds is a
 lower bound, and a window is never handed over after a cluster needs it
 on account of these counters. A cluster that has nothing queued gives
 C_c = 0, so a window taken while a cluster is idle gets the floor of
 the deadline.
 
-The read-port bound of the architecture (the B lines of rows that a
-cluster's queued operations need and that are neither resident nor in
-flight, each row counted once across the windows ahead) is not built.
-Its counters would come from two places. The rows that each cluster's
-operations need follow from the partition of the windows ahead (a key
-pass gives, for each key, the clusters of its rows), and residency at
-the time the window is taken is known only to dsk_rowcache (its tag
-table, MSHRs and the remaining-use counts of the compute-side windows).
-Without it, TD on a tensor bound by the read port is the compute bound,
-which is earlier than the clusters really need the window.
+O is the read-port part of the floor. When two windows are on the
+compute side, the window taken is two behind the oldest of them and has
+its parity, so O counts the lines of the oldest window's fetches that
+have not yet arrived (dsk_rowcache notes, section 8.1). A row shared
+with the younger window is fetched once, for the oldest, so no line is
+counted twice. dsk_sched admits the taken window only after the
+oldest window's WEND has reached the issue stage of every cluster, which
+is after the lanes have run all of that window's operations and so after
+every one of its B lines has arrived. The port returns at most one line
+per cycle, so the window is not needed before O cycles have passed
+either, and the later of these lower bounds is a lower bound.
+
+The read-port bound of the architecture counts the B lines of rows
+that the queued operations need and that are neither resident nor in
+flight, each row once across the windows ahead. O covers a different and
+smaller set, the lines of rows already in flight, at most MSHRS rows
+(256 lines at k = 128 in FP32), so it seldom sets TD. The rows that the
+rule counts are not built into the deadline, for two reasons.
+
+* Residency. dsk_rowcache finds out whether a key's row is resident only
+  when its slot manager looks the key up, one key per cycle in
+  allocation order, and the walk waits for free MSHRs and slots. Nothing
+  looks up the keys ahead of it. Counting them would need a second read
+  of the tag table that checks each key of a window once the older
+  window has a slot for every row, so that a shared row is seen as in
+  flight and counted once.
+* Attribution. The rows that each cluster needs follow from the
+  partitions of the windows ahead, but dsk_rowcache sees which cluster
+  reads a row only when the request arrives, after the operation has
+  left the queue that C_c counts. No per-cluster read-port bound is
+  therefore built, and the bound of the first cluster to run out stays
+  C_c.
+
+C-merge reads are left out. On a tensor bound by the read port TD is
+therefore earlier than the clusters really need the window, which costs
+refinement time but never hands a window over late.
 
 9.2 Hand-over
 -------------
@@ -1111,10 +1149,15 @@ unless a case writes them.
        estimate of section 9.2), no failing endpoint, 7 min 48 s
 
 The directed windows of the deadline and hand-over rules (design review
-DR-23 and DR-24) are listed below with their results in ``make
+DR-23 to DR-25) are listed below with their results in ``make
 test-part``, two-cluster figures in parentheses. Every deadline equals
 that of section 9.1, computed by the check from the products that the
-testbench had issued to each cluster when the window was taken.
+testbench had issued to each cluster and the B lines owed on
+``i_owed_lines`` when the window was taken. The testbench's port model
+owes a window the lines that its script names from the cycle its result
+is taken, shows as owed only the lines of rows that would hold one of 32
+MSHRs, returns one line per cycle to the oldest window first, and holds
+every cluster's issue while a line is missing.
 
 .. list-table::
    :header-rows: 1
@@ -1144,6 +1187,14 @@ testbench had issued to each cluster when the window was taken.
      - last window of a job on an empty compute side
      - 2 refinement passes, stop deadline with every cluster waiting
        (the same)
+   * - dr25_shared_0, dr25_shared_1, dr25_port
+     - k = 512, two windows of 32 distinct keys, 16 of them shared and
+       none resident, so that the first owes 32 rows of 32 lines and the
+       second 16, then a window taken while both are queued
+     - dr25_port: deadline 835 cycles from the 863 lines still owed to
+       the first window, against 228 from the compute bound alone. At two
+       clusters the compute bound is the later one, and the check only
+       compares the deadline with its reference
 
 No directed window reaches the hand-over stop. It needs a waiting window
 that is short of time before the older one's own deadline, which the

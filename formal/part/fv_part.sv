@@ -116,6 +116,7 @@ module fv_part
       .i_list_rd        (list_rd),
       .o_list_rd_data   (list_rd_port),
       .i_issue_count    ('0),
+      .i_owed_lines     ('0),
       .i_compute_waiting(i_compute_waiting)
   );
 

@@ -44,8 +44,9 @@ module dsk_part
     input  dsk_list_rd_t [N_CLUSTERS-1:0]           i_list_rd,
     output logic         [N_CLUSTERS-1:0][ID_W-1:0] o_list_rd_data,
 
-    // compute backlog and YIELD
+    // compute backlog, B lines owed by the row cache and YIELD
     input logic [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
+    input logic [           1:0][ OWED_W-1:0] i_owed_lines,
     input logic                               i_compute_waiting
 );
 
@@ -619,6 +620,8 @@ module dsk_part
       .i_issue_count    (i_issue_count),
       .i_out_take       (out_take),
       .i_load           (load_r),
+      .i_owed_lines     (i_owed_lines),
+      .i_win_parity     (next_win_r.window[0]),
       .o_stat           (stat_live)
   );
 

@@ -54,6 +54,11 @@ module dsk_part_stop
     input logic                               i_out_take,
     input logic [N_CLUSTERS-1:0][ LOAD_W-1:0] i_load,
 
+    // row cache: B lines owed to each window parity, and the parity of the
+    // window taken
+    input logic [1:0][OWED_W-1:0] i_owed_lines,
+    input logic                   i_win_parity,
+
     // status of the window, complete when the output phase ends
     output dsk_part_stat_t o_stat
 );
@@ -189,10 +194,13 @@ module dsk_part_stop
   // The queues are sampled in the cycle the window is taken. A cluster runs
   // out of work no earlier than its queued operations take to compute, and
   // the window cannot enter the compute side before every cluster has
-  // issued the oldest of two windows there.
+  // issued the oldest of two windows there, nor before the read port has
+  // delivered the B lines still owed to that window. The oldest of two
+  // windows is two ahead of the one taken, so it has the same parity.
   logic [     N-1:0][BACK_W-1:0] snap_old_r;
   logic [     N-1:0][BACK_W-1:0] snap_all_r;
   logic                          snap_two_r;
+  logic [TIME_W-1:0]             snap_owed_r;
   logic [     N-1:0][TIME_W-1:0] bound_all_r;
   logic [     N-1:0][TIME_W-1:0] bound_old_r;
   logic [TIME_W-1:0]             first_out_r;
@@ -204,8 +212,9 @@ module dsk_part_stop
 
   always_ff @(posedge i_clk) begin
     if (i_win_take) begin
-      snap_old_r <= queue_old_r;
-      snap_two_r <= (windows_r == 2'd2);
+      snap_old_r  <= queue_old_r;
+      snap_two_r  <= (windows_r == 2'd2);
+      snap_owed_r <= TIME_W'(i_owed_lines[i_win_parity]);
       for (int c = 0; c < int'(N); c++) begin
         snap_all_r[c] <= queue_old_r[c] + queue_new_r[c];
       end
@@ -220,7 +229,15 @@ module dsk_part_stop
     end
     first_out_r <= min_time(bound_all_r);
     last_old_r  <= max_time(bound_old_r);
-    need_r      <= (snap_two_r && (last_old_r > first_out_r)) ? last_old_r : first_out_r;
+    if (!snap_two_r) begin
+      need_r <= first_out_r;
+    end else if ((last_old_r >= snap_owed_r) && (last_old_r > first_out_r)) begin
+      need_r <= last_old_r;
+    end else if (snap_owed_r > first_out_r) begin
+      need_r <= snap_owed_r;
+    end else begin
+      need_r <= first_out_r;
+    end
     wider = (i_nnz > i_nrows) ? i_nnz : i_nrows;
     reserve_r <= (TIME_W'((32'(i_nrows) + N - 1) >> NB) << 1)
                  + TIME_W'((32'(wider) + N - 1) >> NB) + TIME_W'(RES_FIXED);

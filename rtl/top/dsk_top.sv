@@ -412,6 +412,8 @@ module dsk_top
   // ---------------------------------------------------------------------------
   // Valid products handed to each cluster, for the partitioner's backlog
   logic [N_CLUSTERS-1:0][2:0] part_issue_count;
+  // B lines that the row cache still owes each window parity
+  logic [1:0][OWED_W-1:0] owed_lines;
 
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin
@@ -459,6 +461,7 @@ module dsk_top
     .i_list_rd        (list_rd),
     .o_list_rd_data   (list_rd_data),
     .i_issue_count    (part_issue_count),
+    .i_owed_lines     (owed_lines),
     .i_compute_waiting(compute_waiting)
   );
 
@@ -540,6 +543,7 @@ module dsk_top
     .o_rd_req         (rd_req[RD_ROW]),
     .i_rd_rsp_valid   (rd_rsp_valid[RD_ROW]),
     .i_rd_rsp         (rd_rsp),
+    .o_owed_lines     (owed_lines),
     .o_perf_row_fetch (perf_row_fetch),
     .o_perf_line_fetch(perf_line_fetch)
   );

@@ -16,6 +16,10 @@ A script is a token file. The testbench reads it item by item:
   compute MODE (clusters issue one operation per cycle with MODE 0, one
       per c_lines cycles with MODE 1, nothing with MODE 2 until the job
       ends)
+  port LINES ROW_LINES (the next window misses LINES B lines of rows of
+      ROW_LINES lines from the cycle its result is taken; the port returns
+      one per cycle, the oldest window first, and the row cache shows as
+      owed only the lines of rows that hold one of its 32 MSHRs)
   window NAME NNZ ROWS KEYS LAST FILL EVENT ARG, then NNZ lines ROW KEY
       and ROWS lines OKEY CARRY PREV_ROW
   end
@@ -144,6 +148,9 @@ class Script:
     def compute(self, mode):
         self.lines.append("compute %d" % mode)
 
+    def port(self, lines, row_lines):
+        self.lines.append("port %d %d" % (lines, row_lines))
+
     def window(self, name, stream, last=False, fill=0, event="none", arg=0):
         """stream: (okey, key label) per nonzero in arrival order."""
         assert 0 < len(stream) <= self.window_nnz, (name, len(stream))
@@ -187,7 +194,7 @@ class Script:
 # -----------------------------------------------------------------------------
 def read_script(path):
     """Items in order: ("job", Job), ("regs", dict), ("dir", dict),
-    ("compute", mode), ("window", Window)."""
+    ("compute", mode), ("port", (lines, row_lines)), ("window", Window)."""
     with open(path) as src:
         tokens = src.read().split()
     pos = 0
@@ -215,6 +222,9 @@ def read_script(path):
         elif word == "compute":
             items.append(("compute", int(tokens[pos + 1])))
             pos += 2
+        elif word == "port":
+            items.append(("port", (int(tokens[pos + 1]), int(tokens[pos + 2]))))
+            pos += 3
         elif word == "window":
             name = tokens[pos + 1]
             nnz, rows, _keys, last, fill = (int(t) for t in tokens[pos + 2:pos + 7])
@@ -406,6 +416,42 @@ def dr26_case(s, n, w):
     s.directory(directory)
     s.window("dr26_neutral", stream, last=True)
     s.directory({})
+
+
+DR25_KEYS = 32
+DR25_SHARED = 16
+
+
+def dr25_case(s, n, w):
+    """Design review DR-25 at k = 512: two windows of 32 distinct keys, 16
+    of them shared and none resident, then a window taken while both are
+    queued. The row cache fetches a shared row once, for the older window,
+    so the first window misses 32 rows of 32 lines and the second 16. The
+    clusters issue nothing while lines are missing, so both windows stay on
+    the compute side, and the third window's deadline follows the lines
+    that the row cache still owes the first. They lie beyond the compute
+    bound of the queued products where N_CLUSTERS > 2."""
+    rng = random.Random(0xD25)
+    job = s.job(512, c_rows_cap=64)
+    s.regs(budget=0xFFFF)
+    s.compute(1)
+    row_lines = -(-(job.k * 4) // 64)
+    own = DR25_KEYS - DR25_SHARED
+    keys_a = list(range(DR25_KEYS))
+    keys_b = list(range(own, own + DR25_KEYS))
+
+    def stream(keys, rows):
+        edges = list(keys)
+        rng.shuffle(edges)
+        return [(rows[i % len(rows)], key) for i, key in enumerate(edges)]
+
+    fetched = set()
+    for index, keys in enumerate((keys_a, keys_b)):
+        missing = [key for key in keys if key not in fetched]
+        fetched.update(keys)
+        s.port(len(missing) * row_lines, row_lines)
+        s.window("dr25_shared_%d" % index, stream(keys, s.fresh(n * 4)), fill=1)
+    s.window("dr25_port", stream(keys_a, s.fresh(n * 4)), fill=1)
 
 
 def regs_dict(regs, budget, yield_en):
@@ -687,6 +733,7 @@ def directed_script(path, n, w):
 
     register_effects(s, rng, n, w)
     dr26_case(s, n, w)
+    dr25_case(s, n, w)
     s.write(path)
 
 
@@ -713,8 +760,10 @@ def compute_queues(loads_before, issued, n):
     return [q for q in queued if any(q)]
 
 
-def deadline_ref(job, window, loads_before, issued, n):
-    """TD of a window from the products queued when it is taken."""
+def deadline_ref(job, window, loads_before, issued, n, owed=0):
+    """TD of a window from the products queued when it is taken, and from
+    the B lines that the row cache still owes the oldest of two windows on
+    the compute side (one beat per cycle)."""
     queued = compute_queues(loads_before, issued, n)
     if len(queued) > 2:
         raise ValueError("%d windows on the compute side" % len(queued))
@@ -722,7 +771,8 @@ def deadline_ref(job, window, loads_before, issued, n):
     first_out = min((total[c] * job.c_lines) >> job.prod_log2 for c in range(n))
     last_old = 0
     if len(queued) == 2:
-        last_old = max((queued[0][c] * job.c_lines) >> job.prod_log2 for c in range(n))
+        last_old = max(max((queued[0][c] * job.c_lines) >> job.prod_log2 for c in range(n)),
+                       owed)
     need = max(first_out, last_old)
     reserve = 2 * words(window.rows, n) + words(max(window.nnz, window.rows), n) + 16
     return max(need - reserve, 0)
@@ -846,11 +896,15 @@ def check(script_path, results_path, n, window_nnz, uc3):
 
         # deadline from the products queued when the window was taken
         issued = [stats.get("issued_%d" % c) for c in range(n)]
+        owed = stats.get("owed")
         expect_td = None
         busiest_td = None
-        if checker.check(None not in issued, "%s: no issue counts at the take" % window.name):
+        compute_td = None
+        if checker.check(None not in issued and owed is not None,
+                         "%s: no issue counts or owed lines at the take" % window.name):
             try:
-                expect_td = deadline_ref(job, window, job_loads, issued, n)
+                expect_td = deadline_ref(job, window, job_loads, issued, n, owed)
+                compute_td = deadline_ref(job, window, job_loads, issued, n)
                 busiest_td = busiest_deadline(job, window, job_loads, issued, n)
             except ValueError as error:
                 checker.check(False, "%s: %s" % (window.name, error))
@@ -918,7 +972,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
                             and ctx["affinity"][row] != place[row]),
                "model_place": model["placement"], "place": list(place),
                "ref_place": reference["placement"] if reference is not None else None,
-               "expect_td": expect_td, "busiest_td": busiest_td,
+               "expect_td": expect_td, "busiest_td": busiest_td, "compute_td": compute_td,
                "last": window.last}
         report.append(row)
         placed[window.name] = list(place)
@@ -1053,7 +1107,7 @@ def directed_checks(checker, report):
 
 
 def dr_checks(checker, by_name):
-    """Deadline and hand-over cases of design review DR-23 and DR-24."""
+    """Deadline and hand-over cases of design review DR-23 to DR-25."""
     for name in ("dr23_heavy_1", "dr23_heavy_2"):
         r = by_name.get(name)
         if checker.check(r is not None and r["expect_td"] is not None,
@@ -1082,6 +1136,7 @@ def dr_checks(checker, by_name):
         checker.check(stats["taken_to_offer"] > stats["deadline"],
                       "dr24_last_held: offered at %d, not past its deadline %d" % (
                           stats["taken_to_offer"], stats["deadline"]))
+    dr25_checks(checker, by_name)
     r = by_name.get("dr24_last_waits")
     if checker.check(r is not None, "dr24_last_waits: not played"):
         stats = r["stats"]
@@ -1089,6 +1144,25 @@ def dr_checks(checker, by_name):
                       and stats["stop"] in (part_ref.STOP_DEADLINE, part_ref.STOP_CONVERGED),
                       "dr24_last_waits: %d passes, stop %d, with every cluster waiting" % (
                           stats["refine_passes"], stats["stop"]))
+
+
+def dr25_checks(checker, by_name):
+    """The window taken behind two windows that share missing keys gets the
+    time that the read port gives it. Every window's deadline is compared
+    with the reference in check(); here the read-port bound must be the one
+    that sets it, which the compute side allows only above two clusters."""
+    r = by_name.get("dr25_port")
+    if not checker.check(r is not None and r["expect_td"] is not None,
+                         "dr25_port: not played or no deadline reference"):
+        return
+    stats = r["stats"]
+    print("dr25_port: deadline %d, compute bound alone %d, B lines owed at the take %d" % (
+        stats["deadline"], r["compute_td"], stats["owed"]))
+    clusters = sum(1 for name in stats if name.startswith("issued_"))
+    if clusters > 2:
+        checker.check(stats["deadline"] > r["compute_td"],
+                      "dr25_port: deadline %d not set by the %d owed lines (compute bound %d)" % (
+                          stats["deadline"], stats["owed"], r["compute_td"]))
 
 
 # -----------------------------------------------------------------------------

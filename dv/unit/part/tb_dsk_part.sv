@@ -113,6 +113,7 @@ module tb_dsk_part;
     int     buf_sel;
     int     taken_at;
     int     offered_at;
+    int     port_lines;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -157,6 +158,8 @@ module tb_dsk_part;
   bit  draining;
   bit  yield_force;
   int  in_progress;
+  // lines owed by the port model hold every cluster
+  bit  port_stall;
 
   always @(posedge clk) begin
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
@@ -164,7 +167,7 @@ module tb_dsk_part;
       if (!rst_n) begin
         backlog[c]    = 0;
         issue_wait[c] = 0;
-      end else if (compute_hold && !draining) begin
+      end else if ((compute_hold && !draining) || port_stall) begin
         issue_wait[c] = 0;
       end else if (issue_wait[c] > 0) begin
         issue_wait[c]--;
@@ -379,6 +382,7 @@ module tb_dsk_part;
   int result_fd;
   int place[];
 
+  `include "tb_dsk_part_port.svh"
   `include "tb_dsk_part_dut.svh"
 
   // A window that never offers a result fails its case here rather than
@@ -419,6 +423,7 @@ module tb_dsk_part;
       side_load.push_back(none);
       side_known.push_back(1'b0);
     end
+    port_owe(w);
     collect_stats(w);
     set_affinities(w);
     read_lists(w.buf_sel, result);
@@ -723,6 +728,8 @@ module tb_dsk_part;
           void'($fscanf(fd, "%d %d", okey, cluster));
           directory[okey] = cluster;
         end
+      end else if (word == "port") begin
+        void'($fscanf(fd, "%d %d", port_next, port_row_lines));
       end else if (word == "compute") begin
         int mode;
         void'($fscanf(fd, "%d", mode));
@@ -735,6 +742,8 @@ module tb_dsk_part;
         void'($fscanf(fd, "%s %d %d %d %d %d %s %d", w.name, w.nnz, w.rows, w.keys, last,
                       w.fill, w.event_kind, w.arg));
         w.last     = last != 0;
+        w.port_lines = port_next;
+        port_next    = 0;
         w.row_of   = new[w.nnz];
         w.key_of   = new[w.nnz];
         w.okey     = new[w.rows];

@@ -31,6 +31,7 @@
       .o_list_rd_data   (list_rd_data),
       .o_phase          (phase),
       .i_issue_count    (issue_count),
+      .i_owed_lines     (owed_lines),
       .i_compute_waiting(compute_waiting)
   );
 
@@ -162,6 +163,9 @@
       for (int c = 0; c < int'(N_CLUSTERS); c++) begin
         $fwrite(result_fd, "stat issued_%0d %0d\n", c, issued_at_take[w.number][c]);
       end
+    end
+    if (owed_at_take.exists(w.number)) begin
+      $fwrite(result_fd, "stat owed %0d\n", owed_at_take[w.number]);
     end
     if (waited_at_stop.exists(w.number)) begin
       $fwrite(result_fd, "stat waited %0d\n", waited_at_stop[w.number]);

@@ -153,8 +153,9 @@ known issues.
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| dsk_part placements against the testbench's pass reference | every row equal | 132 of 132 directed windows (134 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
+| dsk_part placements against the testbench's pass reference | every row equal | 137 of 137 directed windows (139 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 994 and 1,818 cycles against 4,162 and 4,650 (dr23_heavy_1 and dr23_heavy_2) | `make test-part` |
+| Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 835 cycles from 863 owed lines, against 228 from the compute bound alone (dr25_port, k = 512) | `make test-part` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
@@ -334,7 +335,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
-- The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
+- The read-port bound of dsk_part's window deadline (design review DR-25) is built only in part, so the deadline is early on tensors bound by the read port. The floor waits for the B lines that dsk_rowcache still owes the oldest compute-side window's fetches, at most 32 rows of lines (256 at k = 128), but the rows of the windows ahead that are neither resident nor in flight are not counted, because the row cache knows a row's residency only when its slot manager looks the key up in allocation order, and no per-cluster bound is built, because the row cache sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Counting those rows would need a second read of the tag table that checks each key of a window once the older window has a slot for every row.
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
 - dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case; whether the top-level error, abort and reset cases reach that state was not measured.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
@@ -353,7 +354,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 766).
-- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework).
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
