@@ -1047,12 +1047,12 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 134 of 134 directed and random windows (136 played, two end in
+     - 137 of 137 directed and random windows (139 played, two end in
        reset and stop sweeps) and the 6 windows of the CI share of use
        case 3 placed exactly as the reference, with the deadline of every
        window equal to that of section 9.1, 0 errors
    * - ``make test-part-2cl``
-     - 134 of 134 directed and random windows of the two-cluster build
+     - 137 of 137 directed and random windows of the two-cluster build
        placed exactly, every deadline equal, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline

@@ -1312,10 +1312,17 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        that the held compute side keeps queued it must end on no gain or
        the budget after its deadline, and on an empty compute side it must
        end after one round on the deadline or no gain
+   * - dr25_shared_0, dr25_shared_1, dr25_port
+     - design review DR-25 at k = 512: two windows of 32 distinct keys, 16
+       of them shared and none resident, miss 32 and 16 rows (a shared
+       row once), and the clusters issue nothing while a line is missing;
+       above two clusters the deadline of dr25_port must be set by the
+       lines owed to the first window, later than the compute bound
 
 Every window's deadline must equal the one that the check computes from
-the partitioner notes, section 9.1, and the products that the testbench
-had issued to each cluster when the window was taken. The testbench's
+the partitioner notes, section 9.1, the products that the testbench had
+issued to each cluster and the B lines that its port model owed the
+window's parity when the window was taken. The testbench's
 compute side admits a result only while at most one other window has
 products left to issue, drains before each job, and can be held (compute
 mode 2) so that it issues nothing until the job ends.
