@@ -1,5 +1,5 @@
 // =============================================================================
-// dsk_part_state.sv : window constants, cluster loads, rows and room
+// dsk_part_state.sv : window constants, cluster loads, rows, room and home clear
 // =============================================================================
 
 module dsk_part_state
