@@ -123,8 +123,8 @@ The table gives the parameters of each harness.
    * - fv_part
      - dsk_part
      - N_CLUSTERS = 2, WINDOW_NNZ = 16
-     - k = 4, PART_BUDGET = 0, i_issue_count = 0, i_stop = 0,
-       i_flush = 0, i_job_start = 0
+     - k = 4, PART_BUDGET = 0, i_issue_count = 0, i_owed_lines = 0,
+       i_stop = 0, i_flush = 0, i_job_start = 0
    * - fv_sched
      - dsk_sched
      - N_CLUSTERS = 2, WINDOW_NNZ = 16, ACC_LINES = 8
