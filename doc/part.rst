@@ -1055,27 +1055,17 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-<<<<<<< HEAD
      - 154 of 154 directed and random windows (162 played, two end in
        the reset and stop sweeps and six are dropped by the held stop,
        flush and reset cases) and the 6 windows of the CI share of use
-=======
-     - 137 of 137 directed and random windows (139 played, two end in
-       reset and stop sweeps) and the 6 windows of the CI share of use
->>>>>>> wt-dr25
        case 3 placed exactly as the reference, with the deadline of every
        window equal to that of section 9.1 and every pass end with a
        waiting window (41) consistent with the hand-over test of section
        9.2, 0 errors
    * - ``make test-part-2cl``
-<<<<<<< HEAD
      - 154 of 154 directed and random windows of the two-cluster build
        placed exactly, every deadline equal, 70 pass ends with a waiting
        window consistent with the hand-over test, 0 errors
-=======
-     - 137 of 137 directed and random windows of the two-cluster build
-       placed exactly, every deadline equal, 0 errors
->>>>>>> wt-dr25
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline
        equal to that of section 9.1. Objective met in 20 of 34 windows
@@ -1212,7 +1202,6 @@ every cluster's issue while a line is missing.
      - last window of a job on an empty compute side
      - 2 refinement passes, stop deadline with every cluster waiting
        (the same)
-<<<<<<< HEAD
    * - dr24_hand_early_older, dr24_hand_early_waiting
      - k = 128, every row of the older window (2,048 nonzeros and 48
        rows, 512 and 12) a directory hit on cluster 0 with LAMBDA_BAL at
@@ -1227,7 +1216,6 @@ every cluster's issue while a line is missing.
        against 870), so the lanes stay, where counting the held window's
        finished build and scatter (1,124, and 1,094) would have handed
        them over; hand-over after pass 3, A 768 to 776 (728)
-=======
    * - dr25_shared_0, dr25_shared_1, dr25_port
      - k = 512, two windows of 32 distinct keys, 16 of them shared and
        none resident, so that the first owes 32 rows of 32 lines and the
@@ -1236,7 +1224,6 @@ every cluster's issue while a line is missing.
        the first window, against 228 from the compute bound alone. At two
        clusters the compute bound is the later one, and the check only
        compares the deadline with its reference
->>>>>>> wt-dr25
 
 The check recomputes the hand-over test of section 9.2 at every pass end
 after the first round. The testbench reports the waiting window's size,
