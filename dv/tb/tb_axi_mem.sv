@@ -88,6 +88,8 @@ module tb_axi_mem (
     logic [5:0]  id;
     logic [1:0]  resp;
     logic [63:0] ready_at;
+    logic [63:0] queued_at;
+    logic        held;
   } wr_resp_t;
 
   typedef struct packed {
@@ -114,6 +116,15 @@ module tb_axi_mem (
   logic            [63:0] delay_lo = '0;
   logic            [63:0] delay_hi = '0;
   int unsigned            delay_cycles = 0;
+
+  // Write response profile: latency range after the last beat, responses
+  // held until `wr_hold` wait or the oldest has waited `wr_hold_max`, and
+  // responses of different IDs returned out of order
+  int unsigned            wr_lat_min = 1;
+  int unsigned            wr_lat_max = 4;
+  int unsigned            wr_hold = 0;
+  int unsigned            wr_hold_max = 0;
+  bit                     wr_reorder = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Transaction state
@@ -147,6 +158,9 @@ module tb_axi_mem (
   longint unsigned        stat_rd_err = 0;
   longint unsigned        stat_wr_err = 0;
   longint unsigned        stat_rd_dropped = 0;
+  longint unsigned        stat_wr_held = 0;
+  longint unsigned        stat_wr_passed = 0;
+  longint unsigned        stat_wr_lat_max = 0;
   longint unsigned        stat_wr_dropped = 0;
   int unsigned            stat_rd_max_out = 0;
 
@@ -172,6 +186,19 @@ module tb_axi_mem (
     lat_max    = (latency_max < 1) ? 1 : latency_max;
     bp_percent = backpressure;
     reorder    = out_of_order;
+    return 1'b1;
+  endfunction
+
+  function automatic bit configure_writes(input int unsigned latency_min,
+                                          input int unsigned latency_max,
+                                          input int unsigned hold, input int unsigned hold_max,
+                                          input bit out_of_order);
+    if (latency_max < latency_min || (hold != 0 && hold_max == 0)) return 1'b0;
+    wr_lat_min  = (latency_min < 1) ? 1 : latency_min;
+    wr_lat_max  = (latency_max < 1) ? 1 : latency_max;
+    wr_hold     = hold;
+    wr_hold_max = hold_max;
+    wr_reorder  = out_of_order;
     return 1'b1;
   endfunction
 
@@ -315,6 +342,11 @@ module tb_axi_mem (
     $display("MEMSTAT rd_dropped_bursts %0d", stat_rd_dropped);
     $display("MEMSTAT wr_dropped_bursts %0d", stat_wr_dropped);
     $display("MEMSTAT rd_max_outstanding %0d", stat_rd_max_out);
+    $display("MEMSTAT wr_profile %0d %0d %0d %0d %0d", wr_lat_min, wr_lat_max, wr_hold,
+             wr_hold_max, wr_reorder);
+    $display("MEMSTAT wr_held_releases %0d", stat_wr_held);
+    $display("MEMSTAT wr_resp_passed %0d", stat_wr_passed);
+    $display("MEMSTAT wr_resp_max_wait %0d", stat_wr_lat_max);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -344,6 +376,39 @@ module tb_axi_mem (
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Write response selection
+  // ---------------------------------------------------------------------------
+  // Held responses are released together once enough are waiting or the
+  // oldest has waited its limit. Responses of one ID keep their order.
+  function automatic void release_held();
+    int unsigned waiting = 0;
+    bit          due = 1'b0;
+    foreach (b_q[i]) begin
+      if (b_q[i].held) begin
+        waiting++;
+        if (cycle - b_q[i].queued_at >= 64'(wr_hold_max)) due = 1'b1;
+      end
+    end
+    if (waiting == 0 || (waiting < wr_hold && !due)) return;
+    stat_wr_held++;
+    foreach (b_q[i]) b_q[i].held = 1'b0;
+  endfunction
+
+  function automatic int pick_response();
+    int          candidates[$];
+    logic [63:0] seen;
+    if (b_q.size() == 0) return -1;
+    if (!wr_reorder) return (!b_q[0].held && b_q[0].ready_at <= cycle) ? 0 : -1;
+    seen = '0;
+    for (int i = 0; i < b_q.size(); i++) begin
+      if (!seen[b_q[i].id] && !b_q[i].held && b_q[i].ready_at <= cycle) candidates.push_back(i);
+      seen[b_q[i].id] = 1'b1;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Channel engine
   // ---------------------------------------------------------------------------
   always @(posedge i_clk) begin
@@ -359,6 +424,7 @@ module tb_axi_mem (
     wr_beat_t         beat;
     wr_resp_t         rsp;
     logic      [63:0] beat_addr;
+    int               answer;
 
     cycle++;
     ar_hs = i_rst_n && i_arvalid && arready_r;
@@ -429,7 +495,9 @@ module tb_axi_mem (
       if (aw_q[0].written == aw_q[0].beats) begin
         rsp.id       = aw_q[0].id;
         rsp.resp     = aw_q[0].resp;
-        rsp.ready_at = cycle + 64'(rand_range(1, 4)) + 64'(aw_q[0].delay);
+        rsp.ready_at  = cycle + 64'(rand_range(wr_lat_min, wr_lat_max)) + 64'(aw_q[0].delay);
+        rsp.queued_at = cycle;
+        rsp.held      = (wr_hold != 0);
         b_q.push_back(rsp);
         void'(aw_q.pop_front());
       end
@@ -466,9 +534,14 @@ module tb_axi_mem (
 
     // Write response
     if (b_hs) bvalid_r <= 1'b0;
+    if (wr_hold != 0) release_held();
     if (i_rst_n && (!bvalid_r || b_hs)) begin
-      if (b_q.size() > 0 && b_q[0].ready_at <= cycle && !chance(bp_percent)) begin
-        rsp = b_q.pop_front();
+      answer = chance(bp_percent) ? -1 : pick_response();
+      if (answer >= 0) begin
+        rsp = b_q[answer];
+        b_q.delete(answer);
+        if (answer != 0) stat_wr_passed++;
+        if (cycle - rsp.queued_at > stat_wr_lat_max) stat_wr_lat_max = cycle - rsp.queued_at;
         bvalid_r <= 1'b1;
         o_bid    <= rsp.id;
         o_bresp  <= rsp.resp;

@@ -235,6 +235,7 @@ module tb_top #(
       .i_bvalid     (mem_bvalid),
       .i_bready     (mem_bready),
       .i_bid        (mem_bid),
+      .i_bresp      (mem_bresp),
       .i_arvalid    (mem_arvalid),
       .i_arready    (mem_arready),
       .i_arid       (mem_arid),
@@ -853,6 +854,16 @@ module tb_top #(
           script_error("mem_cfg takes LAT_MIN LAT_MAX RD_BEATS_PER_CYCLE BP_PERCENT REORDER");
         else if (!u_mem.configure(32'(dec[0]), 32'(dec[1]), 32'(dec[2]), 32'(dec[3]), dec[4][0]))
           script_error("mem_cfg values out of range");
+      end
+      "wr_cfg": begin
+        count = 0;
+        for (int i = 0; i < 5 && i + 1 < fields.size(); i++)
+        if (parse_dec(fields[i+1], dec[i])) count++;
+        if (fields.size() != 6 || count != 5 || dec[4] > 1)
+          script_error("wr_cfg takes LAT_MIN LAT_MAX HOLD HOLD_MAX REORDER");
+        else if (!u_mem.configure_writes(32'(dec[0]), 32'(dec[1]), 32'(dec[2]), 32'(dec[3]),
+                                         dec[4][0]))
+          script_error("wr_cfg values out of range");
       end
       "err_rd", "err_wr": begin
         if (fields.size() != 4 || !parse_hex(
