@@ -45,6 +45,8 @@ def main():
     parser.add_argument("--small", action="store_true",
                         help="two clusters and 512-nonzero windows (-GN_CLUSTERS=2 -GWINDOW_NNZ=512)")
     parser.add_argument("--stats", metavar="NAME")
+    parser.add_argument("--profiles", action="store_true",
+                        help="with --list, print each case's write response profile")
     args = parser.parse_args()
 
     cfg = window.PNR if args.small else window.PRODUCT
@@ -57,7 +59,9 @@ def main():
 
     if args.list:
         for case in registry:
-            if selected(case):
+            if selected(case) and args.profiles:
+                print(case.name, case.wr_profile or "-")
+            elif selected(case):
                 print(case.name)
         return 0
     if args.stats:

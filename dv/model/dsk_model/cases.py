@@ -806,6 +806,29 @@ SMALL_CI = {entry["name"] for entry in matrix_entries() if entry["ci"]} | {
 }
 
 
+# Write response profiles of the memory model, as wr_cfg LAT_MIN LAT_MAX
+# HOLD HOLD_MAX REORDER. A case takes the profile that its seed picks, or
+# none, and so keeps the default of 1 to 4 cycles.
+WRITE_PROFILES = {
+    "wr_fixed_300": (300, 300, 0, 0, 0),
+    "wr_random_20_700": (20, 700, 0, 0, 1),
+    "wr_held_12": (1, 4, 12, 1500, 1),
+}
+WRITE_PROFILE_SHARE = 8
+
+# Throughput and idle figures are measured with short write responses
+WRITE_PROFILE_EXCLUDED_GROUPS = {"perf"}
+WRITE_PROFILE_EXCLUDED = {"heavy_row_window_k128"}
+
+
+def write_profile(name, group):
+    if group in WRITE_PROFILE_EXCLUDED_GROUPS or name in WRITE_PROFILE_EXCLUDED:
+        return None
+    names = sorted(WRITE_PROFILES)
+    pick = case_seed(name) % WRITE_PROFILE_SHARE
+    return names[pick] if pick < len(names) else None
+
+
 class Case:
     def __init__(self, name, build, ci, group, note, small_ci=False):
         self.name = name
@@ -814,10 +837,13 @@ class Case:
         self.small_ci = small_ci
         self.group = group
         self.note = note
+        self.wr_profile = write_profile(name, group)
 
     def build(self, cfg=wm.PRODUCT):
         state = CaseBuild(self.name, case_seed(self.name), cfg)
         self.build_fn(state)
+        if self.wr_profile is not None:
+            state.script.insert(2, "wr_cfg %d %d %d %d %d" % WRITE_PROFILES[self.wr_profile])
         return state
 
 
