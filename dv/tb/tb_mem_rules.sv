@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_mem_rules.sv : write order, response and address rules at the ports
+// tb_mem_rules.sv : order, response, address and read rules at the ports
 // =============================================================================
 
 // Testbench state starts at its declared value and clocked monitors update
@@ -37,6 +37,7 @@ module tb_mem_rules (
     input logic       i_bvalid,
     input logic       i_bready,
     input logic [5:0] i_bid,
+    input logic [1:0] i_bresp,
 
     input logic        i_arvalid,
     input logic        i_arready,
@@ -59,12 +60,31 @@ module tb_mem_rules (
   localparam int unsigned DESC_BYTES = 128;
   localparam int unsigned MAX_ORDER = 6;
   localparam logic [63:0] STATUS_STRB = 64'h0000_0000_0000_F000;
+  localparam int unsigned MAX_BEATS = 64;
+  localparam int unsigned PAGE_BYTES = 4096;
+
+  // A descriptor that passes its checks is decided 143 + 65 x ORDER cycles
+  // after its last beat (dsk_cmd notes, section 4.1). An abort is taken as
+  // landing in the checks only when it acts a margin ahead of that, so the
+  // rule never depends on the exact decision cycle.
+  localparam int unsigned DECODE_BASE = 143;
+  localparam int unsigned DECODE_PER_MODE = 65;
+  localparam int unsigned DECODE_MARGIN = 16;
 
   typedef enum int {
     KIND_C,
     KIND_STATUS,
     KIND_STRAY
   } kind_e;
+
+  typedef enum int {
+    AREA_NONE,
+    AREA_DESC,
+    AREA_INDEX,
+    AREA_VALUE,
+    AREA_B,
+    AREA_C
+  } area_e;
 
   typedef struct {
     logic [63:0] addr;
@@ -104,9 +124,22 @@ module tb_mem_rules (
   logic            [63:0] job_idx_base [MAX_ORDER];
   logic            [63:0] job_c_base = '0;
   logic            [63:0] job_c_stride = '0;
+  logic            [63:0] job_val_base = '0;
+  logic            [63:0] job_b_base = '0;
+  logic            [63:0] job_b_stride = '0;
+  int unsigned            job_bytes = 0;
+  int unsigned            job_b_lines = 0;
 
-  // Rows reached by in-range nonzeros, filled as far as the writes need
+  // Causes seen at the port: an error response or an abort during the job
+  bit                     job_cause = 1'b0;
+  bit                     job_data_read = 1'b0;
+  longint unsigned        desc_done_at = 0;
+
+  // Rows and keys reached by in-range nonzeros, filled as far as the
+  // transfers need
   bit                     row_seen     [longint unsigned];
+  bit                     key_seen     [longint unsigned];
+  bit                     scan_bad = 1'b0;
   longint unsigned        scan_next = 0;
   logic            [57:0] scan_line    [MAX_ORDER];
   logic            [511:0] scan_data   [MAX_ORDER];
@@ -149,6 +182,9 @@ module tb_mem_rules (
   longint unsigned        stat_reads = 0;
   longint unsigned        stat_c_reads = 0;
   longint unsigned        stat_rows = 0;
+  longint unsigned        stat_keys = 0;
+  longint unsigned        stat_b_lines = 0;
+  longint unsigned        stat_array_lines = 0;
 
   initial begin
     if (!$value$plusargs("case=%s", case_name)) case_name = "?";
@@ -283,12 +319,21 @@ module tb_mem_rules (
     job_nnz           = desc_field(raw, 'h08, 4);
     job_c_base        = desc_field(raw, 'h40, 8);
     job_c_stride      = desc_field(raw, 'h48, 8);
+    job_val_base      = desc_field(raw, 'h28, 8);
+    job_b_base        = desc_field(raw, 'h30, 8);
+    job_b_stride      = desc_field(raw, 'h38, 8);
+    job_bytes         = value_bytes(raw[15:8]);
+    job_b_lines       = (job_k * job_bytes + 63) / 64;
+    job_cause         = 1'b0;
+    job_data_read     = 1'b0;
     for (int m = 0; m < MAX_ORDER; m++) begin
       job_extent[m]   = 32'(desc_field(raw, 'h10 + 4 * m, 4));
       job_idx_base[m] = desc_field(raw, 'h50 + 8 * m, 8);
       scan_valid[m]   = 1'b0;
     end
     row_seen.delete();
+    key_seen.delete();
+    scan_bad  = 1'b0;
     scan_next = 0;
   endfunction
 
@@ -302,27 +347,52 @@ module tb_mem_rules (
     return scan_data[mode][32*addr[5:2]+:32];
   endfunction
 
-  // Scans nonzeros until the row is found or every nonzero is seen. A
-  // nonzero with an index at or above its extent reaches no row.
-  function automatic bit row_reached(input longint unsigned row);
+  // A nonzero with an index at or above its extent reaches no row and no
+  // key of B.
+  function automatic void scan_one();
     logic [31:0] index;
+    logic [63:0] row;
     logic [63:0] key;
     bit          in_range;
-    while (!row_seen.exists(row) && scan_next < job_nnz) begin
-      key      = '0;
-      in_range = 1'b1;
-      for (int m = 0; m < job_order; m++) begin
-        index = index_word(m, scan_next);
-        if (index >= job_extent[m]) in_range = 1'b0;
-        if (!job_cmask[m]) key = key * 64'(job_extent[m]) + 64'(index);
-      end
-      if (in_range && !row_seen.exists(longint'(key))) begin
-        row_seen[longint'(key)] = 1'b1;
+    row      = '0;
+    key      = '0;
+    in_range = 1'b1;
+    for (int m = 0; m < job_order; m++) begin
+      index = index_word(m, scan_next);
+      if (index >= job_extent[m]) in_range = 1'b0;
+      if (job_cmask[m]) key = key * 64'(job_extent[m]) + 64'(index);
+      else row = row * 64'(job_extent[m]) + 64'(index);
+    end
+    if (!in_range) begin
+      scan_bad = 1'b1;
+    end else begin
+      if (!row_seen.exists(longint'(row))) begin
+        row_seen[longint'(row)] = 1'b1;
         stat_rows++;
       end
-      scan_next++;
+      if (!key_seen.exists(longint'(key))) begin
+        key_seen[longint'(key)] = 1'b1;
+        stat_keys++;
+      end
     end
+    scan_next++;
+  endfunction
+
+  // Scan until the row or key is found or every nonzero is seen
+  function automatic bit row_reached(input longint unsigned row);
+    while (!row_seen.exists(row) && scan_next < job_nnz) scan_one();
     return row_seen.exists(row);
+  endfunction
+
+  function automatic bit key_reached(input longint unsigned key);
+    while (!key_seen.exists(key) && scan_next < job_nnz) scan_one();
+    return key_seen.exists(key);
+  endfunction
+
+  // True when a nonzero of the job has an index out of range (cause INDEX)
+  function automatic bit index_error();
+    while (scan_next < job_nnz) scan_one();
+    return scan_bad;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -342,6 +412,76 @@ module tb_mem_rules (
     offset = addr - job_c_base;
     if (((offset % job_c_stride) >> 6) >= 64'(job_c_lines)) return 1'b0;
     return row_reached(longint'(offset / job_c_stride));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read classification
+  // ---------------------------------------------------------------------------
+  function automatic bit in_array(input logic [63:0] addr, input logic [63:0] base,
+                                  input longint unsigned bytes);
+    logic [64:0] stop = {1'b0, base} + 65'(bytes);
+    return addr[63:6] >= base[63:6] && {1'b0, addr} < stop;
+  endfunction
+
+  // The part of the job's footprint that holds the line: its descriptor,
+  // an index or value array line, one of the first b_lines lines of a B row
+  // of a reached key, or one of the first c_lines lines of a reached C row
+  function automatic area_e read_area(input logic [63:0] addr);
+    logic [63:0] offset;
+    if (addr[63:7] == desc_addr[63:7]) return AREA_DESC;
+    if (!job_runs) return AREA_NONE;
+    for (int m = 0; m < job_order; m++)
+    if (in_array(addr, job_idx_base[m], job_nnz * 4)) return AREA_INDEX;
+    if (in_array(addr, job_val_base, job_nnz * longint'(job_bytes))) return AREA_VALUE;
+    if (addr >= job_b_base) begin
+      offset = addr - job_b_base;
+      if (((offset % job_b_stride) >> 6) < 64'(job_b_lines) &&
+          key_reached(longint'(offset / job_b_stride)))
+        return AREA_B;
+    end
+    if (c_line(addr)) return AREA_C;
+    return AREA_NONE;
+  endfunction
+
+  // Every line of a read burst lies in the footprint of the open job, and
+  // the burst keeps the length and page limits of the interface.
+  function automatic void check_read(input logic [63:0] araddr, input int unsigned beats,
+                                     input bit opens);
+    logic [63:0] addr;
+    area_e       area;
+    if (beats > MAX_BEATS || 64'(araddr[11:0]) + 64'(beats) * 64'd64 > 64'(PAGE_BYTES) ||
+        araddr[5:0] != 6'd0)
+      rule_fail("read", $sformatf(
+                "read burst at %016h of %0d beats: expected a 64-byte aligned burst of 1 to %0d beats inside one 4 KiB page",
+                araddr, beats, MAX_BEATS));
+    if (!opens && (!job_open || job_status_issued)) begin
+      rule_fail("read", $sformatf(
+                "read burst at %016h of %0d beats at cycle %0d outside every job: expected no read after the status write or before a descriptor fetch other than a ring entry",
+                araddr, beats, cycle));
+      return;
+    end
+    for (int i = 0; i < int'(beats); i++) begin
+      addr = araddr + 64'(i) * 64'd64;
+      area = read_area(addr);
+      if (opens && area != AREA_DESC) begin
+        rule_fail("read", $sformatf(
+                  "descriptor read at %016h of %0d beats: expected the 128-byte entry only, actual line %016h",
+                  araddr, beats, addr));
+        return;
+      end
+      if (area == AREA_NONE) begin
+        rule_fail("read", $sformatf(
+                  "read burst at %016h of %0d beats at cycle %0d, line %016h: expected a line of the descriptor at %016h%s, actual none (k %0d, B_BASE %016h stride %0h, C_BASE %016h stride %0h)",
+                  araddr, beats, cycle, addr, desc_addr,
+                  job_runs ? ", an index or value array, a B row of a reached key or a reached C row" :
+                  " only, because the job must not run", job_k, job_b_base, job_b_stride,
+                  job_c_base, job_c_stride));
+        return;
+      end
+      if (area == AREA_B) stat_b_lines++;
+      if (area == AREA_INDEX || area == AREA_VALUE) stat_array_lines++;
+      if (area != AREA_DESC) job_data_read = 1'b1;
+    end
   endfunction
 
   // Burst kind at issue: the status word of the open job, or its C
@@ -415,6 +555,7 @@ module tb_mem_rules (
     job_status_issued = 1'b0;
     desc_pending      = 1'b0;
     job_c_out         = 0;
+    job_cause         = 1'b0;
     ring_base         = '0;
   endfunction
 
@@ -426,6 +567,7 @@ module tb_mem_rules (
     logic [57:0] line;
     logic [63:0] addr;
     logic [31:0] word;
+    bit          opens;
 
     cycle++;
     if (!i_rst_n) begin
@@ -444,14 +586,21 @@ module tb_mem_rules (
         for (int b = 0; b < 4; b++) if (csr_w_strb[b]) word[8*b+:8] = csr_w_data[8*b+:8];
         if (csr_aw_ofs == OFS_RING_BASE_LO) ring_base[31:0] = {word[31:7], 7'd0};
         if (csr_aw_ofs == OFS_RING_BASE_HI) ring_base[63:32] = word;
-        if (csr_aw_ofs == OFS_CTRL && csr_w_strb[0] && csr_w_data[1] && desc_pending)
-          job_runs = 1'b0;
+        if (csr_aw_ofs == OFS_CTRL && csr_w_strb[0] && csr_w_data[1] && job_open &&
+            !job_status_issued) begin
+          job_cause = 1'b1;
+          if (desc_pending) job_runs = 1'b0;
+          else if (!job_data_read && cycle + 64'(DECODE_MARGIN) <
+                   desc_done_at + 64'(DECODE_BASE) + 64'(DECODE_PER_MODE) * 64'(job_order))
+            job_runs = 1'b0;
+        end
       end
 
       // Write responses retire before the issues of the same cycle
       if (i_bvalid && i_bready) begin
         if (b_wait[i_bid].size() > 0) begin
           burst = b_wait[i_bid].pop_front();
+          if (i_bresp != RESP_OKAY && burst.job == job_count) job_cause = 1'b1;
           for (int i = 0; i < int'(burst.beats); i++) begin
             addr = burst.addr + 64'(i) * 64'd64;
             line = addr[63:6];
@@ -471,8 +620,12 @@ module tb_mem_rules (
       // Descriptor read data: an error beat leaves the job without C writes
       if (i_rvalid && i_rready && desc_pending && i_rid == desc_id) begin
         if (i_rresp != RESP_OKAY) job_runs = 1'b0;
-        if (i_rlast) desc_pending = 1'b0;
+        if (i_rlast) begin
+          desc_pending = 1'b0;
+          desc_done_at = cycle;
+        end
       end
+      if (i_rvalid && i_rready && i_rresp != RESP_OKAY && job_open) job_cause = 1'b1;
 
       // A C read with an error ends its merges, because the row is dropped
       // without a write.
@@ -489,6 +642,10 @@ module tb_mem_rules (
       // read of a line whose previous merge has no write response
       if (i_arvalid && !ar_held) begin
         stat_reads++;
+        opens = i_araddr >= ring_base && i_araddr < ring_base + 64'(RING_ENTRIES * DESC_BYTES) &&
+                (i_araddr - ring_base) % 64'(DESC_BYTES) == 64'd0;
+        if (opens) open_job(i_araddr, i_arid);
+        check_read(i_araddr, int'(i_arlen) + 1, opens);
         rd_open[i_arid].addr   = i_araddr;
         rd_open[i_arid].beats  = int'(i_arlen) + 1;
         rd_open[i_arid].c_read = 1'b0;
@@ -510,9 +667,6 @@ module tb_mem_rules (
             stat_c_reads++;
           end
         end
-        if (i_araddr >= ring_base && i_araddr < ring_base + 64'(RING_ENTRIES * DESC_BYTES) &&
-            (i_araddr - ring_base) % 64'(DESC_BYTES) == 64'd0)
-          open_job(i_araddr, i_arid);
       end
 
       // Write issue: order per line, and the responses before the status write
@@ -542,6 +696,12 @@ module tb_mem_rules (
             rule_fail("response", $sformatf(
                       "status write at %016h issued at cycle %0d: expected every C write of the job answered, actual %0d C write bursts without a response",
                       i_awaddr, cycle, job_c_out));
+          if (merge_since.size() != 0 && !job_cause && !index_error()) begin
+            void'(merge_since.first(line));
+            rule_fail("merge", $sformatf(
+                      "status write at %016h issued at cycle %0d with %0d C lines read for a merge and not written, the first %016h read at cycle %0d: expected every merge read of a job without an error or abort written back",
+                      i_awaddr, cycle, merge_since.size(), {line, 6'd0}, merge_since[line]));
+          end
           job_status_issued = 1'b1;
           merge_since.delete();
           merge_from.delete();
@@ -570,8 +730,10 @@ module tb_mem_rules (
   end
 
   final begin
-    $display("RULES jobs %0d c_beats %0d c_read_lines %0d status_writes %0d reads %0d rows %0d",
-             stat_jobs, stat_c_beats, stat_c_reads, stat_status, stat_reads, stat_rows);
+    $display(
+        "RULES jobs %0d c_beats %0d c_read_lines %0d status_writes %0d reads %0d rows %0d keys %0d b_read_lines %0d array_read_lines %0d",
+        stat_jobs, stat_c_beats, stat_c_reads, stat_status, stat_reads, stat_rows, stat_keys,
+        stat_b_lines, stat_array_lines);
   end
 
 endmodule

@@ -13,6 +13,8 @@ module tb_rules_selftest;
   localparam logic [63:0] RING = 64'h0001_0000;
   localparam logic [63:0] C_BASE = 64'h0020_0000;
   localparam logic [63:0] C_STRIDE = 64'd192;
+  localparam logic [63:0] B_BASE = 64'h0030_0000;
+  localparam logic [63:0] VAL_BASE = 64'h0010_4000;
   localparam logic [63:0] STATUS_STRB = 64'h0000_0000_0000_F000;
   localparam logic [63:0] LAST_STRB = 64'h0000_0000_0000_FFFF;
 
@@ -46,6 +48,7 @@ module tb_rules_selftest;
   logic         bvalid = 1'b0;
   logic         bready = 1'b0;
   logic [  5:0] bid = '0;
+  logic [  1:0] bresp = '0;
   logic         arvalid = 1'b0;
   logic         arready = 1'b0;
   logic [  5:0] arid = '0;
@@ -132,6 +135,7 @@ module tb_rules_selftest;
       .i_bvalid     (bvalid),
       .i_bready     (bready),
       .i_bid        (bid),
+      .i_bresp      (bresp),
       .i_arvalid    (arvalid),
       .i_arready    (arready),
       .i_arid       (arid),
@@ -148,22 +152,25 @@ module tb_rules_selftest;
   // Job image
   // ---------------------------------------------------------------------------
   // Order 3, mode 1 contracted, extents 4, 5 and 6, FP32, k = 20, four
-  // nonzeros. Rows 9, 0 and 23 are reached, and the fourth nonzero has
-  // index 9 in mode 1, so its row 13 is not.
-  function automatic logic [1023:0] descriptor(input logic [15:0] k);
+  // nonzeros. Rows 9, 0 and 23 and keys 2, 0 and 4 are reached, and the
+  // fourth nonzero has index 9 in mode 1, so its row 13 is not. Entry 2
+  // holds the first three nonzeros only, so its job has no index error,
+  // and B rows of 192 bytes, so line 2 of each row is padding.
+  function automatic logic [1023:0] descriptor(input logic [15:0] k, input logic [31:0] nnz,
+                                               input logic [63:0] b_stride);
     logic [1023:0] raw = '0;
     raw[7:0]              = 8'd3;
     raw[15:8]             = 8'd0;
     raw[23:16]            = 8'b010;
     raw[8*'h04+:16]       = k;
-    raw[8*'h08+:32]       = 32'd4;
+    raw[8*'h08+:32]       = nnz;
     raw[8*'h0C+:32]       = 32'h5A5A5A5A;
     raw[8*'h10+:32]       = 32'd4;
     raw[8*'h14+:32]       = 32'd5;
     raw[8*'h18+:32]       = 32'd6;
     raw[8*'h28+:64]       = 64'h0010_4000;
     raw[8*'h30+:64]       = 64'h0030_0000;
-    raw[8*'h38+:64]       = 64'd128;
+    raw[8*'h38+:64]       = b_stride;
     raw[8*'h40+:64]       = C_BASE;
     raw[8*'h48+:64]       = C_STRIDE;
     raw[8*'h50+:64]       = 64'h0010_1000;
@@ -175,12 +182,15 @@ module tb_rules_selftest;
   function automatic void load_image();
     logic [1023:0] raw;
     logic [ 511:0] line;
-    raw = descriptor(16'd20);
+    raw = descriptor(16'd20, 32'd4, 64'd128);
     u_mem.poke(RING, raw[511:0]);
     u_mem.poke(RING + 64'd64, raw[1023:512]);
-    raw = descriptor(16'd513);
+    raw = descriptor(16'd513, 32'd4, 64'd128);
     u_mem.poke(RING + 64'd128, raw[511:0]);
     u_mem.poke(RING + 64'd192, raw[1023:512]);
+    raw = descriptor(16'd20, 32'd3, 64'd192);
+    u_mem.poke(RING + 64'd256, raw[511:0]);
+    u_mem.poke(RING + 64'd320, raw[1023:512]);
     line = '0;
     line[127:0] = {32'd2, 32'd3, 32'd0, 32'd1};
     u_mem.poke(64'h0010_1000, line);
@@ -192,6 +202,10 @@ module tb_rules_selftest;
 
   function automatic logic [63:0] row_addr(input int unsigned row);
     return C_BASE + 64'(row) * C_STRIDE;
+  endfunction
+
+  function automatic logic [63:0] b_row_addr(input int unsigned key, input int unsigned stride);
+    return B_BASE + 64'(key) * 64'(stride);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -283,6 +297,16 @@ module tb_rules_selftest;
   task automatic write_status(input logic [5:0] id, input logic [63:0] desc);
     write_addr(id, desc, 1);
     write_beat(STATUS_STRB);
+  endtask
+
+  // A whole read burst with OKAY beats
+  task automatic read_burst(input logic [5:0] id, input logic [63:0] addr, input int beats);
+    read_addr(id, addr, beats);
+    for (int i = 0; i < beats; i++) read_beat(id, RESP_OKAY, i == beats - 1);
+  endtask
+
+  task automatic wait_ticks(input int unsigned count);
+    for (int unsigned i = 0; i < count; i++) tick();
   endtask
 
   // Reset, ring base, and the descriptor read of ring entry `slot`
@@ -447,6 +471,115 @@ module tb_rules_selftest;
     read_beat(6'd1, RESP_OKAY, 1'b1);
     write_row(6'd2, 9);
     expect_rule("C write after an abort in the descriptor read", "address");
+
+    // Read: the job's footprint only
+    begin_scenario();
+    start_job(0);
+    read_burst(6'd2, 64'h0010_1000, 1);
+    read_burst(6'd3, 64'h0010_2000, 1);
+    read_burst(6'd4, 64'h0010_3000, 1);
+    read_burst(6'd5, VAL_BASE, 1);
+    read_burst(6'd6, b_row_addr(2, 128), 2);
+    read_burst(6'd7, b_row_addr(0, 128), 2);
+    read_burst(6'd8, row_addr(23), 2);
+    write_row(6'd2, 23);
+    write_resp(6'd2);
+    write_status(6'd3, RING);
+    write_resp(6'd3);
+    start_job(2);
+    read_burst(6'd2, b_row_addr(4, 192), 2);
+    expect_rule("reads of arrays, B rows of reached keys and a reached C row", "");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, b_row_addr(1, 128), 2);
+    expect_rule("B row of a key no nonzero reaches", "read");
+    begin_scenario();
+    start_job(2);
+    read_addr(6'd2, b_row_addr(2, 192), 3);
+    expect_rule("padding line of a B row", "read");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, 64'h0010_1040, 1);
+    expect_rule("index line past the last nonzero", "read");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, VAL_BASE, 2);
+    expect_rule("value burst past the last nonzero", "read");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, row_addr(13), 2);
+    expect_rule("C read of a row no nonzero reaches", "read");
+    begin_scenario();
+    start_job(0);
+    write_status(6'd2, RING);
+    write_resp(6'd2);
+    read_addr(6'd3, 64'h0010_1000, 1);
+    expect_rule("read after the status write", "read");
+    begin_scenario();
+    start_job(1);
+    read_addr(6'd2, 64'h0010_1000, 1);
+    expect_rule("index read of a job with K = 513", "read");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, RING, 3);
+    expect_rule("descriptor read past its entry", "read");
+    begin_scenario();
+    start_job(0);
+    read_addr(6'd2, 64'h0010_1000, 65);
+    expect_rule("read burst of 65 beats", "read");
+    begin_scenario();
+    start_job(0);
+    wait_ticks(100);
+    csr_write(12'h008, 32'h3);
+    read_addr(6'd2, 64'h0010_1000, 1);
+    expect_rule("read after an abort in the descriptor checks", "read");
+    begin_scenario();
+    start_job(0);
+    wait_ticks(360);
+    csr_write(12'h008, 32'h3);
+    read_addr(6'd2, 64'h0010_1000, 1);
+    write_status(6'd3, RING);
+    write_resp(6'd3);
+    expect_rule("read after an abort past the descriptor checks", "");
+
+    // Merge: every merge read of a job without a cause is written
+    begin_scenario();
+    start_job(2);
+    read_burst(6'd2, row_addr(9), 2);
+    write_row(6'd3, 9);
+    write_resp(6'd3);
+    write_status(6'd4, RING + 64'd256);
+    write_resp(6'd4);
+    expect_rule("merge read and its write", "");
+    begin_scenario();
+    start_job(2);
+    read_burst(6'd2, row_addr(9), 2);
+    write_status(6'd4, RING + 64'd256);
+    expect_rule("merge read without a write", "merge");
+    begin_scenario();
+    start_job(2);
+    read_burst(6'd2, row_addr(9), 2);
+    wait_ticks(400);
+    csr_write(12'h008, 32'h3);
+    write_status(6'd4, RING + 64'd256);
+    write_resp(6'd4);
+    expect_rule("merge read ended by an abort", "");
+    begin_scenario();
+    start_job(2);
+    read_burst(6'd2, row_addr(9), 2);
+    write_row(6'd3, 0);
+    bresp = RESP_SLVERR;
+    write_resp(6'd3);
+    bresp = RESP_OKAY;
+    write_status(6'd4, RING + 64'd256);
+    write_resp(6'd4);
+    expect_rule("merge read ended by a write error", "");
+    begin_scenario();
+    start_job(0);
+    read_burst(6'd2, row_addr(9), 2);
+    write_status(6'd4, RING);
+    write_resp(6'd4);
+    expect_rule("merge read in a job with an index error", "");
 
     // Reset completes the open writes
     begin_scenario();
