@@ -28,6 +28,9 @@ The model sits in ``dv/model``. The table lists its commands.
    * - ``python3 dv/model/gen_cases.py --list [--ci] [--small]``
      - every case name, or the CI subset of the product or the two-cluster
        build, one per line
+   * - ``python3 dv/model/gen_cases.py --list --profiles [--ci] [--small]``
+     - the same names, each followed by its write response profile
+       (section 3.2) or ``-``
    * - ``python3 dv/model/gen_cases.py --stats NAME``
      - window and partition figures of the case's last job
    * - ``python3 dv/model/check.py build/top/NAME``
@@ -277,6 +280,11 @@ The table lists the commands.
        handshake, read beats per cycle, percentage of cycles in which each
        ready or valid of the model is withheld, and 1 to return read
        bursts out of order with interleaved beats
+   * - ``wr_cfg LATMIN LATMAX HOLD HOLDMAX REORDER``
+     - write response settings, decimal: latency range from the last data
+       beat of a burst (1 to 4 until set), responses held until HOLD of
+       them wait or the oldest has waited HOLDMAX cycles (0 for no hold),
+       and 1 to return responses of different IDs out of order
    * - ``err_rd LO HI RESP``, ``err_wr LO HI RESP``, ``err_clear``
      - every read (write) burst meeting [LO, HI) gets RESP (2 SLVERR,
        3 DECERR) on all its beats (its B response); ``err_clear`` removes
@@ -340,13 +348,13 @@ and prints ``MEMSTAT`` lines at the end.
 3.2 Port rules
 --------------
 
-The checker ``tb_mem_rules`` in ``dv/tb`` applies three rules of the
+The checker ``tb_mem_rules`` in ``dv/tb`` applies five rules of the
 interface specification to every transaction on the memory port, in
 every case of both builds. It follows each job from the two ports alone.
 RING_BASE is taken from the CSR writes, and a read of a 128-byte aligned
 entry of the ring opens a job. The checker then reads that descriptor,
-and the job's index arrays as far as the writes need them, through the
-memory model's backdoor. The table gives the rules.
+and the job's index arrays as far as the reads and writes need them,
+through the memory model's backdoor. The table gives the rules.
 
 .. list-table::
    :header-rows: 1
@@ -380,18 +388,41 @@ memory model's backdoor. The table gives the rules.
        status write at the descriptor's first line with WSTRB
        0x000000000000F000
      - sections 4.1, 4.3 and 6
+   * - read
+     - the first cycle of every ARVALID
+     - the burst is 64-byte aligned, of 1 to 64 beats and inside one 4 KiB
+       page, and every line of it lies in the footprint of the open job:
+       the 128-byte descriptor, a line of an index array of a mode below
+       ORDER or of the value array (the first NNZ elements), line j below
+       b_lines = ceil(k x bytes / 64) of a B row whose key a nonzero of the
+       job reaches, or a C line that the address rule allows. A job that
+       must not run (below) reads its descriptor only, and no read is
+       allowed from a status write to the next descriptor read
+     - sections 2.1, 4.1, 4.2, 6 and 7
+   * - merge
+     - the first cycle of AWVALID of the job's status write
+     - every C line read for a merge has been written since its read,
+       unless the job saw an error response, an abort or an index out of
+       range, after which a merge may end without a write (section 7)
+     - section 6 and dsk_wb notes, section 1
 
-The C rows of a job follow from the specification as below.
+The footprint of a job follows from the specification as below.
 
 * A row is reached when a nonzero whose every index lies below its
-  extent has that output key (section 4.1). A nonzero with an index out
-  of range reaches no row.
+  extent has that output key (section 4.1), and a B row when such a
+  nonzero has that contraction key. A nonzero with an index out of range
+  reaches no row of C or B.
 * A job has no C rows when its descriptor fails one of the checks of
   section 4.2 (the checker holds its own copy of the ten checks), when
   NNZ is 0, when a beat of the descriptor read has an error response, or
-  when an ABORT write is answered before the last descriptor beat. In
-  each of these the specification allows the status write only
-  (sections 4.2, 7 and 7.2).
+  when an ABORT write is answered before the last descriptor beat or
+  during the descriptor checks. In each of these the specification
+  allows the status write only (sections 4.2, 7 and 7.2). The checks of
+  a descriptor that passes them end 143 + 65 x ORDER cycles after its
+  last beat (dsk_cmd notes, section 4.1). An abort whose response comes
+  more than 16 cycles before that point, with no read of the job's data
+  yet, is taken as one in the checks, and any later abort as one after
+  job start, so the rule does not depend on the exact decision cycle.
 * After an error or an abort, C may hold some merged windows of the job
   (section 7). Those are rows the job reaches, so the address rule is
   the same as for a job that ends DONE.
@@ -403,40 +434,91 @@ The C rows of a job follow from the specification as below.
 * A merge whose read has an error response is dropped without a write
   (dsk_wb notes, section 6), and after an error or an abort a merge that
   has read its row can end without a write when the block stops. Its
-  line therefore stays open only up to the status write.
+  line therefore stays open only up to the status write. The merge rule
+  takes a job's causes from the port: an R or B response other than
+  OKAY, an ABORT write answered during the job, or a nonzero of the job
+  with an index out of range, which the checker finds by scanning the
+  index arrays.
+* Reads after an error or an abort are held to the same footprint.
+  Section 7 lets issue go on for up to 2,000 cycles, which the stop
+  measurement of section 5.4 checks, and the status write then ends the
+  job for reads as for writes.
 
 A violation fails the case with ``TB FAIL rule NAME, case CASE:``
 followed by the address, the expected and the actual, and the
 simulation stops. At the end of a run that passes, the checker prints
-``RULES jobs J c_beats N c_read_lines L status_writes S reads R rows W``,
-with the C beats and C lines read that passed, the read bursts and the
-rows found to be reached. The rules say nothing about values, so the
-window order of the merges of one row is still checked by value in the
-traced cases only (section 3, merge order).
+``RULES jobs J c_beats N c_read_lines L status_writes S reads R rows W
+keys K b_read_lines B array_read_lines A``, with the C beats and C lines
+read that passed, the read bursts, the rows and B keys found to be
+reached, and the B and array lines read that passed. The rules say
+nothing about values, so the window order of the merges of one row is
+still checked by value in the traced cases only (section 3, merge
+order).
 
 ``make tb-rules-selftest``, which ``make test`` runs, drives planted
-traffic into the checker alone, in 15 scenarios. In each one a given
+traffic into the checker alone, in 32 scenarios. In each one a given
 rule must fire, or, for legal traffic (a response in the cycle of the
 next write to its line, a merge read after a dropped merge, writes open
-across a reset), none may.
+across a reset, reads of every part of a job's footprint, a read after
+an abort past the descriptor checks, merge reads left unwritten after
+an abort, a write error or an index out of range), none may. The read
+rule is shown to fire on a B row of an unreached key, a padding line of
+a B row, index and value lines past the last nonzero, a C row that no
+nonzero reaches, a read after the status write, a data read of a job
+with K = 513, a descriptor read past its entry, a burst of 65 beats and
+a read after an abort in the descriptor checks, and the merge rule on a
+merge read without a write in a job with no cause.
 
 The memory model answers a write 1 to 4 cycles after its last beat,
-plus its backpressure, except where the script sets ``wr_delay``. The
-order and response rules therefore meet C write responses that are
-held long only in status_after_responses and in level8_fp32_k512_wrdelay_w16
-and level6_int8_k128_wrdelay_w20 (section 5.10, outside CI). In the other
-cases a fault that issues a write or a status write a few cycles early
-can pass them.
+plus its backpressure, unless the script sets a write response profile
+with ``wr_cfg`` (section 3.1) or a ``wr_delay`` range. Every generated
+case whose seed modulo 8 is below 3 sets one of the three profiles in
+the table, in the order of their names, except the throughput tensors
+and heavy_row_window_k128, whose figures are measured with short
+responses. ``gen_cases.py --list --profiles`` prints each case's
+profile. The table gives the profiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - wr_cfg
+     - Responses
+   * - wr_fixed_300
+     - 300 300 0 0 0
+     - every response 300 cycles after the last beat, in order
+   * - wr_held_12
+     - 1 4 12 1500 1
+     - held until 12 wait or the oldest has waited 1,500 cycles, then
+       released together, IDs out of order
+   * - wr_random_20_700
+     - 20 700 0 0 1
+     - 20 to 700 cycles after the last beat, uniform, IDs out of order
+
+The profiles reach 128 of the 321 generated cases, 38 of the 80 product
+CI cases and 22 of the 41 two-cluster CI cases, so the order and
+response rules meet write responses held for hundreds of cycles while
+later merges wait behind them. The block gives every merge write the
+same ID and its status write another (dsk_axi notes, section 4), and
+issues the status write only after every merge response, so reordering
+across IDs had nothing to reorder: ``MEMSTAT wr_resp_passed`` was 0 in
+every run. ``MEMSTAT wr_profile``, ``wr_held_releases`` and
+``wr_resp_max_wait`` show the profile that a run used, how often held
+responses were released and the longest wait of a response.
 
 3.3 Deliberate faults of the port rules
 ---------------------------------------
 
 Each rule was shown to stop a case on a planted bug. The faults are
 deliberate test bugs, listed in ``dv/tb/faults.tsv``. Each is a one-line
-change of the RTL, which ``dv/tb/fault.py`` applies to a copy of the tree
-in ``BUILD/tb-fault/ID``, never to the product, and the copy then runs one
-top-level case. ``make tb-fault-ID`` passes when the case stops and its
-first failure is the fault's rule. ``make tb-faults`` runs all three, and
+change, which ``dv/tb/fault.py`` applies to a copy of the tree in
+``BUILD/tb-fault/ID``, never to the product, and the copy then runs one
+top-level case. The faults of the first three rules change the RTL. The
+faults of the read and merge rules change what the block receives at its
+read port in ``tb_top``, so that the block itself reads or drops lines
+as a faulty one would, while the memory model and the checker see the
+port unchanged. ``make tb-fault-ID`` passes when the case stops and its
+first failure is the fault's rule. ``make tb-faults`` runs all six, and
 CI runs neither. The table gives the faults.
 
 .. list-table::
@@ -462,6 +544,21 @@ CI runs neither. The table gives the faults.
      - dsk_wb_buf strobes one word more than k - 16 x (c_lines - 1) on
        the last beat of a row
      - e5m2_order5_c4_k17_cin
+   * - desc_b_base_line
+     - read
+     - bit 6 of B_BASE is inverted in the descriptor beat that the block
+       receives, so every B row is fetched one line off
+     - fp32_order3_c1_k20_guard
+   * - desc_c_base_line
+     - read
+     - bit 6 of C_BASE is inverted in the same way, so every merge reads
+       its C row one line off
+     - fp32_order3_c1_k20_guard
+   * - merge_read_dropped
+     - merge
+     - every beat of a C read reaches the block as SLVERR, so the block
+       drops the merge and stops, while the port shows OKAY
+     - fp16_order4_c01_k128_cin
 
 The table gives the last run of each, with the first failure that the
 simulation printed. The simulation stops there, so the model checker
@@ -473,18 +570,29 @@ does not run.
    * - Make target
      - Result
    * - ``make tb-fault-wb_bucket_entry``
-     - caught, cycle 13,517: C read of line 0x141840 while the merge that
-       read it at cycle 13,214 has no write response
+     - caught, cycle 13,834 (profile wr_held_12): read of line 0x1239c0
+       while the write burst to it issued at cycle 12,721 has no response
    * - ``make tb-fault-wb_done_early``
-     - caught, cycle 3,677: status write at 0x10000 issued with 2 C
-       write bursts of the job without a response
+     - caught, cycle 2,941: status write at 0x10000 issued with 1 C
+       write burst of the job without a response
    * - ``make tb-fault-wb_strobe_word``
-     - caught, cycle 3,298, at the first C write of the job: beat at
-       0x10d9c0 (row 383, line 1, k = 17) with strobes 0xff against 0xf
+     - caught, at the first C write of the job: beat at 0x110e40 (row
+       488, line 1, k = 17) with strobes 0xff against 0xf
+   * - ``make tb-fault-desc_b_base_line``
+     - caught, cycle 2,063: read burst at 0x100dc0 of 2 beats, whose
+       line 0x100e00 is line 2 of B row 4 (B_BASE 0x100980, stride 256,
+       b_lines 2)
+   * - ``make tb-fault-desc_c_base_line``
+     - caught, cycle 2,215: read burst at 0x105440, line 2 of C row 72
+       (C_BASE 0x101dc0, stride 192, c_lines 2)
+   * - ``make tb-fault-merge_read_dropped``
+     - caught, cycle 2,794: status write with 80 C lines read for a
+       merge and not written, the first 0x103c00 read at cycle 2,635
 
-No other check of the testbench had failed before the rule in any of
-the three runs. The order fault was also run in its copy on
-level8_fp32_k64_w12, resident_moved_row, win_ctrl_levels,
+``make tb-faults`` ran all six in turn and passed. No other check of
+the testbench had failed before the rule in any of the six runs.
+Before the write response profiles, the order fault was also run in its
+copy on level8_fp32_k64_w12, resident_moved_row, win_ctrl_levels,
 resident_evict_return_k512, slverr_wr_merge_phase_last and
 rows_light_k128, and passed every check there, because no two merges of
 one row met in time. A first form of the order rule, which held a read
