@@ -506,6 +506,11 @@ every run. ``MEMSTAT wr_profile``, ``wr_held_releases`` and
 ``wr_resp_max_wait`` show the profile that a run used, how often held
 responses were released and the longest wait of a response.
 
+The profiles lengthen the CI cases that carry them from 110 to 197
+seconds of simulation on the product build (38 cases) and from 25 to 33
+seconds on the two-cluster build (22 cases), as measured by Verilator's
+wall time of each run of both forms of the same case on one machine.
+
 3.3 Deliberate faults of the port rules
 ---------------------------------------
 
@@ -595,7 +600,9 @@ Before the write response profiles, the order fault was also run in its
 copy on level8_fp32_k64_w12, resident_moved_row, win_ctrl_levels,
 resident_evict_return_k512, slverr_wr_merge_phase_last and
 rows_light_k128, and passed every check there, because no two merges of
-one row met in time. A first form of the order rule, which held a read
+one row met in time. With their profiles (wr_held_12 and
+wr_random_20_700), rows_light_k128 and resident_moved_row still pass
+every check with the fault in place. A first form of the order rule, which held a read
 back only behind an outstanding write of its line, let the fault pass
 move_fp32_k511_ccap_lowbal_seed1 in the simulation. The model checker
 then failed the case on 512 C elements and on the merge order of a
