@@ -423,6 +423,11 @@ The footprint of a job follows from the specification as below.
   more than 16 cycles before that point, with no read of the job's data
   yet, is taken as one in the checks, and any later abort as one after
   job start, so the rule does not depend on the exact decision cycle.
+  No generated case aborts in the checks. Copies of abort_traffic with
+  the abort moved to 20, 100 and 200 cycles after the descriptor's last
+  beat (order 4, checks of 403 cycles) were run outside the registry
+  and passed, with the status write as the job's only traffic after
+  its descriptor.
 * After an error or an abort, C may hold some merged windows of the job
   (section 7). Those are rows the job reaches, so the address rule is
   the same as for a job that ends DONE.
@@ -510,6 +515,9 @@ The profiles lengthen the CI cases that carry them from 110 to 197
 seconds of simulation on the product build (38 cases) and from 25 to 33
 seconds on the two-cluster build (22 cases), as measured by Verilator's
 wall time of each run of both forms of the same case on one machine.
+The 65 generated error, abort, reset and buffer-release cases were also
+run on the product build with wr_fixed_300 and with wr_held_12 in place
+of their own profile, outside the registry, and all 130 runs passed.
 
 3.3 Deliberate faults of the port rules
 ---------------------------------------
