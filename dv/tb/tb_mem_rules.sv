@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_mem_rules.sv : order, response, address and read rules at the ports
+// tb_mem_rules.sv : order, response, address, read and merge rules
 // =============================================================================
 
 // Testbench state starts at its declared value and clocked monitors update
