@@ -518,6 +518,10 @@ wall time of each run of both forms of the same case on one machine.
 The 65 generated error, abort, reset and buffer-release cases were also
 run on the product build with wr_fixed_300 and with wr_held_12 in place
 of their own profile, outside the registry, and all 130 runs passed.
+On the product coverage build, the 38 profiled product CI cases reach
+the same 43 of the 73 cover points of the testbench with and without
+their profiles, and so do the five profiled cases of TOP_COVER_CASES
+(``make coverage`` itself was not run with the profiles).
 
 3.3 Deliberate faults of the port rules
 ---------------------------------------
