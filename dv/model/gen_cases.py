@@ -49,6 +49,8 @@ def main():
                         help="with --list, the first N drawn cases of the random sweep")
     parser.add_argument("--random-start", type=int, default=0, metavar="M",
                         help="with --random, start at draw M")
+    parser.add_argument("--profiles", action="store_true",
+                        help="with --list, print each case's write response profile")
     args = parser.parse_args()
 
     cfg = window.PNR if args.small else window.PRODUCT
@@ -68,7 +70,9 @@ def main():
         return 0
     if args.list:
         for case in registry:
-            if selected(case):
+            if selected(case) and args.profiles:
+                print(case.name, case.wr_profile or "-")
+            elif selected(case):
                 print(case.name)
         return 0
     if args.stats:

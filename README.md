@@ -367,9 +367,13 @@ Each line names an unmet target, a missing feature or a failing check.
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
+<<<<<<< HEAD
 - The memory model answers a C write 1 to 4 cycles after its last beat, except in status_after_responses and the two held-response cases of the test plan, section 5.10 (outside CI), so the order and response rules of the port checker (test plan, section 3.2) meet long write responses in few cases. Read addresses are not checked, and an abort that lands during descriptor decode still allows C writes to the rows that the job's nonzeros reach.
 - DECERR on the status write of a job is reported in ERR_CAUSE bits 17:16 as 2 (SLVERR) instead of 3. Cause WRERR and detail 5, ERR_ADDR, the unwritten STATUS word and the next job are right. Nine drawn cases of the two-cluster sweep and five of the product sweep failed on it, and `make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid` (one FP32 nonzero at k = 16, then a good job) reproduces it. It runs in `make test` as a known issue. No fixed case injects DECERR on the status write.
 - The scheduler's issue bound (25 + 3 x nnz counted cycles from a window's offer to its last WEND, formal proofs document, section 9.1) is missed by one cycle at the top level: `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) stops on sva_issue_bound with a window open 50 cycles against its limit of 49, and passes on the product build. It runs in `make test` as a known issue. The bound is a figure of the formal proofs document, not of the requirements, and whether the bound or the scheduler is to change was not decided.
 - `make top-all` and `make top-small-all` list the two reduced random cases above with the other generated cases, so they now run 323 cases. The DECERR case fails in both builds and the issue-bound case in the two-cluster build, as listed. The figures of 321 cases in the measured results were taken before they were added.
+=======
+- The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) fails on its script's wait_done limit: the job takes 189,040 cycles against a limit of 181,656, which the model sets without regard to write latency, and with a limit of 3,000,000 it passes every check. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
+>>>>>>> wt-tbv
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
