@@ -1055,16 +1055,16 @@ unless a case writes them.
    * - Target
      - Result
    * - ``make test-part``
-     - 154 of 154 directed and random windows (162 played, two end in
+     - 157 of 157 directed and random windows (165 played, two end in
        the reset and stop sweeps and six are dropped by the held stop,
        flush and reset cases) and the 6 windows of the CI share of use
        case 3 placed exactly as the reference, with the deadline of every
        window equal to that of section 9.1 and every pass end with a
-       waiting window (41) consistent with the hand-over test of section
+       waiting window (43) consistent with the hand-over test of section
        9.2, 0 errors
    * - ``make test-part-2cl``
-     - 154 of 154 directed and random windows of the two-cluster build
-       placed exactly, every deadline equal, 70 pass ends with a waiting
+     - 157 of 157 directed and random windows of the two-cluster build
+       placed exactly, every deadline equal, 74 pass ends with a waiting
        window consistent with the hand-over test, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline
@@ -1183,9 +1183,9 @@ every cluster's issue while a line is missing.
    * - dr23_heavy_0 to 2
      - k = 128 with one operation every eight cycles per cluster, a row
        of 600 nonzeros in each window of 2,048 (150 of 512)
-     - deadline 994 and 1,818 cycles for the second and third window,
-       against 4,162 and 4,650 from the busiest cluster (1,554 and 1,930
-       against 1,874 and 2,026)
+     - deadline 698 and 1,570 cycles for the second and third window,
+       against 3,914 and 4,362 from the busiest cluster (1,554 and 2,074
+       against 1,874 and 2,170)
    * - dr24_long_0, dr24_short_0, dr24_long_1, dr24_short_1
      - k = 256, a long window of 2,048 nonzeros behind two full windows,
        followed by a short one of 384 that closes while it refines
@@ -1220,7 +1220,7 @@ every cluster's issue while a line is missing.
      - k = 512, two windows of 32 distinct keys, 16 of them shared and
        none resident, so that the first owes 32 rows of 32 lines and the
        second 16, then a window taken while both are queued
-     - dr25_port: deadline 835 cycles from the 863 lines still owed to
+     - dr25_port: deadline 833 cycles from the 861 lines still owed to
        the first window, against 228 from the compute bound alone. At two
        clusters the compute bound is the later one, and the check only
        compares the deadline with its reference

@@ -63,6 +63,8 @@ module dsk_part
   dsk_part_phase_e       phase;
   dsk_win_info_t         next_win_r;
   logic                  next_valid_r;
+  logic                  next_built;
+  logic                  next_scattered;
   logic                  intake;
   logic                  win_take;
   logic                  build_start;
@@ -89,6 +91,8 @@ module dsk_part
       .o_intake        (intake),
       .o_next_valid    (next_valid_r),
       .o_next_win      (next_win_r),
+      .o_next_built    (next_built),
+      .o_next_scattered(next_scattered),
       .i_win_take      (win_take),
       .o_build_start   (build_start),
       .o_scatter_start (scatter_start),
@@ -616,8 +620,8 @@ module dsk_part
       .i_win_valid      (i_win_valid || next_valid_r),
       .i_next_nnz       (next_valid_r ? next_win_r.nnz : i_win.nnz),
       .i_next_rows      (next_valid_r ? next_win_r.nrows : i_win.nrows),
-      .i_next_built     (next_valid_r && (engine_r != ENGINE_BUILD)),
-      .i_next_scattered (next_valid_r && (engine_r == ENGINE_IDLE)),
+      .i_next_built     (next_built),
+      .i_next_scattered (next_scattered),
       .i_compute_waiting(i_compute_waiting),
       .i_issue_count    (i_issue_count),
       .i_out_take       (out_take),

@@ -23,6 +23,8 @@ module dsk_part_intake
     output logic          o_intake,
     output logic          o_next_valid,
     output dsk_win_info_t o_next_win,
+    output logic          o_next_built,
+    output logic          o_next_scattered,
     input  logic          i_win_take,
 
     // build engine
@@ -104,6 +106,8 @@ module dsk_part_intake
   assign o_intake         = intake;
   assign o_next_valid     = next_valid_r;
   assign o_next_win       = next_win_r;
+  assign o_next_built     = next_valid_r && (engine_r != ENGINE_BUILD);
+  assign o_next_scattered = next_valid_r && (engine_r == ENGINE_IDLE);
   assign o_build_start    = engine_enter_r && (engine_r == ENGINE_BUILD);
   assign o_scatter_start  = engine_enter_r && (engine_r == ENGINE_SCATTER);
 

@@ -844,6 +844,12 @@ class Case:
         self.build_fn(state)
         if self.wr_profile is not None:
             state.script.insert(2, "wr_cfg %d %d %d %d %d" % WRITE_PROFILES[self.wr_profile])
+            # Completion limits assume short write responses, so they are
+            # doubled where every merge write waits longer.
+            for index, line in enumerate(state.script):
+                words = line.split()
+                if len(words) == 2 and words[0] in ("wait_done", "wait_irq"):
+                    state.script[index] = "%s %d" % (words[0], 2 * int(words[1]))
         return state
 
 

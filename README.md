@@ -155,11 +155,11 @@ known issues.
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| dsk_part placements against the testbench's pass reference | every row equal | 154 of 154 directed windows (162 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (41) consistent with the hand-over test (section 9.2); the two-cluster build 154 of 154, 70 pass ends | `make test-part`, `make test-part-2cl` |
-| Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 994 and 1,818 cycles against 4,162 and 4,650 (dr23_heavy_1 and dr23_heavy_2) | `make test-part` |
+| dsk_part placements against the testbench's pass reference | every row equal | 157 of 157 directed windows (165 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (43) consistent with the hand-over test (section 9.2); the two-cluster build 157 of 157, 74 pass ends | `make test-part`, `make test-part-2cl` |
+| Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 698 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; two-cluster build 1,554 and 2,074 against 1,874 and 2,170) | `make test-part` |
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
-| Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 835 cycles from 863 owed lines, against 228 from the compute bound alone (dr25_port, k = 512) | `make test-part` |
+| Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 833 cycles from 861 owed lines, against 228 from the compute bound alone (dr25_port, k = 512) | `make test-part` |
 | Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs | `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
