@@ -31,15 +31,18 @@ module dsk_part_gain
     input dsk_part_place_t                             i_place,
     input dsk_part_home_t                              i_home,
 
-    // decision, five cycles later, with the lagged L_t - L_i + D of its target
-    // and its lagged eff (count gain in a key pass)
+    // decision, five cycles later, with the lagged L_t - L_i + D of its target,
+    // its lagged eff (count gain in a key pass) and the rise of the lead that
+    // eff pays for
     output logic                      o_cand,
     output logic        [  CLI_W-1:0] o_target,
     output logic signed [DELTA_W-1:0] o_delta,
-    output logic signed [  EFF_W-1:0] o_eff
+    output logic signed [  EFF_W-1:0] o_eff,
+    output logic        [SLACK_W-1:0] o_slack
 );
 
   localparam int unsigned N = N_CLUSTERS;
+  localparam int unsigned SHIFT_W = $clog2(LBD_W + 2);
 
   logic row_kind;
   logic refine;
@@ -138,22 +141,40 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   // Stage B: edge term and balance product
   // ---------------------------------------------------------------------------
-  logic                                 b_end_r;
-  logic                                 b_row_r;
-  logic                                 b_refine_r;
-  logic                                 b_key_ok_r;
-  logic        [    N-1:0]              b_fit_r;
-  logic        [    N-1:0]              b_plus_r;
-  logic        [    N-1:0]              b_minus_r;
-  logic signed [    N-1:0][  EWH_W-1:0] b_edge_r;
-  logic signed [    N-1:0][  BAL_W-2:0] b_bal_r;
-  logic signed [    N-1:0][DELTA_W-1:0] b_delta_r;
-  logic        [    N-1:0][  CNT_W-1:0] b_hist_r;
-  logic        [CNT_W-1:0]              b_own_r;
+  logic                                   b_end_r;
+  logic                                   b_row_r;
+  logic                                   b_refine_r;
+  logic                                   b_key_ok_r;
+  logic        [      N-1:0]              b_fit_r;
+  logic        [      N-1:0]              b_plus_r;
+  logic        [      N-1:0]              b_minus_r;
+  logic signed [      N-1:0][  EWH_W-1:0] b_edge_r;
+  logic signed [      N-1:0][  BAL_W-2:0] b_bal_r;
+  logic signed [      N-1:0][DELTA_W-1:0] b_delta_r;
+  logic        [      N-1:0][  CNT_W-1:0] b_hist_r;
+  logic        [  CNT_W-1:0]              b_own_r;
+  logic        [SHIFT_W-1:0]              b_shift_r;
+
+  // least s with 2^s at or above 2 x LAMBDA_B x D
+  logic        [SHIFT_W-1:0]              lead_shift;
+
+  always_comb begin
+    logic [LBD_W:0] twice_less_one;
+    twice_less_one = {a_lbd_r, 1'b0} - 1'b1;
+    lead_shift     = '0;
+    if (a_lbd_r != '0) begin
+      for (int b = 0; b <= int'(LBD_W); b++) begin
+        if (twice_less_one[b]) begin
+          lead_shift = SHIFT_W'(b + 1);
+        end
+      end
+    end
+  end
 
   // LAMBDA_B x D is formed once per vertex in stage A, so each target
   // takes one product for its balance term.
   always_ff @(posedge i_clk) begin
+    b_shift_r  <= lead_shift;
     b_end_r    <= a_end_r;
     b_row_r    <= a_row_r;
     b_refine_r <= a_refine_r;
@@ -173,19 +194,21 @@ module dsk_part_gain
   // ---------------------------------------------------------------------------
   // Stage C: edge term less twice the balance term
   // ---------------------------------------------------------------------------
-  logic                                 c_end_r;
-  logic                                 c_row_r;
-  logic                                 c_refine_r;
-  logic                                 c_key_ok_r;
-  logic        [    N-1:0]              c_fit_r;
-  logic        [    N-1:0]              c_plus_r;
-  logic        [    N-1:0]              c_minus_r;
-  logic signed [    N-1:0][  EFF_W-1:0] c_part_r;
-  logic signed [    N-1:0][DELTA_W-1:0] c_delta_r;
-  logic        [    N-1:0][  CNT_W-1:0] c_hist_r;
-  logic        [CNT_W-1:0]              c_own_r;
+  logic                                   c_end_r;
+  logic                                   c_row_r;
+  logic                                   c_refine_r;
+  logic                                   c_key_ok_r;
+  logic        [      N-1:0]              c_fit_r;
+  logic        [      N-1:0]              c_plus_r;
+  logic        [      N-1:0]              c_minus_r;
+  logic signed [      N-1:0][  EFF_W-1:0] c_part_r;
+  logic signed [      N-1:0][DELTA_W-1:0] c_delta_r;
+  logic        [      N-1:0][  CNT_W-1:0] c_hist_r;
+  logic        [  CNT_W-1:0]              c_own_r;
+  logic        [SHIFT_W-1:0]              c_shift_r;
 
   always_ff @(posedge i_clk) begin
+    c_shift_r  <= b_shift_r;
     c_end_r    <= b_end_r;
     c_row_r    <= b_row_r;
     c_refine_r <= b_refine_r;
@@ -205,16 +228,18 @@ module dsk_part_gain
   // Stage E: effective gain, or the count that a seed level and a key pass
   // maximize
   // ---------------------------------------------------------------------------
-  logic                                 e_end_r;
-  logic                                 e_row_r;
-  logic                                 e_refine_r;
-  logic                                 e_key_ok_r;
-  logic        [    N-1:0]              e_fit_r;
-  logic signed [    N-1:0][  EFF_W-1:0] e_eff_r;
-  logic        [CNT_W-1:0]              e_own_r;
-  logic signed [    N-1:0][DELTA_W-1:0] e_delta_r;
+  logic                                   e_end_r;
+  logic                                   e_row_r;
+  logic                                   e_refine_r;
+  logic                                   e_key_ok_r;
+  logic        [      N-1:0]              e_fit_r;
+  logic signed [      N-1:0][  EFF_W-1:0] e_eff_r;
+  logic        [  CNT_W-1:0]              e_own_r;
+  logic signed [      N-1:0][DELTA_W-1:0] e_delta_r;
+  logic        [SHIFT_W-1:0]              e_shift_r;
 
   always_ff @(posedge i_clk) begin
+    e_shift_r  <= c_shift_r;
     e_end_r    <= c_end_r;
     e_row_r    <= c_row_r;
     e_refine_r <= c_refine_r;
@@ -283,11 +308,26 @@ module dsk_part_gain
     end
   end
 
+  // The lead of a row move may rise above its lagged value by (eff - 1) >> s,
+  // because the gain then stays above 0 (dsk_part_pass). The value saturates
+  // above any lead that a window can reach.
+  logic [SLACK_W-1:0] slack;
+
+  always_comb begin
+    logic signed [EFF_W-1:0] paid;
+    paid  = (best_eff - EFF_W'(1)) >>> e_shift_r;
+    slack = '0;
+    if (e_row_r && e_refine_r && (best_eff > 0)) begin
+      slack = (paid > EFF_W'(SLACK_MAX)) ? SLACK_W'(SLACK_MAX) : SLACK_W'(paid);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     o_cand   <= cand;
     o_target <= best_index;
     o_delta  <= e_delta_r[best_index];
     o_eff    <= e_row_r ? best_eff : (best_eff - EFF_W'($signed({1'b0, e_own_r})));
+    o_slack  <= slack;
   end
 
 endmodule

@@ -319,6 +319,7 @@ module dsk_part_pass
   logic            [N-1:0][  CLI_W-1:0]            target;
   logic signed     [N-1:0][DELTA_W-1:0]            lag_delta;
   logic signed     [N-1:0][  EFF_W-1:0]            lag_eff;
+  logic            [N-1:0][SLACK_W-1:0]            lag_slack;
 
   always_ff @(posedge i_clk) begin
     end3_r    <= pipe_r[1] ? vertex_end : '0;
@@ -351,7 +352,8 @@ module dsk_part_pass
         .o_cand     (cand[l]),
         .o_target   (target[l]),
         .o_delta    (lag_delta[l]),
-        .o_eff      (lag_eff[l])
+        .o_eff      (lag_eff[l]),
+        .o_slack    (lag_slack[l])
     );
   end
 
@@ -412,9 +414,9 @@ module dsk_part_pass
 
   // A refinement move also needs its target's lead over the source, with
   // every earlier candidate of the batch into the target and out of the
-  // source counted as committed, to be no larger than the lagged lead. Its
-  // gain against the loads that the earlier commits leave is then at least
-  // the lagged gain, which is positive, whichever of them commit.
+  // source counted as committed, to exceed the lagged lead by no more than
+  // the slack that its lagged gain pays for. Its gain against the loads that
+  // the earlier commits leave then stays positive, whichever of them commit.
   logic [N-1:0][CNT_W-1:0] prefix_load;
   logic [N-1:0][CNT_W-1:0] prefix_leave;
   logic [N-1:0]            lead_ok;
@@ -444,7 +446,7 @@ module dsk_part_pass
       fits = ($signed((CAP_W + 2)'(prefix_load[k])) <= $signed(load_left[target[k]])) &&
           ($signed((ROOM_W + 2)'(prefix_used)) <= $signed(room_left[target[k]]));
       lead_left = (CAP_W + 2)'($signed(lag_delta[k])) - $signed((CAP_W + 2)'(load_now[target[k]])) +
-          $signed((CAP_W + 2)'(load_now[source[k]]));
+          $signed((CAP_W + 2)'(load_now[source[k]])) + $signed((CAP_W + 2)'(lag_slack[k]));
       lead_ok[k] = ($signed((CAP_W + 2)'(prefix_load[k])) +
                     $signed((CAP_W + 2)'(prefix_leave[k]))) <= lead_left;
       if (row_kind_r) begin

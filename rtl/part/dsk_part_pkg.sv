@@ -26,6 +26,8 @@ package dsk_part_pkg;
   localparam int unsigned LBD_W = 28;
   localparam int unsigned BAL_W = 43;
   localparam int unsigned EFF_W = 45;
+  localparam int unsigned SLACK_W = CNT_W + 1;
+  localparam int unsigned SLACK_MAX = (1 << SLACK_W) - 1;
 
   // ---------------------------------------------------------------------------
   // Phases and stop codes

@@ -19,6 +19,7 @@ STOP_FLUSH = 6
 
 GAIN_LAG = 6
 PASS_EXTRA = 10
+SLACK_MAX = (1 << 13) - 1
 UNBOUNDED = 1 << 30
 
 
@@ -267,6 +268,20 @@ class Passes:
                 - self.lb * (self.n * squares - self.w * self.w))
 
     def refine_target(self, r, lag_load, lag_used):
+        choice = self.refine_choice(r, lag_load, lag_used)
+        return None if choice is None else choice[0]
+
+    def lead_slack(self, r, eff):
+        """Largest rise of the lead L_j - L_i + D over the lagged lead that
+        the lagged gain eff still pays for: (eff - 1) >> s, where 2^s is the
+        least power of two at or above 2 x LB x D."""
+        lbd = self.lb * self.degree[r]
+        shift = (2 * lbd - 1).bit_length() if lbd else 0
+        if self.change.get("no_slack"):
+            return 0
+        return min((eff - 1) >> shift, SLACK_MAX)
+
+    def refine_choice(self, r, lag_load, lag_used):
         hist = self.row_hist(r)
         i = self.place[r]
         d = self.degree[r]
@@ -289,7 +304,7 @@ class Passes:
                 best_eff = gain
         if best is None or best_eff <= 0:
             return None
-        return best
+        return best, best_eff
 
     def row_pass(self, seed):
         if self.change.get("sequential") and not seed:
@@ -302,24 +317,30 @@ class Passes:
             lag_load, lag_used = snapshots[g - self.lag] if g >= self.lag else start
             candidates = []
             for r in self.row_batches[g]:
+                slack = 0
                 if seed:
                     if self.place[r] is not None:
                         continue
                     j = self.seed_target(r, lag_load, lag_used)
                 else:
-                    j = self.refine_target(r, lag_load, lag_used)
+                    choice = self.refine_choice(r, lag_load, lag_used)
+                    j = None
+                    if choice is not None:
+                        j = choice[0]
+                        slack = self.lead_slack(r, choice[1])
                 if j is not None:
-                    candidates.append((r, j))
+                    candidates.append((r, j, slack))
 
             # batch rule against the exact state after batch g - 1. In
             # refinement the target's lead over the source, with every earlier
             # candidate of the batch into the target and out of the source
-            # counted as accepted, may not exceed the lagged lead.
+            # counted as accepted, may exceed the lagged lead by no more than
+            # the lagged gain pays for.
             add_load = [0] * self.n
             add_used = [0] * self.n
             leave_load = [0] * self.n
             accepted = []
-            for r, j in candidates:
+            for r, j, slack in candidates:
                 d = self.degree[r]
                 i = self.place[r]
                 add_load[j] += d
@@ -328,7 +349,7 @@ class Passes:
                 ok = total <= limit and self.used[j] + add_used[j] <= self.room[j]
                 if not seed:
                     left = self.load[i] - leave_load[i]
-                    ok = ok and total - left <= lag_load[j] - lag_load[i] + d
+                    ok = ok and total - left <= lag_load[j] - lag_load[i] + d + slack
                     leave_load[i] += d
                 if ok:
                     accepted.append((r, j))
@@ -390,6 +411,7 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
 
     change and start serve the diagnosis of the unit's algorithm against
     the model, and the unit follows neither. change replaces one rule:
+    no_slack (the lead of a refinement move may not exceed its lagged lead),
     seed_homes_once (a seed key pass homes only keys without a home, on any
     cluster), carried_stay (no seed row leaves its cluster), hub (the
     largest key degree a seed level expands), lag (batches of lag in the

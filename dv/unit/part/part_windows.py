@@ -1145,11 +1145,13 @@ def compare_references(count, nnz):
                 gaps.max(), open_count))
 
 
-def reference_uc3(verbose=True, change=None):
+def reference_uc3(verbose=True, change=None, levels=None, passes=None):
     """The pass reference without a budget on the use-case-3 sample, each
     window run as the last of its job and started from the reference's
     placement of the window before. A window whose passes do not end, or in
-    which the objective falls, counts as missed and is reported."""
+    which the objective falls, counts as missed and is reported. levels and
+    passes cap the seed levels and refinement passes, so that levels 1 and
+    passes 2 give the floor of the deadline."""
     n, w = 8, 2048
     job = job_of(K_UC3)
     regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
@@ -1171,7 +1173,8 @@ def reference_uc3(verbose=True, change=None):
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
             try:
-                reference = part_ref.place(graph, ctx, n, w, change=change)
+                reference = part_ref.place(graph, ctx, n, w, change=change, max_levels=levels,
+                                           max_passes=passes)
             except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
                 print("ERROR: %s: %s" % (window.name, error))
                 totals["errors"] += 1
@@ -1405,7 +1408,9 @@ def main():
     q = sub.add_parser("uc3ref")
     q.add_argument("--change", action="append", default=[],
                    help="diagnosis rule of part_ref.place: seed_homes_once, carried_stay, "
-                   "sequential, rows_first")
+                   "sequential, rows_first, no_slack")
+    q.add_argument("--levels", type=int, help="at most this many seed levels")
+    q.add_argument("--passes", type=int, help="at most this many refinement passes")
     k = sub.add_parser("causes")
     k.add_argument("--seed-homes-once", action="store_true")
     r = sub.add_parser("compare")
@@ -1427,7 +1432,8 @@ def main():
     if args.command == "selftest":
         return selftest()
     if args.command == "uc3ref":
-        totals = reference_uc3(change={name: True for name in args.change})
+        totals = reference_uc3(change={name: True for name in args.change},
+                               levels=args.levels, passes=args.passes)
         return 1 if totals["errors"] else 0
     if args.command == "causes":
         causes({"seed_homes_once": True} if args.seed_homes_once else {})
