@@ -76,7 +76,9 @@ module dsk_part_gain
 
   // A cluster is open while its load is below the limit and it has room.
   // A seed key pass homes keys on open clusters only, and takes a key
-  // again when its home has closed.
+  // again when its home has closed. It weights the key's rows on each
+  // cluster by the load left to the limit, so that keys spread to the
+  // clusters that can still take their rows.
   logic        [     N-1:0]              open;
   logic                                  home_open;
 
@@ -119,7 +121,12 @@ module dsk_part_gain
                         && (CLI_W'(i_place.aff) != CLI_W'(i_place.cluster));
       end
       hdiff[j] = $signed({1'b0, i_hist[j]}) - $signed({1'b0, hist_own});
-      delta[j] = $signed({2'b0, i_load[j]}) - $signed({2'b0, load_own}) + $signed({2'b0, i_degree});
+      if (!row_kind && !refine) begin
+        delta[j] = $signed({2'b0, LOAD_W'(i_limit)}) - $signed({2'b0, i_load[j]});
+      end else begin
+        delta[j] = $signed({2'b0, i_load[j]}) - $signed({2'b0, load_own}) +
+            $signed({2'b0, i_degree});
+      end
     end
   end
 
@@ -172,7 +179,16 @@ module dsk_part_gain
   end
 
   // LAMBDA_B x D is formed once per vertex in stage A, so each target
-  // takes one product for its balance term.
+  // takes one product for its balance term. A seed key pass uses the same
+  // product for G_j x (limit - L_j).
+  logic [N-1:0][LBD_W-1:0] factor;
+
+  always_comb begin
+    for (int j = 0; j < int'(N); j++) begin
+      factor[j] = (!a_row_r && !a_refine_r) ? LBD_W'(a_hist_r[j]) : a_lbd_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     b_shift_r  <= lead_shift;
     b_end_r    <= a_end_r;
@@ -187,7 +203,7 @@ module dsk_part_gain
     b_delta_r  <= a_delta_r;
     for (int j = 0; j < int'(N); j++) begin
       b_edge_r[j] <= EWH_W'($signed({1'b0, i_ew}) * $signed(a_hdiff_r[j]));
-      b_bal_r[j]  <= (BAL_W - 1)'($signed({1'b0, a_lbd_r}) * $signed(a_delta_r[j]));
+      b_bal_r[j]  <= (BAL_W - 1)'($signed({1'b0, factor[j]}) * $signed(a_delta_r[j]));
     end
   end
 
@@ -220,12 +236,16 @@ module dsk_part_gain
     c_own_r    <= b_own_r;
     c_delta_r  <= b_delta_r;
     for (int j = 0; j < int'(N); j++) begin
-      c_part_r[j] <= EFF_W'($signed(b_edge_r[j])) - (EFF_W'($signed(b_bal_r[j])) <<< 1);
+      if (!b_row_r && !b_refine_r) begin
+        c_part_r[j] <= EFF_W'($signed(b_bal_r[j]));
+      end else begin
+        c_part_r[j] <= EFF_W'($signed(b_edge_r[j])) - (EFF_W'($signed(b_bal_r[j])) <<< 1);
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage E: effective gain, or the count that a seed level and a key pass
+  // Stage E: effective gain, or the value that a seed level and a key pass
   // maximize
   // ---------------------------------------------------------------------------
   logic                                   e_end_r;
@@ -251,6 +271,8 @@ module dsk_part_gain
       if (c_row_r && c_refine_r) begin
         e_eff_r[j] <= c_part_r[j] - (c_plus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0) +
             (c_minus_r[j] ? EFF_W'($signed({1'b0, i_move_cost})) : '0);
+      end else if (!c_row_r && !c_refine_r) begin
+        e_eff_r[j] <= c_part_r[j];
       end else begin
         e_eff_r[j] <= EFF_W'($signed({1'b0, c_hist_r[j]}));
       end

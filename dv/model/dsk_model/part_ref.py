@@ -84,6 +84,8 @@ class Passes:
         self.used = [0] * n
         self.row_moves = 0
         self.key_moves = 0
+        self.candidates = 0
+        self.refused = 0
         self.round_gain = 0
 
     def batches(self, degrees):
@@ -173,8 +175,10 @@ class Passes:
     # -------------------------------------------------------------------------
     def key_pass(self, seed):
         """A seed key pass homes a key that has no home, or whose home is
-        closed, on the open cluster holding most of its rows. A cluster is
-        open while L_j < SHARE and U_j < ROOM_j, as at the start of the pass."""
+        closed, on the open cluster with the largest G_j x (SHARE - L_j),
+        where G_j counts its rows on j, when that cluster holds one of them.
+        A cluster is open while L_j < SHARE and U_j < ROOM_j, as at the start
+        of the pass."""
         moves = 0
         new_homes = list(self.home)
         open_cluster = [self.load[j] < self.share and self.used[j] < self.room[j]
@@ -196,7 +200,10 @@ class Passes:
                 targets = [j for j in range(self.n)
                            if open_cluster[j] or self.change.get("seed_homes_once")]
                 if targets:
-                    j = max(targets, key=lambda x: (hist[x], -x))
+                    if self.change.get("seed_most_rows") or self.change.get("seed_homes_once"):
+                        j = max(targets, key=lambda x: (hist[x], -x))
+                    else:
+                        j = max(targets, key=lambda x: (hist[x] * (self.share - self.load[x]), -x))
                     if hist[j] > 0:
                         new_homes[c] = j
                 continue
@@ -349,7 +356,10 @@ class Passes:
                 ok = total <= limit and self.used[j] + add_used[j] <= self.room[j]
                 if not seed:
                     left = self.load[i] - leave_load[i]
-                    ok = ok and total - left <= lag_load[j] - lag_load[i] + d + slack
+                    lead_ok = total - left <= lag_load[j] - lag_load[i] + d + slack
+                    self.candidates += 1
+                    self.refused += ok and not lead_ok
+                    ok = ok and lead_ok
                     leave_load[i] += d
                 if ok:
                     accepted.append((r, j))
@@ -412,6 +422,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     change and start serve the diagnosis of the unit's algorithm against
     the model, and the unit follows neither. change replaces one rule:
     no_slack (the lead of a refinement move may not exceed its lagged lead),
+    seed_most_rows (a seed key pass homes a key on the open cluster with the
+    most of its rows, not weighted by the load left to SHARE),
     seed_homes_once (a seed key pass homes only keys without a home, on any
     cluster), carried_stay (no seed row leaves its cluster), hub (the
     largest key degree a seed level expands), lag (batches of lag in the
@@ -519,6 +531,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     result_stats = {
         "row_moves": state.row_moves,
         "key_moves": state.key_moves,
+        "candidates": state.candidates,
+        "refused": state.refused,
         "edges": state.w * (2 * run + done),
     }
     if stats is not None:

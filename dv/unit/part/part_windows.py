@@ -7,6 +7,7 @@
   part_windows.py uc3 OUT [--ci] [--small]     use-case-3 sample
   part_windows.py directed OUT [--small]       directed and random windows
   part_windows.py check SCRIPT RESULTS [--uc3] [--log LOG]
+  part_windows.py rounds SCRIPT RESULTS        objective by refinement round
 
 A script is a token file. The testbench reads it item by item:
 
@@ -1279,6 +1280,84 @@ def causes(base_change):
 
 
 # -----------------------------------------------------------------------------
+# Where the played windows fall short
+# -----------------------------------------------------------------------------
+def played(script_path, results_path, n):
+    """Each played window with the context that the unit saw."""
+    items = read_script(script_path)
+    results = read_results(results_path)
+    job = regs = None
+    directory = {}
+    previous = []
+    previous_rows = [0] * n
+    position = 0
+    for kind, item in items:
+        if kind == "job":
+            job, previous, previous_rows = item, [], [0] * n
+        elif kind == "regs":
+            regs = item
+        elif kind == "dir":
+            directory = item
+        elif kind == "window" and position < len(results):
+            result = results[position]
+            position += 1
+            if result["aborted"]:
+                previous, previous_rows = [], [0] * n
+                continue
+            yield item, window_context(item, job, regs, directory, previous, previous_rows), \
+                result
+            previous = list(result["place"])
+            previous_rows = list(np.bincount(np.asarray(previous) % n, minlength=n))
+
+
+def rounds(script_path, results_path, n, window_nnz, change=None, most=10):
+    """Per played window: the objective of the unit's seed and of the passes
+    after 1, 2 and 3 rounds from it, the rounds that reach the target, the
+    rows left to the leftover pass, round-one row candidates refused by the
+    batch rule, and the deadline against the cycles of the floor."""
+    print("F_seed: after the seed levels run and the leftover pass, F_rN: after N rounds, "
+          "need: rounds to the target, left: rows placed by the leftover pass, "
+          "refused: round-one row candidates that only the lead condition refused, of all, spare: TD less the cycles to the end of "
+          "round one")
+    print("%-12s %8s %8s %8s %8s %8s %8s %8s %4s %4s %4s %8s %5s %5s %5s" % (
+        "window", "F_hw", "F_model", "F_mseed", "F_seed", "F_r1", "F_r2", "F_r3", "lvl",
+        "need", "left", "refused", "TD", "floor", "spare"))
+    for window, ctx, result in played(script_path, results_path, n):
+        stats = result["stats"]
+        graph = window.graph()
+        regs = regs_of(ctx["regs"])
+        model = model_figures(window, ctx, n, window_nnz)
+        f_model = model["score"]
+        levels = stats.get("seed_levels", 1)
+        run = dict(ctx, last=True)
+        figures = []
+        need = None
+        for count in range(most + 1):
+            trace = []
+            reference = part_ref.place(graph, run, n, window_nnz, None, max_levels=levels,
+                                       max_passes=2 * count, trace=trace, change=change)
+            f_ref = pm.score(graph, reference["placement"], n, regs)
+            if count <= 3:
+                figures.append(f_ref)
+            if count == 1:
+                refused = "%d/%d" % (reference["stats"]["refused"],
+                                     reference["stats"]["candidates"])
+                left = reference["leftover_rows"]
+            if need is None and pm.meets_objective(f_ref, f_model):
+                need = count
+            if count >= 3 and (need is not None or reference["stop"] is not None):
+                break
+        floor = sum(stats.get(name, 0) for name in part_ref.PHASE_STATS[:4])
+        floor += 2 * stats.get("pass_cycles", 0) + 1
+        print("%-12s %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %4d %4s %4d %8s %5d %5d %5d" % (
+            window.name, pm.score(graph, result["place"], n, regs), f_model,
+            model["seed_score"], figures[0], figures[1], figures[2], figures[3], levels,
+            "-" if need is None else need, left, refused, stats.get("deadline", -1), floor,
+            stats.get("deadline", 0) - floor))
+    return 0
+
+
+# -----------------------------------------------------------------------------
 # Hand-worked cases of the pass reference
 # -----------------------------------------------------------------------------
 def selftest():
@@ -1416,6 +1495,11 @@ def main():
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
+    o = sub.add_parser("rounds")
+    o.add_argument("script")
+    o.add_argument("results")
+    o.add_argument("--small", action="store_true")
+    o.add_argument("--change", action="append", default=[], help="as for uc3ref")
     c = sub.add_parser("check")
     c.add_argument("script")
     c.add_argument("results")
@@ -1432,7 +1516,11 @@ def main():
     if args.command == "selftest":
         return selftest()
     if args.command == "uc3ref":
-        totals = reference_uc3(change={name: True for name in args.change},
+        change = {}
+        for name in args.change:
+            key, _, value = name.partition("=")
+            change[key] = value or True
+        totals = reference_uc3(change=change,
                                levels=args.levels, passes=args.passes)
         return 1 if totals["errors"] else 0
     if args.command == "causes":
@@ -1442,6 +1530,9 @@ def main():
         compare_references(args.windows, args.nnz)
         return 0
     n, w = (2, 512) if args.small else (8, 2048)
+    if args.command == "rounds":
+        return rounds(args.script, args.results, n, w,
+                      change={name: True for name in args.change})
     return check(args.script, args.results, n, w, args.uc3)
 
 
