@@ -368,12 +368,13 @@ pass and a row pass in seed mode (section 8 gives the passes):
 
 * Key pass in seed mode. A cluster j is open while L_j < SHARE and
   U_j < ROOM_j. A key c with deg(c) <= HUB that has no home, or whose
-  home is not open, gets the home j with the largest G_j among the open
-  clusters (lowest index on equal counts) when that G_j is above 0, where
-  G_j is the number of records of c whose row is on j. Other keys keep
-  their home or stay without one. A key above HUB is never expanded,
-  because it spans clusters anyway. The loads do not change during a key
-  pass, so every key sees the state at the start of the pass.
+  home is not open, gets the home j with the largest
+  G_j x (SHARE - L_j) among the open clusters (lowest index on equal
+  values) when that G_j is above 0, where G_j is the number of records
+  of c whose row is on j. Other keys keep their home or stay without
+  one. A key above HUB is never expanded, because it spans clusters
+  anyway. The loads do not change during a key pass, so every key sees
+  the state at the start of the pass.
 * Row pass in seed mode. An unplaced row r is a candidate for the
   cluster j with the largest H_j > 0 (lowest index on equal counts)
   among the clusters where r fits and L'_j + D(r) <= SHARE, where H_j is
@@ -386,7 +387,14 @@ The first level always runs. Later levels run until a row pass places
 no row, every row is placed, or a stop of section 9 holds at the level's
 start.
 
-A key is homed only on a cluster that can still take rows. A key homed
+A key is homed only on a cluster that can still take rows, and among
+those it is drawn to the clusters with the most load left, so its rows
+can follow it. Homed by G_j alone, most keys went to the clusters that
+the carried rows had nearly filled, which reached SHARE during the row
+pass, and the rows of those keys went to the leftover pass. After one
+level the leftover pass then placed 61 to 187 of the 256 rows of each
+flat and full window of ``make test-part-uc3``, against 45 to 125 with
+the weight (``part_windows.py rounds``, column left). A key homed
 on a cluster that has since reached its share is taken again by an open
 cluster that holds one of its rows, so the rows of that key can still
 follow it there. Without this rule most keys get their home from the
@@ -481,9 +489,10 @@ target j is accepted when all of these hold:
 * S_k = L_j + the sum of D over the candidates of the batch up to and
   including k with target j, and S_k <= LIMIT
 * U_j + the sum of use(r, j) over the same candidates <= ROOM_j
-* in refinement only, S_k - (L_i - E_k) <= L'_j - L'_i + D, where i is
-  the row's cluster and E_k is the sum of D over the candidates of the
-  batch before k whose row is on i
+* in refinement only, S_k - (L_i - E_k) <= L'_j - L'_i + D + X_k, where
+  i is the row's cluster, E_k is the sum of D over the candidates of the
+  batch before k whose row is on i, and X_k is the slack of the row's
+  lagged gain (below)
 
 LIMIT is CAPLOAD in refinement and SHARE in a seed level. A rejected
 candidate still counts in the sums of the later candidates, so a batch
@@ -495,13 +504,27 @@ level only adds.
 The third condition counts every earlier candidate of the batch into j
 and out of i as committed, whether it is accepted or not. Whichever of
 them are accepted, the lead L_j - L_i + D against the loads that they
-leave is then no larger than the lagged lead, and the move gains at least
-its eff_j, which is above 0. The homes do not change during a row pass,
-so the edge term is exact. Every committed move therefore raises the
-objective of section 8.6 against the loads left by the moves committed
-before it (design review DR-26). A rule that decides a batch against the
-loads at its start can move two rows off one cluster and back again in
-every round.
+leave then exceeds the lagged lead by at most X_k. The slack is
+
+   X_k = min((eff_j - 1) >> s, 8191)
+
+where 2^s is the least power of two at or above 2 x LB x D (s = 0 when
+LB x D = 0). A lead x above the lagged lead lowers the gain by
+2 x LB x D x x <= 2^s x x <= eff_j - 1, so the move still gains at least
+1. The homes do not change during a row pass, so the edge term is exact.
+Every committed move therefore raises the objective of section 8.6
+against the loads left by the moves committed before it (design review
+DR-26). A rule that decides a batch against the loads at its start can
+move two rows off one cluster and back again in every round. The cap of
+8191 lies above any lead that a window can reach, so it decides nothing.
+
+Without the slack (X_k = 0) the lead condition alone refused 402 of the
+796 row candidates of the first refinement round in the flat windows of
+``make test-part-uc3`` and 342 of 718 in the full windows, because the
+target's load had risen in the six batches since the lagged loads. A
+candidate's lagged gain is mostly edge weight (EW = 512 per edge against
+2 x LB x D = 8 per nonzero of lead for a row of one nonzero at the reset
+weights), so it pays for a rise of the lead of tens of nonzeros.
 
 Lane k forms two prefix sums, over the candidates up to k that share its
 target and over the candidates before k that share its source, and
@@ -571,13 +594,16 @@ before. The table lists the stages.
      - H_j - H_i, L'_j - L'_i + D and the fit of every target, LB x D,
        the open clusters of a seed key pass
    * - B
-     - EW x (H_j - H_i) and (LB x D) x (L'_j - L'_i + D) for every target
+     - EW x (H_j - H_i) and (LB x D) x (L'_j - L'_i + D) for every target,
+       or G_j x (SHARE - L_j) on the balance multiplier in a seed key
+       pass, and the shift s of the slack
    * - C
      - the edge term less twice the balance term
    * - E
-     - eff_j, or the count that a seed level and a key pass maximize
+     - eff_j, or the value that a seed level and a key pass maximize
    * - F
-     - best target, lowest index on equal values, and the decision
+     - best target, lowest index on equal values, the decision and the
+       slack X_k of section 8.3
 
 Every term is an exact integer at the width of section 8.7, so the
 factoring loses no precision and every decision is the same as before.
@@ -626,6 +652,8 @@ counts.
      - 43 bits
    * - eff_j
      - 45 bits
+   * - X_k (unsigned)
+     - 13 bits
 
 9 Stop rules
 ============
@@ -1018,12 +1046,16 @@ unless a case writes them.
        placed exactly, every deadline equal, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline
-       equal to that of section 9.1. Objective met in 20 of 34 windows
-       (flat 5 of 12, full 7 of 12, reuse 8 of 10), balance in 21 of the
-       22 windows where it applies (flat 11 of 12, worst 1.289; reuse 10
-       of 10, worst 1.113; every full window has a row above the mean).
-       DR-20 windows: objective 5 of 6, balance 6 of 6 (worst 1.117).
-       Every window of the sample stops on its deadline after one round
+       equal to that of section 9.1. Objective met in 28 of 34 windows
+       (flat 9 of 12, full 10 of 12, reuse 9 of 10), balance in 22 of the
+       22 windows where it applies (flat 12 of 12, worst 1.147; reuse 10
+       of 10, worst 1.105; every full window has a row above the mean).
+       DR-20 windows: objective 6 of 6, balance 1 of 6 (worst 1.180).
+       Every window stops on its deadline after one round, 38 of the 40
+       after one seed level. Before the slack of section 8.3 and the seed
+       key weight of section 6.2: objective 20 of 34 (flat 5, full 7,
+       reuse 8), balance 21 of 22 (flat worst 1.289), DR-20 windows
+       objective 5 of 6 and balance 6 of 6 (worst 1.117)
    * - ``make top-NAME``, product build, cases fp32_order3_c0_k16_heavyrows,
        fp32_order3_c1_k128_backlog, fp32_order3_c0_k16_cancel,
        fp16_order4_c01_k128_cin, e5m2_order6_c012_k128_cin,
@@ -1039,10 +1071,14 @@ unless a case writes them.
        table below
    * - ``make uc3-report`` (the runs of perf_zipf_full_200k,
        perf_zipf_flat_200k and perf_zipf_reuse_200k)
-     - MAC busy 0.467, 0.293 and 0.924 (read-port ceilings of the model
+     - Objective met in 232 of 269 full, 330 of 413 flat and 95 of 98
+       reuse windows (213, 197 and 96 before the slack of section 8.3
+       and the seed key weight of section 6.2), balance in 295 of 398
+       flat (worst 1.367) and 97 of 98 reuse windows (worst 1.152). MAC
+       busy 0.463, 0.291 and 0.926 (read-port ceilings of the model
        0.477, 0.336 and 1.0), IDLE_WINDOW 0.002, 0.001 and 0.003, C_MOVE
-       726, 831 and 981 (model 335, 402 and 1,534), C merges 31,150,
-       54,751 and 1,239 (model 31,480, 53,817 and 1,790). Use case 3 in
+       682, 967 and 972 (model 335, 402 and 1,534), C merges 31,586,
+       55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
      - Present RTL: 780,280 cells, 191,591 um2, 352 macros, worst setup
@@ -1173,41 +1209,76 @@ The table gives the result on the present rules.
      - Balance met where it applies
      - Passes to no gain
    * - flat, 12
-     - 11 (flat_w09 missed, F_pass 5.6 against F_model 8.8)
+     - 11 (flat_w06 missed, F_pass 1.1 against F_model 22.7)
      - 12 of 12, worst 1.147
-     - 8 to 22
+     - 4 to 10
    * - full, 12
-     - 11 (full_w01 missed, F_pass -165.9 against -148.9)
+     - 12
      - none applies
-     - 4 to 20
+     - 6 to 12
    * - reuse, 10
      - 10
-     - 10 of 10, worst 1.094
-     - 6 to 16
+     - 10 of 10, worst 1.098
+     - 6 to 14
    * - sample, 34
-     - 32
+     - 33
      - 22 of 22
      - every window ends, and the objective never falls
 
-Before the rules of sections 6.2 and 8.3 the same passes met the
-objective in 26 of the 34 windows (``part_windows.py compare --windows 12
---nnz 20000`` on the tree before them: flat 8, full 8, reuse 10), and
-with the batch rule of section 8.3 alone also in 26 (``uc3ref --change
-seed_homes_once``). ``part_windows.py compare --windows 20`` now finds
-the passes within 10% of the model in 19 of 20 flat, 19 of 20 full and
-20 of 20 reuse windows, against 12, 13 and 20 before, and ``compare
---windows 100`` in 95 of 100 flat, 91 of 100 full and 98 of 98 reuse
-windows. No window is placed identically by the two.
+Before the slack of section 8.3 and the seed key weight of section 6.2
+the passes met the objective in 32 of the 34 windows (flat_w09 and
+full_w01 missed) and took 4 to 22 passes to no gain. Before the rules of
+sections 6.2 and 8.3 took their earlier form they met it in 26
+(``part_windows.py compare --windows 12 --nnz 20000`` on that tree: flat
+8, full 8, reuse 10). No window is placed identically by the passes and
+the model.
+
+A window is refined without a budget only as the last of its job. Every
+other window stops on its deadline, and on the sample every window stops
+after the floor of section 9, one seed level and one refinement round
+(section 14). The table gives the windows that meet the objective with
+the seed levels and refinement passes capped, each window started from
+the capped run's placement of the window before: ``uc3ref --levels L
+--passes P`` on the sample, and ``compare --windows 40 --levels L
+--passes P`` on the first 40 windows of each throughput tensor of the
+top-level runs (200,000 nonzeros). The rules before are selected with
+``--change no_slack --change seed_most_rows``, the slack alone with
+``--change seed_most_rows``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rules
+     - Sample, floor (L = 1, P = 2)
+     - Sample, L = 2, P = 4
+     - 40 windows per tensor, floor, flat / full / reuse
+     - 40 windows per tensor, L = 2, P = 4
+   * - before
+     - 19 of 34
+     - 27 of 34
+     - 15 / 25 / 38
+     - 29 / 34 / 40
+   * - slack of section 8.3
+     - 27 of 34
+     - 31 of 34
+     - 21 / 33 / 40
+     - 39 / 36 / 39
+   * - slack and seed key weight (present)
+     - 28 of 34
+     - 34 of 34
+     - 34 / 33 / 39
+     - 40 / 40 / 40
 
 The causes were found by replacing one rule of the passes at a time by
 the model's (``part_windows.py causes``, with ``--seed-homes-once`` for
-the rules before section 6.2 took its present form). Every variant sees
+the rules before section 6.2 took its first form). Every variant sees
 the carried rows and room of the unchanged reference's placements, so
 F_model is the same for all of them. The model's seed with sequential
 moves and the row pass first reproduces the model in all 34 windows,
 which checks the method. The table lists the windows that each
 replacement brings to the target among those that the passes missed, and
-those that it loses.
+those that it loses. The middle column is of the rules before the slack
+and the seed key weight.
 
 .. list-table::
    :header-rows: 1
@@ -1215,57 +1286,66 @@ those that it loses.
    * - Rule replaced
      - Before section 6.2 (missed flat_w01, w02, w04, w07, w11, full_w00,
        w04, w06)
-     - Present rules (missed flat_w09, full_w01)
+     - Open clusters only (missed flat_w09, full_w01)
+     - Present rules (missed flat_w06)
    * - seed key rule: a key homed once, on any cluster, against homes on
        open clusters only
      - brings 6 (all but flat_w04 and full_w06)
      - loses flat_w06, w07, w08, full_w00
+     - loses flat_w09, w10, w11, full_w00, w01, w03, w05, w06, w07, w09
    * - seed: the model's seed placement and homes
      - brings flat_w02, w04, w11, full_w04, loses flat_w03, w09, w10,
        full_w09
      - brings full_w01, loses flat_w08, w10, full_w00, reuse_w02
+     - loses flat_w02, w05, w08, w10, full_w00, w05
    * - carried rows: no seed row leaves its cluster
      - brings flat_w02, full_w06, loses flat_w10, full_w03
      - brings both
+     - brings flat_w06
    * - hub keys: seed levels expand every key
+     - none
      - none
      - none
    * - loads of the gains: the state after the batch before, not six
        batches old
      - none, loses flat_w00
      - none
+     - none
    * - commit order: single-row moves against exact loads
      - none, loses flat_w09
      - brings full_w01
+     - none
    * - pass order: each round's row pass before its key pass
      - brings full_w00, loses flat_w03, flat_w09
      - none
+     - brings flat_w06, loses full_w00
 
 The seed was the main cause. Most keys got their home in the first seed
 level from the carried rows, on clusters that had already reached their
 share, so later levels placed almost no rows, and 92 to 206 of the 256
 rows of a flat or full window went to the leftover pass, which ignores
 keys (column left of ``uc3ref --change seed_homes_once``). Homing keys on
-open clusters only (section 6.2) leaves 25 to 53 rows to the leftover
-pass and brings 6 of the 8 windows to the target. The loads of the
+open clusters only (section 6.2) left 25 to 53 rows to the leftover
+pass and brought 6 of the 8 windows to the target. The loads of the
 gains, the commit order and the pass order each move single windows
 either way, and the hub keys none.
 
-Two attempts were made at the seed key rule. The first homed on open
+Three attempts were made at the seed key rule. The first homed on open
 clusters only the keys without a home and met the target in 25 of 34
 windows, measured on a version of the reference that was not kept,
 because keys homed in the first level stayed on clusters that then
-filled. The second, the present rule, also takes keys whose home has
-closed and meets 32 of 34. The two windows left
-are near the target. flat_w09 has F_model near 0 (design review DR-27),
-so its band is 0.9 and the passes are 3.2 short, about two internal
-edges. In full_w01 the seed rule of section 6.1 moves a heavy carried row
-to the cluster with the least room, and the model keeps it, and the
-passes end 2.1 below the band. Keeping carried seed rows on their cluster
-meets both in the table above, but as the rule of the passes it meets
-only 31 of 34 (``uc3ref --change carried_stay``, missing flat_w04, w05
-and w09), so it was not taken. Single-row moves meet 33 of 34 (``uc3ref
---change sequential``) and cannot be built at N rows per cycle.
+filled. The second also took keys whose home has closed and met 32 of
+34. The third, the present rule, weights each open cluster's rows of the
+key by the load that the cluster has left to SHARE, and with the slack
+of section 8.3 meets 33 of 34. Its gain is mostly under a deadline
+(table above). In flat_w06, the window left, the seed rule of section
+6.1 moves carried seed rows to the clusters with the least room, and the
+passes end 21.6 below F_model. Keeping carried seed rows on their
+cluster meets it in the table above, but as the rule of the passes it
+meets 32 of 34 without a budget (``uc3ref --change carried_stay``) and
+27 of 34 at the floor, so it was not taken. Single-row moves meet 34 of
+34 (``uc3ref --change sequential``) and cannot be built at N rows per
+cycle.
 
 The table below gives C_MOVE for the moved-row cases on the present RTL.
 
@@ -1485,13 +1565,18 @@ lanes by the time the testbench has filled the next one.
 Every window of the flat, full and reuse tensors ends refinement on the
 deadline after the floor round (``make test-part-uc3`` prints the phase
 cycles, rounds, deadline and stop code of every window). Build, scatter,
-seed and leftover take 349 to 1,197 cycles, against deadlines of 236 to
+seed and leftover take 326 to 1,197 cycles, against deadlines of 224 to
 1,634 (0 for the first window of a job), so no window of the sample has
 time for a second round before TD. The deadline of section 9.1 is taken
 from the first cluster to run out of work, so it is earlier than the
-busiest cluster's. The passes meet the objective in 32 of the 34 windows
-without a budget (section 13.1) and in 20 under the deadline, so the
-deadline is what limits the objective target.
+busiest cluster's. The passes meet the objective in 33 of the 34 windows
+without a budget (section 13.1) and in 28 under the deadline.
+``part_windows.py rounds`` on the results of ``make test-part-uc3``
+gives the objective of the unit's seed and of one to three rounds from
+it per window. Of the six windows missed, flat_w07 needs a second round,
+full_w00 and reuse_w00 (the first windows of their jobs, deadline 0)
+need three and two, and flat_w04, flat_w09 and full_w01 do not reach the
+target in ten rounds from their one-level seed.
 
 The row load takes R / N plus 4 to 25 cycles on the windows of
 ``make test-part-uc3``, the most on the reuse windows, whose words carry
@@ -1521,26 +1606,40 @@ been taken on ``o_out``, which is the hand-over of the present stop
 rules. The engine's work is hidden only when the older window leaves
 the lanes later than the newer window's scatter ends.
 
-The row-pass gains use loads six batches old (section 8.3). The batch
-rule keeps every commit gaining, but a row whose best target changed in
-the meantime is rejected or sent to its lagged best target, where the
-model would have chosen another. The passes without a budget miss the
-objective target in 2 of the 34 sample windows (section 13.1).
+The row-pass gains use loads six batches old (section 8.3). The slack
+lets a move commit while the loads stay within what its lagged gain pays
+for, but a row whose best target changed in the meantime is still sent
+to its lagged best target, where the model would have chosen another.
+The passes without a budget miss the objective target in 1 of the 34
+sample windows (section 13.1).
 
-More refinement rounds trade balance for cut on the DR-20 windows. With
-two rounds the reference holds the balance limit in 4 of the 6, because
-refinement moves light rows onto the clusters whose keys they share.
+The balance limit holds in 1 of the 6 DR-20 windows of ``make
+test-part-uc3`` (worst 1.180), against 6 of 6 (worst 1.117) before the
+slack and the seed key weight, while the objective now holds in all 6.
+The first window, hot_rows_0, reaches F = 41.7 against -74.0 before, its
+round moving light rows onto the clusters of their hot rows up to
+CAPLOAD. It leaves 13 to 22 rows of room in the next window on the
+clusters that the hot rows then move to, against 6 to 14 before. The 256
+rows of each later window fill the row room of every cluster exactly, so
+the leftover pass gives those clusters that many light rows beside their
+hot row, and they end 9 to 18% above the mean. At the reset weights no
+refinement move of a light row off them gains (no candidate in the
+round), because it cuts more edge weight than it gains in balance.
 
 On the full and flat tensors, whose MAC busy is bound by the read port,
-MAC busy is 0.471 and 0.296 against 0.486 and 0.304 on the RTL before
-these rules, and the hardware moves about twice as many rows as the
-model (C_MOVE 753 and 865 against 335 and 402). On the sample of
+MAC busy follows the C merges that the partition causes. Earlier rule
+changes of this unit moved it from 0.486 and 0.304 to 0.471 and 0.296,
+the graph-copy overlap and the deadline rules to 0.467 and 0.293, and
+the slack and the seed key weight to 0.463 and 0.291 with 436 and 410
+more C merges (``make uc3-report``). The hardware moves about twice as many rows as the model
+(C_MOVE 682 and 967 against 335 and 402). On the sample of
 ``make test-part-uc3``, run with one seed level and one refinement
-round, the reference of this unit moves 30 carried seed rows in the 12
-flat windows and 33 in the 12 full ones under the seed rule of section
-6.1, against none when carried seed rows stay, so that rule adds most of
-the moves. It also raises the objective on that sample (flat 5 and full
-6 windows met, against 2 and 1 when carried seed rows stay).
+round, the seed rule of section 6.1 moves 28 carried seed rows in the 12
+flat windows and 38 in the 12 full ones, against none when carried seed
+rows stay, so that rule adds most of the moves. With carried seed rows
+kept, the reference at the same floor meets the objective in 9 flat and
+9 full windows, against 9 and 10 (``uc3ref --levels 1 --passes 2``,
+with and without ``--change carried_stay``).
 
 The top-level testbench does not report the phase cycles of dsk_part,
 so the phases of the reuse tensor's windows at the top level were

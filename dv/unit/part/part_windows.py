@@ -1100,11 +1100,14 @@ def gap(f_hw, f_model):
     return (f_hw - f_model) / abs(f_model) if f_model else 0.0
 
 
-def compare_references(count, nnz):
+def compare_references(count, nnz, change=None, levels=None, passes=None):
     """Both references on the same windows, each window started from the pass
     reference's placement of the window before. The pass reference runs
     once to a round without a move (at most PASS_LIMIT passes) and once
-    within the reset PART_BUDGET, without a deadline."""
+    within the reset PART_BUDGET, without a deadline, or with levels or
+    passes given, once capped at that many seed levels and refinement
+    passes, and the chain of windows then follows the capped run."""
+    capped = levels is not None or passes is not None
     n, w = 8, 2048
     job = job_of(K_UC3)
     regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
@@ -1127,22 +1130,27 @@ def compare_references(count, nnz):
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
             for name in ("open", "budget"):
-                reference = part_ref.place(graph, ctx, n, w, None, max_passes=PASS_LIMIT,
-                                           budget=name == "budget")
+                if name == "budget" and capped:
+                    reference = part_ref.place(graph, ctx, n, w, None, max_levels=levels,
+                                               max_passes=passes, change=change)
+                else:
+                    reference = part_ref.place(graph, ctx, n, w, None, max_passes=PASS_LIMIT,
+                                               budget=name == "budget", change=change)
                 f_ref = pm.score(graph, reference["placement"], n, regs_of(regs))
                 entry = figures[name]
                 entry[0] += list(reference["placement"]) == list(model["placement"])
                 entry[1] += pm.meets_objective(f_ref, model["score"])
                 entry[2].append(gap(f_ref, model["score"]))
                 entry[3] += name == "open" and reference["stop"] is None
-                if name == "open":
+                if name == ("budget" if capped else "open"):
                     previous = list(reference["placement"])
             previous_rows = list(np.bincount(np.asarray(previous), minlength=n))
         for name in ("open", "budget"):
             same, met, gaps, open_count = figures[name]
             gaps = np.array(gaps)
             print("%-6s %7s %6d %6d %6d %7.3f %7.3f %7.3f %6d" % (
-                tensor, name, len(windows), same, met, gaps.min(), np.median(gaps),
+                tensor, "capped" if name == "budget" and capped else name, len(windows), same,
+                met, gaps.min(), np.median(gaps),
                 gaps.max(), open_count))
 
 
@@ -1495,6 +1503,9 @@ def main():
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
+    r.add_argument("--change", action="append", default=[], help="as for uc3ref")
+    r.add_argument("--levels", type=int, help="caps the second run's seed levels")
+    r.add_argument("--passes", type=int, help="caps the second run's refinement passes")
     o = sub.add_parser("rounds")
     o.add_argument("script")
     o.add_argument("results")
@@ -1527,7 +1538,8 @@ def main():
         causes({"seed_homes_once": True} if args.seed_homes_once else {})
         return 0
     if args.command == "compare":
-        compare_references(args.windows, args.nnz)
+        compare_references(args.windows, args.nnz, change={name: True for name in args.change},
+                           levels=args.levels, passes=args.passes)
         return 0
     n, w = (2, 512) if args.small else (8, 2048)
     if args.command == "rounds":

@@ -156,13 +156,13 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 132 of 132 directed windows (134 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 994 and 1,818 cycles against 4,162 and 4,650 (dr23_heavy_1 and dr23_heavy_2) | `make test-part` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
-| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
-| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
-| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 506 of 780: 213 of 269 full, 197 of 413 flat, 96 of 98 reuse (worst gaps -3.48, -45.5 and -0.197) | `make uc3-report` (known issue) |
-| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 379 of the 496 windows where it applies: 281 of 398 flat (worst 1.503), 98 of 98 reuse (worst 1.141); every full window has a row above the mean | `make uc3-report` (known issue) |
+| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
+| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
+| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
+| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 392 of the 496 windows where it applies: 295 of 398 flat (worst 1.367), 97 of 98 reuse (worst 1.152); every full window has a row above the mean. Before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
-| Every generated top-level case, product build | all pass | 319 of 321 pass on the current RTL, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293, known issues), with every element matching the model | `make top-all` |
+| Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
@@ -181,33 +181,42 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.467 | 0.293 | 0.924 |
+| MAC busy (target at least 0.65) | 0.463 | 0.291 | 0.926 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.971 | 0.882 | 0.353 |
-| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.246 | 0.023 |
-| B rows fetched, hardware / model | 12,984 / 13,139 | 12,702 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 31,150 / 31,480 | 54,751 / 53,817 | 1,239 / 1,790 |
-| C evictions / moves, hardware | 29,915 / 726 | 53,408 / 831 | 2 / 981 |
+| Read port, beats per cycle | 0.969 | 0.881 | 0.354 |
+| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.245 | 0.023 |
+| B rows fetched, hardware / model | 12,968 / 13,139 | 12,654 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 31,586 / 31,480 | 55,161 / 53,817 | 1,230 / 1,790 |
+| C evictions / moves, hardware | 30,396 / 682 | 53,682 / 967 | 2 / 972 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
 | Idle, waiting for a window | 0.002 | 0.001 | 0.003 |
-| Idle, imbalance at a window's tail | 0.018 | 0.085 | 0.012 |
-| Idle, waiting for a B line | 0.134 | 0.099 | 0.051 |
+| Idle, imbalance at a window's tail | 0.024 | 0.091 | 0.013 |
+| Idle, waiting for a B line | 0.133 | 0.098 | 0.049 |
 | Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
-| Idle, drain or merge back-pressure | 0.357 | 0.488 | 0.009 |
-| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.028 | 0.000 |
+| Idle, drain or merge back-pressure | 0.356 | 0.484 | 0.009 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.013 | 0.029 | 0.000 |
 
 Every element of the three tensors matches the reference model. The runs
 are those of `make uc3-report` on the current RTL (the same simulations
-as `make perf`). Against the tree before the partitioner's graph-copy
-overlap, deadline and pass rework (0.471, 0.295 and 0.855), MAC busy rose
-to 0.924 on the reuse tensor, where the partition bounds the time, and
-fell by 0.004 and 0.002 on the full and flat tensors, which the read
-port bounds (known issues). The parking queue of each cluster lets
+as `make perf`). On the full and flat tensors MAC busy is compute cycles
+over active cycles, and the active cycles follow the read beats, because
+the port is 97% and 88% busy. The partition changes the read beats
+through the C merges (8 beats each at k = 128): a moved row or an
+evicted resident row adds one. Against the tree before the partitioner's
+graph-copy overlap, deadline and pass rework (0.471, 0.295 and 0.855),
+MAC busy rose to 0.924 on the reuse tensor (0.926 now), where the
+partition bounds the time, and on the full and flat tensors it fell to 0.467 and 0.293
+with 216 and 327 more C merges, and to 0.463 and 0.291 with the lead
+slack and the seed key weight of dsk_part, with 436 and 410 more again.
+In the last step the read beats rose by 3,360 and 2,896, which at the
+port's occupancy accounts for 83% and 89% of the 4,197 and 3,699 extra
+active cycles. The drop is the partition's effect on C residency, not a
+loss in the compute path (known issues). The parking queue of each cluster lets
 operations on other slots pass an operation whose slot is still
 draining, but the same cycles appear as drain back-pressure, because the
 drains wait on the merge path and the read port is 97% and 88% busy. C
-merges are within 2% of the model on the full and flat tensors, and B-row
-fetches within 2% on all three.
+merges are 0.3% and 2.5% above the model on the full and flat tensors,
+and B-row fetches within 2% of it on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -329,11 +338,12 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.467) and perf_zipf_flat_200k (0.293), and meets it on perf_zipf_reuse_200k (0.924). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework the two figures fell by 0.004 and 0.002 (0.471 and 0.295 before), below the level that the partitioner's rework was to keep; IDLE_DRAIN rose from 0.342 to 0.357 on the full tensor, and the cause was not examined further.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.463) and perf_zipf_flat_200k (0.291), and meets it on perf_zipf_reuse_200k (0.926). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295) the two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of the last step (measured results), so the drop follows the partition's effect on C residency and not the compute path.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
-- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
-- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
+- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is not built, so the deadline is the compute bound alone and is early on tensors bound by the read port. dsk_part has no count of the B lines that each cluster's queued operations need and that are neither resident nor in flight when a window is taken: the rows each cluster needs follow from the partitions of the windows ahead, but residency and in-flight fetches are known only to dsk_rowcache, which has no such output. For the same reason the unit case of two windows sharing missing keys is not written (dsk_part notes, section 9.1).
 - No directed window of `make test-part` reaches dsk_part's hand-over stop (design review DR-24). The long windows of the DR-24 cases keep the lanes as the rule requires, but a waiting window that is short of time before the older window's own deadline needs an older window with an almost idle cluster and a waiting window that closes within a few hundred cycles, which no script builds.
 - dsk_part's hand-over test counts the waiting window's build and scatter time, which the build engine has already spent when it holds that window, so the older window can hand the lanes over earlier than the rule needs. The lanes take a waiting window only after the older window's result is taken on o_out. A stop or flush while the build engine holds a newer window and the lanes refine an older one is not tested in the dsk_part unit testbench, whose stop and flush sweeps drain before each case; whether the top-level error, abort and reset cases reach that state was not measured.
