@@ -520,7 +520,8 @@ move two rows off one cluster and back again in every round. The cap of
 
 Without the slack (X_k = 0) the lead condition alone refused 402 of the
 796 row candidates of the first refinement round in the flat windows of
-``make test-part-uc3`` and 342 of 718 in the full windows, because the
+``make test-part-uc3`` and 342 of 718 in the full windows (``part_windows.py
+rounds`` on the results of the tree before the slack), because the
 target's load had risen in the six batches since the lagged loads. A
 candidate's lagged gain is mostly edge weight (EW = 512 per edge against
 2 x LB x D = 8 per nonzero of lead for a row of one nonzero at the reset
@@ -1227,7 +1228,10 @@ The table gives the result on the present rules.
 
 Before the slack of section 8.3 and the seed key weight of section 6.2
 the passes met the objective in 32 of the 34 windows (flat_w09 and
-full_w01 missed) and took 4 to 22 passes to no gain. Before the rules of
+full_w01 missed) and took 4 to 22 passes to no gain. On the first 40
+windows of each throughput tensor (``compare --windows 40``) they meet
+it in 38 flat, 36 full and 40 reuse windows, against 38, 38 and 40
+before. Before the rules of
 sections 6.2 and 8.3 took their earlier form they met it in 26
 (``part_windows.py compare --windows 12 --nnz 20000`` on that tree: flat
 8, full 8, reuse 10). No window is placed identically by the passes and
@@ -1346,6 +1350,20 @@ meets 32 of 34 without a budget (``uc3ref --change carried_stay``) and
 27 of 34 at the floor, so it was not taken. Single-row moves meet 34 of
 34 (``uc3ref --change sequential``) and cannot be built at N rows per
 cycle.
+
+The same weight in the seed row pass (a row goes to the cluster with the
+largest H_j x (SHARE - L'_j), ``--change seed_row_weight``) meets 34 of
+34 without a budget, 30 of 34 at the floor and 36 / 35 / 39 on the 40
+windows per tensor at the floor (40 / 37 / 40 with two levels and four
+passes). It was built and placed every window of ``make test-part`` and
+``make test-part-2cl`` exactly, but the two-cluster DR-23 check failed,
+because the deadline of dr23_heavy_2 equalled the busiest cluster's
+(2,122 cycles). The heavy row of that case (150 of 512 nonzeros) lies
+below the mean load, so the case shows the rule only while the partition
+leaves the clusters unequal. With a heavy row of 320 the deadline of
+dr23_heavy_2 again equalled the busiest cluster's (2,510 cycles), and
+the cause was not examined further. The weight was not kept, so that the
+directed case stays as it is.
 
 The table below gives C_MOVE for the moved-row cases on the present RTL.
 

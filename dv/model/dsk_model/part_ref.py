@@ -233,7 +233,12 @@ class Passes:
                 continue
             if lag_load[j] + self.degree[r] > self.share:
                 continue
-            if best is None or hist[j] > hist[best]:
+            if self.change.get("seed_row_weight"):
+                better = best is None or (hist[j] * (self.share - lag_load[j])
+                                          > hist[best] * (self.share - lag_load[best]))
+            else:
+                better = best is None or hist[j] > hist[best]
+            if better:
                 best = j
         return best
 
@@ -424,6 +429,8 @@ def place(graph, ctx, n, window_nnz, stats=None, max_passes=None, budget=False, 
     no_slack (the lead of a refinement move may not exceed its lagged lead),
     seed_most_rows (a seed key pass homes a key on the open cluster with the
     most of its rows, not weighted by the load left to SHARE),
+    seed_row_weight (a seed row pass places a row on the cluster with the
+    largest H_j x (SHARE - L'_j), not the largest H_j),
     seed_homes_once (a seed key pass homes only keys without a home, on any
     cluster), carried_stay (no seed row leaves its cluster), hub (the
     largest key degree a seed level expands), lag (batches of lag in the
