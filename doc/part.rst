@@ -1162,27 +1162,32 @@ testbench had issued to each cluster when the window was taken.
    * - dr23_heavy_0 to 2
      - k = 128 with one operation every eight cycles per cluster, a row
        of 600 nonzeros in each window of 2,048 (150 of 512)
-     - deadline 994 and 1,818 cycles for the second and third window,
-       against 4,162 and 4,650 from the busiest cluster (1,554 and 1,930
-       against 1,874 and 2,026)
+     - deadline 746 and 1,570 cycles for the second and third window,
+       against 3,914 and 4,362 from the busiest cluster (1,554 and 2,074
+       against 1,874 and 2,170)
    * - dr24_long_0, dr24_short_0, dr24_long_1, dr24_short_1
      - k = 256, a long window of 2,048 nonzeros behind two full windows,
        followed by a short one of 384 that closes while it refines
-     - no hand-over; the long windows run 4 and 3 refinement passes and
+     - no hand-over; the long windows run 4 and 6 refinement passes and
        stop on no gain and on the deadline (4 and 8 passes, no gain),
-       and the short ones finish 3,535 and 3,003 cycles before their
-       deadlines
+       and the short ones finish 4,265 and 3,248 cycles before their
+       deadlines (5,817 and 3,977)
    * - dr24_last_held
      - last window of a job behind a window of 64 nonzeros that the
        held compute side keeps queued
-     - deadline 0, 12 refinement passes (6), stop no gain, offered
-       3,375 cycles after it was taken (2,133)
+     - deadline 0, 14 refinement passes (6), stop no gain, offered
+       3,519 cycles after it was taken (2,055)
    * - dr24_last_waits
      - last window of a job on an empty compute side
      - 2 refinement passes, stop deadline with every cluster waiting
        (the same)
 
-No directed window reaches the hand-over stop. It needs a waiting window
+The two-cluster build hands hub_keys_1 and long_short_1 over to a
+waiting window (hub_keys_1 alone before the slack of section 8.3 and the
+seed key weight of section 6.2).
+
+No directed window of the product build reaches the hand-over stop. It
+needs a waiting window
 that is short of time before the older one's own deadline, which the
 compute side of the testbench (at most two windows queued) gives only
 for an older window with an almost idle cluster and a waiting window
