@@ -155,7 +155,7 @@ known issues.
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
 | dsk_part placements against the testbench's pass reference | every row equal | 132 of 132 directed windows (134 played, two end in reset and stop sweeps) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) | `make test-part` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 746 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; 994 and 1,818 against 4,162 and 4,650 before the lead slack and the seed key weight of dsk_part) | `make test-part` |
-| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
+| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 778 cycles on every cluster against 2,474, MAC busy 0.589 against 0.416 (heavy_row_window_k128; 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
 | Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
