@@ -1082,7 +1082,8 @@ unless a case writes them.
        55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - Present RTL: 780,280 cells, 191,591 um2, 352 macros, worst setup
+     - RTL before the slack of section 8.3 and the seed key weight of
+       section 6.2, not run since: 780,280 cells, 191,591 um2, 352 macros, worst setup
        slack +495 ps (room-used registers through the seed-row choice,
        85 levels), no failing endpoint, 26 min, 3.2 GB. With the prefix
        sums of the build engine still a serial chain of N adds (before
@@ -1113,10 +1114,13 @@ unless a case writes them.
        section 8.4
    * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - present RTL: 349,620 cells, 45,601 um2, worst setup slack +698
-       ps, no failing endpoint, worst path from the commit stage's state
-       through the batch rule to o_load_sub (50 levels), none of the 40
-       reported paths from an input port (35 minutes). With the gain
+     - present RTL: 374,148 cells, 48,016 um2, worst setup slack +583
+       ps, no failing endpoint, worst path from the pending-batch
+       registers (o_load_add) through the batch rule with the slack of
+       section 8.3 to o_load_sub (51 levels), none of the 40 reported
+       paths from an input port (33 minutes, 2.1 GB). Before the slack
+       and the seed key weight of section 6.2: 349,620 cells, 45,601 um2,
+       +698 ps, the same worst path in 50 levels (35 minutes). With the gain
        pipeline of section 8.5 but before the batch rule and the seed key
        rule of sections 8.3 and 6.2: 350,517 cells, 45,680 um2, +776 ps,
        the same worst path in 48 levels. With three products per lane and
