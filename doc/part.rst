@@ -1082,10 +1082,12 @@ unless a case writes them.
        55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - RTL before the slack of section 8.3 and the seed key weight of
-       section 6.2, not run since: 780,280 cells, 191,591 um2, 352 macros, worst setup
-       slack +495 ps (room-used registers through the seed-row choice,
-       85 levels), no failing endpoint, 26 min, 3.2 GB. With the prefix
+     - Present RTL: 800,047 cells, 193,647 um2, 352 macros, worst setup
+       slack +477 ps (room-used registers through the seed-row choice,
+       83 levels), no failing endpoint, 25 min, 3.2 GB. Before the slack
+       of section 8.3 and the seed key weight of section 6.2: 780,280
+       cells, 191,591 um2, +495 ps on the same path (85 levels), 26 min,
+       3.2 GB. With the prefix
        sums of the build engine still a serial chain of N adds (before
        their log2(N)-level tree and the lane masks registered a cycle
        ahead): 777,743 cells, -3,140 ps with 1,286 failing endpoints,

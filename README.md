@@ -237,12 +237,12 @@ through the seed-row choice of dsk_part_seed (82 levels), then through
 the load outputs of dsk_part_pass (+770 ps). With the build engine's
 per-lane start tables its prefix sums, a serial chain of eight adds
 whose every stage fans out to the start-table copies, missed by 3,140 ps
-with 1,286 failing endpoints (777,743 cells); the RTL that forms them
-in three adder levels with the lane masks registered a cycle ahead
-met 3.0 ns before the lead slack and the seed key weight of
-dsk_part_pass (table above, 26 minutes, 3.2 GB peak), its worst path
+with 1,286 failing endpoints (777,743 cells); the present RTL forms them
+in three adder levels with the lane masks registered a cycle ahead and
+meets 3.0 ns (table above, 25 minutes, 3.2 GB peak), its worst path
 running from the room-used registers through the seed-row choice of
-dsk_part_seed (85 levels). The RTL before the queue counters and hand-over
+dsk_part_seed (83 levels), as before the lead slack and the seed key
+weight of dsk_part_pass (780,280 cells, +495 ps, 85 levels). The RTL before the queue counters and hand-over
 test of dsk_part_stop gave 930,750 cells and +498 ps, and dsk_part_stop
 timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
 33,961 cells and +680 ps. dsk_part_pass timed alone (`make
@@ -264,7 +264,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 780,280 | 191,591 | 352 | +495 ps | before the lead slack and the seed key weight of dsk_part_pass (dsk_part_pass alone on the present RTL: 374,148 cells, +583 ps) | `make synth-dsk_part` |
+| dsk_part | 800,047 | 193,647 | 352 | +477 ps | current (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
