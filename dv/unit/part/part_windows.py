@@ -7,6 +7,7 @@
   part_windows.py uc3 OUT [--ci] [--small]     use-case-3 sample
   part_windows.py directed OUT [--small]       directed and random windows
   part_windows.py check SCRIPT RESULTS [--uc3] [--log LOG]
+  part_windows.py rounds SCRIPT RESULTS        objective by refinement round
 
 A script is a token file. The testbench reads it item by item:
 
@@ -1415,11 +1416,14 @@ def gap(f_hw, f_model):
     return (f_hw - f_model) / abs(f_model) if f_model else 0.0
 
 
-def compare_references(count, nnz):
+def compare_references(count, nnz, change=None, levels=None, passes=None):
     """Both references on the same windows, each window started from the pass
     reference's placement of the window before. The pass reference runs
     once to a round without a move (at most PASS_LIMIT passes) and once
-    within the reset PART_BUDGET, without a deadline."""
+    within the reset PART_BUDGET, without a deadline, or with levels or
+    passes given, once capped at that many seed levels and refinement
+    passes, and the chain of windows then follows the capped run."""
+    capped = levels is not None or passes is not None
     n, w = 8, 2048
     job = job_of(K_UC3)
     regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
@@ -1442,30 +1446,37 @@ def compare_references(count, nnz):
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
             for name in ("open", "budget"):
-                reference = part_ref.place(graph, ctx, n, w, None, max_passes=PASS_LIMIT,
-                                           budget=name == "budget")
+                if name == "budget" and capped:
+                    reference = part_ref.place(graph, ctx, n, w, None, max_levels=levels,
+                                               max_passes=passes, change=change)
+                else:
+                    reference = part_ref.place(graph, ctx, n, w, None, max_passes=PASS_LIMIT,
+                                               budget=name == "budget", change=change)
                 f_ref = pm.score(graph, reference["placement"], n, regs_of(regs))
                 entry = figures[name]
                 entry[0] += list(reference["placement"]) == list(model["placement"])
                 entry[1] += pm.meets_objective(f_ref, model["score"])
                 entry[2].append(gap(f_ref, model["score"]))
                 entry[3] += name == "open" and reference["stop"] is None
-                if name == "open":
+                if name == ("budget" if capped else "open"):
                     previous = list(reference["placement"])
             previous_rows = list(np.bincount(np.asarray(previous), minlength=n))
         for name in ("open", "budget"):
             same, met, gaps, open_count = figures[name]
             gaps = np.array(gaps)
             print("%-6s %7s %6d %6d %6d %7.3f %7.3f %7.3f %6d" % (
-                tensor, name, len(windows), same, met, gaps.min(), np.median(gaps),
+                tensor, "capped" if name == "budget" and capped else name, len(windows), same,
+                met, gaps.min(), np.median(gaps),
                 gaps.max(), open_count))
 
 
-def reference_uc3(verbose=True, change=None):
+def reference_uc3(verbose=True, change=None, levels=None, passes=None):
     """The pass reference without a budget on the use-case-3 sample, each
     window run as the last of its job and started from the reference's
     placement of the window before. A window whose passes do not end, or in
-    which the objective falls, counts as missed and is reported."""
+    which the objective falls, counts as missed and is reported. levels and
+    passes cap the seed levels and refinement passes, so that levels 1 and
+    passes 2 give the floor of the deadline."""
     n, w = 8, 2048
     job = job_of(K_UC3)
     regs = dict(alpha=0x100, lambda_cut=0x100, lambda_bal=4, budget=BUDGET_RESET, cap=0x126,
@@ -1487,7 +1498,8 @@ def reference_uc3(verbose=True, change=None):
             graph = window.graph()
             model = model_figures(window, ctx, n, w)
             try:
-                reference = part_ref.place(graph, ctx, n, w, change=change)
+                reference = part_ref.place(graph, ctx, n, w, change=change, max_levels=levels,
+                                           max_passes=passes)
             except (part_ref.StopMismatch, part_ref.ObjectiveFell) as error:
                 print("ERROR: %s: %s" % (window.name, error))
                 totals["errors"] += 1
@@ -1589,6 +1601,84 @@ def causes(base_change):
     for name in names:
         print("  %-18s %s" % (name, descriptions[name]))
     return missed
+
+
+# -----------------------------------------------------------------------------
+# Where the played windows fall short
+# -----------------------------------------------------------------------------
+def played(script_path, results_path, n):
+    """Each played window with the context that the unit saw."""
+    items = read_script(script_path)
+    results = read_results(results_path)
+    job = regs = None
+    directory = {}
+    previous = []
+    previous_rows = [0] * n
+    position = 0
+    for kind, item in items:
+        if kind == "job":
+            job, previous, previous_rows = item, [], [0] * n
+        elif kind == "regs":
+            regs = item
+        elif kind == "dir":
+            directory = item
+        elif kind == "window" and position < len(results):
+            result = results[position]
+            position += 1
+            if result["aborted"]:
+                previous, previous_rows = [], [0] * n
+                continue
+            yield item, window_context(item, job, regs, directory, previous, previous_rows), \
+                result
+            previous = list(result["place"])
+            previous_rows = list(np.bincount(np.asarray(previous) % n, minlength=n))
+
+
+def rounds(script_path, results_path, n, window_nnz, change=None, most=10):
+    """Per played window: the objective of the unit's seed and of the passes
+    after 1, 2 and 3 rounds from it, the rounds that reach the target, the
+    rows left to the leftover pass, round-one row candidates refused by the
+    batch rule, and the deadline against the cycles of the floor."""
+    print("F_seed: after the seed levels run and the leftover pass, F_rN: after N rounds, "
+          "need: rounds to the target, left: rows placed by the leftover pass, "
+          "refused: round-one row candidates that only the lead condition refused, of all, spare: TD less the cycles to the end of "
+          "round one")
+    print("%-12s %8s %8s %8s %8s %8s %8s %8s %4s %4s %4s %8s %5s %5s %5s" % (
+        "window", "F_hw", "F_model", "F_mseed", "F_seed", "F_r1", "F_r2", "F_r3", "lvl",
+        "need", "left", "refused", "TD", "floor", "spare"))
+    for window, ctx, result in played(script_path, results_path, n):
+        stats = result["stats"]
+        graph = window.graph()
+        regs = regs_of(ctx["regs"])
+        model = model_figures(window, ctx, n, window_nnz)
+        f_model = model["score"]
+        levels = stats.get("seed_levels", 1)
+        run = dict(ctx, last=True)
+        figures = []
+        need = None
+        for count in range(most + 1):
+            trace = []
+            reference = part_ref.place(graph, run, n, window_nnz, None, max_levels=levels,
+                                       max_passes=2 * count, trace=trace, change=change)
+            f_ref = pm.score(graph, reference["placement"], n, regs)
+            if count <= 3:
+                figures.append(f_ref)
+            if count == 1:
+                refused = "%d/%d" % (reference["stats"]["refused"],
+                                     reference["stats"]["candidates"])
+                left = reference["leftover_rows"]
+            if need is None and pm.meets_objective(f_ref, f_model):
+                need = count
+            if count >= 3 and (need is not None or reference["stop"] is not None):
+                break
+        floor = sum(stats.get(name, 0) for name in part_ref.PHASE_STATS[:4])
+        floor += 2 * stats.get("pass_cycles", 0) + 1
+        print("%-12s %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %8.1f %4d %4s %4d %8s %5d %5d %5d" % (
+            window.name, pm.score(graph, result["place"], n, regs), f_model,
+            model["seed_score"], figures[0], figures[1], figures[2], figures[3], levels,
+            "-" if need is None else need, left, refused, stats.get("deadline", -1), floor,
+            stats.get("deadline", 0) - floor))
+    return 0
 
 
 # -----------------------------------------------------------------------------
@@ -1721,12 +1811,22 @@ def main():
     q = sub.add_parser("uc3ref")
     q.add_argument("--change", action="append", default=[],
                    help="diagnosis rule of part_ref.place: seed_homes_once, carried_stay, "
-                   "sequential, rows_first")
+                   "sequential, rows_first, no_slack")
+    q.add_argument("--levels", type=int, help="at most this many seed levels")
+    q.add_argument("--passes", type=int, help="at most this many refinement passes")
     k = sub.add_parser("causes")
     k.add_argument("--seed-homes-once", action="store_true")
     r = sub.add_parser("compare")
     r.add_argument("--windows", type=int, default=40)
     r.add_argument("--nnz", type=int, default=200000)
+    r.add_argument("--change", action="append", default=[], help="as for uc3ref")
+    r.add_argument("--levels", type=int, help="caps the second run's seed levels")
+    r.add_argument("--passes", type=int, help="caps the second run's refinement passes")
+    o = sub.add_parser("rounds")
+    o.add_argument("script")
+    o.add_argument("results")
+    o.add_argument("--small", action="store_true")
+    o.add_argument("--change", action="append", default=[], help="as for uc3ref")
     c = sub.add_parser("check")
     c.add_argument("script")
     c.add_argument("results")
@@ -1743,15 +1843,24 @@ def main():
     if args.command == "selftest":
         return selftest()
     if args.command == "uc3ref":
-        totals = reference_uc3(change={name: True for name in args.change})
+        change = {}
+        for name in args.change:
+            key, _, value = name.partition("=")
+            change[key] = value or True
+        totals = reference_uc3(change=change,
+                               levels=args.levels, passes=args.passes)
         return 1 if totals["errors"] else 0
     if args.command == "causes":
         causes({"seed_homes_once": True} if args.seed_homes_once else {})
         return 0
     if args.command == "compare":
-        compare_references(args.windows, args.nnz)
+        compare_references(args.windows, args.nnz, change={name: True for name in args.change},
+                           levels=args.levels, passes=args.passes)
         return 0
     n, w = (2, 512) if args.small else (8, 2048)
+    if args.command == "rounds":
+        return rounds(args.script, args.results, n, w,
+                      change={name: True for name in args.change})
     return check(args.script, args.results, n, w, args.uc3)
 
 

@@ -156,18 +156,18 @@ known issues.
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
 | dsk_part placements against the testbench's pass reference | every row equal | 157 of 157 directed windows (165 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (43) consistent with the hand-over test (section 9.2); the two-cluster build 157 of 157, 74 pass ends | `make test-part`, `make test-part-2cl` |
-| Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 698 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; two-cluster build 1,554 and 2,074 against 1,874 and 2,170) | `make test-part` |
+| Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 746 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; 994 and 1,818 against 4,162 and 4,650 before the lead slack and the seed key weight of dsk_part) | `make test-part` |
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
-| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 715 cycles on every cluster against 2,474, MAC busy 0.568 against 0.416 (heavy_row_window_k128) | `make uc3-idle` |
+| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 778 cycles on every cluster against 2,474, MAC busy 0.589 against 0.416 (heavy_row_window_k128; 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 833 cycles from 861 owed lines, against 228 from the compute bound alone (dr25_port, k = 512) | `make test-part` |
 | Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs | `make uc3-idle`, `make perf` |
-| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 20 of 34 windows: 5 of 12 flat, 7 of 12 full, 8 of 10 reuse (19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 32 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
-| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 21 of the 22 windows where it applies: 11 of 12 flat (worst 1.289), 10 of 10 reuse (worst 1.113); the six recurring hot-row windows of design review DR-20 6 of 6 (worst 1.117) | `make test-part-uc3` (known issue) |
-| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 506 of 780: 213 of 269 full, 197 of 413 flat, 96 of 98 reuse (worst gaps -3.48, -45.5 and -0.197) | `make uc3-report` (known issue) |
-| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 379 of the 496 windows where it applies: 281 of 398 flat (worst 1.503), 98 of 98 reuse (worst 1.141); every full window has a row above the mean | `make uc3-report` (known issue) |
+| Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
+| Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
+| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
+| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 392 of the 496 windows where it applies: 295 of 398 flat (worst 1.367), 97 of 98 reuse (worst 1.152); every full window has a row above the mean. Before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
-| Every generated top-level case, product build | all pass | 319 of 321 pass on the current RTL, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293, known issues), with every element matching the model | `make top-all` |
+| Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound (known issues) | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
 | Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five fail on ERR_CAUSE after DECERR on a status write (known issue) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
@@ -189,33 +189,42 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.467 | 0.293 | 0.924 |
+| MAC busy (target at least 0.65) | 0.463 | 0.291 | 0.926 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.971 | 0.882 | 0.353 |
-| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.246 | 0.023 |
-| B rows fetched, hardware / model | 12,984 / 13,139 | 12,702 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 31,150 / 31,480 | 54,751 / 53,817 | 1,239 / 1,790 |
-| C evictions / moves, hardware | 29,915 / 726 | 53,408 / 831 | 2 / 981 |
+| Read port, beats per cycle | 0.969 | 0.881 | 0.354 |
+| B rows fetched over window keys (target at most 1.15) | 0.288 | 0.245 | 0.023 |
+| B rows fetched, hardware / model | 12,968 / 13,139 | 12,654 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 31,586 / 31,480 | 55,161 / 53,817 | 1,230 / 1,790 |
+| C evictions / moves, hardware | 30,396 / 682 | 53,682 / 967 | 2 / 972 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
 | Idle, waiting for a window | 0.002 | 0.001 | 0.003 |
-| Idle, imbalance at a window's tail | 0.018 | 0.085 | 0.012 |
-| Idle, waiting for a B line | 0.134 | 0.099 | 0.051 |
+| Idle, imbalance at a window's tail | 0.024 | 0.091 | 0.013 |
+| Idle, waiting for a B line | 0.133 | 0.098 | 0.049 |
 | Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
-| Idle, drain or merge back-pressure | 0.357 | 0.488 | 0.009 |
-| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.014 | 0.028 | 0.000 |
+| Idle, drain or merge back-pressure | 0.356 | 0.484 | 0.009 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.013 | 0.029 | 0.000 |
 
 Every element of the three tensors matches the reference model. The runs
 are those of `make uc3-report` on the current RTL (the same simulations
-as `make perf`). Against the tree before the partitioner's graph-copy
-overlap, deadline and pass rework (0.471, 0.295 and 0.855), MAC busy rose
-to 0.924 on the reuse tensor, where the partition bounds the time, and
-fell by 0.004 and 0.002 on the full and flat tensors, which the read
-port bounds (known issues). The parking queue of each cluster lets
+as `make perf`). On the full and flat tensors MAC busy is compute cycles
+over active cycles, and the active cycles follow the read beats, because
+the port is 97% and 88% busy. The partition changes the read beats
+through the C merges (8 beats each at k = 128): a moved row or an
+evicted resident row adds one. Against the tree before the partitioner's
+graph-copy overlap, deadline and pass rework (0.471, 0.295 and 0.855),
+MAC busy rose to 0.924 on the reuse tensor (0.926 now), where the
+partition bounds the time, and on the full and flat tensors it fell to 0.467 and 0.293
+with 216 and 327 more C merges, and to 0.463 and 0.291 with the lead
+slack and the seed key weight of dsk_part, with 436 and 410 more again.
+In the last step the read beats rose by 3,360 and 2,896, which at the
+port's occupancy accounts for 83% and 89% of the 4,197 and 3,699 extra
+active cycles. The drop is the partition's effect on C residency, not a
+loss in the compute path (known issues). The parking queue of each cluster lets
 operations on other slots pass an operation whose slot is still
 draining, but the same cycles appear as drain back-pressure, because the
 drains wait on the merge path and the read port is 97% and 88% busy. C
-merges are within 2% of the model on the full and flat tensors, and B-row
-fetches within 2% on all three.
+merges are 0.3% and 2.5% above the model on the full and flat tensors,
+and B-row fetches within 2% of it on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
@@ -238,16 +247,21 @@ per-lane start tables its prefix sums, a serial chain of eight adds
 whose every stage fans out to the start-table copies, missed by 3,140 ps
 with 1,286 failing endpoints (777,743 cells); the present RTL forms them
 in three adder levels with the lane masks registered a cycle ahead and
-meets 3.0 ns (table above, 26 minutes, 3.2 GB peak), its worst path
+meets 3.0 ns (table above, 25 minutes, 3.2 GB peak), its worst path
 running from the room-used registers through the seed-row choice of
-dsk_part_seed (85 levels). The RTL before the queue counters and hand-over
+dsk_part_seed (83 levels), as before the lead slack and the seed key
+weight of dsk_part_pass (780,280 cells, +495 ps, 85 levels). The RTL before the queue counters and hand-over
 test of dsk_part_stop gave 930,750 cells and +498 ps. dsk_part_stop
 timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
 gives 32,856 cells and +659 ps with the build stage of the waiting window
 in its hand-over test (33,961 cells and +680 ps before). dsk_part_pass timed alone (`make
-synth-dsk_part_pass`) gives 349,620 cells and +698 ps, after its gain
-pipeline formed LAMBDA_B x D once per row (439,008 cells and -83 ps
-before, with three products per lane and target and unregistered weights).
+synth-dsk_part_pass`) gives 374,148 cells and +583 ps on the present RTL
+(33 minutes, 2.1 GB peak), its worst path running from the pending-batch
+registers through the batch rule's lead test, which now adds the slack,
+to o_load_sub (51 levels). Before the lead slack and the seed key weight
+it gave 349,620 cells and +698 ps, and before its gain pipeline formed
+LAMBDA_B x D once per row 439,008 cells and -83 ps (three products per
+lane and target and unregistered weights).
 The per-lane start-table copies of the scatter (360,448 bits at product
 size) are RAM tiles. The three earlier runs missed by 1,307, 651
 and 692 ps on paths through the leftover pass. The RTL column says
@@ -259,7 +273,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 780,280 | 191,591 | 352 | +495 ps | current | `make synth-dsk_part` |
+| dsk_part | 800,047 | 193,647 | 352 | +477 ps | current (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -338,11 +352,12 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.467) and perf_zipf_flat_200k (0.293), and meets it on perf_zipf_reuse_200k (0.924). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework the two figures fell by 0.004 and 0.002 (0.471 and 0.295 before), below the level that the partitioner's rework was to keep; IDLE_DRAIN rose from 0.342 to 0.357 on the full tensor, and the cause was not examined further.
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.463) and perf_zipf_flat_200k (0.291), and meets it on perf_zipf_reuse_200k (0.926). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295) the two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of the last step (measured results), so the drop follows the partition's effect on C residency and not the compute path.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
-- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 213 of 269 full, 197 of 413 flat and 96 of 98 reuse windows (193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -3.48 (full window 0), -45.5 (flat window 1) and -0.197 (reuse window 0). The balance limit holds in 281 of the 398 flat windows where it applies (worst 1.503) and in all 98 reuse windows (worst 1.141); every full window has a row above the mean. All but two windows stop on the deadline (stop code 3) after one refinement round. Of the 216 flat windows that miss the objective, 99 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 122 of the 398 flat windows where the balance limit applies.
-- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 20 of 34 windows (5 of 12 flat, 7 of 12 full, 8 of 10 reuse), and the balance limit holds in 21 of the 22 windows where it applies (11 of 12 flat, worst 1.289, and 10 of 10 reuse; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 349 to 1,197 cycles against deadlines of 236 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code. Without a budget the pass reference meets the objective in 32 of 34 windows (flat_w09, whose F_model is near 0, and full_w01 fall short after two attempts at the seed key rule, dsk_part notes, section 13.1), and `part_windows.py compare` finds it within 10% of the model in 19 of 20 flat, 19 of 20 full and 20 of 20 reuse windows, so the deadline, not the pass algorithm, limits the objective. The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
+- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is built only in part, so the deadline is early on tensors bound by the read port. The floor waits for the B lines that dsk_rowcache still owes the oldest compute-side window's fetches, at most 32 rows of lines (256 at k = 128), but the rows of the windows ahead that are neither resident nor in flight are not counted, because the row cache knows a row's residency only when its slot manager looks the key up in allocation order, and no per-cluster bound is built, because the row cache sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Counting those rows would need a second read of the tag table that checks each key of a window once the older window has a slot for every row.
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
@@ -350,7 +365,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
-- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). part:count (501 s), part:owner (792 s) and part:carry (1,403 s) passed at those depths with their reach tasks on the dsk_part of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`, the proofs not rerun on it), and part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:count (367 s), part:owner (442 s) and part:carry (879 s) passed again at the same depths with their reach tasks on the dsk_part of this tree, split into dsk_part_intake and dsk_part_state, with i_owed_lines held at zero. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults row_id_word and carry_aff_zero are caught (steps 70 and 129).
+- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). part:count (335 s), part:owner (442 s) and part:carry (1,433 s) passed at those depths with their reach tasks on the present RTL (`make formal-part-count`, `make formal-part-owner`, `make formal-part-carry`, one at a time), and part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults row_id_word and carry_aff_zero are caught (steps 70 and 129).
 - sched:bound (depth 37) checks the whole issue limit of a first window of one nonzero offered in cycles 2 to 6 and of a first window of two nonzeros offered in cycle 3, and no other window. Depth 60 did not finish in 50 minutes. sched:second passed at depth 61 with its reach task (2,452 s). It checks the inherited limit of a one-nonzero second window offered while a first window offered in cycle 2 is open. A second window of two nonzeros and every window after the second are checked by the simulation checker only. sched:once passed at depth 31 with its reach task. The planted fault walk_stuck is caught at depth 31 (step 30) and missed at 30. mac_window, wend_early and wend_held are caught (wend_held at depth 37, step 32). `make formal` as one target was last run on an earlier tree and stopped after 70 minutes (formal proofs document, section 3.1). The tasks were since run one at a time (section 3.2), and the wb, axi, coord and sched:cover results stand from earlier runs. `make formal-ci` took 146 s on two cores of the shared machine (333 s in an earlier run under more load).
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
@@ -367,13 +382,9 @@ Each line names an unmet target, a missing feature or a failing check.
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
-<<<<<<< HEAD
-- The memory model answers a C write 1 to 4 cycles after its last beat, except in status_after_responses and the two held-response cases of the test plan, section 5.10 (outside CI), so the order and response rules of the port checker (test plan, section 3.2) meet long write responses in few cases. Read addresses are not checked, and an abort that lands during descriptor decode still allows C writes to the rows that the job's nonzeros reach.
+- The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) fails on its script's wait_done limit: the job takes 189,040 cycles against a limit of 181,656, which the model sets without regard to write latency, and with a limit of 3,000,000 it passes every check. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
 - DECERR on the status write of a job is reported in ERR_CAUSE bits 17:16 as 2 (SLVERR) instead of 3. Cause WRERR and detail 5, ERR_ADDR, the unwritten STATUS word and the next job are right. Nine drawn cases of the two-cluster sweep and five of the product sweep failed on it, and `make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid` (one FP32 nonzero at k = 16, then a good job) reproduces it. It runs in `make test` as a known issue. No fixed case injects DECERR on the status write.
 - The scheduler's issue bound (25 + 3 x nnz counted cycles from a window's offer to its last WEND, formal proofs document, section 9.1) is missed by one cycle at the top level: `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) stops on sva_issue_bound with a window open 50 cycles against its limit of 49, and passes on the product build. It runs in `make test` as a known issue. The bound is a figure of the formal proofs document, not of the requirements, and whether the bound or the scheduler is to change was not decided.
 - `make top-all` and `make top-small-all` list the two reduced random cases above with the other generated cases, so they now run 323 cases. The DECERR case fails in both builds and the issue-bound case in the two-cluster build, as listed. The figures of 321 cases in the measured results were taken before they were added.
-=======
-- The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) fails on its script's wait_done limit: the job takes 189,040 cycles against a limit of 181,656, which the model sets without regard to write latency, and with a limit of 3,000,000 it passes every check. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
->>>>>>> wt-tbv
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
