@@ -1089,11 +1089,11 @@ unless a case writes them.
        flush and reset cases) and the 6 windows of the CI share of use
        case 3 placed exactly as the reference, with the deadline of every
        window equal to that of section 9.1 and every pass end with a
-       waiting window (43) consistent with the hand-over test of section
+       waiting window (37) consistent with the hand-over test of section
        9.2, 0 errors
    * - ``make test-part-2cl``
      - 157 of 157 directed and random windows of the two-cluster build
-       placed exactly, every deadline equal, 74 pass ends with a waiting
+       placed exactly, every deadline equal, 72 pass ends with a waiting
        window consistent with the hand-over test, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline
@@ -1312,9 +1312,8 @@ and cp_part_reset_held of the testbench mark the state.
      - no transfer accepted in reset, a window taken in the first cycle
        after it; both dropped, after_reset_held_0 and 1 placed exactly
 
-The two-cluster build hands hub_keys_1 and long_short_1 over to a
-waiting window (hub_keys_1 alone before the slack of section 8.3 and the
-seed key weight of section 6.2).
+In both builds only dr24_hand_early_older and dr24_hand_built_older are
+handed over to a waiting window.
 
 
 13.1 Passes without a budget against the model
