@@ -181,7 +181,7 @@ is taken.
      - none, the status word is kept
    * - WRERR (status)
      - STATUS_WAIT, replaces any earlier cause
-     - 5, SLVERR, descriptor address
+     - 5, AXI response, descriptor address
 
 When two sources fire in one cycle, the AXI error is taken before the
 index error and the abort. An AXI error that arrives while stop is
@@ -194,6 +194,12 @@ A failed status write passes through STOP and FLUSH before END, so that
 the master's single error report is rearmed for the next job. The
 status word is then not written, the cause is WRERR with detail 5, and
 the ring halts.
+
+The status response carries an error flag only, so SLVERR is recorded
+with the failure. The master's error report of the status stream
+arrives one cycle after the response, in the first cycle of STOP, and
+its response code (SLVERR or DECERR) replaces the recorded one. Without
+such a report by the end of STOP, SLVERR stays.
 
 An abort taken in STATUS_REQ, STATUS_WAIT or END sets ``abort_late_r``
 and writes ABORT into ERR_CAUSE, but leaves ``cause_valid_r`` low so
@@ -268,9 +274,10 @@ writes from a memory model with random ready and latency, answers
 ``job_start`` with ``job_done``, and models ``i_axi_idle`` from its own
 outstanding transfers and an optional busy period. The descriptor checks
 and derived fields are computed by a model in the testbench written from
-the interface specification, with 256-bit arithmetic. The table lists
-the check groups. The last run of ``make test-cmd`` passed all of them
-(148,714 checks).
+the interface specification, with 256-bit arithmetic. The master's
+error report after a failed status write is modelled one cycle after
+the response, with SLVERR or DECERR. The table lists the check groups.
+The last run of ``make test-cmd`` passed all of them (149,748 checks).
 
 .. list-table::
    :header-rows: 1
@@ -316,7 +323,8 @@ the check groups. The last run of ``make test-cmd`` passed all of them
      - merge read, merge write and descriptor read errors, a descriptor
        beat with ``err`` and no master report by the flush (RDERR of the
        descriptor stream, SLVERR, descriptor address), status write
-       failure, a good job afterwards
+       failure with SLVERR, with DECERR (ERR_CAUSE bits 17:16 read 3)
+       and with no master report (SLVERR kept), a good job afterwards
    * - abort at each point
      - descriptor request held, beats outstanding, checks, status
        request held, status response outstanding, the END cycle, after

@@ -69,8 +69,8 @@ TOP_COVER_CASES := bf16_order3_c0_k15_sweep fp16_order3_c0_k15_sweep fp16_order3
                    e5m2_order3_c0_k15_sweep e5m2_order3_c0_k16_sweep int8_order3_c0_k15_sweep \
                    decerr_rd_row ring_wrap_66 fp16_order3_c0_k16_maxidx reset_phase_partition \
                    reset_phase_merge abort_status_write_failed abort_phase_partition
-# Drawn cases of the random sweep (test plan, section 5.11) on the
-# two-cluster build
+# Drawn cases of the random sweep (test plan, section 5.11) and reduced
+# draws that once failed, on the two-cluster build
 TOP_RANDOM_CI := rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar \
                  rand_bf16_o6_k249_3jobs_regs_reset_hardy_badger \
                  rand_e5m2_o4_k96_2jobs_regs_slverr_rd_coord_amber_falcon \
@@ -80,7 +80,8 @@ TOP_RANDOM_CI := rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar \
                  rand_e5m2_o5_k127_4jobs_regs_desc_err_faint_grove \
                  rand_fp32_o2_k298_3jobs_regs_brisk_lantern \
                  rand_e4m3_o6_k129_3jobs_regs_tawny_upland \
-                 rand_int8_o2_k22_4jobs_regs_young_kelp
+                 rand_int8_o2_k22_4jobs_regs_young_kelp \
+                 rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
@@ -108,8 +109,7 @@ endif
 
 # Cases that fail on a listed known issue run after the suite and do not
 # fail it.
-TOP_KNOWN_ISSUES  := top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid \
-                     top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island
+TOP_KNOWN_ISSUES  := top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island
 
 TOP_TESTS         := $(filter-out $(TOP_KNOWN_ISSUES),$(TOP_TESTS))
 KNOWN_ISSUE_TESTS += $(TOP_KNOWN_ISSUES)

@@ -433,6 +433,13 @@ module dsk_cmd
   logic take_fetch_fallback;
   assign take_fetch_fallback = !cause_valid_r && (state_r == J_FLUSH) && fetch_err_r;
 
+  // The status response carries only an error flag. Its AXI response code
+  // comes with the master's error report one cycle later, in STOP, and
+  // replaces the SLVERR recorded with the failure.
+  logic status_report;
+  assign status_report = status_failed_r && (state_r == J_STOP) && i_axi_err_valid
+                         && i_axi_err.write && (i_axi_err.stream == 2'(WR_STATUS));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cause_valid_r <= 1'b0;
@@ -505,6 +512,9 @@ module dsk_cmd
         err_resp_r   <= '0;
         err_addr_r   <= '0;
         err_nnz_r    <= '0;
+      end
+      if (status_report) begin
+        err_resp_r <= i_axi_err.resp;
       end
       if (state_r == J_END) begin
         if (cause_valid_r) begin
@@ -801,6 +811,8 @@ module dsk_cmd
   a_start_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_job_start |-> (init_r && o_job_active));
+  a_status_report_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) status_report |-> i_axi_err.resp[1]);
   a_flush_after_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> $past(o_stop && i_axi_idle));
   a_beats_two :

@@ -64,6 +64,8 @@ module tb_cmd;
   logic           [NNZ_W-1:0] coord_err_nnz;
   logic                       axi_err_valid;
   dsk_axi_err_t               axi_err;
+  logic                       stat_report_valid;
+  dsk_axi_err_t               stat_report;
   dsk_part_regs_t             part_regs;
   dsk_perf_t                  perf;
   logic                       irq;
@@ -117,8 +119,8 @@ module tb_cmd;
       .i_coord_err_valid(coord_err_valid),
       .i_coord_err_mode (coord_err_mode),
       .i_coord_err_nnz  (coord_err_nnz),
-      .i_axi_err_valid  (axi_err_valid),
-      .i_axi_err        (axi_err),
+      .i_axi_err_valid  (axi_err_valid || stat_report_valid),
+      .i_axi_err        (stat_report_valid ? stat_report : axi_err),
       .o_part_regs      (part_regs),
       .i_perf           (perf),
       .o_irq            (irq)
@@ -414,6 +416,8 @@ module tb_cmd;
   logic            [  31:0] last_stat_word;
   logic            [  63:0] last_stat_strb;
   bit                       stat_fail = 0;
+  logic            [   1:0] stat_fail_resp = 2'b10;
+  bit                       stat_report_on = 1;
   int                       mem_lat = 10;
   int                       pending_beats     [$];
   longint unsigned          pending_addr;
@@ -438,6 +442,7 @@ module tb_cmd;
       stat_req_ready <= 1'b0;
       stat_dat_ready <= 1'b0;
       stat_rsp_valid <= 1'b0;
+      stat_report_valid <= 1'b0;
       beats_open    = 0;
       stat_due      = -1;
       stat_have_req = 0;
@@ -448,6 +453,15 @@ module tb_cmd;
       stat_dat_ready <= !stat_block && ($urandom_range(99) < 70);
       desc_rsp_valid <= 1'b0;
       stat_rsp_valid <= 1'b0;
+
+      // master's error report, one cycle after a failed status response
+      stat_report_valid <= stat_report_on && stat_rsp_valid && stat_rsp.err;
+      stat_report       <= '{
+          write: 1'b1,
+          stream: 2'(WR_STATUS),
+          resp: stat_fail_resp,
+          addr: 64'(last_stat_addr)
+      };
 
       if (desc_req_valid && desc_req_ready) begin
         check(!beats_open, "one descriptor read at a time");
@@ -1369,6 +1383,39 @@ module tb_cmd;
     stat_fail = 0;
     wait_cycles(30);
     expect_error("status write error", CAUSE_WRERR, 5, addr, 0, 0);
+    rd(CSR_ERR_CAUSE, v);
+    check(v[17:16] == 2'b10, "status write SLVERR in ERR_CAUSE");
+    clear_irq_resume();
+
+    // status write DECERR: the code comes from the master's report
+    d = good_desc();
+    d.nnz = 0;
+    stat_fail = 1;
+    stat_fail_resp = 2'b11;
+    push_job(d, addr);
+    wait_end(5000, ended);
+    stat_fail = 0;
+    stat_fail_resp = 2'b10;
+    wait_cycles(30);
+    expect_error("status write DECERR", CAUSE_WRERR, 5, addr, 0, 0);
+    rd(CSR_ERR_CAUSE, v);
+    check(v == {14'b0, 2'b11, 8'd5, 4'b0, 4'(CAUSE_WRERR)}, $sformatf(
+          "status write DECERR: ERR_CAUSE %h", v));
+    clear_irq_resume();
+
+    // failed status write with no report: SLVERR stays
+    d = good_desc();
+    d.nnz = 0;
+    stat_fail = 1;
+    stat_report_on = 0;
+    push_job(d, addr);
+    wait_end(5000, ended);
+    stat_fail = 0;
+    stat_report_on = 1;
+    wait_cycles(30);
+    expect_error("status write error without a report", CAUSE_WRERR, 5, addr, 0, 0);
+    rd(CSR_ERR_CAUSE, v);
+    check(v[17:16] == 2'b10, "status write error without a report records SLVERR");
     clear_irq_resume();
     hold_done = 0;
 

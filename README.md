@@ -363,7 +363,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write 1 to 4 cycles after its last beat, except in status_after_responses and the two held-response cases of the test plan, section 5.10 (outside CI), so the order and response rules of the port checker (test plan, section 3.2) meet long write responses in few cases. Read addresses are not checked, and an abort that lands during descriptor decode still allows C writes to the rows that the job's nonzeros reach.
-- DECERR on the status write of a job is reported in ERR_CAUSE bits 17:16 as 2 (SLVERR) instead of 3. Cause WRERR and detail 5, ERR_ADDR, the unwritten STATUS word and the next job are right. Nine drawn cases of the random sweep failed on it, and `make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid` (one FP32 nonzero at k = 16, then a good job) reproduces it. It runs in `make test` as a known issue. No fixed case injects DECERR on the status write.
 - The scheduler's issue bound (25 + 3 x nnz counted cycles from a window's offer to its last WEND, formal proofs document, section 9.1) is missed by one cycle at the top level: `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) stops on sva_issue_bound with a window open 50 cycles against its limit of 49, and passes on the product build. It runs in `make test` as a known issue. The bound is a figure of the formal proofs document, not of the requirements, and whether the bound or the scheduler is to change was not decided.
 - `make top-all` and `make top-small-all` list the two reduced random cases above with the other generated cases, so they now run 323 cases. The DECERR case fails in both builds and the issue-bound case in the two-cluster build, as listed. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
