@@ -864,7 +864,8 @@ any proof. The issue bound is not
 a figure of the requirements. It is the bound that dsk_sched keeps at
 the formal size with every consumer ready, and the simulation form of
 section 9 checks it with its per-nonzero term on every window of every
-top-level case.
+top-level case, leaving out the cycles in which a row waits for a slot
+(section 9.1).
 
 coord:idle is unbounded. coord:cover reaches c_elem_after_flush at step
 6, so the stream can offer an element six cycles after reset, and
@@ -1160,7 +1161,8 @@ warning and fv_sched gives one warning of its own (PROCASSINIT on
 The proved rules that no RTL assertion states are checked in every
 top-level case by three checkers under ``dv/tb``, which ``tb_top`` binds
 to dsk_top, dsk_sched and dsk_coord. Each checker reads the ports of its
-unit only and keeps its own record of the traffic. A failing assertion
+unit and keeps its own record of the traffic. The slot-wait count of
+tb_sched_check is the one exception (see below). A failing assertion
 calls the testbench's failure routine with the assertion's name, so the
 case ends in ``TB FAIL`` with that name as its reason. The properties
 use implication and ``disable iff`` only, without ``or``, ``within`` or
@@ -1185,7 +1187,8 @@ The table lists the checkers and the ports that each relies on.
        ``i_part.win.nnz``), the operation queues (``o_op_valid``,
        ``i_op_ready``, ``o_op.kind``, ``wpar``, ``window``, ``valid``),
        ``o_key_valid``, ``i_key_ready``, ``i_wend_valid``,
-       ``o_perf_stall_queue``, ``o_perf_stall_slot``
+       ``o_perf_stall_queue``, ``o_perf_stall_slot``, and in each
+       cluster ``inst_row``, ``inst_ok`` and ``ev_retry``
    * - tb_coord_check
      - dsk_coord
      - ``i_job_start``, ``i_flush``, ``o_nz_valid``, ``i_rst_n``
@@ -1248,16 +1251,34 @@ only by the proof. The WEND rule is checked per window, with every
 cluster's WEND, and per cluster as the absence of MAC operations after
 its WEND.
 
-The issue bound holds in the proof with every consumer always ready, and
-at the top level the row cache, the clusters and the accumulators hold
-dsk_sched back. The checker therefore counts a window's age only in
-cycles in which no queue output and no window key waits for its
-consumer, neither stall report is high, and no WEND that has left its
-queue is still to come back on ``i_wend_valid``. The check stops at
-``i_stop`` until the next flush or job start, because a stopped window
-never ends. At the end of a case the checker prints the windows and
-products it has seen and the least slack of any window against its
-limit (``SCHED CHECK``).
+The issue bound holds in the proof with every consumer always ready and
+a free slot for every row, and at the top level the row cache, the
+clusters and the accumulators hold dsk_sched back. The checker therefore
+counts a window's age only in cycles in which no queue output and no
+window key waits for its consumer, neither stall report is high, no WEND
+that has left its queue is still to come back on ``i_wend_valid``, and
+no row waits for a slot. A row waits for a slot from the install that
+rejects its open until the install of its retry. No port shows a retry,
+so this count is read from the install stage of each cluster, and it is
+the one place where tb_sched_check reads inside dsk_sched. The check
+stops at ``i_stop`` until the next flush or job start, because a stopped
+window never ends. At the end of a case the checker prints the windows
+and products it has seen, the least slack of any window against its
+limit and the cycles in which a row waited for a slot (``SCHED
+CHECK``).
+
+The slot waits are left out because no proof has them. The harness
+limits each window to ACC_LINES / 2 rows per cluster at one line per
+row, so the first two windows always find a never-used slot, and a
+victim (a row of window w - 2 or older) cannot exist before the third
+window. From the third window on, a window whose rows find neither a
+never-used nor a returned slot takes a victim per row. The search holds
+the next victim two or three cycles after a take, but a row rejected in
+between goes back through its list read and lookup, so such a window
+opens about one row per 11 cycles on each cluster, above the 3 cycles
+per nonzero of the bound. The bound therefore covers the walk, and the
+time that rows wait for slots, whether from dsk_acc or from the victim
+search, is not bounded by any check.
 
 9.2 Faults that fire the checkers
 ---------------------------------

@@ -201,7 +201,12 @@ slots, so the capacity rule of section 6 holds per bank.
 A row that hits reuses its slot. A row that misses takes a never-used
 slot, then a returned slot, then the prefetched victim. When none is
 available the open is rejected, the list index is queued for a retry, and
-``o_perf_stall_slot`` is high for the cycle. A leaving-list entry that hits
+``o_perf_stall_slot`` is high for the cycle. The retry goes back through
+the list read and the lookup, so a row rejected while the search is
+between two victims waits about eight cycles, although the search holds
+the next victim two or three cycles after a take. A window whose rows all
+take victims therefore opens about one row per 11 cycles on each
+cluster. A leaving-list entry that hits
 deletes its index entry and is queued for a DRAIN. A hit names the slot by
 key, so a row that was resident at partition time and has been evicted
 since opens a new slot (the walk confirms by key, never by a remembered

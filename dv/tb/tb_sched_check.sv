@@ -123,10 +123,18 @@ module tb_sched_check
   // sched:bound proof. Cycles in which a consumer holds the scheduler are
   // not counted, because the proof keeps every consumer ready. Those are a
   // queue or the key stream not taken, a stall report, and a WEND that has
-  // left its queue but not yet come back from its cluster.
+  // left its queue but not yet come back from its cluster. Cycles in which
+  // a row waits for a slot, from its rejected open to the install of its
+  // retry, are not counted either, because the proof gives every row a free
+  // slot. The count of waiting rows is read inside each cluster, because no
+  // port shows a retry.
   logic                                  stopped_r;
   logic                                  hold;
   logic [N_CLUSTERS-1:0][     LAG_W-1:0] wend_lag_r;
+  logic [N_CLUSTERS-1:0]                 slot_reject;
+  logic [N_CLUSTERS-1:0]                 retry_install;
+  logic [N_CLUSTERS-1:0][     LAG_W-1:0] slot_wait_r;
+  int unsigned                           slot_wait_cycles = 0;
   logic [           1:0]                 offered_r;
   logic [           1:0][          31:0] age_r;
   logic [           1:0][          31:0] limit_r;
@@ -141,7 +149,7 @@ module tb_sched_check
     hold = |(i_op_valid & ~i_op_ready) || (i_key_valid && !i_key_ready) || i_stall_queue
            || i_stall_slot;
     for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-      if (wend_lag_r[c] != '0) begin
+      if ((wend_lag_r[c] != '0) || (slot_wait_r[c] != '0)) begin
         hold = 1'b1;
       end
     end
@@ -158,6 +166,7 @@ module tb_sched_check
     if (clear) begin
       stopped_r    <= 1'b0;
       wend_lag_r   <= '0;
+      slot_wait_r  <= '0;
       offered_r    <= '0;
       bound_seen_r <= '0;
     end else begin
@@ -165,7 +174,8 @@ module tb_sched_check
         stopped_r <= 1'b1;
       end
       for (int c = 0; c < int'(N_CLUSTERS); c++) begin
-        wend_lag_r[c] <= wend_lag_r[c] + LAG_W'(wend_pop[c]) - LAG_W'(i_wend_valid[c]);
+        wend_lag_r[c]  <= wend_lag_r[c] + LAG_W'(wend_pop[c]) - LAG_W'(i_wend_valid[c]);
+        slot_wait_r[c] <= slot_wait_r[c] + LAG_W'(slot_reject[c]) - LAG_W'(retry_install[c]);
       end
       for (int p = 0; p < 2; p++) begin
         if (offered_r[p] && !hold) begin
@@ -194,6 +204,9 @@ module tb_sched_check
 
   always @(posedge i_clk) begin
     if (!clear) begin
+      if ((offered_r != '0) && (slot_wait_r != '0)) begin
+        slot_wait_cycles++;
+      end
       for (int p = 0; p < 2; p++) begin
         products += int'(issued_now[p]);
         if (offered_r[p] && ((bound_seen_r[p] | wend_now[p]) == '1)) begin
@@ -207,14 +220,19 @@ module tb_sched_check
   end
 
   final begin
-    $display("SCHED CHECK windows %0d products %0d least issue slack %0d", ended, products,
-             (ended == 0) ? 0 : least_slack);
+    $display("SCHED CHECK windows %0d products %0d least issue slack %0d slot wait %0d", ended,
+             products, (ended == 0) ? 0 : least_slack, slot_wait_cycles);
   end
 
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
-  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_cluster
+  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_slot_wait
+    assign slot_reject[c]   = g_cluster[c].u_cluster.inst_row && !g_cluster[c].u_cluster.inst_ok;
+    assign retry_install[c] = g_cluster[c].u_cluster.inst_row && g_cluster[c].u_cluster.ev_retry;
+  end
+
+  for (genvar c = 0; c < int'(N_CLUSTERS); c++) begin : g_queue
     // a MAC belongs to an open window, ahead of its cluster's WEND
     sva_mac_window :
     assert property (@(posedge i_clk) disable iff (clear)

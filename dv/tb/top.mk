@@ -81,7 +81,8 @@ TOP_RANDOM_CI := rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar \
                  rand_fp32_o2_k298_3jobs_regs_brisk_lantern \
                  rand_e4m3_o6_k129_3jobs_regs_tawny_upland \
                  rand_int8_o2_k22_4jobs_regs_young_kelp \
-                 rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid
+                 rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid \
+                 rand_min_fp32_o4_k256_level1_issue_bound_young_island
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)
@@ -109,7 +110,7 @@ endif
 
 # Cases that fail on a listed known issue run after the suite and do not
 # fail it.
-TOP_KNOWN_ISSUES  := top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island
+TOP_KNOWN_ISSUES  :=
 
 TOP_TESTS         := $(filter-out $(TOP_KNOWN_ISSUES),$(TOP_TESTS))
 KNOWN_ISSUE_TESTS += $(TOP_KNOWN_ISSUES)

@@ -329,7 +329,10 @@ module fv_sched
   // Limit from the first offer of a window to dsk_sched, after its records
   // have passed the tap, to its last WEND. A window offered while the other
   // window is open inherits what is left of that window's limit, because
-  // dsk_sched takes it only once idle.
+  // dsk_sched takes it only once idle. Every cycle counts. The slot waits
+  // that tb_sched_check leaves out cannot occur here, because with at most
+  // ACC_LINES / 2 rows per cluster the first two windows always find a
+  // never-used slot.
   logic [1:0][31:0] limit_r;
   logic [31:0]      carry_over;
 
