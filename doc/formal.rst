@@ -1273,8 +1273,8 @@ row, so the first two windows always find a never-used slot, and a
 victim (a row of window w - 2 or older) cannot exist before the third
 window. From the third window on, a window whose rows find neither a
 never-used nor a returned slot takes a victim per row. The search holds
-the next victim two or three cycles after a take, but a row rejected in
-between goes back through its list read and lookup, so such a window
+the next victim three cycles after a take, but a row rejected in between
+goes back through its list read and lookup, so such a window
 opens about one row per 11 cycles on each cluster, above the 3 cycles
 per nonzero of the bound. The bound therefore covers the walk, and the
 time that rows wait for slots, whether from dsk_acc or from the victim

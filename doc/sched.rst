@@ -203,10 +203,10 @@ slot, then a returned slot, then the prefetched victim. When none is
 available the open is rejected, the list index is queued for a retry, and
 ``o_perf_stall_slot`` is high for the cycle. The retry goes back through
 the list read and the lookup, so a row rejected while the search is
-between two victims waits about eight cycles, although the search holds
-the next victim two or three cycles after a take. A window whose rows all
-take victims therefore opens about one row per 11 cycles on each
-cluster. A leaving-list entry that hits
+between two victims installs about ten cycles after its rejection,
+although the search holds the next victim three cycles after a take. A
+window whose rows all take victims therefore opens about one row per 11
+cycles on each cluster. A leaving-list entry that hits
 deletes its index entry and is queued for a DRAIN. A hit names the slot by
 key, so a row that was resident at partition time and has been evicted
 since opens a new slot (the walk confirms by key, never by a remembered
@@ -770,7 +770,12 @@ never from the design's state. ``make test-sched`` runs 8 clusters and a
 2,048-nonzero window, ``make test-sched-2cl`` 2 clusters and a
 512-nonzero window, ``make test-sched-throughput`` the budget measurements
 of section 7 and two further jobs, and ``make test-sched-rows`` the windows
-of many rows of section 7.
+of many rows of section 7. ``make test-sched-victims`` runs 2 clusters and
+twelve windows of four one-nonzero rows per cluster on one key, with 32
+rows per cluster, so that every row of windows 8 to 11 takes a victim,
+and holds every window to max(W, R) / N_CLUSTERS + 48 cycles. It fails
+and runs as a known issue: windows 0 to 7 are scheduled in 27 and 28
+cycles, and windows 8 to 11 in 59 cycles against 52 (section 4).
 
 The check groups are listed below.
 

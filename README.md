@@ -363,7 +363,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write 1 to 4 cycles after its last beat, except in status_after_responses and the two held-response cases of the test plan, section 5.10 (outside CI), so the order and response rules of the port checker (test plan, section 3.2) meet long write responses in few cases. Read addresses are not checked, and an abort that lands during descriptor decode still allows C writes to the rows that the job's nonzeros reach.
-- A window whose rows find neither a never-used nor a returned slot opens about one row per 11 cycles on each cluster, against the 3 cycles per nonzero of the issue bound and the max(W, R) / N_CLUSTERS rate of the dsk_sched notes, section 7. The victim search holds the next victim two or three cycles after a take, but a row rejected in between goes back through its list read and lookup. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) shows it in its last window, which waits 33 cycles for slots. tb_sched_check leaves these slot waits out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so the time that rows wait for slots is bounded by no check. No dsk_sched unit case of this shape was written.
+- A window whose rows find neither a never-used nor a returned slot opens about one row per 11 cycles on each cluster, against the 3 cycles per nonzero of the issue bound and the max(W, R) / N_CLUSTERS rate of the dsk_sched notes, section 7. The victim search holds the next victim three cycles after a take, but a row rejected in between goes back through its list read and lookup and installs about ten cycles after its rejection. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) shows it in its last window, which waits 33 cycles for slots. tb_sched_check leaves these slot waits out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so the time that rows wait for slots is bounded by no check. `make test-sched-victims` (two clusters, twelve windows of four one-nonzero rows per cluster on one key, 32 rows per cluster) runs the same shape as a known issue: windows 0 to 7 are scheduled in 27 and 28 cycles, and windows 8 to 11, whose rows all take victims, in 59 cycles against max(W, R) / N_CLUSTERS + 48 = 52.
 - `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
