@@ -134,7 +134,6 @@ module tb_sched_check
   logic [N_CLUSTERS-1:0]                 slot_reject;
   logic [N_CLUSTERS-1:0]                 retry_install;
   logic [N_CLUSTERS-1:0][     LAG_W-1:0] slot_wait_r;
-  int unsigned                           slot_wait_cycles = 0;
   logic [           1:0]                 offered_r;
   logic [           1:0][          31:0] age_r;
   logic [           1:0][          31:0] limit_r;
@@ -200,6 +199,7 @@ module tb_sched_check
   // ---------------------------------------------------------------------------
   int unsigned ended = 0;
   int unsigned products = 0;
+  int unsigned slot_wait_cycles = 0;
   longint      least_slack = 64'h7fff_ffff;
 
   always @(posedge i_clk) begin
