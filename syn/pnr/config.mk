@@ -128,6 +128,13 @@ endif
 # inside the macro block, and detailed placement in CTS found no site for a
 # long-wire buffer there, so its halo is wider.
 HALO_dsk_rowcache_slots = 6 6
+# dsk_part_build's clock load buffer and dsk_part_out's output buffers found
+# no site between macros at the default halo and utilization.
+HALO_dsk_part_build     = 6 6
+HALO_dsk_part_out       = 4 4
+# dsk_window ended global routing congested at 30% around the write data
+# of its output-key table macros.
+HALO_dsk_window         = 4 4
 export MACRO_PLACE_HALO = $(or $(HALO_$(DSK_UNIT)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
@@ -143,7 +150,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(DSK_LANE_WC_LIB),$(ADD
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
-UTIL_dsk_window   = 30
+UTIL_dsk_window   = 20
 UTIL_dsk_window_table = 30
 UTIL_dsk_acc_cluster  = 30
 UTIL_dsk_rowcache = 30
@@ -152,8 +159,9 @@ UTIL_dsk_pe_cluster = 30
 # dsk_part stopped in global routing on congestion at 45%; its submodules
 # start lower.
 UTIL_dsk_part_pass  = 35
-UTIL_dsk_part_build = 35
+UTIL_dsk_part_build = 25
 UTIL_dsk_part_hist  = 35
+UTIL_dsk_part_out   = 30
 # Small submodules whose area is mostly RAM macros found no macro tiling at
 # 45%, so their cores are sized with room around the macros.
 UTIL_dsk_sched_banks   = 20

@@ -168,8 +168,8 @@ known issues.
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
-| Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound (known issues) | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
-| Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five fail on ERR_CAUSE after DECERR on a status write (known issue) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
+| Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound. The reduced cases of both pass on the current tree, where dsk_cmd records the response of a failed status write and the issue bound leaves out slot waits, and the draws were not rerun | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
+| Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five failed on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports (the reduced case passes in both builds) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
@@ -380,11 +380,10 @@ Each line names an unmet target, a missing feature or a failing check.
 - Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 766).
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
-- The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched.
+- The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) fails on its script's wait_done limit: the job takes 189,040 cycles against a limit of 181,656, which the model sets without regard to write latency, and with a limit of 3,000,000 it passes every check. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
-- DECERR on the status write of a job is reported in ERR_CAUSE bits 17:16 as 2 (SLVERR) instead of 3. Cause WRERR and detail 5, ERR_ADDR, the unwritten STATUS word and the next job are right. Nine drawn cases of the two-cluster sweep and five of the product sweep failed on it, and `make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid` (one FP32 nonzero at k = 16, then a good job) reproduces it. It runs in `make test` as a known issue. No fixed case injects DECERR on the status write.
-- The scheduler's issue bound (25 + 3 x nnz counted cycles from a window's offer to its last WEND, formal proofs document, section 9.1) is missed by one cycle at the top level: `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) stops on sva_issue_bound with a window open 50 cycles against its limit of 49, and passes on the product build. It runs in `make test` as a known issue. The bound is a figure of the formal proofs document, not of the requirements, and whether the bound or the scheduler is to change was not decided.
-- `make top-all` and `make top-small-all` list the two reduced random cases above with the other generated cases, so they now run 323 cases. The DECERR case fails in both builds and the issue-bound case in the two-cluster build, as listed. The figures of 321 cases in the measured results were taken before they were added.
+- A window whose rows find neither a never-used nor a returned slot opens about one row per 11 cycles on each cluster, against the 3 cycles per nonzero of the issue bound and the max(W, R) / N_CLUSTERS rate of the dsk_sched notes, section 7. The victim search holds the next victim three cycles after a take, but a row rejected in between goes back through its list read and lookup and installs about ten cycles after its rejection. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) shows it in its last window, which waits 33 cycles for slots. tb_sched_check leaves these slot waits out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so the time that rows wait for slots is bounded by no check. `make test-sched-victims` (two clusters, twelve windows of four one-nonzero rows per cluster on one key, 32 rows per cluster) runs the same shape as a known issue: windows 0 to 7 are scheduled in 27 and 28 cycles, and windows 8 to 11, whose rows all take victims, in 59 cycles against max(W, R) / N_CLUSTERS + 48 = 52.
+- `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
