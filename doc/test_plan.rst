@@ -1920,8 +1920,8 @@ registry under a name of its own (``REDUCED`` in
 ``cases_random.py``), listed by ``--list`` with the other generated
 cases.
 
-The two-cluster CI set runs ten drawn cases besides the generated CI
-subset (``TOP_RANDOM_CI`` in ``dv/tb/top.mk``): an abort and a reset in
+The two-cluster CI set runs ten drawn cases and the two reduced cases
+below besides the generated CI subset (``TOP_RANDOM_CI`` in ``dv/tb/top.mk``): an abort and a reset in
 three-job rings, SLVERR on a coordinate line and on a B row, DECERR on a
 merge write, an index error and a descriptor error in four-job rings, a
 three-job ring that closes windows on B-row capacity, one with a
@@ -1960,14 +1960,17 @@ to the case named beside it.
        rand_e4m3_o4_k256_3jobs_regs_young_island passes
    * - ``make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid``
      - reduced from the DECERR failures: one FP32 nonzero at k = 16,
-       order 2, DECERR on the status write, then a good job. Fails on
-       ERR_CAUSE as above in both builds (known issue)
+       order 2, DECERR on the status write, then a good job. It failed on
+       ERR_CAUSE as above in both builds until dsk_cmd recorded the
+       response of the master's error report, and passes in both now
    * - ``make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island``
      - reduced from rand_e4m3_o4_k256_3jobs_regs_young_island: the first
        80 nonzeros of its first job in FP32 at k = 256 and C_LEVEL 1 with
        the other registers at reset, so that ten windows of eight
-       one-nonzero rows on one key close on C-row capacity. Fails on
-       sva_issue_bound, open 50 cycles against 49 (known issue). It
+       one-nonzero rows on one key close on C-row capacity. It failed on
+       sva_issue_bound, open 50 cycles against 49, and passes (least
+       slack 19) since the checker leaves out the cycles in which a row
+       waits for a slot (formal proofs document, section 9.1). It
        passes with 72 nonzeros and at k = 128, the whole first job
        passes with every register at reset, and the case passes on the
        product build, whose windows at C_LEVEL 1 hold 32 rows
