@@ -382,7 +382,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
-- The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) fails on its script's wait_done limit: the job takes 189,040 cycles against a limit of 181,656, which the model sets without regard to write latency, and with a limit of 3,000,000 it passes every check. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
+- The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) failed on its script's wait_done limit, which the model set without regard to write latency (189,040 cycles against 181,656); the model now doubles the wait_done and wait_irq limits of every case with a profile, and the case passed with that change. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
 - A window whose rows find neither a never-used nor a returned slot opens about one row per 11 cycles on each cluster, against the 3 cycles per nonzero of the issue bound and the max(W, R) / N_CLUSTERS rate of the dsk_sched notes, section 7. The victim search holds the next victim three cycles after a take, but a row rejected in between goes back through its list read and lookup and installs about ten cycles after its rejection. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) shows it in its last window, which waits 33 cycles for slots. tb_sched_check leaves these slot waits out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so the time that rows wait for slots is bounded by no check. `make test-sched-victims` (two clusters, twelve windows of four one-nonzero rows per cluster on one key, 32 rows per cluster) runs the same shape as a known issue: windows 0 to 7 are scheduled in 27 and 28 cycles, and windows 8 to 11, whose rows all take victims, in 59 cycles against max(W, R) / N_CLUSTERS + 48 = 52.
 - `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
