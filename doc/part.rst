@@ -1132,7 +1132,8 @@ unless a case writes them.
        55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - Present RTL: 800,047 cells, 193,647 um2, 352 macros, worst setup
+     - RTL before the read-port floor and the split into dsk_part_intake
+       and dsk_part_state: 800,047 cells, 193,647 um2, 352 macros, worst setup
        slack +477 ps (room-used registers through the seed-row choice,
        83 levels), no failing endpoint, 25 min, 3.2 GB. Before the slack
        of section 8.3 and the seed key weight of section 6.2: 780,280

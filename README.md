@@ -273,7 +273,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 800,047 | 193,647 | 352 | +477 ps | current (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
+| dsk_part | 800,047 | 193,647 | 352 | +477 ps | on the RTL before the read-port floor, the hand-over's build and scatter counts and the split into dsk_part_intake and dsk_part_state were merged (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -365,7 +365,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
-- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). part:count (335 s), part:owner (442 s) and part:carry (1,433 s) passed at those depths with their reach tasks on the present RTL (`make formal-part-count`, `make formal-part-owner`, `make formal-part-carry`, one at a time), and part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults row_id_word and carry_aff_zero are caught (steps 70 and 129).
+- dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). part:count (335 s), part:owner (442 s) and part:carry (1,433 s) passed at those depths with their reach tasks on the RTL before the read-port floor of the stop logic, the hand-over's build and scatter counts and the split of dsk_part into dsk_part_intake and dsk_part_state were merged (`make formal-part-count`, `make formal-part-owner`, `make formal-part-carry`, one at a time), and part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults row_id_word and carry_aff_zero are caught (steps 70 and 129).
 - sched:bound (depth 37) checks the whole issue limit of a first window of one nonzero offered in cycles 2 to 6 and of a first window of two nonzeros offered in cycle 3, and no other window. Depth 60 did not finish in 50 minutes. sched:second passed at depth 61 with its reach task (2,452 s). It checks the inherited limit of a one-nonzero second window offered while a first window offered in cycle 2 is open. A second window of two nonzeros and every window after the second are checked by the simulation checker only. sched:once passed at depth 31 with its reach task. The planted fault walk_stuck is caught at depth 31 (step 30) and missed at 30. mac_window, wend_early and wend_held are caught (wend_held at depth 37, step 32). `make formal` as one target was last run on an earlier tree and stopped after 70 minutes (formal proofs document, section 3.1). The tasks were since run one at a time (section 3.2), and the wb, axi, coord and sched:cover results stand from earlier runs. `make formal-ci` took 146 s on two cores of the shared machine (333 s in an earlier run under more load).
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
 - In moved-row cases whose middle windows the model cannot place exactly, C_MOVE is checked against bounds only (test plan, decision 17), and in those jobs the lower bound is one move.
