@@ -316,6 +316,10 @@ the stop after an error. A beat counts toward ``wait_rd`` and
      - wait until COUNT (decimal) beats in [LO, HI) have been requested on
        AR, requested on AW, or taken on R since the command started, fail
        after MAXCYC cycles
+   * - ``wait_part_held MAXCYC``
+     - wait until dsk_part holds a closed window behind the window that
+       its lanes refine, seen at dsk_part's ports (two windows taken and
+       not handed over, phase a refinement pass), fail after MAXCYC cycles
    * - ``arm error|abort LO HI``, ``arm line LO HI ADDR``
      - set the trigger to the first R or B response with SLVERR or
        DECERR, to the next ``abort`` command, or to the R beat of line
@@ -1030,6 +1034,13 @@ arrived before the phase point.
      - fill, partition, compute, merge, last, each followed by reads of
        ID, STATUS, RING_TAIL, CTRL and IRQ_STATUS from the first cycle
        after reset and a good job from a second ring
+   * - abort_phase_held, reset_phase_held
+     - two-cluster build
+     - a job of ten windows, aborted or reset in the first cycle in which
+       the testbench sees at dsk_part's ports a closed window waiting
+       behind the window that the lanes refine (``wait_part_held``), the
+       reset case followed by the reads and the good job of
+       reset_phase_PHASE
    * - err_regs_sequence
      - yes
      - an index error, a row-stream SLVERR, a malformed descriptor and an
@@ -2789,6 +2800,11 @@ them.
      - ``cp_reset_fill``, ``cp_reset_partition``, ``cp_reset_compute``,
        ``cp_reset_merge``
      - ``reset_phase_*``
+   * - abort, reset, stop or flush while dsk_part holds a window behind
+       the lanes, and while the lanes refine
+     - ``cp_part_stop_held``, ``cp_part_flush_held``,
+       ``cp_part_reset_held``, ``cp_part_event_held_refining``
+     - ``abort_phase_held``, ``reset_phase_held`` and the phase cases
    * - abort during the status write, with and without an earlier cause
      - ``cp_abort_status``, ``cp_abort_status_cause``
      - ``abort_status_write_*``

@@ -665,6 +665,23 @@ module tb_top #(
     wait_pending = 1'b0;
   endtask
 
+  // A window held behind the lanes while they refine, at dsk_part's ports
+  task automatic do_wait_part_held(input longint unsigned limit);
+    longint unsigned start = cycle;
+    wait_pending = 1'b1;
+    while (!tb_pkg::failed) begin
+      if (u_dut.u_part.u_part_record.held && u_dut.u_part.u_part_record.refining) break;
+      if (cycle - start >= limit) begin
+        script_error($sformatf("wait_part_held: no window held while the lanes refine within %0d cycles",
+                               limit));
+        break;
+      end
+      @(negedge clk);
+    end
+    wait_pending = 1'b0;
+    $display("PHASE wait_part_held at cycle %0d", cycle);
+  endtask
+
   task automatic do_expect_quiet(input longint unsigned limit);
     longint unsigned start = cycle;
     longint unsigned stop_after;
@@ -900,6 +917,11 @@ module tb_top #(
           trig_fired = 1'b1;
           trig_cycle = cycle;
         end
+      end
+      "wait_part_held": begin
+        if (fields.size() != 2 || !parse_dec(fields[1], dec[0]))
+          script_error("wait_part_held takes MAXCYC in decimal");
+        else do_wait_part_held(dec[0]);
       end
       "wait_rd", "wait_wr", "wait_beat": begin
         if (fields.size() != 5 || !parse_hex(fields[1], hex[0]) || !parse_hex(fields[2], hex[1]) ||

@@ -83,9 +83,9 @@ TOP_RANDOM_CI := rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar \
                  rand_int8_o2_k22_4jobs_regs_young_kelp \
                  rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid \
                  rand_min_fp32_o4_k256_level1_issue_bound_young_island
-# Generated cases outside the two-cluster CI subset in which a stop or
-# flush reaches dsk_part while a window waits behind its lanes
-TOP_SMALL_COVER_CASES := slverr_rd_coord_phase_compute index_err_phase_merge
+# Generated cases outside the two-cluster CI subset that abort and reset
+# while a window waits behind the refining lanes of dsk_part
+TOP_SMALL_COVER_CASES := abort_phase_held reset_phase_held
 ifneq ($(if $(MAKECMDGOALS),$(filter $(TOP_LIST_GOALS),$(MAKECMDGOALS)),all),)
 ifneq ($(wildcard $(TOP_GEN)),)
   TOP_CI_CASES := $(shell $(PYTHON) $(TOP_GEN) --list --ci)

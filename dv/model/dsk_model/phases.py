@@ -121,6 +121,10 @@ def phase_point(b, pj, phase, read_ahead=False, settle=False):
     elif phase == "last":
         low, high = pj.c_range()
         b.line("wait_wr %016x %016x %d %d" % (low, high, (pj.rows - 1) * pj.c_lines, limit))
+    elif phase == "held":
+        # A closed window waits in dsk_part's build engine while the lanes
+        # refine the one before, seen at dsk_part's ports by the testbench
+        b.line("wait_part_held %d" % limit)
     else:
         raise ValueError(phase)
 
@@ -170,9 +174,9 @@ def phase_setup(b, windows=PHASE_WINDOWS):
     return pj, good
 
 
-def case_phase_abort(phase):
+def case_phase_abort(phase, windows=PHASE_WINDOWS):
     def build(b):
-        pj, good = phase_setup(b)
+        pj, good = phase_setup(b, windows)
         pj.job.fail(jb.CAUSE_ABORT, 0)
         b.line("arm abort %016x %016x" % ring_range(b))
         b.csr_wr(CSR_RING_HEAD, 2)
@@ -303,12 +307,12 @@ def reset_point_partition(b, pj):
     b.line("wait_rd %016x %016x 1 %d" % (first, first + BURST_LINES * LINE_BYTES, limit))
 
 
-def case_phase_reset(phase):
+def case_phase_reset(phase, windows=PHASE_WINDOWS):
     def build(b):
         from .cases import plain_job, wait_init
         b.new_ring()
         b.new_ring("second", high=True)
-        pj = PhaseJob(b)
+        pj = PhaseJob(b, windows=windows)
         busy = pj.job
         busy.c_check = "loose"
         busy.status_values = [busy.status_init, jb.status_done()]
@@ -478,6 +482,10 @@ def phase_cases():
     for phase in PHASES:
         entries.append(("reset_phase_%s" % phase, case_phase_reset(phase), "reset",
                         "reset at the %s phase, first-cycle access, then a good job" % phase))
+    entries.append(("abort_phase_held", case_phase_abort("held", LONG_WINDOWS), "error",
+                    "abort while a window waits behind the refining lanes of dsk_part"))
+    entries.append(("reset_phase_held", case_phase_reset("held", LONG_WINDOWS), "reset",
+                    "reset while a window waits behind the refining lanes of dsk_part"))
     entries.append(("err_regs_sequence", case_error_sequence, "error",
                     "index, read, descriptor and abort errors in a row"))
     entries.append(("abort_status_write_done", case_abort_status_write(False), "error",

@@ -326,7 +326,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
 | dsk_sched (137,454 cells) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 136,393 cells in their own runs, 99% of the unit, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
 | dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 63,992 cells, 68 macros, worst setup slack +837 ps, mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
-| dsk_sched_keys (window key list of dsk_sched) | not laid out, not reached. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make synth-dsk_sched_keys SYNTH_CONFIG=layout`, `make pnr-dsk_sched_keys` |
+| dsk_sched_keys (window key list of dsk_sched) | met at the first attempt: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
 | dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | not laid out, not reached. Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make synth-dsk_sched_banks SYNTH_CONFIG=layout`, `make pnr-dsk_sched_banks` |
 | dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 25,880 cells, 36 macros, worst setup slack +86 ps. It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
 | dsk_rowcache (117,712 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
@@ -361,7 +361,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The read-port bound of dsk_part's window deadline (design review DR-25) is built only in part, so the deadline is early on tensors bound by the read port. The floor waits for the B lines that dsk_rowcache still owes the oldest compute-side window's fetches, at most 32 rows of lines (256 at k = 128), but the rows of the windows ahead that are neither resident nor in flight are not counted, because the row cache knows a row's residency only when its slot manager looks the key up in allocation order, and no per-cluster bound is built, because the row cache sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Counting those rows would need a second read of the tag table that checks each key of a window once the older window has a slot for every row.
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
-- No top-level case of CI brings a stop, flush or reset while dsk_part's build engine holds a window behind one that the lanes refine, so in CI that state is tested by the dsk_part unit testbench only (stop_held, flush_held and reset_held in `make test-part` and `make test-part-2cl`). The top-level testbench counts it at dsk_part's ports (tb_part_record) and prints the count at the end of each run. Over the 64 generated error, abort and reset cases of the product build (`make top-NAME`, the 36 of CI and its cover cases and 28 outside them) it finds a window held behind the lanes in 23 cases and a stop, flush or reset with a window held in 4 (index_err_phase_merge, release_slverr_rd_row, release_abort and release_reset), none of them while the lanes refine. Over the 64 of the two-cluster build (`make top-small-NAME`) it finds a window held in 29 cases, such an event in 8, and one while the lanes refine in slverr_rd_coord_phase_compute and index_err_phase_merge, which both pass and are outside the CI subset.
+- A stop, flush or reset of dsk_part while a window is held behind the lanes and the lanes refine is reached at the top level only by the two-cluster cover cases abort_phase_held and reset_phase_held, which wait for that state at dsk_part's ports (`wait_part_held` of the test script) before they abort or reset. The phase cases reach a window held behind the lanes, but no longer while the lanes refine: slverr_rd_coord_phase_compute and index_err_phase_merge, which reached it on earlier RTL, reach a held window only outside refinement on the present RTL (`make top-small-NAME`, tb_part_record counts).
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
