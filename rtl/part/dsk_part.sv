@@ -45,9 +45,9 @@ module dsk_part
     output logic         [N_CLUSTERS-1:0][ID_W-1:0] o_list_rd_data,
 
     // compute backlog, B lines owed by the row cache and YIELD
-    input logic [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
-    input logic [           1:0][ OWED_W-1:0] i_owed_lines,
-    input logic                               i_compute_waiting
+    input logic      [N_CLUSTERS-1:0][ISSUE_W-1:0] i_issue_count,
+    input dsk_owed_t [           1:0]              i_owed_lines,
+    input logic                                    i_compute_waiting
 );
 
   localparam int unsigned N = N_CLUSTERS;

@@ -58,8 +58,8 @@ module dsk_part_stop
 
     // row cache: B lines owed to each window parity, and the parity of the
     // window taken
-    input logic [1:0][OWED_W-1:0] i_owed_lines,
-    input logic                   i_win_parity,
+    input dsk_owed_t [1:0] i_owed_lines,
+    input logic            i_win_parity,
 
     // status of the window, complete when the output phase ends
     output dsk_part_stat_t o_stat
@@ -197,7 +197,8 @@ module dsk_part_stop
   // out of work no earlier than its queued operations take to compute, and
   // the window cannot enter the compute side before every cluster has
   // issued the oldest of two windows there, nor before the read port has
-  // delivered the B lines still owed to that window. The oldest of two
+  // delivered the B lines still owed to that window, those of its fetches
+  // and those of its rows that are certain to miss. The oldest of two
   // windows is two ahead of the one taken, so it has the same parity.
   logic [     N-1:0][BACK_W-1:0] snap_old_r;
   logic [     N-1:0][BACK_W-1:0] snap_all_r;
@@ -216,7 +217,8 @@ module dsk_part_stop
     if (i_win_take) begin
       snap_old_r  <= queue_old_r;
       snap_two_r  <= (windows_r == 2'd2);
-      snap_owed_r <= TIME_W'(i_owed_lines[i_win_parity]);
+      snap_owed_r <= TIME_W'(i_owed_lines[i_win_parity].fetched)
+                     + TIME_W'(i_owed_lines[i_win_parity].ahead);
       for (int c = 0; c < int'(N); c++) begin
         snap_all_r[c] <= queue_old_r[c] + queue_new_r[c];
       end

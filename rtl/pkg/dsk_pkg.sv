@@ -48,8 +48,10 @@ package dsk_pkg;
 
   // Row-cache requests a cluster may have outstanding
   localparam int unsigned RC_CREDITS   = 8;
-  // B lines the row cache still owes a window, up to 32 MSHRs of 32 lines
+  // B lines the row cache still owes a window: fetched, up to 32 MSHRs of
+  // 32 lines, and still to fetch, up to the 4,096 lines of the store
   localparam int unsigned OWED_W       = 11;
+  localparam int unsigned AHEAD_W      = 13;
   localparam int unsigned RES_RD_LAT   = 2;
 
   // AXI
@@ -333,6 +335,14 @@ package dsk_pkg;
     logic [CL_W-1:0] cluster;
     logic [SLOT_W-1:0] index;
   } dsk_list_rd_t;
+
+  // ---------------------------------------------------------------------------
+  // dsk_rowcache to dsk_part: B lines owed to one window parity
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [AHEAD_W-1:0] ahead;
+    logic [OWED_W-1:0]  fetched;
+  } dsk_owed_t;
 
   // ---------------------------------------------------------------------------
   // dsk_sched to dsk_rowcache: keys of a window entering the compute side

@@ -46,8 +46,8 @@ module dsk_rowcache
     input  dsk_rrsp_t i_rd_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // B lines fetched for each window parity and not yet written
-    output logic [1:0][OWED_W-1:0] o_owed_lines,
+    // B lines of each window parity fetched and not written, or still to fetch
+    output dsk_owed_t [1:0] o_owed_lines,
 
     output logic             o_perf_row_fetch,
     output logic [LPR_W-1:0] o_perf_line_fetch
@@ -218,9 +218,12 @@ module dsk_rowcache
   // ---------------------------------------------------------------------------
   // Key copies and allocation walk
   // ---------------------------------------------------------------------------
-  logic       aq_valid;
-  rc_assign_t aq_head;
-  logic       aq_pop;
+  logic                  aq_valid;
+  rc_assign_t            aq_head;
+  logic                  aq_pop;
+  logic                  probe_valid;
+  rc_assign_t            probe;
+  logic [1:0][CNT_W-1:0] probe_next;
 
   dsk_rowcache_walk #(
       .WINDOW_NNZ(WINDOW_NNZ)
@@ -239,7 +242,10 @@ module dsk_rowcache
       .i_all_assigned   (all_assigned),
       .o_asg_valid      (aq_valid),
       .i_asg_ready      (aq_pop),
-      .o_asg            (aq_head)
+      .o_asg            (aq_head),
+      .o_probe_valid    (probe_valid),
+      .o_probe          (probe),
+      .o_probe_next     (probe_next)
   );
 
   // ---------------------------------------------------------------------------
@@ -376,7 +382,64 @@ module dsk_rowcache
     end
   end
 
-  assign o_owed_lines = owed_r;
+  // ---------------------------------------------------------------------------
+  // Lines still to fetch per window parity
+  // ---------------------------------------------------------------------------
+  // A probe miss is a key that its walk will miss, because no window walks
+  // ahead of the probed one and no other key of that window writes its tag.
+  // Each probe miss adds b_lines. Each miss decision of a key id that the
+  // probe has passed takes b_lines off, since that key may be one of the
+  // probe misses. The count can go below zero and shows as zero there, so
+  // it never exceeds the lines of probe misses not yet decided. A probe
+  // result always comes before the decision of its key, which the walk
+  // reads later and which passes at least six pipeline stages.
+  rc_probe_t                    probe_res;
+  logic                         probe_res_valid;
+  rc_tag_write_t                tag_write;
+  logic [1:0][AHEAD_W:0]        ahead_r;
+  dsk_owed_t [1:0]              owed_out;
+
+  dsk_rowcache_probe #(
+      .RC_LINES(RC_LINES)
+  ) u_probe (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_gen        (gen_r),
+      .i_tag_write  (tag_write),
+      .i_probe_valid(probe_valid),
+      .i_probe      (probe),
+      .o_valid      (probe_res_valid),
+      .o_probe      (probe_res)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      ahead_r <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        logic add;
+        logic take;
+        add  = probe_res_valid && probe_res.miss && (probe_res.wpar == 1'(p));
+        take = mshr_take && (set_wpar == 1'(p)) && (CNT_W'(set_key_id) < probe_next[p]);
+        if (key_accept && !key_continue && (i_key.wpar == 1'(p))) begin
+          ahead_r[p] <= '0;
+        end else begin
+          ahead_r[p] <= ahead_r[p] + (add ? (AHEAD_W + 1)'(i_cfg.b_lines) : '0)
+                        - (take ? (AHEAD_W + 1)'(i_cfg.b_lines) : '0);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      owed_out[p].fetched = owed_r[p];
+      owed_out[p].ahead   = ahead_r[p][AHEAD_W] ? '0 : AHEAD_W'(ahead_r[p]);
+    end
+  end
+
+  assign o_owed_lines = owed_out;
 
   // ---------------------------------------------------------------------------
   // Slot manager
@@ -414,6 +477,7 @@ module dsk_rowcache
       .o_fetch_base   (fetch_base),
       .o_release_valid(release_valid),
       .o_release_wpar (release_wpar),
+      .o_tag_write    (tag_write),
       .i_sweep_valid  (sweep_r && (sweep_index_r < SWEEP_W'(TAG_SETS))),
       .i_sweep_set    (SET_W'(sweep_index_r))
   );
@@ -608,6 +672,12 @@ module dsk_rowcache
   a_owed_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (32'(owed_r[0]) + 32'(owed_r[1])) == 32'(beats_to_come));
+  // A probe result comes before the miss decision of its key.
+  a_probe_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+    mshr_take |-> !(probe_valid && (probe.wpar == set_wpar) && (probe.key_id == set_key_id))
+                  && !(probe_res_valid && (probe_res.wpar == set_wpar)
+                       && (probe_res.key_id == set_key_id)));
   a_owed_paid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     fill_valid_r |-> (owed_r[mshr_wpar_r[fill_mshr]] != '0));

@@ -12,6 +12,7 @@ package dsk_rowcache_pkg;
   localparam int unsigned RC_MSHR_W = 5;
   localparam int unsigned RC_TAG_WAYS = 4;
   localparam int unsigned RC_WAY_W = 2;
+  localparam int unsigned RC_SET_W = RC_LINE_W - RC_WAY_W;
   localparam int unsigned RC_MAX_BEATS = 32;
 
   // Victim classes: windows that used a row since its slot was opened
@@ -90,6 +91,20 @@ package dsk_rowcache_pkg;
     logic [KEY_W-1:0]     ckey;
     logic [RC_LINE_W-1:0] base;
   } rc_tag_t;
+
+  // Tag write of every way, as it reaches the tag table
+  typedef struct packed {
+    logic [RC_TAG_WAYS-1:0]               we;
+    logic [RC_TAG_WAYS-1:0][RC_SET_W-1:0] set;
+    rc_tag_t [RC_TAG_WAYS-1:0]            data;
+  } rc_tag_write_t;
+
+  // Result of a tag probe ahead of the walk
+  typedef struct packed {
+    logic            wpar;
+    logic [ID_W-1:0] key_id;
+    logic            miss;
+  } rc_probe_t;
 
   // ---------------------------------------------------------------------------
   // Row fetch

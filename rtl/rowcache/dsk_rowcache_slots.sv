@@ -43,6 +43,7 @@ module dsk_rowcache_slots
     output logic         [RC_LINE_W-1:0] o_fetch_base,
     output logic                         o_release_valid,
     output logic                         o_release_wpar,
+    output rc_tag_write_t                o_tag_write,
 
     // tag sweep
     input logic             i_sweep_valid,
@@ -71,8 +72,7 @@ module dsk_rowcache_slots
   // ---------------------------------------------------------------------------
   // Intake registers
   // ---------------------------------------------------------------------------
-  // Keys wait in a two-entry skid and are judged at its head, so the ready
-  // seen by the walk is a register and never depends on the key offered.
+  // Keys wait in a two-entry skid, so the walk sees a registered ready.
   typedef struct packed {
     rc_assign_t       asg;
     logic [SET_W-1:0] set;
@@ -757,6 +757,16 @@ module dsk_rowcache_slots
   assign o_fetch_base    = fetch_base_r;
   assign o_release_valid = c_release;
   assign o_release_wpar  = c_wpar_r;
+
+  // Tag writes for the probe copy of the tag table
+  always_comb begin
+    o_tag_write = '0;
+    for (int w = 0; w < int'(RC_TAG_WAYS); w++) begin
+      o_tag_write.we[w]   = tagw_way_we_r[w];
+      o_tag_write.set[w]  = RC_SET_W'(tagw_addr_r[w]);
+      o_tag_write.data[w] = tagw_data_r[w];
+    end
+  end
 
 `ifndef SYNTHESIS
   a_victim_room :

@@ -29,7 +29,12 @@ module dsk_rowcache_walk
     // keys towards slot assignment, in key-id order
     output logic       o_asg_valid,
     input  logic       i_asg_ready,
-    output rc_assign_t o_asg
+    output rc_assign_t o_asg,
+
+    // tag probe ahead of the walk, and the next key id to probe per parity
+    output logic                  o_probe_valid,
+    output rc_assign_t            o_probe,
+    output logic [1:0][CNT_W-1:0] o_probe_next
 );
 
   localparam int unsigned LANE_W = $clog2(KEY_LANES);
@@ -93,6 +98,62 @@ module dsk_rowcache_walk
   end
 
   // ---------------------------------------------------------------------------
+  // Probe order
+  // ---------------------------------------------------------------------------
+  // The probe reads keys that the walk has not read yet, in the one window
+  // that no older window can still allocate ahead of: the older window, or
+  // the younger once the older has a slot for every key. It uses the key
+  // bank that the walk leaves free in the cycle, so it gets ahead only while
+  // the walk waits. The older window's last tag write lands before the
+  // probe's tag read, which follows the key read by two cycles.
+  logic [1:0][CNT_W-1:0] probe_r;
+  logic [1:0][CNT_W-1:0] probe_from;
+  logic [1:0]            can_probe;
+  logic                  probe_par;
+  logic      [CNT_W-1:0] probe_id;
+  logic                  probe_go;
+  logic                  probe_rd_r;
+  logic                  probe_wpar_r;
+  logic      [ ID_W-1:0] probe_key_id_r;
+  logic                  probe_valid_r;
+  rc_assign_t            probe_out_r;
+
+  for (genvar p = 0; p < 2; p++) begin : g_probe
+    assign probe_from[p] = (probe_r[p] > walk_r[p]) ? probe_r[p] : walk_r[p];
+    assign can_probe[p]  = i_live[p] && (probe_from[p] < i_loaded[p])
+                           && ((old_r == 1'(p)) || i_all_assigned[1-p]);
+  end
+
+  assign probe_par = can_probe[old_r] ? old_r : !old_r;
+  assign probe_id  = probe_from[probe_par];
+  assign probe_go  = can_probe[probe_par]
+                     && !(rd_go && (walk_id[LANE_W-1:0] == probe_id[LANE_W-1:0]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      probe_r       <= '0;
+      probe_rd_r    <= 1'b0;
+      probe_valid_r <= 1'b0;
+    end else begin
+      probe_rd_r    <= probe_go;
+      probe_valid_r <= probe_rd_r;
+      if (probe_go) begin
+        probe_r[probe_par] <= probe_id + 1'b1;
+      end
+      if (i_load_valid && i_load_start) begin
+        probe_r[i_load_wpar] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (probe_go) begin
+      probe_wpar_r   <= probe_par;
+      probe_key_id_r <= ID_W'(probe_id);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Key copies, one bank per lane
   // ---------------------------------------------------------------------------
   // Bank l holds the ids equal to l modulo KEY_LANES of both window parities.
@@ -101,19 +162,38 @@ module dsk_rowcache_walk
   logic [KEY_LANES-1:0][KEY_W-1:0] bank_rdata;
 
   for (genvar l = 0; l < KEY_LANES; l++) begin : g_bank
+    logic walk_rd;
+    logic probe_rd;
+
+    assign walk_rd  = rd_go && (walk_id[LANE_W-1:0] == LANE_W'(l));
+    assign probe_rd = probe_go && (probe_id[LANE_W-1:0] == LANE_W'(l));
+
     dsk_ram_1r1w #(
         .WIDTH(KEY_W),
         .DEPTH(BANK_DEPTH)
     ) u_ckey (
         .i_clk  (i_clk),
-        .i_re   (rd_go && (walk_id[LANE_W-1:0] == LANE_W'(l))),
-        .i_raddr(entry(walk_par, ID_W'(walk_id))),
+        .i_re   (walk_rd || probe_rd),
+        .i_raddr(walk_rd ? entry(walk_par, ID_W'(walk_id)) : entry(probe_par, ID_W'(probe_id))),
         .o_rdata(bank_rdata[l]),
         .i_we   (i_load_valid && i_load_lane_valid[l]),
         .i_waddr(entry(i_load_wpar, i_load_key_id)),
         .i_wdata(i_load_ckey[l])
     );
   end
+
+  // Probed key, registered ahead of the tag set fold
+  always_ff @(posedge i_clk) begin
+    if (probe_rd_r) begin
+      probe_out_r.wpar   <= probe_wpar_r;
+      probe_out_r.key_id <= probe_key_id_r;
+      probe_out_r.ckey   <= bank_rdata[probe_key_id_r[LANE_W-1:0]];
+    end
+  end
+
+  assign o_probe_valid = probe_valid_r;
+  assign o_probe       = probe_out_r;
+  assign o_probe_next  = probe_r;
 
   // ---------------------------------------------------------------------------
   // Keys waiting for a slot
@@ -155,6 +235,10 @@ module dsk_rowcache_walk
   a_start_walked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (i_load_valid && i_load_start) |-> !can_walk[i_load_wpar]);
+  a_probe_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    probe_go |-> ((probe_id >= walk_r[probe_par]) && !(rd_go && (walk_par == probe_par)
+                                                       && (walk_id == probe_id))));
   a_walk_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     (walk_r[0] <= i_loaded[0]) && (walk_r[1] <= i_loaded[1]));

@@ -413,7 +413,7 @@ module dsk_top
   // Valid products handed to each cluster, for the partitioner's backlog
   logic [N_CLUSTERS-1:0][2:0] part_issue_count;
   // B lines that the row cache still owes each window parity
-  logic [1:0][OWED_W-1:0] owed_lines;
+  dsk_owed_t [1:0] owed_lines;
 
   always_comb begin
     for (int c = 0; c < N_CLUSTERS; c++) begin

@@ -19,8 +19,9 @@ A script is a token file. The testbench reads it item by item:
       ends)
   port LINES ROW_LINES (the next window misses LINES B lines of rows of
       ROW_LINES lines from the cycle its result is taken; the port returns
-      one per cycle, the oldest window first, and the row cache shows as
-      owed only the lines of rows that hold one of its 32 MSHRs)
+      one per cycle, the oldest window first, and the row cache shows the
+      lines of rows that hold one of its 32 MSHRs as fetched and the others
+      as still to fetch)
   window NAME NNZ ROWS KEYS LAST FILL EVENT ARG, then NNZ lines ROW KEY
       and ROWS lines OKEY CARRY PREV_ROW
   end
@@ -491,21 +492,23 @@ def held_flush_cases(s, n, w):
                                                      1.5, 2.0))
         s.window("after_%s_1" % event, random_stream(random.Random(event + "1"), rows, w // 2,
                                                      w // 4, 1.5, 2.0), fill=1)
-DR25_KEYS = 32
-DR25_SHARED = 16
+DR25_KEYS = 350
+DR25_SHARED = 200
 
 
 def dr25_case(s, n, w):
-    """Design review DR-25 at k = 512: two windows of 32 distinct keys, 16
+    """Design review DR-25 at k = 128: two windows of 350 distinct keys, 200
     of them shared and none resident, then a window taken while both are
     queued. The row cache fetches a shared row once, for the older window,
-    so the first window misses 32 rows of 32 lines and the second 16. The
-    clusters issue nothing while lines are missing, so both windows stay on
-    the compute side, and the third window's deadline follows the lines
-    that the row cache still owes the first. They lie beyond the compute
-    bound of the queued products where N_CLUSTERS > 2."""
+    so the first window misses 350 rows of 8 lines and the second 150. At
+    most 32 rows are in flight, and the rest of the first window's rows
+    show as still to fetch. The clusters issue nothing while lines are
+    missing, so both windows stay on the compute side, and the third
+    window's deadline follows the lines that the row cache still owes the
+    first, fetched or not. They lie beyond the compute bound of the queued
+    products and beyond the 256 lines that the MSHRs can hold."""
     rng = random.Random(0xD25)
-    job = s.job(512, c_rows_cap=64)
+    job = s.job(128, c_rows_cap=64)
     s.regs(budget=0xFFFF)
     s.compute(1)
     row_lines = -(-(job.k * 4) // 64)
@@ -838,7 +841,7 @@ def compute_queues(loads_before, issued, n):
 def deadline_ref(job, window, loads_before, issued, n, owed=0):
     """TD of a window from the products queued when it is taken, and from
     the B lines that the row cache still owes the oldest of two windows on
-    the compute side (one beat per cycle)."""
+    the compute side, fetched or still to fetch (one beat per cycle)."""
     queued = compute_queues(loads_before, issued, n)
     if len(queued) > 2:
         raise ValueError("%d windows on the compute side" % len(queued))
@@ -1087,13 +1090,16 @@ def check(script_path, results_path, n, window_nnz, uc3):
         # deadline from the products queued when the window was taken
         issued = [stats.get("issued_%d" % c) for c in range(n)]
         owed = stats.get("owed")
+        ahead = stats.get("ahead")
         expect_td = None
         busiest_td = None
         compute_td = None
-        if checker.check(None not in issued and owed is not None,
+        fetched_td = None
+        if checker.check(None not in issued and owed is not None and ahead is not None,
                          "%s: no issue counts or owed lines at the take" % window.name):
             try:
-                expect_td = deadline_ref(job, window, job_loads, issued, n, owed)
+                expect_td = deadline_ref(job, window, job_loads, issued, n, owed + ahead)
+                fetched_td = deadline_ref(job, window, job_loads, issued, n, owed)
                 compute_td = deadline_ref(job, window, job_loads, issued, n)
                 busiest_td = busiest_deadline(job, window, job_loads, issued, n)
             except ValueError as error:
@@ -1166,6 +1172,7 @@ def check(script_path, results_path, n, window_nnz, uc3):
                "model_place": model["placement"], "place": list(place),
                "ref_place": reference["placement"] if reference is not None else None,
                "expect_td": expect_td, "busiest_td": busiest_td, "compute_td": compute_td,
+               "fetched_td": fetched_td,
                "last": window.last, "handover": decisions}
         report.append(row)
         placed[window.name] = list(place)
@@ -1392,20 +1399,24 @@ def dr_checks(checker, by_name):
 def dr25_checks(checker, by_name):
     """The window taken behind two windows that share missing keys gets the
     time that the read port gives it. Every window's deadline is compared
-    with the reference in check(); here the read-port bound must be the one
-    that sets it, which the compute side allows only above two clusters."""
+    with the reference in check(); here the lines that the row cache has
+    still to fetch for the oldest window must be the bound that sets it,
+    above the compute bound and above the lines of its fetches alone. The
+    younger window's rows are not counted, so a shared row counts once."""
     r = by_name.get("dr25_port")
     if not checker.check(r is not None and r["expect_td"] is not None,
                          "dr25_port: not played or no deadline reference"):
         return
     stats = r["stats"]
-    print("dr25_port: deadline %d, compute bound alone %d, B lines owed at the take %d" % (
-        stats["deadline"], r["compute_td"], stats["owed"]))
-    clusters = sum(1 for name in stats if name.startswith("issued_"))
-    if clusters > 2:
-        checker.check(stats["deadline"] > r["compute_td"],
-                      "dr25_port: deadline %d not set by the %d owed lines (compute bound %d)" % (
-                          stats["deadline"], stats["owed"], r["compute_td"]))
+    print("dr25_port: deadline %d, compute bound alone %d, fetched lines alone %d; "
+          "at the take %d lines fetched and %d still to fetch for the oldest window" % (
+              stats["deadline"], r["compute_td"], r["fetched_td"], stats["owed"],
+              stats["ahead"]))
+    checker.check(stats["ahead"] > 0 and stats["deadline"] > r["fetched_td"]
+                  and stats["deadline"] > r["compute_td"],
+                  "dr25_port: deadline %d not set by the %d lines still to fetch (fetched "
+                  "lines alone %d, compute bound %d)" % (stats["deadline"], stats["ahead"],
+                                                         r["fetched_td"], r["compute_td"]))
 
 
 # -----------------------------------------------------------------------------

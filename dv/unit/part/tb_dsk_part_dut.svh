@@ -166,6 +166,7 @@
     end
     if (owed_at_take.exists(w.number)) begin
       $fwrite(result_fd, "stat owed %0d\n", owed_at_take[w.number]);
+      $fwrite(result_fd, "stat ahead %0d\n", ahead_at_take[w.number]);
     end
     if (waited_at_stop.exists(w.number)) begin
       $fwrite(result_fd, "stat waited %0d\n", waited_at_stop[w.number]);

@@ -4,19 +4,22 @@
 
   // A window misses the rows that its script item names from the cycle its
   // result is taken. The port returns one line per cycle, the oldest window
-  // first. Only rows that hold one of the 32 MSHRs are owed on the row
-  // cache's output, so a window's count is capped at 32 rows of lines less
-  // the lines of the windows ahead of it. The counts per window parity
-  // leave a register as the row cache drives them. While any line is
-  // missing no cluster issues, as if every queued operation waited for one.
+  // first. Rows that hold one of the 32 MSHRs show as fetched on the row
+  // cache's output, so a window's fetched count is capped at 32 rows of
+  // lines less the lines of the windows ahead of it, and its other lines
+  // show as still to fetch, as when the row cache's probe has passed every
+  // key. The counts per window parity leave a register as the row cache
+  // drives them. While any line is missing no cluster issues, as if every
+  // queued operation waited for one.
   localparam int PORT_MSHRS = 32;
 
-  logic [1:0][OWED_W-1:0] owed_lines;
-  int                     port_next;
-  int                     port_row_lines;
-  int                     owe_parity  [$];
-  int                     owe_left    [$];
-  int                     owed_at_take[int];
+  dsk_owed_t [1:0] owed_lines;
+  int              port_next;
+  int              port_row_lines;
+  int              owe_parity   [$];
+  int              owe_left     [$];
+  int              owed_at_take [int];
+  int              ahead_at_take[int];
 
   task automatic port_owe(input part_window w);
     if (w.port_lines > 0) begin
@@ -29,7 +32,9 @@
     int room;
     if (rst_n && u_dut.win_take) begin
       owed_at_take[int'(u_dut.next_win_r.window)] =
-          int'(owed_lines[u_dut.next_win_r.window[0]]);
+          int'(owed_lines[u_dut.next_win_r.window[0]].fetched);
+      ahead_at_take[int'(u_dut.next_win_r.window)] =
+          int'(owed_lines[u_dut.next_win_r.window[0]].ahead);
     end
     if (!rst_n || flush) begin
       owe_parity.delete();
@@ -48,6 +53,7 @@
       int owed;
       owed = (owe_left[i] < room) ? owe_left[i] : room;
       room -= owed;
-      owed_lines[owe_parity[i]] <= OWED_W'(owed);
+      owed_lines[owe_parity[i]].fetched <= OWED_W'(owed);
+      owed_lines[owe_parity[i]].ahead   <= AHEAD_W'(owe_left[i] - owed);
     end
   end

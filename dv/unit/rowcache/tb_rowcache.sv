@@ -67,7 +67,7 @@ module tb_rowcache #(
   dsk_rrsp_t                                 rd_rsp;
   logic                                      perf_row_fetch;
   logic         [     LPR_W-1:0]             perf_line_fetch;
-  logic         [           1:0][OWED_W-1:0] owed_lines;
+  dsk_owed_t    [           1:0]             owed_lines;
 
   dsk_rowcache #(
       .N_CLUSTERS(N_CLUSTERS),
@@ -261,7 +261,26 @@ module tb_rowcache #(
       int unsigned to_come;
       to_come = 0;
       foreach (mem_q[i]) to_come += mem_q[i].left;
-      if (32'(owed_lines[0]) + 32'(owed_lines[1]) < to_come) owed_short++;
+      if (32'(owed_lines[0].fetched) + 32'(owed_lines[1].fetched) < to_come) owed_short++;
+    end
+  end
+
+  // Lines still to fetch: never more than the lines of the fetches that the
+  // job requests from this cycle on. The check takes the largest sum of the
+  // count and the lines requested so far, and compares it at the end of the
+  // job with all the lines requested.
+  int unsigned ahead_peak;
+  int unsigned ahead_max  [2];
+
+  always @(negedge clk) begin
+    #3;
+    if (rst_n && !flush) begin
+      int unsigned sum;
+      sum = 32'(owed_lines[0].ahead) + 32'(owed_lines[1].ahead) + fetches * job_lines;
+      if (sum > ahead_peak) ahead_peak = sum;
+      for (int p = 0; p < 2; p++) begin
+        if (32'(owed_lines[p].ahead) > ahead_max[p]) ahead_max[p] = 32'(owed_lines[p].ahead);
+      end
     end
   end
 
@@ -583,6 +602,8 @@ module tb_rowcache #(
   task automatic reset_counts();
     fetches    = 0;
     owed_short = 0;
+    ahead_peak = 0;
+    ahead_max  = '{0, 0};
     perf_rows  = 0;
     perf_lines = 0;
     fetch_count.delete();
@@ -662,8 +683,12 @@ module tb_rowcache #(
     check(perf_rows == fetches, $sformatf("%s: row fetch counter", name));
     check(perf_lines == fetches * job_lines, $sformatf("%s: line fetch counter", name));
     check(mem_q.size() == 0, $sformatf("%s: no fetch left in memory", name));
-    check(owed_lines == '0, $sformatf("%s: no B line owed at the end (%0d, %0d)", name,
-                                      owed_lines[0], owed_lines[1]));
+    check(owed_lines == '0, $sformatf("%s: no B line owed at the end (%0d, %0d, %0d, %0d)",
+                                      name, owed_lines[0].fetched, owed_lines[1].fetched,
+                                      owed_lines[0].ahead, owed_lines[1].ahead));
+    check(ahead_peak <= fetches * job_lines, $sformatf(
+          "%s: %0d lines counted still to fetch where %0d are fetched", name, ahead_peak,
+          fetches * job_lines));
     check(owed_short == 0, $sformatf("%s: owed lines below the beats to come in %0d cycles",
                                      name, owed_short));
   endtask

@@ -133,6 +133,54 @@ initial begin
   end_group("capacity k=512: alternating sets, no deadlock", fail_before);
 
   // -------------------------------------------------------------------------
+  // Lines still to fetch: two windows sharing missing rows
+  // -------------------------------------------------------------------------
+  // At k = 128 FP32 a row takes eight lines. Window 0 opens 20 rows Z, which
+  // stay resident. Window 1 has 350 rows A, none resident. Window 2 has 200
+  // rows of A, the 20 rows Z and 130 rows N. The probe of window 2 runs only
+  // once window 1 has a slot for every row, so the rows of A are in flight
+  // or resident by then and only N can count: at most 130 x 8 = 1,040 lines,
+  // where counting each window's rows not yet resident would give 2,800.
+  // While the walk waits for MSHRs the probe runs ahead, so at least half
+  // of each window's lines must show at some point.
+  begin_group();
+  fail_before = failures;
+  epoch++;
+  set_job(128, 4, 64'h4800_0000, 512);
+  clear_plan();
+  stall_pct = 0;
+  win_keys[0] = 20;
+  for (int k = 0; k < 20; k++) win_ckey[0][k] = 64'h5000 + 64'(k);
+  win_keys[1] = 350;
+  for (int k = 0; k < 350; k++) win_ckey[1][k] = 64'h6000 + 64'(k);
+  win_keys[2] = 350;
+  for (int k = 0; k < 200; k++) win_ckey[2][k] = 64'h6000 + 64'(k);
+  for (int k = 0; k < 20; k++) win_ckey[2][200+k] = 64'h5000 + 64'(k);
+  for (int k = 0; k < 130; k++) win_ckey[2][220+k] = 64'h7000 + 64'(k);
+  for (int w = 0; w < 3; w++) begin
+    longint unsigned order[$];
+    order.delete();
+    for (int k = 0; k < win_keys[w]; k++) order.push_back(win_ckey[w][k]);
+    order.shuffle();
+    for (int k = 0; k < win_keys[w]; k++) begin
+      win_ckey[w][k]   = order[k];
+      win_degree[w][k] = 1;
+    end
+    plan_window(w, 0);
+  end
+  run_job("ahead", 400000, 0);
+  check(fetches == 500, $sformatf("ahead: %0d fetches for 500 distinct rows", fetches));
+  check(ahead_max[1] <= 350 * 8 && ahead_max[1] >= 175 * 8, $sformatf(
+        "ahead: window 1 showed at most %0d lines still to fetch, 1,400 to 2,800 expected",
+        ahead_max[1]));
+  check(ahead_max[0] <= 130 * 8 && ahead_max[0] >= 65 * 8, $sformatf(
+        "ahead: window 2 showed at most %0d lines still to fetch, 520 to 1,040 expected",
+        ahead_max[0]));
+  end_group($sformatf("lines still to fetch: %0d and %0d lines at most, shared rows once",
+                      ahead_max[1], ahead_max[0]), fail_before);
+  stall_pct = 10;
+
+  // -------------------------------------------------------------------------
   // Victim order: a row used in two windows outlives rows used in one
   // -------------------------------------------------------------------------
   // 128 slots at k = 512 FP32, one cluster reading in key-id order. Eight
