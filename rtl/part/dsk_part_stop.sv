@@ -215,8 +215,8 @@ module dsk_part_stop
 
   always_ff @(posedge i_clk) begin
     if (i_win_take) begin
-      snap_old_r  <= queue_old_r;
-      snap_two_r  <= (windows_r == 2'd2);
+      snap_old_r <= queue_old_r;
+      snap_two_r <= (windows_r == 2'd2);
       snap_owed_r <= TIME_W'(i_owed_lines[i_win_parity].fetched)
                      + TIME_W'(i_owed_lines[i_win_parity].ahead);
       for (int c = 0; c < int'(N); c++) begin

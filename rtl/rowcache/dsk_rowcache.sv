@@ -218,12 +218,12 @@ module dsk_rowcache
   // ---------------------------------------------------------------------------
   // Key copies and allocation walk
   // ---------------------------------------------------------------------------
-  logic                  aq_valid;
-  rc_assign_t            aq_head;
-  logic                  aq_pop;
-  logic                  probe_valid;
-  rc_assign_t            probe;
-  logic [1:0][CNT_W-1:0] probe_next;
+  logic                        aq_valid;
+  rc_assign_t                  aq_head;
+  logic                        aq_pop;
+  logic                        probe_valid;
+  rc_assign_t                  probe;
+  logic       [1:0][CNT_W-1:0] probe_next;
 
   dsk_rowcache_walk #(
       .WINDOW_NNZ(WINDOW_NNZ)
@@ -382,6 +382,49 @@ module dsk_rowcache
     end
   end
 
+
+  // ---------------------------------------------------------------------------
+  // Slot manager
+  // ---------------------------------------------------------------------------
+  rc_slot_ref_t             set_slot;
+  logic          [ID_W-1:0] set_key_id;
+  logic                     death_valid;
+  logic                     death_ready;
+  rc_death_t                death;
+  rc_tag_write_t            tag_write;
+
+  dsk_rowcache_slots #(
+      .RC_LINES(RC_LINES),
+      .MSHRS   (MSHRS)
+  ) u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_gen          (gen_r),
+      .i_b_lines      (i_cfg.b_lines),
+      .i_asg_valid    (aq_valid),
+      .o_asg_ready    (aq_pop),
+      .i_asg          (aq_head),
+      .i_death_valid  (death_valid),
+      .o_death_ready  (death_ready),
+      .i_death        (death),
+      .i_mshr_free    (mshr_free),
+      .i_mshr_id      (RC_MSHR_W'(mshr_id)),
+      .o_mshr_take    (mshr_take),
+      .o_set_valid    (set_valid),
+      .o_set_wpar     (set_wpar),
+      .o_set_key_id   (set_key_id),
+      .o_set_slot     (set_slot),
+      .o_fetch_valid  (fetch_valid),
+      .o_fetch        (fetch),
+      .o_fetch_base   (fetch_base),
+      .o_release_valid(release_valid),
+      .o_release_wpar (release_wpar),
+      .o_tag_write    (tag_write),
+      .i_sweep_valid  (sweep_r && (sweep_index_r < SWEEP_W'(TAG_SETS))),
+      .i_sweep_set    (SET_W'(sweep_index_r))
+  );
+
   // ---------------------------------------------------------------------------
   // Lines still to fetch per window parity
   // ---------------------------------------------------------------------------
@@ -393,11 +436,10 @@ module dsk_rowcache
   // it never exceeds the lines of probe misses not yet decided. A probe
   // result always comes before the decision of its key, which the walk
   // reads later and which passes at least six pipeline stages.
-  rc_probe_t                    probe_res;
-  logic                         probe_res_valid;
-  rc_tag_write_t                tag_write;
-  logic [1:0][AHEAD_W:0]        ahead_r;
-  dsk_owed_t [1:0]              owed_out;
+  rc_probe_t                  probe_res;
+  logic                       probe_res_valid;
+  logic      [1:0][AHEAD_W:0] ahead_r;
+  dsk_owed_t [1:0]            owed_out;
 
   dsk_rowcache_probe #(
       .RC_LINES(RC_LINES)
@@ -440,47 +482,6 @@ module dsk_rowcache
   end
 
   assign o_owed_lines = owed_out;
-
-  // ---------------------------------------------------------------------------
-  // Slot manager
-  // ---------------------------------------------------------------------------
-  rc_slot_ref_t            set_slot;
-  logic         [ID_W-1:0] set_key_id;
-  logic                    death_valid;
-  logic                    death_ready;
-  rc_death_t               death;
-
-  dsk_rowcache_slots #(
-      .RC_LINES(RC_LINES),
-      .MSHRS   (MSHRS)
-  ) u_slots (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_clear        (clear),
-      .i_gen          (gen_r),
-      .i_b_lines      (i_cfg.b_lines),
-      .i_asg_valid    (aq_valid),
-      .o_asg_ready    (aq_pop),
-      .i_asg          (aq_head),
-      .i_death_valid  (death_valid),
-      .o_death_ready  (death_ready),
-      .i_death        (death),
-      .i_mshr_free    (mshr_free),
-      .i_mshr_id      (RC_MSHR_W'(mshr_id)),
-      .o_mshr_take    (mshr_take),
-      .o_set_valid    (set_valid),
-      .o_set_wpar     (set_wpar),
-      .o_set_key_id   (set_key_id),
-      .o_set_slot     (set_slot),
-      .o_fetch_valid  (fetch_valid),
-      .o_fetch        (fetch),
-      .o_fetch_base   (fetch_base),
-      .o_release_valid(release_valid),
-      .o_release_wpar (release_wpar),
-      .o_tag_write    (tag_write),
-      .i_sweep_valid  (sweep_r && (sweep_index_r < SWEEP_W'(TAG_SETS))),
-      .i_sweep_set    (SET_W'(sweep_index_r))
-  );
 
   // ---------------------------------------------------------------------------
   // Row fetches

@@ -38,12 +38,25 @@ module dsk_rowcache_probe
   // Tag copy
   // ---------------------------------------------------------------------------
   // The copy takes the same writes as the tag table in the same cycle, so a
-  // read sees what the slot manager's read would see.
-  rc_tag_t [RC_TAG_WAYS-1:0] tag_rdata;
+  // read sees what the slot manager's read would see. The slot base is not
+  // kept.
+  typedef struct packed {
+    logic             valid;
+    logic [GEN_W-1:0] gen;
+    logic [KEY_W-1:0] ckey;
+  } probe_tag_t;
+
+  probe_tag_t [RC_TAG_WAYS-1:0] tag_rdata;
 
   for (genvar w = 0; w < RC_TAG_WAYS; w++) begin : g_way
+    probe_tag_t tag_wdata;
+
+    assign tag_wdata.valid = i_tag_write.data[w].valid;
+    assign tag_wdata.gen   = i_tag_write.data[w].gen;
+    assign tag_wdata.ckey  = i_tag_write.data[w].ckey;
+
     dsk_ram_1r1w #(
-        .WIDTH($bits(rc_tag_t)),
+        .WIDTH($bits(probe_tag_t)),
         .DEPTH(TAG_SETS)
     ) u_tag_copy (
         .i_clk  (i_clk),
@@ -52,7 +65,7 @@ module dsk_rowcache_probe
         .o_rdata(tag_rdata[w]),
         .i_we   (i_tag_write.we[w]),
         .i_waddr(SET_W'(i_tag_write.set[w])),
-        .i_wdata(i_tag_write.data[w])
+        .i_wdata(tag_wdata)
     );
   end
 

@@ -34,16 +34,16 @@ module dsk_rowcache_slots
     output logic                 o_mshr_take,
 
     // results
-    output logic                         o_set_valid,
-    output logic                         o_set_wpar,
-    output logic         [     ID_W-1:0] o_set_key_id,
-    output rc_slot_ref_t                 o_set_slot,
-    output logic                         o_fetch_valid,
-    output rc_fetch_t                    o_fetch,
-    output logic         [RC_LINE_W-1:0] o_fetch_base,
-    output logic                         o_release_valid,
-    output logic                         o_release_wpar,
-    output rc_tag_write_t                o_tag_write,
+    output logic                          o_set_valid,
+    output logic                          o_set_wpar,
+    output logic          [     ID_W-1:0] o_set_key_id,
+    output rc_slot_ref_t                  o_set_slot,
+    output logic                          o_fetch_valid,
+    output rc_fetch_t                     o_fetch,
+    output logic          [RC_LINE_W-1:0] o_fetch_base,
+    output logic                          o_release_valid,
+    output logic                          o_release_wpar,
+    output rc_tag_write_t                 o_tag_write,
 
     // tag sweep
     input logic             i_sweep_valid,

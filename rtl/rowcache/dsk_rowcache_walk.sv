@@ -32,9 +32,9 @@ module dsk_rowcache_walk
     output rc_assign_t o_asg,
 
     // tag probe ahead of the walk, and the next key id to probe per parity
-    output logic                  o_probe_valid,
-    output rc_assign_t            o_probe,
-    output logic [1:0][CNT_W-1:0] o_probe_next
+    output logic                        o_probe_valid,
+    output rc_assign_t                  o_probe,
+    output logic       [1:0][CNT_W-1:0] o_probe_next
 );
 
   localparam int unsigned LANE_W = $clog2(KEY_LANES);
@@ -106,17 +106,17 @@ module dsk_rowcache_walk
   // bank that the walk leaves free in the cycle, so it gets ahead only while
   // the walk waits. The older window's last tag write lands before the
   // probe's tag read, which follows the key read by two cycles.
-  logic [1:0][CNT_W-1:0] probe_r;
-  logic [1:0][CNT_W-1:0] probe_from;
-  logic [1:0]            can_probe;
-  logic                  probe_par;
-  logic      [CNT_W-1:0] probe_id;
-  logic                  probe_go;
-  logic                  probe_rd_r;
-  logic                  probe_wpar_r;
-  logic      [ ID_W-1:0] probe_key_id_r;
-  logic                  probe_valid_r;
-  rc_assign_t            probe_out_r;
+  logic       [      1:0][CNT_W-1:0] probe_r;
+  logic       [      1:0][CNT_W-1:0] probe_from;
+  logic       [      1:0]            can_probe;
+  logic                              probe_par;
+  logic       [CNT_W-1:0]            probe_id;
+  logic                              probe_go;
+  logic                              probe_rd_r;
+  logic                              probe_wpar_r;
+  logic       [ ID_W-1:0]            probe_key_id_r;
+  logic                              probe_valid_r;
+  rc_assign_t                        probe_out_r;
 
   for (genvar p = 0; p < 2; p++) begin : g_probe
     assign probe_from[p] = (probe_r[p] > walk_r[p]) ? probe_r[p] : walk_r[p];
@@ -125,7 +125,7 @@ module dsk_rowcache_walk
   end
 
   assign probe_par = can_probe[old_r] ? old_r : !old_r;
-  assign probe_id  = probe_from[probe_par];
+  assign probe_id = probe_from[probe_par];
   assign probe_go  = can_probe[probe_par]
                      && !(rd_go && (walk_id[LANE_W-1:0] == probe_id[LANE_W-1:0]));
 
