@@ -428,19 +428,26 @@ so.
      - Missed target
      - In the plan: the read-port bound counts each B row once across the
        windows ahead and only rows neither resident nor in flight, and
-       C-merge reads are left out. Built in part: the floor of the
-       deadline also waits for the B lines that dsk_rowcache still owes
-       the oldest compute-side window's fetches, which count a shared row
-       once (dsk_part notes, section 9.1). Rows that the row cache has not
-       yet looked up and the per-cluster bound are not built, because
-       residency is known only at the lookup and a cluster's rows only at
-       its request, so a tensor bound by the read port still gets less
-       time than the port gives it (known issue).
+       C-merge reads are left out. Built: the floor of the deadline waits
+       for the B lines that dsk_rowcache still owes the oldest
+       compute-side window, those of its fetches and those of its rows
+       that a probe of a tag-table copy, run ahead of the allocation walk
+       once no other window can allocate first, has found certain to
+       miss. A shared row is counted once, for the oldest window (dsk_part
+       notes, section 9.1, dsk_rowcache notes, section 8.2). Not built:
+       the per-cluster bound from the younger window's missing rows,
+       which the probe reaches only once the older window has a slot for
+       every row and which dsk_rowcache cannot attribute to clusters
+       (known issue).
      - dsk_part unit windows dr25_shared_0, dr25_shared_1 and dr25_port
-       in ``make test-part`` (the deadline of dr25_port is set by the
-       lines owed to the first window and equals the check's reference)
-       and ``make test-part-2cl``; owed-line checks of
-       ``make test-rowcache``; IDLE_WINDOW per cluster by
+       in ``make test-part`` (350 keys per window, 200 shared, k = 128;
+       the deadline of dr25_port is set by the lines still to fetch for
+       the first window and equals the check's reference) and
+       ``make test-part-2cl``; the lines-still-to-fetch group of
+       ``make test-rowcache`` and ``make test-rowcache-2cl`` (the same
+       sharing, each row once and only rows neither resident nor in
+       flight) and the check in every group that the count never exceeds
+       the lines fetched later; IDLE_WINDOW per cluster by
        ``make uc3-idle`` and ``make perf``.
    * - DR-26
      - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier

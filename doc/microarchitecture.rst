@@ -158,7 +158,9 @@ the operations queued for it (counted per cluster from the loads of the
 compute-side windows and the products issued by dsk_pe), and never
 earlier than the time at which the last cluster finishes the oldest
 compute-side window, which is bounded by its queued operations and by
-the B lines that dsk_rowcache still owes its fetches. A window that waits for the lanes takes them at the
+the B lines that dsk_rowcache still owes it, those of its fetches and
+those of its rows that a look-ahead probe of the tag table has found
+certain to miss. A window that waits for the lanes takes them at the
 end of a pass only when it would otherwise be short of its load, seed
 and one round before its own deadline. The last window of a job keeps
 its deadline and refines past it only while no cluster waits. The

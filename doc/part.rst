@@ -174,10 +174,11 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
        dsk_op_t.valid) of the operation that dsk_sched hands to that
        cluster's dsk_pe in this cycle, 0 when no operation is handed
        over
-   * - i_owed_lines[2]
+   * - i_owed_lines[2] (dsk_owed_t)
      - in
      - per window parity, the B lines that dsk_rowcache still owes that
-       window's fetches (section 9.1)
+       window's fetches (``fetched``) and the B lines of its rows that
+       are certain to be fetched later (``ahead``), section 9.1
    * - i_compute_waiting
      - in
      - the compute side waits for a window (YIELD)
@@ -735,9 +736,10 @@ are listed below.
      - o_out taken, and every Q1_c reaching zero
      - compute-side windows, 0 to 2
    * - O
-     - i_owed_lines[p], p being bit 0 of the taken window's number
-     - B lines that the read port still owes the oldest window when n_w
-       is 2
+     - i_owed_lines[p].fetched + i_owed_lines[p].ahead, p being bit 0 of
+       the taken window's number
+     - B lines that the read port must still deliver to the oldest window
+       when n_w is 2
 
 A window taken from o_out enters the first free slot (dsk_sched admits
 none while two are there, and where an environment does, the third joins
@@ -773,40 +775,56 @@ the deadline.
 
 O is the read-port part of the floor. When two windows are on the
 compute side, the window taken is two behind the oldest of them and has
-its parity, so O counts the lines of the oldest window's fetches that
-have not yet arrived (dsk_rowcache notes, section 8.1). A row shared
-with the younger window is fetched once, for the oldest, so no line is
-counted twice. dsk_sched admits the taken window only after the
-oldest window's WEND has reached the issue stage of every cluster, which
-is after the lanes have run all of that window's operations and so after
-every one of its B lines has arrived. The port returns at most one line
-per cycle, so the window is not needed before O cycles have passed
-either, and the later of these lower bounds is a lower bound.
+its parity, so O counts two sets of that window's B lines.
 
-The read-port bound of the architecture counts the B lines of rows
-that the queued operations need and that are neither resident nor in
-flight, each row once across the windows ahead. O covers a different and
-smaller set, the lines of rows already in flight, at most MSHRS rows
-(256 lines at k = 128 in FP32), so it seldom sets TD. The rows that the
-rule counts are not built into the deadline, for two reasons.
+* ``fetched`` counts the lines of its fetches that have not yet arrived
+  (dsk_rowcache notes, section 8.1).
+* ``ahead`` counts the lines of its rows that are neither resident nor in
+  flight and that dsk_rowcache has found certain to miss. A probe looks
+  the keys of the window up in a copy of the tag table ahead of the
+  allocation walk, at a time when no other window can allocate before
+  it, so a probe miss is a row that the walk will fetch. The count covers
+  the probe misses that the walk has not yet decided (dsk_rowcache notes,
+  section 8.2).
 
-* Residency. dsk_rowcache finds out whether a key's row is resident only
-  when its slot manager looks the key up, one key per cycle in
-  allocation order, and the walk waits for free MSHRs and slots. Nothing
-  looks up the keys ahead of it. Counting them would need a second read
-  of the tag table that checks each key of a window once the older
-  window has a slot for every row, so that a shared row is seen as in
-  flight and counted once.
-* Attribution. The rows that each cluster needs follow from the
-  partitions of the windows ahead, but dsk_rowcache sees which cluster
-  reads a row only when the request arrives, after the operation has
-  left the queue that C_c counts. No per-cluster read-port bound is
-  therefore built, and the bound of the first cluster to run out stays
-  C_c.
+O is a lower bound on the lines that the port must still deliver to the
+oldest window. Every row that the count covers is one of that window's
+rows and is fetched once, for that window. A row shared with the younger
+window is assigned to the oldest first, so it is counted there and never
+for the younger window. A row is in at most one of the two sets in any
+cycle, because the miss decision that moves it between them changes both
+counts on the same clock edge, and ``ahead`` undercounts wherever the
+probe has not reached or has skipped a key. dsk_sched admits the taken
+window only after the oldest window's WEND has reached the issue stage
+of every cluster, which is after the lanes have run all of that window's
+operations and so after every one of its B lines has arrived. The port
+returns at most one line per cycle, so the window is not needed before
+O cycles have passed either, and the later of these lower bounds is a
+lower bound.
 
-C-merge reads are left out. On a tensor bound by the read port TD is
-therefore earlier than the clusters really need the window, which costs
-refinement time but never hands a window over late.
+The read-port bound of the architecture also counts, per cluster, the
+missing rows of the younger compute-side window that the cluster's
+queued operations need. That part is not built, for three reasons.
+
+* Residency. The probe reaches the younger window only when the older
+  window has a slot for every row, because until then the older window
+  can still fetch a row that the younger one shares. When a window is
+  taken behind two compute-side windows, the older one is usually still
+  assigning, so the younger window's count is zero at the take.
+* Attribution. Which clusters need a row follows from the younger
+  window's partition (the clusters of the rows on its key run), but
+  dsk_rowcache, where the probe result is, sees a row's cluster only when
+  the request arrives, after the operation has left the queue that C_c
+  counts.
+* The oldest window gains nothing from a per-cluster split. The lines
+  R_c of its rows that cluster c needs can never exceed O, so
+  max(min over c of C_c, F) is already at least min over c of
+  max(C_c, R_c).
+
+C-merge reads are left out. On a tensor bound by the read port the
+deadline is therefore still earlier than the clusters need the window
+when the younger window's missing rows hold the first cluster to run
+out, which costs refinement time but never hands a window over late.
 
 9.2 Hand-over
 -------------
@@ -1214,9 +1232,10 @@ that of section 9.1, computed by the check from the products that the
 testbench had issued to each cluster and the B lines owed on
 ``i_owed_lines`` when the window was taken. The testbench's port model
 owes a window the lines that its script names from the cycle its result
-is taken, shows as owed only the lines of rows that would hold one of 32
-MSHRs, returns one line per cycle to the oldest window first, and holds
-every cluster's issue while a line is missing.
+is taken, shows the lines of rows that would hold one of 32 MSHRs as
+``fetched`` and the others as ``ahead``, as the row cache does once its
+probe has passed every key, returns one line per cycle to the oldest
+window first, and holds every cluster's issue while a line is missing.
 
 .. list-table::
    :header-rows: 1
@@ -1261,13 +1280,17 @@ every cluster's issue while a line is missing.
        finished build and scatter (1,124, and 1,094) would have handed
        them over; hand-over after pass 3, A 768 to 776 (728)
    * - dr25_shared_0, dr25_shared_1, dr25_port
-     - k = 512, two windows of 32 distinct keys, 16 of them shared and
-       none resident, so that the first owes 32 rows of 32 lines and the
-       second 16, then a window taken while both are queued
-     - dr25_port: deadline 833 cycles from the 861 lines still owed to
-       the first window, against 228 from the compute bound alone. At two
-       clusters the compute bound is the later one, and the check only
-       compares the deadline with its reference
+     - k = 128, two windows of 350 distinct keys, 200 of them shared and
+       none resident, so that the first owes 350 rows of 8 lines and the
+       second 150, then a window taken while both are queued
+     - dr25_port: deadline 2,311 cycles from the 256 lines fetched and
+       2,123 still to fetch for the first window, against 620 from the
+       compute bound alone and 620 with the fetched lines alone. A floor
+       that also counted the second window's missing rows would add 2,800
+       lines (1,200 with the shared rows once), which the oldest window
+       does not wait for. At two clusters the compute bound is the later one
+       (2,601 cycles, against 256 fetched and 1,382 still to fetch), and
+       the check only compares the deadline with its reference
 
 The check recomputes the hand-over test of section 9.2 at every pass end
 after the first round. The testbench reports the waiting window's size,

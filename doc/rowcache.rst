@@ -13,12 +13,13 @@ a slot of ``b_lines`` consecutive lines, and a slot is named by its base
 line, so no multiply is needed to address it. A job has
 floor(lines / b_lines) slots.
 
-The unit is built from six parts. The slot manager
+The unit is built from seven parts. The slot manager
 (``dsk_rowcache_slots``) owns the tag table, the slot state and the
 victim queue, and assigns a slot to every key of a window. The key walk
 (``dsk_rowcache_walk``) keeps the unit's own copy of each compute-side
 window's key list and hands the keys to the slot manager in allocation
-order. The key tables (``dsk_rowcache_keys``) hold, per compute-side
+order. The probe (``dsk_rowcache_probe``) keeps a copy of the tag table
+and looks keys up ahead of the walk (section 8.2). The key tables (``dsk_rowcache_keys``) hold, per compute-side
 window, the slot and the use count of every key id. Each cluster has a front end
 (``dsk_rowcache_port``) with its request queue, its translated queue and
 its event queue. The data banks and the response registers are in
@@ -55,6 +56,10 @@ The table lists the parameters and the arrays that depend on them.
    * - Slot state
      - 4096 entries
      - 1R1W, indexed by base line
+   * - Probe tag copy
+     - 4 ways x 1024 sets of 57 bits
+     - 1R1W per way, valid, generation and key of each tag way
+       (section 8.2)
    * - Key copies
      - 2 banks x WINDOW_NNZ x 48 bits
      - one bank per key-id parity, both window parities in each, 1R1W
@@ -95,8 +100,11 @@ ready output is low while ``i_rst_n`` is low.
    * - i_rd_rsp_valid, i_rd_rsp
      - fill beats, in any order
    * - o_owed_lines[2]
-     - per window parity, the B lines of that window's fetches that are
-       not yet written (section 8.1), from a register
+     - per window parity (``dsk_owed_t``), the B lines of that window's
+       fetches that are not yet written (``fetched``, section 8.1), from a
+       register, and the B lines of its rows that are certain to be
+       fetched later (``ahead``, section 8.2), from a register through a
+       clamp at zero
    * - o_perf_row_fetch, o_perf_line_fetch
      - one pulse per fetch issued, with its line count
 
@@ -458,10 +466,9 @@ A row that both compute-side windows need is fetched once. The older
 window assigns all its keys first, and the younger window's key then
 finds the tag and claims the row, so a line is owed to one window only.
 The count is at most MSHRS x ``b_lines`` (256 lines at k = 128 in
-FP32), because it covers only fetches that hold an MSHR. A key of a
-window that the slot manager has not yet reached is not counted, even
-when its row is neither resident nor in flight, because the unit knows
-that only when it looks the key up. dsk_part takes the count as a lower
+FP32), because it covers only fetches that hold an MSHR. The rows of a
+window that the slot manager has not yet reached are counted apart, in
+``ahead`` (section 8.2). dsk_part takes the sum of both counts as a lower
 bound on the time before the last cluster can finish a window (dsk_part
 notes, section 9.1).
 
@@ -469,7 +476,63 @@ The design asserts that the two counts together equal the beats still
 to come on the active MSHRs and that no beat arrives for a parity that
 is owed nothing. The testbench checks in every cycle that the counts
 are no lower than the beats its memory model still has to return, and
-that both are zero at the end of every job.
+that both are zero at the end of every job. For ``ahead`` it checks in
+every group that the count never exceeds the lines of the fetches that
+the job requests from that cycle on.
+
+8.2 Lines still to fetch
+------------------------
+
+``o_owed_lines[p].ahead`` counts B lines of rows of the window of parity
+p that are neither resident nor in flight and that the walk has not yet
+reached. The unit finds them with a probe that looks keys up ahead of the
+walk in a copy of the tag table. The copy takes every write of the tag
+table, sweeps included, in the same cycle, and keeps the valid bit, the
+generation and the key of each way, but not the slot base.
+
+The probe serves one window at a time, the window that no other window
+can allocate ahead of. That is the older compute-side window, or the
+younger one once the older has a slot for every key. It reads the key
+copy at the first key id that the walk has not yet read, in the cycle's
+free key-copy bank, so it gains ground only while the walk waits for an
+MSHR, a slot or the slot manager. The walk keeps priority. The key is
+registered, its tag set is folded and the copy is read, and two cycles
+later the result is registered. A key is a probe miss when no way of its
+set holds it with the job's generation. A stale tag counts as a hit.
+
+A probe miss is certain to miss again at the walk, because between the
+probe and the key's own assignment only the probed window assigns keys,
+and no other key of that window writes this key's tag. The probed
+window's older neighbour has written its last tag at least two cycles
+before the probe's read. The count of parity p follows these rules.
+
+* A probe miss adds ``b_lines``.
+* A miss decision of parity p whose key id lies below the probe's next
+  id takes ``b_lines`` off. It covers every probe miss that the walk has
+  decided, and possibly keys that the probe did not look up.
+* The first key of a window of parity p clears the count, and so do
+  reset, a flush and the clear of a job start.
+
+The count is signed and shows as zero while it is negative, so it never
+exceeds the lines of probe misses that the walk has not yet decided. A
+probe result always comes before the decision of its key, because the
+walk reads that key later and the decision follows its read by at least
+six stages, which an assertion checks at the last two probe stages. Each
+counted row is fetched after the cycle in which it is counted, and a row
+that is counted in ``ahead`` is never counted in ``fetched`` in the same
+cycle, because the decision that moves it adds ``b_lines`` to
+``fetched`` and takes them off ``ahead`` on the same clock edge. The
+count is at most the 4,096 lines of the store, because a window holds no
+more distinct keys than the job has slots (section 10).
+
+A row shared with the older window is counted at most once. The probe
+looks at the younger window only once the older window has a slot for
+each of its rows, so a shared row is then in flight or resident, and a
+probe hit. Rows resident from any earlier window are probe hits too.
+Only the rows of one window are counted ahead of its walk. The rows of
+the younger window are counted only once the older window has a slot
+for every row, so when dsk_part takes a window behind two compute-side
+windows the younger one usually shows none.
 
 9 Generations, sweeps and flush
 ===============================
@@ -526,7 +589,11 @@ The figures below follow from the structure and are not measured.
    * - Row deaths
      - one per cycle into the slot manager
    * - Younger window
-     - assigns only after the oldest window has a slot for each row
+     - assigns only after the oldest window has a slot for each row, and
+       is probed only from then on
+   * - Probe
+     - one key per cycle, in a cycle whose key-copy bank the walk does not
+       read, so it runs ahead only while the walk waits
    * - Tag table
      - a fifth held row of one set in a job gets no tag, and that row can
        then no longer hit in later windows
@@ -608,6 +675,14 @@ The table lists the test groups. N is N_CLUSTERS.
    * - Capacity
      - k = 512 FP32 (128 slots), windows with alternating sets of 128
        rows, no deadlock, each row fetched at most once per window
+   * - Lines still to fetch
+     - k = 128 FP32. Window 0 opens 20 rows Z, which stay resident,
+       window 1 has 350 rows A, none resident, and window 2 has 200 rows
+       of A, the rows Z and 130 new rows. The largest ``ahead`` of window
+       1 must lie between 1,400 and 2,800 lines and that of window 2
+       between 520 and 1,040 (each row once, and only rows neither
+       resident nor in flight), where counting each window's rows not
+       yet resident gives 2,800
    * - Victim order
      - at k = 512 FP32, eight rows used in two windows die before 56
        rows used in one. A later window that opens 56 new rows and then

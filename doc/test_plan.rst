@@ -1455,11 +1455,12 @@ build (``make test-part-2cl``) plays the same script at its sizes.
        either window, idle for 2,000 cycles after the event, and the two
        windows of the next job placed exactly
    * - dr25_shared_0, dr25_shared_1, dr25_port
-     - design review DR-25 at k = 512: two windows of 32 distinct keys, 16
-       of them shared and none resident, miss 32 and 16 rows (a shared
-       row once), and the clusters issue nothing while a line is missing;
-       above two clusters the deadline of dr25_port must be set by the
-       lines owed to the first window, later than the compute bound
+     - design review DR-25 at k = 128: two windows of 350 distinct keys,
+       200 of them shared and none resident, miss 350 and 150 rows (a
+       shared row once), and the clusters issue nothing while a line is
+       missing; above two clusters the deadline of dr25_port must be set
+       by the lines still to fetch for the first window, later than the
+       compute bound and than the bound of the fetched lines alone
 
 Every pass end after the first refinement round must agree with the
 hand-over test of the partitioner notes, section 9.2, recomputed from the
@@ -1468,7 +1469,7 @@ waiting window and the products issued that the testbench reports there.
 Every window's deadline must equal the one that the check computes from
 the partitioner notes, section 9.1, the products that the testbench had
 issued to each cluster and the B lines that its port model owed the
-window's parity when the window was taken. The testbench's
+window's parity when the window was taken, fetched or still to fetch. The testbench's
 compute side admits a result only while at most one other window has
 products left to issue, drains before each job, and can be held (compute
 mode 2) so that it issues nothing until the job ends.

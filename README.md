@@ -159,8 +159,9 @@ known issues.
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 746 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; 994 and 1,818 against 4,162 and 4,650 before the lead slack and the seed key weight of dsk_part) | `make test-part` |
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 778 cycles on every cluster against 2,474, MAC busy 0.589 against 0.416 (heavy_row_window_k128; 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
-| Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 833 cycles from 861 owed lines, against 228 from the compute bound alone (dr25_port, k = 512) | `make test-part` |
-| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs | `make uc3-idle`, `make perf` |
+| Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
+| Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
+| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs; measured on the RTL before the lines still to fetch were added to the floor | `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
 | Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
@@ -275,7 +276,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
 | dsk_part | 800,047 | 193,647 | 352 | +477 ps | on the RTL before the read-port floor, the hand-over's build and scatter counts and the split into dsk_part_intake and dsk_part_state were merged (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
-| dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | current | `make synth-dsk_rowcache` |
+| dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
 | dsk_acc | 676,109 | 172,072 | 256 | +478 ps | current | `make synth-dsk_acc` |
@@ -294,7 +295,7 @@ those of the product rows above.
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
 | dsk_part | 143,261 | 35,719 | 60 | +531 ps | before the build engine's second run buffer and per-lane start tables and the pass changes (dsk_part_build alone at this size on the present RTL: 12,402 cells, +637 ps) |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
-| dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | current |
+| dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,501 | 43,745 | 64 | +529 ps | current |
 | dsk_wb | 155,500 | 34,586 | 64 | +598 ps | current |
@@ -336,6 +337,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | not laid out, not reached. Synthesis: 8,995 cells, worst setup slack +702 ps | `make synth-dsk_rowcache_port SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_port` |
 | dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
+| dsk_rowcache_probe (tag-table copy of dsk_rowcache's look-ahead probe) | not laid out. Synthesis: 4,016 cells, 9,197 um2, 32 fakeregfile_128x64 tiles, worst setup slack +1,403 ps (input i_probe through the tag set fold to a tile's read address) | `make synth-dsk_rowcache_probe SYNTH_CONFIG=layout` |
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
 | dsk_acc (173,501 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
@@ -358,7 +360,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
-- The read-port bound of dsk_part's window deadline (design review DR-25) is built only in part, so the deadline is early on tensors bound by the read port. The floor waits for the B lines that dsk_rowcache still owes the oldest compute-side window's fetches, at most 32 rows of lines (256 at k = 128), but the rows of the windows ahead that are neither resident nor in flight are not counted, because the row cache knows a row's residency only when its slot manager looks the key up in allocation order, and no per-cluster bound is built, because the row cache sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Counting those rows would need a second read of the tag table that checks each key of a window once the older window has a slot for every row.
+- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). The top-level effect of the added lines on IDLE_WINDOW has not been measured on this RTL (`make uc3-idle` and `make perf` figures above are of the RTL before the probe).
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
 - No top-level case of CI brings a stop, flush or reset while dsk_part's build engine holds a window behind one that the lanes refine, so in CI that state is tested by the dsk_part unit testbench only (stop_held, flush_held and reset_held in `make test-part` and `make test-part-2cl`). The top-level testbench counts it at dsk_part's ports (tb_part_record) and prints the count at the end of each run. Over the 64 generated error, abort and reset cases of the product build (`make top-NAME`, the 36 of CI and its cover cases and 28 outside them) it finds a window held behind the lanes in 23 cases and a stop, flush or reset with a window held in 4 (index_err_phase_merge, release_slverr_rd_row, release_abort and release_reset), none of them while the lanes refine. Over the 64 of the two-cluster build (`make top-small-NAME`) it finds a window held in 29 cases, such an event in 8, and one while the lanes refine in slverr_rd_coord_phase_compute and index_err_phase_merge, which both pass and are outside the CI subset.
