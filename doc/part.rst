@@ -1107,11 +1107,11 @@ unless a case writes them.
        flush and reset cases) and the 6 windows of the CI share of use
        case 3 placed exactly as the reference, with the deadline of every
        window equal to that of section 9.1 and every pass end with a
-       waiting window (37) consistent with the hand-over test of section
+       waiting window (35) consistent with the hand-over test of section
        9.2, 0 errors
    * - ``make test-part-2cl``
      - 157 of 157 directed and random windows of the two-cluster build
-       placed exactly, every deadline equal, 72 pass ends with a waiting
+       placed exactly, every deadline equal, 71 pass ends with a waiting
        window consistent with the hand-over test, 0 errors
    * - ``make test-part-uc3`` (known issue)
      - 40 of 40 windows placed exactly as the reference, every deadline

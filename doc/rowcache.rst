@@ -774,11 +774,14 @@ compile included.
      - ``make test-rowcache``
      - ``make test-rowcache-2cl``
    * - Checks, failures
-     - 359,536, 0 (all 18 groups pass)
-     - 201,641, 0 (all 18 groups pass)
+     - 373,019, 0 (all 19 groups pass)
+     - 209,133, 0 (all 19 groups pass)
    * - Run time (build, simulation)
-     - 198 s (164 s, 34 s)
-     - 179 s (136 s, 43 s)
+     - build not timed, 104 s
+     - build not timed, 49 s
+   * - Lines still to fetch, largest count of windows 1 and 2
+     - 2,608 and 648 lines
+     - 2,600 and 632 lines
    * - Sweep after reset
      - 1,024 cycles
      - 1,024 cycles

@@ -155,13 +155,13 @@ known issues.
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
-| dsk_part placements against the testbench's pass reference | every row equal | 157 of 157 directed windows (165 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (37) consistent with the hand-over test (section 9.2); the two-cluster build 157 of 157, 72 pass ends | `make test-part`, `make test-part-2cl` |
+| dsk_part placements against the testbench's pass reference | every row equal | 157 of 157 directed windows (165 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (35) consistent with the hand-over test (section 9.2); the two-cluster build 157 of 157, 71 pass ends | `make test-part`, `make test-part-2cl` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 746 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; 994 and 1,818 against 4,162 and 4,650 before the lead slack and the seed key weight of dsk_part) | `make test-part` |
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 778 cycles on every cluster against 2,474, MAC busy 0.589 against 0.416 (heavy_row_window_k128; 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
 | Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
-| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs; measured on the RTL before the lines still to fetch were added to the floor | `make uc3-idle`, `make perf` |
+| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs; measured on the RTL before the lines still to fetch were added to the floor. With them, heavy_row_window_k128 gives 778 cycles on every cluster and MAC busy 0.589, as without them; `make perf` was not run on this RTL | `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
 | Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
@@ -360,7 +360,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
-- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). The top-level effect of the added lines on IDLE_WINDOW has not been measured on this RTL (`make uc3-idle` and `make perf` figures above are of the RTL before the probe).
+- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Their effect on the throughput tensors has not been measured (`make perf` was not run on this RTL); on heavy_row_window_k128 IDLE_WINDOW is unchanged (`make uc3-idle`).
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
 - No top-level case of CI brings a stop, flush or reset while dsk_part's build engine holds a window behind one that the lanes refine, so in CI that state is tested by the dsk_part unit testbench only (stop_held, flush_held and reset_held in `make test-part` and `make test-part-2cl`). The top-level testbench counts it at dsk_part's ports (tb_part_record) and prints the count at the end of each run. Over the 64 generated error, abort and reset cases of the product build (`make top-NAME`, the 36 of CI and its cover cases and 28 outside them) it finds a window held behind the lanes in 23 cases and a stop, flush or reset with a window held in 4 (index_err_phase_merge, release_slverr_rd_row, release_abort and release_reset), none of them while the lanes refine. Over the 64 of the two-cluster build (`make top-small-NAME`) it finds a window held in 29 cases, such an event in 8, and one while the lanes refine in slverr_rd_coord_phase_compute and index_err_phase_merge, which both pass and are outside the CI subset.
