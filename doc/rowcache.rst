@@ -495,14 +495,14 @@ can allocate ahead of. That is the older compute-side window, or the
 younger one once the older has a slot for every key. It reads the key
 copy at the first key id that the walk has not yet read, in the cycle's
 free key-copy bank, so it gains ground only while the walk waits for an
-MSHR, a slot or the slot manager. The walk keeps priority. The key is
-registered, its tag set is folded and the copy is read, and two cycles
-later the result is registered. A key is a probe miss when no way of its
+MSHR, a slot or the slot manager. The walk keeps priority. The key read
+from the key copy is registered, its tag set is folded into the copy's
+read address, and the compare result is registered in the next cycle. A key is a probe miss when no way of its
 set holds it with the job's generation. A stale tag counts as a hit.
 
 A probe miss is certain to miss again at the walk, because between the
-probe and the key's own assignment only the probed window assigns keys,
-and no other key of that window writes this key's tag. The probed
+probe and the key's own assignment only the probed window can assign
+keys, and no other key of that window writes this key's tag. The probed
 window's older neighbour has written its last tag at least two cycles
 before the probe's read. The count of parity p follows these rules.
 
@@ -528,7 +528,8 @@ more distinct keys than the job has slots (section 10).
 A row shared with the older window is counted at most once. The probe
 looks at the younger window only once the older window has a slot for
 each of its rows, so a shared row is then in flight or resident, and a
-probe hit. Rows resident from any earlier window are probe hits too.
+probe hit. Rows resident with a tag from any earlier window are probe
+hits too.
 Only the rows of one window are counted ahead of its walk. The rows of
 the younger window are counted only once the older window has a slot
 for every row, so when dsk_part takes a window behind two compute-side
