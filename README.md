@@ -314,7 +314,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make synth-dsk_axi_wr SYNTH_CONFIG=layout`, `make pnr-dsk_axi_wr` |
 | dsk_coord (97,776 cells) | laid out by its submodules, not whole. Seven array streams, six key products and two key sums hold 90,902 cells in their own runs, 93% of the unit, and all 84 of its macros. The range check, key pipeline and output queue of dsk_coord itself are in no submodule | `make synth-dsk_coord SYNTH_CONFIG=layout` |
 | dsk_coord_stream (one of seven array streams of dsk_coord) | not laid out, not reached. Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make synth-dsk_coord_stream SYNTH_CONFIG=layout`, `make pnr-dsk_coord_stream` |
-| dsk_coord_mul (one of six key products of dsk_coord) | not laid out, not reached. Synthesis: 6,293 cells, worst setup slack +961 ps | `make synth-dsk_coord_mul SYNTH_CONFIG=layout`, `make pnr-dsk_coord_mul` |
+| dsk_coord_mul (one of six key products of dsk_coord) | met at the first attempt: 6,246 placed cells at 45.3% utilization, no macros, routed, 0 DRC violations, WC setup +865 ps and hold +67 ps, BC setup +1,516 ps and hold +34 ps (23 minutes on three threads of a loaded machine, 2.7 GB peak). It has no reset port, so no reset check applies. Synthesis: 6,293 cells, worst setup slack +961 ps | `make pnr-dsk_coord_mul`, `make synth-dsk_coord_mul SYNTH_CONFIG=layout` |
 | dsk_coord_sum (one of two key sums of dsk_coord) | met: 1,970 placed cells at 50.2% utilization, routed, 0 DRC violations, WC setup +1,809 ps and hold +64 ps, BC setup +1,974 ps and hold +32 ps (8 minutes, 2.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make pnr-dsk_coord_sum`, `make synth-dsk_coord_sum SYNTH_CONFIG=layout` |
 | dsk_window (41,431 cells) | missed after two attempts, on the RTL of this tree. The first (30% utilization, 2 um macro halo) ended global routing with congestion after 1 h 3 min, around the write data of the output-key table macros (277 congested regions, WC setup +319 ps after clock tree synthesis). The second (20%, 4 um halo) routed globally with no overflow and was killed by the machine's memory limit in detailed routing at 24.3 GB after 10 minutes. Best figure: WC setup slack +405 ps and no negative slack after global routing; routing, DRC, hold and the BC corner not measured. Synthesis: 56 macros, worst setup slack +1,430 ps | `make pnr-dsk_window`, `make synth-dsk_window SYNTH_CONFIG=layout` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
