@@ -136,6 +136,18 @@ HALO_dsk_part_out       = 4 4
 # of its output-key table macros.
 HALO_dsk_window         = 4 4
 export MACRO_PLACE_HALO = $(or $(HALO_$(DSK_UNIT)),2 2)
+
+# The beat buffer of dsk_coord_stream writes response data from its input
+# ports straight into 12 register-file tiles. Against the 150 ps input
+# minimum and the tiles' clock latency, 664 data pins needed hold buffers,
+# and the repair stopped at its default limit of 20% of the instances with
+# -29 ps left, so its repair may insert up to 40%.
+HOLDBUF_dsk_coord_stream = 40
+ifneq ($(HOLDBUF_$(DSK_UNIT)),)
+export DSK_HOLD_BUFFER_PERCENT = $(HOLDBUF_$(DSK_UNIT))
+export PRE_CTS_TCL          = $(DSK_ROOT)/syn/pnr/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(DSK_ROOT)/syn/pnr/hold_buffers.tcl
+endif
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
