@@ -538,9 +538,12 @@ top-level case. The faults of the first three rules change the RTL. The
 faults of the read and merge rules change what the block receives at its
 read port in ``tb_top``, so that the block itself reads or drops lines
 as a faulty one would, while the memory model and the checker see the
-port unchanged. ``make tb-fault-ID`` passes when the case stops and its
-first failure is the fault's rule. ``make tb-faults`` runs all six, and
-CI runs neither. The table gives the faults.
+port unchanged. The fault of the deadline check of section 3.4 forces
+the issue counts that dsk_part receives at its port to zero, so that
+the unit itself computes its deadlines from queue counters that never
+drain. ``make tb-fault-ID`` passes when the case stops and its first
+failure is the fault's rule. ``make tb-faults`` runs all seven, and CI
+runs neither. The table gives the faults.
 
 .. list-table::
    :header-rows: 1
@@ -580,6 +583,11 @@ CI runs neither. The table gives the faults.
      - every beat of a C read reaches the block as SLVERR, so the block
        drops the merge and stops, while the port shows OKAY
      - fp16_order4_c01_k128_cin
+   * - part_issue_count_lost
+     - deadline
+     - ``i_issue_count`` of dsk_part is forced to zero from ``tb_top``, so
+       Q1_c and Q2_c only grow and TD overstates the clusters' backlog
+     - rows_light_k128, two-cluster build
 
 The table gives the last run of each, with the first failure that the
 simulation printed. The simulation stops there, so the model checker
@@ -609,9 +617,16 @@ does not run.
    * - ``make tb-fault-merge_read_dropped``
      - caught, cycle 2,794: status write with 80 C lines read for a
        merge and not written, the first 0x103c00 read at cycle 2,635
+   * - ``make tb-fault-part_issue_count_lost``
+     - caught, window 3 of the job: taken at cycle 2,965 (lanes 3,551),
+       TD 984 + RES 128 gives 4,663, and cluster 1 needs it at cycle
+       4,129, 534 cycles early
 
-``make tb-faults`` ran all six in turn and passed. No other check of
-the testbench had failed before the rule in any of the six runs.
+``make tb-faults`` ran the first six in turn and passed, before the
+deadline fault was added. That fault was run on its own with its make
+target. No other check of the testbench had failed before the rule in
+any of the seven runs.
+
 Before the write response profiles, the order fault was also run in its
 copy on level8_fp32_k64_w12, resident_moved_row, win_ctrl_levels,
 resident_evict_return_k512, slverr_wr_merge_phase_last and
@@ -624,6 +639,215 @@ move_fp32_k511_ccap_lowbal_seed1 in the simulation. The model checker
 then failed the case on 512 C elements and on the merge order of a
 traced row, because the second merge had read the row before the first
 one wrote it.
+
+3.4 Partition deadline
+----------------------
+
+The deadline TD of a window (partitioner notes, section 9.1) is a lower
+bound, less RES, of the cycles from the lanes' take of the window to the
+cycle in which the first cluster needs it. The architecture's stop rule
+and design review DR-25 both rest on it, because a window refined up to
+its deadline is then never handed over after a cluster needs it. The
+checker ``tb_deadline_check``, bound to the ports of dsk_part, tests the
+bound against the clusters' real progress in every case of both builds.
+``tb_need_record``, bound to the ports of dsk_pe, supplies that progress
+through ``tb_need_pkg``. The table lists the signals used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Unit
+     - Used for
+   * - ``i_win_valid``, ``o_win_ready``, ``i_win``
+     - dsk_part
+     - take of window N, with its window number, W (nnz) and R (nrows)
+   * - ``o_out_valid``, ``i_out_ready``, ``o_out.win``, ``o_stat``
+     - dsk_part
+     - hand-over of window N, with TD (``deadline``) and the stop code
+   * - ``i_job_start``, ``i_flush``, ``i_stop``, ``i_rst_n``
+     - dsk_part
+     - end of a job, and jobs that are stopped, flushed or reset
+   * - ``i_op_valid``, ``o_op_ready``, ``i_op`` per cluster
+     - dsk_pe
+     - window number of every WEND taken, and the last cycle in which a
+       MAC operation of a window with valid products is taken
+   * - ``o_wend_valid`` per cluster
+     - dsk_pe
+     - cycle in which the cluster's WEND of a window reaches the issue
+       stage
+
+A WEND pulses ``o_wend_valid`` when it reaches the issue stage, which is
+after every operation taken before it has left the issue stage (dsk_pe
+notes, sections 5.1 and 7). Every cluster receives WEND(w) as the last
+operation of window w, also when it holds no row of w (Doeskin-SpTC
+microarchitecture, section 6). The pulse of WEND(N - 1) on cluster c is
+therefore the cycle from which c has finished every operation of the
+windows before N and has none of them queued, that is the cycle from
+which it needs window N, whether or not the operations of N are already
+in its queue. WENDs keep their order within a cluster, parked or not, so
+each pulse is matched to the oldest WEND taken and not yet pulsed.
+``o_cl_state`` was not used, because it is registered twice and shows
+an empty queue only where window N has not yet arrived.
+
+For every window N with TD > 0 the checker forms the figures below, in
+one cycle count shared by both bound modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Definition
+   * - take(N)
+     - the lanes' take, the later of the cycle in which dsk_part took N on
+       its window input and the cycle in which window N - 1 was taken on
+       ``o_out`` (partitioner notes, section 1). The deadline's counters
+       are sampled there and E counts from there. The window input
+       alone would give a weaker check, because it is never later
+   * - RES(N)
+     - 2 x ceil(R / N_CLUSTERS) + ceil(max(W, R) / N_CLUSTERS) + 16, from
+       the window taken
+   * - need(N)
+     - the first pulse of WEND(N - 1) over the clusters, or the last pulse
+       of WEND(N - 2) over the clusters where that is later and window
+       N - 2 still had product operations to hand to dsk_pe at take(N)
+   * - slack(N)
+     - need(N) - take(N) - TD(N) - RES(N)
+
+The check passes when slack(N) >= 0. The second term of need(N) is the
+admission rule of dsk_sched, which takes a third window only once every
+cluster has taken WEND of the oldest one (dsk_sched notes, section 3),
+and on which the term F of the deadline rests. It applies when two
+windows were on the compute side at take(N), and the checker counts a
+window as such when a product operation of N - 2 was taken up to two
+cycles before take(N), because the notes do not say whether the counters
+sampled in that cycle see it. A violation stops the case with a line of
+the form below, naming the job, the window, the cycles and the figures::
+
+  TB FAIL rule deadline, job 0 window 3 taken at cycle 2965 (lanes 3551): TD 984 + RES 128 gives 4663, but cluster 1 needs it at cycle 4129, 534 cycles early
+
+Every decided window prints a ``DEADLINE WINDOW`` line, and the end of
+the run prints the windows taken, checked and in violation
+(``DEADLINE CHECK``), the slack minimum, median and maximum
+(``DEADLINE SLACK``), the excluded windows by reason
+(``DEADLINE EXCLUDED``) and the stop codes of the checked windows, with
+the number whose need was set by the admission term (``DEADLINE
+STOPS``), and the windows in which the first cluster finished N - 1
+before the bound, which only the admission term kept from failing
+(``DEADLINE DRY``). A window of a job that ends normally and is still undecided at
+the next job start also fails the case. The table gives the windows
+that the check leaves out and why.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exclusion
+     - Reason
+   * - first window of a job
+     - no window is ahead of it, so no WEND marks the cycle from which a
+       cluster needs it, and the counters cleared by i_job_start give
+       TD = 0
+   * - TD = 0
+     - the formula's maximum is then anywhere from 0 to RES, so the
+       reported figure bounds nothing
+   * - stop code 6 (flush or i_stop)
+     - the window is dropped by i_flush or ends under i_stop, while the
+       clusters start nothing, and the partitioner notes state no bound
+       for it
+   * - window of a job stopped, flushed or reset before its need was
+       seen
+     - issue stops and the queues are emptied, so the clusters never
+       need the window in the sense of the deadline. Windows of such a
+       job decided before the stop are checked
+
+The read-port bound of the architecture is not built into TD (section
+9.1 of the partitioner notes), so the check covers the compute bound,
+the term F and the floor of the deadline only. It does not recompute TD
+from the queue counters. ``make test-part`` compares every deadline of
+its windows with the reference of its own testbench.
+
+The table gives the runs of the check. Every case named passed its
+make target, apart from the MAC-busy target of perf_zipf_full_200k and
+perf_zipf_flat_200k (README, known issues). The slack figures pool the
+checked windows of every case of the row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make targets
+     - Windows taken
+     - Checked
+     - Violations
+     - Slack min / median / max (cycles)
+     - Excluded (first, TD = 0, stopped job)
+   * - 17 cases with ``make top-small-NAME`` (below)
+     - 185
+     - 152
+     - 0
+     - 33 / 458 / 5,616
+     - 27, 0, 6
+   * - 17 cases with ``make top-NAME`` (below)
+     - 119
+     - 70
+     - 0
+     - 31 / 636 / 4,435
+     - 25, 20, 4
+   * - ``make top-perf_zipf_full_200k``
+     - 269
+     - 268
+     - 0
+     - 202 / 930 / 1,601
+     - 1, 0, 0
+   * - ``make top-perf_zipf_reuse_200k``
+     - 98
+     - 97
+     - 0
+     - 27 / 33 / 1,545
+     - 1, 0, 0
+   * - ``make top-perf_zipf_flat_200k``
+     - 413
+     - 412
+     - 0
+     - 183 / 1,203 / 2,281
+     - 1, 0, 0
+
+The two-cluster cases were fp32_order3_c1_k512_recur,
+heavy_row_window_k128, hot_rows_k128, index_err_phase_merge,
+level7_int8_k200_w20, level8_fp32_k512_slowmem_w40,
+level8_fp32_k512_w24, long_short_k128, move_fp32_k511_ccap_lowbal_seed1,
+rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar,
+rand_bf16_o6_k249_3jobs_regs_reset_hardy_badger, release_abort_level8,
+reset_during_init, resident_moved_row, rows_light_k128,
+slverr_rd_coord_phase_compute and win_ctrl_levels. The product cases
+were abort_phase_merge, abort_traffic, fp32_order3_c1_k128_backlog,
+fp32_order3_c1_k512_recur, heavy_row_window_k128,
+index_err_phase_compute, level7_int8_k200_w20, level8_fp32_k64_w12,
+move_fp32_k511_ccap_budget0_seed1, perf_zipf_full_600,
+reset_phase_compute, reset_traffic, resident_evict_return_k512,
+rows_light_k128, slverr_rd_row, slverr_wr_merge_phase_last and
+win_ctrl_levels. No checked window stopped with code 6 in these runs.
+
+The admission term set need(N) in 141 windows of perf_zipf_full_200k,
+371 of perf_zipf_flat_200k and 4 each of heavy_row_window_k128 and
+win_ctrl_levels (product build). In the first three the first cluster
+never finished window N - 1 before take(N) + TD(N) + RES(N), so the
+bound also holds there with need(N) taken as that cluster alone. In
+heavy_row_window_k128 it did, in windows 2, 3, 4 and 6, by 1,655, 83,
+1,145 and 1,144 cycles (``DEADLINE DRY``). Cluster 2 finished window 1
+at cycle 10,745, while the bound of window 2 was cycle 12,400 and the
+cluster of the heavy row took WEND(0) at cycle 12,431, before which
+dsk_sched cannot take window 2. TD was set there by the term F, and the
+four windows pass by 31 to 44 cycles on the admission term. The light
+clusters' wait is the IDLE_TAIL of section 6.5, and no earlier deadline
+would have shortened it.
+
+On the reuse tensor, which is bound by compute, the clusters need a
+window a median 33 cycles after the bound. On the full and flat
+tensors, which are bound by the read port, they need it a median 930
+and 1,203 cycles after it, because TD holds no read-port term beyond O
+(section 9.1 of the partitioner notes). 267 of the 268 and 411 of the
+412 checked windows of these two tensors stopped on the deadline, so
+that margin is refinement time that the deadline gives away.
 
 4 Decisions
 ===========

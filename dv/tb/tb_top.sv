@@ -420,6 +420,38 @@ module tb_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Partition deadline against the clusters' need
+  // ---------------------------------------------------------------------------
+  bind dsk_part tb_deadline_check #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_deadline_check (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_job_start(i_job_start),
+      .i_flush    (i_flush),
+      .i_stop     (i_stop),
+      .i_win_valid(i_win_valid),
+      .i_win_ready(o_win_ready),
+      .i_win      (i_win),
+      .i_out_valid(o_out_valid),
+      .i_out_ready(i_out_ready),
+      .i_out      (o_out),
+      .i_stat     (o_stat)
+  );
+
+  bind dsk_pe tb_need_record #(
+      .N_CLUSTERS(N_CLUSTERS)
+  ) u_need_record (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (i_flush),
+      .i_op_valid  (i_op_valid),
+      .i_op_ready  (o_op_ready),
+      .i_op        (i_op),
+      .i_wend_valid(o_wend_valid)
+  );
+
+  // ---------------------------------------------------------------------------
   // Cycle count, activity and watchdog
   // ---------------------------------------------------------------------------
   longint unsigned cycle = 0;

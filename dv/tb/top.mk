@@ -3,11 +3,12 @@
 # =============================================================================
 
 TB_DIR        := dv/tb
-TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
-                 $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv $(TB_DIR)/tb_cover.sv \
-                 $(TB_DIR)/tb_axi_sva.sv $(TB_DIR)/tb_sched_check.sv $(TB_DIR)/tb_coord_check.sv \
-                 $(TB_DIR)/tb_hol_check.sv $(TB_DIR)/tb_part_record.sv \
-                 $(TB_DIR)/tb_idle_record.sv $(TB_DIR)/tb_mem_rules.sv $(TB_DIR)/tb_top.sv
+TB_FILES      := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_need_pkg.sv $(TB_DIR)/tb_axi_mem.sv \
+                 $(TB_DIR)/tb_axi_check.sv $(TB_DIR)/tb_axil_master.sv $(TB_DIR)/tb_axil_check.sv \
+                 $(TB_DIR)/tb_cover.sv $(TB_DIR)/tb_axi_sva.sv $(TB_DIR)/tb_sched_check.sv \
+                 $(TB_DIR)/tb_coord_check.sv $(TB_DIR)/tb_hol_check.sv $(TB_DIR)/tb_part_record.sv \
+                 $(TB_DIR)/tb_idle_record.sv $(TB_DIR)/tb_need_record.sv \
+                 $(TB_DIR)/tb_deadline_check.sv $(TB_DIR)/tb_mem_rules.sv $(TB_DIR)/tb_top.sv
 TB_SELF_FILES := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_axi_mem.sv $(TB_DIR)/tb_axi_check.sv \
                  $(TB_DIR)/tb_mem_selftest.sv
 TB_SMALL      := -GN_CLUSTERS=2 -GWINDOW_NNZ=512
