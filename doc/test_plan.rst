@@ -646,7 +646,7 @@ one wrote it.
 The deadline TD of a window (partitioner notes, section 9.1) is a lower
 bound, less RES, of the cycles from the lanes' take of the window to the
 cycle in which the first cluster needs it. The architecture's stop rule
-and design review DR-25 both rest on it, because a window refined up to
+and design reviews DR-23 and DR-25 rest on it, because a window refined up to
 its deadline is then never handed over after a cluster needs it. The
 checker ``tb_deadline_check``, bound to the ports of dsk_part, tests the
 bound against the clusters' real progress in every case of both builds.
@@ -699,30 +699,38 @@ one cycle count shared by both bound modules.
    * - Figure
      - Definition
    * - take(N)
-     - the lanes' take, the later of the cycle in which dsk_part took N on
-       its window input and the cycle in which window N - 1 was taken on
-       ``o_out`` (partitioner notes, section 1). The deadline's counters
-       are sampled there and E counts from there. The window input
-       alone would give a weaker check, because it is never later
+     - the later of the cycle in which dsk_part took N on its window
+       input and the cycle in which window N - 1 was taken on ``o_out``
+       (partitioner notes, section 1). The lanes take the window, sample
+       the deadline's counters and start E in the cycle after, so the
+       bound is checked one cycle earlier than the rule states it
    * - RES(N)
      - 2 x ceil(R / N_CLUSTERS) + ceil(max(W, R) / N_CLUSTERS) + 16, from
        the window taken
+   * - first(N)
+     - the first pulse of WEND(N - 1) over the clusters, the cycle in
+       which the first cluster ran dry of the windows before N
    * - need(N)
-     - the first pulse of WEND(N - 1) over the clusters, or the last pulse
-       of WEND(N - 2) over the clusters where that is later and window
-       N - 2 still had product operations to hand to dsk_pe at take(N)
+     - first(N), or the last pulse of WEND(N - 2) over the clusters where
+       that is later and window N - 2 still had product operations to
+       hand to dsk_pe at take(N)
    * - slack(N)
      - need(N) - take(N) - TD(N) - RES(N)
 
-The check passes when slack(N) >= 0. The second term of need(N) is the
-admission rule of dsk_sched, which takes a third window only once every
-cluster has taken WEND of the oldest one (dsk_sched notes, section 3),
-and on which the term F of the deadline rests. It applies when two
-windows were on the compute side at take(N), and the checker counts a
-window as such when a product operation of N - 2 was taken up to two
-cycles before take(N), because the notes do not say whether the counters
-sampled in that cycle see it. A violation stops the case with a line of
-the form below, naming the job, the window, the cycles and the figures::
+The check passes when slack(N) >= 0, that is when take(N) + TD(N) +
+RES(N) is no later than need(N). This is the rule of the partitioner
+notes, section 9.1, and of design review DR-23: the window is needed
+when the first cluster runs out of queued work, but not before the last
+cluster has finished the oldest compute-side window. The second term of
+need(N) is the admission rule of dsk_sched, which takes a third window
+only once every cluster has taken WEND of the oldest one (dsk_sched
+notes, section 3), and on which the term F and the read-port floor O of
+the deadline rest. It applies when two windows were on the compute side
+at take(N), and the checker counts a window as such when a product
+operation of N - 2 was taken up to two cycles before take(N), because
+the notes do not say whether the counters sampled in that cycle see it.
+A violation stops the case with a line of the form below, naming the
+job, the window, the cycles and the figures::
 
   TB FAIL rule deadline, job 0 window 3 taken at cycle 2965 (lanes 3551): TD 984 + RES 128 gives 4663, but cluster 1 needs it at cycle 4129, 534 cycles early
 
@@ -730,13 +738,14 @@ Every decided window prints a ``DEADLINE WINDOW`` line, and the end of
 the run prints the windows taken, checked and in violation
 (``DEADLINE CHECK``), the slack minimum, median and maximum
 (``DEADLINE SLACK``), the excluded windows by reason
-(``DEADLINE EXCLUDED``) and the stop codes of the checked windows, with
-the number whose need was set by the admission term (``DEADLINE
-STOPS``), and the windows in which the first cluster finished N - 1
-before the bound, which only the admission term kept from failing
-(``DEADLINE DRY``). A window of a job that ends normally and is still undecided at
-the next job start also fails the case. The table gives the windows
-that the check leaves out and why.
+(``DEADLINE EXCLUDED``), the stop codes of the checked windows with the
+number whose need was set by the admission term (``DEADLINE STOPS``),
+and the windows in which first(N) came before the bound, which only the
+admission term kept from failing (``DEADLINE DRY``). A window of a job
+that ends normally and is still undecided at the next job start fails
+the case. A window still undecided when the simulation ends is counted
+as open and does not fail it. The table gives the windows that the check
+leaves out and why.
 
 .. list-table::
    :header-rows: 1
@@ -760,94 +769,96 @@ that the check leaves out and why.
        need the window in the sense of the deadline. Windows of such a
        job decided before the stop are checked
 
-The read-port bound of the architecture is not built into TD (section
-9.1 of the partitioner notes), so the check covers the compute bound,
-the term F and the floor of the deadline only. It does not recompute TD
-from the queue counters. ``make test-part`` compares every deadline of
-its windows with the reference of its own testbench.
+The check tests the TD that ``o_stat`` reports, so it covers every term
+of section 9.1 at once (the compute bound, F, O and the floor) and says
+nothing of which term set it. The following are not checked here.
 
-The table gives the runs of the check. Every case named passed its
-make target, apart from the MAC-busy target of perf_zipf_full_200k and
-perf_zipf_flat_200k (README, known issues). The slack figures pool the
-checked windows of every case of the row.
+* TD is not recomputed from the queue counters, and a TD earlier than
+  the rule gives passes. How much refinement time a deadline gives away
+  is measured by ``make uc3-idle`` (section 6.5), and ``make test-part``
+  compares every deadline of its windows with the reference of its own
+  testbench.
+* The stop rule itself is not checked: the check does not compare the
+  cycle of the hand-over on ``o_out`` with the bound, nor the refinement
+  of the last window of a job past its deadline (section 9.3 of the
+  partitioner notes).
+* A window in which the first cluster runs dry before the bound while
+  the admission term holds the window back passes, as the rule allows,
+  and is only counted in ``DEADLINE DRY``.
+* The read-port bound of the architecture beyond O, and C-merge reads,
+  are not in TD (section 9.1 of the partitioner notes), so the check
+  cannot show that the deadline holds them.
+* The take is one cycle early (above), and the two-window test of the
+  admission term has a margin of two cycles, so a deadline up to about
+  three cycles late can pass in the windows where that term applies.
+
+The table gives the runs of the check on this RTL. Every case of every row passed its make target, and no check
+failed. The slack figures pool the checked windows of every case of the
+row.
 
 .. list-table::
    :header-rows: 1
 
-   * - Make targets
+   * - Cases
      - Windows taken
      - Checked
      - Violations
      - Slack min / median / max (cycles)
      - Excluded (first, TD = 0, stopped job)
-   * - 17 cases with ``make top-small-NAME`` (below)
-     - 185
-     - 152
+     - First cluster dry before the bound
+   * - 41 two-cluster CI cases (``--list --ci --small``, ``make top-small-NAME``)
+     - 259
+     - 195
      - 0
-     - 33 / 458 / 5,616
-     - 27, 0, 6
-   * - 17 cases with ``make top-NAME`` (below)
-     - 119
-     - 70
+     - 33 / 471 / 5,825
+     - 47, 16, 1
+     - 1 window (onerow_window_nnz_bf16_k20, 559 cycles)
+   * - 14 further two-cluster CI cases (``TOP_RANDOM_CI`` and ``TOP_SMALL_COVER_CASES``)
+     - 172
+     - 84
      - 0
-     - 31 / 636 / 4,435
-     - 25, 20, 4
-   * - ``make top-perf_zipf_full_200k``
-     - 269
-     - 268
+     - 35 / 225 / 4,554
+     - 33, 53, 2
+     - 4 windows (rand_fp32_o2_k298_3jobs_regs_brisk_lantern, up to 5,524 cycles)
+   * - 80 product CI cases (``--list --ci``, ``make top-NAME``)
+     - 214
+     - 82
      - 0
-     - 202 / 930 / 1,601
+     - 35 / 686 / 13,529
+     - 108, 20, 4
+     - 4 windows (move_fp32_k511_ccap_lowbal_seed1, up to 1,998 cycles)
+   * - 16 further product CI cases (``TOP_COVER_CASES``)
+     - 89
+     - 2
+     - 0
+     - 125 and 640 (two windows)
+     - 86, 0, 1
+     - none
+   * - heavy_row_window_k128 (``make uc3-idle``)
+     - 8
+     - 7
+     - 0
+     - 31 / 44 / 1,588
      - 1, 0, 0
-   * - ``make top-perf_zipf_reuse_200k``
-     - 98
-     - 97
-     - 0
-     - 27 / 33 / 1,545
-     - 1, 0, 0
-   * - ``make top-perf_zipf_flat_200k``
-     - 413
-     - 412
-     - 0
-     - 183 / 1,203 / 2,281
-     - 1, 0, 0
+     - 4 windows, up to 1,655 cycles
 
-The two-cluster cases were fp32_order3_c1_k512_recur,
-heavy_row_window_k128, hot_rows_k128, index_err_phase_merge,
-level7_int8_k200_w20, level8_fp32_k512_slowmem_w40,
-level8_fp32_k512_w24, long_short_k128, move_fp32_k511_ccap_lowbal_seed1,
-rand_bf16_o4_k136_3jobs_regs_abort_ivory_cedar,
-rand_bf16_o6_k249_3jobs_regs_reset_hardy_badger, release_abort_level8,
-reset_during_init, resident_moved_row, rows_light_k128,
-slverr_rd_coord_phase_compute and win_ctrl_levels. The product cases
-were abort_phase_merge, abort_traffic, fp32_order3_c1_k128_backlog,
-fp32_order3_c1_k512_recur, heavy_row_window_k128,
-index_err_phase_compute, level7_int8_k200_w20, level8_fp32_k64_w12,
-move_fp32_k511_ccap_budget0_seed1, perf_zipf_full_600,
-reset_phase_compute, reset_traffic, resident_evict_return_k512,
-rows_light_k128, slverr_rd_row, slverr_wr_merge_phase_last and
-win_ctrl_levels. No checked window stopped with code 6 in these runs.
+No checked window stopped with code 6, and no window was left open. The
+checked windows stopped on the budget (15), on no gain (170) and on the
+deadline (185). The admission term set need(N) in 29 windows. The
+throughput tensors of 200,000 nonzeros (``make perf``) have not been run
+with the check on this RTL.
 
-The admission term set need(N) in 141 windows of perf_zipf_full_200k,
-371 of perf_zipf_flat_200k and 4 each of heavy_row_window_k128 and
-win_ctrl_levels (product build). In the first three the first cluster
-never finished window N - 1 before take(N) + TD(N) + RES(N), so the
-bound also holds there with need(N) taken as that cluster alone. In
-heavy_row_window_k128 it did, in windows 2, 3, 4 and 6, by 1,655, 83,
-1,145 and 1,144 cycles (``DEADLINE DRY``). Cluster 2 finished window 1
-at cycle 10,745, while the bound of window 2 was cycle 12,400 and the
-cluster of the heavy row took WEND(0) at cycle 12,431, before which
-dsk_sched cannot take window 2. TD was set there by the term F, and the
-four windows pass by 31 to 44 cycles on the admission term. The light
-clusters' wait is the IDLE_TAIL of section 6.5, and no earlier deadline
-would have shortened it.
-
-On the reuse tensor, which is bound by compute, the clusters need a
-window a median 33 cycles after the bound. On the full and flat
-tensors, which are bound by the read port, they need it a median 930
-and 1,203 cycles after it, because TD holds no read-port term beyond O
-(section 9.1 of the partitioner notes). 267 of the 268 and 411 of the
-412 checked windows of these two tensors stopped on the deadline, so
-that margin is refinement time that the deadline gives away.
+In every window counted as dry the admission term applied. In
+heavy_row_window_k128 the first cluster finished window N - 1 before the
+bound in windows 2, 3, 4 and 6, by 1,655, 83, 1,145 and 1,144 cycles.
+Cluster 2 finished window 1 at cycle 10,745, while the bound of window 2
+was cycle 12,400 and the cluster of the heavy row took WEND(0) at cycle
+12,431, before which dsk_sched cannot take window 2. The four windows
+pass by 31 to 44 cycles on the admission term. The light clusters' wait is the IDLE_TAIL of section
+6.5, and no earlier deadline would have shortened it. The dry windows of
+rand_fp32_o2_k298_3jobs_regs_brisk_lantern (windows 2 to 5) and of
+move_fp32_k511_ccap_lowbal_seed1 (windows 2 to 5) are of the same kind,
+with need(N) set by the last cluster's WEND(N - 2).
 
 4 Decisions
 ===========
