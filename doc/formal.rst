@@ -250,8 +250,10 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row
      - abc bmc3
      - 73
-     - PASS with count_reach on 24bbb03 (``make formal-part-count``,
-       452 s, section 3.2). At depth 72 on d026a14: PASS with
+     - PASS with count_reach on b5706cb (``make formal-part-count``,
+       550 s, section 3.2), the dsk_part with the read-port floor and
+       the lines still to fetch. At depth 73 on 24bbb03: PASS with
+       count_reach (452 s). At depth 72 on d026a14: PASS with
        count_reach (558 s). At depth 71 on an earlier dsk_part: PASS
        (2,211 s, section 3.1). Each depth reaches the first list
        read of its RTL only (section 5).
@@ -263,8 +265,9 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_row_count, a_entry_row, a_one_owner
      - abc bmc3
      - 79
-     - PASS with owner_reach on 24bbb03 (``make formal-part-owner``,
-       668 s, section 3.2), c_list_pair at step 78. At depth 77 on
+     - PASS with owner_reach on b5706cb (``make formal-part-owner``,
+       454 s, section 3.2), c_list_pair at step 78. At depth 79 on
+       24bbb03: PASS with owner_reach (668 s). At depth 77 on
        dcf801d: PASS with owner_reach (638 s). The planted fault row_id_word is caught
        (section 10). With the timing of the windows free, the proof had
        checked frames 0 to 70 after 931 s and was stopped.
@@ -277,10 +280,10 @@ eight-core machine under a load of 13 to 15 (earlier runs saw 12 to
      - a_carry_owner
      - abc bmc3
      - 136
-     - PASS with carry_reach on 24bbb03 (``make formal-part-carry``,
-       1,061 s, section 3.2), c_carry_checked at step 135. Frame 133,
+     - PASS with carry_reach on b5706cb (``make formal-part-carry``,
+       862 s, section 3.2), c_carry_checked at step 135. Frame 133,
        the first at which a carried row can be read back, took 6
-       minutes of ABC time. At depth 132 on dcf801d: PASS (1,081 s)
+       minutes of ABC time, as it did on 24bbb03 (PASS, 1,061 s). At depth 132 on dcf801d: PASS (1,081 s)
        and carry_reach PASS at step 131 (114 s), each run with ``sby``
        on the task. The planted fault carry_aff_zero is caught (section
        10).
@@ -531,13 +534,47 @@ three commits of dsk_part). A time is the wall time of the task with its reach t
      - 1,403 s
      - PASS
      - carry_reach PASS
+   * - part:count
+     - ``make formal-part-count``
+     - 73
+     - b5706cb
+     - 550 s
+     - PASS (proof 489 s)
+     - count_reach PASS, c_out_offered at step 71, c_list_live at step
+       72 (61 s)
+   * - part:owner
+     - ``make formal-part-owner``
+     - 79
+     - b5706cb
+     - 454 s
+     - PASS (proof 404 s)
+     - owner_reach PASS, c_list_pair at step 78 (49 s)
+   * - part:carry
+     - ``make formal-part-carry``
+     - 136
+     - b5706cb
+     - 862 s
+     - PASS (proof 775 s)
+     - carry_reach PASS, c_carry_checked at step 135 (87 s)
 
 Commit 25f2fd6 holds the passes of the partitioner's notes, sections
 6.2, 8.3 and 8.5 (DR-26 batch rule, seed key rule, gain pipeline) on
-top of 24bbb03. The present dsk_part differs from it only in the prefix
-sums of dsk_part_build, which are formed in a tree instead of a chain
-(cycle-exact in ``make test-part``), and the three tasks were not rerun
-on it.
+top of 24bbb03. Commit b5706cb adds to it the tree form of the prefix
+sums of dsk_part_build, the lead slack of refinement moves, the split
+of the window intake into dsk_part_intake and dsk_part_state, the
+hand-over counts of dsk_part_stop, and the read-port floor of the
+deadline, which adds the B lines that the row cache owes a window and
+those it has still to fetch (``i_owed_lines``). The harness drives
+``i_owed_lines`` at zero, so the floor is not checked by these proofs
+(section 4). The three tasks on b5706cb were run with
+``BUILD=build_formal`` one after the other, from 17:26 to 17:58 UTC,
+at loads of 2 to 15 on the shared eight-core machine. Beside part:count
+ran the unit tests of dsk_part and dsk_rowcache with two compile jobs,
+beside part:owner the dsk_part and dsk_rowcache mutants on two cores
+and then the planted faults of section 10 one at a time, and beside
+part:carry the planted faults.
+Each task reached its trigger at the depth of the ``.sby`` file, so no
+depth was changed.
 
 Two earlier attempts, stopped to free their solver slot, are listed in
 section 7: part:carry with the PART registers free and the count
@@ -614,7 +651,8 @@ its environment and what it leaves out.
        values, and sets has_prev on the second window only, as
        dsk_window does (``FV_CARRY``).
      - Refinement passes (PART_BUDGET above zero), compute backlog
-       (i_issue_count is zero), leaving lists (list reads are assumed
+       (i_issue_count is zero), the read-port floor of the deadline
+       (i_owed_lines is zero), leaving lists (list reads are assumed
        to name row lists), the objective and balance targets, and
        o_out.carried. part:owner and part:carry leave out later fills,
        offers and takes and windows of more nonzeros, and part:carry
@@ -690,8 +728,9 @@ covers of that task and the step at which each was reached.
      - count_reach: a window offered (c_out_offered), a row-list entry
        of a finished window read (c_list_live), searched from the
        second-last step
-     - At depth 73 on 24bbb03: PASS, c_out_offered at step 71 and
-       c_list_live at step 72 (78 s). At depth 72 on d026a14: steps 70
+     - At depth 73 on b5706cb: PASS, c_out_offered at step 71 and
+       c_list_live at step 72 (61 s). The same steps on 24bbb03
+       (78 s). At depth 72 on d026a14: steps 70
        and 71 (64 s).
    * - part:owner
      - owner_reach: a second list position of a window read while
@@ -699,14 +738,15 @@ covers of that task and the step at which each was reached.
        only. A live read needs an offered window, and a second position
        needs a live read kept one step or more before, so this cover
        alone stands for all three triggers.
-     - At depth 79 on 24bbb03: PASS, c_list_pair at step 78 (58 s).
+     - At depth 79 on b5706cb: PASS, c_list_pair at step 78 (49 s).
+       The same step on 24bbb03 (58 s).
        At depth 77 on dcf801d: step 76 (66 s).
    * - part:carry
      - carry_reach: a carried row read back while the kept read of the
        window before names its previous row (c_carry_checked), the
        trigger of a_carry_owner, searched from the second-last step
-     - At depth 136 on 24bbb03: PASS, c_carry_checked at step 135
-       (119 s). At depth 132 on dcf801d: step 131 (114 s).
+     - At depth 136 on b5706cb: PASS, c_carry_checked at step 135
+       (87 s). The same step on 24bbb03 (119 s). At depth 132 on dcf801d: step 131 (114 s).
    * - sched:once
      - reach: a MAC operation leaving each cluster's queue (c_mac_0,
        c_mac_1), two in one cycle (c_mac_both), a MAC operation of a
@@ -806,7 +846,12 @@ ahead of it is offered (in cycle 20 of the simulation).
 A cover is reported one step after its cycle, so the depths of
 part:count, part:owner and part:carry are 71, 77 and 132 on dcf801d,
 72, 78 and 134 on d026a14, and 73, 79 and 136 on 24bbb03, and their
-reach tasks search the last two steps (the last step for owner_reach). Refinement moves are not checked
+reach tasks search the last two steps (the last step for owner_reach).
+The simulation was not repeated on b5706cb. There the three reach
+tasks reached their covers at the steps of 24bbb03 at the same depths
+(section 3.2), so those depths were kept. Because a reach task starts
+its search at its ``skip`` step, a cover that now lies earlier would
+still be reported at that step. Refinement moves are not checked
 by any proof (section 7). A window of three nonzeros in two rows was
 offered in cycle 77 on dcf801d, and a window of 16 nonzeros 83 cycles after its
 take in an earlier simulation, so the proofs check windows of a few
@@ -1070,8 +1115,23 @@ cases found on the way, each reduced to its shortest case.
    * - part:owner, part:carry
      - A proof whose windows are held at their earliest timing checks
        the data of the windows on that timing only. The planted fault
-       row_id_word is still caught under it, at step 70.
+       row_id_word is still caught under it, at step 72 on b5706cb.
      - Narrowed environment, stated in section 4.
+   * - part:carry, planted fault carry_aff_zero
+     - From commit 5ebdb8c to b5706cb the original text of the fault was
+       not in dsk_part_build, so ``make formal-fault-carry_aff_zero``
+       stopped before its proof and a_carry_owner had no fault shown
+       to fail it on 24bbb03 and 25f2fd6.
+     - The fault line was not moved with the RTL. It now plants the
+       fault in ``fin_aff_r`` and is caught at step 133 (section 10).
+   * - part:count, part:owner, part:carry
+     - The deadline floor of the B lines owed by the row cache, fetched
+       and still to fetch, is not checked. The harness drives
+       ``i_owed_lines`` at zero.
+     - Environment (section 4). The floor is checked in simulation by
+       ``make test-part``. Its window dr25_port failed on the deadline
+       in a copy whose floor takes the lines still to fetch off
+       instead of adding them, a fault run outside the mutant table.
 
 
 8 Mutant equivalence proofs
@@ -1565,14 +1625,19 @@ by the harness or not at all.
 
 
 The table gives each fault, its task and the result as run with
-``make formal-fault-<fault>`` (``formal/fault.py``). row_uncounted and
-row_id_plus were run on an earlier dsk_part at depth 69, and the other
-six on later RTL, one or two at a time, at the depth that the task had
-when each was run, under a load of 13 to 20. row_id_word, wend_held
-and carry_aff_zero were run on RTL dcf801d. A step
-is the step of the failing assertion in the counterexample. Every
-original text of the table was found exactly once in the current RTL,
-so no fault had to be moved.
+``make formal-fault-<fault>`` (``formal/fault.py``). The four faults
+of dsk_part were last run on RTL b5706cb at the depths of section 3,
+one at a time beside the proofs of section 3.2. The sched faults were
+run on earlier RTL, one or two at a time, at the depth that the task
+had when each was run, under a load of 13 to 20 (wend_held on RTL
+dcf801d). A step is the step of the failing assertion in the
+counterexample. The original text of carry_aff_zero left
+dsk_part_build with commit 5ebdb8c, which pipelined its row load, so
+the fault could not be applied to any RTL from then on, 24bbb03 and
+25f2fd6 included, and ``formal/fault.py`` stopped on it on b5706cb.
+The fault was moved to the register that now holds the affinity of a
+carried row (``fin_aff_r``). Every other original text of the table
+was found exactly once in RTL b5706cb.
 
 .. list-table::
    :header-rows: 1
@@ -1587,14 +1652,16 @@ so no fault had to be moved.
        next row of that cluster overwrites it and the cluster's count
        is one short
      - part:count, a_row_count
-     - Caught. FAIL, a_row_count at step 67, the offer of the first
-       window (909 s).
+     - Caught at depth 73 on b5706cb. FAIL, a_row_count at step 69
+       (168 s). At depth 69 on an earlier dsk_part: step 67, the offer
+       of the first window (909 s).
    * - row_id_plus
      - ``rtl/part/dsk_part_out.sv``, every list entry names the next
        row (``list_row[c] = ID_W'(32'(word_r) * N + s + 1);``)
      - part:count, a_entry_row
-     - Caught. FAIL, a_entry_row at step 68, the first list read (1,471
-       s to ABC's counterexample). This run was made before the fault
+     - Caught at depth 73 on b5706cb. FAIL, a_entry_row at step 70
+       (201 s). At depth 69 on an earlier dsk_part: step 68, the first
+       list read (1,471 s to ABC's counterexample). That run was made before the fault
        copies replayed traces by simulation, and the smtbmc replay of
        sby was stopped after 8 minutes. The trace was then replayed with
        the ``sim`` command of Yosys on the run's own model, which named
@@ -1605,9 +1672,9 @@ so no fault had to be moved.
        ID_W'(32'(word_r) * N);``), so in a window of two rows row 0
        sits at two list positions
      - part:owner, a_one_owner
-     - Caught at depth 77 with the windows at their earliest timing
-       (``FV_EARLY``, RTL dcf801d). FAIL, a_one_owner at step 70 (270
-       s). The environment of the proof offers a two-row window earlier
+     - Caught at depth 79 on b5706cb. FAIL, a_one_owner at step 72
+       (236 s). Caught at depth 77 with the windows at their earliest
+       timing (``FV_EARLY``, RTL dcf801d), at step 70 (270 s). The environment of the proof offers a two-row window earlier
        than the pinned path of section 5. Caught before at step 70 with
        the timing free (900 s).
    * - mac_window
@@ -1643,8 +1710,10 @@ so no fault had to be moved.
        of 36: caught at step 32 (207 s).
    * - carry_aff_zero
      - ``rtl/part/dsk_part_build.sv``, every carried row takes cluster 0
-       as its affinity (``hold_aff_r[s] <= '0;``), so a row carried
-       from cluster 1 is placed on cluster 0
+       as its affinity (``fin_aff_r  <= '0;``, on dcf801d
+       ``hold_aff_r[s] <= '0;``), so a row carried from cluster 1 is
+       placed on cluster 0
      - part:carry, a_carry_owner
-     - Caught at depth 132. FAIL, a_carry_owner at step 129, the first
-       step at which a carried row can be read back (745 s).
+     - Caught at depth 136 on b5706cb. FAIL, a_carry_owner at step
+       133, the first step at which a carried row can be read back
+       (727 s). At depth 132 on dcf801d: step 129 (745 s).
