@@ -139,6 +139,7 @@ module dsk_sched_cluster
   logic                  inst_ok;
   logic    [ SLOT_W-1:0] inst_slot;
   logic                  can_open;
+  logic    [        3:0] slot_avail;
   logic                  res_idle;
   logic                  flush_done;
   logic                  drain_valid;
@@ -193,6 +194,7 @@ module dsk_sched_cluster
       .o_inst_ok        (inst_ok),
       .o_inst_slot      (inst_slot),
       .o_can_open       (can_open),
+      .o_slot_avail     (slot_avail),
       .o_ins_en         (ins_en),
       .o_ins_loc        (ins_loc),
       .o_del_en         (del_en),
@@ -274,6 +276,7 @@ module dsk_sched_cluster
       .i_row_okey    (i_row_okey),
       .i_row_tail    (i_row_tail),
       .i_issue_ok    (issue_ok),
+      .i_slot_avail  (slot_avail),
       .o_inflight    (inflight),
       .o_busy        (open_busy),
       .o_inst_next   (inst_next),

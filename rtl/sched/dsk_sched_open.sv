@@ -40,6 +40,7 @@ module dsk_sched_open
 
     // index lookups go ahead only with room behind the install
     input  logic       i_issue_ok,
+    input  logic [3:0] i_slot_avail,
     output logic [1:0] o_inflight,
     output logic       o_busy,
 
@@ -257,26 +258,51 @@ module dsk_sched_open
   // ---------------------------------------------------------------------------
   // Index lookup, one per cycle, lanes in turn
   // ---------------------------------------------------------------------------
-  logic   [  LANE_W-1:0] look_next_r;
-  logic   [  LANE_W-1:0] look_lane;
-  logic                  look_any;
-  logic                  look_issue;
-  ready_t                look_sel;
-  logic   [LOOKUP_LAT:1] st_valid_r;
-  ready_t [LOOKUP_LAT:1] st_r;
+  // A row after the list prefix will almost always miss, so its lookup waits
+  // until a slot is on hand for it and for every such lookup in flight.
+  // Without the wait a row that finds no slot is rejected and goes back
+  // through its list read, which costs it about ten cycles.
+  logic   [    LANE_W-1:0] look_next_r;
+  logic   [    LANE_W-1:0] look_lane;
+  logic                    look_any;
+  logic                    look_issue;
+  ready_t                  look_sel;
+  logic   [  LOOKUP_LAT:1] st_valid_r;
+  ready_t [  LOOKUP_LAT:1] st_r;
+  logic   [  LOOKUP_LAT:1] st_need;
+  logic   [           3:0] need_inflight;
+  logic                    slot_ok;
+  logic   [OPEN_LANES-1:0] look_elig;
+
+  function automatic logic needs_slot(input tag_t tag);
+    return !tag.leave && !tag.prefix;
+  endfunction
 
   always_comb begin
+    need_inflight = '0;
+    for (int s = 1; s <= int'(LOOKUP_LAT); s++) begin
+      st_need[s]    = st_valid_r[s] && needs_slot(st_r[s].tag);
+      need_inflight = need_inflight + 4'(st_need[s]);
+    end
+  end
+
+  assign slot_ok = (i_slot_avail > need_inflight);
+
+  always_comb begin
+    for (int l = 0; l < int'(OPEN_LANES); l++) begin
+      look_elig[l] = look_head_valid[l] && (slot_ok || !needs_slot(look_head[l].tag));
+    end
     look_lane = look_next_r;
-    if (!look_head_valid[look_next_r]) begin
+    if (!look_elig[look_next_r]) begin
       for (int l = int'(OPEN_LANES) - 1; l >= 0; l--) begin
-        if (look_head_valid[l]) begin
+        if (look_elig[l]) begin
           look_lane = LANE_W'(l);
         end
       end
     end
   end
 
-  assign look_any   = |look_head_valid;
+  assign look_any   = |look_elig;
   assign look_issue = look_any && i_issue_ok && !i_stop;
   assign look_sel   = look_head[look_lane];
 

@@ -37,6 +37,7 @@ module dsk_sched_resident
     output logic              o_inst_ok,
     output logic [SLOT_W-1:0] o_inst_slot,
     output logic              o_can_open,
+    output logic [       3:0] o_slot_avail,
 
     // key index updates
     output logic             o_ins_en,
@@ -149,15 +150,23 @@ module dsk_sched_resident
   // dropped here.
   assign free_push = i_slot_free_valid && (ignore_r[i_slot_free] == 2'd0);
 
-  // The victim register follows later installs into its own slot, so its
-  // use word is always current.
-  logic               victim_v_r;
-  logic  [SLOT_W-1:0] victim_slot_r;
-  info_t              victim_info_r;
-  use_t               victim_word_r;
-  use_t               victim_word;
-  logic               victim_ok;
-  logic               victim_use;
+  // Victims found ahead of use, oldest at entry 0. An entry whose row is
+  // used, leaves or drains before its install is dropped, so the entry at
+  // the head is always a legal victim.
+  localparam int unsigned VICTIM_DEPTH = 4;
+  localparam int unsigned VICTIM_CNT_W = $clog2(VICTIM_DEPTH + 1);
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    info_t             info;
+    use_t              word;
+  } victim_t;
+
+  victim_t [VICTIM_DEPTH-1:0] vq_r;
+  logic    [VICTIM_DEPTH-1:0] vq_valid_r;
+  logic    [VICTIM_CNT_W-1:0] vq_count_r;
+  victim_t                    victim;
+  logic                       victim_use;
 
   // ---------------------------------------------------------------------------
   // Install
@@ -191,7 +200,7 @@ module dsk_sched_resident
       end else if (victim_use) begin
         take_victim = 1'b1;
         o_inst_ok   = 1'b1;
-        o_inst_slot = victim_slot_r;
+        o_inst_slot = victim.slot;
       end
     end
   end
@@ -208,8 +217,8 @@ module dsk_sched_resident
 
   assign o_ins_en     = alloc && i_inst_room;
   assign o_ins_loc    = i_inst_free_loc;
-  assign o_del_en     = leave_hit || (take_victim && victim_info_r.indexed);
-  assign o_del_loc    = leave_hit ? i_inst_hit_loc : victim_info_r.loc;
+  assign o_del_en     = leave_hit || (take_victim && victim.info.indexed);
+  assign o_del_loc    = leave_hit ? i_inst_hit_loc : victim.info.loc;
 
   // ---------------------------------------------------------------------------
   // Use word of an install, written one cycle later
@@ -218,8 +227,8 @@ module dsk_sched_resident
   // cycle, so the install writes it, and the slot joins its class queue, in
   // the next cycle (pend). A never-used slot is in no queue, and a victim's
   // word is in the victim register. The word is written by one source per
-  // cycle (pend, stage B of the search or a stale victim), and every read
-  // forwards the write of the cycle before.
+  // cycle (pend or stage B of the search), and every read forwards the
+  // write of the cycle before.
   logic              pend_v_r;
   logic [SLOT_W-1:0] pend_slot_r;
   logic              pend_reuse_r;
@@ -252,9 +261,8 @@ module dsk_sched_resident
           latest: pend_window_r
       };
 
-  assign victim_word = (pend_v_r && (pend_slot_r == victim_slot_r)) ? pend_word : victim_word_r;
-  assign victim_ok = victim_v_r && evictable(victim_slot_r, victim_word.latest);
-  assign victim_use = victim_ok && i_victim_gate;
+  assign victim     = vq_r[0];
+  assign victim_use = vq_valid_r[0] && i_victim_gate;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -270,7 +278,7 @@ module dsk_sched_resident
     pend_slot_r   <= touch_slot;
     pend_reuse_r  <= reuse;
     pend_read_r   <= inst_read;
-    pend_queued_r <= take_victim && victim_word.queued;
+    pend_queued_r <= take_victim && victim.word.queued;
     pend_room_r   <= i_inst_room;
     pend_window_r <= i_window;
     last_slot_r   <= word_waddr;
@@ -419,17 +427,18 @@ module dsk_sched_resident
   // ---------------------------------------------------------------------------
   // Every owned, indexed slot waits in the queue of its use class. The search
   // makes one pass per class, lowest first, of as many pops as the class held
-  // when its pass started, and starts again at the lowest class after each
-  // victim. A class whose whole pass found no victim is skipped until the
+  // when its pass started, and keeps popping while the victim queue has
+  // room. A pass that goes on after a victim finds what a new pass would,
+  // because every slot that joins a class during a window is a row of that
+  // window. A class whose whole pass found no victim is skipped until the
   // next window starts or a slot other than a new row joins it, because
   // until then it cannot offer a victim.
   //
   // A popped slot's use word is read in its pop cycle and the slot is
-  // judged in the next (stage B), so a victim is held two cycles after its
-  // pop as before. No slot is popped in an install cycle, because the
-  // install's class push takes the queue port in the next cycle, and none
-  // while stage B takes a victim. A rejected install does not hold the
-  // search, or rows waiting for a victim would keep it from finding one.
+  // judged in the next (stage B). No slot is popped in an install cycle,
+  // because the install's class push takes the queue port in the next
+  // cycle. A rejected install does not hold the search, or rows waiting for
+  // a victim would keep it from finding one.
   localparam int unsigned CLASSES = 4;
 
   logic [   CLASSES-1:0]                 class_valid;
@@ -443,17 +452,12 @@ module dsk_sched_resident
   logic                                  pass_load_r;
   logic                                  pass_hit_r;
   logic [   CLASSES-1:0]                 spent_r;
-  logic [           1:0]                 first_live;
   logic                                  clock_valid;
   logic [    SLOT_W-1:0]                 clock_slot;
   logic                                  clock_push;
   logic [    SLOT_W-1:0]                 clock_push_slot;
   logic [           1:0]                 clock_push_class;
   logic                                  clock_push_ready;
-  logic                                  victim_stale;
-  logic                                  stale_want;
-  logic                                  stale_push;
-  logic                                  stale_done;
   logic                                  scan_act;
   logic                                  b_v_r;
   logic [    SLOT_W-1:0]                 b_slot_r;
@@ -463,35 +467,25 @@ module dsk_sched_resident
   logic                                  b_keep;
   logic                                  b_pick;
   logic                                  relax_go;
+  logic                                  vq_room;
 
   // Above C_LEVEL 4 a window can need the slots of the window before it on
   // this cluster. Once every class is spent and that window has taken its
   // WEND here, it has left the compute side, and the search runs again over
   // its rows too. Rows of neither compute-side window still go first.
   assign relax_go = i_relax_ok && !relax_r && (&spent_r) && !i_win_start;
-  assign victim_stale = victim_v_r && !victim_ok;
-  assign stale_want   = victim_stale && valid_r[victim_slot_r] && !unidx_r[victim_slot_r]
-                        && !victim_word.queued;
-  assign stale_push = stale_want && !pend_v_r;
-  assign stale_done = victim_stale && (!stale_want || !pend_v_r);
   assign clock_valid = class_valid[pass_class_r] && !pass_load_r && (pass_left_r != '0);
   assign clock_slot = class_slot[pass_class_r];
 
-  always_comb begin
-    first_live = '0;
-    for (int q = int'(CLASSES) - 1; q >= 0; q--) begin
-      if (!spent_r[q]) begin
-        first_live = 2'(q);
-      end
-    end
-  end
+
   // stage B: the use word read at the pop, with the write since forwarded
   assign b_word   = (last_v_r && (last_slot_r == b_slot_r)) ? last_word_r : use_rdata;
   assign b_drop   = b_v_r && (!valid_r[b_slot_r] || unidx_r[b_slot_r]);
   assign b_pick   = b_v_r && evictable(b_slot_r, b_word.latest) && (b_word.uses <= b_class_r);
   assign b_keep   = b_v_r && !b_drop && !b_pick;
 
-  assign scan_act = clock_valid && !victim_v_r && !b_pick && !touch && !eng_issue;
+  assign vq_room  = (32'(vq_count_r) + 32'(b_v_r)) < VICTIM_DEPTH;
+  assign scan_act = clock_valid && vq_room && !touch && !eng_issue;
 
   // A row that opens goes to class 0, and a resident row that is used
   // again goes to its raised class.
@@ -505,10 +499,6 @@ module dsk_sched_resident
       clock_push       = 1'b1;
       clock_push_slot  = b_slot_r;
       clock_push_class = b_word.uses;
-    end else if (stale_push) begin
-      clock_push       = 1'b1;
-      clock_push_slot  = victim_slot_r;
-      clock_push_class = victim_word.uses;
     end
   end
 
@@ -540,20 +530,73 @@ module dsk_sched_resident
 
   // one write of the use word per cycle
   always_comb begin
-    word_we    = pend_v_r || b_drop || b_pick || stale_push;
-    word_waddr = victim_slot_r;
-    word_wdata = victim_word;
+    word_we           = pend_v_r || b_drop || b_pick;
+    word_waddr        = b_slot_r;
+    word_wdata        = b_word;
+    word_wdata.queued = 1'b0;
     if (pend_v_r) begin
       word_waddr = pend_slot_r;
       word_wdata = pend_word;
-    end else if (b_v_r) begin
-      word_waddr        = b_slot_r;
-      word_wdata        = b_word;
-      word_wdata.queued = 1'b0;
-    end else begin
-      word_wdata.queued = 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Victim queue
+  // ---------------------------------------------------------------------------
+  // An entry is dropped when its row is used again (the use word, whose
+  // queued mark the pick cleared, then returns the slot to its class queue),
+  // leaves, or drains. A slot picked in the same cycle is checked the same
+  // way.
+  victim_t [VICTIM_DEPTH-1:0] vq_nxt;
+  logic    [VICTIM_DEPTH-1:0] vq_valid_nxt;
+  logic    [VICTIM_DEPTH-1:0] vq_keep;
+  victim_t                    vq_in;
+  logic                       vq_in_keep;
+  logic                       eng_clear;
+
+  assign eng_clear = eng_issue && (eng_src != SRC_LEAVE);
+
+  function automatic logic vq_gone(input logic [SLOT_W-1:0] slot);
+    return (reuse && (i_inst_hit_slot == slot)) || (leave_hit && (i_inst_hit_slot == slot))
+           || (eng_clear && (eng_slot == slot));
+  endfunction
+
+  assign vq_in      = '{slot: b_slot_r, info: rd_info, word: '{queued: 1'b0, uses: b_word.uses,
+                                                               latest: b_word.latest}};
+  assign vq_in_keep = b_pick && !vq_gone(b_slot_r);
+
+  always_comb begin
+    int n;
+    n            = 0;
+    vq_nxt       = vq_r;
+    vq_valid_nxt = '0;
+    for (int j = 0; j < int'(VICTIM_DEPTH); j++) begin
+      vq_keep[j] = vq_valid_r[j] && !vq_gone(vq_r[j].slot) && !((j == 0) && take_victim);
+      if (vq_keep[j]) begin
+        vq_nxt[n]       = vq_r[j];
+        vq_valid_nxt[n] = 1'b1;
+        n               = n + 1;
+      end
+    end
+    if (vq_in_keep && (n < int'(VICTIM_DEPTH))) begin
+      vq_nxt[n]       = vq_in;
+      vq_valid_nxt[n] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots on hand for the lookups in flight
+  // ---------------------------------------------------------------------------
+  // Each source counts up to four, one more than the lookups in flight.
+  // Victims count only once they may be taken.
+  logic [ROWS_W-1:0] fresh_left;
+  logic [       2:0] fresh_sat;
+  logic [       2:0] free_sat;
+
+  assign fresh_left   = fresh_avail ? (i_cap - fresh_cnt_r) : '0;
+  assign fresh_sat    = (fresh_left >= ROWS_W'(4)) ? 3'd4 : fresh_left[2:0];
+  assign free_sat     = (free_count >= SLOT_CNT_W'(4)) ? 3'd4 : free_count[2:0];
+  assign o_slot_avail = 4'(fresh_sat) + 4'(free_sat) + (i_victim_gate ? 4'(vq_count_r) : 4'd0);
 
   // ---------------------------------------------------------------------------
   // Output FIFO of drain operations
@@ -564,11 +607,11 @@ module dsk_sched_resident
     out_op.kind = OP_DRAIN;
     if (take_victim) begin
       out_push            = 1'b1;
-      out_op.slot         = victim_slot_r;
-      out_op.okey         = victim_info_r.okey;
-      out_op.window       = victim_word.latest;
-      out_op.wpar         = victim_word.latest[0];
-      out_op.first_window = victim_info_r.first;
+      out_op.slot         = victim.slot;
+      out_op.okey         = victim.info.okey;
+      out_op.window       = victim.word.latest;
+      out_op.wpar         = victim.word.latest[0];
+      out_op.first_window = victim.info.first;
     end else if (eng_s1_r) begin
       out_push            = 1'b1;
       out_op.slot         = eng_slot_r;
@@ -608,7 +651,7 @@ module dsk_sched_resident
 
   always_comb begin
     for (int s = 0; s < int'(ACC_LINES); s++) begin
-      ignore_nxt[s] = ignore_r[s] + 2'(take_victim && (victim_slot_r == SLOT_W'(s)))
+      ignore_nxt[s] = ignore_r[s] + 2'(take_victim && (victim.slot == SLOT_W'(s)))
                       - 2'(i_slot_free_valid && (i_slot_free == SLOT_W'(s)) && (ignore_r[s] != 2'd0));
     end
   end
@@ -626,7 +669,8 @@ module dsk_sched_resident
       ignore_r     <= '0;
       fresh_cnt_r  <= '0;
       fresh_base_r <= '0;
-      victim_v_r   <= 1'b0;
+      vq_valid_r   <= '0;
+      vq_count_r   <= '0;
       eng_s1_r     <= 1'b0;
       b_v_r        <= 1'b0;
       scan_r       <= '0;
@@ -647,9 +691,8 @@ module dsk_sched_resident
         fresh_cnt_r  <= fresh_cnt_r + 1'b1;
         fresh_base_r <= fresh_base_r + (SLOT_W + 1)'(i_c_lines);
       end
-      if (take_victim) begin
-        victim_v_r <= 1'b0;
-      end
+      vq_valid_r <= vq_valid_nxt;
+      vq_count_r <= VICTIM_CNT_W'($countones(vq_valid_nxt));
       if (leave_hit) begin
         valid_r[i_inst_hit_slot] <= 1'b0;
       end
@@ -669,10 +712,7 @@ module dsk_sched_resident
       end
 
       // search passes over the class queues
-      if (take_victim) begin
-        pass_class_r <= first_live;
-        pass_load_r  <= 1'b1;
-      end else if (pass_load_r) begin
+      if (pass_load_r) begin
         pass_left_r <= spent_r[pass_class_r] ? '0 : class_count[pass_class_r];
         pass_hit_r  <= 1'b0;
         pass_load_r <= 1'b0;
@@ -707,13 +747,6 @@ module dsk_sched_resident
         pass_load_r  <= 1'b1;
         relax_r      <= 1'b1;
       end
-
-      // victim register
-      if (b_pick) begin
-        victim_v_r <= 1'b1;
-      end else if (stale_done) begin
-        victim_v_r <= 1'b0;
-      end
     end
   end
 
@@ -725,14 +758,7 @@ module dsk_sched_resident
       b_slot_r  <= clock_slot;
       b_class_r <= pass_class_r;
     end
-    if (b_pick) begin
-      victim_slot_r        <= b_slot_r;
-      victim_info_r        <= rd_info;
-      victim_word_r        <= b_word;
-      victim_word_r.queued <= 1'b0;
-    end else begin
-      victim_word_r <= victim_word;
-    end
+    vq_r <= vq_nxt;
   end
 
   // FIFO levels kept for the assertions, and the old window of a word that
@@ -748,9 +774,9 @@ module dsk_sched_resident
     (take_fresh || take_free) |-> !valid_r[touch_slot]);
   a_victim_old :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) take_victim |-> evictable(
-      victim_slot_r, victim_word.latest
-  ) && ((victim_word.latest + 16'd2 <= i_window) ||
-        (relax_r && i_relax_ok && (victim_word.latest + 16'd1 == i_window))));
+      victim.slot, victim.word.latest
+  ) && ((victim.word.latest + 16'd2 <= i_window) ||
+        (relax_r && i_relax_ok && (victim.word.latest + 16'd1 == i_window))));
   a_reuse_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     reuse |-> valid_r[i_inst_hit_slot] && !unidx_r[i_inst_hit_slot]);
@@ -773,17 +799,25 @@ module dsk_sched_resident
     free_push |-> !valid_r[i_slot_free]);
   a_victim_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    take_victim |-> victim_info_r.indexed);
+    take_victim |-> victim.info.indexed);
   a_stage_b_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    b_v_r |-> !victim_v_r && !pend_v_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) b_v_r |-> !pend_v_r);
   a_one_word_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
-      {pend_v_r, b_drop || b_pick, stale_push}
+      {pend_v_r, b_drop || b_pick}
   ));
   a_push_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) b_keep |-> b_word.queued);
+  a_victim_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-    (b_keep |-> b_word.queued) and (stale_push |-> !victim_word.queued));
+    b_pick |-> (32'(vq_count_r) < VICTIM_DEPTH));
+  a_victim_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    (vq_valid_r & (vq_valid_r + 1'b1)) == '0);
+  a_victim_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    vq_valid_r[0] |-> valid_r[victim.slot] && !unidx_r[victim.slot]
+                      && evictable(victim.slot, victim.word.latest));
   a_drain_word_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     eng_issue |-> !(pend_v_r && (pend_slot_r == eng_slot)));

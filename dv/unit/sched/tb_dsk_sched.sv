@@ -1622,41 +1622,41 @@ module tb_dsk_sched;
               int'(SCHED_BUDGET));
   endtask
 
-  // Windows of four one-nonzero rows per cluster on one key, 32 rows per
-  // cluster. From window 8 on every row takes a victim, as in the C_LEVEL 1
-  // top-level case at k = 256. Each window is held to the rate of the rows
-  // cases.
-  localparam int unsigned VICTIM_WINDOWS = 12;
-  localparam int unsigned VICTIM_ROWS = 4 * N_CLUSTERS;
+  // Windows of one-nonzero rows on one key, 32 rows per cluster, so that
+  // every row takes a victim once the never-used slots are gone, as in the
+  // C_LEVEL 1 top-level case at k = 256. Each window is held to the rate of
+  // the rows cases. With four rows per cluster every row from window 8 on
+  // takes a victim, and with sixteen every row from window 2 on.
+  localparam int unsigned VICTIM_CAP = 32;
 
-  task automatic run_victims();
+  task automatic run_victims(input int per_cluster, input int windows);
     int bound;
     int slowest;
     ready_pct      = 100;
     key_ready_pct  = 100;
     free_delay_max = 4;
     shape = '{
-        windows: VICTIM_WINDOWS,
-        nnz: VICTIM_ROWS,
-        nrows: VICTIM_ROWS,
+        windows: windows,
+        nnz: per_cluster * int'(N_CLUSTERS),
+        nrows: per_cluster * int'(N_CLUSTERS),
         nkeys: 1,
         carry_pct: 0,
         recur_pct: 0,
         move_pct: 0,
         place: PLACE_BALANCED
     };
-    run_job("victim windows", 0, ACC_LINES / 32, shape);
+    run_job("victim windows", 0, ACC_LINES / VICTIM_CAP, shape);
     check(evict_seen > 0, "victims", "victims drained when the never-used slots run out");
-    bound = VICTIM_ROWS / int'(N_CLUSTERS) + int'(ROWS_CONST);
-    for (int w = 0; w < VICTIM_WINDOWS; w++) begin
+    bound = per_cluster + int'(ROWS_CONST);
+    for (int w = 0; w < windows; w++) begin
       slowest = 0;
       for (int c = 0; c < int'(N_CLUSTERS); c++) begin
         if (wend_cycle[w][c] - accept_cycle[w] > slowest) begin
           slowest = wend_cycle[w][c] - accept_cycle[w];
         end
       end
-      $display("victims: window %0d scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d), last WEND after %0d",
-               w, sched_cycles[w], ROWS_CONST, bound, slowest);
+      $display("victims: %0d rows per cluster, window %0d scheduled in %0d cycles (max(W, R) / N_CLUSTERS + %0d = %0d), last WEND after %0d",
+               per_cluster, w, sched_cycles[w], ROWS_CONST, bound, slowest);
       check(sched_cycles[w] <= bound, "victims", $sformatf(
             "window %0d within max(W, R) / N_CLUSTERS + %0d", w, ROWS_CONST));
     end
@@ -1702,8 +1702,10 @@ module tb_dsk_sched;
       run_throughput();
     end else if ($test$plusargs("rows")) begin
       run_rows();
+    end else if ($test$plusargs("victims_wide")) begin
+      run_victims(16, 8);
     end else if ($test$plusargs("victims")) begin
-      run_victims();
+      run_victims(4, 12);
     end else begin
       run_functional();
     end

@@ -4,14 +4,14 @@
 
 UNIT_TESTS += test-sched test-sched-2cl
 
-UNIT_TESTS += test-sched-throughput test-sched-rows test-sched-index
+UNIT_TESTS += test-sched-throughput test-sched-rows test-sched-index test-sched-victims
 
 SCHED_BUILD := $(BUILD)/sched
 SCHED_SRCS  := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \
                $(shell cat rtl/sched/dsk_sched.f) dv/unit/sched/tb_dsk_sched.sv
 
 .PHONY: test-sched test-sched-2cl test-sched-throughput test-sched-rows test-sched-index \
-        test-sched-victims
+        test-sched-victims test-sched-victims-wide
 $(SCHED_BUILD)/cl8/tb_dsk_sched: $(SCHED_SRCS)
 	mkdir -p $(SCHED_BUILD)/cl8
 	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_dsk_sched -Mdir $(SCHED_BUILD)/cl8 \
@@ -37,12 +37,17 @@ test-sched-throughput: $(SCHED_BUILD)/cl8/tb_dsk_sched
 test-sched-rows: $(SCHED_BUILD)/cl8/tb_dsk_sched
 	$(SCHED_BUILD)/cl8/tb_dsk_sched $(VSIM_RUN) +rows
 
-# Schedule time of windows whose rows all take victims, which misses the
-# rate of the rows cases
-KNOWN_ISSUE_TESTS += test-sched-victims
-
+# Schedule time of windows whose rows all take victims, held to the rate of
+# the rows cases
 test-sched-victims: $(SCHED_BUILD)/cl2/tb_dsk_sched
 	$(SCHED_BUILD)/cl2/tb_dsk_sched $(VSIM_RUN) +victims
+
+# The same with sixteen rows per cluster, more than the victim queue holds,
+# which misses that rate
+KNOWN_ISSUE_TESTS += test-sched-victims-wide
+
+test-sched-victims-wide: $(SCHED_BUILD)/cl2/tb_dsk_sched
+	$(SCHED_BUILD)/cl2/tb_dsk_sched $(VSIM_RUN) +victims_wide
 
 # Key index bank alone, against a model of its entries
 SCHED_INDEX_SRCS := rtl/pkg/dsk_pkg.sv $(wildcard rtl/common/*.sv) \
