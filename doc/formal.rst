@@ -1318,8 +1318,10 @@ counts a window's age only in cycles in which no queue output and no
 window key waits for its consumer, neither stall report is high, no WEND
 that has left its queue is still to come back on ``i_wend_valid``, and
 no row waits for a slot. A row waits for a slot from the install that
-rejects its open until the install of its retry. No port shows a retry,
-so this count is read from the install stage of each cluster, and it is
+rejects its open until the install of its retry, and while its lookup is
+held because no slot is on hand (dsk_sched notes, section 4), which
+``o_perf_stall_slot`` reports. No port shows a retry, so the count of
+rejected rows is read from the install stage of each cluster, and it is
 the one place where tb_sched_check reads inside dsk_sched. The check
 stops at ``i_stop`` until the next flush or job start, because a stopped
 window never ends. At the end of a case the checker prints the windows
@@ -1332,13 +1334,13 @@ limits each window to ACC_LINES / 2 rows per cluster at one line per
 row, so the first two windows always find a never-used slot, and a
 victim (a row of window w - 2 or older) cannot exist before the third
 window. From the third window on, a window whose rows find neither a
-never-used nor a returned slot takes a victim per row. The search holds
-the next victim three cycles after a take, but a row rejected in between
-goes back through its list read and lookup, so such a window
-opens about one row per 11 cycles on each cluster, above the 3 cycles
-per nonzero of the bound. The bound therefore covers the walk, and the
-time that rows wait for slots, whether from dsk_acc or from the victim
-search, is not bounded by any check.
+never-used nor a returned slot takes a victim per row. Up to four
+victims wait in the victim queue, and further rows open at the rate of
+the victim search (dsk_sched notes, sections 6 and 7). The bound
+therefore covers the walk, and the time that rows wait for slots,
+whether from dsk_acc or from the victim search, is not bounded by the
+issue bound. ``make test-sched-victims`` holds windows whose rows take
+victims to the rate of the rows cases.
 
 9.2 Faults that fire the checkers
 ---------------------------------

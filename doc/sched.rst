@@ -184,6 +184,17 @@ issued only when the drain FIFO, the leaving FIFO and the queue of opened
 rows (section 5.2) have room for every lookup in flight, so an install
 never waits. At most three lookups are in flight per cluster.
 
+A row after the list prefix (below) was not resident on the cluster at
+partition time, so it almost always misses and needs a slot. Its lookup
+is issued only when the slots on hand exceed the lookups of such rows in
+flight. The slots on hand are the never-used slots, the returned slots
+and, once the victim gate below is open, the victims in the victim queue
+(section 6), each source counted up to four. While a lane's head waits,
+the other lane's head can take the lookup. Prefix rows and leaving-list
+entries never wait, so the prefix that opens the victim gate always goes
+ahead. ``o_perf_stall_slot`` is high in every cycle in which a lane's
+head waits.
+
 The row table is read at up to 2 x N_CLUSTERS addresses per cycle, one
 per lane (section 5.1). A bank grants one lane per cycle in round-robin
 order, and a lane that loses retries in the next cycle while the other
@@ -199,15 +210,14 @@ knows its bank. Each bank keeps twice as many entries as its cluster has
 slots, so the capacity rule of section 6 holds per bank.
 
 A row that hits reuses its slot. A row that misses takes a never-used
-slot, then a returned slot, then the prefetched victim. When none is
-available the open is rejected, the list index is queued for a retry, and
-``o_perf_stall_slot`` is high for the cycle. The retry goes back through
-the list read and the lookup, so a row rejected while the search is
-between two victims installs about ten cycles after its rejection,
-although the search holds the next victim three cycles after a take. A
-window whose rows all take victims therefore opens about one row per 11
-cycles on each cluster. A leaving-list entry that hits
-deletes its index entry and is queued for a DRAIN. A hit names the slot by
+slot, then a returned slot, then the victim at the head of the victim
+queue. When none is available the open is rejected, the list index is
+queued for a retry, and ``o_perf_stall_slot`` is high for the cycle. The
+retry goes back through the list read and the lookup and installs about
+ten cycles after its rejection. The wait of the lookup above leaves this
+path to prefix rows that miss and to rows whose victim is dropped between
+the lookup and the install. A leaving-list entry that hits deletes its
+index entry and is queued for a DRAIN. A hit names the slot by
 key, so a row that was resident at partition time and has been evicted
 since opens a new slot (the walk confirms by key, never by a remembered
 slot).
@@ -333,10 +343,10 @@ The use word has one read port and one write port. The install of a
 reused row or of a returned slot reads the word in the install cycle and
 writes it in the next, and the slot joins the FIFO of its class in that
 next cycle. A never-used slot is in no FIFO, and a victim's word is held
-in the victim register. The other writers are the search, which clears
-the queued mark of a slot that it drops or takes, and a stale victim that
-goes back to its FIFO. They write only in cycles without an install
-write, and every read forwards the write of the cycle before.
+in its entry of the victim queue. The other writer is the search, which
+clears the queued mark of a slot that it drops or finds as a victim. It
+writes only in cycles without an install write, and every read forwards
+the write of the cycle before.
 
 When the window's C-row level is above half the cluster's rows
 (2 x c_rows_level > c_rows_cap, which a C_LEVEL above 4 can give), a
@@ -407,24 +417,40 @@ class. It is 0 when a row opens the slot and rises by one, up to 3, at each
 later window in which the resident row is used. Every owned, indexed slot
 sits in exactly one of four slot FIFOs, the one of its class at the time
 it entered, and a row that opens enters class 0. A background search pops
-one slot per cycle while no victim is held, in one pass per class, lowest
-class first. The pass of class c lasts as many pops as class c held when
-the pass started. A popped slot that is free or unindexed is dropped. A
-slot used in the current or the previous window, or whose class has risen
-above c, goes to the tail of the FIFO of its class. Any other slot is read
-from the resident record into the victim register. After a victim is taken
-the search starts again at the lowest class. The victim register is
-checked again at use, and a row that has been used since goes to the tail
-of the FIFO of its class. No RAM is searched.
+up to one slot per cycle while the victim queue has room, in one pass per
+class, lowest class first. The pass of class c lasts as many pops as
+class c held when the pass started. A popped slot that is free or
+unindexed is dropped. A slot used in the current or the previous window,
+or whose class has risen above c, goes to the tail of the FIFO of its
+class. Any other slot is read from the resident record into the victim
+queue, which holds up to four victims in the order found. An install
+takes the head. No RAM is searched.
+
+The pass goes on after a victim. Every slot that joins a class during a
+window is a row of that window or a slot that the search has just passed
+over, and none of them can be a victim before the next window starts or
+the relaxed search begins, both of which start the search again at class
+0. The pass therefore finds the victims that a new pass from the lowest
+class would find, in the same order. Victims already in the queue when a
+window starts are taken first in that window, although rows that the
+start makes victims can sit in a lower class.
+
+An entry is dropped from the victim queue when its row is used again,
+leaves on a leaving list or drains before the entry is taken. A row used
+again goes to the tail of the FIFO of its raised class, because its queued
+mark was cleared when it was found. A slot found in the cycle of such an
+event is checked in the same way. The head of the queue is therefore
+always a legal victim (an owned, indexed row whose latest window is at
+most w - 2), and no check at use is needed. Rows of the window that
+starts can be in the queue, and the victim gate of section 4 holds every
+victim until the list prefix, which holds those rows, has been looked up.
 
 The use word of a popped slot is read in the cycle of the pop, and the
-slot is judged in the next cycle, so a victim is held two cycles after
-its pop, as when the state was read in the pop cycle. No slot is popped in
-an install cycle, because the class push of that install takes the FIFO
-port in the next cycle, nor in a cycle in which the slot judged takes a
-victim. The read port goes to an install first, then to the drain engine,
-then to the search. The victim register follows installs into its slot,
-so its use word is always current.
+slot is judged in the next cycle, so a victim joins the queue two cycles
+after its pop. No slot is popped in an install cycle, because the
+install's use-word write and class push take the write port and the FIFO
+port in the next cycle. The read port goes to an install first, then to
+the drain engine, then to the search.
 
 A class whose whole pass found no victim is skipped until the next window
 starts or a slot other than a new row joins it, because until then none
@@ -515,11 +541,12 @@ the mean load), and queues always ready.
      - 334 cycles
    * - eight windows, 40% of rows carried, 20% recurring, 10% moved
      - 448 cycles
-     - 313 to 425 cycles per window, slowest 425
-     - 312 to 424 cycles
+     - 313 to 392 cycles per window, slowest 392
+     - 312 to 391 cycles
 
 Before rows opened per cluster, the figures were 385 cycles and 394 to
-448 cycles.
+448 cycles. Before the victim queue of section 6 the eight windows took
+313 to 425 cycles.
 
 ``make test-sched-rows`` measures windows placed in balance over the
 clusters against max(W, R) / N_CLUSTERS + 48 cycles. The constant covers
@@ -587,7 +614,51 @@ which is all that dsk_sched sees of k.
 A window of one row with WINDOW_NNZ nonzeros (design review DR-22) is
 walked by one context at one record every three cycles. In ``make
 test-sched`` three such windows issue every nonzero exactly once, and
-each takes 6,166 to 6,167 cycles from acceptance to release.
+each takes 6,165 to 6,167 cycles from acceptance to release.
+
+``make test-sched-victims`` and ``make test-sched-victims-wide`` hold
+windows whose rows take victims to the same max(W, R) / N_CLUSTERS + 48
+cycles. Both run 2 clusters with 32 rows per cluster (c_lines = 16) and
+windows of one-nonzero rows on one key, placed in balance. With four rows
+per cluster every row of windows 8 to 11 takes a victim, and with sixteen
+every row of windows 2 to 7. The table gives the schedule times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test, windows
+     - Target (cycles)
+     - Schedule time (cycles)
+     - Before the victim queue (cycles)
+   * - ``make test-sched-victims``, windows 0 to 7
+     - 52
+     - 27 to 28
+     - 27 to 28
+   * - ``make test-sched-victims``, windows 8 to 11
+     - 52
+     - 29
+     - 59
+   * - ``make test-sched-victims-wide``, windows 0 and 1
+     - 64
+     - 43 and 44
+     - 43 and 44
+   * - ``make test-sched-victims-wide``, windows 2 to 7
+     - 64
+     - 68 to 86
+     - 106 to 132
+
+The four victims of a window fit in the victim queue, which the search
+fills during the window before, because rows of window w - 3 and older
+are victims there too. In the wide case the victims of window w are the
+rows of window w - 2 alone, so the search starts at the window start, and
+from the fifth victim on the rows open at the rate of the search. During
+window w - 1 the search passed over the rows of window w - 2 and sent
+them to the tail of the class-0 FIFO among the new rows of window w - 1,
+so in window w it pops those new rows as well as the victims. It pops
+only in cycles without an install, whose use-word write takes the one
+write port. Each victim row also writes two entries (its victim's DRAIN
+and its MAC) to the queue, which takes one per cycle, so sixteen such
+rows take at least 32 cycles of the 64.
 
 8 Synthesis
 ===========
@@ -639,7 +710,9 @@ the arrays of 512 bits or more that stay in flops, with their reason.
 
 The flops that the per-cluster row opening adds are the two lane queues
 of each cluster (4 x 23 and 4 x 71 bits per lane), the queue of opened
-rows (6 x 20 bits), and the forwarding registers of each index bank.
+rows (6 x 20 bits), and the forwarding registers of each index bank. The
+victim queue of each resident-row module holds 4 x 103 bits in flops
+(slot, resident record and use word of each victim).
 
 The key index lookup is split over three cycles (section 6). The valid
 bits of both sets are read into a register one cycle after the arrays,
@@ -770,12 +843,10 @@ never from the design's state. ``make test-sched`` runs 8 clusters and a
 2,048-nonzero window, ``make test-sched-2cl`` 2 clusters and a
 512-nonzero window, ``make test-sched-throughput`` the budget measurements
 of section 7 and two further jobs, and ``make test-sched-rows`` the windows
-of many rows of section 7. ``make test-sched-victims`` runs 2 clusters and
-twelve windows of four one-nonzero rows per cluster on one key, with 32
-rows per cluster, so that every row of windows 8 to 11 takes a victim,
-and holds every window to max(W, R) / N_CLUSTERS + 48 cycles. It fails
-and runs as a known issue: windows 0 to 7 are scheduled in 27 and 28
-cycles, and windows 8 to 11 in 59 cycles against 52 (section 4).
+of many rows of section 7. ``make test-sched-victims`` and ``make
+test-sched-victims-wide`` run the windows whose rows take victims of
+section 7. The wide case misses its target and runs as a known issue
+(section 10).
 
 The check groups are listed below.
 
@@ -846,7 +917,10 @@ the compute side, one index hit per lookup, no index insert into a valid
 way, no insert and delete of one cycle on the same way, no insert by the
 lookup ahead of the same key, lane and opened-row queues never pushed
 when full, opened rows loaded only into a free or ending context during
-the MAC phase, and lookups issued only with room behind the install.
+the MAC phase, lookups issued only with room behind the install, and
+victim-queue entries held in order, never pushed when full and at the
+head always an owned, indexed row of window w - 2 or older (or w - 1 in
+the relaxed search).
 
 10 Known issues and limits
 ==========================
@@ -878,3 +952,15 @@ The list below gives what is open in this unit.
   the two merges in order, but the earlier drain follows MARK(w - 1).
 * The victim gate holds rows that need a victim until the list prefix has
   been looked up, which delays those rows when the prefix is long.
+* A window whose rows take more victims per cluster than the victim queue
+  holds (four) opens the rest at the rate of the search. ``make
+  test-sched-victims-wide`` (sixteen one-nonzero rows per cluster)
+  schedules such windows in 68 to 86 cycles against 64 (section 7) and
+  runs as a known issue. The search also pops the rows of window w - 1
+  that sit among the victims in the class-0 FIFO, and it makes no pop in
+  an install cycle, because the install takes the use word's one write
+  port in the next cycle. A faster search needs a second write port or a
+  write buffer for the search's queued marks.
+* The relaxed victim search (section 6) is enabled only at a C-row level
+  above half the cluster's rows. The victim queue does not change that
+  gate.

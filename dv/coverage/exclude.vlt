@@ -21,7 +21,7 @@ coverage_off -file "rtl/cmd/dsk_cmd.sv" -lines 597-599
 // state_r has one bit and an arm for each of T_IDLE and T_BUSY, so no code takes the default, "default: state_r <= T_IDLE;"
 coverage_off -file "rtl/sched/dsk_sched.sv" -lines 155
 // phase_r has an arm per state of phase_e and reset sets P_IDLE, so only an illegal code takes the default, "default: phase_r <= P_IDLE;"
-coverage_off -file "rtl/sched/dsk_sched_cluster.sv" -lines 789
+coverage_off -file "rtl/sched/dsk_sched_cluster.sv" -lines 797
 // phase_r has an arm per state of dsk_part_phase_e and reset sets PH_IDLE, so only an illegal code takes the default, "default: phase_r <= PH_IDLE;"
 coverage_off -file "rtl/part/dsk_part_stop.sv" -lines 462
 // engine_r has an arm per state of engine_state_e and reset sets ENGINE_IDLE, so only an illegal code takes the default, "default: engine_r <= ENGINE_IDLE;"

@@ -125,9 +125,10 @@ module tb_sched_check
   // queue or the key stream not taken, a stall report, and a WEND that has
   // left its queue but not yet come back from its cluster. Cycles in which
   // a row waits for a slot, from its rejected open to the install of its
-  // retry, are not counted either, because the proof gives every row a free
-  // slot. The count of waiting rows is read inside each cluster, because no
-  // port shows a retry.
+  // retry or while its lookup is held for want of a slot (a stall report),
+  // are not counted either, because the proof gives every row a free slot.
+  // The count of rejected rows is read inside each cluster, because no port
+  // shows a retry.
   logic                                  stopped_r;
   logic                                  hold;
   logic [N_CLUSTERS-1:0][     LAG_W-1:0] wend_lag_r;
@@ -204,7 +205,7 @@ module tb_sched_check
 
   always @(posedge i_clk) begin
     if (!clear) begin
-      if ((offered_r != '0) && (slot_wait_r != '0)) begin
+      if ((offered_r != '0) && ((slot_wait_r != '0) || i_stall_slot)) begin
         slot_wait_cycles++;
       end
       for (int p = 0; p < 2; p++) begin

@@ -140,6 +140,8 @@ module dsk_sched_cluster
   logic    [ SLOT_W-1:0] inst_slot;
   logic                  can_open;
   logic    [        3:0] slot_avail;
+  logic                  slot_reject;
+  logic                  slot_wait;
   logic                  res_idle;
   logic                  flush_done;
   logic                  drain_valid;
@@ -210,8 +212,10 @@ module dsk_sched_cluster
       .i_slot_free      (i_slot_free),
       .o_evict          (o_evict),
       .o_move           (o_move),
-      .o_stall_slot     (o_stall_slot)
+      .o_stall_slot     (slot_reject)
   );
+
+  assign o_stall_slot = slot_reject || slot_wait;
 
 
   // ---------------------------------------------------------------------------
@@ -277,6 +281,7 @@ module dsk_sched_cluster
       .i_row_tail    (i_row_tail),
       .i_issue_ok    (issue_ok),
       .i_slot_avail  (slot_avail),
+      .o_slot_wait   (slot_wait),
       .o_inflight    (inflight),
       .o_busy        (open_busy),
       .o_inst_next   (inst_next),

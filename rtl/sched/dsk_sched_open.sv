@@ -41,6 +41,7 @@ module dsk_sched_open
     // index lookups go ahead only with room behind the install
     input  logic       i_issue_ok,
     input  logic [3:0] i_slot_avail,
+    output logic       o_slot_wait,
     output logic [1:0] o_inflight,
     output logic       o_busy,
 
@@ -274,14 +275,14 @@ module dsk_sched_open
   logic                    slot_ok;
   logic   [OPEN_LANES-1:0] look_elig;
 
-  function automatic logic needs_slot(input tag_t tag);
-    return !tag.leave && !tag.prefix;
+  function automatic logic needs_slot(input logic leave, input logic prefix);
+    return !leave && !prefix;
   endfunction
 
   always_comb begin
     need_inflight = '0;
     for (int s = 1; s <= int'(LOOKUP_LAT); s++) begin
-      st_need[s]    = st_valid_r[s] && needs_slot(st_r[s].tag);
+      st_need[s]    = st_valid_r[s] && needs_slot(st_r[s].tag.leave, st_r[s].tag.prefix);
       need_inflight = need_inflight + 4'(st_need[s]);
     end
   end
@@ -290,7 +291,8 @@ module dsk_sched_open
 
   always_comb begin
     for (int l = 0; l < int'(OPEN_LANES); l++) begin
-      look_elig[l] = look_head_valid[l] && (slot_ok || !needs_slot(look_head[l].tag));
+      look_elig[l] = look_head_valid[l] &&
+          (slot_ok || !needs_slot(look_head[l].tag.leave, look_head[l].tag.prefix));
     end
     look_lane = look_next_r;
     if (!look_elig[look_next_r]) begin
@@ -302,7 +304,8 @@ module dsk_sched_open
     end
   end
 
-  assign look_any   = |look_elig;
+  assign look_any    = |look_elig;
+  assign o_slot_wait = |(look_head_valid & ~look_elig);
   assign look_issue = look_any && i_issue_ok && !i_stop;
   assign look_sel   = look_head[look_lane];
 

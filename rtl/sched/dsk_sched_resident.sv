@@ -107,12 +107,14 @@ module dsk_sched_resident
     return (uses == 2'd3) ? 2'd3 : uses + 2'd1;
   endfunction
 
-  // With relax_r set, rows of the window before may be taken as well.
+  // With relax_r set, rows of the window before may be taken as well. The
+  // flag is cleared one cycle after i_window moves on, so it is ignored in
+  // that cycle, or a row of the new window's predecessor could be found.
   logic relax_r;
 
   function automatic logic evictable(input logic [SLOT_W-1:0] s, input logic [WIN_W-1:0] latest);
     return valid_r[s] && !unidx_r[s] && (latest != i_window)
-           && (relax_r || (latest != WIN_W'(i_window - 1'b1)));
+           && ((relax_r && !i_win_start) || (latest != WIN_W'(i_window - 1'b1)));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -171,14 +173,14 @@ module dsk_sched_resident
   // ---------------------------------------------------------------------------
   // Install
   // ---------------------------------------------------------------------------
-  logic               alloc;
-  logic               take_fresh;
-  logic               take_free;
-  logic               take_victim;
-  logic               reuse;
-  logic               leave_hit;
-  logic               touch;
-  logic  [SLOT_W-1:0] touch_slot;
+  logic                       alloc;
+  logic                       take_fresh;
+  logic                       take_free;
+  logic                       take_victim;
+  logic                       reuse;
+  logic                       leave_hit;
+  logic                       touch;
+  logic    [      SLOT_W-1:0] touch_slot;
 
   always_comb begin
     take_fresh  = 1'b0;
@@ -261,7 +263,7 @@ module dsk_sched_resident
           latest: pend_window_r
       };
 
-  assign victim     = vq_r[0];
+  assign victim = vq_r[0];
   assign victim_use = vq_valid_r[0] && i_victim_gate;
 
   always_ff @(posedge i_clk) begin
@@ -479,12 +481,12 @@ module dsk_sched_resident
 
 
   // stage B: the use word read at the pop, with the write since forwarded
-  assign b_word   = (last_v_r && (last_slot_r == b_slot_r)) ? last_word_r : use_rdata;
-  assign b_drop   = b_v_r && (!valid_r[b_slot_r] || unidx_r[b_slot_r]);
-  assign b_pick   = b_v_r && evictable(b_slot_r, b_word.latest) && (b_word.uses <= b_class_r);
-  assign b_keep   = b_v_r && !b_drop && !b_pick;
+  assign b_word = (last_v_r && (last_slot_r == b_slot_r)) ? last_word_r : use_rdata;
+  assign b_drop = b_v_r && (!valid_r[b_slot_r] || unidx_r[b_slot_r]);
+  assign b_pick = b_v_r && evictable(b_slot_r, b_word.latest) && (b_word.uses <= b_class_r);
+  assign b_keep = b_v_r && !b_drop && !b_pick;
 
-  assign vq_room  = (32'(vq_count_r) + 32'(b_v_r)) < VICTIM_DEPTH;
+  assign vq_room = (32'(vq_count_r) + 32'(b_v_r)) < VICTIM_DEPTH;
   assign scan_act = clock_valid && vq_room && !touch && !eng_issue;
 
   // A row that opens goes to class 0, and a resident row that is used
@@ -561,8 +563,11 @@ module dsk_sched_resident
            || (eng_clear && (eng_slot == slot));
   endfunction
 
-  assign vq_in      = '{slot: b_slot_r, info: rd_info, word: '{queued: 1'b0, uses: b_word.uses,
-                                                               latest: b_word.latest}};
+  assign vq_in = '{
+          slot: b_slot_r,
+          info: rd_info,
+          word: '{queued: 1'b0, uses: b_word.uses, latest: b_word.latest}
+      };
   assign vq_in_keep = b_pick && !vq_gone(b_slot_r);
 
   always_comb begin
@@ -817,7 +822,9 @@ module dsk_sched_resident
   a_victim_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     vq_valid_r[0] |-> valid_r[victim.slot] && !unidx_r[victim.slot]
-                      && evictable(victim.slot, victim.word.latest));
+                      && evictable(
+      victim.slot, victim.word.latest
+  ));
   a_drain_word_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     eng_issue |-> !(pend_v_r && (pend_slot_r == eng_slot)));

@@ -151,9 +151,11 @@ known issues.
 |---|---|---|---|
 | Coordinate rate, order 6 FP32, 200-cycle memory at 64 B per cycle | 1 nonzero per cycle | 1.000 | `make test-coord` |
 | Window fill rate, four full windows | 1 nonzero per cycle | 0.998 | `make test-window` |
-| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 406 over eight windows with resident rows) | `make test-sched-throughput` |
+| Schedule time of a full window at k = 128 FP32, acceptance to release | at most 448 cycles | 335 (313 to 392 over eight windows with resident rows) | `make test-sched-throughput` |
 | Schedule time of windows of many rows, max(W, R) / N_CLUSTERS plus 48 cycles (design review DR-19) | 304, 304, 304, 96 and 304 cycles | releases after 283 and 283 cycles (2,048 one-nonzero rows at k = 1 and k = 16), 288 and 78 (256 rows of 2,048 and 384 nonzeros) and 295 (2,048 rows dealt at random); a window of 512 keys at k = 128 in 288 against 304 and the 448-cycle schedule budget | `make test-sched-rows` |
-| Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,166 to 6,167 cycles | `make test-sched` |
+| Single-row window of 2,048 nonzeros, product size (design review DR-22) | every nonzero issues once | passes, 6,165 to 6,167 cycles | `make test-sched` |
+| Schedule time of windows whose rows take victims, four one-nonzero rows per cluster, two clusters, max(W, R) / N_CLUSTERS plus 48 cycles | 52 cycles | 29 cycles in windows 8 to 11, whose rows all take victims (59 before the victim queue), 27 and 28 in windows 0 to 7 | `make test-sched-victims` |
+| The same with sixteen rows per cluster | 64 cycles | 68 to 86 cycles in windows 2 to 7, whose rows all take victims (106 to 132 before the victim queue, known issues), 43 and 44 in windows 0 and 1 | `make test-sched-victims-wide` |
 | Minimum distance between two operations on one accumulator line | at most L_ADD (8) | 5 cycles | `make test-pe-cluster` |
 | Merge rows in flight at k = 128, 200-cycle memory | at least 32 | 39 | `make test-wb` |
 | Merge rate at k = 128, 200-cycle memory | at least 0.09 rows per cycle | 0.110 | `make test-wb` |
@@ -369,7 +371,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - A stop, flush or reset of dsk_part while a window is held behind the lanes and the lanes refine is reached at the top level only by the two-cluster cover cases abort_phase_held and reset_phase_held, which wait for that state at dsk_part's ports (`wait_part_held` of the test script) before they abort or reset. The phase cases reach a window held behind the lanes, but no longer while the lanes refine: slverr_rd_coord_phase_compute and index_err_phase_merge, which reached it on earlier RTL, reach a held window only outside refinement on the present RTL (`make top-small-NAME`, tb_part_record counts).
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
 - dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
-- The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end.
+- The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end. The victim queue of dsk_sched leaves the gate as it was.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). On RTL b5706cb, which has the read-port floor of the stop logic with the B lines still to fetch, the hand-over's build and scatter counts and the split into dsk_part_intake and dsk_part_state, part:count (550 s), part:owner (454 s) and part:carry (862 s) passed at those depths with their reach tasks, whose covers lie at steps 72, 78 and 135 as on the RTL before (`make formal-part-count`, `make formal-part-owner`, `make formal-part-carry`, one at a time; formal proofs document, section 3.2), so no depth was changed. part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. The harness drives the row cache's owed lines at zero, so the deadline floor of the B lines owed and still to fetch is checked by `make test-part` only. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults of dsk_part are caught on b5706cb (`make formal-fault-<fault>`): row_uncounted and row_id_plus by part:count (steps 69 and 70), row_id_word by part:owner (step 72) and carry_aff_zero by part:carry (step 133). The original line of carry_aff_zero had been gone from dsk_part_build since its row load was pipelined, so no fault of a_carry_owner could run on the RTL of the earlier passes at depth 136; the fault now sets the carried-row affinity register fin_aff_r to zero.
 - sched:bound (depth 37) checks the whole issue limit of a first window of one nonzero offered in cycles 2 to 6 and of a first window of two nonzeros offered in cycle 3, and no other window. Depth 60 did not finish in 50 minutes. sched:second passed at depth 61 with its reach task (2,452 s). It checks the inherited limit of a one-nonzero second window offered while a first window offered in cycle 2 is open. A second window of two nonzeros and every window after the second are checked by the simulation checker only. sched:once passed at depth 31 with its reach task. The planted fault walk_stuck is caught at depth 31 (step 30) and missed at 30. mac_window, wend_early and wend_held are caught (wend_held at depth 37, step 32). `make formal` as one target was last run on an earlier tree and stopped after 70 minutes (formal proofs document, section 3.1). The tasks were since run one at a time (section 3.2), and the wb, axi, coord and sched:cover results stand from earlier runs. `make formal-ci` took 146 s on two cores of the shared machine (333 s in an earlier run under more load).
 - At the reset registers the reference model's own partition misses the balance limit in 92 of 398 applicable windows of the flat tensor (worst 1.43), because carried rows stay put at the default PART_MOVE_COST and balance weight.
@@ -382,13 +384,13 @@ Each line names an unmet target, a missing feature or a failing check.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-- Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 766).
+- Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 774).
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) failed on its script's wait_done limit, which the model set without regard to write latency (189,040 cycles against 181,656); the model now doubles the wait_done and wait_irq limits of every case with a profile, and the case passed with that change. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
-- A window whose rows find neither a never-used nor a returned slot opens about one row per 11 cycles on each cluster, against the 3 cycles per nonzero of the issue bound and the max(W, R) / N_CLUSTERS rate of the dsk_sched notes, section 7. The victim search holds the next victim three cycles after a take, but a row rejected in between goes back through its list read and lookup and installs about ten cycles after its rejection. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (80 nonzeros, FP32, k = 256, C_LEVEL 1, ten windows of eight one-nonzero rows on one key) shows it in its last window, which waits 33 cycles for slots. tb_sched_check leaves these slot waits out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so the time that rows wait for slots is bounded by no check. `make test-sched-victims` (two clusters, twelve windows of four one-nonzero rows per cluster on one key, 32 rows per cluster) runs the same shape as a known issue: windows 0 to 7 are scheduled in 27 and 28 cycles, and windows 8 to 11, whose rows all take victims, in 59 cycles against max(W, R) / N_CLUSTERS + 48 = 52.
+- A window whose rows take more victims per cluster than the victim queue of dsk_sched holds (four) opens the rest at the rate of the victim search (dsk_sched notes, sections 6, 7 and 10). The search also pops the rows of the window before, which sit among the victims in its class-0 FIFO, and it pops only in cycles without an install, whose use-word write takes the one write port. `make test-sched-victims-wide` (two clusters, eight windows of sixteen one-nonzero rows per cluster on one key, 32 rows per cluster) runs it as a known issue: windows 2 to 7, whose rows all take victims, are scheduled in 68 to 86 cycles against max(W, R) / N_CLUSTERS + 48 = 64 (106 to 132 before the victim queue). tb_sched_check leaves the cycles in which rows wait for slots out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so these waits are bounded by the two victims tests of dsk_sched only. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (ten windows of eight one-nonzero rows on one key, C_LEVEL 1), whose last window waited 33 cycles for slots before the victim queue, now reports one slot-wait cycle and a least issue slack of 19.
 - `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
