@@ -772,7 +772,7 @@ one record per cluster per cycle.
      - 512
      - +384 ps (no failing endpoint)
      - ``make synth-dsk_sched``
-   * - product, present RTL
+   * - product, RTL before the victim queue
      - 593,060
      - 240,577
      - 608
@@ -800,8 +800,9 @@ victim-queue bits (48 levels). With the use word it runs from
 ``i_window`` through the victim's latest-window compare to
 ``o_inst_slot`` (23 levels).
 
-In the product run of the present RTL each cluster holds about 65,000
-cells: the resident-row module about 25,500 in its own logic, the key
+In the product run of the RTL before the victim queue each cluster
+holds about 65,000 cells: the resident-row module about 25,500 in its own
+logic, the key
 index about 13,600, the cluster's control about 11,500 and its FIFOs
 about 8,000. The record and row banks hold 69,792 cells. The unit misses
 its area goal of 421,285 cells (half of the 842,570 of the first row).
@@ -823,6 +824,40 @@ of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
 with +475 ps through 34 levels in the product run and +761 ps through 40
 levels in the two-cluster run, both measured on the RTL that still had
 next-row registers per context.
+
+The victim queue and the slot count of the lookup (sections 4 and 6) were
+synthesized in the two-cluster configuration, one cluster and one
+resident-row module alone. The table gives the results at the slow
+corner before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+     - Worst setup slack
+     - Before the victim queue
+     - Make target
+   * - ``dsk_sched_cluster``
+     - 65,015, 68 macros
+     - +355 ps (no failing endpoint)
+     - 63,992 cells, +837 ps
+     - ``make synth-dsk_sched_cluster SYNTH_CONFIG=layout``
+   * - ``dsk_sched_resident``
+     - 26,525, 36 macros
+     - +387 ps (no failing endpoint)
+     - 25,880 cells, +86 ps
+     - ``make synth-dsk_sched_resident SYNTH_CONFIG=layout``
+
+The worst path of the cluster runs from the job constant ``i_cap``
+through the count of slots on hand to ``o_stall_slot`` (26 levels), and
+the next from ``i_cap`` through the same count and the lane choice of the
+lookup to the read address of the index arrays (+674 ps, 36 levels). Both
+ends of the first are registers inside dsk_sched, which the module run
+times with the 900 ps port budgets of the SDC. The resident-row module no
+longer checks its victim at use, and its worst path runs from ``i_cap``
+through the install decision to ``o_inst_slot`` (12 levels). The product
+configuration of the unit was not synthesized again.
 
 9 Verification
 ==============

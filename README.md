@@ -330,11 +330,11 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | missed after two attempts, on the RTL of this tree before the lead slack and the read-port floor. The first (45%, 2 um halo) stopped in detailed placement with 18 output buffers unplaced (4 minutes). The second (30%, 4 um halo) routed with 0 DRC violations (23 minutes of detailed routing, 16.7 GB peak) and stopped in the final report on a VDD connectivity failure of the power grid check (PSM-0069), so the final WC and BC figures were not written. Best figure: WC setup slack +315 ps and no negative slack after global routing. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make pnr-dsk_part_out`, `make synth-dsk_part_out SYNTH_CONFIG=layout` |
 | dsk_part_fill (window copy of dsk_part) | missed at the first attempt by 0.1 ps of BC hold on one path: 5,971 placed cells and 16 macros at 20.9% utilization, routed, 0 DRC violations, WC setup +642 ps and hold +61 ps, BC setup +896 ps and hold -0.1 ps (24 minutes, 6.3 GB peak). No reset check of the routed netlist was run. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
-| dsk_sched (137,454 cells) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 136,393 cells in their own runs, 99% of the unit, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
-| dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 63,992 cells, 68 macros, worst setup slack +837 ps, mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
-| dsk_sched_keys (window key list of dsk_sched) | met at the first attempt: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
+| dsk_sched (137,454 cells on the RTL before the victim queue) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 138,439 cells in their own runs on the present RTL, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
+| dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 65,015 cells, 68 macros, worst setup slack +355 ps (63,992 cells and +837 ps before the victim queue), mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
+| dsk_sched_keys (window key list of dsk_sched) | met at the first attempt, on RTL that the victim queue leaves unchanged: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
 | dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | not laid out, not reached. Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make synth-dsk_sched_banks SYNTH_CONFIG=layout`, `make pnr-dsk_sched_banks` |
-| dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 25,880 cells, 36 macros, worst setup slack +86 ps. It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
+| dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 26,525 cells, 36 macros, worst setup slack +387 ps (25,880 cells and +86 ps before the victim queue). It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
 | dsk_rowcache (117,712 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
 | dsk_rowcache_data (data banks and crossbar of dsk_rowcache) | not laid out, not reached. Synthesis: 37,236 cells, 32 macros, worst setup slack +768 ps | `make synth-dsk_rowcache_data SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_data` |
 | dsk_rowcache_fetch (row fetch address pipeline of dsk_rowcache) | not laid out, not reached. Synthesis: 22,984 cells, worst setup slack +515 ps | `make synth-dsk_rowcache_fetch SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_fetch` |
@@ -390,7 +390,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) failed on its script's wait_done limit, which the model set without regard to write latency (189,040 cycles against 181,656); the model now doubles the wait_done and wait_irq limits of every case with a profile, and the case passed with that change. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
-- A window whose rows take more victims per cluster than the victim queue of dsk_sched holds (four) opens the rest at the rate of the victim search (dsk_sched notes, sections 6, 7 and 10). The search also pops the rows of the window before, which sit among the victims in its class-0 FIFO, and it pops only in cycles without an install, whose use-word write takes the one write port. `make test-sched-victims-wide` (two clusters, eight windows of sixteen one-nonzero rows per cluster on one key, 32 rows per cluster) runs it as a known issue: windows 2 to 7, whose rows all take victims, are scheduled in 68 to 86 cycles against max(W, R) / N_CLUSTERS + 48 = 64 (106 to 132 before the victim queue). tb_sched_check leaves the cycles in which rows wait for slots out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so these waits are bounded by the two victims tests of dsk_sched only. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (ten windows of eight one-nonzero rows on one key, C_LEVEL 1), whose last window waited 33 cycles for slots before the victim queue, now reports one slot-wait cycle and a least issue slack of 19.
+- A window whose rows take more victims per cluster than the victim queue of dsk_sched holds (four) opens the rest at the rate of the victim search (dsk_sched notes, sections 6, 7 and 10). The search also pops the rows of the window before, which sit among the victims in its class-0 FIFO, and it pops only in cycles without an install, whose use-word write takes the one write port. `make test-sched-victims-wide` (two clusters, eight windows of sixteen one-nonzero rows per cluster on one key, 32 rows per cluster) runs it as a known issue: windows 2 to 7, whose rows all take victims, are scheduled in 68 to 86 cycles against max(W, R) / N_CLUSTERS + 48 = 64 (106 to 132 before the victim queue). tb_sched_check leaves the cycles in which rows wait for slots out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so only the two victims tests of dsk_sched check these waits. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (ten windows of eight one-nonzero rows on one key, C_LEVEL 1), whose last window waited 33 cycles for slots before the victim queue, now reports one slot-wait cycle and a least issue slack of 19.
 - `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
