@@ -1324,7 +1324,10 @@ held because no slot is on hand (dsk_sched notes, section 4), which
 rejected rows is read from the install stage of each cluster, and it is
 the one place where tb_sched_check reads inside dsk_sched. The check
 stops at ``i_stop`` until the next flush or job start, because a stopped
-window never ends. At the end of a case the checker prints the windows
+window never ends. As each window ends, the checker prints its number,
+its slack against its limit and the cycles from its offer to its last
+WEND in which a row waited for a slot. Two open windows both count a
+cycle in which a row waits. At the end of a case it prints the windows
 and products it has seen, the least slack of any window against its
 limit and the cycles in which a row waited for a slot (``SCHED
 CHECK``).

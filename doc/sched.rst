@@ -660,6 +660,13 @@ write port. Each victim row also writes two entries (its victim's DRAIN
 and its MAC) to the queue, which takes one per cycle, so sixteen such
 rows take at least 32 cycles of the 64.
 
+At the top level, ``make
+top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island`` runs
+ten windows of eight one-nonzero rows on one key at C_LEVEL 1 on two
+clusters. In the per-window lines of tb_sched_check its last window
+(window 9) waited 33 cycles for slots before the victim queue and waits
+none now, and window 8 waits one cycle.
+
 8 Synthesis
 ===========
 

@@ -198,9 +198,13 @@ module tb_sched_check
   // ---------------------------------------------------------------------------
   // Windows checked and the least slack against the limit
   // ---------------------------------------------------------------------------
+  // The slot wait of a window counts the cycles from its offer to its last
+  // WEND in which a row waits for a slot, so two open windows share a cycle.
   int unsigned ended = 0;
   int unsigned products = 0;
   int unsigned slot_wait_cycles = 0;
+  int unsigned window_wait                 [2] = '{0, 0};
+  int unsigned window_num                  [2] = '{0, 0};
   longint      least_slack = 64'h7fff_ffff;
 
   always @(posedge i_clk) begin
@@ -208,10 +212,19 @@ module tb_sched_check
       if ((offered_r != '0) && ((slot_wait_r != '0) || i_stall_slot)) begin
         slot_wait_cycles++;
       end
+      if (i_part_valid && !offered_r[offer_par]) begin
+        window_wait[offer_par] = 0;
+        window_num[offer_par]  = int'(i_part.win.window);
+      end
       for (int p = 0; p < 2; p++) begin
         products += int'(issued_now[p]);
+        if (offered_r[p] && ((slot_wait_r != '0) || i_stall_slot)) begin
+          window_wait[p]++;
+        end
         if (offered_r[p] && ((bound_seen_r[p] | wend_now[p]) == '1)) begin
           ended++;
+          $display("SCHED CHECK window %0d slack %0d slot wait %0d", window_num[p],
+                   longint'(limit_r[p]) - longint'(age_r[p]), window_wait[p]);
           if (!stopped_r && (longint'(limit_r[p]) - longint'(age_r[p]) < least_slack)) begin
             least_slack = longint'(limit_r[p]) - longint'(age_r[p]);
           end

@@ -98,15 +98,25 @@ The test inputs that the project writes itself (the hand-written
 top-level cases) are kept in `tests/cases`; no file is taken from
 elsewhere, so there is no `tests/fixtures`.
 
-`.ci/run` was run on this tree in a fresh clone with an empty HOME under
+`.ci/run` was last run in a fresh clone with an empty HOME under
 `taskset -c 0-3` (four cores), while syntheses, gate-level builds and a
 layout shared the other cores. An earlier run of the same day on this
 machine had installed ccache (with Debian's make, verilator, yosys,
 python3 and python3-pip, which `.ci/run` installs together) through
 `.ci/run`, so the measured run installed nothing. These figures were
-entered in commit e2c391b. The RTL of dsk_part, dsk_rowcache, dsk_cmd
-and dsk_top has changed since, the mutant table has grown from 34 to 39
-rows, and the run was not repeated.
+entered in commit e2c391b. The RTL of dsk_part, dsk_rowcache, dsk_cmd,
+dsk_top and dsk_sched (its victim queue) has changed since, the mutant
+table has grown from 34 to 39 rows, and the run was not repeated.
+
+On the RTL with the victim queue of dsk_sched, the dsk_sched unit
+tests, the two-cluster and product top-level cases of `make test` (each
+run by its `make top-small-NAME`, `make tb-small-case-NAME`, `make
+top-NAME` or `make tb-case-NAME` target), `make lint`, `make elab`,
+`make formal-ci` and the dsk_sched rows of `make mutants` (`python3
+scripts/mutants.py run --units sched`) were run and pass (M39 and M40
+killed, M17 survives as its listed equivalent, and `make equiv-M17`
+passes), except test-sched-victims-wide, which fails as its listed known
+issue. `make coverage` was not run on it.
 
 | Step | Time | Result |
 |---|---:|---|
@@ -385,12 +395,12 @@ Each line names an unmet target, a missing feature or a failing check.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 774).
-- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
+- Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine) and passed again on the dsk_sched_cluster with the victim queue (254 s). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) failed on its script's wait_done limit, which the model set without regard to write latency (189,040 cycles against 181,656); the model now doubles the wait_done and wait_irq limits of every case with a profile, and the case passed with that change. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
-- A window whose rows take more victims per cluster than the victim queue of dsk_sched holds (four) opens the rest at the rate of the victim search (dsk_sched notes, sections 6, 7 and 10). The search also pops the rows of the window before, which sit among the victims in its class-0 FIFO, and it pops only in cycles without an install, whose use-word write takes the one write port. `make test-sched-victims-wide` (two clusters, eight windows of sixteen one-nonzero rows per cluster on one key, 32 rows per cluster) runs it as a known issue: windows 2 to 7, whose rows all take victims, are scheduled in 68 to 86 cycles against max(W, R) / N_CLUSTERS + 48 = 64 (106 to 132 before the victim queue). tb_sched_check leaves the cycles in which rows wait for slots out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so only the two victims tests of dsk_sched check these waits. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (ten windows of eight one-nonzero rows on one key, C_LEVEL 1), whose last window waited 33 cycles for slots before the victim queue, now reports one slot-wait cycle and a least issue slack of 19.
+- A window whose rows take more victims per cluster than the victim queue of dsk_sched holds (four) opens the rest at the rate of the victim search (dsk_sched notes, sections 6, 7 and 10). The search also pops the rows of the window before, which sit among the victims in its class-0 FIFO, and it pops only in cycles without an install, whose use-word write takes the one write port. `make test-sched-victims-wide` (two clusters, eight windows of sixteen one-nonzero rows per cluster on one key, 32 rows per cluster) runs it as a known issue: windows 2 to 7, whose rows all take victims, are scheduled in 68 to 86 cycles against max(W, R) / N_CLUSTERS + 48 = 64 (106 to 132 before the victim queue). tb_sched_check leaves the cycles in which rows wait for slots out of the issue bound, as the proofs give every row a free slot (formal proofs document, section 9.1), so only the two victims tests of dsk_sched check these waits. `make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island` (ten windows of eight one-nonzero rows on one key, C_LEVEL 1) shows the change in the per-window lines of tb_sched_check: its last window (window 9) waited 33 cycles for slots on the RTL before the victim queue and waits none on the present RTL, window 8 waits one cycle, and the least issue slack of the case is 19 on both.
 - `make top-all` and `make top-small-all` list the two reduced random cases of the sweep (test plan, section 5.11) with the other generated cases, so they now run 323 cases. The figures of 321 cases in the measured results were taken before they were added.
 - Windows do not use the job generation; each buffer's key tables carry a per-window epoch instead, which also separates jobs.
 - A read whose value is forwarded across the adder still occupies its accumulator bank.
