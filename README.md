@@ -176,7 +176,7 @@ known issues.
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
 | Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
 | Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs; measured on the RTL before the lines still to fetch were added to the floor. With them, heavy_row_window_k128 gives 778 cycles on every cluster and MAC busy 0.589, as without them; `make perf` was not run on this RTL | `make uc3-idle`, `make perf` |
-| Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. The 200,000-nonzero tensors were not run with the check | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle` |
+| Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. The 200,000-nonzero tensors were not run with the check | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
 | Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
