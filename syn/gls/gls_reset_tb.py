@@ -24,7 +24,7 @@ import sys
 # into the CSR counters every cycle without a qualifier.
 CONTROL_WORDS = {
     "valid", "ready", "en", "irq", "idle", "done", "start", "active",
-    "stop", "flush", "hold", "waiting", "busy", "state",
+    "stop", "flush", "hold", "waiting", "busy", "state", "grant",
 }
 HANDSHAKE_SUFFIXES = ("valid", "ready")
 CONTROL_PREFIX = "o_perf_"
