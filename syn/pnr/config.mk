@@ -57,6 +57,8 @@ PARAMS_dsk_part_hist      = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_part_fill      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_part_out       = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_part_tables    = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_seed      = N_CLUSTERS $(CLUSTERS) WINDOW_NNZ $(WINDOW)
+PARAMS_dsk_part_stop      = N_CLUSTERS $(CLUSTERS)
 PARAMS_dsk_sched_keys     = WINDOW_NNZ $(WINDOW)
 PARAMS_dsk_sched_banks    = WIDTH 59 WINDOW_NNZ $(WINDOW) BANKS $(shell expr 2 \* $(CLUSTERS)) \
                             READERS $(shell expr 2 \* $(CLUSTERS))
