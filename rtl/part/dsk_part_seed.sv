@@ -72,6 +72,7 @@ module dsk_part_seed
   logic          [     CLI_W-1:0] seed_choice_r;
   logic                           seed_fewer_r;
   logic                           seed_fewer;
+  logic          [         N-1:0] seed_best;
   logic          [      LOAD_W:0] seed_target_load;
   dsk_part_top_t                  seed_row;
   logic          [   2*CNT_W-1:0] seed_square_r;
@@ -85,28 +86,50 @@ module dsk_part_seed
     seed_bal_r    <= SEED_BAL_W'({seed_square_r, 1'b0}) * SEED_BAL_W'(i_lambda);
   end
 
-  // A row placed by the load counts as fitting on its own cluster.
+  // A row placed by the load counts as fitting on its own cluster. The
+  // cluster with the least room left wins, the lowest index on a tie. Every
+  // pair is compared at once, because a chain of eight compares through the
+  // running best missed the period.
   always_comb begin
-    logic [ROOM_W:0] best_left;
-    logic [ROOM_W:0] own_left;
-    seed_found  = 1'b0;
-    seed_choice = '0;
-    best_left   = '0;
-    for (int c = 0; c < int'(N); c++) begin
-      logic [ROOM_W:0] left;
-      logic            own;
-      left = (ROOM_W + 1)'(i_room[c]) - (ROOM_W + 1)'(i_used[c]);
-      own  = seed_row.carried && (CLI_W'(seed_row.aff) == CLI_W'(c));
-      if (!seeded_r[c] && (own || ((32'(i_used[c]) + 1) <= 32'(i_room[c])))
-          && (!seed_found || (left < best_left))) begin
-        seed_found  = 1'b1;
-        seed_choice = CLI_W'(c);
-        best_left   = left;
-      end
-    end
+    logic [   N-1:0][ROOM_W:0] left;
+    logic [   N-1:0]           open;
+    logic [   N-1:0]           fewer;
+    logic [ROOM_W:0]           own_left;
+
+    // room left per cluster
     own_left = (ROOM_W + 1)'(i_room[CLI_W'(seed_row.aff)])
                - (ROOM_W + 1)'(i_used[CLI_W'(seed_row.aff)]);
-    seed_fewer = best_left < own_left;
+    for (int c = 0; c < int'(N); c++) begin
+      logic own;
+      left[c]  = (ROOM_W + 1)'(i_room[c]) - (ROOM_W + 1)'(i_used[c]);
+      own      = seed_row.carried && (CLI_W'(seed_row.aff) == CLI_W'(c));
+      open[c]  = !seeded_r[c] && (own || ((32'(i_used[c]) + 1) <= 32'(i_room[c])));
+      fewer[c] = left[c] < own_left;
+    end
+
+    // pairwise minimum
+    for (int c = 0; c < int'(N); c++) begin
+      seed_best[c] = open[c];
+      for (int d = 0; d < int'(N); d++) begin
+        if ((d < c) && open[d] && (left[d] <= left[c])) begin
+          seed_best[c] = 1'b0;
+        end
+        if ((d > c) && open[d] && (left[d] < left[c])) begin
+          seed_best[c] = 1'b0;
+        end
+      end
+    end
+
+    // choice and its room against the own cluster
+    seed_found  = |open;
+    seed_choice = '0;
+    seed_fewer  = !seed_found && (own_left != '0);
+    for (int c = 0; c < int'(N); c++) begin
+      if (seed_best[c]) begin
+        seed_choice = seed_choice | CLI_W'(c);
+        seed_fewer  = seed_fewer | fewer[c];
+      end
+    end
   end
 
   // The target is taken one cycle before the decision, from the same state.
@@ -189,6 +212,12 @@ module dsk_part_seed
   a_seed_row_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     (i_seed_phase && !i_enter && (seed_step_r != SEED_LOOK)) |-> seed_row.valid);
+  // The choice is one cluster, and there is one whenever any is open.
+  a_seed_best_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(seed_best));
+  a_seed_best_found :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (seed_best != '0) == seed_found);
   // Every cluster takes at most one seed row.
   a_seed_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
