@@ -1150,8 +1150,15 @@ unless a case writes them.
        55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
        the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
-     - RTL before the read-port floor and the split into dsk_part_intake
-       and dsk_part_state: 800,047 cells, 193,647 um2, 352 macros, worst setup
+     - commit 04a14bc: 812,044 cells, 194,973 um2, 352 macros, worst
+       setup slack +705 ps (registered load outputs of dsk_part_pass
+       through the batch rule to o_load_sub, 57 levels), no failing
+       endpoint, 22 min 35 s, 3.2 GB. Commit b5706cb, with the seed
+       target of section 6.1 found by a chain of eight compares: 807,865
+       cells, 194,568 um2, +408 ps (room-used registers through the seed
+       target to seed_fewer_r, 83 levels), no failing endpoint, 25 min,
+       2.5 GB. RTL before the read-port floor and the split into
+       dsk_part_intake and dsk_part_state: 800,047 cells, 193,647 um2, 352 macros, worst setup
        slack +477 ps (room-used registers through the seed-row choice,
        83 levels), no failing endpoint, 25 min, 3.2 GB. Before the slack
        of section 8.3 and the seed key weight of section 6.2: 780,280
@@ -1168,27 +1175,50 @@ unless a case writes them.
        endpoint, 26 min 52 s. Before the queue counters and hand-over
        test of section 9, 930,750 cells and +498 ps. Before section 7
        registered the leftover step, -692 ps with 232 failing endpoints
-       through the leftover pass
+       through the leftover pass, and two runs before that -1,307 and
+       -651 ps on paths through the same pass
    * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - present RTL, with the build stage of the waiting window in its
-       hand-over test: 32,856 cells, 3,998 um2, worst setup slack +659 ps
-       (i_load into the waiting window's bound, 29 levels), no failing
-       endpoint, 3 min 31 s. Earlier RTL: 33,961 cells, 4,108 um2, +680
-       ps on the same path
+     - commit b5706cb, with the read-port floor: 33,129 cells, 4,012
+       um2, worst setup slack +723 ps (i_load into the waiting window's
+       bound, 31 levels), no failing endpoint, 2 min 33 s. With the build
+       stage of the waiting window in its hand-over test, before the
+       floor: 32,856 cells, 3,998 um2, +659 ps on the same path (29
+       levels). Earlier RTL: 33,961 cells, 4,108 um2, +680 ps
+   * - ``make synth-dsk_part_stop SYNTH_CONFIG=layout`` (two clusters,
+       3.0 ns, alone, ports at 30% of the period each)
+     - commit 420bbdc: 11,130 cells, 1,406 um2, worst setup slack +849
+       ps (i_next_rows into the waiting window's time estimate, 28
+       levels), no failing endpoint
+   * - ``make synth-dsk_part_seed`` (product, 3.0 ns, alone, ports at
+       30% of the period each)
+     - commit 04a14bc, every pair of clusters compared at once: 6,359
+       cells, 777 um2, worst setup slack +949 ps (i_lambda into the
+       balance product, 26 levels), no failing endpoint. Commit b5706cb,
+       a chain of eight compares through the running best: 6,404 cells,
+       783 um2, -33 ps at one failing endpoint (i_room to seed_fewer_r,
+       50 levels)
+   * - ``make synth-dsk_part_seed SYNTH_CONFIG=layout`` (two clusters,
+       512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
+     - commit 04a14bc: 3,704 cells, 452 um2, worst setup slack +1,005 ps
+       (i_lambda into the balance product), no failing endpoint
    * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
-     - with the copy of section 8.4 taking the changes in the same edge
+     - commit b5706cb, with the registered outputs of section 8.4:
+       29,644 cells, 3,853 um2, worst setup slack +932 ps (i_load into
+       load_left_base_r, 29 levels), no failing endpoint, 2 min 1 s.
+       With the copy of section 8.4 taking the changes in the same edge
        and outputs without registers: 29,737 cells, 3,860 um2, worst
        setup slack +388 ps (i_lambda to the balance product of lane 0),
        no failing endpoint, and none of the 40 reported paths runs from
        an input port to an output port. Before section 8.4: 29,149
        cells, 3,771 um2, -344 ps with 58 failing endpoints, worst from
-       i_load to o_load_sub. Not run with the registered outputs of
-       section 8.4
+       i_load to o_load_sub
    * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - present RTL: 374,148 cells, 48,016 um2, worst setup slack +583
+     - commit d680400, whose dsk_part_pass, dsk_part_gain and
+       dsk_part_hist are those of 04a14bc: 374,148 cells, 48,016 um2,
+       worst setup slack +583
        ps, no failing endpoint, worst path from the pending-batch
        registers (o_load_add) through the batch rule with the slack of
        section 8.3 to o_load_sub (51 levels), none of the 40 reported
@@ -1221,9 +1251,12 @@ unless a case writes them.
        tiles, +591 ps
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
        nonzeros, 3.0 ns, slow corner, before placement)
-     - 143,261 cells, 35,719 um2, 60 fakeregfile_128x64 tiles, worst
-       setup slack +530.9 ps (i_win into the waiting window's time
-       estimate of section 9.2), no failing endpoint, 7 min 48 s
+     - commit 04a14bc: 97,890 cells, 33,673 um2, 76 fakeregfile_128x64
+       tiles, worst setup slack +474 ps (i_win into the waiting window's
+       time estimate of section 9.2, 36 levels), no failing endpoint,
+       3 min 52 s. Before the build engine's second run buffer and
+       per-lane start tables and the pass changes: 143,261 cells, 35,719
+       um2, 60 tiles, +530.9 ps on the same path, 7 min 48 s
 
 The directed windows of the deadline and hand-over rules (design review
 DR-23 to DR-25) are listed below with their results in ``make

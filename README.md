@@ -237,36 +237,37 @@ fakeregfile (one read, one write) macros, which count as macros and not
 as cells. dsk_sched and dsk_part are mapped module by module with the
 flow's area script and dsk_acc cluster by cluster (`syn/pnr/config.mk`),
 because flat runs of them had not finished in 30 minutes (dsk_part in
-105 minutes). The product runs of dsk_part took 27 to 38 minutes, of dsk_acc 48 minutes (2.1 GB peak) and of dsk_wb 18 minutes. dsk_part met
-3.0 ns at product size at its fourth run (962,851 cells, +488 ps, before
-the build engine's second run buffer and per-lane start tables and the
-pass changes), once its leftover pass registered the matching and the
-load and row sums: the worst paths then ran from the room-used registers
-through the seed-row choice of dsk_part_seed (82 levels), then through
-the load outputs of dsk_part_pass (+770 ps). With the build engine's
-per-lane start tables its prefix sums, a serial chain of eight adds
-whose every stage fans out to the start-table copies, missed by 3,140 ps
-with 1,286 failing endpoints (777,743 cells); the present RTL forms them
-in three adder levels with the lane masks registered a cycle ahead and
-meets 3.0 ns (table above, 25 minutes, 3.2 GB peak), its worst path
-running from the room-used registers through the seed-row choice of
-dsk_part_seed (83 levels), as before the lead slack and the seed key
-weight of dsk_part_pass (780,280 cells, +495 ps, 85 levels). The RTL before the queue counters and hand-over
-test of dsk_part_stop gave 930,750 cells and +498 ps. dsk_part_stop
-timed alone (`make synth-dsk_part_stop`, ports at 30% of the period)
-gives 32,856 cells and +659 ps with the build stage of the waiting window
-in its hand-over test (33,961 cells and +680 ps before). dsk_part_pass timed alone (`make
-synth-dsk_part_pass`) gives 374,148 cells and +583 ps on the present RTL
-(33 minutes, 2.1 GB peak), its worst path running from the pending-batch
-registers through the batch rule's lead test, which now adds the slack,
-to o_load_sub (51 levels). Before the lead slack and the seed key weight
-it gave 349,620 cells and +698 ps, and before its gain pipeline formed
-LAMBDA_B x D once per row 439,008 cells and -83 ps (three products per
-lane and target and unregistered weights).
-The per-lane start-table copies of the scatter (360,448 bits at product
-size) are RAM tiles. The three earlier runs missed by 1,307, 651
-and 692 ps on paths through the leftover pass. The RTL column says
-whether a row is of the current RTL or of which earlier state.
+105 minutes). The product runs of dsk_part took 22 to 38 minutes, of dsk_acc 48 minutes (2.1 GB peak) and of dsk_wb 18 minutes.
+
+dsk_part meets 3.0 ns at product size on commit 04a14bc with no failing
+endpoint (`make synth-dsk_part`, table below, 22 min 35 s, 3.2 GB peak).
+Its worst path runs from the registered load outputs of dsk_part_pass
+through the batch rule back to o_load_sub (57 levels). Commit b5706cb,
+whose RTL differs only in how dsk_part_seed finds the seed target, gave
+807,865 cells, 194,568 um2, 352 macros and +408 ps with no failing
+endpoint (25 minutes, 2.5 GB peak in Yosys), its worst path running from
+the room-used registers through the seed target to seed_fewer_r (83
+levels). That target was found by a chain of eight compares through the
+running best, which timed alone (`make synth-dsk_part_seed`) missed by
+33 ps at one endpoint (i_room to seed_fewer_r, 50 levels, 6,404 cells).
+dsk_part_seed now compares every pair of clusters at once and takes the
+same cluster (least room left, lowest index on a tie), and meets 3.0 ns
+alone with 6,359 cells and +949 ps. Commit 04a14bc passes `make
+test-part` and `make test-part-2cl`, each with 157 of 157 windows equal
+to the pass reference.
+
+The submodules below are timed alone with the ports at 30% of the period.
+At product size dsk_part_stop gives 33,129 cells, 4,012 um2 and +723 ps
+(`make synth-dsk_part_stop`, i_load into the waiting window's bound, 31
+levels) on commit b5706cb, whose dsk_part_stop.sv is that of 04a14bc. dsk_part_pass gave 374,148 cells and +583 ps (`make
+synth-dsk_part_pass`, 33 minutes, 2.1 GB peak) on commit d680400, its
+worst path running from the pending-batch registers through the batch
+rule's lead test to o_load_sub (51 levels). It was not rerun on 04a14bc,
+whose dsk_part_pass.sv, dsk_part_gain.sv and dsk_part_hist.sv are those
+of d680400. The per-lane start-table copies of the scatter (360,448 bits
+at product size) are RAM tiles. Earlier states of dsk_part at product
+size are listed in the dsk_part notes. The RTL column says whether a row is of the current RTL,
+on which commit it was measured, or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
 |---|---:|---:|---:|---:|---|---|
@@ -274,7 +275,7 @@ whether a row is of the current RTL or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 800,047 | 193,647 | 352 | +477 ps | on the RTL before the read-port floor, the hand-over's build and scatter counts and the split into dsk_part_intake and dsk_part_state were merged (780,280 cells and +495 ps before the lead slack and the seed key weight of dsk_part_pass) | `make synth-dsk_part` |
+| dsk_part | 812,044 | 194,973 | 352 | +705 ps | current, commit 04a14bc (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
 | dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -293,7 +294,10 @@ those of the product rows above.
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
-| dsk_part | 143,261 | 35,719 | 60 | +531 ps | before the build engine's second run buffer and per-lane start tables and the pass changes (dsk_part_build alone at this size on the present RTL: 12,402 cells, +637 ps) |
+| dsk_part | 97,890 | 33,673 | 76 | +474 ps | current, commit 04a14bc |
+| dsk_part_pass (alone) | 29,644 | 3,853 | 0 | +932 ps | current, commit b5706cb (dsk_part_pass unchanged in 04a14bc) |
+| dsk_part_stop (alone) | 11,130 | 1,406 | 0 | +849 ps | current, commit 420bbdc (dsk_part_stop unchanged in 04a14bc) |
+| dsk_part_seed (alone) | 3,704 | 452 | 0 | +1,005 ps | current, commit 04a14bc |
 | dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
 | dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
