@@ -332,7 +332,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
 | dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make synth-dsk_axi_wr SYNTH_CONFIG=layout`, `make pnr-dsk_axi_wr` |
 | dsk_coord (97,776 cells) | laid out by its submodules, not whole. Seven array streams, six key products and two key sums hold 90,902 cells in their own runs, 93% of the unit, and all 84 of its macros. The range check, key pipeline and output queue of dsk_coord itself are in no submodule | `make synth-dsk_coord SYNTH_CONFIG=layout` |
-| dsk_coord_stream (one of seven array streams of dsk_coord) | not laid out, not reached. Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make synth-dsk_coord_stream SYNTH_CONFIG=layout`, `make pnr-dsk_coord_stream` |
+| dsk_coord_stream (one of seven array streams of dsk_coord) | met at the second attempt: 10,476 placed cells and 12 macros at 22.6% utilization, routed, 0 DRC violations, WC setup +1,076 ps and hold +45 ps, BC setup +1,143 ps and hold +19 ps (29 min 26 s on two threads of a loaded machine, 5.3 GB peak). The first attempt stopped in clock tree synthesis: its beat buffer writes response data from the input ports straight into the 12 register-file tiles, 664 tile pins violated hold (worst -118 ps) against the 150 ps input minimum and the tiles' clock latency, and the repair stopped at its default limit of 20% of the instances with -29 ps left. The second lets the repair insert up to 40% (`syn/pnr/config.mk`, 2,347 hold buffers). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_coord_stream GLS_FROM=pnr`). Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make pnr-dsk_coord_stream`, `make synth-dsk_coord_stream SYNTH_CONFIG=layout` |
 | dsk_coord_mul (one of six key products of dsk_coord) | met at the first attempt: 6,246 placed cells at 45.3% utilization, no macros, routed, 0 DRC violations, WC setup +865 ps and hold +67 ps, BC setup +1,516 ps and hold +34 ps (23 minutes on three threads of a loaded machine, 2.7 GB peak). It has no reset port, so no reset check applies. Synthesis: 6,293 cells, worst setup slack +961 ps | `make pnr-dsk_coord_mul`, `make synth-dsk_coord_mul SYNTH_CONFIG=layout` |
 | dsk_coord_sum (one of two key sums of dsk_coord) | met: 1,970 placed cells at 50.2% utilization, routed, 0 DRC violations, WC setup +1,809 ps and hold +64 ps, BC setup +1,974 ps and hold +32 ps (8 minutes, 2.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make pnr-dsk_coord_sum`, `make synth-dsk_coord_sum SYNTH_CONFIG=layout` |
 | dsk_window (41,431 cells) | missed after two attempts, on the RTL of this tree. The first (30% utilization, 2 um macro halo) ended global routing with congestion after 1 h 3 min, around the write data of the output-key table macros (277 congested regions, WC setup +319 ps after clock tree synthesis). The second (20%, 4 um halo) routed globally with no overflow and was killed by the machine's memory limit in detailed routing at 24.3 GB after 10 minutes. Best figure: WC setup slack +405 ps and no negative slack after global routing; routing, DRC, hold and the BC corner not measured. Synthesis: 56 macros, worst setup slack +1,430 ps | `make pnr-dsk_window`, `make synth-dsk_window SYNTH_CONFIG=layout` |
@@ -347,16 +347,16 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_sched (137,454 cells on the RTL before the victim queue) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 138,439 cells in their own runs on the present RTL, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
 | dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 65,015 cells, 68 macros, worst setup slack +355 ps (63,992 cells and +837 ps before the victim queue), mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
 | dsk_sched_keys (window key list of dsk_sched) | met at the first attempt, on RTL that the victim queue leaves unchanged: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
-| dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | not laid out, not reached. Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make synth-dsk_sched_banks SYNTH_CONFIG=layout`, `make pnr-dsk_sched_banks` |
+| dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | met at the second attempt (the first found no macro tiling at 45%): 4,202 placed cells and 8 macros at 21.0% utilization, routed, 0 DRC violations, WC setup +708 ps and hold +54 ps, BC setup +977 ps and hold +53 ps (21 min 19 s on two threads of a loaded machine, 3.9 GB peak). The routed netlist leaves reset with its read grants, its only control outputs, known (`make gls-reset-dsk_sched_banks GLS_FROM=pnr`). Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make pnr-dsk_sched_banks`, `make synth-dsk_sched_banks SYNTH_CONFIG=layout` |
 | dsk_sched_resident (resident rows inside dsk_sched_cluster) | not laid out, not reached. Synthesis: 26,525 cells, 36 macros, worst setup slack +387 ps (25,880 cells and +86 ps before the victim queue). It is part of the dsk_sched_cluster layout | `make synth-dsk_sched_resident SYNTH_CONFIG=layout`, `make pnr-dsk_sched_resident` |
 | dsk_rowcache (117,712 cells) | laid out by its submodules, not whole. The data banks, fetch pipeline, tag table, two cluster ports, key tables and walk hold 103,813 cells in their own runs, 88% of the unit, and all 280 of its macros. The MSHR state of dsk_rowcache itself is in no submodule | `make synth-dsk_rowcache SYNTH_CONFIG=layout` |
 | dsk_rowcache_data (data banks and crossbar of dsk_rowcache) | not laid out, not reached. Synthesis: 37,236 cells, 32 macros, worst setup slack +768 ps | `make synth-dsk_rowcache_data SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_data` |
 | dsk_rowcache_fetch (row fetch address pipeline of dsk_rowcache) | not laid out, not reached. Synthesis: 22,984 cells, worst setup slack +515 ps | `make synth-dsk_rowcache_fetch SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_fetch` |
 | dsk_rowcache_slots (tag table, slot state and victim queue of dsk_rowcache) | missed after two attempts, at 20% utilization (224 macros, 62,921 um2 of macro area). The first, with the 2 um macro halo of the other units, stopped in clock tree synthesis, where detailed placement found no site for one long-wire buffer inside the macro block (1 h 9 min). The second, with a 6 um halo, placed and routed globally and was killed by the machine's memory limit in detailed routing at 18.5 GB peak (1 h 1 min, while syntheses and simulations shared the machine). Best figure: WC setup slack +1,994 ps and no negative slack after global routing, 69,697 um2 at 21% utilization; routing, DRC, hold and the BC corner not measured. Synthesis: 19,345 cells, 224 macros, worst setup slack +274 ps (input i_gen through the tag compare to a register). Every output comes from a register, and no input reaches an output | `make pnr-dsk_rowcache_slots`, `make synth-dsk_rowcache_slots SYNTH_CONFIG=layout` |
-| dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | not laid out, not reached. Synthesis: 8,995 cells, worst setup slack +702 ps | `make synth-dsk_rowcache_port SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_port` |
-| dsk_rowcache_keys (key tables of dsk_rowcache) | not laid out, not reached. Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_keys` |
-| dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | not laid out, not reached. Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout`, `make pnr-dsk_rowcache_walk` |
-| dsk_rowcache_probe (tag-table copy of dsk_rowcache's look-ahead probe) | not laid out. Synthesis: 4,016 cells, 9,197 um2, 32 fakeregfile_128x64 tiles, worst setup slack +1,403 ps (input i_probe through the tag set fold to a tile's read address) | `make synth-dsk_rowcache_probe SYNTH_CONFIG=layout` |
+| dsk_rowcache_port (one of two cluster ports of dsk_rowcache) | met at the first attempt: 9,956 placed cells at 49.6% utilization, no macros, routed, 0 DRC violations, WC setup +586 ps and hold +76 ps, BC setup +923 ps and hold +52 ps (27 min 53 s on two threads of a loaded machine, 3.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_rowcache_port GLS_FROM=pnr`). Synthesis: 8,995 cells, worst setup slack +702 ps | `make pnr-dsk_rowcache_port`, `make synth-dsk_rowcache_port SYNTH_CONFIG=layout` |
+| dsk_rowcache_keys (key tables of dsk_rowcache) | met at the first attempt: 7,156 placed cells and 16 macros at 20.7% utilization, routed, 0 DRC violations, WC setup +743 ps and hold +60 ps, BC setup +989 ps and hold +23 ps (19 min 50 s on two threads of a loaded machine, 7.2 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_rowcache_keys GLS_FROM=pnr`). Synthesis: 4,675 cells, 16 macros, worst setup slack +875 ps | `make pnr-dsk_rowcache_keys`, `make synth-dsk_rowcache_keys SYNTH_CONFIG=layout` |
+| dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | met at the second attempt (the first found no macro tiling at 45%): 4,596 placed cells and 8 macros at 20.7% utilization, routed, 0 DRC violations, WC setup +1,269 ps and hold +29 ps, BC setup +1,719 ps and hold +44 ps (18 min 27 s on two threads of a loaded machine, 4.2 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_rowcache_walk GLS_FROM=pnr`). Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make pnr-dsk_rowcache_walk`, `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout` |
+| dsk_rowcache_probe (tag-table copy of dsk_rowcache's look-ahead probe) | missed at the first attempt: it stopped in clock tree synthesis. The tag copy takes the tag table's writes from its input ports straight into 32 register-file tiles, and 1,761 tile pins violated hold (worst -332 ps at a write enable) against the 150 ps input minimum and the tiles' clock latency (their clock wires average 234 um). The repair stopped at its limit of 20% of the instances with -240 ps left, too far for a wider buffer allowance to close. In the block, these inputs come from registers of dsk_rowcache_slots on the same clock tree, which the port budget does not model. Synthesis: 4,016 cells, 9,197 um2, 32 fakeregfile_128x64 tiles, worst setup slack +1,403 ps (input i_probe through the tag set fold to a tile's read address) | `make pnr-dsk_rowcache_probe`, `make synth-dsk_rowcache_probe SYNTH_CONFIG=layout` |
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
 | dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
 | dsk_acc (173,501 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
@@ -367,7 +367,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_wb_table (row address table of dsk_wb) | not laid out, not reached. Synthesis: 29,380 cells, worst setup slack +851 ps | `make synth-dsk_wb_table SYNTH_CONFIG=layout`, `make pnr-dsk_wb_table` |
 | dsk_wb_order (same-key merge order of dsk_wb) | not laid out, not reached. Synthesis: 44,012 cells, worst setup slack +833 ps | `make synth-dsk_wb_order SYNTH_CONFIG=layout`, `make pnr-dsk_wb_order` |
 | dsk_wb_fadd (one of 16 adder lanes of dsk_wb) | met: 2,422 placed cells at 45.5% utilization, routed, 0 DRC violations, WC setup +1,039 ps and hold +87 ps, BC setup +1,626 ps and hold +50 ps (13 minutes, 2.2 GB peak). It has no reset port, so no reset check applies. Synthesis: 2,490 cells, worst setup slack +1,201 ps | `make pnr-dsk_wb_fadd`, `make synth-dsk_wb_fadd SYNTH_CONFIG=layout` |
-| dsk_wb_addr (C row address pipeline of dsk_wb) | not laid out, not reached. Synthesis: 12,251 cells, worst setup slack +807 ps | `make synth-dsk_wb_addr SYNTH_CONFIG=layout`, `make pnr-dsk_wb_addr` |
+| dsk_wb_addr (C row address pipeline of dsk_wb) | met at the first attempt: 12,184 placed cells at 45.8% utilization, no macros, routed, 0 DRC violations, WC setup +668 ps and hold +26 ps, BC setup +1,417 ps and hold +27 ps (15 min 28 s on two threads of a loaded machine, 4.1 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_wb_addr GLS_FROM=pnr`). Synthesis: 12,251 cells, worst setup slack +807 ps | `make pnr-dsk_wb_addr`, `make synth-dsk_wb_addr SYNTH_CONFIG=layout` |
 
 ## Known issues
 
