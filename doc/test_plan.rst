@@ -2176,51 +2176,86 @@ zero-nonzero job and PART writes during the first job, and a four-job
 INT8 ring. Run one at a time with ``make top-small-NAME`` they took 47 s
 together, 3 to 8 s each, and all pass.
 
-In every abort and reset case of these runs the failing job's STATUS
-word read ABORT or stayed unwritten, so each event met a job in
-progress. The table lists the runs of the sweep on the current RTL. A
-failure is given as the first failed check, and each failure is reduced
-to the case named beside it.
+The table lists the runs of the sweep. The first two rows are on the
+tree of commit 1f42d53, whose RTL last changed in 55fdd50, and every
+case of them ran the partition deadline check of section 3.4. The third row is
+on the RTL of commit 5ebc117, before dsk_cmd recorded the response of a
+failed status write and before the later dsk_part and dsk_rowcache
+changes, and its draws 300 to 599 have not been run since. A failure is
+given as the first failed check, and each failure is reduced to the case
+named beside it.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
-   * - ``make top-random RANDOM_COUNT=600`` and ``make top-random
-       RANDOM_COUNT=1000 RANDOM_START=600``, two-cluster build, draws 0
-       to 1,599
-     - 1,590 pass (20 and 26 minutes, two cases at a time). Nine rings
-       with DECERR on a status write fail on ERR_CAUSE bits 17:16, which
-       read 2 (SLVERR) where the response was 3 (DECERR). Cause WRERR,
-       detail 5, ERR_ADDR, the STATUS word left unwritten and the good
-       job after RESUME are right (checked on a copy of the reduced case
-       with the response field masked).
-       rand_e4m3_o4_k256_3jobs_regs_young_island fails on sva_issue_bound
-       (formal proofs document, section 9.1): a window of eight
-       nonzeros is open 50 counted cycles against its limit of 49
+   * - ``make top-random RANDOM_COUNT=800 RANDOM_START=0`` and ``make
+       top-random RANDOM_COUNT=800 RANDOM_START=800``, two-cluster
+       build, draws 0 to 1,599, RTL of 1f42d53
+     - 1,600 pass (22 and 17 minutes two cases at a time, the first
+       with the testbench build, 1 to 9 s each, 4,539 s in all). The
+       nine rings with DECERR on a status write and
+       rand_e4m3_o4_k256_3jobs_regs_young_island, which failed on the
+       RTL of 5ebc117, pass. Of 8,741 windows taken, the deadline check
+       checked 4,132 with no violation (slack 21 / 146 / 13,029 cycles),
+       leaving out 2,982 first windows, 1,531 with TD = 0 and 96 of
+       stopped jobs. In 382 windows of 99 cases the first cluster ran
+       dry before the bound, by up to 11,691 cycles, while the admission
+       term held the window
+   * - ``make top-random RANDOM_BUILD=product RANDOM_COUNT=100`` with
+       ``RANDOM_START`` of 0, 100 and 200, product build, draws 0 to
+       299, RTL of 1f42d53
+     - 300 pass (9, 6 and 6 minutes two cases at a time, 2 to 39 s each,
+       2,281 s in all), rand_fp16_o6_k358_regs_decerr_wr_status_icy_orchid
+       among them. Of 1,144 windows taken, the deadline check checked 374
+       with no violation (slack 25 / 498 / 12,780 cycles), leaving out
+       550 first windows, 210 with TD = 0 and 10 of stopped jobs. In 166
+       windows of 17 cases the first cluster ran dry before the bound,
+       by up to 12,830 cycles, while the admission term held the window
    * - ``make top-random RANDOM_BUILD=product`` with ``RANDOM_COUNT``
        and ``RANDOM_START`` of 20 and 0, 180 and 20, 150 and 200, and 250
-       and 350, product build, draws 0 to 599
+       and 350, product build, draws 0 to 599, RTL of 5ebc117
      - 595 pass (2 to 58 s each, 5,344 s in all). The five rings of
-       these draws with DECERR on a status write fail as above, and
+       these draws with DECERR on a status write fail on ERR_CAUSE as
+       the two-cluster rings did (below), and
        rand_e4m3_o4_k256_3jobs_regs_young_island passes
    * - ``make top-small-rand_min_fp32_o2_k16_decerr_wr_status_icy_orchid``
-     - reduced from the DECERR failures: one FP32 nonzero at k = 16,
-       order 2, DECERR on the status write, then a good job. It failed on
-       ERR_CAUSE as above in both builds until dsk_cmd recorded the
-       response of the master's error report, and passes in both now
+     - reduced from the nine rings with DECERR on a status write that
+       failed in the two-cluster sweep of draws 0 to 1,599 on the RTL of
+       5ebc117 (1,590 of 1,600 passed). They failed on ERR_CAUSE bits
+       17:16, which read 2 (SLVERR) where the response was 3 (DECERR),
+       while cause WRERR, detail 5, ERR_ADDR, the STATUS word left
+       unwritten and the good job after RESUME were right (checked on a
+       copy of the reduced case with the response field masked). The
+       reduced case is one FP32 nonzero at k = 16, order 2, DECERR on the
+       status write, then a good job. It failed in both builds until
+       dsk_cmd recorded the response of the master's error report, and
+       passes in both on the RTL of 1f42d53 (``make top-small-NAME`` and
+       ``make top-NAME``)
    * - ``make top-small-rand_min_fp32_o4_k256_level1_issue_bound_young_island``
-     - reduced from rand_e4m3_o4_k256_3jobs_regs_young_island: the first
-       80 nonzeros of its first job in FP32 at k = 256 and C_LEVEL 1 with
-       the other registers at reset, so that ten windows of eight
+     - reduced from rand_e4m3_o4_k256_3jobs_regs_young_island, which
+       failed in the same sweep on sva_issue_bound (formal proofs
+       document, section 9.1), a window of eight nonzeros open 50
+       counted cycles against its limit of 49. The reduced case is the
+       first 80 nonzeros of its first job in FP32 at k = 256 and C_LEVEL
+       1 with the other registers at reset, so that ten windows of eight
        one-nonzero rows on one key close on C-row capacity. It failed on
        sva_issue_bound, open 50 cycles against 49, and passes (least
        slack 19) since the checker leaves out the cycles in which a row
        waits for a slot (formal proofs document, section 9.1). It
        passes with 72 nonzeros and at k = 128, the whole first job
        passes with every register at reset, and the case passes on the
-       product build, whose windows at C_LEVEL 1 hold 32 rows
+       product build, whose windows at C_LEVEL 1 hold 32 rows. Both
+       builds pass on the RTL of 1f42d53 (least slack 19 and 37, 33 and
+       0 cycles of slot wait)
+
+In the abort and reset cases of the runs on the RTL of 1f42d53 the
+failing job's STATUS word read ABORT (87 two-cluster and 14 product
+cases) or stayed unwritten (72 and 11 cases), never DONE, so each event
+met a job in progress. The words were read from each case's memory
+dump after the runs by a short script outside the repository, not by a
+make target.
 
 6 Throughput tensors
 ====================

@@ -170,8 +170,8 @@ known issues.
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
-| Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound. The reduced cases of both pass on the current tree, where dsk_cmd records the response of a failed status write and the issue bound leaves out slot waits, and the draws were not rerun | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
-| Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five failed on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports (the reduced case passes in both builds) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
+| Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,600 of 1,600 pass on the RTL of commit 1f42d53 (draws 0 to 1,599, 39 minutes two at a time), with no violation of the partition deadline check in 4,132 checked windows (least slack 21 cycles). The nine rings with DECERR on a status write and the ring that exceeded the issue bound, which failed on the RTL of commit 5ebc117 (1,590 of 1,600 passed), pass, as do their reduced cases | `make top-random RANDOM_COUNT=800 RANDOM_START=0`, then `RANDOM_START=800` |
+| Random jobs of the sweep, product build | all pass | 300 of 300 pass on the RTL of commit 1f42d53 (draws 0 to 299, 2 to 39 s each, 21 minutes in three runs two at a time), with no violation of the partition deadline check in 374 checked windows (least slack 25 cycles). On the RTL of commit 5ebc117 595 of draws 0 to 599 passed. The five failures were on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports; the one of them among draws 0 to 299 passes, and its reduced case passes in both builds. Draws 300 to 599 were not rerun | `make top-random RANDOM_BUILD=product RANDOM_COUNT=100` with `RANDOM_START` of 0, 100 and 200 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
