@@ -330,7 +330,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
 | dsk_axi (95,056 cells) | laid out by its two submodules, not whole. dsk_axi_rd (36,168 cells) and dsk_axi_wr (57,046) hold 93,214 cells in their own runs, 98% of the unit, and all 10 of its macros | `make synth-dsk_axi SYNTH_CONFIG=layout` |
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
-| dsk_axi_wr (write side of dsk_axi) | not laid out: its run was started after dsk_axi_rd and stopped unfinished at the end of the available time. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make synth-dsk_axi_wr SYNTH_CONFIG=layout`, `make pnr-dsk_axi_wr` |
+| dsk_axi_wr (write side of dsk_axi) | missed at the first attempt: it stopped in clock tree synthesis after 14 min 47 s. Its write-data buffers take data from the input ports straight into their 128x64 register-file tiles, and 2,688 tile pins violated hold (worst -293 ps at a write-data pin) against the 150 ps input minimum and the tiles' clock latency. The repair inserted 11,976 hold buffers, its limit of 20% of the instances, and stopped with -148 ps left. A second attempt was not run in the time available. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make pnr-dsk_axi_wr`, `make synth-dsk_axi_wr SYNTH_CONFIG=layout` |
 | dsk_coord (97,776 cells) | laid out by its submodules, not whole. Seven array streams, six key products and two key sums hold 90,902 cells in their own runs, 93% of the unit, and all 84 of its macros. The range check, key pipeline and output queue of dsk_coord itself are in no submodule | `make synth-dsk_coord SYNTH_CONFIG=layout` |
 | dsk_coord_stream (one of seven array streams of dsk_coord) | met at the second attempt: 10,476 placed cells and 12 macros at 22.6% utilization, routed, 0 DRC violations, WC setup +1,076 ps and hold +45 ps, BC setup +1,143 ps and hold +19 ps (29 min 26 s on two threads of a loaded machine, 5.3 GB peak). The first attempt stopped in clock tree synthesis: its beat buffer writes response data from the input ports straight into the 12 register-file tiles, 664 tile pins violated hold (worst -118 ps) against the 150 ps input minimum and the tiles' clock latency, and the repair stopped at its default limit of 20% of the instances with -29 ps left. The second lets the repair insert up to 40% (`syn/pnr/config.mk`, 2,347 hold buffers). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_coord_stream GLS_FROM=pnr`). Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make pnr-dsk_coord_stream`, `make synth-dsk_coord_stream SYNTH_CONFIG=layout` |
 | dsk_coord_mul (one of six key products of dsk_coord) | met at the first attempt: 6,246 placed cells at 45.3% utilization, no macros, routed, 0 DRC violations, WC setup +865 ps and hold +67 ps, BC setup +1,516 ps and hold +34 ps (23 minutes on three threads of a loaded machine, 2.7 GB peak). It has no reset port, so no reset check applies. Synthesis: 6,293 cells, worst setup slack +961 ps | `make pnr-dsk_coord_mul`, `make synth-dsk_coord_mul SYNTH_CONFIG=layout` |
