@@ -116,7 +116,8 @@ top-NAME` or `make tb-case-NAME` target), `make lint`, `make elab`,
 scripts/mutants.py run --units sched`) were run and pass (M39 and M40
 killed, M17 survives as its listed equivalent, and `make equiv-M17`
 passes), except test-sched-victims-wide, which fails as its listed known
-issue. `make coverage` was not run on it.
+issue. `make coverage` was run on it afterwards, with the results given
+below the table.
 
 | Step | Time | Result |
 |---|---:|---|
@@ -125,6 +126,18 @@ issue. `make coverage` was not run on it.
 | `make mutants` (34 mutants) | 335 s | 29 killed, the 5 listed survivors reported |
 | `make formal-ci` | 117 s | 8 of 8 proofs pass with their reach tasks |
 | whole run | 1,275 s (21 minutes) | passes |
+
+On the RTL of commit 6072e05, which holds the victim queue of dsk_sched,
+`make lint`, `make elab` and `make coverage JOBS=2` were run one after
+the other in a fresh build folder with an empty compiler cache. The run
+was not pinned to cores and shared the machine with a layout and other
+builds. `make mutants` and `make formal-ci` were not run with it. The
+table gives the results.
+
+| Step | Time | Result |
+|---|---:|---|
+| `make lint` and `make elab`, one after the other | 132 s | pass |
+| `make coverage JOBS=2` (the `make test` suite on coverage builds, and the report) | 1,173 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,202 of 1,203 (99.9%), branches 1,831 of 1,840 (99.5%), 77 of 77 cover points reached |
 
 A two-core run (`taskset -c 0,1`, empty HOME, fresh clone) of the tree
 before abort_phase_partition joined the cover cases took 197 s for lint
@@ -187,8 +200,8 @@ known issues.
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound. The reduced cases of both pass on the current tree, where dsk_cmd records the response of a failed status write and the issue bound leaves out slot waits, and the draws were not rerun | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
 | Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five failed on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports (the reduced case passes in both builds) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,168 of 1,169; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.4% of branch points (1,776 of 1,786: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 each in dsk_cmd and dsk_sched_cluster), 9 exclusions | `make coverage` |
-| Cover points of the test plan, section 8 | every point reached | 73 of 73 | `make coverage` |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,202 of 1,203; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,831 of 1,840: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on the RTL of commit 6072e05 | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | 77 of 77, on the RTL of commit 6072e05 | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed: 29 of the first 34 in the last whole run, and M46 to M50, drawn on the owed-lines floor and the look-ahead probe, all five killed by `make mutants MUTANT_UNITS=part,rowcache` on b5706cb, where M42 was again killed by the dsk_part testbench's cycle watchdog. The rows of the other units were not rerun on b5706cb. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
@@ -394,7 +407,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-- Ten branch points are not reached and not excluded (`make coverage`): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, the disabled branch of the three enable stages of dsk_wb_fadd, and one arm of the push-done test of dsk_sched_cluster (line 774).
+- Nine branch points are not reached and not excluded (`make coverage` on the RTL of commit 6072e05): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, and the disabled branch of the three enable stages of dsk_wb_fadd.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine) and passed again on the dsk_sched_cluster with the victim queue (254 s). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
 - The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
