@@ -172,18 +172,18 @@ known issues.
 | dsk_part placements against the testbench's pass reference | every row equal | 157 of 157 directed windows (165 played, two end in the reset and stop sweeps and six are dropped by the held stop, flush and reset cases) and the 6 use-case-3 windows of the CI subset placed exactly, with every window's deadline equal to the check's reference (dsk_part notes, section 9.1) and every pass end with a waiting window (35) consistent with the hand-over test (section 9.2); the two-cluster build 157 of 157, 71 pass ends | `make test-part`, `make test-part-2cl` |
 | Window deadline from the first cluster to run out of work, one heavy row per window (design review DR-23) | earlier than the busiest cluster's | 746 and 1,570 cycles against 3,914 and 4,362 (dr23_heavy_1 and dr23_heavy_2; 994 and 1,818 against 4,162 and 4,650 before the lead slack and the seed key weight of dsk_part) | `make test-part` |
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
-| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 778 cycles on every cluster against 2,474, MAC busy 0.589 against 0.416 (heavy_row_window_k128; 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
+| Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 690 cycles on every cluster against 2,474, MAC busy 0.587 against 0.416 (heavy_row_window_k128, commit 99cf13e; 778 cycles and 0.589 before the victim queue of dsk_sched, 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
 | Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
-| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | unchanged on every cluster: 715 cycles (heavy_row_window_k128), 628, 670 and 669 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.568, 0.467, 0.293 and 0.924; the partition records, deadlines included, equal those without the floor, so the owed lines never set a deadline in these runs; measured on the RTL before the lines still to fetch were added to the floor. With them, heavy_row_window_k128 gives 778 cycles on every cluster and MAC busy 0.589, as without them; `make perf` was not run on this RTL | `make uc3-idle`, `make perf` |
-| Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. The 200,000-nonzero tensors were not run with the check | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle` |
+| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | not shown on commit 99cf13e, because no run without the floor was made on that RTL. There IDLE_WINDOW is equal on every cluster of a run: 690 cycles (heavy_row_window_k128), 670, 678 and 691 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), MAC busy 0.587, 0.464, 0.287 and 0.925. On the RTL of the first floor, before the lines still to fetch, the lead slack and the seed key weight of dsk_part and the victim queue of dsk_sched, the same runs gave 715, 628, 670 and 669 cycles with and without the floor, and their partition records, deadlines included, were equal, so the owed lines set no deadline there. With the lines still to fetch and before the victim queue, heavy_row_window_k128 gave 778 cycles with and without them | `make uc3-idle`, `make perf` |
+| Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. On commit 99cf13e the three 200,000-nonzero tensors check 268, 412 and 97 windows (full, flat, reuse) with no violation and smallest slacks of 188, 122 and 27 cycles, no window ran dry before the bound, and the admission term set the need in 145, 367 and 0 of them; heavy_row_window_k128 again checks 7 windows with a smallest slack of 31 cycles | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
-| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
-| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 392 of the 496 windows where it applies: 295 of 398 flat (worst 1.367), 97 of 98 reuse (worst 1.152); every full window has a row above the mean. Before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue) |
+| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 636 of 780 on commit 99cf13e: 229 of 269 full, 310 of 413 flat, 97 of 98 reuse (worst gaps -0.973, -244.6 and -0.189); 657 of 780 (232, 330, 95; worst gaps -0.973, -28.2 and -0.189) before the read-port floor of the deadline, the look-ahead probe of dsk_rowcache and the victim queue of dsk_sched; 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
+| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 404 of the 496 windows where it applies on commit 99cf13e: 306 of 398 flat (worst 1.393), 98 of 98 reuse (worst 1.125); every full window has a row above the mean. Before the read-port floor, the look-ahead probe and the victim queue 392 (295 flat, worst 1.367; 97 reuse, worst 1.152), before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue) |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
-| Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
+| Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.464 and 0.287 on commit 99cf13e by `make perf`, known issues), with every element matching the model | `make top-all` |
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,590 of 1,600 pass (draws 0 to 1,599, 46 minutes two at a time). Nine fail on ERR_CAUSE after DECERR on a status write and one on the scheduler's issue bound. The reduced cases of both pass on the current tree, where dsk_cmd records the response of a failed status write and the issue bound leaves out slot waits, and the draws were not rerun | `make top-random RANDOM_COUNT=600`, then `RANDOM_COUNT=1000 RANDOM_START=600` |
 | Random jobs of the sweep, product build | all pass | 595 of 600 pass (draws 0 to 599, 2 to 58 s each, about 50 minutes in four runs two at a time). The five failed on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports (the reduced case passes in both builds) | `make top-random RANDOM_BUILD=product` with `RANDOM_COUNT` and `RANDOM_START` of 20 and 0, 180 and 20, 150 and 200, 250 and 350 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
@@ -197,7 +197,8 @@ known issues.
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
 plan, section 6. The table gives their figures at the reset register
-values on the current RTL, with the read-port ceiling that the reference
+values on commit 99cf13e (`make perf`, whose runs `make uc3-report`
+reused), with the read-port ceiling that the reference
 model computes from the read beats of its own windows, partition and
 victim orders (the use-class orders of dsk_sched and dsk_rowcache). The
 idle split is the share of cluster-cycles from first issue to last write
@@ -205,41 +206,52 @@ that a cluster spent waiting, by cause.
 
 | Figure (`make top-NAME`) | perf_zipf_full_200k | perf_zipf_flat_200k | perf_zipf_reuse_200k |
 |---|---:|---:|---:|
-| MAC busy (target at least 0.65) | 0.463 | 0.291 | 0.926 |
+| MAC busy (target at least 0.65) | 0.464 | 0.287 | 0.925 |
 | Model read-port ceiling on MAC busy | 0.477 | 0.336 | 1.0 |
-| Read port, beats per cycle | 0.969 | 0.881 | 0.354 |
+| Read port, beats per cycle | 0.970 | 0.871 | 0.354 |
 | B rows fetched over window keys (target at most 1.15) | 0.288 | 0.245 | 0.023 |
-| B rows fetched, hardware / model | 12,968 / 13,139 | 12,654 / 12,684 | 512 / 512 |
-| C merges, hardware / model | 31,586 / 31,480 | 55,161 / 53,817 | 1,230 / 1,790 |
-| C evictions / moves, hardware | 30,396 / 682 | 53,682 / 967 | 2 / 972 |
+| B rows fetched, hardware / model | 12,977 / 13,139 | 12,648 / 12,684 | 512 / 512 |
+| C merges, hardware / model | 31,486 / 31,480 | 55,271 / 53,817 | 1,237 / 1,790 |
+| C evictions / moves, hardware | 30,296 / 683 | 53,793 / 967 | 4 / 977 |
 | C evictions / moves, model | 30,676 / 335 | 52,903 / 402 | 0 / 1,534 |
 | Idle, waiting for a window | 0.002 | 0.001 | 0.003 |
-| Idle, imbalance at a window's tail | 0.024 | 0.091 | 0.013 |
-| Idle, waiting for a B line | 0.133 | 0.098 | 0.049 |
-| Idle, accumulator hold or same-line distance | 0.009 | 0.006 | 0.000 |
-| Idle, drain or merge back-pressure | 0.356 | 0.484 | 0.009 |
-| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.013 | 0.029 | 0.000 |
+| Idle, imbalance at a window's tail | 0.021 | 0.090 | 0.014 |
+| Idle, waiting for a B line | 0.134 | 0.092 | 0.049 |
+| Idle, accumulator hold or same-line distance | 0.007 | 0.004 | 0.000 |
+| Idle, drain or merge back-pressure | 0.368 | 0.510 | 0.010 |
+| Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.005 | 0.015 | 0.000 |
+| IDLE_WINDOW on every cluster, cycles | 670 | 678 | 691 |
+| Partition deadlines checked, violations, smallest slack in cycles | 268, 0, 188 | 412, 0, 122 | 97, 0, 27 |
+| Windows meeting the partition objective (`make uc3-report`) | 229 of 269 | 310 of 413 | 97 of 98 |
+| Windows meeting the balance limit where it applies (`make uc3-report`) | none applies | 306 of 398 | 98 of 98 |
 
-Every element of the three tensors matches the reference model. The runs
-are those of `make uc3-report` on the current RTL (the same simulations
-as `make perf`). On the full and flat tensors MAC busy is compute cycles
+Every element of the three tensors matches the reference model, and
+the testbench's partition-deadline check passes every checked window.
+Each `make top-NAME` fails only on the MAC-busy target on the full and
+flat tensors. On the full and flat tensors MAC busy is compute cycles
 over active cycles, and the active cycles follow the read beats, because
-the port is 97% and 88% busy. The partition changes the read beats
+the port is 97% and 87% busy. The partition changes the read beats
 through the C merges (8 beats each at k = 128): a moved row or an
 evicted resident row adds one. Against the tree before the partitioner's
 graph-copy overlap, deadline and pass rework (0.471, 0.295 and 0.855),
-MAC busy rose to 0.924 on the reuse tensor (0.926 now), where the
-partition bounds the time, and on the full and flat tensors it fell to 0.467 and 0.293
+MAC busy rose to 0.924 on the reuse tensor (0.925 on commit 99cf13e),
+where the partition bounds the time, and on the full and flat tensors it fell to 0.467 and 0.293
 with 216 and 327 more C merges, and to 0.463 and 0.291 with the lead
 slack and the seed key weight of dsk_part, with 436 and 410 more again.
 In the last step the read beats rose by 3,360 and 2,896, which at the
 port's occupancy accounts for 83% and 89% of the 4,197 and 3,699 extra
 active cycles. The drop is the partition's effect on C residency, not a
-loss in the compute path (known issues). The parking queue of each cluster lets
+loss in the compute path (known issues). With the read-port floor of the
+deadline, the look-ahead probe of dsk_rowcache and the victim queue of
+dsk_sched (commit 99cf13e) the full tensor gives 0.464 with 100 fewer C
+merges and the flat tensor 0.287 with 110 more, its port occupancy
+falling from 0.881 to 0.871 while IDLE_DRAIN rose from 0.484 to 0.510
+and IDLE_SLOT fell from 0.029 to 0.015. These runs do not separate the
+effects of the three changes. The parking queue of each cluster lets
 operations on other slots pass an operation whose slot is still
 draining, but the same cycles appear as drain back-pressure, because the
-drains wait on the merge path and the read port is 97% and 88% busy. C
-merges are 0.3% and 2.5% above the model on the full and flat tensors,
+drains wait on the merge path and the read port is 97% and 87% busy. C
+merges are 0.02% and 2.7% above the model on the full and flat tensors,
 and B-row fetches within 2% of it on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
@@ -369,13 +381,13 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
-- MAC busy misses 0.65 on perf_zipf_full_200k (0.463) and perf_zipf_flat_200k (0.291), and meets it on perf_zipf_reuse_200k (0.926). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295) the two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of the last step (measured results), so the drop follows the partition's effect on C residency and not the compute path.
-- On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
-- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
-- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
-- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- MAC busy misses 0.65 on perf_zipf_full_200k (0.464) and perf_zipf_flat_200k (0.287), and meets it on perf_zipf_reuse_200k (0.925), on commit 99cf13e (`make perf`). The first two also stay below their figures on the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295), and the reuse tensor is above its 0.855. On the first two the read port is 97% and 87% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. The two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of that step (measured results), so the drop follows the partition's effect on C residency and not the compute path. The read-port floor of the deadline, the look-ahead probe and the victim queue of dsk_sched moved them to 0.464 and 0.287, with 100 fewer and 110 more C merges.
+- On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs. On commit 99cf13e IDLE_SLOT is 0.005 and 0.015 and IDLE_DRAIN 0.368 and 0.510 (`make perf`).
+- On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,237, and the model moves 1,534 rows where the hardware moves 977; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 683 and 967 rows against the model's 335 and 402 (`make perf`, commit 99cf13e). The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
+- The partition targets of use case 3 are missed at the top level (`make uc3-report` on commit 99cf13e, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 229 of 269 full, 310 of 413 flat and 97 of 98 reuse windows (232, 330 and 95 before the read-port floor of the deadline, the look-ahead probe of dsk_rowcache and the victim queue of dsk_sched, 213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0, F_hw 0.8 against F_model 27.7), -244.6 (flat window 79, F_hw -30.2 against F_model -0.12) and -0.189 (reuse window 0). The balance limit holds in 306 of the 398 flat windows where it applies (worst 1.393, window 93) and in all 98 reuse windows (worst 1.125); every full window has a row above the mean. Every window stops on the deadline (stop code 3) except the last window of the flat and reuse jobs, which stops on no gain (code 2), and all but four windows stop after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). The first window of each job has a deadline of 0. Of the 103 flat windows that miss the objective, 60 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 116 of the 398 flat windows where the balance limit applies; the hardware misses the limit in 9 windows where the model meets it.
+- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, rerun on commit 99cf13e with the figures below, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
-- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Their effect on the throughput tensors has not been measured (`make perf` was not run on this RTL); on heavy_row_window_k128 IDLE_WINDOW is unchanged (`make uc3-idle`).
+- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). On commit 99cf13e the testbench's partition-deadline check finds no violation in the 777 checked windows of the three throughput tensors (smallest slacks 188, 122 and 27 cycles, `make perf`), so no deadline was late there, and IDLE_WINDOW is 670, 678 and 691 cycles on every cluster, against 628, 670 and 669 on the RTL of the first floor, before the lines still to fetch, the lead slack and the victim queue. How much of that change the floor causes was not measured, because no run without it was made on this RTL. On heavy_row_window_k128 IDLE_WINDOW is 690 cycles (`make uc3-idle`), against 778 before the victim queue of dsk_sched, where it was the same with and without the lines still to fetch.
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
 - A stop, flush or reset of dsk_part while a window is held behind the lanes and the lanes refine is reached at the top level only by the two-cluster cover cases abort_phase_held and reset_phase_held, which wait for that state at dsk_part's ports (`wait_part_held` of the test script) before they abort or reset. The phase cases reach a window held behind the lanes, but no longer while the lanes refine: slverr_rd_coord_phase_compute and index_err_phase_merge, which reached it on earlier RTL, reach a held window only outside refinement on the present RTL (`make top-small-NAME`, tb_part_record counts).
