@@ -792,8 +792,9 @@ nothing of which term set it. The following are not checked here.
   admission term has a margin of two cycles, so a deadline up to about
   three cycles late can pass in the windows where that term applies.
 
-The table gives the runs of the check on this RTL. Every case of every row passed its make target, and no check
-failed. The slack figures pool the checked windows of every case of the
+The table gives the runs of the check on this RTL. Every case of every row passed its make target, except
+perf_zipf_full_200k and perf_zipf_flat_200k, which fail only on the
+MAC-busy target of use case 2, and no other check failed. The slack figures pool the checked windows of every case of the
 row.
 
 .. list-table::
@@ -841,12 +842,37 @@ row.
      - 31 / 44 / 1,588
      - 1, 0, 0
      - 4 windows, up to 1,655 cycles
+   * - perf_zipf_full_200k (``make perf``, commit 99cf13e)
+     - 269
+     - 268
+     - 0
+     - 188 / 925 / 1,739
+     - 1, 0, 0
+     - none
+   * - perf_zipf_flat_200k (``make perf``, commit 99cf13e)
+     - 413
+     - 412
+     - 0
+     - 122 / 1,252 / 2,466
+     - 1, 0, 0
+     - none
+   * - perf_zipf_reuse_200k (``make perf``, commit 99cf13e)
+     - 98
+     - 97
+     - 0
+     - 27 / 32 / 1,545
+     - 1, 0, 0
+     - none
 
 No checked window stopped with code 6, and no window was left open. The
 checked windows stopped on the budget (15), on no gain (170) and on the
 deadline (185). The admission term set need(N) in 29 windows. The
-throughput tensors of 200,000 nonzeros (``make perf``) have not been run
-with the check on this RTL.
+throughput tensors of 200,000 nonzeros (last three rows) were run with
+the check on commit 99cf13e, which has the victim queue of dsk_sched.
+Their checked windows stopped on the deadline (268, 411 and 96) and on
+no gain (0, 1 and 1), and the admission term set need(N) in 145, 367 and
+0 of them. heavy_row_window_k128 gave the figures of its row again on
+that commit.
 
 In every window counted as dry the admission term applied. In
 heavy_row_window_k128 the first cluster finished window N - 1 before the
@@ -2668,9 +2694,9 @@ two runs with the record and two without, side by side in pairs, took
 load of the machine. A record of perf_zipf_full_200k holds 6.3 MB.
 
 The table gives the result of ``make uc3-report`` on the product build
-at the reset registers. MAC busy, B_ROWS, MERGES and C_MOVE of the three
-runs equal the figures of section 9 for the same RTL, and every element
-of C matches the model.
+at the reset registers on commit 99cf13e, which reused the runs of
+``make perf``. MAC busy, B_ROWS, MERGES and C_MOVE of the three runs are
+the figures of section 9, and every element of C matches the model.
 
 .. list-table::
    :header-rows: 1
@@ -2683,43 +2709,55 @@ of C matches the model.
      - Worst busiest over mean
    * - perf_zipf_full_200k
      - 269
-     - 213
-     - -3.483 (0: -68.7, 27.7)
+     - 229
+     - -0.973 (0: 0.8, 27.7)
      - none applies (a row above the mean load in every window)
      - none
    * - perf_zipf_flat_200k
      - 413
-     - 197
-     - -45.51 (1: -47.9, -1.0)
-     - 281 of 398
-     - 1.503 (window 17)
+     - 310
+     - -244.6 (79: -30.2, -0.12)
+     - 306 of 398
+     - 1.393 (window 93)
    * - perf_zipf_reuse_200k
      - 98
-     - 96
-     - -0.197 (0: -713.7, -596.1)
+     - 97
+     - -0.189 (0: -708.5, -596.1)
      - 98 of 98
-     - 1.141 (window 52)
+     - 1.125 (window 60)
 
 Every window of the three runs equals the model's window split, every
 row list and leaving list agrees with the affinities, and the report
 fails only on the targets. Refinement ends on the deadline (stop code 3)
 in 269 full, 412 flat and 97 reuse windows and on no gain (code 2) in
 the last window of the flat and reuse jobs. No window hands the lanes
-over (code 4). The first window of the job has a deadline of 0 and gets
-only the floor round, and it misses the objective on all three tensors.
+over (code 4). Every window but four ends after one refinement round
+(two passes): the last window of each job and reuse window 2, which
+got two rounds. The first window of the job has a deadline of 0 and
+gets only the floor round, and it misses the objective on all three
+tensors.
 
-The median gap is +0.019 on the full tensor, -0.167 on the flat and
--0.019 on the reuse tensor. On the flat tensor F_model lies within 20
-objective units of zero in 99 of the 216 windows that miss, so a few
+The median gap is +0.057 on the full tensor, +0.477 on the flat and
+-0.012 on the reuse tensor. On the flat tensor F_model lies within 20
+objective units of zero in 60 of the 103 windows that miss, so a few
 cut edges decide them (DR-27), and F_hw lies below F_seed, the objective
-of the model's seed alone, in 69 windows. In the same context the
-model's unbudgeted refinement itself exceeds 1.15 in 122 of the 398
-flat windows where the balance target applies (worst 1.46), because
+of the model's seed alone, in 16 windows. In the same context the
+model's unbudgeted refinement itself exceeds 1.15 in 116 of the 398
+flat windows where the balance target applies (worst 1.393), because
 carried rows stay on their clusters at the reset PART_MOVE_COST and
-balance weight. Both targets stand as the requirements state them.
+balance weight. The hardware misses the balance target in 9 windows
+where the model's refinement meets it. Both targets stand as the
+requirements state them.
 
-Before the partitioner's graph-copy overlap, DR-26 batch rule, seed key
-rule and first-cluster deadline, the same runs met the objective in 193,
+Before the read-port floor of the deadline, the look-ahead probe of
+dsk_rowcache and the victim queue of dsk_sched, the same runs met the
+objective in 232, 330 and 95 windows and the balance target in 295 of
+the 398 flat (worst 1.367) and 97 of the 98 reuse windows (worst
+1.152). Before the lead slack of the batch rule and the load-weighted
+seed key rule they met the objective in 213, 197 and 96 windows and the
+balance target in 281 flat (worst 1.503) and 98 reuse windows. Before
+the partitioner's graph-copy overlap, DR-26 batch rule, seed key rule
+and first-cluster deadline, the same runs met the objective in 193,
 145 and 97 windows and the balance target in 204 of the 398 flat
 windows (worst 1.575).
 
@@ -2741,10 +2779,13 @@ The baseline was taken on the RTL before the deadline of section 9.1 of
 the partitioner's notes, when the deadline of a window came from the
 busiest cluster: ACTIVE 39,427 cycles, MAC busy 0.416, IDLE_WINDOW
 2,474 on every cluster and IDLE_TAIL 10,133 to 16,062. The table gives
-the present RTL, where the deadline is taken from the first cluster to
-run out of work: ACTIVE 28,857 cycles and MAC busy 0.568. IDLE_WINDOW
-fell to 715 on every cluster, so no cluster's IDLE_WINDOW rose, and
-IDLE_TAIL lies between 1,544 and 7,948.
+commit 99cf13e, where the deadline is taken from the first cluster to
+run out of work: ACTIVE 27,930 cycles and MAC busy 0.587. IDLE_WINDOW
+fell to 690 on every cluster, so no cluster's IDLE_WINDOW rose, and
+IDLE_TAIL lies between 1,435 and 5,915. Before the lead slack and the
+seed key weight of dsk_part the case gave ACTIVE 28,857, MAC busy 0.568
+and IDLE_WINDOW 715, and before the victim queue of dsk_sched MAC busy
+0.589 and IDLE_WINDOW 778.
 
 .. list-table::
    :header-rows: 1
@@ -2758,81 +2799,82 @@ IDLE_TAIL lies between 1,544 and 7,948.
      - IDLE_DRAIN
      - IDLE_SLOT
    * - 0
-     - 15,856
-     - 715
-     - 5,360
-     - 2,387
-     - 316
-     - 4,223
-     - 0
+     - 19,560
+     - 690
+     - 2,175
+     - 2,223
+     - 91
+     - 3,172
+     - 19
    * - 1
-     - 20,616
-     - 715
-     - 1,544
-     - 2,247
-     - 161
-     - 3,574
+     - 13,608
+     - 690
+     - 5,558
+     - 3,193
+     - 218
+     - 4,663
      - 0
    * - 2
-     - 17,048
-     - 715
-     - 5,876
-     - 2,141
-     - 263
-     - 2,814
+     - 16,344
+     - 690
+     - 5,516
+     - 2,596
+     - 216
+     - 2,568
      - 0
    * - 3
-     - 16,208
-     - 715
-     - 4,690
-     - 2,806
-     - 255
-     - 4,183
+     - 16,312
+     - 690
+     - 3,298
+     - 2,452
+     - 228
+     - 4,950
      - 0
    * - 4
-     - 12,680
-     - 715
-     - 7,948
-     - 3,039
-     - 277
-     - 4,198
+     - 19,456
+     - 690
+     - 1,435
+     - 2,014
+     - 88
+     - 4,247
      - 0
    * - 5
-     - 16,280
-     - 715
-     - 4,554
-     - 2,906
-     - 164
-     - 4,238
+     - 16,248
+     - 690
+     - 3,314
+     - 2,622
+     - 142
+     - 4,914
      - 0
    * - 6
-     - 16,224
-     - 715
-     - 7,169
-     - 2,873
-     - 134
-     - 1,742
+     - 16,408
+     - 690
+     - 4,151
+     - 2,315
+     - 141
+     - 4,225
      - 0
    * - 7
-     - 16,160
-     - 715
-     - 5,945
-     - 2,894
-     - 169
-     - 2,974
+     - 13,136
+     - 690
+     - 5,915
+     - 3,215
+     - 314
+     - 4,660
      - 0
 
 In the baseline run the eight windows of the case met the objective
 target (worst gap -0.056), the heavy row put every window above the
 mean load on one cluster (busiest over mean 2.344), and the deadlines of
-windows 1 to 7 were 4,430 to 4,478 cycles. The objective and deadlines
-of the present run were not scored.
+windows 1 to 7 were 4,430 to 4,478 cycles. The deadlines of the present
+run pass the check of section 3.4, and its objective was not scored.
 
 The same lines of the throughput tensors show where the cycles go. On
-perf_zipf_full_200k the heaviest row of every window is a carried row on
-cluster 0 in the recorded placement, and cluster 0 carries a median
-1.42 times the mean load. It is busy in 283,848 of the 424,473 cycles of
-ACTIVE, against 181,656 to 191,256 on the other clusters, which spend
+perf_zipf_full_200k the heaviest row of every window was a carried row
+on cluster 0 in the recorded placement of an earlier RTL, where cluster
+0 carried a median 1.42 times the mean load. On commit 99cf13e
+(``make perf``) cluster 0 is busy in 277,824 of the 431,061 cycles of
+ACTIVE, against 184,712 to 192,912 on the other clusters, which spend
 most of the difference in IDLE_DRAIN.
 
 7 Targets and measurement
@@ -3336,10 +3378,13 @@ error, index error and reset phase cases not in CI, desc_err_phase_fetch,
 abort_win_ctrl_level8 and the five release cases) passed with the rules
 too. The other generated cases have not been run with the port rules.
 
-The table lists the figures of the throughput tensors (``make
-top-perf_zipf_*_200k``, product build, reset registers) on the RTL with
-the parking queue of each cluster, the two-key key list, the use-class
-victim orders and the registered ports of the row-cache slot manager.
+The table lists the figures of the throughput tensors (``make perf``,
+which runs ``make top-perf_zipf_*_200k``, product build, reset
+registers) on commit 99cf13e. On the RTL with the parking queue of each
+cluster, the two-key key list, the use-class victim orders and the
+registered ports of the row-cache slot manager, before the partitioner's
+graph-copy overlap, deadline and pass rework, MAC busy was 0.471, 0.295
+and 0.855.
 
 .. list-table::
    :header-rows: 1
@@ -3349,41 +3394,45 @@ victim orders and the registered ports of the row-cache slot manager.
      - flat
      - reuse
    * - MAC busy (target 0.65)
-     - 0.471
-     - 0.295
-     - 0.855
+     - 0.464
+     - 0.287
+     - 0.925
    * - Model read-port ceiling
      - 0.477
      - 0.336
      - 1.0
    * - B_ROWS over window keys (target 1.15)
-     - 0.289
-     - 0.246
+     - 0.288
+     - 0.245
      - 0.023
    * - B_ROWS, model B fetches
-     - 13,019, 13,139
-     - 12,687, 12,684
+     - 12,977, 13,139
+     - 12,648, 12,684
      - 512, 512
    * - Read port, beats per cycle
-     - 0.976
-     - 0.883
-     - 0.323
+     - 0.970
+     - 0.871
+     - 0.354
    * - IDLE_WINDOW, TAIL, BLINE, HOLD, DRAIN, SLOT
-     - 0.002, 0.018, 0.143, 0.009, 0.342, 0.014
-     - 0.001, 0.090, 0.102, 0.006, 0.479, 0.026
-     - 0.024, 0.052, 0.059, 0.000, 0.010, 0.000
+     - 0.002, 0.021, 0.134, 0.007, 0.368, 0.005
+     - 0.001, 0.090, 0.092, 0.004, 0.510, 0.015
+     - 0.003, 0.014, 0.049, 0.000, 0.010, 0.000
+   * - IDLE_WINDOW on every cluster, cycles
+     - 670
+     - 678
+     - 691
    * - MERGES, C_EVICT, C_MOVE
-     - 30,934, 29,696, 726
-     - 54,424, 53,190, 722
-     - 1,106, 0, 850
+     - 31,486, 30,296, 683
+     - 55,271, 53,793, 967
+     - 1,237, 4, 977
    * - Model merges, evictions, moves
      - 31,480, 30,676, 335
      - 53,817, 52,903, 402
      - 1,790, 0, 1,534
 
-C merges are 1.7% below and 1.1% above the model on the full and flat
-tensors. On the reuse tensor no row is evicted, and the difference in
-merges is the difference in moved rows, because the hardware's
+C merges are 0.02% and 2.7% above the model on the full and flat
+tensors. On the reuse tensor four rows are evicted, and the difference
+in merges follows the difference in moved rows, because the hardware's
 refinement stops at each window's deadline (known issues).
 
 The table below was measured with the earlier rule of decision 17,
@@ -3600,13 +3649,14 @@ The items below are not covered yet or are known issues.
   read beat per cycle under any victim order measured. The target
   stands and is reported for all three tensors.
 * The partition and balance targets are missed at the top level
-  (``make uc3-report``, section 6.4). The objective is met in 193 of 269
-  full, 145 of 413 flat and 97 of 98 reuse windows, and the balance in
-  204 of the 398 flat and 98 of the 98 reuse windows where it applies
-  (worst 1.575). The unit testbench's sample misses them as well: the
-  objective in 23 of 34 windows and the balance in 3 of the 22 where it
-  applies, and the balance in all six DR-20 windows (``make
-  test-part-uc3``, a known-issue test). Without a deadline or a budget
+  (``make uc3-report`` on commit 99cf13e, section 6.4). The objective is
+  met in 229 of 269 full, 310 of 413 flat and 97 of 98 reuse windows,
+  and the balance in 306 of the 398 flat (worst 1.393) and 98 of the 98
+  reuse windows where it applies. The unit testbench's sample misses
+  them as well (``make test-part-uc3``, a known-issue test, on the same
+  commit): the objective is met in 28 of 34 windows, the balance in all
+  22 where it applies, and the balance in 1 of the six DR-20 windows
+  (worst 1.180). Without a deadline or a budget
   the unit's passes would meet the objective against the model in only
   18 of the 34 sample windows (section 6.3).
 * The model still takes its seed rows by position by default.
