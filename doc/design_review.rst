@@ -18,8 +18,9 @@ the partitioner's deadline and hand-over (a read-port bound, build
 overlapped with refinement, passes that reach the model without a
 budget) with the cases DR-23 to DR-27. The table lists every finding with
 its severity, the fix adopted (or the reason there is none) and the test
-or run that covers it. A row whose covering test does not exist yet says
-so.
+or run that covers it, by its make target. A figure is of the present
+RTL unless the row names another. A row whose covering test does not
+exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -36,13 +37,16 @@ so.
        old slot size. The same happens to the output-key probe and to
        coordinate read-ahead left over from an abort.
      - Data corruption
-     - Tags, window tables and the resident-row state carry the job
-       generation, which advances at every job start. Everything else that
-       belongs to a job is flushed at job start and after an error or abort.
-     - dsk_rowcache unit test with back-to-back jobs sharing keys; top-level
-       cases ring_mixed_shared_keys (back-to-back jobs with different k,
-       format and B base) and abort_traffic (abort, resume, a job that must
-       match the model).
+     - The row-cache tags carry the job generation, which advances at every
+       job start. The window key tables carry a per-window epoch, which also
+       separates jobs, and dsk_sched empties its resident rows and key index
+       at job start and flush. Everything else that belongs to a job is
+       flushed at job start and after an error or abort.
+     - ``make test-rowcache``, group back-to-back jobs (new k, format and B
+       base, reused generation); top-level cases ring_mixed_shared_keys
+       (back-to-back jobs with different k, format and B base sharing keys)
+       and abort_traffic (abort, resume, a job that must match the model),
+       both ``make top-NAME`` in ``make test``.
    * - DR-02
      - A window buffer is released and refilled while a cluster still has
        rows of that window waiting to drain. The drain looks its output key
@@ -50,8 +54,10 @@ so.
      - Data corruption
      - Nothing reads a released buffer. Every DRAIN operation carries its
        output key and window number from the scheduler's resident-row table.
-     - dsk_sched unit test (drain keys and windows); top-level case
-       fp32_order3_c1_k128_backlog (several windows at k = 128, slow memory).
+     - ``make test-sched``, which checks that every DRAIN carries the output
+       key and latest window of its row; top-level case
+       fp32_order3_c1_k128_backlog (several windows at k = 128 behind a slow
+       memory, ``make top-NAME`` in ``make test``).
    * - DR-03
      - Row r is in windows 1 and 3 on different clusters. The drain of
        window 3 merges before the drain of window 1, or their read-add-write
@@ -64,11 +70,14 @@ so.
        starts a row's merge only after every earlier merge of the same
        output key has its write response, by tickets per hashed order
        bucket.
-     - dsk_wb unit test with moved and evicted rows, skewed clusters and
-       200-cycle memory; dsk_acc unit test of the first-window gate; bounded
-       formal proofs wb:order (depth 33, second merge of a row reached at
-       step 32 by wb:cover) and wb:mem (depth 26); top-level cases
-       fp32_order3_c1_k512_recur, fp32_order3_c1_k128_backlog and the traced
+     - ``make test-wb``: moved and evicted rows, skewed clusters and
+       200-cycle memory, 188 and 130 merges of which 86 and 24 overlap an
+       earlier merge of their row, 0 errors. ``make test-acc``, group
+       first-window rule. Bounded proofs ``make formal-wb-order`` (depth 33,
+       the second merge write of a row reached at step 32 by its reach task,
+       outside ``make formal-ci``) and ``make formal-wb-mem`` (depth 26, and
+       24 in ``make formal-ci``). Top-level cases fp32_order3_c1_k512_recur
+       and fp32_order3_c1_k128_backlog in ``make test``, and the traced
        resident cases, whose every C write must hold C_in plus a growing
        prefix of window sums.
    * - DR-04
@@ -81,9 +90,11 @@ so.
        depth. Slot state is 1R1W and banked. Remaining uses are counted down
        through per-cluster event queues. Victims come from a queue in death
        order.
-     - dsk_window unit test with keys repeated at every distance from 1 to 8;
-       dsk_rowcache unit test with use count-down from every cluster at once;
-       top-level case keys_repeat_distance.
+     - ``make test-window``, group keys repeated at distance 1 to 8; ``make
+       test-rowcache``, group use counting (last uses of every cluster in one
+       cycle); top-level case keys_repeat_distance in ``make test`` (both
+       builds); bounded proof ``make formal-part-owner`` (one owner per row,
+       depth 79).
    * - DR-05
      - A dot2 or dot4 group padded with a zero value multiplies 0 by an
        infinite B element, so 2 x inf + 0 x inf gives NaN where the reference
@@ -91,22 +102,25 @@ so.
      - Wrong results
      - Every operation carries a valid bit per product, and an invalid product
        contributes exactly +0 and reads no B row.
-     - dsk_pe cluster test with infinity in B and invalid products; top-level
-       cases bf16_order3_c0_k17_special_odd and
-       int8_order3_c0_k17_special_odd in CI; e4m3_order3_c0_k17_special_odd
-       and e5m2_order3_c0_k17_special_odd by ``make top-NAME``.
+     - ``make test-pe-cluster``, whose invalid products point at a B row of
+       infinities; top-level cases bf16_order3_c0_k17_special_odd and
+       int8_order3_c0_k17_special_odd in ``make test``, and
+       e4m3_order3_c0_k17_special_odd and e5m2_order3_c0_k17_special_odd by
+       ``make top-NAME`` outside it.
    * - DR-06
      - At k = 512 in FP32, windows of 128 B rows each: W1 uses rows 0 to 127,
        W2 rows 128 to 255, W3 rows 0 to 127. W3 pins the resident rows of W1,
        W2 finds no victim, and clusters waiting on W2 never free anything.
      - Deadlock
-     - Slots go to the oldest window first. A younger window's claim on a
-       resident row is a hint that the oldest window may evict, and the row
-       is fetched again later.
-     - dsk_rowcache unit test with capacity-closing windows and alternating
-       row sets; top-level case fp32_order3_c0_k512_altkeys. The oldest-window
-       eviction rule is not built, because a younger window claims no slot
-       until the oldest window has a slot for every row (dsk_rowcache notes).
+     - Slots go to the oldest window first. A younger window starts to claim
+       slots only when the oldest window has a slot for every row, so the
+       oldest window never waits on a younger window's claim. The rule that
+       lets the oldest window evict a row claimed by a younger window is not
+       built, because no such claim exists while the oldest window still
+       needs slots (dsk_rowcache notes, section 4).
+     - ``make test-rowcache``, group capacity k=512 (alternating row sets, no
+       deadlock); top-level case fp32_order3_c0_k512_altkeys in ``make
+       test``.
    * - DR-07
      - Nine heavy rows and a balance cap that only eight fit under: the ninth
        row is never placed and its nonzeros never issue. A window with one
@@ -115,9 +129,14 @@ so.
      - Every row is placed. The cap is a goal, and a row that fits under no
        cap goes to the least-loaded cluster with accumulator room. The seed
        uses min(rows, N_CLUSTERS) seed rows.
-     - dsk_part unit test groups "single output row" and "light rows with a
-       few heavy ones"; bounded formal proof part:owner at depth 20 (a run
-       at depth 30 was stopped undecided after 34 minutes).
+     - ``make test-part`` and ``make test-part-2cl``: windows
+       single_row_keys, single_row_one_key and single_row_carried (one row
+       that fits under no cap), dr23_heavy_0 to dr23_heavy_2 (a row of 600
+       nonzeros in 2,048, against a cap of 294) and heavy_light_0 to
+       heavy_light_2, every row checked to have a cluster and placed as the
+       pass reference; the assertion a_all_placed of dsk_part; bounded proof
+       ``make formal-part-owner`` at depth 79 (passed with its reach task on
+       the present dsk_part, outside ``make formal-ci``).
    * - DR-08
      - With two buffers busy through compute, the window period is
        (fill + partition + compute) / 2, which caps MAC busy near 72% for full
@@ -125,45 +144,60 @@ so.
      - Missed target
      - Scheduling copies each cluster's operations into its own queue and
        releases the buffer. At most two windows are on the compute side.
-     - MAC-busy measurement on the three throughput tensors (``make perf``),
-       reported with the idle split in the README. IDLE_WINDOW stays near
-       0.1% of cluster-cycles, so the period is no longer set by the
-       window pipeline.
+     - ``make perf`` on the three throughput tensors, reported with the idle
+       split and, per window, the window sizes of ``make uc3-report``. MAC
+       busy 0.463, 0.291 and 0.926 with IDLE_WINDOW 0.002, 0.001 and 0.003 of
+       cluster-cycles, so the period is no longer set by the window pipeline.
+       These runs were entered in commit 17fd49a and not repeated on the
+       later RTL of dsk_part, dsk_rowcache and dsk_sched.
    * - DR-09
      - A BFS seed over a full window walks 4,096 chain entries with one read
        per cycle, and a hub key of about 1,200 nonzeros alone takes 1,200
        cycles.
      - Missed budget
-     - Keys of degree above WINDOW_NNZ / N_CLUSTERS are not expanded, and the
-       chain and assignment arrays get the read ports the seed budget needs.
-     - dsk_part unit test group "cycle counts by window size" and the
-       assertions on the load, seed and refinement bounds. The seed budget
-       of WINDOW_NNZ / 2 + 64 cycles is not met, because one engine walks the
-       chains one entry per cycle and rows are loaded and listed one per
-       cycle (known issue). The records are copied from the window's tap
-       during fill, so the load no longer reads them.
+     - dsk_part works in N_CLUSTERS lanes on its own copy of the window, kept
+       as row runs and key runs, and every pass over edges reads N_CLUSTERS
+       run entries per cycle through replicated placement and home tables,
+       one read per lane per cycle. A seed level is one key pass and one row
+       pass of ceil(W / N_CLUSTERS) + 10 or 11 cycles each. Keys of degree
+       above WINDOW_NNZ / N_CLUSTERS are not expanded.
+     - ``make test-part``: windows hub_keys_0 to hub_keys_2 (three keys above
+       WINDOW_NNZ / N_CLUSTERS carry three quarters of 2,048 nonzeros) placed
+       exactly as the pass reference, which does not expand those keys, with
+       a seed phase of 577 and 578 cycles for one level at 7.70 edges per
+       cycle. The cycle counts are printed for every window and checked
+       against no bound, because the seed now ends by the deadline of DR-23.
    * - DR-10
      - Eight merge-buffer rows, each held about 226 cycles, give 0.035 rows
        per cycle against about 0.09 needed, capping MAC busy near 25%.
      - Missed target
      - A 512-line merge buffer allocated by line, an entry freed when its
        write burst has been sent.
-     - dsk_wb unit test at 200-cycle latency measuring rows in flight and
-       merge rate.
+     - ``make test-wb`` at k = 128 and 200-cycle latency: at most 39 rows in
+       flight (mean 34.0) and 0.110 merges per cycle, against at least 32 and
+       0.09.
    * - DR-11
      - The two-cluster layout configuration is about 290,000 cells, which
        needs far more than 24 GB and ten hours to route whole.
      - Layout cannot finish
      - The layout runs unit by unit from one config and SDC, with dsk_pe laid
        out as its lane and its cluster front end.
-     - ``make pnr`` per unit. The first unit, dsk_cmd, reached detailed
-       routing; no unit has finished layout yet (known issue).
+     - ``make pnr-UNIT`` per unit or submodule (layout table of the README).
+       dsk_cmd and dsk_pe_lane met every layout figure on earlier RTL, and
+       dsk_axi_rd, dsk_coord_mul, dsk_coord_sum, dsk_part_build,
+       dsk_part_pass (on the first form of its boundary fix), dsk_part_hist,
+       dsk_part_tables, dsk_sched_keys and dsk_wb_fadd met them.
+       dsk_part_fill missed BC hold by 0.1 ps, dsk_window, dsk_window_table,
+       dsk_part_out and dsk_rowcache_slots missed after two attempts, and the
+       other submodules, the cluster front end of dsk_pe among them, were not
+       laid out (known issue).
    * - DR-12
      - Full write strobes at k = 1 overwrite 15 words of row padding.
      - Data corruption outside C
      - Byte strobes on partial beats, so writes cover exactly k words.
-     - dsk_wb unit test with guard values at k = 1 and k = 20; top-level cases
-       fp32_order3_c1_k1_guard and fp32_order3_c1_k20_guard.
+     - ``make test-wb``, jobs FP32 k=1, FP32 k=20 and INT32 k=20 with guard
+       words in the row padding; top-level cases fp32_order3_c1_k1_guard
+       (both builds) and fp32_order3_c1_k20_guard in ``make test``.
    * - DR-13
      - A product below the smallest FP32 subnormal (2^-80 x 2^-80 in BF16)
        rounds to 0, and no FP32 result can meet a purely relative bound.
@@ -173,8 +207,10 @@ so.
        threshold at the smallest subnormal is too narrow, because a correctly
        rounded result in the subnormal range has an absolute error of up to
        2^-150 and fails a relative bound.
-     - Reference model checker and its self-test; underflow cases in the
-       top-level matrix.
+     - ``make model-selftest`` (207 checks, among them that the bound of a
+       product of 2^-160 x 2^-160 allows 2^-150 per term); top-level case
+       bf16_order3_c0_k16_underflow in ``make test`` and
+       fp32_order3_c0_k16_subnormal by ``make top-NAME``.
    * - R-01
      - Row R is in windows w and w + 1. Window w + 1 fills while w is still
        partitioning, so a lookup in the scheduler's resident-row table misses
@@ -242,8 +278,11 @@ so.
        Rows of the previous window are carried by its partition. The
        schedule walk confirms residency by output key at slot allocation
        and opens a new slot when the row has gone.
-     - dsk_sched unit test of the walk's confirmation; top-level cases
-       resident_evict_return_k512 and resident_evict_return_k128 (traced).
+     - ``make test-sched``, job eviction, which fails unless a row found
+       resident at partition has been evicted before its walk, and checks in
+       every job that no slot is owned by two live rows; top-level cases
+       resident_evict_return_k512 (both builds, in ``make test``) and
+       resident_evict_return_k128 (traced, ``make top-NAME``).
    * - DR-15
      - Window N + 1 moves carried row X from cluster 0 to 1. The old partial
        drains only on slot demand, cluster 0 never needs a slot, and the new
@@ -252,8 +291,9 @@ so.
      - A moved row is written to the old cluster's leaving list and drains
        at the start of that cluster's section of N + 1, ahead of
        MARK(N).
-     - dsk_part unit test (leaving lists checked in every window); dsk_sched
-       unit test of a leaving-list drain; top-level case resident_moved_row.
+     - ``make test-part`` (leaving lists read back in every window); ``make
+       test-sched``, which checks that a leaving row drains before MARK;
+       top-level case resident_moved_row in ``make test`` (both builds).
    * - DR-16
      - At k = 128 (R = 64) a seed region capped only by its work share takes
        about 210 light rows onto one cluster, and the walk waits for slots
@@ -262,9 +302,12 @@ so.
      - Every placement step, seed regions included, respects each cluster's
        row room, c_rows_cap minus the rows of the previous window on that
        cluster.
-     - dsk_part unit test group "light rows with a few heavy ones" and the
-       room check in every window; top-level cases rows_light_k128 and
-       hot_rows_k128.
+     - ``make test-part`` and ``make test-part-2cl``: windows heavy_light_0
+       to heavy_light_2 and hot_rows_0 to hot_rows_5, and the check of every
+       window that no cluster takes more rows than its room; the assertion
+       a_room of dsk_part_state; top-level cases rows_light_k128 (``make
+       top-NAME``) and hot_rows_k128 (``make top-small-NAME``), both in
+       ``make test``.
    * - DR-17
      - At k = 1 (R = 512) two compute-side windows of 2,048 distinct rows fill
        every slot, and a resident-row index with one entry per slot has a
@@ -275,22 +318,29 @@ so.
        slots, d-left hashed. A row whose key finds a full set is opened
        unindexed and drains in the section after its window, so allocation
        never waits on the index.
-     - dsk_sched unit test with keys forced into one set; top-level case
-       resident_own_rows_k1.
+     - ``make test-sched``, job one index set (output keys forced into one
+       set pair); top-level case resident_own_rows_k1 (``make
+       top-small-NAME`` in ``make test``).
    * - DR-18
      - A window closing on C rows after 384 nonzeros needs 384 + 256 + 512 +
        48 = 1,200 cycles of fill, seed, refinement and schedule against two
        compute times of 768, capping MAC busy near 64% from that alone.
      - Missed target
-     - Seed and refinement stop at a deadline derived from the window's own
-       size and compute time, and PART_BUDGET only caps the refinement.
-     - dsk_part unit test cycle counts for W = 64 to 2,048 against the
-       deadline, and the assertion a_offer_bound. Seed and refinement stop
-       early enough for the leftover and list passes, so a window is offered
-       by T + 4 cycles where those passes fit. Where loading and listing the
-       rows one per cycle alone exceed T, as in the 256-row windows of the
-       flat and full throughput tensors, the window is still late (known
-       issue).
+     - Built as revised by DR-21 and DR-23. A seed level after the first and
+       a refinement pass start only when they can end by the window's
+       deadline TD, which comes from the work queued per cluster (dsk_part
+       notes, section 9), and PART_BUDGET only caps the refinement. The first
+       seed level and the first round always run.
+     - ``make test-part`` checks every window's TD against the reference of
+       the notes' formula and its stop code against the pass reference, and
+       prints each window's phase cycles. On the 40 windows of ``make
+       test-part-uc3`` build, scatter, seed and leftover take 326 to 1,197
+       cycles against TD of 224 to 1,634 (0 for the first window of a job),
+       so every window stops on its deadline after the first round. Every
+       top-level case checks that TD is a lower bound on the clusters' need.
+       No test checks that a deadline stop comes at the first pass end where
+       the rule holds, because the check takes a deadline code at any pass
+       end after the first round (known issue).
    * - DR-19
      - k = 128 FP32, a window of 384 nonzeros on 256 rows. The resident-row
        key index opens one row per cycle for all clusters, so the schedule
@@ -310,15 +360,15 @@ so.
        cache keeps its own copy of it, so the release no longer waits on
        slot allocation and the key list of K keys ends after about
        K / 2 + 5 cycles.
-     - ``make test-sched-rows``: windows of 2,048 one-nonzero rows at
-       k = 1 and k = 16 are released after 283 cycles, the 256-row windows
-       after 288 and 78 cycles, 2,048 rows dealt to the clusters at random
-       after 295 cycles and a window of 512 keys at k = 128 after 288,
-       against targets of 304, 304, 304, 96, 304 and 304 (earlier 305,
-       305, 305, 105 and 305, bound by the key list at one key per
-       cycle). Top-level cases rows_one_nnz_k1,
-       rows_one_nnz_k16, rows_one_nnz_int8_k1 and rows_one_nnz_bf16_k16
-       check the results of consecutive full windows of one-nonzero rows.
+     - ``make test-sched-rows`` on the present RTL: windows of 2,048
+       one-nonzero rows at k = 1 and k = 16 are released after 283 cycles,
+       the 256-row windows of 2,048 and 384 nonzeros after 288 and 78, 2,048
+       rows dealt to the clusters at random after 295 and a window of 512
+       keys at k = 128 after 288, against targets of 304, 304, 304, 96, 304
+       and 304. Top-level cases rows_one_nnz_k1 and rows_one_nnz_k16 (``make
+       top-small-NAME`` in ``make test``), rows_one_nnz_int8_k1 and
+       rows_one_nnz_bf16_k16 (``make top-NAME``) check the results of
+       consecutive full windows of one-nonzero rows.
    * - DR-20
      - k = 128 (64 rows per cluster), four hot rows of 120 nonzeros recur
        in every window with 252 light rows. The light clusters of the
@@ -333,11 +383,12 @@ so.
        2 x LAMBDA_B x D x D exceeds PART_MOVE_COST. The leftover pass
        fills clusters below the work share first, so light rows no longer
        go one to every cluster.
-     - dsk_part unit windows hot_rows_0 to hot_rows_5, placed exactly as
-       the testbench reference in ``make test-part``. Their balance is
-       judged in ``make test-part-uc3``: 6 of 6 within 1.15 x mean, worst
-       1.117. Top-level cases hot_rows_k128 and hot_rows_k128_slowmem
-       check the results of six such windows.
+     - ``make test-part``: windows hot_rows_0 to hot_rows_5, placed exactly
+       as the pass reference, busiest cluster 1.102 to 1.148 of the mean.
+       ``make test-part-uc3`` (known issue) on the present RTL: objective in
+       6 of the 6 DR-20 windows, balance in 1 of 6 (worst 1.180). Top-level
+       cases hot_rows_k128 (``make top-small-NAME`` in ``make test``) and
+       hot_rows_k128_slowmem check the results of six such windows.
    * - DR-21
      - Window N closes at 1,024 nonzeros and N + 1 at 384. A deadline taken
        from N's own size holds the lanes until about 770 cycles after N + 1
@@ -345,17 +396,20 @@ so.
        need it about 2,000 cycles later. The last window of a job is
        starved the same way.
      - Missed target
-     - The deadline comes from the compute work queued ahead, counted per
-       cluster from the operations handed to dsk_pe. A waiting window takes
-       the lanes at the end of the current pass (stop code 4), and the last
-       window of a job refines until no move gains or PART_BUDGET. A
-       refinement pass starts only when it can end by the deadline, and a
-       seed level only when it and the first round can.
-     - dsk_part unit windows backlog_0 to backlog_2, long_short_0 to
-       long_short_3 and last_of_job in ``make test-part``: long_short_0 and
-       long_short_1 hand the lanes over with stop code 4 and the short
-       window still gets five seed levels and seven passes, and last_of_job
-       ends on no gain after 14 passes. Top-level cases long_short_k128 and
+     - Built as revised by DR-23 and DR-24. The deadline comes from the
+       compute work queued ahead, counted per cluster from the operations
+       handed to dsk_pe. A closed window is built and scattered while the
+       older window refines, and the older window keeps the lanes until its
+       deadline or a round without gain, handing them over at a pass end only
+       when the waiting window would otherwise be short of time. The last
+       window of a job keeps its deadline and refines past it only while no
+       cluster waits.
+     - ``make test-part``: windows backlog_0 to backlog_2, long_short_0 to
+       long_short_3 and last_of_job. The long windows keep the lanes to their
+       deadline, the short windows long_short_1 and long_short_3 still get 6
+       and 5 seed levels and one round, and last_of_job stops on its deadline
+       after one round with a cluster waiting. Top-level cases
+       long_short_k128 (``make top-small-NAME`` in ``make test``) and
        long_short_k128_slowmem check the results of such a job.
    * - DR-22
      - The schedule record copy was to be banked by cluster, but a record's
@@ -368,9 +422,10 @@ so.
        each row from its latest record to the marked one, with two record
        read ports per cluster. The row table of DR-19 is banked by row id
        for the same reason.
-     - Single-row windows of 2,048 nonzeros at product size in
-       ``make test-sched``, each nonzero issued exactly once; top-level
-       cases onerow_window_nnz_k16, onerow_window_nnz_bf16_k20 and
+     - ``make test-sched``, job one output row: windows of 2,048 nonzeros on
+       one row at product size, each nonzero issued exactly once, scheduled
+       in 6,165 to 6,167 cycles; top-level cases onerow_window_nnz_k16 (both
+       builds, in ``make test``), onerow_window_nnz_bf16_k20 and
        onerow_window_nnz_int8_k512.
    * - DR-23
      - k = 128 FP32, window N has a 600-nonzero row on cluster 0 and about
@@ -379,17 +434,22 @@ so.
        after N - 1 ends, while clusters 1 to 7 finish N after 1,656 cycles
        and then idle for about 2,800 cycles each.
      - Missed target (MAC busy)
-     - The deadline is the time at which the first cluster runs out of
-       queued work, and never earlier than the time at which the last
-       cluster finishes the oldest compute-side window. dsk_part keeps the
-       products queued per cluster for each compute-side window from its
-       own loads and the issue counts of dsk_pe (dsk_part notes, section
-       9.1).
-     - dsk_part unit windows dr23_heavy_1 and dr23_heavy_2 in
-       ``make test-part``, each deadline checked against the testbench's
-       reference of the notes' formula and against the busiest cluster's.
+     - The deadline is the time at which the first cluster runs out of queued
+       work, and never earlier than the time at which the last cluster
+       finishes the oldest compute-side window. dsk_part keeps the products
+       queued per cluster for each compute-side window from its own loads and
+       the issue counts of dsk_pe (dsk_part notes, section 9.1). Each
+       cluster's bound is its compute bound. The read port enters only
+       through the floor of the B lines owed to the oldest window (DR-25),
+       and no per-cluster read-port bound is built.
+     - ``make test-part``: windows dr23_heavy_1 and dr23_heavy_2 get
+       deadlines of 746 and 1,570 cycles against 3,914 and 4,362 from the
+       busiest cluster, each equal to the reference of the notes' formula
+       (two-cluster build, ``make test-part-2cl``: 1,554 and 2,074).
        Top-level case heavy_row_window_k128 (``make uc3-idle``) prints the
-       active cycles of each cluster by state.
+       active cycles of each cluster by state, 778 cycles of IDLE_WINDOW on
+       every cluster against 2,474 with the busiest cluster's deadline, on
+       the RTL before the victim queue of dsk_sched.
    * - DR-24
      - Steady state at k = 128: window N closes about 3,700 cycles before
        the clusters need it and N + 1 closes about 550 cycles later. Under
@@ -417,8 +477,8 @@ so.
        ``make test-part`` and ``make test-part-2cl``, with the hand-over
        test recomputed by the check at every pass end that has a waiting
        window. stop_held, flush_held and reset_held drop a held window and
-       the refining one before it. long_short_1 and long_short_3 check the
-       build of a short window during the long window's refinement.
+       the refining one before it. long_short_1 and long_short_3 exercise
+       the build of a short window during the long window's refinement.
    * - DR-25
      - Windows N - 1 and N each have 350 distinct keys, 200 of them shared
        and not resident. A bound that counts each window's missing keys
@@ -439,16 +499,17 @@ so.
        which the probe reaches only once the older window has a slot for
        every row and which dsk_rowcache cannot attribute to clusters
        (known issue).
-     - dsk_part unit windows dr25_shared_0, dr25_shared_1 and dr25_port
-       in ``make test-part`` (350 keys per window, 200 shared, k = 128;
-       the deadline of dr25_port is set by the lines still to fetch for
-       the first window and equals the check's reference) and
-       ``make test-part-2cl``; the lines-still-to-fetch group of
-       ``make test-rowcache`` and ``make test-rowcache-2cl`` (the same
-       sharing, each row once and only rows neither resident nor in
-       flight) and the check in every group that the count never exceeds
-       the lines fetched later; IDLE_WINDOW per cluster by
-       ``make uc3-idle`` and ``make perf``.
+     - ``make test-part``: windows dr25_shared_0, dr25_shared_1 and dr25_port
+       (350 keys per window, 200 shared, k = 128). The deadline of dr25_port
+       is 2,311 cycles, set by the 256 lines fetched and 2,123 still to fetch
+       for the first window, against 620 from the compute bound alone, and
+       equals the check's reference; ``make test-part-2cl`` compares it with
+       the reference only. ``make test-rowcache`` and ``make
+       test-rowcache-2cl``, group lines still to fetch (the same sharing,
+       each row once and only rows neither resident nor in flight), and the
+       check in every group that the count never exceeds the lines fetched
+       later. IDLE_WINDOW per cluster by ``make uc3-idle``. The part that is
+       not built has no test.
    * - DR-26
      - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier
        cluster, neutral in cut. A batch decided against its starting loads
@@ -459,12 +520,12 @@ so.
        by the earlier moves of its batch, so every round raises F and the
        passes end (dsk_part notes, section 8.3). dsk_part_pass asserts
        that no committed move has a non-positive gain.
-     - dsk_part unit window dr26_neutral in ``make test-part`` and
-       ``make test-part-2cl`` (ends on no gain with one row moved). The
-       reference check of ``make test-part`` fails a window whose
-       objective falls in a pass, and ``part_windows.py uc3ref`` runs the
-       passes without a budget on every window of the use-case-3 sample,
-       each of which ends.
+     - ``make test-part`` and ``make test-part-2cl``: window dr26_neutral
+       ends on no gain after four passes with one row moved. The reference
+       check fails a window whose objective falls in a pass, and the
+       reference self-test of ``make test-part`` runs the passes without a
+       budget on every window of the use-case-3 sample, each of which ends
+       (33 of 34 meet the objective).
    * - DR-27
      - F_model = 2 with 1,030 edges internal and 1,018 cut: one more cut
        edge fails the 90% target. A window with a 1,500-nonzero row has
@@ -474,4 +535,7 @@ so.
      - None in the target, which is the requirements' figure. The
        partition report prints F_hw, F_model and the objective of the
        model's own seed for every window, so these windows are visible.
-     - ``make uc3-report`` on the three throughput tensors.
+     - ``make uc3-report`` on the three throughput tensors prints F_hw,
+       F_model and F_seed per window (657 of 780 windows meet the objective,
+       runs entered in commit 17fd49a, known issue); ``make uc3-check`` runs
+       the same report on three short cases.

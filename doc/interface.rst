@@ -205,7 +205,11 @@ registers.
      - PART_BUDGET
      - RW
      - 0x2000
-     - bits 15:0, refinement budget in cycles per window
+     - bits 15:0, refinement budget in cycles per window. Refinement
+       ends at the first pass boundary after the budget is spent, at the
+       window's deadline (for the last window of a job only while a
+       cluster waits) or after a round without gain, whichever comes
+       first, and 0 runs no refinement pass
    * - 0x050
      - PART_CAP
      - RW
@@ -215,7 +219,10 @@ registers.
      - PART_CTRL
      - RW
      - 0x0
-     - bit 0 YIELD
+     - bit 0 YIELD. While it is set and the compute side waits for a
+       window, the partition of the window in progress ends at the next pass
+       boundary, once its first seed level and first refinement round
+       have run
    * - 0x058
      - PART_MOVE_COST
      - RW

@@ -1148,7 +1148,9 @@ unless a case writes them.
        0.477, 0.336 and 1.0), IDLE_WINDOW 0.002, 0.001 and 0.003, C_MOVE
        682, 967 and 972 (model 335, 402 and 1,534), C merges 31,586,
        55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
-       the test plan, section 6.4
+       the test plan, section 6.4. These runs were entered in commit
+       17fd49a, before the floor of section 9.1 counted the B lines
+       still to fetch, and have not been repeated
    * - ``make synth-dsk_part`` (product, 3.0 ns)
      - RTL before the read-port floor and the split into dsk_part_intake
        and dsk_part_state: 800,047 cells, 193,647 um2, 352 macros, worst setup

@@ -60,7 +60,7 @@ module tb_axi_mem (
 
   typedef struct packed {
     logic [63:0] seq;
-    logic [31:0] session;
+    logic [31:0] epoch;
     logic [5:0]  id;
     logic [63:0] addr;
     logic [8:0]  beats;
@@ -134,7 +134,7 @@ module tb_axi_mem (
   wr_beat_t               w_q                 [          $];
   wr_resp_t               b_q                 [          $];
   longint unsigned        cycle = 0;
-  int unsigned            session = 0;
+  int unsigned            epoch = 0;
   longint unsigned        rd_seq = 0;
   logic            [63:0] last_pick_seq = '1;
   bit                     rst_n_q = 1'b0;
@@ -328,7 +328,7 @@ module tb_axi_mem (
   // ---------------------------------------------------------------------------
   function automatic int unsigned outstanding_reads();
     int unsigned count = 0;
-    foreach (rd_q[i]) if (rd_q[i].session == session) count++;
+    foreach (rd_q[i]) if (rd_q[i].epoch == epoch) count++;
     return count;
   endfunction
 
@@ -352,7 +352,7 @@ module tb_axi_mem (
   // ---------------------------------------------------------------------------
   // Read burst selection
   // ---------------------------------------------------------------------------
-  // Bursts of one ID keep their order. Bursts of an older session are
+  // Bursts of one ID keep their order. Bursts of an older reset epoch are
   // picked too, so the isolator drains them at the memory's own rate.
   function automatic int pick_read();
     int          candidates[$];
@@ -361,7 +361,7 @@ module tb_axi_mem (
     if (!reorder) return (rd_q[0].ready_at <= cycle) ? 0 : -1;
     seen = '0;
     for (int i = 0; i < rd_q.size(); i++) begin
-      if (rd_q[i].session != session) begin
+      if (rd_q[i].epoch != epoch) begin
         if (rd_q[i].ready_at <= cycle) candidates.push_back(i);
       end else begin
         if (!seen[rd_q[i].id] && rd_q[i].ready_at <= cycle) candidates.push_back(i);
@@ -433,10 +433,10 @@ module tb_axi_mem (
     r_hs  = i_rst_n && rvalid_r && i_rready;
     b_hs  = i_rst_n && bvalid_r && i_bready;
 
-    // Reset entry: writes of the old session are finished by the isolator
+    // Reset entry: writes of the old reset epoch are finished by the isolator
     // with empty strobes and their responses dropped, reads drain below.
     if (!i_rst_n && rst_n_q) begin
-      session++;
+      epoch++;
       stat_wr_dropped += 64'(aw_q.size()) + 64'(b_q.size()) + (bvalid_r ? 64'd1 : 64'd0);
       aw_q.delete();
       w_q.delete();
@@ -449,7 +449,7 @@ module tb_axi_mem (
     // Read address
     if (ar_hs) begin
       rd.seq      = rd_seq++;
-      rd.session  = session;
+      rd.epoch    = epoch;
       rd.id       = i_arid;
       rd.addr     = {i_araddr[63:6], 6'd0};
       rd.beats    = {1'b0, i_arlen} + 9'd1;
@@ -511,7 +511,7 @@ module tb_axi_mem (
       if (!chance(bp_percent) || !i_rst_n) pick = pick_read();
       if (pick >= 0) begin
         rd        = rd_q[pick];
-        stale     = (rd.session != session);
+        stale     = (rd.epoch != epoch);
         beat_addr = rd.addr + 64'(rd.sent) * 64;
         if (!stale && i_rst_n) begin
           rvalid_r <= 1'b1;

@@ -240,7 +240,7 @@ module tb_mem_selftest;
   logic            [ 5:0] last_rid = '0;
 
   // ---------------------------------------------------------------------------
-  // Helpers
+  // Checking functions
   // ---------------------------------------------------------------------------
   function automatic line_t ref_line(input logic [63:0] addr);
     return ref_mem.exists(addr[63:6]) ? ref_mem[addr[63:6]] : '0;
@@ -518,7 +518,7 @@ module tb_mem_selftest;
   end
 
   // ---------------------------------------------------------------------------
-  // Phase helpers
+  // Phase tasks
   // ---------------------------------------------------------------------------
   task automatic configure(input int unsigned lat_lo, input int unsigned lat_hi,
                            input int unsigned bp, input bit out_of_order_en);

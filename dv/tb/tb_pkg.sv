@@ -1,5 +1,5 @@
 // =============================================================================
-// tb_pkg.sv : testbench failure record and shared helpers
+// tb_pkg.sv : testbench failure record and shared functions
 // =============================================================================
 
 package tb_pkg;

@@ -574,7 +574,7 @@ module tb_top #(
   end
 
   // ---------------------------------------------------------------------------
-  // Script parsing helpers
+  // Script parsing functions
   // ---------------------------------------------------------------------------
   string             case_dir;
   int unsigned       line_no = 0;

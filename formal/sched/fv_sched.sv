@@ -38,7 +38,7 @@ module fv_sched
   typedef logic [WINDOW_NNZ-1:0][CLI_W-1:0] clusters_of_t;
 
   // ---------------------------------------------------------------------------
-  // Window structure helpers
+  // Window structure functions
   // ---------------------------------------------------------------------------
   // Position of a row in its cluster's list: carried rows first, each group
   // in row order, as dsk_part writes them.

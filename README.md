@@ -145,7 +145,7 @@ The table lists the other targets, which CI does not run.
 | `make uc3-check` | the partition recorder and scorer on three product CI cases |
 | `make uc3-idle` | heavy_row_window_k128 (design review DR-23), active cycles per cluster split by state |
 | `make tb-fault-ID`, `make tb-faults` | a deliberate fault of `dv/tb/faults.tsv` applied to a copy of the tree and run on its top-level case; passes when the case stops on the fault's port rule |
-| `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
+| `make formal` | every SymbiYosys proof of the formal proofs document at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
@@ -179,8 +179,8 @@ known issues.
 | Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. The 200,000-nonzero tensors were not run with the check | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
-| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue) |
-| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 392 of the 496 windows where it applies: 295 of 398 flat (worst 1.367), 97 of 98 reuse (worst 1.152); every full window has a row above the mean. Before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue) |
+| Partition objective at the top level, F_hw at least F_model - 0.1 x abs(F_model), every window of the three throughput tensors | every window | 657 of 780: 232 of 269 full, 330 of 413 flat, 95 of 98 reuse (worst gaps -0.973, -28.2 and -0.189); 506 of 780 (213, 197, 96) before the lead slack of the batch rule and the load-weighted seed key rule | `make uc3-report` (known issue), runs entered in commit 17fd49a and not repeated on the later RTL |
+| Balance at the top level, busiest cluster at most 1.15 x mean where no row exceeds the mean | every window | 392 of the 496 windows where it applies: 295 of 398 flat (worst 1.367), 97 of 98 reuse (worst 1.152); every full window has a row above the mean. Before the lead slack and the seed key rule 379 (281 flat, worst 1.503; 98 reuse, worst 1.141) | `make uc3-report` (known issue), runs entered in commit 17fd49a and not repeated on the later RTL |
 | Top-level CI cases against the reference model, both builds | all pass | product build: 96 of 96 generated (80 of the CI subset and 16 for cover points) and 11 of 11 hand-written cases pass. Two-cluster build: 41 of 41 generated and 11 of 11 hand-written cases pass. Every case meets the port rules of the test plan, section 3.2 (write order per C line, every C write response before the status write, writes only inside the job's C lines with k words strobed, or its status word) | `make test` (run by `make coverage`) |
 | Every generated top-level case, two-cluster build | all pass | 321 of 321 pass, the three 200,000-nonzero throughput tensors included, on the RTL of this tree before the tree form of dsk_part_build's prefix sums (cycle-exact in `make test-part`). 75 of them first failed to start, because the testbench was rebuilt under the running target by a change of its files, and passed when rerun on a clean build | `make top-small-all` |
 | Every generated top-level case, product build | all pass | 319 of 321 pass on the RTL before the lead slack and the seed key weight of dsk_part, in 11 minutes six at a time; perf_zipf_full_200k and perf_zipf_flat_200k fail only on their MAC-busy target (0.467 and 0.293 then, 0.463 and 0.291 now, known issues), with every element matching the model | `make top-all` |
@@ -197,7 +197,7 @@ known issues.
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
 plan, section 6. The table gives their figures at the reset register
-values on the current RTL, with the read-port ceiling that the reference
+values, entered in commit 17fd49a, with the read-port ceiling that the reference
 model computes from the read beats of its own windows, partition and
 victim orders (the use-class orders of dsk_sched and dsk_rowcache). The
 idle split is the share of cluster-cycles from first issue to last write
@@ -221,8 +221,10 @@ that a cluster spent waiting, by cause.
 | Idle, operation waiting for its slot's drain (IDLE_SLOT) | 0.013 | 0.029 | 0.000 |
 
 Every element of the three tensors matches the reference model. The runs
-are those of `make uc3-report` on the current RTL (the same simulations
-as `make perf`). On the full and flat tensors MAC busy is compute cycles
+are those of `make uc3-report` (the same simulations as `make perf`),
+entered in commit 17fd49a. The deadline floor of dsk_part, the
+look-ahead probe of dsk_rowcache and the victim queue of dsk_sched have
+changed the RTL since, and neither target has been run on it. On the full and flat tensors MAC busy is compute cycles
 over active cycles, and the active cycles follow the read beats, because
 the port is 97% and 88% busy. The partition changes the read beats
 through the C merges (8 beats each at k = 128): a moved row or an
@@ -372,8 +374,10 @@ Each line names an unmet target, a missing feature or a failing check.
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.463) and perf_zipf_flat_200k (0.291), and meets it on perf_zipf_reuse_200k (0.926). On the first two the read port is 97% and 88% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. Against the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295) the two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of the last step (measured results), so the drop follows the partition's effect on C residency and not the compute path.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,239, and the model moves 1,534 rows where the hardware moves 981; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 726 and 831 rows against the model's 335 and 402. The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
-- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
-- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- The partition targets of use case 3 are missed at the top level (`make uc3-report`, every window of the three throughput tensors, product build, reset registers, runs entered in commit 17fd49a and not repeated on the later RTL). The objective reaches F_model - 0.1 x abs(F_model) in 232 of 269 full, 330 of 413 flat and 95 of 98 reuse windows (213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0), -28.2 (flat window 171) and -0.189 (reuse window 0). The balance limit holds in 295 of the 398 flat windows where it applies (worst 1.367) and in 97 of the 98 reuse windows (worst 1.152); every full window has a row above the mean. All windows but the last of each job stop on the deadline (stop code 3), all but two of them after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). Of the 83 flat windows that miss the objective, 53 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 121 of the 398 flat windows where the balance limit applies.
+- The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14). `make test-part-uc3` was rerun on the RTL of this tree and gives these figures.
+- The refinement passes of dsk_part, run without a budget, do not reach the use-case-3 objective in every window, which the architecture requires of them before any budget or deadline is tuned. The pass reference misses it in flat_w06 of the 34-window sample (the reference self-test of `make test-part`) and in 2 flat and 4 full windows of the first 40 windows of each throughput tensor (`python3 dv/unit/part/part_windows.py compare --windows 40`), and a budget or deadline can only lower the objective of the passes (dsk_part notes, section 13.1).
+- No test checks that dsk_part stops a window on its deadline at the first pass boundary where the stop rule holds (dsk_part notes, section 9). The check of `make test-part` accepts the deadline code at any pass end after the first round, and the top-level deadline check tests only that the deadline is a lower bound on the clusters' need, so a stop that came too late or too early would pass both (design review DR-18).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). Their effect on the throughput tensors has not been measured (`make perf` was not run on this RTL); on heavy_row_window_k128 IDLE_WINDOW is unchanged (`make uc3-idle`).
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
