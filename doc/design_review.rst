@@ -506,9 +506,9 @@ exist yet says so.
        equals the check's reference; ``make test-part-2cl`` compares it with
        the reference only. ``make test-rowcache`` and ``make
        test-rowcache-2cl``, group lines still to fetch (the same sharing,
-       each row once and only rows neither resident nor in flight), and the
-       check in every group that the count never exceeds the lines fetched
-       later. IDLE_WINDOW per cluster by ``make uc3-idle``. The part that is
+       each row once and only rows neither resident nor in flight, largest
+       counts 2,608 and 648 lines in ``make test-rowcache``), and the check
+       in every group that the count never exceeds the lines fetched later. IDLE_WINDOW per cluster by ``make uc3-idle``. The part that is
        not built has no test.
    * - DR-26
      - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier
