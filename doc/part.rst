@@ -1140,15 +1140,16 @@ unless a case writes them.
        table below
    * - ``make uc3-report`` (the runs of perf_zipf_full_200k,
        perf_zipf_flat_200k and perf_zipf_reuse_200k)
-     - Objective met in 232 of 269 full, 330 of 413 flat and 95 of 98
-       reuse windows (213, 197 and 96 before the slack of section 8.3
-       and the seed key weight of section 6.2), balance in 295 of 398
-       flat (worst 1.367) and 97 of 98 reuse windows (worst 1.152). MAC
-       busy 0.463, 0.291 and 0.926 (read-port ceilings of the model
-       0.477, 0.336 and 1.0), IDLE_WINDOW 0.002, 0.001 and 0.003, C_MOVE
-       682, 967 and 972 (model 335, 402 and 1,534), C merges 31,586,
-       55,161 and 1,230 (model 31,480, 53,817 and 1,790). Use case 3 in
-       the test plan, section 6.4
+     - Commit 99cf13e: objective met in 229 of 269 full, 310 of 413 flat
+       and 97 of 98 reuse windows, balance in 306 of 398 flat (worst
+       1.393) and 98 of 98 reuse windows (worst 1.125), every window
+       stopped on its deadline or on no gain. MAC busy 0.464, 0.287 and
+       0.925 (read-port ceilings of the model 0.477, 0.336 and 1.0),
+       IDLE_WINDOW 670, 678 and 691 cycles per cluster, C merges 31,486,
+       55,271 and 1,237 (model 31,480, 53,817 and 1,790). Commit 17fd49a,
+       before the floor of section 9.1 counted the B lines still to
+       fetch: objective in 232, 330 and 95 windows, balance in 295 and 97
+       windows. Use case 3 in the test plan, section 6.4
    * - ``make synth-dsk_part`` (product, 3.0 ns)
      - commit 04a14bc: 812,044 cells, 194,973 um2, 352 macros, worst
        setup slack +705 ps (registered load outputs of dsk_part_pass

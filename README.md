@@ -158,7 +158,7 @@ The table lists the other targets, which CI does not run.
 | `make uc3-check` | the partition recorder and scorer on three product CI cases |
 | `make uc3-idle` | heavy_row_window_k128 (design review DR-23), active cycles per cluster split by state |
 | `make tb-fault-ID`, `make tb-faults` | a deliberate fault of `dv/tb/faults.tsv` applied to a copy of the tree and run on its top-level case; passes when the case stops on the fault's port rule |
-| `make formal` | every SymbiYosys proof of `doc/formal.rst` at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
+| `make formal` | every SymbiYosys proof of the formal proofs document at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
@@ -403,6 +403,8 @@ Each line names an unmet target, a missing feature or a failing check.
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,237, and the model moves 1,534 rows where the hardware moves 977; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 683 and 967 rows against the model's 335 and 402 (`make perf`, commit 99cf13e). The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
 - The partition targets of use case 3 are missed at the top level (`make uc3-report` on commit 99cf13e, every window of the three throughput tensors, product build, reset registers). The objective reaches F_model - 0.1 x abs(F_model) in 229 of 269 full, 310 of 413 flat and 97 of 98 reuse windows (232, 330 and 95 before the read-port floor of the deadline, the look-ahead probe of dsk_rowcache and the victim queue of dsk_sched, 213, 197 and 96 before the lead slack of the batch rule and the load-weighted seed key rule, 193, 145 and 97 before the partitioner's graph-copy overlap, deadline and pass rework), with worst gaps of -0.973 (full window 0, F_hw 0.8 against F_model 27.7), -244.6 (flat window 79, F_hw -30.2 against F_model -0.12) and -0.189 (reuse window 0). The balance limit holds in 306 of the 398 flat windows where it applies (worst 1.393, window 93) and in all 98 reuse windows (worst 1.125); every full window has a row above the mean. Every window stops on the deadline (stop code 3) except the last window of the flat and reuse jobs, which stops on no gain (code 2), and all but four windows stop after one refinement round, so the deadline of the compute bound limits the objective (dsk_part notes, section 14). The first window of each job has a deadline of 0. Of the 103 flat windows that miss the objective, 60 have F_model within 20 of zero (design review DR-27), and in the same context the model's own refinement exceeds 1.15 in 116 of the 398 flat windows where the balance limit applies; the hardware misses the limit in 9 windows where the model meets it.
 - The partition targets of use case 3 are missed on the dsk_part unit testbench's sample (`make test-part-uc3`, run as a known issue, rerun on commit 99cf13e with the figures below, the first 12 windows of the flat and full tensors and the 10 windows of the reuse tensor in 20,000 nonzeros; the acceptance is `make uc3-report`, below). The objective reaches 90% of the model's in 28 of 34 windows (9 of 12 flat, 10 of 12 full, 9 of 10 reuse), and the balance limit holds in all 22 windows where it applies (flat worst 1.147, reuse worst 1.105; every full window has a row above the mean). Every window stops at its deadline after the one guaranteed refinement round, because build, scatter, seed and leftover take 326 to 1,197 cycles against deadlines of 224 to 1,634 (0 for the first window of each tensor), the deadline being taken from the first cluster to run out of work (dsk_part notes, section 9.1). The target prints the per-window phase cycles, rounds, deadline and stop code, and `python3 dv/unit/part/part_windows.py rounds build/part/uc3/uc3.txt build/part/uc3/uc3.out` the objective after one to three rounds from the unit's seed. Of the six windows missed, flat_w07 needs a second round, full_w00 and reuse_w00 (first windows, deadline 0) three and two, and flat_w04, flat_w09 and full_w01 reach the target in no number of rounds from their one-level seed. Without a budget the pass reference meets the objective in 33 of 34 windows (flat_w06 falls short after three attempts at the seed key rule, dsk_part notes, section 13.1). The scatter takes W / N plus 10 to 21 cycles and the row load R / N plus 4 to 25 (dsk_part notes, section 14).
+- The refinement passes of dsk_part, run without a budget, do not reach the use-case-3 objective in every window, which the architecture requires of them before any budget or deadline is tuned. The pass reference misses it in flat_w06 of the 34-window sample (the reference self-test of `make test-part`) and in 2 flat and 4 full windows of the first 40 windows of each throughput tensor (`python3 dv/unit/part/part_windows.py compare --windows 40`), and a budget or deadline can only lower the objective of the passes (dsk_part notes, section 13.1).
+- No test checks that dsk_part stops a window on its deadline at the first pass boundary where the stop rule holds (dsk_part notes, section 9). The check of `make test-part` accepts the deadline code at any pass end after the first round, and the top-level deadline check tests only that the deadline is a lower bound on the clusters' need, so a stop that came too late or too early would pass both (design review DR-18).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
 - The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). On commit 99cf13e the testbench's partition-deadline check finds no violation in the 777 checked windows of the three throughput tensors (smallest slacks 188, 122 and 27 cycles, `make perf`), so no deadline was late there, and IDLE_WINDOW is 670, 678 and 691 cycles on every cluster, against 628, 670 and 669 on the RTL of the first floor, before the lines still to fetch, the lead slack and the victim queue. How much of that change the floor causes was not measured, because no run without it was made on this RTL. On heavy_row_window_k128 IDLE_WINDOW is 690 cycles (`make uc3-idle`), against 778 before the victim queue of dsk_sched, where it was the same with and without the lines still to fetch.
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
