@@ -362,13 +362,15 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_coord_sum (one of two key sums of dsk_coord) | met: 1,970 placed cells at 50.2% utilization, routed, 0 DRC violations, WC setup +1,809 ps and hold +64 ps, BC setup +1,974 ps and hold +32 ps (8 minutes, 2.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make pnr-dsk_coord_sum`, `make synth-dsk_coord_sum SYNTH_CONFIG=layout` |
 | dsk_window (41,431 cells) | missed after two attempts, on the RTL of this tree. The first (30% utilization, 2 um macro halo) ended global routing with congestion after 1 h 3 min, around the write data of the output-key table macros (277 congested regions, WC setup +319 ps after clock tree synthesis). The second (20%, 4 um halo) routed globally with no overflow and was killed by the machine's memory limit in detailed routing at 24.3 GB after 10 minutes. Best figure: WC setup slack +405 ps and no negative slack after global routing; routing, DRC, hold and the BC corner not measured. Synthesis: 56 macros, worst setup slack +1,430 ps | `make pnr-dsk_window`, `make synth-dsk_window SYNTH_CONFIG=layout` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
-| dsk_part (143,261 cells) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables hold 125,640 cells in their own runs (of earlier RTL), 88% of the unit, and all 60 of its macros. The load, room and row registers and the table ports of dsk_part itself are in no submodule. The phase sequence, deadline and stops (dsk_part_stop) and the seed rows (dsk_part_seed) are submodules of their own since this revision, and neither has been synthesized or laid out alone | `make synth-dsk_part SYNTH_CONFIG=layout` |
+| dsk_part (97,890 cells on commit 04a14bc) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables (of earlier RTL) and dsk_part_stop and dsk_part_seed (of commit 04a14bc) are laid out alone and hold all of its macros. The load, room and row registers and the table ports of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
 | dsk_part_build (prefix sums, row load and scatter of dsk_part) | met at the second attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_build): 17,826 placed cells and 24 macros at 26.2% utilization with a 6 um macro halo, routed, 0 DRC violations, WC setup +381 ps and hold +71 ps, BC setup +819 ps and hold +27 ps (31 minutes on four threads of a loaded machine, 14.0 GB peak). The first attempt (35%, 2 um halo) stopped in clock tree synthesis, where detailed placement found no site for a clock load buffer. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_build GLS_FROM=pnr`). Synthesis: 12,402 cells, 24 macros, worst setup slack +637 ps | `make pnr-dsk_part_build`, `make synth-dsk_part_build SYNTH_CONFIG=layout` |
 | dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out or synthesized at this size | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | missed after two attempts, on the RTL of this tree before the lead slack and the read-port floor. The first (45%, 2 um halo) stopped in detailed placement with 18 output buffers unplaced (4 minutes). The second (30%, 4 um halo) routed with 0 DRC violations (23 minutes of detailed routing, 16.7 GB peak) and stopped in the final report on a VDD connectivity failure of the power grid check (PSM-0069), so the final WC and BC figures were not written. Best figure: WC setup slack +315 ps and no negative slack after global routing. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make pnr-dsk_part_out`, `make synth-dsk_part_out SYNTH_CONFIG=layout` |
 | dsk_part_fill (window copy of dsk_part) | missed at the first attempt by 0.1 ps of BC hold on one path: 5,971 placed cells and 16 macros at 20.9% utilization, routed, 0 DRC violations, WC setup +642 ps and hold +61 ps, BC setup +896 ps and hold -0.1 ps (24 minutes, 6.3 GB peak). No reset check of the routed netlist was run. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
+| dsk_part_stop (phase sequence, deadline and stops of dsk_part) | met at the first attempt, on commit 04a14bc: 11,088 placed cells at 45.9% utilization, no macros, routed, 0 DRC violations, WC setup +858 ps and hold +69 ps, BC setup +1,551 ps and hold +45 ps (16 min 11 s on two threads of a loaded machine, 3.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_stop GLS_FROM=pnr`). Synthesis: 11,130 cells, worst setup slack +849 ps | `make pnr-dsk_part_stop`, `make synth-dsk_part_stop SYNTH_CONFIG=layout` |
+| dsk_part_seed (seed rows of dsk_part) | met at the first attempt, on commit 04a14bc: 3,857 placed cells at 47.2% utilization, no macros, routed, 0 DRC violations, WC setup +912 ps and hold +67 ps, BC setup +1,138 ps and hold +52 ps (6 min 18 s on two threads of a loaded machine, 1.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_seed GLS_FROM=pnr`). Synthesis: 3,704 cells, worst setup slack +1,005 ps | `make pnr-dsk_part_seed`, `make synth-dsk_part_seed SYNTH_CONFIG=layout` |
 | dsk_sched (137,454 cells on the RTL before the victim queue) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 138,439 cells in their own runs on the present RTL, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
 | dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 65,015 cells, 68 macros, worst setup slack +355 ps (63,992 cells and +837 ps before the victim queue), mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
 | dsk_sched_keys (window key list of dsk_sched) | met at the first attempt, on RTL that the victim queue leaves unchanged: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
@@ -421,7 +423,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
-- `make pnr` has finished dsk_pe_lane and dsk_cmd on earlier RTL and dsk_axi_rd on the current RTL (measured results); gate-level reset checks were not run on the layout netlists of the first two, whose results were not kept. The output-key hash table of dsk_window (dsk_window_table) missed after two attempts: the first run was stopped by the memory limit in detailed routing, the second was still routing when its figures were taken, and its best figure is a WC setup slack of -7 ps after global routing. dsk_axi_rd met every layout figure (measured results). dsk_part_pass missed WC setup by 370 ps at its first attempt, on a path from an input to an output port, and met every layout figure at its second, on the first form of its boundary fix (measured results). dsk_part_hist met every layout figure (it has no reset port, so no reset check applies). dsk_coord_sum and dsk_wb_fadd met every layout figure, and dsk_part_fill missed BC hold by 0.1 ps at its first attempt. dsk_part_build's run was stopped in global placement to free the layout slot, and the first runs of dsk_sched_banks and dsk_rowcache_walk found no macro tiling at 45% utilization. The other units and submodules of the layout table were not laid out, so routing, DRC and the BC-corner slack are measured for these nine only; the layout configuration of every submodule was synthesized, and dsk_acc_cluster and dsk_wb are laid out by modules split out of them for it. dsk_part_tables met every layout figure and dsk_part_build met them at its second attempt. dsk_window missed after two attempts (congestion in global routing at 30%, then the memory limit in detailed routing at 20%, 24.3 GB; best figure WC setup +405 ps after global routing), and dsk_part_out missed after two attempts (detailed placement at 45%, then a VDD connectivity failure of the power grid check after routing with 0 DRC violations; best figure WC setup +315 ps after global routing). dsk_rowcache_slots missed after two attempts (layout table): the first stopped in clock tree synthesis on a buffer that found no site inside the macro block, the second was killed by the memory limit in detailed routing (18.5 GB); its best figure is a WC setup slack of +1,994 ps after global routing.
+- `make pnr` does not lay out the two-cluster configuration whole, and not every unit and submodule of the layout table has been laid out (`make pnr-report` for the runs in a build folder). Met: dsk_pe_lane and dsk_cmd (earlier RTL, reset check not run), dsk_axi_rd, dsk_part_pass (first form of its boundary fix), dsk_part_build and dsk_part_tables (second and first attempts), dsk_part_hist, dsk_part_stop, dsk_part_seed, dsk_coord_mul, dsk_coord_sum, dsk_coord_stream (second attempt), dsk_sched_keys, dsk_sched_banks, dsk_rowcache_walk, dsk_rowcache_keys, dsk_rowcache_port, dsk_wb_addr and dsk_wb_fadd. Missed after two attempts, with their best figures in the layout table: dsk_window (congestion at 30%, then the memory limit in detailed routing; WC setup +405 ps after global routing), dsk_window_table (WC setup -7 ps after global routing), dsk_part_out (a VDD connectivity failure of the power grid check after routing with 0 DRC violations; WC setup +315 ps after global routing) and dsk_rowcache_slots (memory limit in detailed routing at 18.5 GB; WC setup +1,994 ps after global routing). Missed at the first attempt: dsk_part_fill (BC hold -0.1 ps on one path), and dsk_rowcache_probe and dsk_axi_wr, which stopped in clock tree synthesis on hold at register-file tiles whose write pins are driven straight from input ports (-240 ps and -148 ps left when the repair reached its buffer limit). The port budget of `syn/dsk.sdc` launches inputs from an ideal clock, while the tiles' clock pins carry the tree's latency, so a submodule whose tiles take data from its ports sees hold violations that the block, where the same pins are driven from registers on the same tree, would not; dsk_coord_stream met with a wider hold-buffer allowance, and the two larger cases need either that budget modelled or the tile inputs registered. dsk_acc_wbb was still in detailed routing when these figures were taken. Not laid out: dsk_sched_cluster, dsk_sched_resident, dsk_rowcache_data, dsk_rowcache_fetch, the front end of dsk_pe_cluster, dsk_wb_buf, dsk_wb_table, dsk_wb_order, the logic of dsk_acc_cluster outside dsk_acc_wbb, and the present RTL of dsk_part_pass. Routing, DRC and the BC-corner slack are measured for the units met or routed only.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
