@@ -98,52 +98,22 @@ The test inputs that the project writes itself (the hand-written
 top-level cases) are kept in `tests/cases`; no file is taken from
 elsewhere, so there is no `tests/fixtures`.
 
-`.ci/run` was last run in a fresh clone with an empty HOME under
-`taskset -c 0-3` (four cores), while syntheses, gate-level builds and a
-layout shared the other cores. An earlier run of the same day on this
-machine had installed ccache (with Debian's make, verilator, yosys,
-python3 and python3-pip, which `.ci/run` installs together) through
-`.ci/run`, so the measured run installed nothing. These figures were
-entered in commit e2c391b. The RTL of dsk_part, dsk_rowcache, dsk_cmd,
-dsk_top and dsk_sched (its victim queue) has changed since, the mutant
-table has grown from 34 to 39 rows, and the run was not repeated.
-
-On the RTL with the victim queue of dsk_sched, the dsk_sched unit
-tests, the two-cluster and product top-level cases of `make test` (each
-run by its `make top-small-NAME`, `make tb-small-case-NAME`, `make
-top-NAME` or `make tb-case-NAME` target), `make lint`, `make elab`,
-`make formal-ci` and the dsk_sched rows of `make mutants` (`python3
-scripts/mutants.py run --units sched`) were run and pass (M39 and M40
-killed, M17 survives as its listed equivalent, and `make equiv-M17`
-passes), except test-sched-victims-wide, which fails as its listed known
-issue. `make coverage` was run on it afterwards, with the results given
-below the table.
+`.ci/run` was last run in a fresh clone of commit fae32e4 with an empty
+HOME under `taskset -c 0,1` (two cores), while a layout, product
+simulations and document checks shared the other cores. An earlier run
+on this machine had installed ccache through `.ci/run`, so the measured
+run installed nothing. After that commit only documents, the layout
+configuration and the names of a testbench variable changed (a renamed
+variable of the memory model, after which rows_light_k128 passes in
+`make top-small-rows_light_k128`). The table gives its steps.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 111 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 709 s | 179 targets pass, the known-issue test test-part-uc3 fails as listed, lines 1,168 of 1,169, branches 1,776 of 1,786, every cover point reached |
-| `make mutants` (34 mutants) | 335 s | 29 killed, the 5 listed survivors reported |
-| `make formal-ci` | 117 s | 8 of 8 proofs pass with their reach tasks |
-| whole run | 1,275 s (21 minutes) | passes |
-
-On the RTL of commit 6072e05, which holds the victim queue of dsk_sched,
-`make lint`, `make elab` and `make coverage JOBS=2` were run one after
-the other in a fresh build folder with an empty compiler cache. The run
-was not pinned to cores and shared the machine with a layout and other
-builds. `make mutants` and `make formal-ci` were not run with it. The
-table gives the results.
-
-| Step | Time | Result |
-|---|---:|---|
-| `make lint` and `make elab`, one after the other | 132 s | pass |
-| `make coverage JOBS=2` (the `make test` suite on coverage builds, and the report) | 1,173 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,202 of 1,203 (99.9%), branches 1,831 of 1,840 (99.5%), 77 of 77 cover points reached |
-
-A two-core run (`taskset -c 0,1`, empty HOME, fresh clone) of the tree
-before abort_phase_partition joined the cover cases took 197 s for lint
-and elab and 2,388 s for the test suite on coverage builds, and then
-stopped at the coverage report on the cover point cp_stop_partition
-(known issues). Its mutants and proofs did not run.
+| `make lint` and `make elab` | 84 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 1,354 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,205 of 1,206, branches 1,835 of 1,844, 77 of 77 cover points reached |
+| `make mutants` (39 mutants) | 624 s | 34 killed, the 5 listed survivors reported |
+| `make formal-ci` | 136 s | 8 of 8 proofs pass with their reach tasks |
+| whole run | 2,200 s (37 minutes) | passes |
 
 The table lists the other targets, which CI does not run.
 
@@ -200,8 +170,8 @@ known issues.
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,600 of 1,600 pass on the RTL of commit 1f42d53 (draws 0 to 1,599, 39 minutes two at a time), with no violation of the partition deadline check in 4,132 checked windows (least slack 21 cycles). The nine rings with DECERR on a status write and the ring that exceeded the issue bound, which failed on the RTL of commit 5ebc117 (1,590 of 1,600 passed), pass, as do their reduced cases | `make top-random RANDOM_COUNT=800 RANDOM_START=0`, then `RANDOM_START=800` |
 | Random jobs of the sweep, product build | all pass | 300 of 300 pass on the RTL of commit 1f42d53 (draws 0 to 299, 2 to 39 s each, 21 minutes in three runs two at a time), with no violation of the partition deadline check in 374 checked windows (least slack 25 cycles). On the RTL of commit 5ebc117 595 of draws 0 to 599 passed. The five failures were on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports; the one of them among draws 0 to 299 passes, and its reduced case passes in both builds. Draws 300 to 599 were not rerun | `make top-random RANDOM_BUILD=product RANDOM_COUNT=100` with `RANDOM_START` of 0, 100 and 200 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,202 of 1,203; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,831 of 1,840: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on the RTL of commit 6072e05 | `make coverage` |
-| Cover points of the test plan, section 8 | every point reached | 77 of 77, on the RTL of commit 6072e05 | `make coverage` |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,205 of 1,206; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,835 of 1,844: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on commit fae32e4 (`.ci/run`) | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | 77 of 77, on commit fae32e4 (`.ci/run`) | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed: 29 of the first 34 in the last whole run, and M46 to M50, drawn on the owed-lines floor and the look-ahead probe, all five killed by `make mutants MUTANT_UNITS=part,rowcache` on b5706cb, where M42 was again killed by the dsk_part testbench's cycle watchdog. The rows of the other units were not rerun on b5706cb. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the current RTL (dsk_pe_cluster's netlist is that of the product run, because it takes no configuration parameter); dsk_axi and dsk_coord were synthesized by the target itself. 25 minutes with JOBS=2, the longest unit dsk_pe_cluster at 466 s of simulation. The routed netlists of dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
@@ -429,7 +399,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Nine branch points are not reached and not excluded (`make coverage` on the RTL of commit 6072e05): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, and the disabled branch of the three enable stages of dsk_wb_fadd.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine) and passed again on the dsk_sched_cluster with the victim queue (254 s). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
-- The two-core CI run is not shown under its limit of 60 minutes after two attempts. The first measured 78.5 minutes under load. The second reached the end of the test suite in 2,585 s (lint and elab 197 s, test suite 2,388 s) and stopped at the coverage report; with the mutants (450 s on four cores, 977 s on two in the first attempt) and formal-ci (234 s on four, 333 s on two) it comes to about 65 minutes on two cores (2,585 + 977 + 333 s), by arithmetic rather than by a run. The passing run of this tree used four cores (2,039 s).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
 - The memory model answers a C write after 1 to 4 cycles unless a case sets a write response profile. Three profiles (300 cycles fixed, 20 to 700 cycles, and responses held until 12 wait or 1,500 cycles pass) are set in 128 of the 321 generated cases, 38 of the 80 product CI cases and 22 of the 41 two-cluster CI cases (test plan, section 3.2). keys_wide_fp32_k16_slowmem (outside CI, profile wr_random_20_700) failed on its script's wait_done limit, which the model set without regard to write latency (189,040 cycles against 181,656); the model now doubles the wait_done and wait_irq limits of every case with a profile, and the case passed with that change. The profiles also return responses of different IDs out of order, which no run reached, because the block gives every merge write one ID. The read and merge rules of the port checker hold reads to the job's footprint and merge reads to their writes, but no case of the registry aborts in the descriptor checks, after which only the status write is allowed. That rule is reached by the checker's self-test and by copies of abort_traffic with the abort 20, 100 and 200 cycles after the descriptor's last beat, which were run outside the registry and passed, and the checker takes the length of the checks from the dsk_cmd notes (section 4.1). B rows are checked against the keys of the whole job, not of the window that fetches them.
