@@ -102,10 +102,10 @@ elsewhere, so there is no `tests/fixtures`.
 HOME under `taskset -c 0,1` (two cores), while a layout, product
 simulations and document checks shared the other cores. An earlier run
 on this machine had installed ccache through `.ci/run`, so the measured
-run installed nothing. After that commit only documents, the layout
-configuration and the names of a testbench variable changed (a renamed
-variable of the memory model, after which rows_light_k128 passes in
-`make top-small-rows_light_k128`). The table gives its steps.
+run installed nothing. After that commit only documents, testbench
+comments and the name of one variable of the testbench's memory model
+changed (rows_light_k128 passes after the rename, `make
+top-small-rows_light_k128`). The table gives its steps.
 
 | Step | Time | Result |
 |---|---:|---|
