@@ -158,7 +158,7 @@ known issues.
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 690 cycles on every cluster against 2,474, MAC busy 0.587 against 0.416 (heavy_row_window_k128, commit 99cf13e; 778 cycles and 0.589 before the victim queue of dsk_sched, 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
 | Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
-| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | no cluster higher, on commit a186501 against a copy of it with the owed lines of dsk_part tied to zero in dsk_top: IDLE_WINDOW equal on every cluster with and without the floor, 690 cycles (heavy_row_window_k128), 670, 678 and 691 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), and the partition records, deadlines included, are equal, so the owed lines set no deadline in these runs. MAC busy 0.587, 0.464, 0.287 and 0.925. The copy is not a target of the project; its runs are `make top-NAME` of these four cases | `make uc3-idle`, `make perf` |
+| Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | no cluster higher: the runs of `make perf` and `make uc3-idle` on commit 99cf13e against a copy of commit a186501 (whose dsk_part_seed picks the same cluster by a different compare) with the owed lines of dsk_part tied to zero in dsk_top give IDLE_WINDOW equal on every cluster, 690 cycles (heavy_row_window_k128), 670, 678 and 691 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), and the partition records, deadlines included, are equal, so the owed lines set no deadline in these runs. MAC busy 0.587, 0.464, 0.287 and 0.925. The copy is not a target of the project; its runs are `make top-NAME` of these four cases | `make uc3-idle`, `make perf` |
 | Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. On commit 99cf13e the three 200,000-nonzero tensors check 268, 412 and 97 windows (full, flat, reuse) with no violation and smallest slacks of 188, 122 and 27 cycles, no window ran dry before the bound, and the admission term set the need in 145, 367 and 0 of them; heavy_row_window_k128 again checks 7 windows with a smallest slack of 31 cycles | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
 | Balance, busiest cluster at most 1.15 x mean where no row exceeds the mean, unit testbench sample (the fast check) | every window | 22 of the 22 windows where it applies: 12 of 12 flat (worst 1.147), 10 of 10 reuse (worst 1.105); the six recurring hot-row windows of design review DR-20 1 of 6 (worst 1.180, against 6 of 6 and 1.117 before the lead slack and the seed key rule, known issues) | `make test-part-uc3` (known issue) |
@@ -378,7 +378,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The refinement passes of dsk_part, run without a budget, do not reach the use-case-3 objective in every window, which the architecture requires of them before any budget or deadline is tuned. The pass reference misses it in flat_w06 of the 34-window sample (the reference self-test of `make test-part`) and in 2 flat and 4 full windows of the first 40 windows of each throughput tensor (`python3 dv/unit/part/part_windows.py compare --windows 40`), and a budget or deadline can only lower the objective of the passes (dsk_part notes, section 13.1).
 - No test checks that dsk_part stops a window on its deadline at the first pass boundary where the stop rule holds (dsk_part notes, section 9). The check of `make test-part` accepts the deadline code at any pass end after the first round, and the top-level deadline check tests only that the deadline is a lower bound on the clusters' need, so a stop that came too late or too early would pass both (design review DR-18).
 - On the six recurring hot-row windows of design review DR-20 in `make test-part-uc3` the balance limit holds in 1 of 6 (worst 1.180), against 6 of 6 (worst 1.117) before the lead slack of the batch rule and the load-weighted seed key rule, while the objective now holds in 6 of 6. The first window's round packs light rows beside their hot rows up to the balance cap, which leaves 13 to 22 rows of room (6 to 14 before) on the clusters that the hot rows move to in each later window. Those windows fill every cluster's row room exactly, so the leftover pass gives those clusters that many light rows, and at the reset weights no refinement move off them gains (dsk_part notes, section 14).
-- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). On commit 99cf13e the testbench's partition-deadline check finds no violation in the 777 checked windows of the three throughput tensors (smallest slacks 188, 122 and 27 cycles, `make perf`), so no deadline was late there, and IDLE_WINDOW is 670, 678 and 691 cycles on every cluster, against 628, 670 and 669 on the RTL of the first floor, before the lines still to fetch, the lead slack and the victim queue. The floor causes none of that change: a copy of commit a186501 with the owed lines tied to zero in dsk_top gives the same partition records, deadlines included, and the same IDLE_WINDOW in the three tensors and in heavy_row_window_k128 (`make top-NAME` on the copy, which is not a target of the project). On heavy_row_window_k128 IDLE_WINDOW is 690 cycles (`make uc3-idle`), against 778 before the victim queue of dsk_sched, where it was the same with and without the lines still to fetch.
+- The read-port bound of dsk_part's window deadline (design review DR-25) is built only for the oldest compute-side window. The floor waits for the B lines that dsk_rowcache still owes that window, those of its fetches and those of its rows that a probe of a tag-table copy ahead of the allocation walk has found neither resident nor in flight (dsk_rowcache notes, section 8.2). The per-cluster bound from the younger window's missing rows is not built, so the deadline is still early where those rows hold the first cluster to run out: the probe reaches the younger window only once the older window has a slot for every row, which is usually after the next window is taken, and dsk_rowcache, which holds the probe results, sees which cluster needs a row only at its request (dsk_part notes, section 9.1). On commit 99cf13e the testbench's partition-deadline check finds no violation in the 777 checked windows of the three throughput tensors (smallest slacks 188, 122 and 27 cycles, `make perf`), so no deadline was late there, and IDLE_WINDOW is 670, 678 and 691 cycles on every cluster, against 628, 670 and 669 on the RTL of the first floor, before the lines still to fetch, the lead slack and the victim queue. The floor causes none of that change: a copy of commit a186501 (whose dsk_part_seed picks the same cluster by a different compare) with the owed lines tied to zero in dsk_top gives the partition records of commit 99cf13e, deadlines included, and the same IDLE_WINDOW in the three tensors and in heavy_row_window_k128 (`make top-NAME` on the copy, which is not a target of the project). On heavy_row_window_k128 IDLE_WINDOW is 690 cycles (`make uc3-idle`), against 778 before the victim queue of dsk_sched, where it was the same with and without the lines still to fetch.
 - The lanes of dsk_part take a waiting window only after the older window's result is taken on o_out, so the build engine's work is hidden only when the older window leaves the lanes after the newer window's scatter ends (dsk_part notes, section 14).
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
 - A stop, flush or reset of dsk_part while a window is held behind the lanes and the lanes refine is reached at the top level only by the two-cluster cover cases abort_phase_held and reset_phase_held, which wait for that state at dsk_part's ports (`wait_part_held` of the test script) before they abort or reset. The phase cases reach a window held behind the lanes, but no longer while the lanes refine: slverr_rd_coord_phase_compute and index_err_phase_merge, which reached it on earlier RTL, reach a held window only outside refinement on the present RTL (`make top-small-NAME`, tb_part_record counts).
