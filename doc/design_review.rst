@@ -508,8 +508,11 @@ exist yet says so.
        test-rowcache-2cl``, group lines still to fetch (the same sharing,
        each row once and only rows neither resident nor in flight, largest
        counts 2,608 and 648 lines in ``make test-rowcache``), and the check
-       in every group that the count never exceeds the lines fetched later. IDLE_WINDOW per cluster by ``make uc3-idle``. The part that is
-       not built has no test.
+       in every group that the count never exceeds the lines fetched later.
+       IDLE_WINDOW per cluster by ``make uc3-idle`` and ``make perf``, equal
+       with and without the floor on heavy_row_window_k128 and the three
+       throughput tensors (the run without it on a copy with the owed lines
+       tied to zero). The part that is not built has no test.
    * - DR-26
      - Loads 276 and 236, rows r1 and r2 of 24 nonzeros on the heavier
        cluster, neutral in cut. A batch decided against its starting loads
