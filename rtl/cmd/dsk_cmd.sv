@@ -138,6 +138,8 @@ module dsk_cmd
   logic           [             1:0] stop_wait_r;
   logic                              stat_req_done_r;
   logic                              stat_dat_done_r;
+  logic                              stop_r;
+  logic                              flush_r;
   logic                              job_start_r;
   logic                              job_active_r;
   logic           [       GEN_W-1:0] job_gen_r;
@@ -617,6 +619,8 @@ module dsk_cmd
       stat_req_done_r <= 1'b0;
       stat_dat_done_r <= 1'b0;
       job_start_r     <= 1'b0;
+      stop_r          <= 1'b0;
+      flush_r         <= 1'b0;
       job_active_r    <= 1'b0;
       job_gen_r       <= '0;
       ring_tail_r     <= '0;
@@ -630,6 +634,8 @@ module dsk_cmd
       state_r     <= next_state;
       init_r      <= i_init_done;
       job_start_r <= (state_r == J_DECODE) && (next_state == J_RUN);
+      stop_r      <= (next_state == J_STOP);
+      flush_r     <= (next_state == J_FLUSH);
       irq_r       <= |(irq_status_r & irq_enable_r);
 
       if (job_begin) begin
@@ -773,8 +779,9 @@ module dsk_cmd
   assign o_job_start  = job_start_r;
   assign o_job_active = job_active_r;
   assign o_job_gen    = job_gen_r;
-  assign o_stop       = (state_r == J_STOP);
-  assign o_flush      = (state_r == J_FLUSH);
+  // Stop and flush reach every unit, so they leave from flops of their own.
+  assign o_stop       = stop_r;
+  assign o_flush      = flush_r;
   assign o_part_regs  = part_r;
   assign o_irq        = irq_r;
 
@@ -815,6 +822,9 @@ module dsk_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) status_report |-> i_axi_err.resp[1]);
   a_flush_after_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> $past(o_stop && i_axi_idle));
+  a_stop_flush_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_stop == (state_r == J_STOP)) && (o_flush == (state_r == J_FLUSH)));
   a_beats_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_beat |-> (beats_r < 2'd2));
 `endif
