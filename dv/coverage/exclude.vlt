@@ -17,7 +17,7 @@ coverage_off -file "rtl/common/dsk_ram_1r1w_macro.sv" -lines 38-60
 // state_r has an arm per state and reset sets D_IDLE, so only an illegal code takes the default, "default: begin"
 coverage_off -file "rtl/cmd/dsk_cmd_decode.sv" -lines 397-399
 // state_r has an arm per state of job_state_e and reset sets J_IDLE, so only an illegal code takes the default, "default: begin"
-coverage_off -file "rtl/cmd/dsk_cmd.sv" -lines 597-599
+coverage_off -file "rtl/cmd/dsk_cmd.sv" -lines 599-601
 // state_r has one bit and an arm for each of T_IDLE and T_BUSY, so no code takes the default, "default: state_r <= T_IDLE;"
 coverage_off -file "rtl/sched/dsk_sched.sv" -lines 155
 // phase_r has an arm per state of phase_e and reset sets P_IDLE, so only an illegal code takes the default, "default: phase_r <= P_IDLE;"

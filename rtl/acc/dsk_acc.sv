@@ -69,6 +69,7 @@ module dsk_acc
   logic                                   taken_end;
   logic       [   DRAIN_W-1:0]            skid_data;
   logic                                   wb_valid;
+  logic                                   stall_drain_r;
 
   logic       [N_CLUSTERS-1:0][WIN_W-1:0] marks_r;
   logic       [N_CLUSTERS-1:0]            final_r;
@@ -214,9 +215,18 @@ module dsk_acc
       .o_data (skid_data)
   );
 
+  // Stall event a cycle late, so that i_wb_ready reaches no output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_drain_r <= 1'b0;
+    end else begin
+      stall_drain_r <= wb_valid && !i_wb_ready;
+    end
+  end
+
   assign o_wb               = dsk_drain_t'(skid_data);
   assign o_wb_valid         = i_rst_n && wb_valid;
-  assign o_perf_stall_drain = o_wb_valid && !i_wb_ready;
+  assign o_perf_stall_drain = stall_drain_r;
 
 `ifndef SYNTHESIS
   a_lock_row :

@@ -613,7 +613,11 @@ module tb_acc;
     group_end("first-window rule, directed");
   endtask
 
+  // The stall event leaves the unit a cycle after the stall.
+  logic stall_event;
+
   initial begin
+    stall_event = 1'b0;
     forever begin
       @(posedge clk);
       #0.1;
@@ -622,13 +626,17 @@ module tb_acc;
         if ((|hold) || (|drain_ready) || (|slot_free_valid) || wb_valid) begin
           reset_bad++;
         end
+        stall_event = 1'b0;
       end else if (traffic) begin
         for (int c = 0; c < N_CLUSTERS; c++) begin
           step_cluster(c);
         end
         step_output();
         #0.1;
-        check(perf_stall_drain == (wb_valid && !wb_ready), "stall counter event wrong");
+        check(perf_stall_drain == stall_event, "stall counter event wrong");
+        stall_event = wb_valid && !wb_ready;
+      end else begin
+        stall_event = wb_valid && !wb_ready;
       end
     end
   end
