@@ -72,7 +72,8 @@ and interleaved across IDs, and RREADY is held high except during reset.
 BREADY is held high except during reset. Write data is never
 interleaved. A write address is issued only when the whole burst is
 buffered, and its data beats follow in order without gaps caused by the
-block. WSTRB has every byte of a beat set except on beats that cover a
+block. The delay from the AW handshake to the first W beat of its burst
+is free. WSTRB has every byte of a beat set except on beats that cover a
 partial C row or the descriptor status word.
 
 A response of SLVERR or DECERR on any read or write is an error of the
@@ -102,10 +103,12 @@ a new one, and the behaviour is undefined.
 3 Registers
 ===========
 
-Every register is 32 bits wide at a 4-byte aligned offset. An access to
-an offset not listed below returns SLVERR, and a write to it has no
-effect. A write to a read-only register returns OKAY and has no effect.
-Byte strobes are honoured on read-write registers. The table lists the
+Every register is 32 bits wide at a 4-byte aligned offset. Bits outside
+the listed fields read as zero, and writes to them are ignored. An
+access to an offset not listed below returns SLVERR, and a write to it
+has no effect. A write to a read-only register returns OKAY and has no
+effect. Byte strobes are honoured on read-write registers. A write to
+IRQ_STATUS clears bits only when byte 0 is strobed. The table lists the
 registers.
 
 .. list-table::
@@ -135,7 +138,8 @@ registers.
      - STATUS
      - RO
      - 0x0
-     - bit 0 BUSY, bit 1 HALTED, bit 2 INIT, bits 7:4 cause of the last error
+     - bit 0 BUSY, 1 while a job is in progress (section 7.1), bit 1
+       HALTED, bit 2 INIT, bits 7:4 cause of the last error
    * - 0x010
      - RING_BASE_LO
      - RW
@@ -283,9 +287,10 @@ registered.
 3.4 Counters
 ------------
 
-Each counter is 64 bits wide, clears when a job starts and then counts
-until the next job starts, so it holds the figures of the last job. The
-table lists the counters.
+A job starts in the cycle in which the block leaves idle to fetch its
+descriptor (section 7.1). Each counter is 64 bits wide, clears when a
+job starts and then counts until the next job starts, so it holds the
+figures of the last job. The table lists the counters.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +306,8 @@ table lists the counters.
      - cycles from the first MAC issue to the last C write response
    * - 2
      - LANE_BUSY
-     - lane-cycles in which a lane computed a product
+     - lane-cycles in which a lane computed at least one product, a lane
+       that computes two or four products in one cycle counting once
    * - 3
      - B_ROWS
      - B rows fetched from memory
@@ -469,9 +475,10 @@ contracted.
 
 Element j of B row c is at B_BASE + c x B_STRIDE + j x bytes. Element j
 of C row f is the 32-bit word at C_BASE + f x C_STRIDE + 4j. The block
-reads and writes exactly the first k elements of a C row, and never
-the padding up to the stride. C is FP32 for the float formats and INT32
-for INT8.
+writes exactly the first k elements of a C row. Its merge read covers
+the ceil(k / 16) lines from the row start, so it may read padding in the
+line that holds element k - 1, and it never reads or writes beyond that
+line. C is FP32 for the float formats and INT32 for INT8.
 
 4.2 Checks
 ----------
@@ -579,8 +586,10 @@ gamma_n x (abs(C_in) + sum of abs(a x b)) of the exact sum, where
 gamma_n = n u / (1 - n u) and u = 2^-24. Where the exact sum lies below
 the smallest FP32 normal number (2^-126) in magnitude the bound is
 relaxed by 2^-150 per term, because results in the subnormal range carry
-an absolute rather than a relative rounding error. INT32 results are
-exact.
+an absolute rather than a relative rounding error. The bound assumes
+that no partial sum overflows. Where a sum of some of an element's terms
+exceeds the FP32 range, the result may be an infinity or a NaN. INT32
+results are exact.
 
 6 Ordering
 ==========
@@ -594,8 +603,8 @@ as follows.
   RING_TAIL only between jobs.
 * Writes to the PART registers during a job take effect from the next
   window that starts partitioning. WIN_CTRL is sampled when a job
-  starts. C_LEVEL values 1 to 8 are used as written, and 0 and values
-  above 8 act as 8.
+  starts (section 3.4). C_LEVEL values 1 to 8 are used as written, and
+  0 and values above 8 act as 8.
 * Merges of different C rows reach memory in any order. Merges into one
   C row reach memory in window order, each after the write response of
   the one before.
@@ -677,7 +686,10 @@ job starts.
 
 When causes arise in the same cycle, an AXI error is taken before an
 index error, an index error before an abort, and an abort before a
-failed descriptor check.
+failed descriptor check. Of two causes whose events reach the ports
+within 8 cycles of each other, either may be recorded. An abort that
+acts between the last descriptor beat and the status write of a
+descriptor that fails a check is reported as ABORT or as DESC.
 
 STATUS bits 7:4 are not cleared at job start. They hold the cause of
 the last job that ended with IRQ_STATUS.ERROR and keep it until another
@@ -715,8 +727,9 @@ of a job in progress. The table gives the outcome at each point.
      - ABORT
      - ABORT
      - ERROR
-   * - From job start up to the status write (fill, partition, compute,
-       merges, and the cycles after the last merge response)
+   * - After the descriptor checks, up to the status write (fill,
+       partition, compute, merges, and the cycles after the last merge
+       response)
      - issue stops within 2,000 cycles, outstanding transactions
        complete, then the status write
      - ABORT
@@ -736,8 +749,9 @@ of a job in progress. The table gives the outcome at each point.
 In every row but the first, RING_TAIL advances by one and STATUS.HALTED
 is set, both in the cycle of the interrupt. An abort taken during the
 status write therefore leaves the finished job as it is and halts the
-ring before the next job. Once RING_TAIL has advanced, a new abort
-belongs to the next job if the block has started to fetch its
+ring before the next job. An abort that acts while RING_TAIL still reads
+the job's entry belongs to that job. Once RING_TAIL has advanced, a new
+abort belongs to the next job if the block has started to fetch its
 descriptor, and otherwise has no effect.
 
 The block decides the STATUS word when it hands the status write to its
