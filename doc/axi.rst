@@ -10,8 +10,9 @@ streams (descriptor, coordinate, row, merge read) and two write streams
 (merge write, status write). The read side takes every burst's ID from a
 pool of N_IDS identifiers and routes read data back by ID. The write side
 buffers the data of each request before it issues the address. Every
-AXI output comes from a register, and RREADY and BREADY are held high
-from the second cycle after reset.
+AXI output but RREADY and BREADY comes from a register. RREADY and
+BREADY follow ``i_rst_n``, so they are high from the first cycle after
+reset.
 
 The unit can issue one AR and one AW per cycle, route one read beat per
 cycle and send one write beat per cycle. The testbench measured 200 ARs
