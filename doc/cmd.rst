@@ -81,11 +81,12 @@ The sequencer states are listed in the table.
        error or an abort taken in STATUS_REQ to END, STATUS.HALTED
      - IDLE
 
-``cfg`` is loaded when the checks pass and a job with nonzeros starts.
-It is valid from the cycle of ``job_start`` and holds until the next
-such job. WIN_CTRL.C_LEVEL is copied when the sequencer leaves IDLE for
-a descriptor, with 0 and values above 8 replaced by 8, and the decoder
-uses that copy.
+A job starts, as the interface specification defines it in section 3.4,
+when the sequencer leaves IDLE for a descriptor. WIN_CTRL.C_LEVEL is
+copied in that cycle, with 0 and values above 8 replaced by 8, and the
+decoder uses that copy. ``job_start`` is a later pulse that begins the
+run of a job with nonzeros once its checks pass. ``cfg`` is valid from
+the cycle of ``job_start`` and holds until the next such pulse.
 ``job_gen`` advances with ``job_start``. ``job_active`` falls when the
 status write request has been taken. The status word is written at the
 descriptor address with strobes on bytes 12 to 15 (WSTRB 0xF000).
