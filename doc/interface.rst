@@ -100,6 +100,30 @@ when an isolator between them completes every outstanding transaction
 and discards its response. Otherwise an old response could be taken as
 a new one, and the behaviour is undefined.
 
+2.3 Port timing
+---------------
+
+The block is timed for a 3.0 ns clock with the budgets in the table,
+each measured from the rising edge of ``i_clk`` at the block's boundary.
+``i_rst_n`` gates the READY outputs of both AXI ports on its
+way out, so it must arrive earlier than the other inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Latest arrival or settling
+     - Earliest change
+   * - inputs other than ``i_clk`` and ``i_rst_n``
+     - 900 ps (30% of the period)
+     - 150 ps
+   * - ``i_rst_n``
+     - 600 ps (20% of the period)
+     - 150 ps
+   * - outputs
+     - 900 ps
+     - 150 ps
+
 3 Registers
 ===========
 

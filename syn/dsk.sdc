@@ -31,7 +31,7 @@ set_output_delay -min [expr {-$boundary_min}] -clock core_clock [all_outputs]
 # their way out, so that no port takes a transfer in a cycle of reset, stop
 # or flush. They cross the boundary earlier: dsk_cmd drives o_stop and
 # o_flush from flops by control_max, and i_rst_n must arrive at dsk_top by
-# control_max (interface specification, section 2), which leaves the gate
+# control_max (interface specification, section 2.3), which leaves the gate
 # behind them 300 ps of the output budget.
 set control_max [expr {0.20 * $clock_period}]
 set control_inputs  [get_ports -quiet {i_rst_n i_stop i_flush}]
