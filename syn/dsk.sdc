@@ -7,40 +7,60 @@ set clock_period 3000.0
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 
-set data_inputs [all_inputs -no_clocks]
-
 # -----------------------------------------------------------------------------
-# Unit boundary
+# Unit boundary budgets
 # -----------------------------------------------------------------------------
-# A signal between two units is timed in two runs, so both runs take the
-# same boundary time. The driving unit must settle its output by
-# boundary_max and may not change it before boundary_min. The receiving unit
-# takes its input to arrive at those times. The two halves of a path then
-# add up to one period, which leaves an input-to-output path through a unit
-# no time at all, so every unit output comes from a register through at
-# most a few gates. The ports of dsk_top take the same budget.
-set boundary_max [expr {0.30 * $clock_period}]
-set boundary_min [expr {0.05 * $clock_period}]
-
-set_input_delay  -max $boundary_max -clock core_clock $data_inputs
-set_input_delay  -min $boundary_min -clock core_clock $data_inputs
-set_output_delay -max [expr {$clock_period - $boundary_max}] -clock core_clock [all_outputs]
-set_output_delay -min [expr {-$boundary_min}] -clock core_clock [all_outputs]
-
-# Reset, stop and flush reach every unit and gate valids and readies on
+# A signal between two units is timed in two runs, once at the output of
+# the unit that drives it and once at the input of the unit that takes it.
+# Each class below gives the latest arrival and the earliest change that
+# the receiving unit assumes (input_max, input_min) and the output delays
+# that hold the driving unit to them (output_max, output_min). The two
+# halves of a path then add up to at most one period. A path from a unit
+# input to a unit output has no time left, so every unit output comes from
+# a register through a few gates. The ports of dsk_top take the same
+# budgets (interface specification, section 2.3).
+#
+# Reset, stop and flush reach every unit and gate readies and valids on
 # their way out, so that no port takes a transfer in a cycle of reset, stop
-# or flush. They cross the boundary earlier: dsk_cmd drives o_stop and
-# o_flush from flops by control_max, and i_rst_n must arrive at dsk_top by
-# control_max (interface specification, section 2.3), which leaves the gate
-# behind them 300 ps of the output budget.
-set control_max [expr {0.20 * $clock_period}]
+# or flush. They cross earlier: dsk_cmd drives o_stop and o_flush from
+# flops of their own, and the gate behind them has 300 ps.
+set budget(data,input_max)     [expr {0.30 * $clock_period}]
+set budget(data,input_min)     [expr {0.05 * $clock_period}]
+set budget(data,output_max)    [expr {0.70 * $clock_period}]
+set budget(data,output_min)    [expr {-0.05 * $clock_period}]
+set budget(control,input_max)  [expr {0.20 * $clock_period}]
+set budget(control,input_min)  [expr {0.05 * $clock_period}]
+set budget(control,output_max) [expr {0.80 * $clock_period}]
+set budget(control,output_min) [expr {-0.05 * $clock_period}]
+
+# The budgets must compose: the driver settles by period - output_max, no
+# later than the receiver assumes, and changes no earlier than
+# -output_min, no earlier than the receiver assumes.
+foreach class {data control} {
+  if {$clock_period - $budget($class,output_max) > $budget($class,input_max)} {
+    error "dsk.sdc: $class outputs settle after the arrival that inputs assume"
+  }
+  if {-$budget($class,output_min) < $budget($class,input_min)} {
+    error "dsk.sdc: $class outputs may change before the earliest arrival that inputs assume"
+  }
+}
+
 set control_inputs  [get_ports -quiet {i_rst_n i_stop i_flush}]
 set control_outputs [get_ports -quiet {o_stop o_flush}]
+set data_inputs     [all_inputs -no_clocks]
+set data_outputs    [all_outputs]
+
+set_input_delay  -max $budget(data,input_max)  -clock core_clock $data_inputs
+set_input_delay  -min $budget(data,input_min)  -clock core_clock $data_inputs
+set_output_delay -max $budget(data,output_max) -clock core_clock $data_outputs
+set_output_delay -min $budget(data,output_min) -clock core_clock $data_outputs
 if {[llength $control_inputs] > 0} {
-  set_input_delay -max $control_max -clock core_clock $control_inputs
+  set_input_delay -max $budget(control,input_max) -clock core_clock $control_inputs
+  set_input_delay -min $budget(control,input_min) -clock core_clock $control_inputs
 }
 if {[llength $control_outputs] > 0} {
-  set_output_delay -max [expr {$clock_period - $control_max}] -clock core_clock $control_outputs
+  set_output_delay -max $budget(control,output_max) -clock core_clock $control_outputs
+  set_output_delay -min $budget(control,output_min) -clock core_clock $control_outputs
 }
 
 # -----------------------------------------------------------------------------
@@ -48,9 +68,9 @@ if {[llength $control_outputs] > 0} {
 # -----------------------------------------------------------------------------
 # A submodule laid out alone sits inside its unit, where its boundary
 # signals are timed whole by the unit's synthesis run and by the assembled
-# timing run of dsk_top. Its own run gives its outputs the same 30% as its
-# inputs, an estimate that does not compose, so a submodule layout signs off
-# its internal paths only.
+# timing run of dsk_top. Its own run gives its outputs 30% of the period
+# as its inputs have, an estimate that does not compose, so a submodule
+# layout signs off its internal paths only.
 set dsk_units {dsk_top dsk_cmd dsk_axi dsk_coord dsk_window dsk_part dsk_sched
                dsk_rowcache dsk_pe dsk_pe_cluster dsk_acc dsk_wb}
 if {[info exists ::env(DESIGN_NAME)]} {
@@ -61,8 +81,8 @@ if {[info exists ::env(DESIGN_NAME)]} {
   error "dsk.sdc: neither DESIGN_NAME nor DSK_TOP names the design"
 }
 if {[lsearch -exact $dsk_units $dsk_design] < 0} {
-  set_output_delay -max $boundary_max -clock core_clock [all_outputs]
-  set_output_delay -min 0.0 -clock core_clock [all_outputs]
+  set_output_delay -max [expr {0.30 * $clock_period}] -clock core_clock $data_outputs
+  set_output_delay -min 0.0 -clock core_clock $data_outputs
 }
 
 # -----------------------------------------------------------------------------
