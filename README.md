@@ -239,8 +239,17 @@ and B-row fetches within 2% of it on all three.
 
 The eight clusters of dsk_pe alone come to about 2.1 million cells, past
 what the flow handles in one run here, so `make synth` synthesizes each
-unit alone and times it with `syn/dsk.sdc` (3.0 ns, 0.9 ns port budgets)
-at the slow corner (SS, 0.63 V, 100 C). The slacks are before placement,
+unit alone and times it with `syn/dsk.sdc` at the slow corner (SS,
+0.63 V, 100 C). The SDC gives every unit the same boundary: an input
+arrives 900 ps after the edge and an output must settle by then (an
+output delay of 2,100 ps), with 150 ps as the earliest change on both
+sides, and `i_rst_n`, `i_stop` and `i_flush` arrive at 600 ps, because
+they gate readies and valids on their way out. A path split between two
+units is therefore held to one period in total, and a path from a unit
+input to a unit output has no time. The SDC stops any run whose budgets
+do not compose, as the earlier budgets of 900 ps on both inputs and
+outputs did not. `make sta-top` times the assembled two-cluster block
+with the units as their netlists (below). The slacks are before placement,
 without wire parasitics or buffering of high-fanout nets. RAM wrappers
 above 4,096 bits are tiled from the platform's fakeram (one port) and
 fakeregfile (one read, one write) macros, which count as macros and not
@@ -281,12 +290,12 @@ on which commit it was measured, or of which earlier state.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
 |---|---:|---:|---:|---:|---|---|
-| dsk_cmd | 43,438 | 5,986 | 0 | +909 ps | current | `make synth-dsk_cmd` |
+| dsk_cmd | 43,302 | 5,954 | 0 | +499 ps (`o_flush`, against its 2,400 ps output delay) | current, commit 7f44443 | `make synth-dsk_cmd` |
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
 | dsk_part | 812,044 | 194,973 | 352 | +705 ps | current, commit 04a14bc (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
-| dsk_sched | 593,060 | 240,577 | 608 | +1,025 ps | current (misses the area goal of 421,285 cells, known issue) | `make synth-dsk_sched` |
+| dsk_sched | 596,253 | 241,522 | 608 | +139 ps (`i_stop` to `o_key_rd_en`, 5 levels) | current, commit 7f44443 (misses the area goal of 421,285 cells, known issue); 14 minutes, 2.6 GB peak | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
@@ -300,7 +309,7 @@ those of the product rows above.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL |
 |---|---:|---:|---:|---:|---|
-| dsk_cmd | 42,713 | 5,917 | 0 | +901 ps | current |
+| dsk_cmd | 43,165 | 5,967 | 0 | +499 ps | current, commit 7f44443 |
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
@@ -308,7 +317,7 @@ those of the product rows above.
 | dsk_part_pass (alone) | 29,644 | 3,853 | 0 | +932 ps | current, commit b5706cb (dsk_part_pass unchanged in 04a14bc) |
 | dsk_part_stop (alone) | 11,130 | 1,406 | 0 | +849 ps | current, commit 420bbdc (dsk_part_stop unchanged in 04a14bc) |
 | dsk_part_seed (alone) | 3,704 | 452 | 0 | +1,005 ps | current, commit 04a14bc |
-| dsk_sched | 137,454 | 59,309 | 152 | +1,023 ps | current |
+| dsk_sched | 138,606 | 59,565 | 152 | +123 ps (`i_flush` to `o_part_ready`, 4 levels) | current, commit 7f44443 |
 | dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
 | dsk_acc | 173,501 | 43,745 | 64 | +529 ps | current |
@@ -322,7 +331,7 @@ layout configuration, with its layout figures or the reason it has none.
 
 | Unit or submodule | Layout | Make target |
 |---|---|---|
-| dsk_cmd | met on earlier RTL: 45,104 placed cells, 0 DRC violations, WC setup +923 ps and hold +76 ps, BC setup +1,088 ps and hold +44 ps (2 h 9 min on two cores, 13 GB peak) | `make pnr-dsk_cmd` |
+| dsk_cmd | met on commit 168b644 with the composing port budgets (whose numbers the present SDC keeps): 46,421 placed cells at 48.3% utilization, routed, 0 DRC violations, WC setup +105 ps and hold +75 ps, BC setup +206 ps and hold +40 ps (58 minutes on three threads, 14.1 GB peak). The worst WC path runs from `i_rst_n` (600 ps) through the reset tree and the ready gate to `o_csr_wready` (795 ps against 900 ps). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_cmd GLS_FROM=pnr`) | `make pnr-dsk_cmd` |
 | dsk_axi (95,056 cells) | laid out by its two submodules, not whole. dsk_axi_rd (36,168 cells) and dsk_axi_wr (57,046) hold 93,214 cells in their own runs, 98% of the unit, and all 10 of its macros | `make synth-dsk_axi SYNTH_CONFIG=layout` |
 | dsk_axi_rd (read side of dsk_axi, 36,168 cells after synthesis) | met: 41,968 placed cells at 50.5% utilization, routed, 0 DRC violations, WC setup +940 ps and hold +54 ps, BC setup +1,054 ps and hold +24 ps (4 h 3 min on four threads of a loaded machine, 14.0 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_axi_rd GLS_FROM=pnr`) | `make pnr-dsk_axi_rd` |
 | dsk_axi_wr (write side of dsk_axi) | missed at the first attempt: it stopped in clock tree synthesis after 14 min 47 s. Its write-data buffers take data from the input ports straight into their 128x64 register-file tiles, and 2,688 tile pins violated hold (worst -293 ps at a write-data pin) against the 150 ps input minimum and the tiles' clock latency. The repair inserted 11,976 hold buffers, its limit of 20% of the instances, and stopped with -148 ps left. A second attempt was not run in the time available. Synthesis: 57,046 cells, 10 macros, worst setup slack +1,569 ps | `make pnr-dsk_axi_wr`, `make synth-dsk_axi_wr SYNTH_CONFIG=layout` |
@@ -341,7 +350,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
 | dsk_part_stop (phase sequence, deadline and stops of dsk_part) | met at the first attempt, on commit 04a14bc: 11,088 placed cells at 45.9% utilization, no macros, routed, 0 DRC violations, WC setup +858 ps and hold +69 ps, BC setup +1,551 ps and hold +45 ps (16 min 11 s on two threads of a loaded machine, 3.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_stop GLS_FROM=pnr`). Synthesis: 11,130 cells, worst setup slack +849 ps | `make pnr-dsk_part_stop`, `make synth-dsk_part_stop SYNTH_CONFIG=layout` |
 | dsk_part_seed (seed rows of dsk_part) | met at the first attempt, on commit 04a14bc: 3,857 placed cells at 47.2% utilization, no macros, routed, 0 DRC violations, WC setup +912 ps and hold +67 ps, BC setup +1,138 ps and hold +52 ps (6 min 18 s on two threads of a loaded machine, 1.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_seed GLS_FROM=pnr`). Synthesis: 3,704 cells, worst setup slack +1,005 ps | `make pnr-dsk_part_seed`, `make synth-dsk_part_seed SYNTH_CONFIG=layout` |
-| dsk_sched (137,454 cells on the RTL before the victim queue) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 138,439 cells in their own runs on the present RTL, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
+| dsk_sched (138,606 cells on commit 7f44443) | laid out by its submodules, not whole. Two copies of dsk_sched_cluster, the key list and the record and row banks hold 138,439 cells in their own runs on the present RTL, and all 152 of its macros | `make synth-dsk_sched SYNTH_CONFIG=layout` |
 | dsk_sched_cluster (dsk_sched per cluster) | not laid out, not reached. Synthesis: 65,015 cells, 68 macros, worst setup slack +355 ps (63,992 cells and +837 ps before the victim queue), mapped module by module with the area script as dsk_sched is | `make synth-dsk_sched_cluster SYNTH_CONFIG=layout`, `make pnr-dsk_sched_cluster` |
 | dsk_sched_keys (window key list of dsk_sched) | met at the first attempt, on RTL that the victim queue leaves unchanged: 3,274 placed cells at 47.6% utilization, no macros, routed, 0 DRC violations, WC setup +1,006 ps and hold +45 ps, BC setup +1,111 ps and hold +34 ps (20 min 27 s on two threads of a loaded machine, 1.9 GB peak). No reset check of the routed netlist was run, because the layout build was not kept. Synthesis: 3,151 cells, worst setup slack +1,082 ps | `make pnr-dsk_sched_keys`, `make synth-dsk_sched_keys SYNTH_CONFIG=layout` |
 | dsk_sched_banks (row table of dsk_sched, the wider of its two window stores) | met at the second attempt (the first found no macro tiling at 45%): 4,202 placed cells and 8 macros at 21.0% utilization, routed, 0 DRC violations, WC setup +708 ps and hold +54 ps, BC setup +977 ps and hold +53 ps (21 min 19 s on two threads of a loaded machine, 3.9 GB peak). The routed netlist leaves reset with its read grants, its only control outputs, known (`make gls-reset-dsk_sched_banks GLS_FROM=pnr`). Synthesis: 2,629 cells, 8 macros, worst setup slack +916 ps | `make pnr-dsk_sched_banks`, `make synth-dsk_sched_banks SYNTH_CONFIG=layout` |
