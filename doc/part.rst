@@ -131,8 +131,8 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
      - Use
    * - i_cfg, i_regs
      - in
-     - job configuration and PART registers, sampled when the lanes
-       take a window
+     - job configuration and PART registers, sampled when a window is
+       taken on i_win_valid and o_win_ready
    * - i_job_start
      - in
      - forgets the row counts of the previous window and clears the
@@ -149,11 +149,12 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
    * - o_res_rd_en, o_res_rd_okey, i_res_rd_hit, i_res_rd_cluster
      - out/in
      - resident-row directory, one lookup per row-opening record that is
-       not carried, answer RES_RD_LAT = 2 cycles later
+       not carried, sent from a register in the cycle after the record's
+       tap, answer RES_RD_LAT = 2 cycles later
    * - i_win_valid, o_win_ready, i_win
      - in/out
-     - one closed window at a time, ready while the build engine is idle
-       and no taken window waits for the lanes
+     - one closed window at a time, ready from a register while the
+       build engine is idle and no taken window waits for the lanes
    * - o_out_valid, i_out_ready, o_out
      - out/in
      - partitioned window, registered, held until taken
@@ -183,15 +184,29 @@ The table lists the ports. Types are those of ``dsk_pkg`` and
      - in
      - the compute side waits for a window (YIELD)
 
-Every record of a window arrives on the tap before the window is offered
-on ``i_win_valid``. ``o_win_ready`` is high while the build engine is
-idle and no taken window waits for the lanes, without ``i_stop`` or
-``i_flush``, and when no tap record of the offered window's buffer is
-still on its three cycles into the fill arrays. The lanes take the
-waiting window when they are idle, that is when the result of the window
-before it has been taken on ``o_out``. A record that opens its row
-(row_link clear) carries the row's okey, carry flag and previous-window
-row. The tap never writes the buffer of a taken window. Records arrive
+dsk_window offers a window on ``i_win_valid`` at the earliest in the
+cycle after its last record left the tap, and holds ``i_win`` unchanged
+until the window is taken. No record of the offered window's buffer
+reaches the tap while the window is offered, because dsk_window refills
+a buffer only after dsk_sched has released it. A window is taken while
+the build engine is idle and no taken window waits for the lanes,
+without ``i_stop`` or ``i_flush``, and once its last record has been
+written into the fill arrays (section 3.1).
+
+``o_win_ready`` leaves a register, gated only by ``i_rst_n``, ``i_stop``
+and ``i_flush``. The register is set one cycle ahead from the next state
+of the engine and from the records that will still be in the fill stages
+in the next cycle. While a window is offered only the records of its
+buffer count. While none is offered the records of both buffers count,
+so a window that arrives while records of the other buffer are still in
+the fill stages is taken one cycle later than the rule alone would allow.
+Out of reset and after a flush the register is set as soon as the fill
+stages are empty. The lanes take the waiting window when they are idle,
+that is when the result of the window before it has been taken on
+``o_out``.
+
+A record that opens its row (row_link clear) carries the row's okey,
+carry flag and previous-window row. The tap never writes the buffer of a taken window. Records arrive
 in index order 0, 1, 2 and so on within a buffer.
 
 3 Graph copy
@@ -202,10 +217,26 @@ in index order 0, 1, 2 and so on within a buffer.
 
 For each buffer the unit keeps three arrays of words, each word holding
 N consecutive entries. A record with row r and key c is handled in three
-stages after the tap: the directory answer is awaited, the row word and
-key word of r and c are read, and all three words are written. The write
-of one record is forwarded to the read of the next, so a row or key that
-recurs on consecutive records counts right.
+stages after the tap, one cycle each, and reaches the arrays at the end
+of the third cycle after its tap cycle. The table lists the stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - a record that opens a row that is not carried sends its
+       directory lookup from the stage register (``o_res_rd_en``,
+       ``o_res_rd_okey``), unless ``i_stop`` is high
+   * - 2
+     - the row word of r and the key word of c are read
+   * - 3
+     - the directory answer arrives and all three words are written
+
+A lookup that ``i_stop`` suppressed, and a carried row, read as a miss.
+The write of one record is forwarded to the read of the next, so a row
+or key that recurs on consecutive records counts right.
 
 * The record word of index i holds, for each record, r, c, rrank(i)
   (the number of earlier records of r in the window) and krank(i) (the

@@ -24,7 +24,7 @@ coverage_off -file "rtl/sched/dsk_sched.sv" -lines 155
 coverage_off -file "rtl/sched/dsk_sched_cluster.sv" -lines 797
 // phase_r has an arm per state of dsk_part_phase_e and reset sets PH_IDLE, so only an illegal code takes the default, "default: phase_r <= PH_IDLE;"
 coverage_off -file "rtl/part/dsk_part_stop.sv" -lines 462
-// engine_r has an arm per state of engine_state_e and reset sets ENGINE_IDLE, so only an illegal code takes the default, "default: engine_r <= ENGINE_IDLE;"
-coverage_off -file "rtl/part/dsk_part_intake.sv" -lines 95
+// engine_r has an arm per state of engine_state_e and reset sets ENGINE_IDLE, so only an illegal code takes the default, "default: engine_nxt = ENGINE_IDLE;"
+coverage_off -file "rtl/part/dsk_part_intake.sv" -lines 105
 // state_r has two bits and an arm for each of its four codes, so no code takes the default, "default: state_r <= W_IDLE;"
 coverage_off -file "rtl/part/dsk_part_out.sv" -lines 320

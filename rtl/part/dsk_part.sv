@@ -65,7 +65,7 @@ module dsk_part
   logic                  next_valid_r;
   logic                  next_built;
   logic                  next_scattered;
-  logic                  intake;
+  logic                  win_load;
   logic                  win_take;
   logic                  build_start;
   logic                  scatter_start;
@@ -74,6 +74,7 @@ module dsk_part
   logic                  lane_built;
   logic                  lane_scattered;
   logic            [1:0] fill_pending;
+  logic            [1:0] fill_pending_next;
   logic                  enter;
   dsk_win_info_t         win_r;
 
@@ -88,7 +89,8 @@ module dsk_part
       .o_win_ready     (o_win_ready),
       .i_win           (i_win),
       .i_fill_pending  (fill_pending),
-      .o_intake        (intake),
+      .i_fill_next     (fill_pending_next),
+      .o_load          (win_load),
       .o_next_valid    (next_valid_r),
       .o_next_win      (next_win_r),
       .o_next_built    (next_built),
@@ -171,7 +173,7 @@ module dsk_part
       .i_job_start     (i_job_start),
       .i_cfg           (i_cfg),
       .i_regs          (i_regs),
-      .i_intake        (intake),
+      .i_load          (win_load),
       .i_win_take      (win_take),
       .i_has_prev      (next_win_r.has_prev),
       .i_nnz           (win_r.nnz),
@@ -339,7 +341,8 @@ module dsk_part
       .i_lane_row_rd_en  (lane_row_rd_en),
       .i_lane_row_rd_addr(lane_row_rd_addr),
       .o_lane_row_rd_data(lane_row_rd_data),
-      .o_pending         (fill_pending)
+      .o_pending         (fill_pending),
+      .o_pending_next    (fill_pending_next)
   );
 
   dsk_part_build #(

@@ -44,8 +44,10 @@ module dsk_part_fill
     input  logic          [   WADDR_W-1:0] i_lane_row_rd_addr,
     output dsk_part_row_t [N_CLUSTERS-1:0] o_lane_row_rd_data,
 
-    // records of each buffer still on their way into the arrays
-    output logic [1:0] o_pending
+    // records of each buffer on their way into the arrays, in this cycle
+    // and in the next
+    output logic [1:0] o_pending,
+    output logic [1:0] o_pending_next
 );
 
   localparam int unsigned ROW_WORD_W = N_CLUSTERS * $bits(dsk_part_row_t);
@@ -57,52 +59,58 @@ module dsk_part_fill
   typedef dsk_part_rec_t [N_CLUSTERS-1:0] rec_word_t;
 
   // ---------------------------------------------------------------------------
-  // Tap stages: directory lookup, word reads, word writes
+  // Tap stages: directory request, word reads, answer and word writes
   // ---------------------------------------------------------------------------
   logic                s1_valid_r;
   logic                s2_valid_r;
   logic                s3_valid_r;
+  logic                s1_ask_r;
   dsk_tap_t            s1_tap_r;
   dsk_tap_t            s2_tap_r;
   dsk_tap_t            s3_tap_r;
-  logic                s3_hit_r;
-  logic     [CL_W-1:0] s3_cluster_r;
-
-  assign o_res_rd_en   = i_tap_valid && !i_tap.row_link && !i_tap.carry && !i_stop;
-  assign o_res_rd_okey = i_tap.okey;
+  logic                s3_hit;
+  logic     [CL_W-1:0] s3_cluster;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s1_ask_r   <= 1'b0;
     end else begin
       s1_valid_r <= i_tap_valid;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
+      s1_ask_r   <= i_tap_valid && !i_tap.row_link && !i_tap.carry;
     end
   end
 
+  // The lookup leaves from the first stage, so its answer arrives with the
+  // record in the write stage and is written without a register of its own.
+  assign o_res_rd_en   = i_rst_n && s1_ask_r && !i_stop;
+  assign o_res_rd_okey = s1_tap_r.okey;
+
   // A lookup that i_stop suppressed, or a carried row, reads as a miss.
-  logic s1_asked_r;
   logic s2_asked_r;
+  logic s3_asked_r;
 
   always_ff @(posedge i_clk) begin
-    s1_tap_r     <= i_tap;
-    s2_tap_r     <= s1_tap_r;
-    s3_tap_r     <= s2_tap_r;
-    s1_asked_r   <= o_res_rd_en;
-    s2_asked_r   <= s1_asked_r;
-    s3_hit_r     <= s2_asked_r && i_res_rd_hit;
-    s3_cluster_r <= i_res_rd_cluster;
+    s1_tap_r   <= i_tap;
+    s2_tap_r   <= s1_tap_r;
+    s3_tap_r   <= s2_tap_r;
+    s2_asked_r <= o_res_rd_en;
+    s3_asked_r <= s2_asked_r;
   end
+
+  assign s3_hit     = s3_asked_r && i_res_rd_hit;
+  assign s3_cluster = i_res_rd_cluster;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      o_pending[b] = (i_tap_valid && (i_tap.buf_sel == 1'(b)))
-                     || (s1_valid_r && (s1_tap_r.buf_sel == 1'(b)))
-                     || (s2_valid_r && (s2_tap_r.buf_sel == 1'(b)))
-                     || (s3_valid_r && (s3_tap_r.buf_sel == 1'(b)));
+      o_pending_next[b] = (i_tap_valid && (i_tap.buf_sel == 1'(b)))
+                          || (s1_valid_r && (s1_tap_r.buf_sel == 1'(b)))
+                          || (s2_valid_r && (s2_tap_r.buf_sel == 1'(b)));
+      o_pending[b] = o_pending_next[b] || (s3_valid_r && (s3_tap_r.buf_sel == 1'(b)));
     end
   end
 
@@ -183,8 +191,8 @@ module dsk_part_fill
       row_new[s3_row_slot].degree   = CNT_W'(1);
       row_new[s3_row_slot].carry    = s3_tap_r.carry;
       row_new[s3_row_slot].prev_row = s3_tap_r.prev_row;
-      row_new[s3_row_slot].hit      = s3_hit_r;
-      row_new[s3_row_slot].cluster  = s3_cluster_r;
+      row_new[s3_row_slot].hit      = s3_hit;
+      row_new[s3_row_slot].cluster  = s3_cluster;
     end else begin
       row_new[s3_row_slot].degree = row_old[s3_row_slot].degree + 1'b1;
     end
@@ -285,7 +293,7 @@ module dsk_part_fill
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_tap;
   assign unused_tap = ^{s3_tap_r.value, s3_tap_r.row_tail, s3_tap_r.key_tail, s3_tap_r.okey,
-                        s1_tap_r.okey, s2_tap_r.okey};
+                        s2_tap_r.okey};
   /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS

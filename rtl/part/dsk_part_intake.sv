@@ -18,9 +18,10 @@ module dsk_part_intake
     output logic                o_win_ready,
     input  dsk_win_info_t       i_win,
     input  logic          [1:0] i_fill_pending,
+    input  logic          [1:0] i_fill_next,
 
     // window held for the lanes
-    output logic          o_intake,
+    output logic          o_load,
     output logic          o_next_valid,
     output dsk_win_info_t o_next_win,
     output logic          o_next_built,
@@ -49,61 +50,105 @@ module dsk_part_intake
   } engine_state_e;
 
   engine_state_e engine_r;
+  engine_state_e engine_nxt;
   logic          engine_enter_r;
+  logic          engine_enter_nxt;
   dsk_win_info_t next_win_r;
   logic          next_valid_r;
+  logic          next_valid_nxt;
+  logic          ready_r;
+  logic          ready_nxt;
   logic          intake;
+  logic          load;
 
   // A closed window is taken as soon as the build engine is free, also
   // while the lanes still refine the window before it, and waits there,
   // built and scattered, until the lanes are handed over. It is taken once
   // its last tap record has reached the arrays.
-  assign o_win_ready = i_rst_n && !next_valid_r && (engine_r == ENGINE_IDLE) && !i_stop
-                       && !i_flush && !i_fill_pending[i_win.buf_sel];
-  assign intake = i_win_valid && o_win_ready;
+  assign o_win_ready = i_rst_n && ready_r && !i_stop && !i_flush;
+  assign intake      = i_win_valid && o_win_ready;
 
+  // The window fields are loaded whenever a window meets a free engine,
+  // also under reset, stop or flush, so that the wide load enable stays
+  // off the path from those inputs to o_win_ready. Nothing reads them
+  // before the window is taken.
+  assign load        = i_win_valid && ready_r;
+
+  // engine and waiting window
+  always_comb begin
+    engine_nxt       = engine_r;
+    engine_enter_nxt = 1'b0;
+    next_valid_nxt   = next_valid_r;
+    if (intake) begin
+      next_valid_nxt = 1'b1;
+    end else if (i_win_take) begin
+      next_valid_nxt = 1'b0;
+    end
+    unique case (engine_r)
+      ENGINE_IDLE: begin
+        if (intake) begin
+          engine_nxt       = ENGINE_BUILD;
+          engine_enter_nxt = 1'b1;
+        end
+      end
+      ENGINE_BUILD: begin
+        if (!engine_enter_r && i_build_done) begin
+          engine_nxt       = ENGINE_SCATTER;
+          engine_enter_nxt = 1'b1;
+        end
+      end
+      ENGINE_SCATTER: begin
+        if (!engine_enter_r && i_scatter_done) begin
+          engine_nxt = ENGINE_IDLE;
+        end
+      end
+      default: engine_nxt = ENGINE_IDLE;
+    endcase
+  end
+
+  // The ready of the next cycle is decided here, so that it leaves a flop.
+  // An offered window stays offered and unchanged until it is taken, and no
+  // record of its buffer reaches the tap while it is offered, so the
+  // records still on their way next cycle are those of this cycle's tap and
+  // first two stages. Before a window is offered its buffer is not known,
+  // and the records of both buffers count.
+  always_comb begin
+    ready_nxt = !next_valid_nxt && (engine_nxt == ENGINE_IDLE);
+    if (i_win_valid) begin
+      ready_nxt = ready_nxt && !i_fill_next[i_win.buf_sel];
+    end else begin
+      ready_nxt = ready_nxt && !(|i_fill_next);
+    end
+  end
+
+  // Ready resets high, because reset leaves the engine idle and the fill
+  // stages empty.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
+    if (!i_rst_n) begin
       engine_r       <= ENGINE_IDLE;
       engine_enter_r <= 1'b0;
       next_valid_r   <= 1'b0;
-    end else begin
+      ready_r        <= 1'b1;
+    end else if (i_flush) begin
+      engine_r       <= ENGINE_IDLE;
       engine_enter_r <= 1'b0;
-      if (intake) begin
-        next_valid_r <= 1'b1;
-      end else if (i_win_take) begin
-        next_valid_r <= 1'b0;
-      end
-      unique case (engine_r)
-        ENGINE_IDLE: begin
-          if (intake) begin
-            engine_r       <= ENGINE_BUILD;
-            engine_enter_r <= 1'b1;
-          end
-        end
-        ENGINE_BUILD: begin
-          if (!engine_enter_r && i_build_done) begin
-            engine_r       <= ENGINE_SCATTER;
-            engine_enter_r <= 1'b1;
-          end
-        end
-        ENGINE_SCATTER: begin
-          if (!engine_enter_r && i_scatter_done) begin
-            engine_r <= ENGINE_IDLE;
-          end
-        end
-        default: engine_r <= ENGINE_IDLE;
-      endcase
+      next_valid_r   <= 1'b0;
+      ready_r        <= !(|i_fill_next);
+    end else begin
+      engine_r       <= engine_nxt;
+      engine_enter_r <= engine_enter_nxt;
+      next_valid_r   <= next_valid_nxt;
+      ready_r        <= ready_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (intake) begin
+    if (load) begin
       next_win_r <= i_win;
     end
   end
 
-  assign o_intake         = intake;
+  assign o_load           = load;
   assign o_next_valid     = next_valid_r;
   assign o_next_win       = next_win_r;
   assign o_next_built     = next_valid_r && (engine_r != ENGINE_BUILD);
@@ -119,6 +164,24 @@ module dsk_part_intake
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // The registered ready gives exactly the intake rule: the engine idle,
+  // no window waiting for the lanes, no record of the window's buffer on
+  // its way into the arrays.
+  a_ready_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_win_ready |-> (!next_valid_r && (engine_r == ENGINE_IDLE)
+                     && !(i_win_valid && i_fill_pending[i_win.buf_sel])));
+  a_ready_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ready_r |-> (!next_valid_r && (engine_r == ENGINE_IDLE)));
+  a_win_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_win_valid && !o_win_ready) |=> (!i_win_valid || $stable(
+      i_win.buf_sel
+  )));
+  a_tap_offered_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_tap_valid && i_win_valid) |-> (i_tap_buf != i_win.buf_sel));
   a_win_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     intake |-> ((32'(i_win.nrows) <= WINDOW_NNZ) && (i_win.nrows != '0)

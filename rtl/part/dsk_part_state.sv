@@ -16,12 +16,13 @@ module dsk_part_state
     input logic i_flush,
     input logic i_job_start,
 
-    // configuration and registers, sampled at intake and at the lane take
+    // configuration and registers, loaded with a window and moved at the
+    // lane take
     /* verilator lint_off UNUSEDSIGNAL */
     input dsk_job_cfg_t               i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input dsk_part_regs_t             i_regs,
-    input logic                       i_intake,
+    input logic                       i_load,
     input logic                       i_win_take,
     input logic                       i_has_prev,
     input logic           [CNT_W-1:0] i_nnz,
@@ -104,7 +105,7 @@ module dsk_part_state
   logic [ CAP_W-1:0] capload_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_intake) begin
+    if (i_load) begin
       next_rows_cap_r  <= i_cfg.c_rows_cap;
       next_c_lines_r   <= i_cfg.c_lines;
       next_prod_log2_r <= i_cfg.prod_log2;

@@ -103,7 +103,7 @@
   bit offer_was;
 
   always @(posedge clk) begin
-    if (u_dut.intake) begin
+    if (u_dut.u_intake.intake) begin
       intake_busy[win.buf_sel] = u_dut.phase != 0;
       intake_at[win.buf_sel]   = cycle_count;
     end
