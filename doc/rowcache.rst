@@ -90,7 +90,8 @@ ready output is low while ``i_rst_n`` is low.
    * - o_init_done
      - the sweep after reset is complete
    * - i_key_valid, o_key_ready, i_key
-     - key list of a window entering the compute side, two keys per beat
+     - key list of a window entering the compute side, two keys per beat,
+       ready from a register (section 4)
    * - i_req_valid, o_req_ready, i_req
      - one request per cluster: wpar, key id, line, last_use
    * - o_rsp_valid, o_rsp_data
@@ -114,13 +115,50 @@ ready output is low while ``i_rst_n`` is low.
 Each parity (wpar 0 and 1) has one window table. A beat of the key
 stream carries two consecutive key ids from an even ``key_id``, with a
 valid bit per key, and a window of an odd key count ends with lane 1
-clear. Keys arrive in key-id order from 0. The first beat of a window
-is accepted when the table of its parity is free, and the rest follow at
-one beat per cycle, so intake never waits on slot assignment. A table
-is free when its key list is complete and every row of the window has
-died, which happens only after every use of every row has been counted.
-Every accepted key is written to the key copy of section 4.1 and its
-degree to the use array of section 7.
+clear. Keys arrive in key-id order from 0. A beat taken at the port
+enters a two-entry intake buffer (``dsk_skid``) and is accepted when it
+leaves the buffer. The first beat of a window is accepted when the table
+of its parity is free, and the rest follow at one beat per cycle, so
+intake never waits on slot assignment. A table is free when its key list
+is complete and every row of the window has died, which happens only
+after every use of every row has been counted. Every accepted key is
+written to the key copy of section 4.1 and its degree to the use array
+of section 7, and the walk, the probe and the ``ahead`` count of section
+8.2 see the beat in its cycle of acceptance.
+
+``o_key_ready`` comes from registers, so no input reaches it in the same
+cycle. The port takes the first beat of a window only while the table of
+its parity is free and no first beat of that parity waits in the buffer,
+because dsk_sched starts the clusters when that beat is taken (section
+10). The parity of a beat arrives with the beat, too late for its own
+ready, so the port checks the table that the previous beat did not name,
+since windows alternate in parity. After reset, a flush or the clear of
+a job start both tables are free. A first beat taken this way is always
+accepted in the next cycle. A request of its window that arrives before
+then waits at its cluster port, because the free table is not open
+(section 6).
+
+The intake costs latency but no throughput. The table lists the cycles
+it adds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Added latency
+   * - Beat taken at the port to its window table, key copy and use
+       array load
+     - one cycle
+   * - Table free, or sweep or job-start clear complete, to a first beat
+       taken at the port
+     - one cycle, because the port ready follows that state through a
+       register
+
+The buffer is emptied by reset and by ``i_flush``. It holds no beat at
+``i_job_start``, because a job starts only after the key lists of the
+previous job are complete, and the port is closed from the cycle after
+``i_job_start`` until the clear of the job start is done. A beat taken in
+the cycle of ``i_job_start`` waits in the buffer until then.
 
 The key walk reads the key copy in key-id order, one key per cycle, into
 a four-entry queue that feeds the slot manager. It reads only ids below
@@ -549,7 +587,7 @@ one count entry per bank per cycle, and runs after reset, after every
 flush and on a reused generation. The sweep after reset takes
 max(sets, WINDOW_NNZ / N_CLUSTERS) cycles (1,024 in both
 configurations) and then
-raises ``o_init_done``. No key is accepted during a sweep.
+raises ``o_init_done``. No key is taken or accepted during a sweep.
 
 A job start is held until both window tables of the previous job are
 free, so that every row death of that job has reached the slot manager.
@@ -564,10 +602,15 @@ when no fill is outstanding.
 
 The unit relies on the following rules at its ports.
 
-* The first key of window w + 2 must be accepted before any request of
-  window w + 2 reaches a read port. Requests carry only the window
-  parity, and a request of w + 2 that arrives while the table still
-  holds window w is translated with window w's slots.
+* The first key of window w + 2 must be taken at the key port before
+  any request of window w + 2 reaches a read port. Requests carry only
+  the window parity, and a request of w + 2 that arrives while the table
+  still holds window w is translated with window w's slots.
+* Consecutive windows of a job alternate in parity (wpar is bit 0 of the
+  window number). The unit still keeps its own state right when two
+  windows in a row share a parity, but the second one's first beat can
+  then be taken while its table holds an older window, which breaks the
+  rule above. The assertion ``a_first_fits`` flags such a beat.
 * Every key of a window is used at least once and exactly ``degree``
   requests of the key carry ``last_use``.
 * A window holds at most floor(lines / b_lines) distinct keys.
@@ -610,7 +653,8 @@ The figures below follow from the structure and are not measured.
    * - Timing
      - every write to a tiled RAM of the slot manager and the key tables
        comes from a register, because its pins load every tile. Every
-       output of the slot manager comes from a register (section 5). The
+       output of the slot manager comes from a register (section 5), and
+       so does ``o_key_ready`` (section 4). The
        slack before placement is measured by ``make synth-dsk_rowcache``
        and listed with the project's measured results
 
@@ -625,7 +669,7 @@ Expected lines come from that hash at the address given by the job's B
 base, stride and key, never from the design. Every response is compared
 in request order, and fetch addresses, lengths, tags and counters are
 checked. In every group the first key of window w + 2 is checked to be
-accepted only after the last use of window w has been answered.
+taken at the port only after the last use of window w has been answered.
 
 Before a job starts, the testbench checks that each planned window is one
 that dsk_window could close: at most WINDOW_NNZ nonzeros, at most

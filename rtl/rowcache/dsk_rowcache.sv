@@ -152,24 +152,90 @@ module dsk_rowcache
     assign open[p]         = live_r[p] && !done[p];
   end
 
-  // A window's keys are taken as soon as its table is free. Allocation
-  // order is kept by the walk, not by the intake.
-  assign key_continue = live_r[i_key.wpar] && !complete_r[i_key.wpar];
-  assign key_start = table_free[i_key.wpar];
-  // No key is taken around a job start, so a reused generation is swept
+  // ---------------------------------------------------------------------------
+  // Key intake
+  // ---------------------------------------------------------------------------
+  // Beats pass a two-entry skid, so o_key_ready comes from flops, and the
+  // acceptance rule is applied at the skid head. dsk_sched starts the
+  // clusters when the first beat of a window is taken, so the port takes a
+  // first beat only while its table is free and no first beat of that
+  // parity waits in the skid. Windows alternate in parity, so that table is
+  // the one the previous beat did not name.
+  logic               key_ready_r;
+  logic               key_ready_nxt;
+  logic               skid_ready;
+  logic               port_take;
+  logic               port_open_r;
+  logic               port_open_nxt;
+  logic               port_wpar_r;
+  logic               port_wpar_nxt;
+  logic               next_wpar;
+  logic               next_fits;
+  logic         [1:0] first_held_r;
+  logic               head_valid;
+  dsk_win_key_t       head;
+
+  assign o_key_ready = i_rst_n && key_ready_r && skid_ready;
+  assign port_take   = i_key_valid && o_key_ready;
+
+  dsk_skid #(
+      .WIDTH($bits(dsk_win_key_t))
+  ) u_key_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_key_valid && key_ready_r),
+      .o_ready(skid_ready),
+      .i_data (i_key),
+      .o_valid(head_valid),
+      .i_ready(key_accept),
+      .o_data (head)
+  );
+
+  // next beat of the port
+  assign port_open_nxt = port_take ? !i_key.last : port_open_r;
+  assign port_wpar_nxt = port_take ? i_key.wpar : port_wpar_r;
+  assign next_wpar = !port_wpar_nxt;
+  assign next_fits = port_open_nxt || (table_free[next_wpar] && !first_held_r[next_wpar]);
+  assign key_ready_nxt = init_done_r && !sweep_r && !i_job_start && !job_start_d_r
+                         && !start_pending_r && next_fits;
+
+  // The parity register starts at 1 so that window 0 is the one expected.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      key_ready_r  <= 1'b0;
+      port_open_r  <= 1'b0;
+      port_wpar_r  <= 1'b1;
+      first_held_r <= '0;
+    end else begin
+      key_ready_r <= key_ready_nxt;
+      port_open_r <= port_open_nxt;
+      port_wpar_r <= port_wpar_nxt;
+      for (int p = 0; p < 2; p++) begin
+        if (port_take && !port_open_r && (i_key.wpar == 1'(p))) begin
+          first_held_r[p] <= 1'b1;
+        end else if (key_accept && (head.wpar == 1'(p))) begin
+          first_held_r[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // acceptance at the skid head
+  assign key_continue = live_r[head.wpar] && !complete_r[head.wpar];
+  assign key_start = table_free[head.wpar];
+  // No key is accepted around a job start, so a reused generation is swept
   // and the previous job drained before the first tag lookup of the job.
-  assign o_key_ready  = i_rst_n && init_done_r && !sweep_r
-                        && !i_job_start && !job_start_d_r && !start_pending_r
-                        && (key_continue || key_start);
-  assign key_accept = i_key_valid && o_key_ready;
+  assign key_accept = head_valid && init_done_r && !sweep_r && !i_job_start && !job_start_d_r
+                      && !start_pending_r && (key_continue || key_start);
 
   always_comb begin
     key_count = '0;
     for (int l = 0; l < int'(KEY_LANES); l++) begin
-      lane_valid[l]  = i_key.lane[l].valid;
-      lane_ckey[l]   = i_key.lane[l].ckey;
-      lane_degree[l] = i_key.lane[l].degree;
-      key_count      = key_count + CNT_W'(i_key.lane[l].valid);
+      lane_valid[l]  = head.lane[l].valid;
+      lane_ckey[l]   = head.lane[l].ckey;
+      lane_degree[l] = head.lane[l].degree;
+      key_count      = key_count + CNT_W'(head.lane[l].valid);
     end
   end
 
@@ -196,14 +262,14 @@ module dsk_rowcache
       released_r <= '0;
     end else begin
       if (key_accept) begin
-        live_r[i_key.wpar]     <= 1'b1;
-        complete_r[i_key.wpar] <= i_key.last;
+        live_r[head.wpar]     <= 1'b1;
+        complete_r[head.wpar] <= head.last;
         if (key_continue) begin
-          loaded_r[i_key.wpar] <= loaded_r[i_key.wpar] + key_count;
+          loaded_r[head.wpar] <= loaded_r[head.wpar] + key_count;
         end else begin
-          loaded_r[i_key.wpar]   <= key_count;
-          assigned_r[i_key.wpar] <= '0;
-          released_r[i_key.wpar] <= '0;
+          loaded_r[head.wpar]   <= key_count;
+          assigned_r[head.wpar] <= '0;
+          released_r[head.wpar] <= '0;
         end
       end
       if (set_valid) begin
@@ -233,8 +299,8 @@ module dsk_rowcache
       .i_clear          (clear),
       .i_load_valid     (key_accept),
       .i_load_start     (!key_continue),
-      .i_load_wpar      (i_key.wpar),
-      .i_load_key_id    (i_key.key_id),
+      .i_load_wpar      (head.wpar),
+      .i_load_key_id    (head.key_id),
       .i_load_lane_valid(lane_valid),
       .i_load_ckey      (lane_ckey),
       .i_live           (live_r),
@@ -464,7 +530,7 @@ module dsk_rowcache
         logic take;
         add  = probe_res_valid && probe_res.miss && (probe_res.wpar == 1'(p));
         take = mshr_take && (set_wpar == 1'(p)) && (CNT_W'(set_key_id) < probe_next[p]);
-        if (key_accept && !key_continue && (i_key.wpar == 1'(p))) begin
+        if (key_accept && !key_continue && (head.wpar == 1'(p))) begin
           ahead_r[p] <= '0;
         end else begin
           ahead_r[p] <= ahead_r[p] + (add ? (AHEAD_W + 1)'(i_cfg.b_lines) : '0)
@@ -568,8 +634,8 @@ module dsk_rowcache
       .i_rst_n      (i_rst_n),
       .i_flush      (i_flush),
       .i_load_valid (key_accept ? lane_valid : '0),
-      .i_load_wpar  (i_key.wpar),
-      .i_load_key_id(i_key.key_id),
+      .i_load_wpar  (head.wpar),
+      .i_load_key_id(head.key_id),
       .i_load_degree(lane_degree),
       .i_set_valid  (set_valid),
       .i_set_wpar   (set_wpar),
@@ -615,23 +681,23 @@ module dsk_rowcache
 `ifndef SYNTHESIS
   a_key_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (key_accept && key_continue) |-> (CNT_W'(i_key.key_id) == loaded_r[i_key.wpar]));
+    (key_accept && key_continue) |-> (CNT_W'(head.key_id) == loaded_r[head.wpar]));
   a_key_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (key_accept && !key_continue) |-> (i_key.key_id == '0));
+    (key_accept && !key_continue) |-> (head.key_id == '0));
   a_key_lane0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_accept |-> i_key.lane[0].valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_accept |-> head.lane[0].valid);
   a_key_short_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (key_accept && !i_key.lane[KEY_LANES-1].valid) |-> i_key.last);
+    (key_accept && !head.lane[KEY_LANES-1].valid) |-> head.last);
   a_key_window_size :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (key_accept && key_continue)
-    |-> (32'(loaded_r[i_key.wpar]) + 32'(key_count) <= WINDOW_NNZ));
+    |-> (32'(loaded_r[head.wpar]) + 32'(key_count) <= WINDOW_NNZ));
   for (genvar l = 0; l < KEY_LANES; l++) begin : g_lane_chk
     a_key_degree :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (key_accept && i_key.lane[l].valid) |-> (i_key.lane[l].degree != '0));
+      (key_accept && head.lane[l].valid) |-> (head.lane[l].degree != '0));
   end
   a_assigned_loaded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -683,7 +749,22 @@ module dsk_rowcache
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     fill_valid_r |-> (owed_r[mshr_wpar_r[fill_mshr]] != '0));
   a_no_key_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !key_accept);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !key_accept && !o_key_ready);
+  // A first beat never waits in the skid for its table.
+  a_first_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (port_take && !port_open_r)
+    |-> (table_free[i_key.wpar] && !first_held_r[i_key.wpar]));
+  a_first_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (head_valid && !key_continue && !sweep_r && !start_pending_r && !job_start_d_r
+     && !i_job_start)
+    |-> key_accept);
+  a_port_continue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (port_take && port_open_r) |-> (i_key.wpar == port_wpar_r));
+  a_skid_empty_at_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_job_start |-> !head_valid);
 `endif
 
 endmodule

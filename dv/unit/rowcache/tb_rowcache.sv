@@ -469,14 +469,21 @@ module tb_rowcache #(
   endfunction
 
   bit              key_busy;
+  bit              start_keys;
+  bit              start_taken;
   longint unsigned intake_first [MAXW];
   longint unsigned intake_last  [MAXW];
   int unsigned     intake_fetches[MAXW];
   int unsigned     intake_assigned[MAXW];
 
+  // key beat taken in the cycle of a job start
+  always @(posedge clk) begin
+    if (rst_n && job_start && key_valid && key_ready) start_taken <= 1'b1;
+  end
+
   // KEY_LANES keys per beat from an even id, a short last beat for odd counts
   task automatic keys_run();
-    @(negedge clk);
+    if (!start_keys) @(negedge clk);
     for (int w = 0; w < n_windows; w++) begin
       for (int k = 0; k < win_keys[w]; k += KEY_LANES) begin
         key_busy   = 1'b1;

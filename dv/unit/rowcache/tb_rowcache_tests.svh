@@ -57,6 +57,8 @@ initial begin
   next_gen      = '0;
   lockstep      = 1'b0;
   early_keys    = 1'b0;
+  start_keys    = 1'b0;
+  start_taken   = 1'b0;
   stall_pct     = 0;
   fetch_in_stop = 1'b0;
   hold_requests = 1'b0;
@@ -319,11 +321,22 @@ initial begin
         plan_window(w, 0);
       end
       if (j == 0) gen_a = next_gen;
-      if (j == 3) next_gen = gen_a;
+      // The last job offers its first key beat in the cycle of its start,
+      // so the beat waits in the intake buffer through the sweep of the
+      // reused generation.
+      if (j == 3) begin
+        next_gen    = gen_a;
+        early_keys  = 1'b1;
+        start_keys  = 1'b1;
+        start_taken = 1'b0;
+      end
       run_job($sformatf("jobs-%0d", j), 400000, 0);
       check(fetches == distinct_in_job(), $sformatf(
             "jobs-%0d: %0d fetches for %0d rows, no stale hit", j, fetches, distinct_in_job()));
     end
+    early_keys = 1'b0;
+    start_keys = 1'b0;
+    check(start_taken, "jobs-3: first key beat taken in the cycle of the job start");
   end
   end_group("back-to-back jobs: new k, format, base and reused generation", fail_before);
 
