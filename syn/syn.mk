@@ -75,6 +75,90 @@ synth-%:
 	  DSK_LIBS="$(SYNTH_LIBS)" sta -no_splash -exit $(abspath syn/sta.tcl) > sta.log 2>&1
 
 # -----------------------------------------------------------------------------
+# sta-top : slow-corner timing of dsk_top assembled from unit netlists
+# -----------------------------------------------------------------------------
+# Reads the netlists that make synth-UNIT SYNTH_CONFIG=layout leaves in the
+# build folder, and runs that synthesis first where a netlist is missing.
+# STA_TOP_SYNTH=DIR reads another synthesis folder and runs none. The shell
+# is dsk_top with dsk_pe as glue, mapped around the unit black boxes.
+STA_TOP_UNITS := dsk_cmd dsk_axi dsk_coord dsk_window dsk_part dsk_sched \
+                 dsk_rowcache dsk_pe_cluster dsk_acc dsk_wb
+STA_TOP_SYNTH ?= $(abspath $(BUILD))/synth/layout
+STA_TOP_BUILD := $(abspath $(BUILD))/sta_top
+sta_top_netlist = $(STA_TOP_SYNTH)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+# Submodules of a hierarchical unit netlist are renamed UNIT__NAME, so two
+# units cannot define one name. The top keeps its name.
+STA_TOP_RENAME = 'BEGIN { $$top = shift } \
+  my %sub = map { $$_ => 1 } grep { $$_ ne $$top } /^module\s+(\S+)\s*\(/mg; \
+  s/^(module\s+|\s+)(\S+)(?=\s)/my ($$lead, $$name) = ($$1, $$2); \
+    $$sub{$$name} ? $$lead . ($$name =~ s{^(\\?)}{$$1$${top}__}r) : "$$lead$$name"/mge'
+
+# Header and port declarations of the unit's top module, which give the
+# shell its black boxes
+STA_TOP_PORTS = 'BEGIN { $$top = shift } \
+  $$in = $$head = 1 if /^module\s+\Q$$top\E\s*\(/; \
+  next unless $$in; \
+  print if $$head || /^\s*(input|output|inout)\b/; \
+  $$head = 0 if /\);/; \
+  if (/^endmodule/) { print; exit }'
+
+# The printed log leaves out the Liberty reader's warnings.
+.PHONY: sta-top
+sta-top:
+	@failed=0; \
+	for unit in $(STA_TOP_UNITS); do \
+	  $(MAKE) --no-print-directory sta-top-unit-$$unit || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed -eq 0 ]
+	@for unit in dsk_top $(STA_TOP_UNITS); do \
+	  params="$$(env MAKEFLAGS= $(MAKE) --no-print-directory -s -f syn/pnr/config.mk DSK_UNIT=$$unit \
+	    DSK_CONFIG=layout --eval='sta-params: ; @echo $$(VERILOG_TOP_PARAMS)' sta-params)" || exit 1; \
+	  echo "$$unit $$params"; \
+	done > $(STA_TOP_BUILD)/params.txt
+	@echo "sta-top: shell of dsk_top in $(STA_TOP_BUILD)/dsk_top_shell.v"
+	@cd $(STA_TOP_BUILD) && DSK_FILES="$(abspath $(RTL_FILES))" DSK_PARAMS=params.txt \
+	  DSK_PORTS="$(STA_TOP_UNITS:%=%_ports.v)" DSK_LIBS="$(SYNTH_LIBS)" DSK_SDC=$(abspath syn/dsk.sdc) \
+	  DSK_SHELL=dsk_top_shell.v yosys -q -l shell.log -c $(abspath syn/top_shell.tcl)
+	@cd $(STA_TOP_BUILD) && rm -f timing_* && \
+	DSK_SHELL=dsk_top_shell.v DSK_NETLISTS="$(STA_TOP_UNITS:%=%.v)" DSK_UNITS="$(STA_TOP_UNITS)" \
+	  DSK_LIBS="$(SYNTH_LIBS)" DSK_SDC=$(abspath syn/dsk.sdc) DSK_REPORT_DIR=. \
+	  /usr/bin/time -v -o time.log sta -no_splash -exit $(abspath syn/sta_top.tcl) > sta.log 2>&1; \
+	status=$$?; \
+	grep -v '^Warning [0-9]*: .*\.lib\(\.gz\)\? line' sta.log; \
+	echo "sta-top: $$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' time.log) wall clock," \
+	  "$$(sed -n 's/.*Maximum resident set size (kbytes): //p' time.log) KB peak memory"; \
+	[ $$status -eq 0 ] || { echo "FAIL sta-top: sta exited with $$status"; exit 1; }
+	@cd $(STA_TOP_BUILD) && for check in setup hold; do \
+	  echo "worst unit crossings, $$check:"; head -n 11 timing_$${check}_crossings.tsv; \
+	done
+	@awk 'NF == 2 && $$2 ~ /^-?[0-9]+(\.[0-9]+)?$$/ { value[$$1] = $$2; next } \
+	  { unread = 1 } \
+	  END { \
+	    split("setup hold", checks, " "); \
+	    for (i = 1; i <= 2; i++) { \
+	      c = checks[i]; \
+	      if (!((c "_wns_ps") in value) || !((c "_tns_ps") in value) || !((c "_failing_endpoints") in value)) unread = 1; \
+	      else if (value[c "_wns_ps"] < 0 || value[c "_failing_endpoints"] > 0) { print "FAIL sta-top: negative " c " slack"; failed = 1 } \
+	    } \
+	    if (unread) { print "FAIL sta-top: summary not readable"; exit 1 } \
+	    if (failed) exit 1; \
+	    print "sta-top PASS" \
+	  }' $(STA_TOP_BUILD)/timing_summary.txt
+
+sta-top-unit-%:
+	@if [ ! -f $(call sta_top_netlist,$*) ] && [ "$(STA_TOP_SYNTH)" = "$(abspath $(BUILD))/synth/layout" ]; then \
+	  echo "sta-top: no netlist, running make synth-$* SYNTH_CONFIG=layout"; \
+	  $(MAKE) --no-print-directory synth-$* SYNTH_CONFIG=layout > /dev/null || \
+	    { echo "FAIL $*: make synth-$* SYNTH_CONFIG=layout failed"; exit 1; }; \
+	fi
+	@[ -f $(call sta_top_netlist,$*) ] || { echo "FAIL $*: no netlist $(call sta_top_netlist,$*)"; exit 1; }
+	@mkdir -p $(STA_TOP_BUILD)
+	@perl -0777 -pe $(STA_TOP_RENAME) $* $(call sta_top_netlist,$*) > $(STA_TOP_BUILD)/$*.v
+	@perl -ne $(STA_TOP_PORTS) $* $(call sta_top_netlist,$*) > $(STA_TOP_BUILD)/$*_ports.v
+	@grep -q '^endmodule' $(STA_TOP_BUILD)/$*_ports.v || { echo "FAIL $*: no module $* in the netlist"; exit 1; }
+
+# -----------------------------------------------------------------------------
 # gls-reset : reset exit of each layout-configuration netlist in Icarus
 # -----------------------------------------------------------------------------
 # Reads the netlists that make synth-UNIT SYNTH_CONFIG=layout leaves in the
