@@ -58,6 +58,13 @@ set ::env(DSK_TOP) dsk_top
 set dsk_time_reset 0
 source $::env(DSK_SDC)
 
+# Before placement the clocks are ideal, so a flop that drives a port of
+# dsk_top changes after its clock-to-Q alone, short of the 150 ps minimum
+# that the clock tree's latency meets in layout (make pnr-UNIT times those
+# ports). Hold is checked here between registers of the block only.
+set_false_path -hold -to [all_outputs]
+set_false_path -hold -from [all_inputs -no_clocks]
+
 set report_dir $::env(DSK_REPORT_DIR)
 set path_count 1000
 set path_limit 100000
