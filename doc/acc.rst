@@ -116,7 +116,8 @@ specification, section 7. The table summarizes them.
      - one-cycle pulse, empties every queue and sets every zero flag
    * - i_rd_valid, i_rd_line
      - in
-     - per cluster, one line read per cycle
+     - per cluster, one line read per cycle, performed only while
+       ``o_hold`` is low
    * - o_rd_data
      - out
      - per cluster, data ACC_RD_LAT = 2 cycles after the read
@@ -125,7 +126,8 @@ specification, section 7. The table summarizes them.
      - per cluster, one line write per cycle
    * - o_hold
      - out
-     - per cluster, registered, no read may be issued while high
+     - per cluster, registered, a read offered while high is not
+       performed
    * - i_drain_valid, o_drain_ready, i_drain
      - in/out
      - per cluster, DRAIN and MARK requests in queue order
@@ -168,7 +170,14 @@ of its own across the adder.
 ``o_hold`` is registered. It is raised for the next cycle when the
 buffer will hold more than HOLD_LEVEL entries after the current cycle,
 or when the drain engine lost its bank to a lane read in the current
-cycle. While hold is high the lane issues no read, so the writes still
+cycle. A read is performed in a cycle where ``i_rd_valid`` is high and
+``o_hold`` is low. A read offered while hold is high is not performed.
+It takes no bank and no buffer lookup and returns no data
+(``o_rd_data`` keeps its value two cycles later), and the lane writes
+nothing for it. The lane
+keeps such a read and offers it again, so ``i_rd_valid`` does not
+depend on ``o_hold`` in the same cycle and the hold reaches only flops
+in dsk_pe. While hold is high no read is performed, so the writes still
 owed are at most L_ADD_MAX plus the one of the read made in the cycle
 the hold was decided. The buffer holds HOLD_LEVEL + 1 + L_ADD_MAX + 1 =
 WBB_DEPTH entries, so those writes always find room even when no entry
@@ -240,8 +249,9 @@ c_lines consecutive lines with its own adder latency (2 to 8 cycles). A
 cluster whose latency is 5 or more forwards like the lanes, so it reads
 a line again 5 cycles after its previous read with the write still
 owed. Others never read a line with a write still in their pipeline.
-Every lane obeys hold. In 4% of operations a row is evicted in
-mid-window: its DRAIN goes as soon as no write to its slot is owed,
+A lane offers its next read also while hold is high, as dsk_pe does,
+and the read data two cycles later must not change. In 4% of operations
+a row is evicted in mid-window: its DRAIN goes as soon as no write to its slot is owed,
 while traffic to other slots continues, and the slot opens a new row at
 once, whose reads wait for the slot return. At each window end the
 cluster drains the rows it does not carry and sends the mark. Every
@@ -265,7 +275,8 @@ table lists the check groups with the results of the last run (seed 23).
      - pass
    * - bank conflicts, hold and drain steals
      - every row in bank 0, a read every cycle, 30% output ready
-     - pass, hold high in 6,276 cluster-cycles
+     - pass, hold high in 6,276 cluster-cycles, 5,543 reads offered under
+       hold and not performed
    * - bank conflicts, short reuse distance
      - every row in bank 0, nine rows, so lines recur at the adder latency
      - pass
@@ -293,7 +304,8 @@ table lists the check groups with the results of the last run (seed 23).
      - over all groups, reads of a line 0 to 8 cycles after its write
      - pass, 3,065 reads in the cycle of the write
 
-The concurrent assertions check that no read is issued under hold, that
+The concurrent assertions check that a read offered under hold takes no
+bank and loads no read register, that
 the buffer never overflows and holds one entry per line, that no held
 entry has its zero flag set, that no write meets a drain read of its
 line, that a row drains behind its own cluster's MARK(f - 1), and the

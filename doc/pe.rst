@@ -34,9 +34,9 @@ specification. The table summarizes how dsk_pe drives them.
      - Behaviour
    * - i_op_valid, o_op_ready, i_op
      - in, out, in
-     - one operation per cluster per cycle at most; ready is low in reset,
-       under stop, or when the cluster's operation buffer or request queue
-       is full, and no other input reaches it
+     - one operation per cluster per cycle at most. Ready is a register
+       formed a cycle ahead (section 5.1) and gated only by i_rst_n and
+       i_stop, so no other input reaches it
    * - o_wend_valid
      - out
      - one-cycle pulse when WEND reaches the issue stage
@@ -48,14 +48,16 @@ specification. The table summarizes how dsk_pe drives them.
      - one line per cycle in request order, never refused
    * - o_acc_rd_valid, o_acc_rd_line
      - out
-     - read of one accumulator line, data expected ACC_RD_LAT = 2 cycles
-       later on i_acc_rd_data
+     - read of one accumulator line, offered from registers and performed
+       in a cycle where i_acc_hold is low, data expected ACC_RD_LAT = 2
+       cycles later on i_acc_rd_data
    * - o_acc_wr_valid, o_acc_wr
      - out
      - result line, L_ADD = 7 cycles after its read
    * - i_acc_hold
      - in
-     - no read is issued in a cycle where hold is high
+     - a read offered while hold is high is not performed and returns no
+       data, and the beat stays in r5 until its read is performed
    * - o_drain_valid, i_drain_ready, o_drain
      - out, in, out
      - DRAIN and MARK in queue order, registered, held until taken
@@ -185,8 +187,8 @@ An accepted operation enters a 16-entry operation buffer at once, and a
 MAC operation with valid products also enters a 2-entry request queue.
 The request generator takes the next entry of that queue in the cycle
 it forms the last request of the previous one, so back-to-back
-operations of one line each get one request per cycle. Ready follows
-only the counts of the two queues. The generator forms one row-cache
+operations of one line each get one request per cycle. Ready requires
+room in both queues (section 5.1). The generator forms one row-cache
 request per cycle, line by line and within a line in product order,
 with ``last_use`` on the final line of each product's row. A request is formed only when the B line buffer has
 a free entry for its response. The buffer holds RC_CREDITS (8) lines, so
@@ -238,9 +240,24 @@ return. The table gives the rule for each kind of operation.
 
 The head of the parking queue moves to the operation buffer and the
 request queue once its slot is no longer owed, or at once for a MARK or
-WEND, when both have room and stop is low. o_op_ready is low in that
-cycle and while the parking queue is full, so the operation buffer takes
-one operation per cycle and ready still follows only flops.
+WEND, when both have room and stop is low. The operation buffer takes
+one operation per cycle, so o_op_ready is low in the cycle of such a
+release.
+
+o_op_ready is a register of ``dsk_pe_park`` (``in_ready_r``), gated only
+by i_rst_n and i_stop. It is formed in the cycle before from the state
+after that cycle's transfers: the counts of the operation buffer, the
+request queue and the parking queue with their pushes and pops, and
+the kind and owed flag of the parking queue's next head, with the DRAIN
+leaving and the slot return of that cycle. The register is high when
+the operation buffer and the request queue will both have room, the
+parking queue will not be full, and its next head will be empty or
+blocked on an owed slot. Stop is left out, because it blocks both the
+release and the intake. Ready is therefore the same as if it were
+formed in its own cycle from the queue counts and the release, so it
+never accepts into a full queue and loses no cycle where the queues
+have room. The assertion ``a_ready_exact`` checks this in every cycle
+without stop.
 
 Operations on other slots therefore reach the lanes while a drain is
 read out. The rule keeps the operations of one slot in queue order and
@@ -408,8 +425,15 @@ FP32 or INT32 word that is written to dsk_acc.
 The read in r5 is held while i_acc_hold is high or while a beat in r6 to
 r9 has the same line. The line compare for the beat that sits in r5 in
 the next cycle is made one cycle early into a flop, so the stall of r0
-to r5 is formed from i_acc_hold, that flop and the valid bit of r5. The
-assertion ``a_same_line_distance`` checks at the read port that no two
+to r5 is formed from i_acc_hold, that flop and the valid bit of r5.
+o_acc_rd_valid is the valid bit of r5 with that flop and the drain
+check of section 7, without i_acc_hold. A read offered while i_acc_hold
+is high is not performed by dsk_acc, and the beat stays in r5 and
+offers it again. A read is therefore performed exactly in the cycles
+where o_acc_rd_valid is high and i_acc_hold is low, which are the cycles
+where r5 advances (``a_read_taken``), and a beat whose read was refused
+keeps its line (``a_held_read_kept``). The assertion
+``a_same_line_distance`` checks at the read port that no two performed
 reads of one line are closer than SAME_LINE_DIST, and
 ``a_conflict_early`` checks the early compare against the direct one.
 
@@ -532,7 +556,8 @@ latest run.
      - two clusters with a behavioral queue, an in-order row cache with
        random latency and backpressure, and an accumulator model with
        zero lines that returns the older data to a read whose write is
-       still owed, so a result is right only if the lanes forward. 54
+       still owed, so a result is right only if the lanes forward, and
+       that performs no read offered under hold. 54
        random jobs cover every format and k of 1, 15, 16, 17, 20, 33,
        100, 257 and 512 with repeated lines at distances of 1 to 8
        operations, invalid products pointing at rows of infinities,
@@ -551,14 +576,16 @@ latest run.
        its first window against the model, that no write to a slot is
        owed when its DRAIN is offered, that no read or write touches a
        slot between its DRAIN and its slot return, that no line is read
-       again within SAME_LINE_DIST cycles, the WEND count, the lane-busy
+       again within SAME_LINE_DIST cycles, that a read refused under hold
+       is offered again before any other line, the WEND count, the lane-busy
        total, the CL_BUSY count (the sum of the operation lengths), the
        read span of the jobs without delays, the exact read span of the
        sweep, that nothing is offered or taken in reset, that an
        operation is taken in the first cycle after reset, and that
        nothing is offered after a flush
-     - 40,063 checks in 117 jobs, no error; reads at distances 5, 6
-       and 7 from the previous read of the line: 7,021, 1,510 and 1,950
+     - 43,085 checks in 117 jobs, no error; 3,021 reads refused under
+       hold; reads at distances 5, 6 and 7 from the previous read of the
+       line: 7,021, 1,510 and 1,950
 
 The sweep takes its expected read span from a timing model in
 ``gen_cluster.py`` in which a beat reads no earlier than one cycle after
@@ -640,15 +667,20 @@ assumed to be dropped by dsk_rowcache.
 ``make synth-dsk_pe_lane`` (product, slow corner, no wires) gives the
 lane 13,971 cells and a worst slack of +851 ps, on the path from the
 forwarding select (a port there, with 0.9 ns of input delay) through the
-addend select to the r8 alignment shift. ``make synth-dsk_pe_cluster``
-gives one cluster with its 16 lanes 263,963 cells (34,538 um^2) and a
-worst slack of +750 ps, on the path from i_acc_rd_data (0.9 ns of input
-delay) through the addend select and the INT32 add into r8. None of the
-40 worst endpoints lies on the stall of r0 to r5 or on o_op_ready. The
-slacks are before placement and wires, so they are optimistic.
+addend select to the r8 alignment shift. ``make synth-dsk_pe_cluster
+SYNTH_CONFIG=layout``, which is also the product cluster because the
+cluster takes no configuration parameter, gives one cluster with its 16
+lanes 278,255 cells (36,368 um^2) and a worst slack of +222.9 ps under
+the port budgets of the interface specification, on the path from
+i_stop through the gate of o_op_ready. The worst path into a register,
+from i_acc_rd_data through the addend select and the INT32 add into r8,
+has +732.4 ps. The slacks are before placement and wires, so they are
+optimistic.
 
-o_op_ready depends on queue counts only. The stall of r0 to r5 is
-formed from i_acc_hold, a flop and the valid bit of r5, and fans out to
-the enables of about 8,000 flops per cluster. i_acc_hold still reaches
-o_acc_rd_valid through that gate, because the read must not be issued
-in a cycle where hold is high.
+Every output of the cluster comes from a register through at most a
+few gates, and only i_rst_n and i_stop reach an output from an input.
+o_op_ready is the ready register gated by i_rst_n and i_stop, and
+o_acc_rd_valid is the valid bit of r5 gated by two flops (+467.7 ps
+from the clock in the same run). The stall of r0 to r5 is formed from
+i_acc_hold, a flop and the valid bit of r5, and fans out to the enables
+of about 8,000 flops per cluster.

@@ -125,6 +125,7 @@ module dsk_acc_cluster
   logic           [   DRAIN_W-1:0]              out_pop_data;
 
   logic                                         hold_r;
+  logic                                         rd_take;
   logic                                         slot_free_valid_r;
   logic           [    SLOT_W-1:0]              slot_free_r;
 
@@ -146,12 +147,19 @@ module dsk_acc_cluster
   );
 
   // ---------------------------------------------------------------------------
+  // Lane read intake
+  // ---------------------------------------------------------------------------
+  // A read offered while hold is high is not performed. The lane keeps it
+  // and offers it again, which keeps the lane's read valid free of hold.
+  assign rd_take = i_rd_valid && !hold_r;
+
+  // ---------------------------------------------------------------------------
   // Drain engine
   // ---------------------------------------------------------------------------
   assign dr_line    = req.slot + SLOT_W'(idx_r);
   assign dr_room    = (OUT_CNT_W'(out_count) + OUT_CNT_W'(d1_valid_r)) < OUT_CNT_W'(OUT_DEPTH);
   assign dr_want    = req_valid && !req.mark && dr_room;
-  assign dr_blocked = dr_want && i_rd_valid && (rd_bank == dr_bank);
+  assign dr_blocked = dr_want && rd_take && (rd_bank == dr_bank);
   assign dr_issue   = dr_want && !dr_blocked;
   assign mk_issue   = req_valid && req.mark && dr_room;
   assign dr_final   = (idx_r == i_c_lines - LPR_W'(1));
@@ -176,7 +184,7 @@ module dsk_acc_cluster
   always_comb begin
     rd_bank_busy = '0;
     dr_bank_busy = '0;
-    if (i_rd_valid) begin
+    if (rd_take) begin
       rd_bank_busy[rd_bank] = 1'b1;
     end
     if (dr_issue) begin
@@ -240,7 +248,7 @@ module dsk_acc_cluster
       .o_retire_bank (ret_bank_busy),
       .o_retire_line (retire_line),
       .o_retire_data (retire_data),
-      .i_rd_valid    (i_rd_valid),
+      .i_rd_valid    (rd_take),
       .i_rd_line     (i_rd_line),
       .o_rd_hit      (wbb_rd_hit),
       .o_rd_data     (wbb_rd_data),
@@ -282,12 +290,12 @@ module dsk_acc_cluster
     if (!i_rst_n || i_flush) begin
       r1_valid_r <= 1'b0;
     end else begin
-      r1_valid_r <= i_rd_valid;
+      r1_valid_r <= rd_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd_valid) begin
+    if (rd_take) begin
       r1_bank_r <= rd_bank;
       r1_zero_r <= zero_r[i_rd_line];
     end
@@ -411,8 +419,12 @@ module dsk_acc_cluster
     assert (WBB_DEPTH > L_ADD_MAX + 2)
     else $error("dsk_acc_cluster buffer too small for hold");
   end
-  a_hold_respected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_hold |-> !i_rd_valid);
+  // A read offered under hold takes no bank and loads no read register.
+  a_held_read_no_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_hold |-> (rd_bank_busy == '0) && !dr_blocked);
+  a_held_read_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_hold |=> !r1_valid_r);
   // The flags are kept here and the entries in the buffer, so the check
   // reads the entries through the instance.
   for (genvar i = 0; i < WBB_DEPTH; i++) begin : g_wbb_assert

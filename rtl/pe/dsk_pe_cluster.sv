@@ -118,6 +118,7 @@ module dsk_pe_cluster
   logic                                  park_ready;
   logic                                  queue_push;
   logic                                  queue_ready;
+  logic                                  queue_ready_nxt;
   issue_op_t                             queue_op;
   fetch_job_t                            queue_job;
   logic                                  parked;
@@ -155,9 +156,8 @@ module dsk_pe_cluster
 
   // Ready and every valid output are gated by the reset, because the flops
   // behind them clear only at the first edge of a synchronous reset. Ready
-  // depends only on the queue counts and the parking queue's release, so no
-  // row-cache or accumulator input reaches it.
-  assign o_op_ready = i_rst_n && !i_stop && opq_push_ready && fetch_ready && park_ready;
+  // is a flop of the parking queue that also covers the room behind it.
+  assign o_op_ready = i_rst_n && !i_stop && park_ready;
   assign op_accept  = i_op_valid && o_op_ready;
   assign fetch_push = queue_push && (queue_op.kind == OP_MAC) && (queue_op.n_valid != '0);
 
@@ -180,6 +180,7 @@ module dsk_pe_cluster
       .i_in_job         (fetch_job),
       .o_out_valid      (queue_push),
       .i_out_ready      (queue_ready),
+      .i_out_ready_nxt  (queue_ready_nxt),
       .o_out_op         (queue_op),
       .o_out_job        (queue_job),
       .i_slot_free_valid(i_slot_free_valid),
@@ -371,6 +372,17 @@ module dsk_pe_cluster
   );
 
   assign head = issue_op_t'(opq_data);
+
+  // room after this cycle's pushes and pops, for the registered ready
+  logic [ OPQ_CNT_W-1:0] opq_count_nxt;
+  logic [JOBQ_CNT_W-1:0] jobq_count_nxt;
+
+  assign opq_count_nxt   = opq_count + OPQ_CNT_W'(queue_push && opq_push_ready) -
+                           OPQ_CNT_W'(opq_valid && opq_pop);
+  assign jobq_count_nxt  = jobq_count + JOBQ_CNT_W'(fetch_push && fetch_ready) -
+                           JOBQ_CNT_W'(jobq_valid && gen_start);
+  assign queue_ready_nxt = (opq_count_nxt != OPQ_CNT_W'(OPQ_DEPTH)) &&
+                           (jobq_count_nxt != JOBQ_CNT_W'(JOBQ_DEPTH));
 
   // ===========================================================================
   // Issue
@@ -621,7 +633,9 @@ module dsk_pe_cluster
     end
   end
 
-  assign o_acc_rd_valid = i_rst_n && ctl_valid_r[READ_STAGE] && front_advance;
+  // The read is offered from flops alone. dsk_acc takes it only while hold
+  // is low, and r0 to r5 stall on hold, so a refused read stays in r5.
+  assign o_acc_rd_valid = i_rst_n && ctl_valid_r[READ_STAGE] && !conflict_r && !owed_r;
   assign o_acc_rd_line  = ctl_line_r[READ_STAGE];
   logic [LINE_W-1:0] wr_data;
 
@@ -797,8 +811,14 @@ module dsk_pe_cluster
     o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
       o_drain
   ));
-  a_read_not_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_acc_rd_valid |-> !i_acc_hold);
+  a_read_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (o_acc_rd_valid && !i_acc_hold) == (ctl_valid_r[READ_STAGE] && front_advance));
+  a_held_read_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    o_acc_rd_valid && i_acc_hold |=> ctl_valid_r[READ_STAGE] && $stable(
+      o_acc_rd_line
+  ));
   a_conflict_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
     ctl_valid_r[READ_STAGE] |-> (conflict_r == line_conflict));
@@ -820,10 +840,13 @@ module dsk_pe_cluster
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(r7_fwd_r));
 
   // Two reads of one line are never closer than the same-line distance.
+  logic read_taken;
+  assign read_taken = o_acc_rd_valid && !i_acc_hold;
+
   for (genvar d = 1; d < SAME_LINE_DIST; d++) begin : g_distance
     a_same_line_distance :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) o_acc_rd_valid |-> !($past(
-        o_acc_rd_valid, d
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) read_taken |-> !($past(
+        read_taken, d
     ) && ($past(
         o_acc_rd_line, d
     ) == o_acc_rd_line)));

@@ -160,6 +160,9 @@ module tb_acc;
   int                          evictions;
   int                          distance_seen   [        17];
   int                          busy_cycles;
+  longint                      held_due        [N_CLUSTERS] [    $];
+  logic           [LINE_W-1:0] prev_rd_data    [N_CLUSTERS];
+  int                          held_offers;
 
   // stimulus settings
   int                          c_lines;
@@ -192,6 +195,12 @@ module tb_acc;
     return lowest;
   endfunction
 
+  // a line is read again only after the lane's same-line distance
+  function automatic bit read_allowed(input int c, input int line);
+    return (wr_pending[c][line] == 0) ||
+           ((l_add[c] >= SAME_LINE_DIST) && (cyc - last_read[c][line] >= SAME_LINE_DIST));
+  endfunction
+
   task automatic reset_model();
     for (int c = 0; c < N_CLUSTERS; c++) begin
       for (int l = 0; l < LINES; l++) begin
@@ -203,6 +212,7 @@ module tb_acc;
       end
       pipe[c].delete();
       expect_rd[c].delete();
+      held_due[c].delete();
       expect_out[c].delete();
       expect_free[c].delete();
       free_slots[c].delete();
@@ -297,6 +307,14 @@ module tb_acc;
       check(rd_data[c] == e.data, $sformatf("cluster %0d line %0d read data mismatch", c, e.line));
     end
 
+    // a read offered under hold is not performed, so the read data stays
+    if ((held_due[c].size() > 0) && (held_due[c][0] == cyc)) begin
+      void'(held_due[c].pop_front());
+      check(rd_data[c] == prev_rd_data[c], $sformatf(
+            "cluster %0d read offered under hold returned data", c));
+    end
+    prev_rd_data[c] = rd_data[c];
+
     // slot return
     if (slot_free_valid[c]) begin
       check(expect_free[c].size() > 0, $sformatf("cluster %0d unexpected slot free", c));
@@ -356,13 +374,23 @@ module tb_acc;
           evictions++;
         end
       end
+      // Like the lanes, the model offers its next read under hold as well.
+      // The read is not performed and is offered again once hold is low.
+      if (op_active[c] && hold[c] && !slot_held[c][open_rows[c][op_row[c]].slot]) begin
+        int line;
+        line = open_rows[c][op_row[c]].slot + op_line[c];
+        if (read_allowed(c, line)) begin
+          rd_valid[c] = 1'b1;
+          rd_line[c]  = SLOT_W'(line);
+          held_due[c].push_back(cyc + 2);
+          held_offers++;
+        end
+      end
       if (op_active[c] && !hold[c] && ($urandom_range(99) < read_pct) &&
           !slot_held[c][open_rows[c][op_row[c]].slot]) begin
         int line;
         line = open_rows[c][op_row[c]].slot + op_line[c];
-        // a line is read again only after the lane's same-line distance
-        if ((wr_pending[c][line] == 0) ||
-            ((l_add[c] >= SAME_LINE_DIST) && (cyc - last_read[c][line] >= SAME_LINE_DIST))) begin
+        if (read_allowed(c, line)) begin
           pend_t p;
           pend_t e;
           rd_valid[c] = 1'b1;
@@ -745,7 +773,10 @@ module tb_acc;
     ops_per_window  = 200;
     read_pct        = 100;
     wb_ready_pct    = 30;
+    held_offers     = 0;
     run_phase("bank conflicts, hold and drain steals");
+    check(held_offers > 0, "no read was offered under hold");
+    $display("%0d reads offered under hold and not performed", held_offers);
     rows_per_window = 9;
     read_pct        = 75;
     wb_ready_pct    = 80;

@@ -142,6 +142,8 @@ module tb_pe_cluster;
   int               mode;
   longint           first_read    [N_CL];
   longint           last_read     [N_CL];
+  int               held_line     [N_CL];
+  int               held_reads;
   int               reset_checks;
   int               ideal_latency;
   bit               rst_prev;
@@ -270,6 +272,7 @@ module tb_pe_cluster;
       rc_rsp_valid <= '0;
       rc_req_ready <= '1;
       acc_hold     <= '0;
+      held_line    = '{default: -1};
       drain_ready  <= '1;
       slot_free_valid <= '0;
       for (int c = 0; c < N_CL; c++) begin
@@ -283,6 +286,7 @@ module tb_pe_cluster;
       rc_rsp_valid <= '0;
       rc_req_ready <= '0;
       acc_hold     <= '0;
+      held_line    = '{default: -1};
       drain_ready  <= '0;
       slot_free_valid <= '0;
     end else if (running) begin
@@ -411,14 +415,28 @@ module tb_pe_cluster;
           inflight[c][acc_wr[c].line]--;
           acc_mem[c][acc_wr[c].line] = acc_wr[c].data;
         end
-        rd_now   = acc_rd_valid[c];
+        // A read offered under hold is not performed, and the cluster
+        // offers the same line again before any other.
+        rd_now   = acc_rd_valid[c] && !acc_hold[c];
         captured = {16{32'hBAD0_0BAD}};
+        if (acc_rd_valid[c]) begin
+          if (held_line[c] >= 0) begin
+            checks++;
+          end
+          if ((held_line[c] >= 0) && (int'(acc_rd_line[c]) != held_line[c])) begin
+            fail($sformatf("cluster %0d read of line %0d offered while line %0d waits under hold",
+                           c, acc_rd_line[c], held_line[c]));
+          end
+          if (acc_hold[c]) begin
+            held_line[c] = int'(acc_rd_line[c]);
+            held_reads++;
+          end else begin
+            held_line[c] = -1;
+          end
+        end
         if (rd_now) begin
           int line;
           line = int'(acc_rd_line[c]);
-          if (acc_hold[c]) begin
-            fail($sformatf("cluster %0d read while hold was high", c));
-          end
           if (draining[c][line]) begin
             fail($sformatf("cluster %0d read of line %0d before its drain was read out", c, line));
           end
@@ -743,6 +761,8 @@ module tb_pe_cluster;
     free_block   = 1'b0;
     foreach (distance_seen[d]) distance_seen[d] = 0;
     reset_checks = 0;
+    held_line    = '{default: -1};
+    held_reads   = 0;
     mode         = 0;
     errors       = 0;
     checks       = 0;
@@ -950,6 +970,11 @@ module tb_pe_cluster;
       repeat (2) @(posedge clk);
     end
     $display("reset: %0d cycles checked in and just after reset", reset_checks);
+    $display("reads offered under hold and offered again: %0d", held_reads);
+    checks++;
+    if (held_reads == 0) begin
+      fail("no read was offered under hold");
+    end
     begin
       string counts;
       counts = "";
