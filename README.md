@@ -131,6 +131,7 @@ The table lists the other targets, which CI does not run.
 | `make formal` | every SymbiYosys proof of the formal proofs document at its full depth, `FORMAL_JOBS` at a time (`make formal-sched-bound` runs one proof) |
 | `make equiv-MNN` | the eqy equivalence proof of mutant MNN, for the mutants of `dv/mutants/survivors.tsv` that it retires |
 | `make synth` | flow synthesis of each unit at product size and OpenSTA at the slow corner (`make synth-UNIT` for one unit, `make synth-layout` for the two-cluster, 512-nonzero configuration) |
+| `make sta-top` | OpenSTA on the assembled two-cluster block: a Yosys shell of dsk_top with the units as black boxes, linked with the netlists of `make synth-UNIT SYNTH_CONFIG=layout` (run first where missing, or taken from `STA_TOP_SYNTH`), timed with `syn/dsk.sdc` at the slow corner before placement; fails on negative setup slack, on negative hold slack between registers, and on an unlinked unit |
 | `make pnr` | the OpenROAD flow on each unit of the two-cluster, 512-nonzero configuration, to routing at the WC and BC corners (`make pnr-UNIT` for one unit) |
 | `make gls-reset`, `make gls-top`, `make gls-top-cases`, `make gls-replay` | the gate-level checks of the test plan, section 10, on the netlists of `make synth-UNIT SYNTH_CONFIG=layout`, which they run first where a netlist is missing: reset from X in Icarus for each unit (`make gls-reset-UNIT` for one, `GLS_FROM=pnr` for the routed netlist of `make pnr-UNIT`), and top-level cases in the two-cluster testbench in Verilator with the netlist of one unit, `GLS_UNIT` (dsk_cmd unless set, dsk_pe for its two cluster netlists), in place of its RTL (`GLS_TOP_CASE=NAME` for another generated case, `gls-top-cases` for the hand-written ones). `GLS_SHADOW=1` runs the unit's RTL beside the netlist and prints the outputs that differ, and `make gls-replay` replays that run's inputs on the netlist in Icarus against the RTL |
 
@@ -294,12 +295,12 @@ on which commit it was measured, or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 812,044 | 194,973 | 352 | +705 ps | current, commit 04a14bc (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
+| dsk_part | 812,044 | 194,973 | 352 | +705 ps | commit 04a14bc, before the tap-stage directory lookup and the registered window ready (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
 | dsk_sched | 596,253 | 241,522 | 608 | +139 ps (`i_stop` to `o_key_rd_en`, 5 levels) | current, commit 7f44443 (misses the area goal of 421,285 cells, known issue); 14 minutes, 2.6 GB peak | `make synth-dsk_sched` |
 | dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
-| dsk_pe_cluster (one of 8, with its 16 lanes) | 277,554 | 36,320 | 0 | +775 ps | current | `make synth-dsk_pe_cluster` |
-| dsk_acc | 676,109 | 172,072 | 256 | +478 ps | current | `make synth-dsk_acc` |
+| dsk_pe_cluster (one of 8, with its 16 lanes) | 278,255 | 36,368 | 0 | +223 ps (`i_stop` to `o_op_ready`, 3 levels) | current, commit 401d389 (the same netlist as the layout configuration, because the cluster has no configuration parameter) | `make synth-dsk_pe_cluster` |
+| dsk_acc | 676,109 | 172,072 | 256 | +478 ps | before the registered drain stall event and the read taken only without hold | `make synth-dsk_acc` |
 | dsk_wb | 153,639 | 34,478 | 64 | +521 ps | current | `make synth-dsk_wb` |
 
 The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
@@ -313,15 +314,41 @@ those of the product rows above.
 | dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
 | dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
-| dsk_part | 97,890 | 33,673 | 76 | +474 ps | current, commit 04a14bc |
+| dsk_part | 98,977 | 33,828 | 76 | +191 ps (`i_flush` to `o_win_ready`, 3 levels) | current, commit 03b85ed |
 | dsk_part_pass (alone) | 29,644 | 3,853 | 0 | +932 ps | current, commit b5706cb (dsk_part_pass unchanged in 04a14bc) |
 | dsk_part_stop (alone) | 11,130 | 1,406 | 0 | +849 ps | current, commit 420bbdc (dsk_part_stop unchanged in 04a14bc) |
 | dsk_part_seed (alone) | 3,704 | 452 | 0 | +1,005 ps | current, commit 04a14bc |
 | dsk_sched | 138,606 | 59,565 | 152 | +123 ps (`i_flush` to `o_part_ready`, 4 levels) | current, commit 7f44443 |
-| dsk_rowcache | 117,712 | 169,670 | 280 | +434 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) |
+| dsk_rowcache | 125,082 | 179,282 | 312 | +454 ps | current, commit 03b85ed |
 | dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
-| dsk_acc | 173,501 | 43,745 | 64 | +529 ps | current |
+| dsk_acc | 174,684 | 43,623 | 64 | +489 ps | current, commit 401d389 |
 | dsk_wb | 155,500 | 34,586 | 64 | +598 ps | current |
+
+With the present SDC, the netlists of the RTL before the boundary
+registers (commit f20b946, `make synth-UNIT SYNTH_CONFIG=layout`, timed
+with reset paths included) fail the unit budgets in four units:
+dsk_part by 217 ps (`i_tap_valid` through the fill's pending records to
+`o_win_ready`, and the resident-row lookup passed straight from the tap),
+dsk_rowcache by 227 ps (the key beat's window parity to `o_key_ready`),
+dsk_pe_cluster by 311 ps (`o_op_ready` after 1.2 ns of queue logic) and
+256 ps (`i_acc_hold` to `o_acc_rd_valid`), and dsk_acc by 54 ps
+(`i_wb_ready` to the drain stall event). Each output now leaves a flop
+(unit notes of dsk_part, dsk_rowcache, dsk_pe and dsk_acc), and the ten
+units meet the budgets with the reset paths included.
+
+`make sta-top` links the ten layout-configuration netlists of the
+present RTL under a shell of dsk_top, about 1.52 million cells, and
+times them at the slow corner before placement (1 min 29 s, 4.4 GB
+peak). Setup slack is +454.5 ps, at a path inside dsk_rowcache, and
+hold slack between registers +67.2 ps, with no failing endpoint. The
+worst path through a unit port ends at the top port `o_csr_wready`
+(+654 ps). On the netlists of commit f20b946 the run gave +168.1 ps,
+its worst path leaving `o_op_ready` of dsk_pe's cluster 0 at 1,227 ps
+and ending in dsk_part's stop logic after 62 levels. That path fits the
+period as a whole, but its half in dsk_pe outran the 900 ps boundary,
+which the unit runs now catch. Before placement the ports of dsk_top
+are left out of the hold check, because their 150 ps minimum is met by
+clock latency that only layout adds (`make pnr-dsk_cmd` meets it, below).
 
 `make pnr` lays out the two-cluster configuration by unit, and a unit
 above about 70,000 cells by its submodules, from `syn/pnr/config.mk` and
@@ -346,7 +373,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out or synthesized at this size | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | missed after two attempts, on the RTL of this tree before the lead slack and the read-port floor. The first (45%, 2 um halo) stopped in detailed placement with 18 output buffers unplaced (4 minutes). The second (30%, 4 um halo) routed with 0 DRC violations (23 minutes of detailed routing, 16.7 GB peak) and stopped in the final report on a VDD connectivity failure of the power grid check (PSM-0069), so the final WC and BC figures were not written. Best figure: WC setup slack +315 ps and no negative slack after global routing. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make pnr-dsk_part_out`, `make synth-dsk_part_out SYNTH_CONFIG=layout` |
-| dsk_part_fill (window copy of dsk_part) | missed at the first attempt by 0.1 ps of BC hold on one path: 5,971 placed cells and 16 macros at 20.9% utilization, routed, 0 DRC violations, WC setup +642 ps and hold +61 ps, BC setup +896 ps and hold -0.1 ps (24 minutes, 6.3 GB peak). No reset check of the routed netlist was run. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
+| dsk_part_fill (window copy of dsk_part) | on RTL before its directory lookup left from a tap-stage register, missed at the first attempt by 0.1 ps of BC hold on one path: 5,971 placed cells and 16 macros at 20.9% utilization, routed, 0 DRC violations, WC setup +642 ps and hold +61 ps, BC setup +896 ps and hold -0.1 ps (24 minutes, 6.3 GB peak). No reset check of the routed netlist was run. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
 | dsk_part_stop (phase sequence, deadline and stops of dsk_part) | met at the first attempt, on commit 04a14bc: 11,088 placed cells at 45.9% utilization, no macros, routed, 0 DRC violations, WC setup +858 ps and hold +69 ps, BC setup +1,551 ps and hold +45 ps (16 min 11 s on two threads of a loaded machine, 3.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_stop GLS_FROM=pnr`). Synthesis: 11,130 cells, worst setup slack +849 ps | `make pnr-dsk_part_stop`, `make synth-dsk_part_stop SYNTH_CONFIG=layout` |
 | dsk_part_seed (seed rows of dsk_part) | met at the first attempt, on commit 04a14bc: 3,857 placed cells at 47.2% utilization, no macros, routed, 0 DRC violations, WC setup +912 ps and hold +67 ps, BC setup +1,138 ps and hold +52 ps (6 min 18 s on two threads of a loaded machine, 1.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_seed GLS_FROM=pnr`). Synthesis: 3,704 cells, worst setup slack +1,005 ps | `make pnr-dsk_part_seed`, `make synth-dsk_part_seed SYNTH_CONFIG=layout` |
@@ -379,6 +406,10 @@ layout configuration, with its layout figures or the reason it has none.
 
 Each line names an unmet target, a missing feature or a failing check.
 
+- The port budgets compose at the boundaries of the ten units and of dsk_top only. A submodule laid out alone gives its outputs 30% of the period, as its inputs have, so a submodule layout signs off its internal paths, and its boundary paths are timed whole only before placement, by `make synth-UNIT` and `make sta-top`. Of the units, only dsk_cmd has been laid out with the composing budgets.
+- `make sta-top` times the assembled block before placement with ideal clocks, so it sees no clock skew between units, and it leaves out the reset paths, as every timing run before placement does. The reset gates on the unit outputs are timed in layout only, and only dsk_cmd's have been (`i_rst_n` to `o_csr_wready`, +105 ps). An integrator must bring `i_rst_n` to the block within 600 ps of the edge (interface specification, section 2.3).
+- The throughput, idle, partition and use-case-3 figures of the measured results were taken on commit 99cf13e. The boundary registers of commit 401d389 take a window into dsk_part and a key beat into dsk_rowcache a cycle later, send the resident-row lookup a cycle later and form dsk_pe's ready a cycle ahead, and `make perf`, `make uc3-report` and `make uc3-idle` were not rerun on them. The dsk_part proofs (part:count, part:owner, part:carry) were last run on commit b5706cb.
+- Product synthesis of dsk_acc, and the layout of dsk_part_fill, are of the RTL before the boundary registers.
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.464) and perf_zipf_flat_200k (0.287), and meets it on perf_zipf_reuse_200k (0.925), on commit 99cf13e (`make perf`). The first two also stay below their figures on the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295), and the reuse tensor is above its 0.855. On the first two the read port is 97% and 87% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. The two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of that step (measured results), so the drop follows the partition's effect on C residency and not the compute path. The read-port floor of the deadline, the look-ahead probe and the victim queue of dsk_sched moved them to 0.464 and 0.287, with 100 fewer and 110 more C merges.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs. On commit 99cf13e IDLE_SLOT is 0.005 and 0.015 and IDLE_DRAIN 0.368 and 0.510 (`make perf`).
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,237, and the model moves 1,534 rows where the hardware moves 977; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 683 and 967 rows against the model's 335 and 402 (`make perf`, commit 99cf13e). The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
