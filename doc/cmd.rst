@@ -89,7 +89,9 @@ run of a job with nonzeros once its checks pass. ``cfg`` is valid from
 the cycle of ``job_start`` and holds until the next such pulse.
 ``job_gen`` advances with ``job_start``. ``job_active`` falls when the
 status write request has been taken. The status word is written at the
-descriptor address with strobes on bytes 12 to 15 (WSTRB 0xF000).
+descriptor address with strobes on bytes 12 to 15 (WSTRB 0xF000). ``stop`` and ``flush`` reach every unit, so each leaves a flop of its
+own, loaded from the next state, and is high exactly in the STOP and
+FLUSH states.
 
 4 Descriptor decode
 ===================

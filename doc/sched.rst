@@ -816,55 +816,14 @@ its area goal of 421,285 cells (half of the 842,570 of the first row).
 The worst path runs from the tap input, whose budget is 900 ps, to the
 write data of the record banks (2 levels).
 
-In both unit runs of the earlier RTL the worst path starts at the input ``i_stop``, which gates
-the open requests of the clusters, and ends at the list read address
-``o_list_rd`` after the round-robin grant of the shared open pipeline,
-with 900 ps of input and output delay (24 levels in the product run, 18
-in the two-cluster run). That grant no longer exists. In the current RTL
-``i_stop`` gates each cluster's list read after the lane-room check
-alone, and the paths not yet timed are the row-table bank grant (a lane
-head through a round-robin choice of 2 x N_CLUSTERS requests to the bank
-address) and the bypass of an empty lane queue from the list data to that
-grant. The worst path between registers runs through the
-install decision of a resident-row module, the slot it names and the read
-of that slot's victim-queue bit, to the victim-queue bits (``queued_r``),
-with +475 ps through 34 levels in the product run and +761 ps through 40
-levels in the two-cluster run, both measured on the RTL that still had
-next-row registers per context.
-
-The victim queue and the slot count of the lookup (sections 4 and 6) were
-synthesized in the two-cluster configuration, one cluster and one
-resident-row module alone. The table gives the results at the slow
-corner before placement.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Cells
-     - Worst setup slack
-     - Before the victim queue
-     - Make target
-   * - ``dsk_sched_cluster``
-     - 65,015, 68 macros
-     - +355 ps (no failing endpoint)
-     - 63,992 cells, +837 ps
-     - ``make synth-dsk_sched_cluster SYNTH_CONFIG=layout``
-   * - ``dsk_sched_resident``
-     - 26,525, 36 macros
-     - +387 ps (no failing endpoint)
-     - 25,880 cells, +86 ps
-     - ``make synth-dsk_sched_resident SYNTH_CONFIG=layout``
-
-The worst path of the cluster runs from the job constant ``i_cap``
-through the count of slots on hand to ``o_stall_slot`` (26 levels), and
-the next from ``i_cap`` through the same count and the lane choice of the
-lookup to the read address of the index arrays (+674 ps, 36 levels). Both
-ends of the first are registers inside dsk_sched, which the module run
-times with the 900 ps port budgets of the SDC. The resident-row module no
-longer checks its victim at use, and its worst path runs from ``i_cap``
-through the install decision to ``o_inst_slot`` (12 levels). The product
-configuration of the unit was not synthesized again.
+With the unit budgets of the SDC (inputs at 900 ps, outputs settled by
+900 ps, ``i_stop`` and ``i_flush`` at 600 ps) the unit meets 3.0 ns on
+commit 7f44443 with 596,253 cells and +139 ps at product size and
+138,606 cells and +123 ps in the two-cluster configuration (`make
+synth-dsk_sched`, `make synth-dsk_sched SYNTH_CONFIG=layout`). Both
+worst paths are the gates behind ``i_stop`` and ``i_flush`` on their way
+to ``o_key_rd_en`` (5 levels) and ``o_part_ready`` (4 levels), which the
+SDC gives 300 ps.
 
 9 Verification
 ==============
