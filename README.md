@@ -175,7 +175,7 @@ known issues.
 | Cover points of the test plan, section 8 | every point reached | 77 of 77, on commit fae32e4 (`.ci/run`) | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed: 29 of the first 34 in the last whole run, and M46 to M50, drawn on the owed-lines floor and the look-ahead probe, all five killed by `make mutants MUTANT_UNITS=part,rowcache` on b5706cb, where M42 was again killed by the dsk_part testbench's cycle watchdog. The rows of the other units were not rerun on b5706cb. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
-| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the RTL of commit 401d389 with the checker that counts grant outputs as control outputs (dsk_pe_cluster's netlist serves both configurations, because it takes no configuration parameter), 8 minutes with JOBS=3, the longest unit dsk_pe_cluster at 242 s of simulation. The routed netlists of dsk_cmd (commit 168b644), dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
+| Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the RTL of commit 401d389 with the checker that counts grant outputs as control outputs (dsk_pe_cluster's netlist serves both configurations, because it takes no configuration parameter), about 10 minutes with JOBS=3 on a shared machine, the longest unit dsk_pe_cluster at 242 s of simulation. The routed netlists of dsk_cmd (commit 168b644), dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d (dsk_part's netlist is of the partitioner before its graph-copy, deadline and pass rework; the other units' RTL is unchanged since). The netlist of dsk_pe_cluster (for dsk_pe) was synthesized, but its testbench was not built in the time available (Verilator ran 17 minutes on the two cluster netlists without finishing). The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
