@@ -744,7 +744,10 @@ The table lists the test groups. N is N_CLUSTERS.
        cluster at the key banks
    * - Back-to-back jobs
      - jobs with different k, format and B base share keys, and the last
-       one reuses the first job's generation with new B data
+       one reuses the first job's generation with new B data. The last
+       job's first key beat must be taken in the cycle of its
+       ``i_job_start``, and it then waits in the intake buffer through the
+       sweep
    * - Generation wrap
      - a key of job 0 placed where its tag and slot survive is reused 256
        jobs later under the same generation value
@@ -819,14 +822,14 @@ compile included.
      - ``make test-rowcache``
      - ``make test-rowcache-2cl``
    * - Checks, failures
-     - 373,019, 0 (all 19 groups pass)
-     - 209,133, 0 (all 19 groups pass)
+     - 373,016, 0 (all 19 groups pass)
+     - 209,122, 0 (all 19 groups pass)
    * - Run time (build, simulation)
-     - build not timed, 104 s
-     - build not timed, 49 s
+     - build not timed, 18 s
+     - build not timed, 11 s
    * - Lines still to fetch, largest count of windows 1 and 2
-     - 2,608 and 648 lines
-     - 2,600 and 632 lines
+     - 2,592 and 680 lines
+     - 2,592 and 640 lines
    * - Sweep after reset
      - 1,024 cycles
      - 1,024 cycles
@@ -847,11 +850,11 @@ compile included.
      - 512 keys in 256 cycles, no row assigned
    * - Bank pair, cycles of paired translations, paired counts, key beats
        against waiting events
-     - 971, 971, 183
-     - 256, 258, 129
+     - 972, 985, 191
+     - 248, 257, 134
    * - Bank pair, 256 reads of cluster 0 in window 1
-     - 354 cycles
-     - 384 cycles (256 without the load of the next window)
+     - 379 cycles
+     - 382 cycles (256 without the load of the next window)
    * - Slot release and reuse, X slots retaken from earlier windows, taken
        from the 127 rows
      - 10, 6
