@@ -158,7 +158,7 @@ known issues.
 | Hand-over stop of dsk_part (design review DR-24) | the older window yields only when the waiting window is short of time, counting only the build and scatter still ahead of it | dr24_hand_early_older handed over after its first round (A 744 to 752 against a need of 900); dr24_hand_built_older keeps the lanes after pass 2 (A 1,040 against 900, where counting the held window's finished build and scatter gives 1,124) and is handed over after pass 3; two-cluster build 728 against 870, and 992 to 1,000 against 870 and 1,094 | `make test-part`, `make test-part-2cl` |
 | Idle time per cluster with one heavy row per window at the top level (design review DR-23) | no cluster's IDLE_WINDOW higher than with the busiest cluster's deadline | 690 cycles on every cluster against 2,474, MAC busy 0.587 against 0.416 (heavy_row_window_k128, commit 99cf13e; 778 cycles and 0.589 before the victim queue of dsk_sched, 715 cycles and 0.568 before the lead slack and the seed key weight of dsk_part) | `make uc3-idle` |
 | Window deadline behind two windows that share missing keys, from the B lines that the row cache still owes the older window, fetched or still to fetch (design review DR-25) | set by those lines where they outlast the compute bound, and equal to the check's reference | 2,311 cycles from 256 fetched and 2,123 still to fetch, against 620 from the compute bound alone and 620 with the fetched lines alone (dr25_port, 350 keys per window, 200 shared, k = 128) | `make test-part` |
-| Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,608 and 648 lines; the later-fetch check holds in every group | `make test-rowcache` |
+| Lines still to fetch that the row cache reports, two windows sharing 200 of 350 missing rows (design review DR-25) | each row once and only rows neither resident nor in flight (at most 2,800 and 1,040 lines), never more than the lines fetched later | largest counts 2,592 and 680 lines on commit 95961ea; the later-fetch check holds in every group | `make test-rowcache` |
 | Idle time per cluster at the top level with the read-port floor of the deadline (design review DR-25) | no cluster's IDLE_WINDOW higher than without it | no cluster higher: the runs of `make perf` and `make uc3-idle` on commit 99cf13e against a copy of commit a186501 (whose dsk_part_seed picks the same cluster by a different compare) with the owed lines of dsk_part tied to zero in dsk_top give IDLE_WINDOW equal on every cluster, 690 cycles (heavy_row_window_k128), 670, 678 and 691 (perf_zipf_full_200k, perf_zipf_flat_200k, perf_zipf_reuse_200k), and the partition records, deadlines included, are equal, so the owed lines set no deadline in these runs. MAC busy 0.587, 0.464, 0.287 and 0.925. The copy is not a target of the project; its runs are `make top-NAME` of these four cases | `make uc3-idle`, `make perf` |
 | Partition deadline as a lower bound at the top level: take(N) + TD(N) + RES(N) no later than the cycle in which the first cluster runs dry of the windows before N, or than the last cluster's end of the oldest compute-side window where dsk_sched holds N behind it (design reviews DR-23 and DR-25, test plan section 3.4) | every window with TD > 0 | no violation in 370 checked windows: 195 of the 41 two-cluster CI cases, 84 of the 14 further two-cluster CI cases, 82 of the 80 product CI cases, 2 of the 16 further product CI cases and 7 of heavy_row_window_k128, smallest slack 31 cycles. The same runs on the RTL with the victim queue of dsk_sched check the same 370 windows with no violation and a smallest slack of 31 cycles. In 13 of them the first cluster ran dry before the bound, by up to 5,524 cycles, while the oldest window held dsk_sched. On commit 99cf13e the three 200,000-nonzero tensors check 268, 412 and 97 windows (full, flat, reuse) with no violation and smallest slacks of 188, 122 and 27 cycles, no window ran dry before the bound, and the admission term set the need in 145, 367 and 0 of them; heavy_row_window_k128 again checks 7 windows with a smallest slack of 31 cycles | `make top-small-NAME`, `make top-NAME` (CI lists), `make uc3-idle`, `make perf` |
 | Partition objective, F_hw at least F_model - 0.1 x abs(F_model) per window, unit testbench sample (the fast check) | every window | 28 of 34 windows: 9 of 12 flat, 10 of 12 full, 9 of 10 reuse (20 of 34 before the lead slack of the batch rule and the load-weighted seed key rule, 19 of 34 before the DR-26 batch rule and the open-cluster seed key rule, 11 of 34 before the earlier seed and scatter changes, 1 of 34 with the single-engine dsk_part). Without a budget the pass reference meets it in 33 of 34 (`python3 dv/unit/part/part_windows.py uc3ref`) | `make test-part-uc3` (known issue) |
