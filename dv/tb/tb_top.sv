@@ -325,6 +325,9 @@ module tb_top #(
       .i_rid    (i_mem_rid)
   );
 
+  // The issue checker reads slot waits inside dsk_sched's clusters, which
+  // the gate-level build of dsk_sched does not have, so it leaves it out.
+`ifndef GLS_NETLIST_dsk_sched
   bind dsk_sched tb_sched_check #(
       .N_CLUSTERS(N_CLUSTERS)
   ) u_sched_check (
@@ -345,6 +348,7 @@ module tb_top #(
       .i_stall_queue(o_perf_stall_queue),
       .i_stall_slot (o_perf_stall_slot)
   );
+`endif
 
   // Head-of-line slot waits, reported at the end of the run. The gate-level
   // build of dsk_pe_cluster has no internal names to read, so it leaves
