@@ -297,7 +297,7 @@ on which commit it was measured, or of which earlier state.
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
 | dsk_part | 812,044 | 194,973 | 352 | +705 ps | commit 04a14bc, before the tap-stage directory lookup and the registered window ready (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
 | dsk_sched | 596,253 | 241,522 | 608 | +139 ps (`i_stop` to `o_key_rd_en`, 5 levels) | current, commit 7f44443 (misses the area goal of 421,285 cells, known issue); 14 minutes, 2.6 GB peak | `make synth-dsk_sched` |
-| dsk_rowcache | 315,120 | 209,410 | 352 | +448 ps | before the look-ahead probe and its tag copy (dsk_rowcache_probe) | `make synth-dsk_rowcache` |
+| dsk_rowcache | 322,212 | 218,982 | 384 | +424 ps | current, commit 401d389 | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 278,255 | 36,368 | 0 | +223 ps (`i_stop` to `o_op_ready`, 3 levels) | current, commit 401d389 (the same netlist as the layout configuration, because the cluster has no configuration parameter) | `make synth-dsk_pe_cluster` |
 | dsk_acc | 676,109 | 172,072 | 256 | +478 ps | before the registered drain stall event and the read taken only without hold | `make synth-dsk_acc` |
