@@ -206,8 +206,9 @@ that is when the result of the window before it has been taken on
 ``o_out``.
 
 A record that opens its row (row_link clear) carries the row's okey,
-carry flag and previous-window row. The tap never writes the buffer of a taken window. Records arrive
-in index order 0, 1, 2 and so on within a buffer.
+carry flag and previous-window row. The tap never writes the buffer of a
+taken window. Records arrive in index order 0, 1, 2 and so on within a
+buffer.
 
 3 Graph copy
 ============
@@ -1282,13 +1283,15 @@ unless a case writes them.
        the row prefix sum). On the RTL before them: 58,545 cells, 8
        tiles, +591 ps
    * - ``make synth-dsk_part SYNTH_CONFIG=layout`` (two clusters, 512
-       nonzeros, 3.0 ns, slow corner, before placement)
-     - commit 04a14bc: 97,890 cells, 33,673 um2, 76 fakeregfile_128x64
-       tiles, worst setup slack +474 ps (i_win into the waiting window's
-       time estimate of section 9.2, 36 levels), no failing endpoint,
-       3 min 52 s. Before the build engine's second run buffer and
-       per-lane start tables and the pass changes: 143,261 cells, 35,719
-       um2, 60 tiles, +530.9 ps on the same path, 7 min 48 s
+       nonzeros, 3.0 ns, slow corner, before placement, port delays of
+       syn/dsk.sdc)
+     - 98,977 cells, 33,828 um2, 76 fakeregfile_128x64 tiles, worst
+       setup slack +191 ps (i_flush to o_win_ready, 3 levels), no failing
+       endpoint, 3 min 44 s. No path runs from an input other than
+       i_rst_n, i_stop and i_flush to an output. With the reset paths
+       timed as the layout flow times them, o_res_rd_en has +172 ps
+       behind i_rst_n. The worst path into a register has +572 ps (i_win
+       into the waiting window's time estimate of section 9.2, 33 levels)
 
 The directed windows of the deadline and hand-over rules (design review
 DR-23 to DR-25) are listed below with their results in ``make

@@ -121,6 +121,10 @@ module dsk_rowcache_probe
     assert (SET_W <= RC_SET_W)
     else $error("dsk_rowcache_probe: tag sets exceed the write port's set field");
   end
+  // Every result answers the probe of two cycles before.
+  a_result_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    o_valid |-> $past(i_probe_valid, 2));
   a_probe_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     o_valid |-> !$isunknown(o_probe));
