@@ -284,9 +284,10 @@ counters.
 The accumulator read port returns a line ACC_RD_LAT = 2 cycles after the
 read. A line never written since its slot was freed reads as zero. A
 read issued in the same cycle as a write to the same line, or later,
-returns the written data. The cluster issues no read in a cycle where
-``hold`` is high, and ``hold`` leaves room for L_ADD_MAX writes in
-flight. An operation on a line whose earlier update is still in the
+returns the written data. dsk_acc performs a read only in a cycle where
+``hold`` is low. A read offered while ``hold`` is high is not performed
+and returns no data, and the cluster keeps it and offers it again.
+``hold`` leaves room for L_ADD_MAX writes in flight. An operation on a line whose earlier update is still in the
 adder pipeline takes the in-flight result where the addend enters the
 adder, and the cluster stalls only below the minimum same-line distance
 stated in the lane's notes.

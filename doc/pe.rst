@@ -251,7 +251,7 @@ request queue and the parking queue with their pushes and pops, and
 the kind and owed flag of the parking queue's next head, with the DRAIN
 leaving and the slot return of that cycle. The register is high when
 the operation buffer and the request queue will both have room, the
-parking queue will not be full, and its next head will be empty or
+parking queue will not be full, and it will be empty or its head
 blocked on an owed slot. Stop is left out, because it blocks both the
 release and the intake. Ready is therefore the same as if it were
 formed in its own cycle from the queue counts and the release, so it

@@ -176,7 +176,7 @@ known issues.
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
 | Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed: 29 of the first 34 in the last whole run, and M46 to M50, drawn on the owed-lines floor and the look-ahead probe, all five killed by `make mutants MUTANT_UNITS=part,rowcache` on b5706cb, where M42 was again killed by the dsk_part testbench's cycle watchdog. The rows of the other units were not rerun on b5706cb. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the RTL of commit 401d389 with the checker that counts grant outputs as control outputs (dsk_pe_cluster's netlist serves both configurations, because it takes no configuration parameter), about 10 minutes with JOBS=3 on a shared machine, the longest unit dsk_pe_cluster at 242 s of simulation. The routed netlists of dsk_cmd (commit 168b644), dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
-| Top-level cases with one unit's netlist, two-cluster build | every unit passes | fp32_order2_c0_k1_cin and hot_rows_k128 pass with the layout netlist of dsk_cmd, dsk_axi, dsk_coord, dsk_window, dsk_part, dsk_sched, dsk_rowcache, dsk_acc, dsk_wb and dsk_pe_lane (each of the 32 lanes) in place of its RTL, on the RTL of commit dcf801d (dsk_part's netlist is of the partitioner before its graph-copy, deadline and pass rework; the other units' RTL is unchanged since). The netlist of dsk_pe_cluster (for dsk_pe) was synthesized, but its testbench was not built in the time available (Verilator ran 17 minutes on the two cluster netlists without finishing). The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues). Earlier, with a hand-written dsk_cmd shell, 41 of 41 generated CI cases and 11 of 11 hand-written cases passed on older RTL | `make gls-top GLS_UNIT=UNIT` |
+| Top-level cases with one unit's netlist, two-cluster build | every unit passes | on the RTL of commit 401d389, fp32_order2_c0_k1_cin passes with the layout netlist of dsk_cmd, dsk_part, dsk_sched and dsk_rowcache in place of its RTL (builds of 2 to 11 minutes, 0.9 to 2.8 GB peak in Verilator). The gate-level build of dsk_sched leaves out the testbench's issue checker, which reads names inside its clusters. On the RTL of commit dcf801d the same case and hot_rows_k128 passed with the netlists of dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb and dsk_pe_lane (each of the 32 lanes), whose RTL the boundary registers leave unchanged except dsk_acc's; dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a case on the present RTL (Verilator ran 17 minutes on the two cluster netlists without finishing). The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues) | `make gls-top GLS_UNIT=UNIT` |
 
 The throughput tensors of use case 2 (order 4, 200,000 nonzeros, FP32,
 k = 128, 200-cycle memory at 64 bytes per cycle) are defined in the test
@@ -434,7 +434,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
 - `make pnr` does not lay out the two-cluster configuration whole, and not every unit and submodule of the layout table has been laid out (`make pnr-report` for the runs in a build folder). Met: dsk_cmd (present RTL, composing budgets, routed netlist passes the reset check), dsk_pe_lane (earlier RTL), dsk_axi_rd, dsk_part_pass (first form of its boundary fix), dsk_part_build and dsk_part_tables (second and first attempts), dsk_part_hist, dsk_part_stop, dsk_part_seed, dsk_coord_mul, dsk_coord_sum, dsk_coord_stream (second attempt), dsk_sched_keys, dsk_sched_banks, dsk_rowcache_walk, dsk_rowcache_keys, dsk_rowcache_port, dsk_wb_addr, dsk_wb_fadd and dsk_acc_wbb (WC setup +7 ps; its reset check did not run, because the check's naming rule finds no control output among its strobes). Missed after two attempts, with their best figures in the layout table: dsk_window (congestion at 30%, then the memory limit in detailed routing; WC setup +405 ps after global routing), dsk_window_table (WC setup -7 ps after global routing), dsk_part_out (a VDD connectivity failure of the power grid check after routing with 0 DRC violations; WC setup +315 ps after global routing) and dsk_rowcache_slots (memory limit in detailed routing at 18.5 GB; WC setup +1,994 ps after global routing). Missed at the first attempt: dsk_part_fill (BC hold -0.1 ps on one path), and dsk_rowcache_probe and dsk_axi_wr, which stopped in clock tree synthesis on hold at register-file tiles whose write pins are driven straight from input ports (-240 ps and -148 ps left when the repair reached its buffer limit). The port budget of `syn/dsk.sdc` launches inputs from an ideal clock, while the tiles' clock pins carry the tree's latency, so a submodule whose tiles take data from its ports sees hold violations that the block, where the same pins are driven from registers on the same tree, would not; dsk_coord_stream met with a wider hold-buffer allowance, and the two larger cases need either that budget modelled or the tile inputs registered. Not laid out: dsk_sched_cluster, dsk_sched_resident (its first run was in detailed routing when these figures were taken), dsk_rowcache_data, dsk_rowcache_fetch, the front end of dsk_pe_cluster, dsk_wb_buf, dsk_wb_table, dsk_wb_order, the logic of dsk_acc_cluster outside dsk_acc_wbb, and the present RTL of dsk_part_pass. Routing, DRC and the BC-corner slack are measured for the units met or routed only.
-- The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc, dsk_wb and dsk_pe_cluster (for dsk_pe) have not run a top-level case, and dsk_part's netlist is of this tree while the unit is being reworked.
+- The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a top-level case on the present RTL, and those of dsk_axi, dsk_coord, dsk_window, dsk_wb and dsk_pe_lane last ran one on commit dcf801d.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
 - Nine branch points are not reached and not excluded (`make coverage` on the RTL of commit 6072e05): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, and the disabled branch of the three enable stages of dsk_wb_fadd.
