@@ -98,22 +98,21 @@ The test inputs that the project writes itself (the hand-written
 top-level cases) are kept in `tests/cases`; no file is taken from
 elsewhere, so there is no `tests/fixtures`.
 
-`.ci/run` was last run in a fresh clone of commit fae32e4 with an empty
-HOME under `taskset -c 0,1` (two cores), while a layout, product
-simulations and document checks shared the other cores. An earlier run
-on this machine had installed ccache through `.ci/run`, so the measured
-run installed nothing. After that commit only documents, testbench
-comments and the name of one variable of the testbench's memory model
-changed (rows_light_k128 passes after the rename, `make
-top-small-rows_light_k128`). The table gives its steps.
+`.ci/run` was last run in a fresh clone of commit 4c52e8d with an empty
+HOME on eight cores, while gate-level builds and a layout shared the
+machine, and it installed nothing, because an earlier run on this
+machine had installed ccache. After that commit only documents changed.
+The last two-core run (`taskset -c 0,1`), on commit fae32e4 before the
+boundary registers, took 2,200 s (37 minutes). The table gives the steps
+of the eight-core run.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 84 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 1,354 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,205 of 1,206, branches 1,835 of 1,844, 77 of 77 cover points reached |
-| `make mutants` (39 mutants) | 624 s | 34 killed, the 5 listed survivors reported |
-| `make formal-ci` | 136 s | 8 of 8 proofs pass with their reach tasks |
-| whole run | 2,200 s (37 minutes) | passes |
+| `make lint` and `make elab` | 105 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 634 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,216 of 1,217, branches 1,857 of 1,866, 77 of 77 cover points reached |
+| `make mutants` (39 mutants) | 226 s | 34 killed, the 5 listed survivors reported |
+| `make formal-ci` | 145 s | 8 of 8 proofs pass with their reach tasks |
+| whole run | 1,113 s (19 minutes) | passes |
 
 The table lists the other targets, which CI does not run.
 
@@ -295,7 +294,7 @@ on which commit it was measured, or of which earlier state.
 | dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
 | dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
 | dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 812,044 | 194,973 | 352 | +705 ps | commit 04a14bc, before the tap-stage directory lookup and the registered window ready (b5706cb, before the pairwise seed target: 807,865 cells, +408 ps) | `make synth-dsk_part` |
+| dsk_part | 813,782 | 195,023 | 352 | +228 ps (`i_flush` to `o_win_ready`, 3 levels) | current, commit 401d389 (04a14bc, before the boundary registers: 812,044 cells, +705 ps) | `make synth-dsk_part` |
 | dsk_sched | 596,253 | 241,522 | 608 | +139 ps (`i_stop` to `o_key_rd_en`, 5 levels) | current, commit 7f44443 (misses the area goal of 421,285 cells, known issue); 14 minutes, 2.6 GB peak | `make synth-dsk_sched` |
 | dsk_rowcache | 322,212 | 218,982 | 384 | +424 ps | current, commit 401d389 | `make synth-dsk_rowcache` |
 | dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
@@ -373,7 +372,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out or synthesized at this size | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | missed after two attempts, on the RTL of this tree before the lead slack and the read-port floor. The first (45%, 2 um halo) stopped in detailed placement with 18 output buffers unplaced (4 minutes). The second (30%, 4 um halo) routed with 0 DRC violations (23 minutes of detailed routing, 16.7 GB peak) and stopped in the final report on a VDD connectivity failure of the power grid check (PSM-0069), so the final WC and BC figures were not written. Best figure: WC setup slack +315 ps and no negative slack after global routing. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make pnr-dsk_part_out`, `make synth-dsk_part_out SYNTH_CONFIG=layout` |
-| dsk_part_fill (window copy of dsk_part) | on RTL before its directory lookup left from a tap-stage register, missed at the first attempt by 0.1 ps of BC hold on one path: 5,971 placed cells and 16 macros at 20.9% utilization, routed, 0 DRC violations, WC setup +642 ps and hold +61 ps, BC setup +896 ps and hold -0.1 ps (24 minutes, 6.3 GB peak). No reset check of the routed netlist was run. Synthesis: 3,021 cells, 16 macros, worst setup slack +995 ps | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
+| dsk_part_fill (window copy of dsk_part) | met at the second attempt, on commit 401d389: 6,559 placed cells and 16 macros at 21.1% utilization, routed, 0 DRC violations, WC setup +627 ps and hold +58 ps, BC setup +893 ps and hold +12 ps (41 minutes on two threads of a loaded machine, 5.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_fill GLS_FROM=pnr`). The first attempt, on the RTL before its directory lookup left from a tap-stage register, missed BC hold by 0.1 ps on one path | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
 | dsk_part_tables (placement and home tables of dsk_part) | met at the first attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_tables): 14,735 placed cells and 4 macros at 45.9% utilization, routed, 0 DRC violations, WC setup +1,235 ps and hold +13 ps, BC setup +1,679 ps and hold +22 ps (26 minutes on four threads of a loaded machine, 6.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 14,792 cells, 4 macros, worst setup slack +1,632 ps | `make pnr-dsk_part_tables`, `make synth-dsk_part_tables SYNTH_CONFIG=layout` |
 | dsk_part_stop (phase sequence, deadline and stops of dsk_part) | met at the first attempt, on commit 04a14bc: 11,088 placed cells at 45.9% utilization, no macros, routed, 0 DRC violations, WC setup +858 ps and hold +69 ps, BC setup +1,551 ps and hold +45 ps (16 min 11 s on two threads of a loaded machine, 3.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_stop GLS_FROM=pnr`). Synthesis: 11,130 cells, worst setup slack +849 ps | `make pnr-dsk_part_stop`, `make synth-dsk_part_stop SYNTH_CONFIG=layout` |
 | dsk_part_seed (seed rows of dsk_part) | met at the first attempt, on commit 04a14bc: 3,857 placed cells at 47.2% utilization, no macros, routed, 0 DRC violations, WC setup +912 ps and hold +67 ps, BC setup +1,138 ps and hold +52 ps (6 min 18 s on two threads of a loaded machine, 1.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_seed GLS_FROM=pnr`). Synthesis: 3,704 cells, worst setup slack +1,005 ps | `make pnr-dsk_part_seed`, `make synth-dsk_part_seed SYNTH_CONFIG=layout` |
@@ -409,7 +408,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The port budgets compose at the boundaries of the ten units and of dsk_top only. A submodule laid out alone gives its outputs 30% of the period, as its inputs have, so a submodule layout signs off its internal paths, and its boundary paths are timed whole only before placement, by `make synth-UNIT` and `make sta-top`. Of the units, only dsk_cmd has been laid out with the composing budgets.
 - `make sta-top` times the assembled block before placement with ideal clocks, so it sees no clock skew between units, and it leaves out the reset paths, as every timing run before placement does. The reset gates on the unit outputs are timed in layout only, and only dsk_cmd's have been (`i_rst_n` to `o_csr_wready`, +105 ps). An integrator must bring `i_rst_n` to the block within 600 ps of the edge (interface specification, section 2.3).
 - The throughput, idle, partition and use-case-3 figures of the measured results were taken on commit 99cf13e. The boundary registers of commit 401d389 take a window into dsk_part and a key beat into dsk_rowcache a cycle later, send the resident-row lookup a cycle later and form dsk_pe's ready a cycle ahead, and `make perf`, `make uc3-report` and `make uc3-idle` were not rerun on them. The dsk_part proofs (part:count, part:owner, part:carry) were last run on commit b5706cb.
-- Product synthesis of dsk_acc, and the layout of dsk_part_fill, are of the RTL before the boundary registers.
+- Product synthesis of dsk_acc is of the RTL before the boundary registers.
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.464) and perf_zipf_flat_200k (0.287), and meets it on perf_zipf_reuse_200k (0.925), on commit 99cf13e (`make perf`). The first two also stay below their figures on the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295), and the reuse tensor is above its 0.855. On the first two the read port is 97% and 87% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. The two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of that step (measured results), so the drop follows the partition's effect on C residency and not the compute path. The read-port floor of the deadline, the look-ahead probe and the victim queue of dsk_sched moved them to 0.464 and 0.287, with 100 fewer and 110 more C merges.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs. On commit 99cf13e IDLE_SLOT is 0.005 and 0.015 and IDLE_DRAIN 0.368 and 0.510 (`make perf`).
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,237, and the model moves 1,534 rows where the hardware moves 977; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 683 and 967 rows against the model's 335 and 402 (`make perf`, commit 99cf13e). The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
@@ -433,7 +432,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - dsk_acc times only with the flow's hierarchical synthesis. A flat run of the current RTL was not tried.
 - The synthesis slacks are before placement with unbuffered high-fanout nets (for example the row-cache slot manager's c_slot_r, fanout 133), so placement can change them.
 - At two clusters, while the next window's key list is loaded, each dsk_rowcache key bank counts use events only every other cycle, so a cluster whose last uses all fall in one bank is slowed for that time (`make test-rowcache-2cl`, bank pair group: 256 reads in 384 cycles; 256 cycles without the load, measured on a copy of the testbench before the port registers of the slot manager, not by a make target). At eight clusters the loss is one cycle in eight.
-- `make pnr` does not lay out the two-cluster configuration whole, and not every unit and submodule of the layout table has been laid out (`make pnr-report` for the runs in a build folder). Met: dsk_cmd (present RTL, composing budgets, routed netlist passes the reset check), dsk_pe_lane (earlier RTL), dsk_axi_rd, dsk_part_pass (first form of its boundary fix), dsk_part_build and dsk_part_tables (second and first attempts), dsk_part_hist, dsk_part_stop, dsk_part_seed, dsk_coord_mul, dsk_coord_sum, dsk_coord_stream (second attempt), dsk_sched_keys, dsk_sched_banks, dsk_rowcache_walk, dsk_rowcache_keys, dsk_rowcache_port, dsk_wb_addr, dsk_wb_fadd and dsk_acc_wbb (WC setup +7 ps; its reset check did not run, because the check's naming rule finds no control output among its strobes). Missed after two attempts, with their best figures in the layout table: dsk_window (congestion at 30%, then the memory limit in detailed routing; WC setup +405 ps after global routing), dsk_window_table (WC setup -7 ps after global routing), dsk_part_out (a VDD connectivity failure of the power grid check after routing with 0 DRC violations; WC setup +315 ps after global routing) and dsk_rowcache_slots (memory limit in detailed routing at 18.5 GB; WC setup +1,994 ps after global routing). Missed at the first attempt: dsk_part_fill (BC hold -0.1 ps on one path), and dsk_rowcache_probe and dsk_axi_wr, which stopped in clock tree synthesis on hold at register-file tiles whose write pins are driven straight from input ports (-240 ps and -148 ps left when the repair reached its buffer limit). The port budget of `syn/dsk.sdc` launches inputs from an ideal clock, while the tiles' clock pins carry the tree's latency, so a submodule whose tiles take data from its ports sees hold violations that the block, where the same pins are driven from registers on the same tree, would not; dsk_coord_stream met with a wider hold-buffer allowance, and the two larger cases need either that budget modelled or the tile inputs registered. Not laid out: dsk_sched_cluster, dsk_sched_resident (its first run was in detailed routing when these figures were taken), dsk_rowcache_data, dsk_rowcache_fetch, the front end of dsk_pe_cluster, dsk_wb_buf, dsk_wb_table, dsk_wb_order, the logic of dsk_acc_cluster outside dsk_acc_wbb, and the present RTL of dsk_part_pass. Routing, DRC and the BC-corner slack are measured for the units met or routed only.
+- `make pnr` does not lay out the two-cluster configuration whole, and not every unit and submodule of the layout table has been laid out (`make pnr-report` for the runs in a build folder). Met: dsk_cmd (present RTL, composing budgets, routed netlist passes the reset check), dsk_pe_lane (earlier RTL), dsk_axi_rd, dsk_part_pass (first form of its boundary fix), dsk_part_build, dsk_part_fill and dsk_part_tables (second, second and first attempts), dsk_part_hist, dsk_part_stop, dsk_part_seed, dsk_coord_mul, dsk_coord_sum, dsk_coord_stream (second attempt), dsk_sched_keys, dsk_sched_banks, dsk_rowcache_walk, dsk_rowcache_keys, dsk_rowcache_port, dsk_wb_addr, dsk_wb_fadd and dsk_acc_wbb (WC setup +7 ps; its reset check did not run, because the check's naming rule finds no control output among its strobes). Missed after two attempts, with their best figures in the layout table: dsk_window (congestion at 30%, then the memory limit in detailed routing; WC setup +405 ps after global routing), dsk_window_table (WC setup -7 ps after global routing), dsk_part_out (a VDD connectivity failure of the power grid check after routing with 0 DRC violations; WC setup +315 ps after global routing) and dsk_rowcache_slots (memory limit in detailed routing at 18.5 GB; WC setup +1,994 ps after global routing). Missed at the first attempt: dsk_rowcache_probe and dsk_axi_wr, which stopped in clock tree synthesis on hold at register-file tiles whose write pins are driven straight from input ports (-240 ps and -148 ps left when the repair reached its buffer limit). The port budget of `syn/dsk.sdc` launches inputs from an ideal clock, while the tiles' clock pins carry the tree's latency, so a submodule whose tiles take data from its ports sees hold violations that the block, where the same pins are driven from registers on the same tree, would not; dsk_coord_stream met with a wider hold-buffer allowance, and the two larger cases need either that budget modelled or the tile inputs registered. Not laid out: dsk_sched_cluster, dsk_sched_resident (its first run was in detailed routing when these figures were taken), dsk_rowcache_data, dsk_rowcache_fetch, the front end of dsk_pe_cluster, dsk_wb_buf, dsk_wb_table, dsk_wb_order, the logic of dsk_acc_cluster outside dsk_acc_wbb, and the present RTL of dsk_part_pass. Routing, DRC and the BC-corner slack are measured for the units met or routed only.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a top-level case on the present RTL, and those of dsk_axi, dsk_coord, dsk_window, dsk_wb and dsk_pe_lane last ran one on commit dcf801d.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
