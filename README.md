@@ -173,7 +173,7 @@ known issues.
 | Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,205 of 1,206; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,835 of 1,844: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on commit fae32e4 (`.ci/run`) | `make coverage` |
 | Cover points of the test plan, section 8 | every point reached | 77 of 77, on commit fae32e4 (`.ci/run`) | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
-| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed: 29 of the first 34 in the last whole run, and M46 to M50, drawn on the owed-lines floor and the look-ahead probe, all five killed by `make mutants MUTANT_UNITS=part,rowcache` on b5706cb, where M42 was again killed by the dsk_part testbench's cycle watchdog. The rows of the other units were not rerun on b5706cb. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed in the `.ci/run` of commit 4c52e8d. M48 (the probe read-valid register of dsk_rowcache_probe set in reset) passed test-rowcache once the key beats of dsk_rowcache went through their intake buffer, and is killed by the probe's assertion that every result answers the probe of two cycles before. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the RTL of commit 401d389 with the checker that counts grant outputs as control outputs (dsk_pe_cluster's netlist serves both configurations, because it takes no configuration parameter), about 10 minutes with JOBS=3 on a shared machine, the longest unit dsk_pe_cluster at 242 s of simulation. The routed netlists of dsk_cmd (commit 168b644), dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with one unit's netlist, two-cluster build | every unit passes | on the RTL of commit 401d389, fp32_order2_c0_k1_cin passes with the layout netlist of dsk_cmd, dsk_part, dsk_sched and dsk_rowcache in place of its RTL (builds of 2 to 11 minutes, 0.9 to 2.8 GB peak in Verilator). The gate-level build of dsk_sched leaves out the testbench's issue checker, which reads names inside its clusters. On the RTL of commit dcf801d the same case and hot_rows_k128 passed with the netlists of dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb and dsk_pe_lane (each of the 32 lanes), whose RTL the boundary registers leave unchanged except dsk_acc's; dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a case on the present RTL (Verilator ran 17 minutes on the two cluster netlists without finishing). The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues) | `make gls-top GLS_UNIT=UNIT` |
 
