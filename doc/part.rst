@@ -1212,34 +1212,37 @@ unless a case writes them.
        -651 ps on paths through the same pass
    * - ``make synth-dsk_part_stop`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - commit b5706cb, with the read-port floor: 33,129 cells, 4,012
-       um2, worst setup slack +723 ps (i_load into the waiting window's
-       bound, 31 levels), no failing endpoint, 2 min 33 s. With the build
+     - commits b5706cb, with the read-port floor (2 min 33 s), and
+       01da665 (3 min 21 s): 33,129 cells, 4,012 um2, worst setup slack
+       +723 ps (i_load into the waiting window's bound, 31 levels), no
+       failing endpoint. With the build
        stage of the waiting window in its hand-over test, before the
        floor: 32,856 cells, 3,998 um2, +659 ps on the same path (29
        levels). Earlier RTL: 33,961 cells, 4,108 um2, +680 ps
    * - ``make synth-dsk_part_stop SYNTH_CONFIG=layout`` (two clusters,
        3.0 ns, alone, ports at 30% of the period each)
-     - commit 420bbdc: 11,130 cells, 1,406 um2, worst setup slack +849
-       ps (i_next_rows into the waiting window's time estimate, 28
-       levels), no failing endpoint
+     - commits 420bbdc and 01da665: 11,130 cells, 1,406 um2, worst
+       setup slack +849 ps (i_next_rows into the waiting window's time
+       estimate, 28 levels), no failing endpoint
    * - ``make synth-dsk_part_seed`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - commit 04a14bc, every pair of clusters compared at once: 6,359
-       cells, 777 um2, worst setup slack +949 ps (i_lambda into the
+     - commits 04a14bc and 01da665, every pair of clusters compared at
+       once: 6,359 cells, 777 um2, worst setup slack +949 ps (i_lambda into the
        balance product, 26 levels), no failing endpoint. Commit b5706cb,
        a chain of eight compares through the running best: 6,404 cells,
        783 um2, -33 ps at one failing endpoint (i_room to seed_fewer_r,
        50 levels)
    * - ``make synth-dsk_part_seed SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
-     - commit 04a14bc: 3,704 cells, 452 um2, worst setup slack +1,005 ps
-       (i_lambda into the balance product), no failing endpoint
+     - commits 04a14bc and 01da665: 3,704 cells, 452 um2, worst setup
+       slack +1,005 ps (i_lambda into the balance product), no failing
+       endpoint
    * - ``make synth-dsk_part_pass SYNTH_CONFIG=layout`` (two clusters,
        512 nonzeros, 3.0 ns, alone, ports at 30% of the period each)
-     - commit b5706cb, with the registered outputs of section 8.4:
-       29,644 cells, 3,853 um2, worst setup slack +932 ps (i_load into
-       load_left_base_r, 29 levels), no failing endpoint, 2 min 1 s.
+     - commits b5706cb (2 min 1 s) and 01da665 (3 min 12 s), with the
+       registered outputs of section 8.4: 29,644 cells, 3,853 um2, worst
+       setup slack +932 ps (i_load into load_left_base_r, 29 levels), no
+       failing endpoint.
        With the copy of section 8.4 taking the changes in the same edge
        and outputs without registers: 29,737 cells, 3,860 um2, worst
        setup slack +388 ps (i_lambda to the balance product of lane 0),
@@ -1249,8 +1252,9 @@ unless a case writes them.
        i_load to o_load_sub
    * - ``make synth-dsk_part_pass`` (product, 3.0 ns, alone, ports at
        30% of the period each)
-     - commit d680400, whose dsk_part_pass, dsk_part_gain and
-       dsk_part_hist are those of 04a14bc: 374,148 cells, 48,016 um2,
+     - commits d680400, whose dsk_part_pass, dsk_part_gain and
+       dsk_part_hist are those of 04a14bc, and 01da665 (51 minutes on a
+       loaded machine): 374,148 cells, 48,016 um2,
        worst setup slack +583
        ps, no failing endpoint, worst path from the pending-batch
        registers (o_load_add) through the batch rule with the slack of

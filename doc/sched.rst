@@ -739,8 +739,9 @@ compared with the speed script on this unit.
 The table gives the results at the slow corner before placement. A run
 of ``make synth-dsk_sched`` on the RTL before the use word of section 6
 was stopped after 105 minutes, while ABC was mapping the second of the
-eight resident-row modules. On the present RTL the same run finished in
-1 h 44 min on a loaded machine. The resident-row module was also synthesized alone at product
+eight resident-row modules. On the RTL before the victim queue the same
+run finished in 1 h 44 min on a loaded machine, and on commit 7f44443 in
+14 minutes. The resident-row module was also synthesized alone at product
 parameters (``make synth-dsk_sched_resident``, with SYNTH_HIERARCHICAL=1
 and ABC_AREA=1 in the environment, as the unit is mapped), once with the
 per-slot state in flops and once with the use word. Its slack is from
@@ -933,12 +934,10 @@ The list below gives what is open in this unit.
   the reason).
 * A window of one row is walked at one record every three cycles (section
   7).
-* dsk_sched is not shown to meet its area target of at most 421,285
-  cells (half of 842,570). The last product run of the whole unit
-  (625,375 cells) is of older RTL, and no product run of the RTL with rows
-  opened per cluster has finished (section 8). With the use word in RAM
-  one resident-row module takes 30,845 cells, so the eight take about
-  247,000. The owned, unindexed and returns-to-ignore fields (2,048 bits
+* dsk_sched misses its area target of at most 421,285 cells (half of
+  842,570). ``make synth-dsk_sched`` gives 596,253 cells on commit
+  7f44443 (section 8). With the use word in RAM one resident-row module
+  takes 30,845 cells, so the eight take about 247,000. The owned, unindexed and returns-to-ignore fields (2,048 bits
   per cluster) and the key-index valid bits (1,024 per cluster) are still
   flops. The slacks are before placement, with unbuffered high-fanout
   nets.

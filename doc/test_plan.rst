@@ -3861,11 +3861,13 @@ drives the netlist in Icarus from that trace (testbench written by
 the RTL copy. Differences from the netlist under Verilator are printed
 only.
 
-The table lists the runs of ``make gls-top GLS_UNIT=UNIT`` on this tree,
+The table lists the runs of ``make gls-top GLS_UNIT=UNIT`` on a tree
 whose ``rtl/`` (tree c6f5895) is that of commit dcf801d. Every netlist was
 written from it in the same build folder by ``make synth-UNIT
 SYNTH_CONFIG=layout``, one synthesis at a time, and the cell counts and
-slacks are those of its synthesis report (slow corner, 3.0 ns). dsk_part
+slacks are those of its synthesis report (slow corner, 3.0 ns, with the
+port budgets before the present SDC, which gave unit outputs until
+2,100 ps). dsk_part
 is being reworked, and its netlist is of the RTL named here. The
 testbenches were built one at a time with JOBS=2 while other jobs kept
 the eight cores at a load average of 6 to 21. Build figures are the wall

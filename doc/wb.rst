@@ -433,7 +433,8 @@ with the new head whenever a merge retires.
 * Rows of different keys that share an order bucket are serialized. The
   share of rows delayed this way has not been measured.
 * Timing at 3.0 ns has not been signed off. ``make synth-dsk_wb``
-  (product size, ASAP7 RVT slow corner, unplaced, no wires) gave a worst
-  slack of +636 ps with no failing endpoint. The 40 worst paths run from
-  the job configuration into the row address multiplier. The layout
-  flow has not been run for this unit.
+  (product size, ASAP7 RVT slow corner, unplaced, no wires) gives a
+  worst slack of +497 ps with no failing endpoint on commit 01da665. The
+  ten worst paths run from the read pointer of the write-beat queue to
+  ``o_wr_dat`` (9 levels), which must settle 900 ps after the edge. The
+  layout flow has not been run for this unit.

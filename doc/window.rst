@@ -533,10 +533,12 @@ The following points are known.
 * Timing at 3.0 ns has not been signed off, and the layout flow has not
   been run on this RTL. Stage E holds the way selection, the entry
   update, the set write and the close decision in one cycle. The table
-  gives the synthesis results (ASAP7 RVT slow corner, unplaced, no
-  wires). In both configurations the worst paths run from ``i_flush`` to
-  the write address of the contraction-key sub-tables (11 logic levels
-  in the product, 9 in the layout configuration). The layout netlist
+  gives the synthesis results on commit 01da665 (ASAP7 RVT slow corner,
+  unplaced, no wires, port budgets of the interface specification,
+  section 2.3). In both configurations the worst path runs from a
+  register through 8 logic levels to ``o_nz_ready``, and the 40 worst
+  paths all end at outputs, which settle 900 ps after the edge. The
+  layout netlist
   leaves reset with every control output known
   (``make gls-reset-dsk_window``).
 
@@ -549,15 +551,15 @@ The following points are known.
        - Macros
        - Worst setup slack
      * - ``make synth-dsk_window``
-       - 63,819
-       - 69,182
+       - 63,731
+       - 69,184
        - 224
-       - +878 ps
+       - +507 ps
      * - ``make synth-dsk_window SYNTH_CONFIG=layout``
-       - 41,272
-       - 20,971
+       - 41,431
+       - 21,004
        - 56
-       - +1,554 ps
+       - +507 ps
 * The window number is WIN_W = 16 bits and wraps in jobs of more than
   65,536 windows. Carry-over does not depend on it, but no test reaches
   the wrap.

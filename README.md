@@ -250,82 +250,78 @@ input to a unit output has no time. The SDC stops any run whose budgets
 do not compose, as the earlier budgets of 900 ps on both inputs and
 outputs did not. `make sta-top` times the assembled two-cluster block
 with the units as their netlists (below). The slacks are before placement,
-without wire parasitics or buffering of high-fanout nets. RAM wrappers
+without wire parasitics or buffering of high-fanout nets, and leave the
+reset paths to the layout flow. RAM wrappers
 above 4,096 bits are tiled from the platform's fakeram (one port) and
 fakeregfile (one read, one write) macros, which count as macros and not
 as cells. dsk_sched and dsk_part are mapped module by module with the
 flow's area script and dsk_acc cluster by cluster (`syn/pnr/config.mk`),
 because flat runs of them had not finished in 30 minutes (dsk_part in
-105 minutes). The product runs of dsk_part took 22 to 38 minutes, of dsk_acc 48 minutes (2.1 GB peak) and of dsk_wb 18 minutes.
+105 minutes). On commit 01da665 the product runs of dsk_part took 40
+minutes (3.2 GB peak), of dsk_acc 35 minutes (2.1 GB) and of dsk_wb 14
+minutes, with two to six runs sharing the eight cores.
 
-dsk_part meets 3.0 ns at product size on commit 04a14bc with no failing
-endpoint (`make synth-dsk_part`, table below, 22 min 35 s, 3.2 GB peak).
-Its worst path runs from the registered load outputs of dsk_part_pass
-through the batch rule back to o_load_sub (57 levels). Commit b5706cb,
-whose RTL differs only in how dsk_part_seed finds the seed target, gave
-807,865 cells, 194,568 um2, 352 macros and +408 ps with no failing
-endpoint (25 minutes, 2.5 GB peak in Yosys), its worst path running from
-the room-used registers through the seed target to seed_fewer_r (83
-levels). That target was found by a chain of eight compares through the
-running best, which timed alone (`make synth-dsk_part_seed`) missed by
-33 ps at one endpoint (i_room to seed_fewer_r, 50 levels, 6,404 cells).
-dsk_part_seed now compares every pair of clusters at once and takes the
-same cluster (least room left, lowest index on a tie), and meets 3.0 ns
-alone with 6,359 cells and +949 ps. Commit 04a14bc passes `make
-test-part` and `make test-part-2cl`, each with 157 of 157 windows equal
-to the pass reference.
+dsk_part meets 3.0 ns at product size (`make synth-dsk_part`, table
+below). Its worst path is the three gates behind `i_flush` on its way
+to `o_win_ready`, which the SDC gives 300 ps, and its worst path into a
+register (+681 ps) runs from the registered load outputs of
+dsk_part_pass through the batch rule back to `o_load_sub` (59 levels).
 
-The submodules below are timed alone with the ports at 30% of the period.
-At product size dsk_part_stop gives 33,129 cells, 4,012 um2 and +723 ps
-(`make synth-dsk_part_stop`, i_load into the waiting window's bound, 31
-levels) on commit b5706cb, whose dsk_part_stop.sv is that of 04a14bc. dsk_part_pass gave 374,148 cells and +583 ps (`make
-synth-dsk_part_pass`, 33 minutes, 2.1 GB peak) on commit d680400, its
-worst path running from the pending-batch registers through the batch
-rule's lead test to o_load_sub (51 levels). It was not rerun on 04a14bc,
-whose dsk_part_pass.sv, dsk_part_gain.sv and dsk_part_hist.sv are those
-of d680400. The per-lane start-table copies of the scatter (360,448 bits
-at product size) are RAM tiles. Earlier states of dsk_part at product
-size are listed in the dsk_part notes. The RTL column says whether a row is of the current RTL,
-on which commit it was measured, or of which earlier state.
+The submodules below are timed alone, with their outputs at 30% of the
+period. At product size on commit 01da665, dsk_part_seed gives 6,359
+cells and +949 ps (`make synth-dsk_part_seed`, `i_lambda` into the
+balance product, 26 levels), dsk_part_stop 33,129 cells, 4,012 um2 and
++723 ps (`make synth-dsk_part_stop`, `i_load` into the waiting window's
+bound, 31 levels), and dsk_part_pass 374,148 cells, 48,016 um2 and
++583 ps (`make synth-dsk_part_pass`, 51 minutes, 2.1 GB peak), its worst
+path running from the registered `o_load_add` through the batch rule to
+`o_load_sub` (51 levels). The per-lane start-table copies of the scatter
+(360,448 bits at product size) are RAM tiles. Earlier states of dsk_part
+at product size are listed in the dsk_part notes.
+
+The table gives the product configuration. Every row was measured with
+the budgets of the present `syn/dsk.sdc`, on the commit in its RTL column, whose RTL
+of the unit is the present one apart from assertions.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL | Make target |
 |---|---:|---:|---:|---:|---|---|
 | dsk_cmd | 43,302 | 5,954 | 0 | +499 ps (`o_flush`, against its 2,400 ps output delay) | current, commit 7f44443 | `make synth-dsk_cmd` |
-| dsk_axi | 93,576 | 16,512 | 10 | +1,350 ps | current | `make synth-dsk_axi` |
-| dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current | `make synth-dsk_coord` |
-| dsk_window | 63,731 | 69,184 | 224 | +840 ps | current | `make synth-dsk_window` |
-| dsk_part | 813,782 | 195,023 | 352 | +228 ps (`i_flush` to `o_win_ready`, 3 levels) | current, commit 401d389 (04a14bc, before the boundary registers: 812,044 cells, +705 ps) | `make synth-dsk_part` |
+| dsk_axi | 95,056 | 16,626 | 10 | +569 ps (`o_wr_dat_ready[0]`, 6 levels) | current, commit 01da665 | `make synth-dsk_axi` |
+| dsk_coord | 97,776 | 19,616 | 84 | +452 ps (`o_nz[100]`, 10 levels) | current, commit 01da665 | `make synth-dsk_coord` |
+| dsk_window | 63,731 | 69,184 | 224 | +507 ps (`o_nz_ready`, 8 levels) | current, commit 01da665 | `make synth-dsk_window` |
+| dsk_part | 813,782 | 195,023 | 352 | +228 ps (`i_flush` to `o_win_ready`, 3 levels) | current, commit 01da665 (the same figures on 401d389) | `make synth-dsk_part` |
 | dsk_sched | 596,253 | 241,522 | 608 | +139 ps (`i_stop` to `o_key_rd_en`, 5 levels) | current, commit 7f44443 (misses the area goal of 421,285 cells, known issue); 14 minutes, 2.6 GB peak | `make synth-dsk_sched` |
 | dsk_rowcache | 322,212 | 218,982 | 384 | +424 ps | current, commit 401d389 | `make synth-dsk_rowcache` |
-| dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps | current | `make synth-dsk_pe_lane` |
+| dsk_pe_lane (one of 16 per cluster) | 13,971 | 1,750 | 0 | +851 ps (`i_fwd` to the alignment shift, 30 levels, submodule budgets) | current, commit 01da665 | `make synth-dsk_pe_lane` |
 | dsk_pe_cluster (one of 8, with its 16 lanes) | 278,255 | 36,368 | 0 | +223 ps (`i_stop` to `o_op_ready`, 3 levels) | current, commit 401d389 (the same netlist as the layout configuration, because the cluster has no configuration parameter) | `make synth-dsk_pe_cluster` |
-| dsk_acc | 676,109 | 172,072 | 256 | +478 ps | before the registered drain stall event and the read taken only without hold | `make synth-dsk_acc` |
-| dsk_wb | 153,639 | 34,478 | 64 | +521 ps | current | `make synth-dsk_wb` |
+| dsk_acc | 691,223 | 172,871 | 256 | +544 ps (`i_rd_line` to a bank's read address, 26 levels) | current, commit 01da665 | `make synth-dsk_acc` |
+| dsk_wb | 153,639 | 34,478 | 64 | +497 ps (`o_wr_dat[105]`, 9 levels) | current, commit 01da665 | `make synth-dsk_wb` |
 
 The two-cluster, 512-nonzero configuration of `make pnr` was synthesized
 unit by unit with `make synth-UNIT SYNTH_CONFIG=layout`. dsk_pe_lane and
 dsk_pe_cluster take no configuration parameter, so their netlists are
-those of the product rows above.
+those of the product rows above. These rows too were measured with the
+present SDC.
 
 | Unit | Cells | Area (um2) | Macros | Worst setup slack | RTL |
 |---|---:|---:|---:|---:|---|
 | dsk_cmd | 43,165 | 5,967 | 0 | +499 ps | current, commit 7f44443 |
-| dsk_axi | 95,056 | 16,626 | 10 | +1,280 ps | current |
-| dsk_coord | 97,776 | 19,616 | 84 | +705 ps | current |
-| dsk_window | 41,431 | 21,004 | 56 | +1,430 ps | current |
+| dsk_axi | 95,056 | 16,626 | 10 | +569 ps (`o_wr_dat_ready[0]`, 6 levels) | current, commit 01da665 |
+| dsk_coord | 97,776 | 19,616 | 84 | +452 ps (`o_nz[100]`, 10 levels) | current, commit 01da665 |
+| dsk_window | 41,431 | 21,004 | 56 | +507 ps (`o_nz_ready`, 8 levels) | current, commit 01da665 |
 | dsk_part | 98,977 | 33,828 | 76 | +191 ps (`i_flush` to `o_win_ready`, 3 levels) | current, commit 03b85ed |
-| dsk_part_pass (alone) | 29,644 | 3,853 | 0 | +932 ps | current, commit b5706cb (dsk_part_pass unchanged in 04a14bc) |
-| dsk_part_stop (alone) | 11,130 | 1,406 | 0 | +849 ps | current, commit 420bbdc (dsk_part_stop unchanged in 04a14bc) |
-| dsk_part_seed (alone) | 3,704 | 452 | 0 | +1,005 ps | current, commit 04a14bc |
+| dsk_part_pass (alone) | 29,644 | 3,853 | 0 | +932 ps | current, commit 01da665 |
+| dsk_part_stop (alone) | 11,130 | 1,406 | 0 | +849 ps | current, commit 01da665 |
+| dsk_part_seed (alone) | 3,704 | 452 | 0 | +1,005 ps | current, commit 01da665 |
 | dsk_sched | 138,606 | 59,565 | 152 | +123 ps (`i_flush` to `o_part_ready`, 4 levels) | current, commit 7f44443 |
 | dsk_rowcache | 125,082 | 179,282 | 312 | +454 ps | current, commit 03b85ed |
-| dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current |
+| dsk_pe_lane | 13,971 | 1,750 | 0 | +851 ps | current, commit 01da665 |
 | dsk_acc | 174,684 | 43,623 | 64 | +489 ps | current, commit 401d389 |
-| dsk_wb | 155,500 | 34,586 | 64 | +598 ps | current |
+| dsk_wb | 155,500 | 34,586 | 64 | +497 ps (`o_wr_dat[105]`, 9 levels) | current, commit 01da665 |
 
 With the present SDC, the netlists of the RTL before the boundary
-registers (commit f20b946, `make synth-UNIT SYNTH_CONFIG=layout`, timed
-with reset paths included) fail the unit budgets in four units:
+registers (commit f20b946, `make synth-UNIT SYNTH_CONFIG=layout`) fail
+the unit budgets in four units:
 dsk_part by 217 ps (`i_tap_valid` through the fill's pending records to
 `o_win_ready`, and the resident-row lookup passed straight from the tap),
 dsk_rowcache by 227 ps (the key beat's window parity to `o_key_ready`),
@@ -333,7 +329,7 @@ dsk_pe_cluster by 311 ps (`o_op_ready` after 1.2 ns of queue logic) and
 256 ps (`i_acc_hold` to `o_acc_rd_valid`), and dsk_acc by 54 ps
 (`i_wb_ready` to the drain stall event). Each output now leaves a flop
 (unit notes of dsk_part, dsk_rowcache, dsk_pe and dsk_acc), and the ten
-units meet the budgets with the reset paths included.
+units meet the budgets (tables above).
 
 `make sta-top` links the ten layout-configuration netlists of the
 present RTL under a shell of dsk_top, about 1.52 million cells, and
@@ -354,6 +350,11 @@ above about 70,000 cells by its submodules, from `syn/pnr/config.mk` and
 `syn/dsk.sdc`, and `make pnr-report` (`syn/pnr_report.py`) reads each
 run's reports. The table lists every unit and the submodules that have a
 layout configuration, with its layout figures or the reason it has none.
+The synthesis figures of a submodule row are those of the netlist that
+was laid out. A row of a commit before the present SDC was timed with
+the earlier budgets, which for a submodule differ only in the arrival of
+`i_rst_n`, `i_stop` and `i_flush` (900 ps instead of 600 ps), so its
+slacks can only be lower than the present SDC would give.
 
 | Unit or submodule | Layout | Make target |
 |---|---|---|
@@ -365,11 +366,11 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_coord_stream (one of seven array streams of dsk_coord) | met at the second attempt: 10,476 placed cells and 12 macros at 22.6% utilization, routed, 0 DRC violations, WC setup +1,076 ps and hold +45 ps, BC setup +1,143 ps and hold +19 ps (29 min 26 s on two threads of a loaded machine, 5.3 GB peak). The first attempt stopped in clock tree synthesis: its beat buffer writes response data from the input ports straight into the 12 register-file tiles, 664 tile pins violated hold (worst -118 ps) against the 150 ps input minimum and the tiles' clock latency, and the repair stopped at its default limit of 20% of the instances with -29 ps left. The second lets the repair insert up to 40% (`syn/pnr/config.mk`, 2,347 hold buffers). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_coord_stream GLS_FROM=pnr`). Synthesis: 7,106 cells, 12 macros, worst setup slack +1,157 ps | `make pnr-dsk_coord_stream`, `make synth-dsk_coord_stream SYNTH_CONFIG=layout` |
 | dsk_coord_mul (one of six key products of dsk_coord) | met at the first attempt: 6,246 placed cells at 45.3% utilization, no macros, routed, 0 DRC violations, WC setup +865 ps and hold +67 ps, BC setup +1,516 ps and hold +34 ps (23 minutes on three threads of a loaded machine, 2.7 GB peak). It has no reset port, so no reset check applies. Synthesis: 6,293 cells, worst setup slack +961 ps | `make pnr-dsk_coord_mul`, `make synth-dsk_coord_mul SYNTH_CONFIG=layout` |
 | dsk_coord_sum (one of two key sums of dsk_coord) | met: 1,970 placed cells at 50.2% utilization, routed, 0 DRC violations, WC setup +1,809 ps and hold +64 ps, BC setup +1,974 ps and hold +32 ps (8 minutes, 2.0 GB peak). It has no reset port, so no reset check applies. Synthesis: 1,701 cells, worst setup slack +1,743 ps | `make pnr-dsk_coord_sum`, `make synth-dsk_coord_sum SYNTH_CONFIG=layout` |
-| dsk_window (41,431 cells) | missed after two attempts, on the RTL of this tree. The first (30% utilization, 2 um macro halo) ended global routing with congestion after 1 h 3 min, around the write data of the output-key table macros (277 congested regions, WC setup +319 ps after clock tree synthesis). The second (20%, 4 um halo) routed globally with no overflow and was killed by the machine's memory limit in detailed routing at 24.3 GB after 10 minutes. Best figure: WC setup slack +405 ps and no negative slack after global routing; routing, DRC, hold and the BC corner not measured. Synthesis: 56 macros, worst setup slack +1,430 ps | `make pnr-dsk_window`, `make synth-dsk_window SYNTH_CONFIG=layout` |
+| dsk_window (41,431 cells) | missed after two attempts, on the RTL of this tree. The first (30% utilization, 2 um macro halo) ended global routing with congestion after 1 h 3 min, around the write data of the output-key table macros (277 congested regions, WC setup +319 ps after clock tree synthesis). The second (20%, 4 um halo) routed globally with no overflow and was killed by the machine's memory limit in detailed routing at 24.3 GB after 10 minutes. Best figure: WC setup slack +405 ps and no negative slack after global routing; routing, DRC, hold and the BC corner not measured. Both attempts ran with the port budgets before the present SDC, which gave unit outputs until 2,100 ps. Synthesis: 56 macros (slack in the table above) | `make pnr-dsk_window`, `make synth-dsk_window SYNTH_CONFIG=layout` |
 | dsk_window_table (output-key hash table of dsk_window) | missed after two attempts on earlier RTL, whose sets were 472 bits wide instead of 380 (20,865 cells after synthesis). The first run was stopped by the machine's memory limit in detailed routing after 1 h 58 min, and the second was still in detailed routing (about 6,000 violations, 15 GB) when its figures were taken. Best figure: WC setup slack -7 ps (TNS -11 ps) after global routing, which the flow's repair did not remove | `make pnr-dsk_window_table` |
 | dsk_part (97,890 cells on commit 04a14bc) | laid out by its submodules, not whole, because the single-engine unit stopped in global routing on congestion at 45% utilization. dsk_part_build, dsk_part_pass, dsk_part_out, dsk_part_fill and dsk_part_tables (of earlier RTL) and dsk_part_stop and dsk_part_seed (of commit 04a14bc) are laid out alone and hold all of its macros. The load, room and row registers and the table ports of dsk_part itself are in no submodule | `make synth-dsk_part SYNTH_CONFIG=layout` |
 | dsk_part_build (prefix sums, row load and scatter of dsk_part) | met at the second attempt, on the RTL of this tree before the lead slack and the read-port floor (neither touches dsk_part_build): 17,826 placed cells and 24 macros at 26.2% utilization with a 6 um macro halo, routed, 0 DRC violations, WC setup +381 ps and hold +71 ps, BC setup +819 ps and hold +27 ps (31 minutes on four threads of a loaded machine, 14.0 GB peak). The first attempt (35%, 2 um halo) stopped in clock tree synthesis, where detailed placement found no site for a clock load buffer. The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_build GLS_FROM=pnr`). Synthesis: 12,402 cells, 24 macros, worst setup slack +637 ps | `make pnr-dsk_part_build`, `make synth-dsk_part_build SYNTH_CONFIG=layout` |
-| dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out or synthesized at this size | `make pnr-dsk_part_pass` |
+| dsk_part_pass (refinement pass of dsk_part) | met at the second attempt, on the first form of the boundary fix, in which the batch rule kept its own registered copy of the loads and room (29,737 cells after synthesis, +388 ps): 29,308 placed cells at 35.4% utilization, routed, 0 DRC violations, WC setup +169 ps and hold +52 ps, BC setup +1,190 ps and hold +27 ps (2 h 1 min on four threads of a loaded machine, 9.8 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_pass GLS_FROM=pnr`). The first attempt, before the fix, routed with 0 DRC violations and missed WC setup by 370 ps on a path from the input i_load to the output o_load_add. The present RTL registers the pass's outputs and weight inputs as well (dsk_part notes, section 8.4) and has not been laid out. Synthesized alone at this size it gives 29,644 cells and +932 ps (table above) | `make pnr-dsk_part_pass` |
 | dsk_part_hist (label histogram inside dsk_part_pass) | met: 719 placed cells at 37.6% utilization, routed, 0 DRC violations, WC setup +662 ps and hold +105 ps, BC setup +951 ps and hold +50 ps (10 minutes on four threads, 1.7 GB peak). Synthesis: 657 cells, worst setup slack +816 ps. It is also placed within the dsk_part_pass layout | `make pnr-dsk_part_hist`, `make synth-dsk_part_hist SYNTH_CONFIG=layout` |
 | dsk_part_out (leftover pass and output sweeps of dsk_part) | missed after two attempts, on the RTL of this tree before the lead slack and the read-port floor. The first (45%, 2 um halo) stopped in detailed placement with 18 output buffers unplaced (4 minutes). The second (30%, 4 um halo) routed with 0 DRC violations (23 minutes of detailed routing, 16.7 GB peak) and stopped in the final report on a VDD connectivity failure of the power grid check (PSM-0069), so the final WC and BC figures were not written. Best figure: WC setup slack +315 ps and no negative slack after global routing. Synthesis: 20,133 cells, 32 macros, worst setup slack +548 ps | `make pnr-dsk_part_out`, `make synth-dsk_part_out SYNTH_CONFIG=layout` |
 | dsk_part_fill (window copy of dsk_part) | met at the second attempt, on commit 401d389: 6,559 placed cells and 16 macros at 21.1% utilization, routed, 0 DRC violations, WC setup +627 ps and hold +58 ps, BC setup +893 ps and hold +12 ps (41 minutes on two threads of a loaded machine, 5.9 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_part_fill GLS_FROM=pnr`). The first attempt, on the RTL before its directory lookup left from a tap-stage register, missed BC hold by 0.1 ps on one path | `make pnr-dsk_part_fill`, `make synth-dsk_part_fill SYNTH_CONFIG=layout` |
@@ -390,7 +391,7 @@ layout configuration, with its layout figures or the reason it has none.
 | dsk_rowcache_walk (key copies and allocation walk of dsk_rowcache) | met at the second attempt (the first found no macro tiling at 45%): 4,596 placed cells and 8 macros at 20.7% utilization, routed, 0 DRC violations, WC setup +1,269 ps and hold +29 ps, BC setup +1,719 ps and hold +44 ps (18 min 27 s on two threads of a loaded machine, 4.2 GB peak). The routed netlist leaves reset with every control output known (`make gls-reset-dsk_rowcache_walk GLS_FROM=pnr`). Synthesis: 2,401 cells, 8 macros, worst setup slack +1,467 ps | `make pnr-dsk_rowcache_walk`, `make synth-dsk_rowcache_walk SYNTH_CONFIG=layout` |
 | dsk_rowcache_probe (tag-table copy of dsk_rowcache's look-ahead probe) | missed at the first attempt: it stopped in clock tree synthesis. The tag copy takes the tag table's writes from its input ports straight into 32 register-file tiles, and 1,761 tile pins violated hold (worst -332 ps at a write enable) against the 150 ps input minimum and the tiles' clock latency (their clock wires average 234 um). The repair stopped at its limit of 20% of the instances with -240 ps left, too far for a wider buffer allowance to close. In the block, these inputs come from registers of dsk_rowcache_slots on the same clock tree, which the port budget does not model. Synthesis: 4,016 cells, 9,197 um2, 32 fakeregfile_128x64 tiles, worst setup slack +1,403 ps (input i_probe through the tag set fold to a tile's read address) | `make pnr-dsk_rowcache_probe`, `make synth-dsk_rowcache_probe SYNTH_CONFIG=layout` |
 | dsk_pe_lane | met on earlier RTL: 0 DRC violations, WC setup +795 ps and hold +52 ps, BC setup +1,522 ps and hold +23 ps (35 minutes on two cores) | `make pnr-dsk_pe_lane` |
-| dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 54,000 cells (277,554 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +775 ps | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
+| dsk_pe_cluster (dsk_pe per cluster, front end with 16 lane macros) | not laid out, not reached. dsk_pe_cluster has no parameter, so the layout configuration is the product cluster. `make pnr-dsk_pe_cluster` sets `DSK_LANE_MACRO=1`, which reads the lane as a macro (LEF, WC and BC Liberty and GDS) from the `make pnr-dsk_pe_lane` run in the same build folder, so that run comes first and the flow places and routes the front end alone. The front end is about 55,000 cells (278,255 for the cluster with its lanes, less 16 lanes of 13,971), found by subtraction, because the front end alone was not synthesized. The cluster with its lanes synthesizes at +223 ps (table above) | `make synth-dsk_pe_cluster SYNTH_CONFIG=layout` (with the lanes), `make pnr-dsk_pe_cluster` |
 | dsk_acc (173,501 cells) | laid out by its submodule, not whole. Its two copies of dsk_acc_cluster hold 166,004 cells in the unit run, 96% of the unit, and all 64 of its macros | `make synth-dsk_acc SYNTH_CONFIG=layout` |
 | dsk_acc_cluster (dsk_acc per cluster, 83,195 cells) | laid out by its submodule, not whole. dsk_acc_wbb holds 47,896 cells in its own run, 58% of the cluster. The banks and their ports, zero flags, read pipelines, drain engine and output queue of dsk_acc_cluster itself (about 35,300 cells by subtraction, and all 32 macros) are in no submodule. Synthesis: 32 macros, worst setup slack +704 ps | `make synth-dsk_acc_cluster SYNTH_CONFIG=layout` |
 | dsk_acc_wbb (write-back buffer of dsk_acc_cluster) | met at the first attempt: 49,749 placed cells at 47.7% utilization, no macros, routed, 0 DRC violations, WC setup +7 ps and hold +82 ps, BC setup +566 ps and hold +52 ps (2 h 21 min on two threads of a loaded machine, 15.3 GB peak). The gate-level reset check did not run on the routed netlist: it finds no output that its naming rule counts as control, because the hit, retire and direct-write strobes (o_rd_hit, o_dr_hit, o_retire_bank, o_wr_direct) are not named so. Synthesis: 47,896 cells, 0 macros, worst setup slack +143 ps, on the path between two ports from i_dr_bank_busy to o_count | `make pnr-dsk_acc_wbb`, `make synth-dsk_acc_wbb SYNTH_CONFIG=layout` |
@@ -408,7 +409,6 @@ Each line names an unmet target, a missing feature or a failing check.
 - The port budgets compose at the boundaries of the ten units and of dsk_top only. A submodule laid out alone gives its outputs 30% of the period, as its inputs have, so a submodule layout signs off its internal paths, and its boundary paths are timed whole only before placement, by `make synth-UNIT` and `make sta-top`. Of the units, only dsk_cmd has been laid out with the composing budgets.
 - `make sta-top` times the assembled block before placement with ideal clocks, so it sees no clock skew between units, and it leaves out the reset paths, as every timing run before placement does. The reset gates on the unit outputs are timed in layout only, and only dsk_cmd's have been (`i_rst_n` to `o_csr_wready`, +105 ps). An integrator must bring `i_rst_n` to the block within 600 ps of the edge (interface specification, section 2.3).
 - The throughput, idle, partition and use-case-3 figures of the measured results were taken on commit 99cf13e. The boundary registers of commit 401d389 take a window into dsk_part and a key beat into dsk_rowcache a cycle later, send the resident-row lookup a cycle later and form dsk_pe's ready a cycle ahead, and `make perf`, `make uc3-report` and `make uc3-idle` were not rerun on them. The dsk_part proofs (part:count, part:owner, part:carry) were last run on commit b5706cb.
-- Product synthesis of dsk_acc is of the RTL before the boundary registers.
 - MAC busy misses 0.65 on perf_zipf_full_200k (0.464) and perf_zipf_flat_200k (0.287), and meets it on perf_zipf_reuse_200k (0.925), on commit 99cf13e (`make perf`). The first two also stay below their figures on the tree before the partitioner's graph-copy overlap, deadline and pass rework (0.471 and 0.295), and the reuse tensor is above its 0.855. On the first two the read port is 97% and 87% busy, and the model's read-port ceiling with the victim orders of this RTL is 0.477 and 0.336, so one read beat per cycle cannot carry these tensors. The two figures fell to 0.467 and 0.293 with that rework and to 0.463 and 0.291 with the lead slack and the seed key weight of dsk_part. Each step added C merges (216 and 327, then 436 and 410), whose read beats account for 83% and 89% of the extra active cycles of that step (measured results), so the drop follows the partition's effect on C residency and not the compute path. The read-port floor of the deadline, the look-ahead probe and the victim queue of dsk_sched moved them to 0.464 and 0.287, with 100 fewer and 110 more C merges.
 - On the full and flat tensors the drains wait on the merge path, which shares the read port. The head-of-line part of that wait (MAC operations of other slots held behind an operation on a slot still draining), which the testbench measured at 27.6% and 38.9% of cluster-cycles, is removed by a parking queue in each cluster (dsk_pe notes, section 5.1), and IDLE_SLOT fell from 0.282 and 0.402 to 0.014 and 0.026 (`make perf`). MAC busy did not change (0.4712 and 0.2948), because those cycles reappear as IDLE_DRAIN (0.342 and 0.479) while the read port stays the limit. The cluster's own wait for its slot in the lane pipeline is kept as a guard and is no longer reached in those runs. On commit 99cf13e IDLE_SLOT is 0.005 and 0.015 and IDLE_DRAIN 0.368 and 0.510 (`make perf`).
 - On perf_zipf_reuse_200k the model makes 1,790 C merges and the hardware 1,237, and the model moves 1,534 rows where the hardware moves 977; on perf_zipf_full_200k and perf_zipf_flat_200k the hardware moves 683 and 967 rows against the model's 335 and 402 (`make perf`, commit 99cf13e). The hardware's partition differs from the model's unbudgeted refinement: it stops at each window's deadline, and its seed moves carried rows to the clusters with the least room (design review DR-20), which the model's seed does not.
@@ -422,7 +422,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The two hand-over windows of `make test-part` (dr24_hand_early and dr24_hand_built, design review DR-24) reach the stop only while the older window's first refinement round ends within about 80 cycles of where it ends now, because the held products that set its deadline (`DR24_BUSY` in `dv/unit/part/part_windows.py`) were chosen from a run. A change of dsk_part's phase cycles can need them chosen again, and the check then fails on the missing hand-over.
 - A stop, flush or reset of dsk_part while a window is held behind the lanes and the lanes refine is reached at the top level only by the two-cluster cover cases abort_phase_held and reset_phase_held, which wait for that state at dsk_part's ports (`wait_part_held` of the test script) before they abort or reset. The phase cases reach a window held behind the lanes, but no longer while the lanes refine: slverr_rd_coord_phase_compute and index_err_phase_merge, which reached it on earlier RTL, reach a held window only outside refinement on the present RTL (`make top-small-NAME`, tb_part_record counts).
 - dsk_part's leftover pass takes three cycles per word of rows rather than two, because its matching is registered ahead of the load sums (dsk_part notes, section 7).
-- dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 593,060 cells and +1,025 ps on the present RTL (625,375 cells at the first attempt, with the tap-built record copy). Each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script (1 h 44 min on a loaded machine). The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
+- dsk_sched misses its area goal of 421,285 cells (half of its former 842,570) at product size after two attempts: `make synth-dsk_sched` gives 596,253 cells and +139 ps on commit 7f44443 (14 minutes). The attempts gave 625,375 cells with the tap-built record copy and 593,060 with the per-slot state in one RAM word, before the victim queue. In the 593,060-cell run each of the eight clusters holds about 65,000 cells, of which the resident-row module is about 25,500 (its own logic, after its per-slot use class, queued mark and latest window moved into one RAM word), the key index about 13,600 (its valid bits, 1,024 per cluster, stay in flops), the cluster's own control about 11,500 and its FIFOs about 8,000. The record and row banks of the tap-built record copy hold 69,792 cells. The run maps module by module with the area script. The owned, unindexed and returns-to-ignore flags (2,048 bits per cluster) stay in flops, with their reasons in the dsk_sched notes, section 8.
 - The relaxed victim search of dsk_sched (dsk_sched notes, section 6) is enabled only when the C-row level is above half a cluster's rows. The gate was added because the key index's one-hit assertion fired with the search enabled at every level. The cause was found in the assertion: between lookups the way compare runs on the last array read under the current valid bits, so a stale copy of a key could show as a second hit in a cycle with no lookup (`make test-sched-index` reproduces it with one bank). The assertion now holds in lookup cycles only, and the bank is unchanged. The gate was kept, because `make top-perf_zipf_flat_200k` with the search enabled at every level was not run to its end. The victim queue of dsk_sched leaves the gate as it was.
 - dsk_part's proofs hold PART_BUDGET at zero, so no refinement move is checked by a proof (the dsk_part unit testbench checks moves). Their depths follow the dsk_part RTL and are 73 (part:count), 79 (part:owner) and 136 (part:carry). On RTL b5706cb, which has the read-port floor of the stop logic with the B lines still to fetch, the hand-over's build and scatter counts and the split into dsk_part_intake and dsk_part_state, part:count (550 s), part:owner (454 s) and part:carry (862 s) passed at those depths with their reach tasks, whose covers lie at steps 72, 78 and 135 as on the RTL before (`make formal-part-count`, `make formal-part-owner`, `make formal-part-carry`, one at a time; formal proofs document, section 3.2), so no depth was changed. part:owner and part:carry also passed at depths 77 and 132 on the dsk_part before its split into dsk_part_seed and dsk_part_stop. The harness drives the row cache's owed lines at zero, so the deadline floor of the B lines owed and still to fetch is checked by `make test-part` only. part:owner holds its windows of one or two nonzeros at their earliest timing, and part:carry two one-nonzero windows at that timing under the reset PART weights, because with the timing free part:owner had not finished frame 71 after 931 s and part:carry with free weights had not finished frame 129 after 29 minutes. part:carry checks a_carry_owner, which reads a carried row back against the cluster of its previous row. The planted faults of dsk_part are caught on b5706cb (`make formal-fault-<fault>`): row_uncounted and row_id_plus by part:count (steps 69 and 70), row_id_word by part:owner (step 72) and carry_aff_zero by part:carry (step 133). The original line of carry_aff_zero had been gone from dsk_part_build since its row load was pipelined, so no fault of a_carry_owner could run on the RTL of the earlier passes at depth 136; the fault now sets the carried-row affinity register fin_aff_r to zero.
 - sched:bound (depth 37) checks the whole issue limit of a first window of one nonzero offered in cycles 2 to 6 and of a first window of two nonzeros offered in cycle 3, and no other window. Depth 60 did not finish in 50 minutes. sched:second passed at depth 61 with its reach task (2,452 s). It checks the inherited limit of a one-nonzero second window offered while a first window offered in cycle 2 is open. A second window of two nonzeros and every window after the second are checked by the simulation checker only. sched:once passed at depth 31 with its reach task. The planted fault walk_stuck is caught at depth 31 (step 30) and missed at 30. mac_window, wend_early and wend_held are caught (wend_held at depth 37, step 32). `make formal` as one target was last run on an earlier tree and stopped after 70 minutes (formal proofs document, section 3.1). The tasks were since run one at a time (section 3.2), and the wb, axi, coord and sched:cover results stand from earlier runs. `make formal-ci` took 146 s on two cores of the shared machine (333 s in an earlier run under more load).
