@@ -98,21 +98,22 @@ The test inputs that the project writes itself (the hand-written
 top-level cases) are kept in `tests/cases`; no file is taken from
 elsewhere, so there is no `tests/fixtures`.
 
-`.ci/run` was last run in a fresh clone of commit 4c52e8d with an empty
-HOME on eight cores, while gate-level builds and a layout shared the
-machine, and it installed nothing, because an earlier run on this
-machine had installed ccache. After that commit only documents changed.
-The last two-core run (`taskset -c 0,1`), on commit fae32e4 before the
-boundary registers, took 2,200 s (37 minutes). The table gives the steps
-of the eight-core run.
+`.ci/run` was last run in a fresh clone of commit 1b643f7 with an empty
+HOME on two cores (`taskset -c 0,1`), with no other job on the machine,
+and it installed ccache from Debian first. After that commit only this
+README changed. It passed in 4,358 s (73
+minutes), above the 60 minutes that a two-core run must stay under
+(known issues). Every step took 1.6 to 2.0 times as long as in the
+two-core run of commit fae32e4 (2,200 s), lint and elab included. The
+table gives the steps.
 
 | Step | Time | Result |
 |---|---:|---|
-| `make lint` and `make elab` | 105 s | pass |
-| `make coverage` (the `make test` suite on coverage builds, and the report) | 634 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,216 of 1,217, branches 1,857 of 1,866, 77 of 77 cover points reached |
-| `make mutants` (39 mutants) | 226 s | 34 killed, the 5 listed survivors reported |
-| `make formal-ci` | 145 s | 8 of 8 proofs pass with their reach tasks |
-| whole run | 1,113 s (19 minutes) | passes |
+| `make lint` and `make elab` | 138 s | pass |
+| `make coverage` (the `make test` suite on coverage builds, and the report) | 2,719 s | 194 targets pass, the known-issue tests test-part-uc3 and test-sched-victims-wide fail as listed, lines 1,216 of 1,217, branches 1,857 of 1,866, 77 of 77 cover points reached |
+| `make mutants` (39 mutants) | 1,245 s | 34 killed, the 5 listed survivors reported |
+| `make formal-ci` | 244 s | 8 of 8 proofs pass with their reach tasks |
+| whole run | 4,358 s (73 minutes) | passes |
 
 The table lists the other targets, which CI does not run.
 
@@ -170,10 +171,10 @@ known issues.
 | Random jobs of the sweep (test plan, section 5.11), two-cluster build | all pass | 1,600 of 1,600 pass on the RTL of commit 1f42d53 (draws 0 to 1,599, 39 minutes two at a time), with no violation of the partition deadline check in 4,132 checked windows (least slack 21 cycles). The nine rings with DECERR on a status write and the ring that exceeded the issue bound, which failed on the RTL of commit 5ebc117 (1,590 of 1,600 passed), pass, as do their reduced cases | `make top-random RANDOM_COUNT=800 RANDOM_START=0`, then `RANDOM_START=800` |
 | Random jobs of the sweep, product build | all pass | 300 of 300 pass on the RTL of commit 1f42d53 (draws 0 to 299, 2 to 39 s each, 21 minutes in three runs two at a time), with no violation of the partition deadline check in 374 checked windows (least slack 25 cycles). On the RTL of commit 5ebc117 595 of draws 0 to 599 passed. The five failures were on ERR_CAUSE after DECERR on a status write, which dsk_cmd now reports; the one of them among draws 0 to 299 passes, and its reduced case passes in both builds. Draws 300 to 599 were not rerun | `make top-random RANDOM_BUILD=product RANDOM_COUNT=100` with `RANDOM_START` of 0, 100 and 200 |
 | Drawn cases of the two-cluster CI set | all pass | 10 of 10 pass, 47 s one at a time | `make top-small-NAME` for each name of `TOP_RANDOM_CI` |
-| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,216 of 1,217; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,857 of 1,866: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on commit 4c52e8d (`.ci/run`) | `make coverage` |
-| Cover points of the test plan, section 8 | every point reached | 77 of 77, on commit 4c52e8d (`.ci/run`) | `make coverage` |
+| Line and branch points of the RTL, Verilator coverage of the `make test` suite | at least 90% each | 99.9% of line points (1,216 of 1,217; the slot-drain wait of dsk_pe_cluster, which the parking queue keeps from being reached) and 99.5% of branch points (1,857 of 1,866: 3 in dsk_part_build, 2 in dsk_part_stop, 3 in dsk_wb_fadd, 1 in dsk_cmd), 9 exclusions, on commit 1b643f7 (`.ci/run`) | `make coverage` |
+| Cover points of the test plan, section 8 | every point reached | 77 of 77, on commit 1b643f7 (`.ci/run`) | `make coverage` |
 | Deliberate faults of the port rules (`dv/tb/faults.tsv`) | each stops its case on its own rule | 3 of 3 caught: wb_bucket_entry (order), wb_done_early (response), wb_strobe_word (address) | `make tb-faults` |
-| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed in the `.ci/run` of commit 4c52e8d. M48 (the probe read-valid register of dsk_rowcache_probe set in reset) passed test-rowcache once the key beats of dsk_rowcache went through their intake buffer, and is killed by the probe's assertion that every result answers the probe of two cycles before. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
+| Mutants of `dv/mutants/mutants.tsv` | each killed, or proved equivalent, at most two waived | 34 of 39 rows killed in the `.ci/run` of commit 1b643f7. M48 (the probe read-valid register of dsk_rowcache_probe set in reset) passed test-rowcache once the key beats of dsk_rowcache went through their intake buffer, and is killed by the probe's assertion that every result answers the probe of two cycles before. M06, M17 and M27 proved equivalent by eqy, M07 and M37 waived by reasoning (known issues) | `make mutants` |
 | Synthesized netlist from X, every control output known after reset (Icarus) | every unit | pass for every unit as one target on the layout-configuration netlists of the RTL of commit 401d389 with the checker that counts grant outputs as control outputs (dsk_pe_cluster's netlist serves both configurations, because it takes no configuration parameter), about 10 minutes with JOBS=3 on a shared machine, the longest unit dsk_pe_cluster at 242 s of simulation. The routed netlists of dsk_cmd (commit 168b644), dsk_axi_rd and dsk_part_pass pass too (`GLS_FROM=pnr`) | `make gls-reset` |
 | Top-level cases with one unit's netlist, two-cluster build | every unit passes | on the RTL of commit 401d389, fp32_order2_c0_k1_cin passes with the layout netlist of dsk_cmd, dsk_part, dsk_sched and dsk_rowcache in place of its RTL (builds of 2 to 11 minutes, 0.9 to 2.8 GB peak in Verilator). The gate-level build of dsk_sched leaves out the testbench's issue checker, which reads names inside its clusters. On the RTL of commit dcf801d the same case and hot_rows_k128 passed with the netlists of dsk_axi, dsk_coord, dsk_window, dsk_acc, dsk_wb and dsk_pe_lane (each of the 32 lanes), whose RTL the boundary registers leave unchanged except dsk_acc's; dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a case on the present RTL (Verilator ran 17 minutes on the two cluster netlists without finishing). The Verilator builds take the flop cell from `syn/gls/cells_seq.sv` (known issues) | `make gls-top GLS_UNIT=UNIT` |
 
@@ -406,6 +407,7 @@ slacks can only be lower than the present SDC would give.
 
 Each line names an unmet target, a missing feature or a failing check.
 
+- A two-core run of `.ci/run` takes 73 minutes (4,358 s on commit 1b643f7), above the limit of 60. The same steps took 37 minutes on commit fae32e4, and every step, lint and elab included, took 1.6 to 2.0 times as long in the later run, with as many tests, mutants and proofs (194, 39 and 8). The cause was not found, and no step was shortened.
 - The port budgets compose at the boundaries of the ten units and of dsk_top only. A submodule laid out alone gives its outputs 30% of the period, as its inputs have, so a submodule layout signs off its internal paths, and its boundary paths are timed whole only before placement, by `make synth-UNIT` and `make sta-top`. Of the units, only dsk_cmd has been laid out with the composing budgets.
 - `make sta-top` times the assembled block before placement with ideal clocks, so it sees no clock skew between units, and it leaves out the reset paths, as every timing run before placement does. The reset gates on the unit outputs are timed in layout only, and only dsk_cmd's have been (`i_rst_n` to `o_csr_wready`, +105 ps). An integrator must bring `i_rst_n` to the block within 600 ps of the edge (interface specification, section 2.3).
 - The throughput, idle, partition and use-case-3 figures of the measured results were taken on commit 99cf13e. The boundary registers of commit 401d389 take a window into dsk_part and a key beat into dsk_rowcache a cycle later, send the resident-row lookup a cycle later and form dsk_pe's ready a cycle ahead, and `make perf`, `make uc3-report` and `make uc3-idle` were not rerun on them. The dsk_part proofs (part:count, part:owner, part:carry) were last run on commit b5706cb.
@@ -436,7 +438,7 @@ Each line names an unmet target, a missing feature or a failing check.
 - The top-level gate-level test replaces one unit with its netlist and runs in Verilator, which has two states, so it sees no X. The assertions inside the replaced unit are not in the netlist, and no timing simulation is run, because the cell models have no delays. The netlists of dsk_acc and dsk_pe_cluster (for dsk_pe) have not run a top-level case on the present RTL, and those of dsk_axi, dsk_coord, dsk_window, dsk_wb and dsk_pe_lane last ran one on commit dcf801d.
 - The Verilator gate-level builds replace the platform's flop model (a UDP table clocked through the delayed clock of its $setuphold) with the nonblocking model of `syn/gls/cells_seq.sv`. With the platform model, readers on the same clock edge saw the flop's new output in the full build: dsk_window stopped on a_hit_unclaimed of dsk_rowcache_slots, dsk_axi on AXI RLAST wrong on ID 0, and dsk_pe_lane missed all 39 C elements of fp32_order2_c0_k1_cin, while the dsk_window and dsk_axi netlists equal their RTL in Icarus on the inputs of those runs (`make gls-replay`). Small Verilator tests of the same cells keep their cycle, so the cause inside Verilator is not known. The Icarus checks keep the platform model.
 - The fakeram and fakeregfile simulation models in `rtl/common` are written from the platform's Liberty pins. They hold read data between reads and through a write, which the RAM wrappers rely on and which the platform files do not specify.
-- Nine branch points are not reached and not excluded (`make coverage` on the RTL of commit 4c52e8d): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, and the disabled branch of the three enable stages of dsk_wb_fadd.
+- Nine branch points are not reached and not excluded (`make coverage` on the RTL of commit 1b643f7): a CTRL write with byte 0 disabled in dsk_cmd, the three early returns of the row-order comparison function of dsk_part_build (a block that ends in a return is not counted by Verilator), the saturation of dsk_part_stop's compute-side window count (a third window, which dsk_sched never admits) and of its elapsed-cycle counter, and the disabled branch of the three enable stages of dsk_wb_fadd.
 - Mutants M32 to M34 left the table with their lines, and M36 to M38 were drawn on the lane-parallel dsk_part by the same script and seed; M18 left with its line from the reworked dsk_sched, and M39 was drawn in its place. M17 and M39 follow their lines, which moved in the reworked dsk_sched, and M43 follows its line into dsk_part_intake, where its signal is the port i_scatter_done. M37 (the reset value of the list read-valid register of dsk_part_out) is waived as equivalent by reasoning: it changes the list read data only in the first cycle after reset, before any read, when the port's value is not defined. M07 is waived as equivalent by reasoning, resting on coord:idle. M06, M17 and M27 are proved equivalent by eqy (`make equiv-M06`, `make equiv-M17`, `make equiv-M27`); M17's proof was rerun on the reworked dsk_sched_cluster (1,037 s on a loaded machine) and passed again on the dsk_sched_cluster with the victim queue (254 s). M42 to M45 were drawn by the same script and seed from the dsk_part lines that the graph-copy overlap, deadline and pass rework changed (`scripts/mutants.py draw --units part --changed-since REV --extra 4`, REV being the tree before that rework). M46 to M50 were drawn the same way from the dsk_part and dsk_rowcache lines that the owed-lines floor and the look-ahead probe changed (`scripts/mutants.py draw --units part,rowcache --changed-since 49f202c --extra 4`), one of dsk_part and four of dsk_rowcache, because dsk_part had one changed line with an operator of the script's list. The changed line that adds the lines still to fetch to the floor starts with its `+`, which no operator of the script matches, so it cannot be drawn; a copy with `-` in its place failed `make test-part` on the deadline of window dr25_port, a run outside the table. On b5706cb, `make mutants MUTANT_UNITS=part,rowcache` (two at a time) killed all five: M46 by a deadline mismatch of test-part (single_row_carried), M47, M48 and M50 by test-rowcache's check that no B line is owed at the end of a job, and M49 by its look-ahead check of window 2 (group ahead). The other rows of those units gave their earlier results (M37 survives as listed).
 - The simulation forms of the issue rules (tb_sched_check) check issue-once as a product count per window, because dsk_sched's ports name no nonzero, and leave out of the issue bound the cycles in which a consumer holds dsk_sched or a row waits for a slot.
 - index_err_phase_partition and slverr_rd_coord_phase_partition do not stop in the partition phase as the testbench's cover defines it (from the first window's hand-over to the first MAC operation): their fault is planted 8 cycles after the value beat of the nonzero that closes window 0, and the hand-over comes 160 to 240 cycles later, so they stop in the fill. cp_stop_partition was reached in CI only by err_regs_sequence and wrerr_status_after_abort, whose stops fell in the partition by timing, until the row-cache port registers moved them. abort_phase_partition now waits 400 cycles and reaches it (product CI cover cases); the two fault cases cannot wait as long, because their fault must lie ahead of the reads.
